@@ -1,0 +1,961 @@
+vidalia-rdma interface specification
+====================================
+
+vidalia-rdma is a reliable-connection transport engine. Software posts work
+requests into rings in host memory and rings a doorbell. The block reads the
+requests and their payload over its AXI4 master, sends them as UDP/IPv4 frames on
+its transmit stream, and places arriving data straight into host memory. Each
+queue pair (QP) talks to exactly one remote QP. The block supports 1,024 QPs, 64
+completion queues (CQs) and 4,096 memory regions.
+
+This page is what a user or a verifier sees at the ports and registers. Field
+positions and codes are also in the localparam files in ``rtl/include`` and in
+the C header ``sw/include/vdl_regs.h``, and the two always agree.
+
+Conventions
+-----------
+
+* A PSN is 24 bits. PSN arithmetic is modulo 2^24, and "A - B" below is that
+  difference. PSN A is *before* B when ``(B - A) mod 2^24`` lies in 1 to 2^23 - 1.
+* The window is 128 PSNs. UNA is the requester's oldest unacknowledged PSN and
+  EPSN the responder's next expected PSN.
+* Host memory structures (WQEs, CQEs, page lists) are little-endian. Header fields
+  on the wire are big-endian (network order).
+* On the streams, byte k of a beat is ``tdata[8k+7:8k]``.
+* Time inside the block is counted in core cycles (timestamps) and in ticks of
+  ``REG_TICK`` cycles (timers).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Port
+     - Dir
+     - Function
+   * - ``clk``
+     - in
+     - Core clock, 384 MHz.
+   * - ``rst_n``
+     - in
+     - Core reset, active low. Asserts asynchronously, released through a
+       two-flop synchronizer.
+   * - ``m_axi_*``
+     - out/in
+     - AXI4 master to host memory. 64-bit address, 512-bit data, 6-bit IDs.
+       INCR bursts of 64-byte beats (``*size`` = 6), at most 64 beats, never
+       across a 4 KB boundary. Up to 64 reads outstanding. Every write uses
+       AWID 0.
+   * - ``s_axil_*``
+     - in/out
+     - AXI4-Lite slave, 16-bit byte address, 32-bit data. Only full-word
+       accesses are defined. An unmapped address reads zero and ignores writes,
+       with an OKAY response.
+   * - ``tx_axis_*``
+     - out/in
+     - Transmit frames to the MAC (``tdata``, ``tkeep``, ``tlast``, ``tvalid``,
+       ``tready``). The frame starts at byte 0 of the first beat. ``tkeep`` is all
+       ones except on the last beat, where it marks the low bytes in use. The MAC
+       adds the FCS.
+   * - ``rx_axis_*``
+     - in/out
+     - Received frames without FCS, same format, with ``tuser`` on the last beat
+       for a bad FCS. ``tready`` is high whenever the core is out of reset, so the
+       MAC is never stalled.
+   * - ``irq_cq[63:0]``
+     - out
+     - Level interrupt per CQ (see Completion queues).
+   * - ``irq_err``
+     - out
+     - Level interrupt, high while ``REG_IRQ_STATUS & REG_IRQ_ENABLE`` is non-zero.
+   * - ``tck``, ``trst_n``, ``tms``, ``tdi``, ``tdo``, ``tdo_en``
+     - in/out
+     - IEEE 1149.1 TAP. ``tdo_en`` is high while a data or instruction register
+       is shifting.
+
+Resets
+------
+
+``rst_n`` resets the core. While it is low, every AXI and stream output is low,
+``s_axil_*ready`` and ``rx_axis_tready`` are low, and no transfer is accepted. The
+AXI interconnect, host memory and the MAC must be reset with the core, because a
+transfer in flight is abandoned.
+
+After ``rst_n`` rises, the block clears every per-QP table and the region table
+with an init sweep of about 4,096 cycles, because SRAM contents are not reset.
+During the sweep the AXI-Lite port works, ``REG_STATUS.INIT_DONE`` reads 0,
+commands and doorbells are held (their write responses wait), frames that arrive
+are dropped and counted with reason NOT_READY, and nothing is sent. Every QP then
+is in RESET, every region is invalid and every CQ is disabled. Registers return
+to the reset values in the register map.
+
+``trst_n`` low, or five ``tck`` cycles with ``tms`` high, resets only the TAP. It
+does not disturb traffic. A snapshot that was in progress is abandoned by both
+sides.
+
+Wire format
+-----------
+
+Every frame is Ethernet II, IPv4 without options, UDP, the 64-byte transport
+header, the payload and a 4-byte CRC-32 trailer. The payload starts at byte 106,
+which is byte 42 of the second beat. A frame is 110 bytes plus the payload.
+
+.. list-table:: Ethernet, IPv4 and UDP
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Value
+   * - 0-5
+     - Destination MAC
+     - The QP's path (modify QP, PATH)
+   * - 6-11
+     - Source MAC
+     - ``REG_MAC_HI``, ``REG_MAC_LO``
+   * - 12-13
+     - EtherType
+     - 0x0800
+   * - 14
+     - Version and IHL
+     - 0x45
+   * - 15
+     - DSCP and ECN
+     - DSCP = class x 8 (so the byte is class x 32 + 2), ECN = ECT(0).
+       A receiver counts CE marks.
+   * - 16-17
+     - Total length
+     - 96 + payload
+   * - 18-19
+     - Identification
+     - 0
+   * - 20-21
+     - Flags and fragment offset
+     - 0x4000 (DF)
+   * - 22
+     - TTL
+     - 64
+   * - 23
+     - Protocol
+     - 17
+   * - 24-25
+     - Header checksum
+     - RFC 791 ones' complement
+   * - 26-29
+     - Source IP
+     - ``REG_IP_ADDR``
+   * - 30-33
+     - Destination IP
+     - The QP's path
+   * - 34-35
+     - UDP source port
+     - The QP's path
+   * - 36-37
+     - UDP destination port
+     - ``REG_UDP_PORT``
+   * - 38-39
+     - UDP length
+     - 76 + payload
+   * - 40-41
+     - UDP checksum
+     - 0 (allowed for UDP over IPv4)
+
+.. list-table:: Transport header (byte offsets from byte 42 of the frame)
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Use
+   * - 0
+     - Opcode
+     - See the opcode table
+   * - 1
+     - Flags
+     - Bit 0 ACK_REQ (last packet of a message, asks for an ACK now); bit 1 RETX
+       (a retransmission, informational)
+   * - 2
+     - Version
+     - 0x01
+   * - 3
+     - Syndrome
+     - NAK only: 1 sequence error, 2 receiver not ready, 3 remote access error,
+       4 invalid request
+   * - 4-7
+     - Destination QPN
+     - 24 bits in bytes 5-7, byte 4 zero. Values of 1,024 and up are dropped.
+   * - 8-11
+     - PSN
+     - 24 bits in bytes 9-11. ACK: the cumulative PSN. NAK: the NAKed PSN.
+   * - 12-15
+     - MSN
+     - 24 bits in bytes 13-15. SEND and WRITE with immediate: the number of the
+       message among the QP's SEND and WRITE-with-immediate messages, from 0.
+       Other requests: the number of the message among all the QP's messages.
+       ACK and NAK: the responder's count of completed SEND and WRITE-with-
+       immediate messages.
+   * - 16-19
+     - Offset
+     - Byte offset of this packet's payload within the message
+   * - 20-23
+     - Message length
+     - Total bytes of the message (READ request: bytes to read)
+   * - 24-31
+     - Remote address
+     - Data packets: the base address of the message at the receiver; a packet's
+       data goes to remote address + offset. READ request: the address to read.
+       READ response: the requester's sink address.
+   * - 32-35
+     - Remote key
+     - The key for the remote address (READ response: the sink key)
+   * - 36-39
+     - Immediate
+     - WRITE with immediate only
+   * - 40-43
+     - Timestamp
+     - Core cycle count when the packet was sent (requests)
+   * - 44-51
+     - Sink address
+     - READ request only
+   * - 52-55
+     - Sink key
+     - READ request only
+   * - 44-59
+     - SACK bitmap
+     - ACK only. Bit i (PSN cumulative + 1 + i) is bit i mod 8 of byte 44 + i / 8.
+   * - 60-63
+     - Echo timestamp
+     - ACK and NAK: the timestamp of the newest accepted request packet
+
+.. list-table:: Opcodes
+   :header-rows: 1
+
+   * - Code
+     - Opcode
+     - Payload
+   * - 0x00-0x03
+     - SEND first, middle, last, only
+     - yes (only/last may be empty)
+   * - 0x06-0x08
+     - WRITE first, middle, last
+     - yes
+   * - 0x09
+     - WRITE last with immediate
+     - yes
+   * - 0x0A
+     - WRITE only
+     - yes, may be empty
+   * - 0x0B
+     - WRITE only with immediate
+     - yes, may be empty
+   * - 0x0C
+     - READ request
+     - none
+   * - 0x0D-0x10
+     - READ response first, middle, last, only
+     - yes
+   * - 0x11
+     - ACK
+     - none
+   * - 0x12
+     - NAK
+     - none
+
+The CRC-32 trailer follows the payload at once. It is the value zlib's
+``crc32()`` computes over the transport header and payload, sent least
+significant byte first. A frame with a wrong trailer is dropped with reason CRC.
+
+A message of L bytes at MTU M (256 << code, 256 to 4,096) is ceil(L / M) packets,
+and a message of 0 bytes is one packet. Every packet but the last carries exactly
+M bytes. A READ of L bytes takes ceil(L / M) PSNs (one per response) and at least
+one.
+
+Registers
+---------
+
+.. list-table:: Global registers
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Function
+   * - 0x0000
+     - ID
+     - RO
+     - 0x56444C01
+     - Block identifier and version
+   * - 0x0004
+     - CTRL
+     - RW
+     - 0
+     - Bit 0 TX_ENABLE, bit 1 RX_ENABLE. With RX_ENABLE low, frames are dropped
+       and counted (NOT_READY).
+   * - 0x0008
+     - STATUS
+     - RO
+     - 0
+     - Bit 0 INIT_DONE, bit 1 CMD_BUSY
+   * - 0x0010
+     - MAC_LO
+     - RW
+     - 0
+     - Low 32 bits of the local MAC address (byte 5 of the address in bits 7:0)
+   * - 0x0014
+     - MAC_HI
+     - RW
+     - 0
+     - Bits 15:0: high 16 bits of the local MAC address (byte 0 in bits 15:8)
+   * - 0x0018
+     - IP_ADDR
+     - RW
+     - 0
+     - Local IPv4 address
+   * - 0x001C
+     - UDP_PORT
+     - RW
+     - 0x5644
+     - Bits 15:0: UDP destination port sent, and the port accepted on receive
+   * - 0x0020
+     - SQ_DOORBELL
+     - WO
+     -
+     - Bits 9:0 QPN, bits 31:16 new SQ producer index
+   * - 0x0024
+     - RQ_DOORBELL
+     - WO
+     -
+     - Bits 9:0 QPN, bits 31:16 new RQ producer index
+   * - 0x0028
+     - TICK
+     - RW
+     - 384
+     - Core cycles per timer tick (1 us at 384 MHz). 0 acts as 1.
+   * - 0x002C
+     - RTO_MIN
+     - RW
+     - 50
+     - Lower clamp of the retransmission timeout, in ticks
+   * - 0x0030
+     - RTO_MAX
+     - RW
+     - 50000
+     - Upper clamp, in ticks (also caps backoff)
+   * - 0x0034
+     - RTO_INIT
+     - RW
+     - 1000
+     - Timeout used before a QP has an RTT sample, in ticks
+   * - 0x0040
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - Bit 0 CQ_OVERFLOW, bit 1 QP_ERROR (a QP entered ERROR), bit 2 AXI_ERROR
+   * - 0x0044
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Same bits; ``irq_err`` = OR of enabled status bits
+   * - 0x0048
+     - ERR_QP
+     - RO
+     - 0
+     - Newest QP to enter ERROR: bits 9:0 QPN, bits 19:16 cause
+   * - 0x0050
+     - POOL_STATUS
+     - RO
+     - 0
+     - Bits 7:0 free blocks in the even bank, bits 15:8 in the odd bank,
+       bits 24:16 high-water of blocks in use
+   * - 0x0080-0x00FC
+     - CMD_ARG0-31
+     - RW
+     - 0
+     - Command staging words
+   * - 0x0100
+     - CMD
+     - WO
+     -
+     - Bits 3:0 command code; a write starts the command
+   * - 0x0104
+     - CMD_STATUS
+     - RO
+     - 0
+     - Bit 31 BUSY, bits 3:0 status of the last command
+   * - 0x0140-0x017C
+     - CMD_RES0-15
+     - RO
+     - 0
+     - Command results
+   * - 0x0200 + 16 c
+     - CLASS_CFG(c)
+     - RW
+     - 3
+     - Class c = 0..7. Bits 1:0 type (0 exact, 1 minimum, 2 best effort, 3 off),
+       bits 15:8 share in 1/256
+   * - 0x0204 + 16 c
+     - CLASS_RATE(c)
+     - RW
+     - 0
+     - Exact classes: rate cap in bytes per 1,024 cycles
+   * - 0x0208 + 16 c
+     - CLASS_POOL(c)
+     - RW
+     - 0x8000
+     - Bits 7:0 reservation and bits 16:8 limit, in bitmap blocks per bank
+   * - 0x0400 + 4 i
+     - CNT_QP_SEL(i)
+     - RW
+     - i
+     - QPN counted in per-QP counter slot i = 0..63
+   * - 0x0500
+     - CNT_INDEX
+     - RW
+     - 0
+     - Counter index (see Counters)
+   * - 0x0504
+     - CNT_LO
+     - RO
+     -
+     - Bits 31:0 of the indexed counter. A read latches bits 47:32 into CNT_HI.
+   * - 0x0508
+     - CNT_HI
+     - RO
+     -
+     - Bits 47:32 latched by the last CNT_LO read
+   * - 0x1000 + 8 q
+     - CQ_CI(q)
+     - RW
+     - 0
+     - CQ q = 0..63. Bits 15:0 consumer index. Writing bit 31 re-arms the
+       interrupt.
+   * - 0x1004 + 8 q
+     - CQ_PI(q)
+     - RO
+     - 0
+     - Bits 15:0 producer index, bit 31 overflowed
+
+Commands
+--------
+
+Software writes the argument words, then the command code to ``CMD``, and polls
+``CMD_STATUS`` until BUSY is clear. A command written while BUSY is set is
+ignored. Commands are held until the init sweep has ended.
+
+.. list-table:: Command codes
+   :header-rows: 1
+
+   * - Code
+     - Command
+     - Arguments
+   * - 1
+     - MODIFY_QP
+     - See below
+   * - 2
+     - QUERY_QP
+     - ARG0 QPN
+   * - 3
+     - WRITE_REGION
+     - ARG0 region index, ARG1 key, ARG2 PD, ARG3 rights, ARG4-5 VA base,
+       ARG6-7 length, ARG8-9 physical base or page-list address, ARG10 mode
+   * - 4
+     - WRITE_CQ
+     - ARG0 CQ, ARG1-2 ring base (32-byte aligned), ARG3 log2 of the ring size
+       in CQEs (0 disables the CQ, else 1..15), ARG4 moderation count, ARG5
+       moderation time in ticks, ARG6 bit 0 interrupt enable
+   * - 5
+     - SET_PACER
+     - ARG0 QPN, ARG1 rate in cycles per 64 bytes as 8.8 fixed point (0 means
+       unpaced), ARG2 burst in bytes
+
+.. list-table:: Command status
+   :header-rows: 1
+
+   * - Code
+     - Meaning
+   * - 0
+     - OK
+   * - 1
+     - BAD_STATE: the state transition is not allowed
+   * - 2
+     - BAD_FIELD: a field may not change in the QP's present state
+   * - 3
+     - BAD_ARG: a value is out of range
+   * - 4
+     - NOT_DRAINED: ERROR to RESET before the QP has drained
+   * - 5
+     - BAD_COMMAND: unknown command code
+
+A refused command changes nothing.
+
+Modify QP
+~~~~~~~~~
+
+ARG0 is the QPN and ARG1 a mask of the groups to change. Groups not in the mask
+are left alone.
+
+.. list-table:: Modify QP groups
+   :header-rows: 1
+
+   * - Mask bit
+     - Group
+     - Words
+     - States where it may change
+   * - 0
+     - STATE
+     - ARG2 bits 2:0 new state
+     - see the state machine
+   * - 1
+     - PATH
+     - ARG3 destination MAC bits 31:0, ARG4 bits 15:0 MAC bits 47:32, ARG5
+       destination IP, ARG6 UDP source port, ARG7 remote QPN
+     - RESET, INIT, RTR
+   * - 2
+     - SQ
+     - ARG8-9 SQ ring base (64-byte aligned), ARG10 log2 of SQ size (1..12)
+     - RESET, INIT
+   * - 3
+     - RQ
+     - ARG11-12 RQ ring base (32-byte aligned), ARG13 log2 of RQ size (1..12)
+     - RESET, INIT
+   * - 4
+     - BASIC
+     - ARG14: bits 2:0 MTU code (0..4 for 256..4,096), 6:4 class, 13:8 send CQ,
+       21:16 receive CQ, 25:24 pool cap (0, 1 or 2 blocks); ARG15 PD
+     - RESET, INIT
+   * - 5
+     - LOSS
+     - ARG16: bits 1:0 loss mode (0 duplicate ACK, 1 bitmap, 2 timeout), 7:4
+       duplicate-ACK threshold (1..15), 10:8 retry limit, 14:12 RNR limit, 31:16
+       RNR delay in ticks
+     - any but ERROR; clears the duplicate-ACK count and recovery state
+   * - 6
+     - ACK
+     - ARG17: bits 4:0 coalescing count (1..16), 23:8 coalescing time in ticks
+     - any but ERROR
+   * - 7
+     - PSN
+     - ARG18 initial send PSN, ARG19 initial expected PSN
+     - RESET, INIT
+
+The result words of MODIFY_QP and QUERY_QP are: RES0 bits 2:0 state, 7:4 error
+cause, bit 8 drained; RES1 next PSN; RES2 UNA; RES3 EPSN; RES4 bits 2:0 retry
+count, 6:4 class.
+
+Queue pair state machine
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - Allowed to
+     - Notes
+   * - RESET (0)
+     - INIT, RESET
+     - All protocol state is clear in RESET.
+   * - INIT (1)
+     - RTR, RESET
+     - Doorbells are accepted and WQEs fetched, nothing is sent.
+   * - RTR (2)
+     - RTS, RESET
+     - Requests are received and acknowledged, nothing of the QP's own is sent.
+   * - RTS (3)
+     - ERROR
+     - Sends and receives.
+   * - ERROR (4)
+     - RESET once drained
+     - Nothing is placed or sent. Frames for the QP are dropped (QP_STATE).
+
+Any state may also move to ERROR by MODIFY_QP. A QP enters ERROR on its own on a
+retry or RNR limit, a NAK for remote access or invalid request, a local
+protection failure, an AXI error on one of its transfers, an overflow of one of
+its CQs, or a protection failure of a received packet. The cause is recorded and
+``IRQ_STATUS.QP_ERROR`` set. Every outstanding WQE of the QP then completes exactly
+once with status FLUSH, in post order, after the QP's DMA reads have returned and
+its writes have completed. The QP then shows drained.
+
+Memory regions
+~~~~~~~~~~~~~~
+
+A region (index 0..4,095) has a 32-bit key, a PD, rights, a VA base and a length.
+The low 12 bits of a key select the region and the whole key must match. Rights
+(ARG3): bit 0 local read, 1 local write, 2 remote read, 3 remote write. Mode
+(ARG10): bit 0 valid, bit 1 2 MB pages (else 4 KB), bit 2 contiguous. A contiguous
+region maps VA to ``physical base + (VA - VA base)``. Otherwise ARG8-9 hold the
+address of a page list in host memory, an array of 8-byte physical page addresses
+where entry i maps the i-th page counted from the page that holds the VA base.
+An access passes when the region is valid, the key and PD match, the right is
+granted and the whole range lies in [VA base, VA base + length).
+
+WRITE_REGION completes only after every cached translation of that region has
+been discarded and every page-list read already under way for it has finished,
+so no access that is checked after the command completes uses the old entry.
+Packets checked before the command was written may still complete against the
+old entry. Software that frees memory behind a region must first move every QP
+that uses the region to ERROR and wait for drained, or use a fresh key.
+
+Work requests
+-------------
+
+The SQ of a QP is a ring of 64-byte send WQEs and the RQ a ring of 32-byte
+receive WQEs, both in host memory, both of a power-of-two size. A ring index is
+taken modulo the ring size by masking. Software writes WQEs and then writes the
+new producer index (a 16-bit count that wraps) to the doorbell register. A
+doorbell that would make more than the ring size outstanding is a software error
+whose outcome is not defined.
+
+.. list-table:: Send WQE
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0
+     - Opcode: 0 SEND, 1 WRITE, 2 WRITE with immediate, 3 READ
+   * - 1-3
+     - Reserved, zero
+   * - 4-7
+     - Length in bytes (0 to 2^31)
+   * - 8-15
+     - Local address (VA)
+   * - 16-19
+     - Local key
+   * - 20-23
+     - Immediate
+   * - 24-31
+     - Remote address
+   * - 32-35
+     - Remote key
+   * - 36-63
+     - Reserved for software, ignored
+
+.. list-table:: Receive WQE
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0-7
+     - Buffer address (VA)
+   * - 8-11
+     - Buffer length
+   * - 12-15
+     - Local key
+   * - 16-31
+     - Reserved for software, ignored
+
+A SEND names its receive WQE by its MSN: RQ index = MSN masked to the RQ size. A
+WRITE with immediate also consumes the next receive WQE, for its CQE only. A SEND
+longer than its receive buffer completes with status LOCAL_LENGTH and moves the
+QP to ERROR.
+
+Completion queues
+-----------------
+
+Each of the 64 CQs is a ring of 32-byte CQEs in host memory. The block writes a
+CQE and then advances ``CQ_PI``. Bit 0 of byte 31 is the phase bit: it is 1 on the
+first pass through the ring and flips on each wrap, so software can poll memory.
+
+.. list-table:: CQE
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0
+     - Opcode: 0 SEND, 1 WRITE, 2 WRITE with immediate, 3 READ, 4 RECV (a SEND
+       received), 5 RECV_IMM (a WRITE with immediate received)
+   * - 1
+     - Status (table below)
+   * - 2-3
+     - WQE index in its ring
+   * - 4-7
+     - QPN
+   * - 8-11
+     - Byte length (receives: bytes received)
+   * - 12-15
+     - Immediate (RECV_IMM)
+   * - 16-30
+     - Zero
+   * - 31
+     - Bit 0 phase
+
+.. list-table:: Completion status and error cause
+   :header-rows: 1
+
+   * - Code
+     - Meaning
+   * - 0
+     - OK
+   * - 1
+     - FLUSH: the QP was in ERROR
+   * - 2
+     - RETRY_EXCEEDED
+   * - 3
+     - RNR_EXCEEDED
+   * - 4
+     - REMOTE_ACCESS: the peer NAKed a protection failure
+   * - 5
+     - REMOTE_INVALID: the peer NAKed an invalid request
+   * - 6
+     - LOCAL_PROTECTION
+   * - 7
+     - AXI_ERROR
+   * - 8
+     - CQ_OVERFLOW
+   * - 9
+     - LOCAL_LENGTH
+   * - 10
+     - HOST_REQUEST: moved to ERROR by MODIFY_QP
+   * - 11
+     - REMOTE_SEQUENCE
+
+Every send WQE completes exactly once on the QP's send CQ, and send completions
+of one QP appear in post order. A SEND, WRITE or WRITE with immediate completes
+when every one of its PSNs has been acknowledged. A READ completes when all its
+responses have arrived and their data has been written to host memory. Receive
+completions (RECV, RECV_IMM) appear on the receive CQ in message order, and only
+after every byte of the message is in host memory: a CQE is written only after
+the write responses of all placement writes issued before it have returned. A
+plain WRITE produces no receive completion.
+
+A CQE for a CQ whose ring is full (PI - CI equals the size) is dropped. The CQ is
+then marked overflowed (``CQ_PI`` bit 31), ``IRQ_STATUS.CQ_OVERFLOW`` is set and
+the QP that produced it moves to ERROR with cause CQ_OVERFLOW.
+
+Interrupt moderation: ``irq_cq[q]`` rises when the CQ is armed and either the
+number of CQEs written since the last arm reaches the moderation count, or the
+oldest of them is older than the moderation time. A write of ``CQ_CI`` with bit 31
+clears the interrupt and arms again. A write of ``CQ_CI`` that meets a CQE write in
+the same cycle is applied first, so the full check sees the new consumer index.
+
+Transport behaviour
+-------------------
+
+Sending
+~~~~~~~
+
+A QP in RTS sends the packets of its WQEs in post order, new data never with
+``PSN - UNA >= 128``. A READ is sent as READ requests of at most 16 responses each,
+clipped to the window, so a long READ is a series of requests with adjoining PSN
+ranges. The requester acknowledges READ PSNs only by their own responses: UNA
+never passes a READ PSN whose response has not arrived, whatever cumulative PSN
+an ACK carries.
+
+Receiving
+~~~~~~~~~
+
+The responder classifies each request by ``d = PSN - EPSN``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Condition
+     - Action
+   * - Expected
+     - d = 0
+     - Placed, EPSN moves past the packet and past every PSN already received
+   * - Ahead
+     - 0 < d < 128
+     - Placed and marked in a bitmap block, or dropped (POOL) without one; an ACK
+       is requested at once
+   * - Duplicate
+     - PSN before EPSN
+     - Dropped (DUPLICATE), an ACK is requested at once; a READ request is
+       executed again
+   * - Outside
+     - otherwise
+     - Dropped (OUTSIDE)
+
+A READ request whose first PSN is before EPSN but whose last PSN is at or after
+EPSN is handled as expected: it is executed and EPSN moves past its last PSN and
+then past every PSN already received. A READ request is executed only in order,
+and only after every placement write issued before it has completed, so it reads
+the data of an earlier WRITE on the same QP. An ahead READ request is dropped and
+recovered as a loss.
+
+A request that fails its protection check (key, PD, rights, bounds) or names no
+receive WQE is handled by class. Expected or ahead: the QP records a NAK (remote
+access, invalid request or receiver not ready), sends it, and, except for
+receiver not ready, moves to ERROR. Duplicate or outside: it is only dropped.
+
+Packets of different messages of one QP may be placed in any order, because each
+packet is placed on arrival. If two messages in one window overlap in host memory,
+the outcome of the overlap is either order; every other byte is exact.
+
+Bitmap pool
+~~~~~~~~~~~
+
+Ahead packets are marked in a shared pool of 256 blocks of 128 bits, in an even
+and an odd bank of 128 blocks. A block holds the 128 PSNs with one value of
+PSN[23:7], and its bank is PSN[7], so a QP's window uses at most one block in each
+bank. A QP may hold at most its pool cap (0, 1 or 2) of blocks; with a cap of 0 it
+accepts in-order packets only. Class reservations and limits (``CLASS_POOL``) are
+counted per bank: a class may always take a block in a bank while it holds fewer
+than its reservation there, and beyond that, up to its limit, only while that
+bank's free blocks exceed the other classes' unused reservations there. Blocks
+are returned when EPSN passes them and when the QP enters ERROR. In-order packets
+never need a block, so a full pool slows a QP but cannot deadlock it.
+
+Acknowledgements
+~~~~~~~~~~~~~~~~
+
+An ACK carries the cumulative PSN (EPSN: every earlier PSN was received), the
+SACK bitmap of PSNs EPSN+1 to EPSN+128, the echo timestamp and the MSN. The
+responder sends one when the coalescing count of in-order packets is reached,
+when a packet carries ACK_REQ, when the coalescing time has passed since the first
+unacknowledged in-order packet, and at once after an ahead, duplicate or
+hole-filling packet. Requests that meet before the ACK is sent produce one ACK,
+built when its slot comes, so it carries the newest state. A NAK takes the place of
+the next ACK and is never lost.
+
+Loss recovery
+~~~~~~~~~~~~~
+
+Each QP has one loss mode (modify QP, LOSS).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Retransmission
+   * - Duplicate ACK
+     - The Nth ACK (N = threshold) that repeats UNA while data is outstanding
+       marks UNA. Recovery lasts until UNA passes the PSN that was last sent when
+       it began, and each ACK that advances UNA during it marks the new UNA.
+   * - Bitmap
+     - An ACK marks every PSN from UNA to the highest SACKed PSN that is not SACKed
+       (READ PSNs without their response included), if its echo timestamp is not
+       older than the newest retransmission of the previous round. So each hole
+       is resent at most once per measured round trip.
+   * - Timeout
+     - Only the RTO resends, every PSN from UNA to the last one sent.
+
+In every mode the RTO resends every unacknowledged PSN not covered by the SACK
+bitmap (all of them in timeout mode), increments the retry count and doubles the
+timeout up to ``RTO_MAX``. When the retry count exceeds the retry limit, the QP
+moves to ERROR with RETRY_EXCEEDED. An ACK that advances UNA clears the retry
+count, RNR count and backoff. An ACK that covers a marked PSN unmarks it, so an ACK
+that arrives during a retransmission cancels what has not been sent. A sequence
+error NAK marks its PSN. An RNR NAK resends from its PSN after the QP's RNR delay,
+counted against the RNR limit.
+
+RTT and timeout: each ACK that advances UNA with a non-zero echo timestamp gives
+an RTT sample. SRTT and RTTVAR follow RFC 6298 with gains 1/8 and 1/4, and
+RTO = SRTT + 4 RTTVAR, clamped to [RTO_MIN, RTO_MAX] ticks, times 2^backoff.
+
+Scheduler
+---------
+
+Each class is exact, minimum, best effort or off, with a share in 1/256 steps.
+Exact and minimum classes share the line by weighted deficit round robin on the
+bytes actually sent (frame plus preamble, FCS and gap): each class's quantum is
+proportional to its share, a visit sends one packet, and when no backlogged class
+has a positive deficit every backlogged class receives its quantum at once.
+Service is therefore spread evenly across each round. An exact class is also
+capped at its rate. Best-effort classes are served only when no exact or minimum
+class can send. Within a class, QPs are served by deficit round robin. A QP is
+eligible when it is in RTS, its pacer allows it, and it has a retransmission or a
+READ response ready, or a new packet ready and its window open. A QP that cannot
+use its turn never costs the others a slot.
+
+Every second decision is a reserved slot for ACK and NAK frames, which are not
+charged, and then for READ responses whose class and QP both still have deficit
+in the current round. An unused slot of either kind falls through to the other.
+
+Each QP has a pacer (SET_PACER) with a rate in cycles per 64 bytes and a burst in
+bytes. A rate of zero means unpaced.
+
+Counters
+--------
+
+Counters are 48 bits and count from the end of the init sweep. ``CNT_INDEX``
+selects one: bits 15:14 kind (0 per class, 1 per selected QP), bits 13:8 class
+(0..7) or slot (0..63), bits 5:0 event. Events: 0 packets sent, 1 packets
+received, 2-5 retransmissions by cause (duplicate ACK, bitmap round, RTO, RNR), 6
+timeouts, 7 duplicates, 8 ECN CE marks, 9 pool high-water, 10 ACKs sent, 11 NAKs
+sent, 16 + reason drops by reason. Bytes sent and received are events 32 and 33.
+
+.. list-table:: Drop reasons
+   :header-rows: 1
+
+   * - Code
+     - Reason
+   * - 0
+     - NOT_READY (init sweep, RX_ENABLE low)
+   * - 1
+     - FCS (``tuser``)
+   * - 2
+     - MAC (destination is not the local address)
+   * - 3
+     - ETHERTYPE
+   * - 4
+     - IP_HEADER (version, IHL, protocol, total length)
+   * - 5
+     - IP_CHECKSUM
+   * - 6
+     - UDP_PORT
+   * - 7
+     - LENGTH (UDP length or transport length rules)
+   * - 8
+     - CRC
+   * - 9
+     - OPCODE
+   * - 10
+     - QPN
+   * - 11
+     - BUFFER_FULL
+   * - 12
+     - DUPLICATE
+   * - 13
+     - OUTSIDE
+   * - 14
+     - POOL
+   * - 15
+     - QP_STATE
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Two context updates of one QP in back-to-back cycles (an ACK and a send, a
+       receive and an ACK timer)
+     - Both take effect, in the order the block received them. No update is lost.
+   * - A doorbell and a MODIFY_QP to ERROR for the same QP
+     - The doorbell is applied in the order the two AXI-Lite writes completed. If
+       the QP is in ERROR when the doorbell's WQEs are fetched, they complete with
+       FLUSH.
+   * - A snapshot and live traffic
+     - The snapshot sees the state between two updates, never half of one.
+   * - Two messages of one QP in one window writing overlapping memory
+     - Either order (see Receiving).
+   * - WRITE_REGION and packets in flight
+     - See Memory regions.
+   * - ``CQ_CI`` write and a CQE write to that CQ
+     - The consumer index is applied first.
+   * - Two QPs and one bitmap block (one frees it, the other takes it)
+     - The block is handed out only after the free is complete, and is cleared
+       for its new owner.
+   * - A frame arriving in the first cycle after the init sweep
+     - Handled as any later frame.
+
+TAP
+---
+
+The instruction register is 4 bits. IDCODE (0001) selects a 32-bit register
+reading 0x0564C0D1 and is the instruction after a TAP reset; BYPASS is 1111.
+SNAP_QPN (1000) selects a 10-bit register holding the QPN to snapshot. SNAP_DATA
+(1001) selects the 1,032-bit snapshot register: passing Update-DR with SNAP_QPN
+starts a snapshot of that QP, and Capture-DR with SNAP_DATA loads the finished
+snapshot, bit 0 shifting out first. The snapshot is the whole context entry and
+the QP's two bitmap blocks, taken in one update slot. The request crosses to the
+core clock and the completion back by a four-phase handshake. A TAP reset drops
+the request and the core side returns to idle, and a core reset drops the
+acknowledge, so the TAP never captures data from a snapshot that did not finish.
+A capture before the snapshot has finished returns all ones in the low 32 bits
+and zeros elsewhere. The snapshot layout is the context layout in
+``rtl/include/vdl_ctx.vh``.
