@@ -1,0 +1,187 @@
+Design review
+=============
+
+The architecture plan was reviewed before design work by reviewers who had no part
+in it and were given only the requirements and the plan. Each finding below was
+shown with a failing case, and the plan was changed before the RTL was written. A
+second reading of the plan later added the R rows. The last column names the test
+or run that covers the finding. A test marked *planned* is not in the suite yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 7 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A READ at PSNs 100-103 is followed by a WRITE at 104. The ACK of the WRITE
+       carries cumulative 105 before any READ response arrives, the requester
+       moves UNA to 105 and completes the READ with no data, and a lost response
+       is never asked for again.
+     - high
+     - An awaited READ-response mask in the context. UNA never passes a READ PSN
+       whose response has not arrived, and only responses clear those bits.
+     - Message model (``make model``); top-level READ tests, *planned*
+   * - DR-2
+     - QP A frees pool block 17 with bits set, QP B allocates it within the
+       pipeline depth, reads the stale bits, and jumps EPSN over PSNs it never
+       received.
+     - high
+     - An allocating op writes the block as zeros plus its own mark. A freed block
+       returns to the free list only after the freeing op's write-back, and every
+       free is a context op.
+     - Pipeline model (``make model``); ``vdl_ctx`` unit test, two QPs on one
+       block
+   * - DR-3
+     - The payload read of a SEND's last packet returns SLVERR and the peer
+       completes the SEND with wrong data under a valid CRC.
+     - high
+     - The read error travels with the beats. The packet leaves with an inverted
+       CRC-32 and the QP moves to error.
+     - ``vdl_txb`` unit test; top-level ``write_read_error``
+   * - DR-4
+     - Modify QP changes the MTU mid-WRITE and a retransmission computes its
+       offset with the new MTU. Changing class with a pool block held leaks the
+       block.
+     - high
+     - MTU, class, PD and CQs change only in RESET or INIT. Loss mode and limits
+       may change in RTS and clear the recovery state. Anything else is refused.
+     - ``vdl_ctx`` unit test (modify rules); top-level modify tests, *planned*
+   * - DR-5
+     - Frames arrive in the first cycles after a core reset and run receive ops
+       on entries the init sweep has not cleared.
+     - high
+     - The init sweep is the only context client. Until it ends, frames are
+       dropped and counted, commands and doorbells are held, and the scheduler
+       and timers are idle.
+     - ``vdl_rxp`` unit test (drops before init); top-level ``reset_mid_traffic``
+   * - DR-6
+     - WRITE PSN 10 is lost and SEND PSN 11 placed. The retransmitted 10 moves
+       EPSN to 12 and the SEND's CQE is written while 10's data is still in
+       flight.
+     - high
+     - Each receive completion is fenced with the write sequence number taken
+       after the write of the packet that moved EPSN past it.
+     - ``vdl_dma`` unit test (fences); top-level tests with long write-response
+       latency
+   * - DR-7
+     - The last packet of the last WRITE is lost. The RTO marks it, but with no
+       new work the scheduler never picks the QP and it fails with retry
+       exceeded.
+     - high
+     - A QP is ready when a retransmission or READ response is prepared, or a new
+       packet is prepared and its window is open.
+     - ``vdl_sched`` unit test; top-level tail-drop tests, *planned*
+   * - DR-8
+     - In bitmap mode a hole's retransmission leaves later than one SRTT after
+       the round began, so the next ACKs still show the hole and it is sent
+       twice.
+     - high
+     - A new round opens only on an ACK whose echo timestamp is not older than
+       the previous round's last retransmission. Packets are stamped at the
+       transmit op.
+     - Target 4 run, *planned*
+   * - DR-9
+     - A 10 % class answering large READs takes every reserved slot and about
+       half the line.
+     - high
+     - A READ response takes the reserved slot only while its class has deficit,
+       and is charged to its class.
+     - ``vdl_sched`` unit test; target 2 run with READs, *planned*
+   * - DR-10
+     - A 1 MB WRITE with 4 KB pages misses the translation cache on every packet
+       at both ends, so goodput falls far below 95 Gb/s.
+     - high
+     - Line-sized cache entries with next-line prefetch per stream, transmit
+       translation before the QP is offered, non-blocking receive misses.
+     - ``vdl_mpt`` unit test; target 1 run
+   * - DR-11
+     - Minimum classes earned time credit with shares summing to 100 %, so any
+       uncharged wire use leaves the split to the tie-break.
+     - high
+     - Weighted DRR over classes on the bytes actually sent. A time-based bucket
+       only for exact classes.
+     - ``vdl_sched`` unit test (class shares); target 2 run, *planned*
+   * - DR-12
+     - A 32 KB read reorder buffer covers only about 650 cycles of host latency
+       at line rate.
+     - medium
+     - 64 KB reorder buffer with a 48 KB transmit-payload quota. Target runs state
+       their latency bound.
+     - ``vdl_dma`` unit test; target 1 run at 1,000 cycles
+   * - DR-13
+     - A lossy QP's retransmissions wait on WQE re-reads and translation misses
+       in the one ordered transmit stream and idle the line for every class.
+     - high
+     - Retransmissions are prepared before the QP is offered.
+     - Target 3 run, *planned*
+   * - DR-14
+     - An ACK queue that drops when full also drops NAKs, and a lost
+       remote-access NAK ends as retry exceeded.
+     - medium
+     - A per-QP ACK-pending flag and a FIFO that holds each QP once. ACKs and NAKs
+       are built from the context when sent.
+     - Top-level many-QP ACK test, *planned*
+   * - DR-15
+     - A toggle handshake for the snapshot makes a phantom request after a TAP
+       reset, and a core reset returns reset data as a snapshot.
+     - medium
+     - Four-phase level handshake. Each side returns to idle when the other's
+       level falls.
+     - TAP reset tests, *planned*
+   * - DR-16
+     - A READ request of 16 responses sent at UNA+120 puts responses outside the
+       window.
+     - medium
+     - READ requests are clipped to the window.
+     - Testbench window checker on every packet
+   * - DR-17
+     - Nothing cleared the retry count on progress, so recovered timeouts add up
+       until a healthy QP fails.
+     - medium
+     - An ACK that advances UNA clears the retry count and backoff.
+     - ``vdl_ctx`` unit test; long lossy run, *planned*
+   * - DR-18
+     - A protection failure on a duplicate packet moved a healthy QP to error.
+     - medium
+     - The check result is an operand of the receive op. Only an expected or ahead
+       packet turns a failure into a NAK and an error.
+     - ``vdl_ctx`` unit test
+   * - R-1
+     - A region is rewritten to new pages while its old translation is cached, so
+       a later WRITE lands in memory that software has freed.
+     - high
+     - WRITE_REGION completes only after the region's cached lines are discarded
+       and its page-list reads have finished. Packets checked before the command
+       may still use the old entry, which the specification states.
+     - ``vdl_mpt`` unit test (rewrite with misses pending)
+   * - R-2
+     - A delayed READ request whose range straddles EPSN is taken as a duplicate,
+       executed without moving EPSN, and the QP never recovers.
+     - high
+     - A READ request that starts before EPSN and ends at or after it is handled
+       as expected and moves EPSN past its end.
+     - Message model (``make model``); ``vdl_ctx`` unit test
+   * - R-3
+     - With 256 active QPs every packet misses the 64-entry translation cache and
+       eight outstanding misses carry only 28 % of line rate.
+     - high
+     - Per-QP current and next page translations in RAM behind the cache. Not
+       built yet, listed as a known issue.
+     - Target 2 run, *planned*
+   * - R-4
+     - Class reservations ignored the two pool banks, so a lossy class can take
+       every even block and another class's reserved packet is dropped.
+     - medium
+     - Reservations, limits and free counts are kept per bank.
+     - ``vdl_ctx`` unit test (pool per bank)
+   * - R-5
+     - READ responses in the reserved slot ignore DRR between QPs, so one QP takes
+       most of its class's share.
+     - medium
+     - A READ response takes the reserved slot only while its QP also has deficit
+       in the current round.
+     - ``vdl_sched`` unit test, *planned*
