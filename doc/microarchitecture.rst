@@ -112,7 +112,9 @@ grant it issues the context op, then the payload read (one DMA request per
 physical segment) and then the descriptor to ``vdl_txb``, so descriptors and
 payload data reach ``vdl_txb`` in the same order. The descriptor gives the payload
 length, the number of segments (0, 1 or 2) and the length of the first segment.
-The start offset of each segment is its physical address modulo 64. ``vdl_txb``
+The start offset of each segment is its physical address modulo 64, which
+``vdl_sq`` puts in bits 5:0 of the payload read tag. ``vdl_dma`` returns the tag
+with every beat, so ``vdl_txb`` finds each segment's first byte. ``vdl_txb``
 takes its path fields (destination MAC and IP, UDP source port, remote QPN) from
 its own table, written from ``host_qp_wr_*``.
 
