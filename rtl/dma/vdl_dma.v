@@ -1,0 +1,457 @@
+// DMA engine: the host memory AXI4 master shared by every unit.
+// Reads from four clients are tagged with ARIDs and land in a reorder buffer, from which each
+// client gets its data back in request order. Writes from two clients are aligned, strobed and
+// split at 4 KB on one AWID, and counted complete as their responses return in order. Every
+// read or write error is queued for the context, which moves the owning queue pair to error.
+module vdl_dma (
+    clk,
+    rst_n,
+    m_axi_rready,
+    m_axi_rvalid,
+    m_axi_rlast,
+    m_axi_rresp,
+    m_axi_rdata,
+    m_axi_rid,
+    m_axi_arready,
+    m_axi_arvalid,
+    m_axi_arburst,
+    m_axi_arsize,
+    m_axi_arlen,
+    m_axi_araddr,
+    m_axi_arid,
+    m_axi_bready,
+    m_axi_bvalid,
+    m_axi_bresp,
+    m_axi_bid,
+    m_axi_wready,
+    m_axi_wvalid,
+    m_axi_wlast,
+    m_axi_wstrb,
+    m_axi_wdata,
+    m_axi_awready,
+    m_axi_awvalid,
+    m_axi_awburst,
+    m_axi_awsize,
+    m_axi_awlen,
+    m_axi_awaddr,
+    m_axi_awid,
+    dma_ctx_err_valid,
+    dma_ctx_err_qpn,
+    dma_ctx_err_cause,
+    ctx_dma_err_ready,
+    sq_dma_wqe_valid,
+    sq_dma_wqe_addr,
+    sq_dma_wqe_len,
+    sq_dma_wqe_qpn,
+    sq_dma_wqe_tag,
+    dma_sq_wqe_ready,
+    dma_sq_wqe_rd_valid,
+    dma_sq_wqe_rd_data,
+    dma_sq_wqe_rd_first,
+    dma_sq_wqe_rd_last,
+    dma_sq_wqe_rd_err,
+    dma_sq_wqe_rd_tag,
+    sq_dma_wqe_rd_ready,
+    sq_dma_pl_valid,
+    sq_dma_pl_addr,
+    sq_dma_pl_len,
+    sq_dma_pl_qpn,
+    sq_dma_pl_tag,
+    dma_sq_pl_ready,
+    dma_txb_pl_rd_valid,
+    dma_txb_pl_rd_data,
+    dma_txb_pl_rd_first,
+    dma_txb_pl_rd_last,
+    dma_txb_pl_rd_err,
+    dma_txb_pl_rd_tag,
+    txb_dma_pl_rd_ready,
+    rxo_dma_rwqe_valid,
+    rxo_dma_rwqe_addr,
+    rxo_dma_rwqe_len,
+    rxo_dma_rwqe_qpn,
+    rxo_dma_rwqe_tag,
+    dma_rxo_rwqe_ready,
+    dma_rxo_rwqe_rd_valid,
+    dma_rxo_rwqe_rd_data,
+    dma_rxo_rwqe_rd_first,
+    dma_rxo_rwqe_rd_last,
+    dma_rxo_rwqe_rd_err,
+    dma_rxo_rwqe_rd_tag,
+    rxo_dma_rwqe_rd_ready,
+    mpt_dma_pgl_valid,
+    mpt_dma_pgl_addr,
+    mpt_dma_pgl_len,
+    mpt_dma_pgl_qpn,
+    mpt_dma_pgl_tag,
+    dma_mpt_pgl_ready,
+    dma_mpt_pgl_rd_valid,
+    dma_mpt_pgl_rd_data,
+    dma_mpt_pgl_rd_first,
+    dma_mpt_pgl_rd_last,
+    dma_mpt_pgl_rd_err,
+    dma_mpt_pgl_rd_tag,
+    mpt_dma_pgl_rd_ready,
+    rxo_dma_pw_valid,
+    rxo_dma_pw_addr,
+    rxo_dma_pw_len,
+    rxo_dma_pw_qpn,
+    dma_rxo_pw_ready,
+    dma_rxo_pw_seq,
+    rxo_dma_pw_data_valid,
+    rxo_dma_pw_data,
+    rxo_dma_pw_data_last,
+    dma_rxo_pw_data_ready,
+    host_dma_cw_valid,
+    host_dma_cw_addr,
+    host_dma_cw_len,
+    host_dma_cw_qpn,
+    dma_host_cw_ready,
+    dma_host_cw_seq,
+    host_dma_cw_data_valid,
+    host_dma_cw_data,
+    host_dma_cw_data_last,
+    dma_host_cw_data_ready,
+    dma_wr_done_seq
+);
+
+  // The shared include files hold every project constant, and a module uses few of them.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vdl_params.vh"
+  `include "vdl_wire.vh"
+  `include "vdl_regs.vh"
+  `include "vdl_host_fmt.vh"
+  `include "vdl_ctx.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+
+  // Top-level ports
+  output wire m_axi_rready;
+  input wire m_axi_rvalid;
+  input wire m_axi_rlast;
+  input wire [2-1:0] m_axi_rresp;
+  input wire [VDL_DATA_W-1:0] m_axi_rdata;
+  input wire [VDL_AXI_ID_W-1:0] m_axi_rid;
+  input wire m_axi_arready;
+  output wire m_axi_arvalid;
+  output wire [2-1:0] m_axi_arburst;
+  output wire [3-1:0] m_axi_arsize;
+  output wire [VDL_AXI_LEN_W-1:0] m_axi_arlen;
+  output wire [VDL_ADDR_W-1:0] m_axi_araddr;
+  output wire [VDL_AXI_ID_W-1:0] m_axi_arid;
+  output wire m_axi_bready;
+  input wire m_axi_bvalid;
+  input wire [2-1:0] m_axi_bresp;
+  // Every write uses AWID zero, so BID carries nothing.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [VDL_AXI_ID_W-1:0] m_axi_bid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire m_axi_wready;
+  output wire m_axi_wvalid;
+  output wire m_axi_wlast;
+  output wire [VDL_KEEP_W-1:0] m_axi_wstrb;
+  output wire [VDL_DATA_W-1:0] m_axi_wdata;
+  input wire m_axi_awready;
+  output wire m_axi_awvalid;
+  output wire [2-1:0] m_axi_awburst;
+  output wire [3-1:0] m_axi_awsize;
+  output wire [VDL_AXI_LEN_W-1:0] m_axi_awlen;
+  output wire [VDL_ADDR_W-1:0] m_axi_awaddr;
+  output wire [VDL_AXI_ID_W-1:0] m_axi_awid;
+
+  // Error requests
+  output wire dma_ctx_err_valid;
+  output wire [VDL_QPN_W-1:0] dma_ctx_err_qpn;
+  output wire [VDL_ST_W-1:0] dma_ctx_err_cause;
+  input wire ctx_dma_err_ready;
+
+  // WQE fetch
+  input wire sq_dma_wqe_valid;
+  input wire [VDL_ADDR_W-1:0] sq_dma_wqe_addr;
+  input wire [VDL_DMA_LEN_W-1:0] sq_dma_wqe_len;
+  input wire [VDL_QPN_W-1:0] sq_dma_wqe_qpn;
+  input wire [VDL_TAG_W-1:0] sq_dma_wqe_tag;
+  output wire dma_sq_wqe_ready;
+  output wire dma_sq_wqe_rd_valid;
+  output wire [VDL_DATA_W-1:0] dma_sq_wqe_rd_data;
+  output wire dma_sq_wqe_rd_first;
+  output wire dma_sq_wqe_rd_last;
+  output wire dma_sq_wqe_rd_err;
+  output wire [VDL_TAG_W-1:0] dma_sq_wqe_rd_tag;
+  input wire sq_dma_wqe_rd_ready;
+
+  // Payload reads
+  input wire sq_dma_pl_valid;
+  input wire [VDL_ADDR_W-1:0] sq_dma_pl_addr;
+  input wire [VDL_DMA_LEN_W-1:0] sq_dma_pl_len;
+  input wire [VDL_QPN_W-1:0] sq_dma_pl_qpn;
+  input wire [VDL_TAG_W-1:0] sq_dma_pl_tag;
+  output wire dma_sq_pl_ready;
+  output wire dma_txb_pl_rd_valid;
+  output wire [VDL_DATA_W-1:0] dma_txb_pl_rd_data;
+  output wire dma_txb_pl_rd_first;
+  output wire dma_txb_pl_rd_last;
+  output wire dma_txb_pl_rd_err;
+  output wire [VDL_TAG_W-1:0] dma_txb_pl_rd_tag;
+  input wire txb_dma_pl_rd_ready;
+
+  // Receive WQE fetch
+  input wire rxo_dma_rwqe_valid;
+  input wire [VDL_ADDR_W-1:0] rxo_dma_rwqe_addr;
+  input wire [VDL_DMA_LEN_W-1:0] rxo_dma_rwqe_len;
+  input wire [VDL_QPN_W-1:0] rxo_dma_rwqe_qpn;
+  input wire [VDL_TAG_W-1:0] rxo_dma_rwqe_tag;
+  output wire dma_rxo_rwqe_ready;
+  output wire dma_rxo_rwqe_rd_valid;
+  output wire [VDL_DATA_W-1:0] dma_rxo_rwqe_rd_data;
+  output wire dma_rxo_rwqe_rd_first;
+  output wire dma_rxo_rwqe_rd_last;
+  output wire dma_rxo_rwqe_rd_err;
+  output wire [VDL_TAG_W-1:0] dma_rxo_rwqe_rd_tag;
+  input wire rxo_dma_rwqe_rd_ready;
+
+  // Page-list reads
+  input wire mpt_dma_pgl_valid;
+  input wire [VDL_ADDR_W-1:0] mpt_dma_pgl_addr;
+  input wire [VDL_DMA_LEN_W-1:0] mpt_dma_pgl_len;
+  input wire [VDL_QPN_W-1:0] mpt_dma_pgl_qpn;
+  input wire [VDL_TAG_W-1:0] mpt_dma_pgl_tag;
+  output wire dma_mpt_pgl_ready;
+  output wire dma_mpt_pgl_rd_valid;
+  output wire [VDL_DATA_W-1:0] dma_mpt_pgl_rd_data;
+  output wire dma_mpt_pgl_rd_first;
+  output wire dma_mpt_pgl_rd_last;
+  output wire dma_mpt_pgl_rd_err;
+  output wire [VDL_TAG_W-1:0] dma_mpt_pgl_rd_tag;
+  input wire mpt_dma_pgl_rd_ready;
+
+  // Placement writes
+  input wire rxo_dma_pw_valid;
+  input wire [VDL_ADDR_W-1:0] rxo_dma_pw_addr;
+  input wire [VDL_DMA_LEN_W-1:0] rxo_dma_pw_len;
+  input wire [VDL_QPN_W-1:0] rxo_dma_pw_qpn;
+  output wire dma_rxo_pw_ready;
+  output wire [VDL_WSEQ_W-1:0] dma_rxo_pw_seq;
+  input wire rxo_dma_pw_data_valid;
+  input wire [VDL_DATA_W-1:0] rxo_dma_pw_data;
+  // The beat count comes from the length, so the last flags are only checked by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire rxo_dma_pw_data_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire dma_rxo_pw_data_ready;
+
+  // CQE writes
+  input wire host_dma_cw_valid;
+  input wire [VDL_ADDR_W-1:0] host_dma_cw_addr;
+  input wire [VDL_DMA_LEN_W-1:0] host_dma_cw_len;
+  input wire [VDL_QPN_W-1:0] host_dma_cw_qpn;
+  output wire dma_host_cw_ready;
+  output wire [VDL_WSEQ_W-1:0] dma_host_cw_seq;
+  input wire host_dma_cw_data_valid;
+  input wire [VDL_DATA_W-1:0] host_dma_cw_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire host_dma_cw_data_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire dma_host_cw_data_ready;
+
+  // Write fence
+  output wire [VDL_WSEQ_W-1:0] dma_wr_done_seq;
+
+
+  // Read clients: WQE fetch, transmit payload, receive WQE fetch, page-list reads. Each client
+  // owns a range of ARIDs and a ring of reorder-buffer beats, and the ranges rise with the
+  // client number. Payload gets 48 KB, and every other ring holds at least one 65-beat request.
+  localparam NUM_RD_CLIENT = 4;
+  localparam [4*6-1:0] VDL_DMA_TAG_BASE = {6'd56, 6'd48, 6'd8, 6'd0};
+  localparam [4*7-1:0] VDL_DMA_TAG_COUNT = {7'd8, 7'd8, 7'd40, 7'd8};
+  localparam [4*10-1:0] VDL_DMA_ROB_BASE = {10'd944, 10'd864, 10'd96, 10'd0};
+  localparam [4*11-1:0] VDL_DMA_ROB_SIZE = {11'd80, 11'd80, 11'd768, 11'd96};
+
+  localparam [1:0] AXI_BURST_INCR = 2'b01;
+  localparam [2:0] AXI_SIZE_64 = 3'd6;
+
+  wire alloc_valid;
+  wire [VDL_AXI_ID_W-1:0] alloc_id;
+  wire [9:0] alloc_wptr;
+  wire [6:0] alloc_beats_m1;
+  wire [VDL_QPN_W-1:0] alloc_qpn;
+  wire [VDL_TAG_W-1:0] alloc_tag;
+  wire [NUM_RD_CLIENT-1:0] free_beat;
+  wire [NUM_RD_CLIENT-1:0] free_id;
+
+  wire [NUM_RD_CLIENT-1:0] rd_valid;
+  wire [NUM_RD_CLIENT-1:0] rd_ready;
+  wire [NUM_RD_CLIENT*VDL_DATA_W-1:0] rd_data;
+  wire [NUM_RD_CLIENT-1:0] rd_first;
+  wire [NUM_RD_CLIENT-1:0] rd_last;
+  wire [NUM_RD_CLIENT-1:0] rd_err;
+  wire [NUM_RD_CLIENT*VDL_TAG_W-1:0] rd_tag;
+  wire [NUM_RD_CLIENT-1:0] req_ready;
+
+  wire rd_err_valid;
+  wire rd_err_ready;
+  wire [VDL_QPN_W-1:0] rd_err_qpn;
+  wire wr_err_valid;
+  wire wr_err_ready;
+  wire [VDL_QPN_W-1:0] wr_err_qpn;
+  wire [VDL_WSEQ_W-1:0] wr_seq;
+
+  reg err_valid;
+  reg [VDL_QPN_W-1:0] err_qpn;
+  reg err_prefer_write;
+  wire err_load;
+  wire err_take_write;
+
+  // Read issue
+  vdl_dma_rd #(
+      .TAG_BASE (VDL_DMA_TAG_BASE),
+      .TAG_COUNT(VDL_DMA_TAG_COUNT),
+      .ROB_BASE (VDL_DMA_ROB_BASE),
+      .ROB_SIZE (VDL_DMA_ROB_SIZE)
+  ) u_rd (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .req_valid     ({mpt_dma_pgl_valid, rxo_dma_rwqe_valid, sq_dma_pl_valid, sq_dma_wqe_valid}),
+      .req_ready     (req_ready),
+      .req_addr      ({mpt_dma_pgl_addr, rxo_dma_rwqe_addr, sq_dma_pl_addr, sq_dma_wqe_addr}),
+      .req_len       ({mpt_dma_pgl_len, rxo_dma_rwqe_len, sq_dma_pl_len, sq_dma_wqe_len}),
+      .req_qpn       ({mpt_dma_pgl_qpn, rxo_dma_rwqe_qpn, sq_dma_pl_qpn, sq_dma_wqe_qpn}),
+      .req_tag       ({mpt_dma_pgl_tag, rxo_dma_rwqe_tag, sq_dma_pl_tag, sq_dma_wqe_tag}),
+      .alloc_valid   (alloc_valid),
+      .alloc_id      (alloc_id),
+      .alloc_wptr    (alloc_wptr),
+      .alloc_beats_m1(alloc_beats_m1),
+      .alloc_qpn     (alloc_qpn),
+      .alloc_tag     (alloc_tag),
+      .free_beat     (free_beat),
+      .free_id       (free_id),
+      .ar_valid      (m_axi_arvalid),
+      .ar_ready      (m_axi_arready),
+      .ar_addr       (m_axi_araddr),
+      .ar_len        (m_axi_arlen),
+      .ar_id         (m_axi_arid)
+  );
+
+  assign {dma_mpt_pgl_ready, dma_rxo_rwqe_ready, dma_sq_pl_ready, dma_sq_wqe_ready} = req_ready;
+  assign m_axi_arburst = m_axi_arvalid ? AXI_BURST_INCR : 2'b00;
+  assign m_axi_arsize = m_axi_arvalid ? AXI_SIZE_64 : 3'd0;
+
+  // Reorder buffer and return
+  vdl_dma_rob #(
+      .TAG_BASE (VDL_DMA_TAG_BASE),
+      .TAG_COUNT(VDL_DMA_TAG_COUNT),
+      .ROB_BASE (VDL_DMA_ROB_BASE),
+      .ROB_SIZE (VDL_DMA_ROB_SIZE)
+  ) u_rob (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .alloc_valid   (alloc_valid),
+      .alloc_id      (alloc_id),
+      .alloc_wptr    (alloc_wptr),
+      .alloc_beats_m1(alloc_beats_m1),
+      .alloc_qpn     (alloc_qpn),
+      .alloc_tag     (alloc_tag),
+      .free_beat     (free_beat),
+      .free_id       (free_id),
+      .r_valid       (m_axi_rvalid),
+      .r_ready       (m_axi_rready),
+      .r_id          (m_axi_rid),
+      .r_data        (m_axi_rdata),
+      .r_resp        (m_axi_rresp),
+      .r_last        (m_axi_rlast),
+      .rd_valid      (rd_valid),
+      .rd_ready      (rd_ready),
+      .rd_data       (rd_data),
+      .rd_first      (rd_first),
+      .rd_last       (rd_last),
+      .rd_err        (rd_err),
+      .rd_tag        (rd_tag),
+      .err_valid     (rd_err_valid),
+      .err_ready     (rd_err_ready),
+      .err_qpn       (rd_err_qpn)
+  );
+
+  assign rd_ready = {
+    mpt_dma_pgl_rd_ready, rxo_dma_rwqe_rd_ready, txb_dma_pl_rd_ready, sq_dma_wqe_rd_ready
+  };
+  assign {dma_mpt_pgl_rd_valid, dma_rxo_rwqe_rd_valid, dma_txb_pl_rd_valid, dma_sq_wqe_rd_valid} =
+      rd_valid;
+  assign {dma_mpt_pgl_rd_data, dma_rxo_rwqe_rd_data, dma_txb_pl_rd_data, dma_sq_wqe_rd_data} =
+      rd_data;
+  assign {dma_mpt_pgl_rd_first, dma_rxo_rwqe_rd_first, dma_txb_pl_rd_first, dma_sq_wqe_rd_first} =
+      rd_first;
+  assign {dma_mpt_pgl_rd_last, dma_rxo_rwqe_rd_last, dma_txb_pl_rd_last, dma_sq_wqe_rd_last} =
+      rd_last;
+  assign {dma_mpt_pgl_rd_err, dma_rxo_rwqe_rd_err, dma_txb_pl_rd_err, dma_sq_wqe_rd_err} = rd_err;
+  assign {dma_mpt_pgl_rd_tag, dma_rxo_rwqe_rd_tag, dma_txb_pl_rd_tag, dma_sq_wqe_rd_tag} = rd_tag;
+
+  // Write path
+  vdl_dma_wr u_wr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pw_valid     (rxo_dma_pw_valid),
+      .pw_ready     (dma_rxo_pw_ready),
+      .pw_addr      (rxo_dma_pw_addr),
+      .pw_len       (rxo_dma_pw_len),
+      .pw_qpn       (rxo_dma_pw_qpn),
+      .pw_data_valid(rxo_dma_pw_data_valid),
+      .pw_data      (rxo_dma_pw_data),
+      .pw_data_ready(dma_rxo_pw_data_ready),
+      .cw_valid     (host_dma_cw_valid),
+      .cw_ready     (dma_host_cw_ready),
+      .cw_addr      (host_dma_cw_addr),
+      .cw_len       (host_dma_cw_len),
+      .cw_qpn       (host_dma_cw_qpn),
+      .cw_data_valid(host_dma_cw_data_valid),
+      .cw_data      (host_dma_cw_data),
+      .cw_data_ready(dma_host_cw_data_ready),
+      .seq          (wr_seq),
+      .done_seq     (dma_wr_done_seq),
+      .aw_valid     (m_axi_awvalid),
+      .aw_ready     (m_axi_awready),
+      .aw_addr      (m_axi_awaddr),
+      .aw_len       (m_axi_awlen),
+      .w_valid      (m_axi_wvalid),
+      .w_ready      (m_axi_wready),
+      .w_data       (m_axi_wdata),
+      .w_strb       (m_axi_wstrb),
+      .w_last       (m_axi_wlast),
+      .b_valid      (m_axi_bvalid),
+      .b_ready      (m_axi_bready),
+      .b_resp       (m_axi_bresp),
+      .err_valid    (wr_err_valid),
+      .err_ready    (wr_err_ready),
+      .err_qpn      (wr_err_qpn)
+  );
+
+  assign dma_rxo_pw_seq = wr_seq;
+  assign dma_host_cw_seq = wr_seq;
+  assign m_axi_awid = {VDL_AXI_ID_W{1'b0}};
+  assign m_axi_awburst = m_axi_awvalid ? AXI_BURST_INCR : 2'b00;
+  assign m_axi_awsize = m_axi_awvalid ? AXI_SIZE_64 : 3'd0;
+
+  // Error requests
+  // Read and write errors take turns when both are waiting.
+  assign err_load = !err_valid || ctx_dma_err_ready;
+  assign err_take_write = wr_err_valid && (err_prefer_write || !rd_err_valid);
+  assign rd_err_ready = err_load && !err_take_write;
+  assign wr_err_ready = err_load && err_take_write;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid        <= 1'b0;
+      err_qpn          <= {VDL_QPN_W{1'b0}};
+      err_prefer_write <= 1'b0;
+    end else if (err_load) begin
+      err_valid <= rd_err_valid || wr_err_valid;
+      err_qpn   <= err_take_write ? wr_err_qpn : rd_err_qpn;
+      if (rd_err_valid && wr_err_valid) err_prefer_write <= !err_take_write;
+    end
+  end
+
+  assign dma_ctx_err_valid = err_valid;
+  assign dma_ctx_err_qpn   = err_qpn & {VDL_QPN_W{err_valid}};
+  assign dma_ctx_err_cause = err_valid ? VDL_ST_AXI_ERROR : {VDL_ST_W{1'b0}};
+
+endmodule

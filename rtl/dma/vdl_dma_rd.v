@@ -1,0 +1,265 @@
+// Read issue for the four DMA read clients.
+// Each client request is held in a register slice until its client has a free ARID and enough
+// reorder-buffer beats under its own quota, then one request per cycle is granted round robin.
+// A grant takes the client's next ARID and the next beats of its ring in the reorder buffer,
+// both in request order, so the return side frees them in the same order.
+module vdl_dma_rd #(
+    parameter [ 4*6-1:0] TAG_BASE  = 24'd0,
+    parameter [ 4*7-1:0] TAG_COUNT = 28'd0,
+    parameter [4*10-1:0] ROB_BASE  = 40'd0,
+    parameter [4*11-1:0] ROB_SIZE  = 44'd0
+) (
+    clk,
+    rst_n,
+    req_valid,
+    req_ready,
+    req_addr,
+    req_len,
+    req_qpn,
+    req_tag,
+    alloc_valid,
+    alloc_id,
+    alloc_wptr,
+    alloc_beats_m1,
+    alloc_qpn,
+    alloc_tag,
+    free_beat,
+    free_id,
+    ar_valid,
+    ar_ready,
+    ar_addr,
+    ar_len,
+    ar_id
+);
+
+  // The shared include files hold every project constant, and a module uses few of them.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vdl_params.vh"
+  `include "vdl_wire.vh"
+  `include "vdl_regs.vh"
+  `include "vdl_host_fmt.vh"
+  `include "vdl_ctx.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam NUM_CLIENT = 4;
+  localparam CLIENT_W = 2;
+  localparam LINE_W = VDL_ADDR_W - 6;
+  localparam BEATS_W = 7;
+  localparam BURST_W = 6;
+  localparam ROB_ADDR_W = 10;
+  localparam FREE_BEATS_W = 11;
+  localparam FREE_TAGS_W = 7;
+  localparam ID_W = VDL_AXI_ID_W;
+  localparam HOLD_W = LINE_W + BEATS_W + BURST_W + 1 + VDL_QPN_W + VDL_TAG_W;
+  localparam ARQ_W = LINE_W + BEATS_W + BURST_W + 1 + ID_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [NUM_CLIENT-1:0] req_valid;
+  output wire [NUM_CLIENT-1:0] req_ready;
+  input wire [NUM_CLIENT*VDL_ADDR_W-1:0] req_addr;
+  input wire [NUM_CLIENT*VDL_DMA_LEN_W-1:0] req_len;
+  input wire [NUM_CLIENT*VDL_QPN_W-1:0] req_qpn;
+  input wire [NUM_CLIENT*VDL_TAG_W-1:0] req_tag;
+
+  output wire alloc_valid;
+  output wire [ID_W-1:0] alloc_id;
+  output wire [ROB_ADDR_W-1:0] alloc_wptr;
+  output wire [BEATS_W-1:0] alloc_beats_m1;
+  output wire [VDL_QPN_W-1:0] alloc_qpn;
+  output wire [VDL_TAG_W-1:0] alloc_tag;
+
+  input wire [NUM_CLIENT-1:0] free_beat;
+  input wire [NUM_CLIENT-1:0] free_id;
+
+  output wire ar_valid;
+  input wire ar_ready;
+  output wire [VDL_ADDR_W-1:0] ar_addr;
+  output wire [VDL_AXI_LEN_W-1:0] ar_len;
+  output wire [ID_W-1:0] ar_id;
+
+  wire [NUM_CLIENT-1:0] hold_valid;
+  wire [NUM_CLIENT-1:0] hold_ready;
+  wire [NUM_CLIENT*HOLD_W-1:0] hold_data;
+  wire [NUM_CLIENT-1:0] client_ok;
+  wire [NUM_CLIENT-1:0] grant;
+  wire [CLIENT_W-1:0] grant_index;
+  wire [NUM_CLIENT*ID_W-1:0] next_id_bus;
+  wire [NUM_CLIENT*ROB_ADDR_W-1:0] alloc_ptr_bus;
+  wire arq_in_ready;
+  wire arq_out_valid;
+  wire arq_out_ready;
+  wire [ARQ_W-1:0] arq_out_data;
+  wire [HOLD_W-1:0] grant_hold;
+  wire [LINE_W-1:0] grant_line;
+  wire [BEATS_W-1:0] grant_beats_m1;
+  wire [BURST_W-1:0] grant_first_m1;
+  wire grant_cross;
+  wire [VDL_QPN_W-1:0] grant_qpn;
+  wire [VDL_TAG_W-1:0] grant_tag;
+  wire [ID_W-1:0] grant_id;
+
+  genvar client;
+  generate
+    for (client = 0; client < NUM_CLIENT; client = client + 1) begin : g_client
+      localparam [ID_W-1:0] FIRST_ID = TAG_BASE[client*ID_W+:ID_W];
+      localparam [FREE_TAGS_W-1:0] ID_COUNT = TAG_COUNT[client*FREE_TAGS_W+:FREE_TAGS_W];
+      localparam [ID_W-1:0] LAST_ID = FIRST_ID + ID_COUNT[ID_W-1:0] - 1'b1;
+      localparam [ROB_ADDR_W-1:0] RING_BASE = ROB_BASE[client*ROB_ADDR_W+:ROB_ADDR_W];
+      localparam [FREE_BEATS_W-1:0] RING_SIZE = ROB_SIZE[client*FREE_BEATS_W+:FREE_BEATS_W];
+      localparam [FREE_BEATS_W-1:0] RING_END = {1'b0, RING_BASE} + RING_SIZE;
+
+      wire [VDL_ADDR_W-1:0] addr;
+      wire [VDL_DMA_LEN_W-1:0] len;
+      // Only the line of the last byte matters to a read.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [VDL_DMA_LEN_W-1:0] end_offset;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [BEATS_W-1:0] beats_m1;
+      wire page_cross;
+      wire [BURST_W-1:0] first_m1;
+      wire [BEATS_W-1:0] hold_beats_m1;
+      wire [FREE_BEATS_W-1:0] ptr_sum;
+      // The wrapped pointer always fits the buffer address.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [FREE_BEATS_W-1:0] ptr_wrapped;
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg [ROB_ADDR_W-1:0] alloc_ptr;
+      reg [ID_W-1:0] next_id;
+      reg [FREE_TAGS_W-1:0] free_tags;
+      reg [FREE_BEATS_W-1:0] free_beats;
+
+      // Beat count and 4 KB split
+      assign addr = req_addr[client*VDL_ADDR_W+:VDL_ADDR_W];
+      assign len = req_len[client*VDL_DMA_LEN_W+:VDL_DMA_LEN_W];
+      assign end_offset = {1'b0, addr[11:0]} + len - 1'b1;
+      assign beats_m1 = end_offset[12:6] - {1'b0, addr[11:6]};
+      assign page_cross = end_offset[12];
+      assign first_m1 = page_cross ? ~addr[11:6] : beats_m1[BURST_W-1:0];
+
+      vdl_skid #(
+          .WIDTH(HOLD_W)
+      ) u_hold (
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid(req_valid[client]),
+          .in_ready(req_ready[client]),
+          .in_data({
+            addr[VDL_ADDR_W-1:6],
+            beats_m1,
+            first_m1,
+            page_cross,
+            req_qpn[client*VDL_QPN_W+:VDL_QPN_W],
+            req_tag[client*VDL_TAG_W+:VDL_TAG_W]
+          }),
+          .out_valid(hold_valid[client]),
+          .out_ready(hold_ready[client]),
+          .out_data(hold_data[client*HOLD_W+:HOLD_W])
+      );
+
+      // Quota check
+      assign hold_beats_m1 = hold_data[client*HOLD_W+VDL_QPN_W+VDL_TAG_W+1+BURST_W+:BEATS_W];
+      assign client_ok[client] = hold_valid[client] && free_tags != {FREE_TAGS_W{1'b0}} &&
+          {{(FREE_BEATS_W - BEATS_W) {1'b0}}, hold_beats_m1} < free_beats;
+      assign hold_ready[client] = grant[client];
+
+      // Ring pointers
+      assign ptr_sum = {1'b0, alloc_ptr} + {{(FREE_BEATS_W - BEATS_W) {1'b0}}, hold_beats_m1} +
+          1'b1;
+      assign ptr_wrapped = ptr_sum >= RING_END ? ptr_sum - RING_SIZE : ptr_sum;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          alloc_ptr  <= RING_BASE;
+          next_id    <= FIRST_ID;
+          free_tags  <= ID_COUNT;
+          free_beats <= RING_SIZE;
+        end else begin
+          if (grant[client]) begin
+            alloc_ptr <= ptr_wrapped[ROB_ADDR_W-1:0];
+            next_id   <= next_id == LAST_ID ? FIRST_ID : next_id + 1'b1;
+          end
+          free_tags <= free_tags - {{(FREE_TAGS_W - 1) {1'b0}}, grant[client]} +
+              {{(FREE_TAGS_W - 1) {1'b0}}, free_id[client]};
+          free_beats <= free_beats -
+              (grant[client] ? {{(FREE_BEATS_W - BEATS_W) {1'b0}}, hold_beats_m1} + 1'b1 :
+               {FREE_BEATS_W{1'b0}}) + {{(FREE_BEATS_W - 1) {1'b0}}, free_beat[client]};
+        end
+      end
+
+      assign next_id_bus[client*ID_W+:ID_W] = next_id;
+      assign alloc_ptr_bus[client*ROB_ADDR_W+:ROB_ADDR_W] = alloc_ptr;
+    end
+  endgenerate
+
+  // Client grant
+  vdl_rr_arb #(
+      .N(NUM_CLIENT)
+  ) u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (client_ok & {NUM_CLIENT{arq_in_ready}}),
+      .advance    (alloc_valid),
+      .grant      (grant),
+      .grant_index(grant_index)
+  );
+
+  assign alloc_valid = |grant;
+  assign grant_hold = hold_data[grant_index*HOLD_W+:HOLD_W];
+  assign {grant_line, grant_beats_m1, grant_first_m1, grant_cross, grant_qpn, grant_tag} =
+      grant_hold;
+  assign grant_id = next_id_bus[grant_index*ID_W+:ID_W];
+
+  assign alloc_id = grant_id;
+  assign alloc_wptr = alloc_ptr_bus[grant_index*ROB_ADDR_W+:ROB_ADDR_W];
+  assign alloc_beats_m1 = grant_beats_m1;
+  assign alloc_qpn = grant_qpn;
+  assign alloc_tag = grant_tag;
+
+  // Address queue
+  /* verilator lint_off PINCONNECTEMPTY */
+  vdl_fifo #(
+      .WIDTH (ARQ_W),
+      .DEPTH (2),
+      .ADDR_W(1)
+  ) u_arq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (alloc_valid),
+      .in_ready (arq_in_ready),
+      .in_data  ({grant_line, grant_beats_m1, grant_first_m1, grant_cross, grant_id}),
+      .out_valid(arq_out_valid),
+      .out_ready(arq_out_ready),
+      .out_data (arq_out_data),
+      .count    ()
+  );
+
+  // Both bursts of a request carry its ARID, so their data comes back in order. The load
+  // outputs are left open because only write responses need per-burst tracking.
+  vdl_dma_addr #(
+      .INFO_W(1)
+  ) u_ar (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cmd_valid   (arq_out_valid),
+      .cmd_ready   (arq_out_ready),
+      .cmd_line    (arq_out_data[ARQ_W-1-:LINE_W]),
+      .cmd_beats_m1(arq_out_data[ID_W+1+BURST_W+:BEATS_W]),
+      .cmd_first_m1(arq_out_data[ID_W+1+:BURST_W]),
+      .cmd_cross   (arq_out_data[ID_W]),
+      .cmd_id      (arq_out_data[ID_W-1:0]),
+      .cmd_info    (1'b0),
+      .load_enable (1'b1),
+      .load        (),
+      .load_last   (),
+      .load_info   (),
+      .ax_valid    (ar_valid),
+      .ax_ready    (ar_ready),
+      .ax_addr     (ar_addr),
+      .ax_len      (ar_len),
+      .ax_id       (ar_id)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+endmodule

@@ -1,0 +1,386 @@
+// Read reorder buffer and in-order return to the four read clients.
+// R beats are written at the reorder-buffer address their ARID was given at issue, so data of
+// different ARIDs may arrive in any order. Each client returns its requests in issue order, a
+// request only once all its beats are in, so an error on any beat can be flagged on every beat.
+// One beat per cycle is read for the client chosen round robin among those with a complete
+// head request and room in their output queue.
+module vdl_dma_rob #(
+    parameter [ 4*6-1:0] TAG_BASE  = 24'd0,
+    parameter [ 4*7-1:0] TAG_COUNT = 28'd0,
+    parameter [4*10-1:0] ROB_BASE  = 40'd0,
+    parameter [4*11-1:0] ROB_SIZE  = 44'd0
+) (
+    clk,
+    rst_n,
+    alloc_valid,
+    alloc_id,
+    alloc_wptr,
+    alloc_beats_m1,
+    alloc_qpn,
+    alloc_tag,
+    free_beat,
+    free_id,
+    r_valid,
+    r_ready,
+    r_id,
+    r_data,
+    r_resp,
+    r_last,
+    rd_valid,
+    rd_ready,
+    rd_data,
+    rd_first,
+    rd_last,
+    rd_err,
+    rd_tag,
+    err_valid,
+    err_ready,
+    err_qpn
+);
+
+  // The shared include files hold every project constant, and a module uses few of them.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vdl_params.vh"
+  `include "vdl_wire.vh"
+  `include "vdl_regs.vh"
+  `include "vdl_host_fmt.vh"
+  `include "vdl_ctx.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam NUM_CLIENT = 4;
+  localparam CLIENT_W = 2;
+  localparam BEATS_W = 7;
+  localparam ROB_ADDR_W = 10;
+  localparam ROB_DEPTH = 1024;
+  localparam SIZE_W = 11;
+  localparam ID_W = VDL_AXI_ID_W;
+  localparam NUM_ID = 1 << ID_W;
+  localparam OUT_W = VDL_DATA_W + 3 + VDL_TAG_W;
+  localparam OUT_DEPTH = 4;
+  localparam OUT_ADDR_W = 2;
+  localparam ERR_DEPTH = 8;
+  localparam ERR_ADDR_W = 3;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire alloc_valid;
+  input wire [ID_W-1:0] alloc_id;
+  input wire [ROB_ADDR_W-1:0] alloc_wptr;
+  input wire [BEATS_W-1:0] alloc_beats_m1;
+  input wire [VDL_QPN_W-1:0] alloc_qpn;
+  input wire [VDL_TAG_W-1:0] alloc_tag;
+
+  output wire [NUM_CLIENT-1:0] free_beat;
+  output wire [NUM_CLIENT-1:0] free_id;
+
+  input wire r_valid;
+  output reg r_ready;
+  input wire [ID_W-1:0] r_id;
+  input wire [VDL_DATA_W-1:0] r_data;
+  // OKAY and EXOKAY both count as success, and the burst length is known from the request.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [1:0] r_resp;
+  input wire r_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  output wire [NUM_CLIENT-1:0] rd_valid;
+  input wire [NUM_CLIENT-1:0] rd_ready;
+  output wire [NUM_CLIENT*VDL_DATA_W-1:0] rd_data;
+  output wire [NUM_CLIENT-1:0] rd_first;
+  output wire [NUM_CLIENT-1:0] rd_last;
+  output wire [NUM_CLIENT-1:0] rd_err;
+  output wire [NUM_CLIENT*VDL_TAG_W-1:0] rd_tag;
+
+  output wire err_valid;
+  input wire err_ready;
+  output wire [VDL_QPN_W-1:0] err_qpn;
+
+  // ARID table
+  reg [ROB_ADDR_W-1:0] id_wptr[0:NUM_ID-1];
+  reg [BEATS_W-1:0] id_left[0:NUM_ID-1];
+  reg [BEATS_W-1:0] id_beats_m1[0:NUM_ID-1];
+  reg [VDL_QPN_W-1:0] id_qpn[0:NUM_ID-1];
+  reg [VDL_TAG_W-1:0] id_tag[0:NUM_ID-1];
+  reg [NUM_ID-1:0] id_done;
+  reg [NUM_ID-1:0] id_err;
+
+  reg r_valid_s0;
+  reg [ID_W-1:0] r_id_s0;
+  reg r_err_s0;
+  reg [VDL_DATA_W-1:0] r_data_s0;
+  wire r_take;
+  wire [ROB_ADDR_W-1:0] write_addr;
+  wire [ROB_ADDR_W-1:0] write_addr_next;
+  reg [ROB_ADDR_W-1:0] ring_first;
+  reg [ROB_ADDR_W-1:0] ring_last;
+  wire write_final;
+  wire write_err;
+
+  wire err_push;
+  // Queue full flags are only checked by the bound checker, because the R flow control and the
+  // output credits keep both queues from overflowing.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire err_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ERR_ADDR_W:0] err_count;
+
+  wire [NUM_CLIENT-1:0] ret_ok;
+  wire [NUM_CLIENT-1:0] ret_grant;
+  wire [CLIENT_W-1:0] ret_index;
+  wire ret_valid;
+  wire [NUM_CLIENT*ID_W-1:0] head_bus;
+  wire [NUM_CLIENT*ROB_ADDR_W-1:0] rptr_bus;
+  wire [NUM_CLIENT-1:0] head_first;
+  wire [NUM_CLIENT-1:0] head_last;
+  wire [ID_W-1:0] ret_id;
+  wire ret_last;
+  wire [VDL_DATA_W-1:0] rob_rd_data;
+
+  reg p1_valid;
+  reg [CLIENT_W-1:0] p1_client;
+  reg p1_first;
+  reg p1_last;
+  reg p1_err;
+  reg [VDL_TAG_W-1:0] p1_tag;
+
+  integer id;
+  integer client_index;
+
+  // R input
+  assign r_take = r_valid && r_ready;
+
+  // Each accepted beat can finish a request and queue one error, so R stops while the error
+  // queue could not take every beat already accepted plus one more.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_ready    <= 1'b0;
+      r_valid_s0 <= 1'b0;
+      r_id_s0    <= {ID_W{1'b0}};
+      r_err_s0   <= 1'b0;
+    end else begin
+      r_ready <= {1'b0, err_count} + {{ERR_ADDR_W{1'b0}}, r_valid_s0} +
+          {{ERR_ADDR_W{1'b0}}, r_take} + 1'b1 <= ERR_DEPTH;
+      r_valid_s0 <= r_take;
+      if (r_take) begin
+        r_id_s0  <= r_id;
+        r_err_s0 <= r_resp[1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r_take) r_data_s0 <= r_data;
+  end
+
+  // Buffer write
+  always @(*) begin
+    ring_first = ROB_BASE[0+:ROB_ADDR_W];
+    ring_last  = ROB_BASE[0+:ROB_ADDR_W] + ROB_SIZE[0+:ROB_ADDR_W] - 1'b1;
+    // ARID ranges rise with the client number.
+    for (client_index = 1; client_index < NUM_CLIENT; client_index = client_index + 1) begin
+      if (r_id_s0 >= TAG_BASE[client_index*ID_W+:ID_W]) begin
+        ring_first = ROB_BASE[client_index*ROB_ADDR_W+:ROB_ADDR_W];
+        ring_last = ROB_BASE[client_index*ROB_ADDR_W+:ROB_ADDR_W] +
+            ROB_SIZE[client_index*SIZE_W+:ROB_ADDR_W] - 1'b1;
+      end
+    end
+  end
+
+  assign write_addr = id_wptr[r_id_s0];
+  assign write_addr_next = write_addr == ring_last ? ring_first : write_addr + 1'b1;
+  assign write_final = id_left[r_id_s0] == {BEATS_W{1'b0}};
+  assign write_err = id_err[r_id_s0] || r_err_s0;
+
+  vdl_ram_1r1w #(
+      .WIDTH (VDL_DATA_W),
+      .DEPTH (ROB_DEPTH),
+      .ADDR_W(ROB_ADDR_W)
+  ) u_buffer (
+      .clk    (clk),
+      .wr_en  (r_valid_s0),
+      .wr_addr(write_addr),
+      .wr_data(r_data_s0),
+      .rd_en  (ret_valid),
+      .rd_addr(rptr_bus[ret_index*ROB_ADDR_W+:ROB_ADDR_W]),
+      .rd_data(rob_rd_data)
+  );
+
+  // ARID table update
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (id = 0; id < NUM_ID; id = id + 1) begin
+        id_wptr[id]     <= {ROB_ADDR_W{1'b0}};
+        id_left[id]     <= {BEATS_W{1'b0}};
+        id_beats_m1[id] <= {BEATS_W{1'b0}};
+        id_qpn[id]      <= {VDL_QPN_W{1'b0}};
+        id_tag[id]      <= {VDL_TAG_W{1'b0}};
+      end
+    end else begin
+      if (alloc_valid) begin
+        id_wptr[alloc_id]     <= alloc_wptr;
+        id_left[alloc_id]     <= alloc_beats_m1;
+        id_beats_m1[alloc_id] <= alloc_beats_m1;
+        id_qpn[alloc_id]      <= alloc_qpn;
+        id_tag[alloc_id]      <= alloc_tag;
+      end
+      if (r_valid_s0) begin
+        id_wptr[r_id_s0] <= write_addr_next;
+        id_left[r_id_s0] <= id_left[r_id_s0] - 1'b1;
+      end
+    end
+  end
+
+  // An ARID is granted again only after its last beat was returned, so a new grant never
+  // meets a beat or a return of the same ARID.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_done <= {NUM_ID{1'b0}};
+      id_err  <= {NUM_ID{1'b0}};
+    end else begin
+      if (alloc_valid) id_err[alloc_id] <= 1'b0;
+      if (r_valid_s0 && r_err_s0) id_err[r_id_s0] <= 1'b1;
+      if (r_valid_s0 && write_final) id_done[r_id_s0] <= 1'b1;
+      if (ret_valid && ret_last) id_done[ret_id] <= 1'b0;
+    end
+  end
+
+  // Error queue
+  assign err_push = r_valid_s0 && write_final && write_err;
+
+  vdl_fifo #(
+      .WIDTH (VDL_QPN_W),
+      .DEPTH (ERR_DEPTH),
+      .ADDR_W(ERR_ADDR_W)
+  ) u_err (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (err_push),
+      .in_ready (err_in_ready),
+      .in_data  (id_qpn[r_id_s0]),
+      .out_valid(err_valid),
+      .out_ready(err_ready),
+      .out_data (err_qpn),
+      .count    (err_count)
+  );
+
+  // Per-client return
+  genvar client;
+  generate
+    for (client = 0; client < NUM_CLIENT; client = client + 1) begin : g_client
+      localparam [ID_W-1:0] FIRST_ID = TAG_BASE[client*ID_W+:ID_W];
+      localparam [BEATS_W-1:0] ID_COUNT = TAG_COUNT[client*BEATS_W+:BEATS_W];
+      localparam [ID_W-1:0] LAST_ID = FIRST_ID + ID_COUNT[ID_W-1:0] - 1'b1;
+      localparam [ROB_ADDR_W-1:0] RING_BASE = ROB_BASE[client*ROB_ADDR_W+:ROB_ADDR_W];
+      localparam [ROB_ADDR_W-1:0] RING_LAST = RING_BASE + ROB_SIZE[client*SIZE_W+:ROB_ADDR_W] - 1'b1;
+
+      reg [ID_W-1:0] head;
+      reg [BEATS_W-1:0] beat;
+      reg [ROB_ADDR_W-1:0] rptr;
+      wire out_push;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire out_in_ready;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [OUT_ADDR_W:0] out_count;
+      wire [OUT_W-1:0] out_data;
+      wire in_flight;
+
+      // Output queue credit
+      assign in_flight = p1_valid && p1_client == client;
+      assign ret_ok[client] = id_done[head] &&
+          out_count + {{OUT_ADDR_W{1'b0}}, in_flight} < OUT_DEPTH;
+      assign head_first[client] = beat == {BEATS_W{1'b0}};
+      assign head_last[client] = beat == id_beats_m1[head];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          head <= FIRST_ID;
+          beat <= {BEATS_W{1'b0}};
+          rptr <= RING_BASE;
+        end else if (ret_grant[client]) begin
+          rptr <= rptr == RING_LAST ? RING_BASE : rptr + 1'b1;
+          if (head_last[client]) begin
+            head <= head == LAST_ID ? FIRST_ID : head + 1'b1;
+            beat <= {BEATS_W{1'b0}};
+          end else begin
+            beat <= beat + 1'b1;
+          end
+        end
+      end
+
+      assign head_bus[client*ID_W+:ID_W] = head;
+      assign rptr_bus[client*ROB_ADDR_W+:ROB_ADDR_W] = rptr;
+
+      // Output queue
+      assign out_push = p1_valid && p1_client == client;
+
+      vdl_fifo #(
+          .WIDTH (OUT_W),
+          .DEPTH (OUT_DEPTH),
+          .ADDR_W(OUT_ADDR_W)
+      ) u_out (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (out_push),
+          .in_ready (out_in_ready),
+          .in_data  ({rob_rd_data, p1_first, p1_last, p1_err, p1_tag}),
+          .out_valid(rd_valid[client]),
+          .out_ready(rd_ready[client]),
+          .out_data (out_data),
+          .count    (out_count)
+      );
+
+      // Outputs are zero while not valid, reset included.
+      assign rd_data[client*VDL_DATA_W+:VDL_DATA_W] =
+          out_data[OUT_W-1-:VDL_DATA_W] & {VDL_DATA_W{rd_valid[client]}};
+      assign rd_first[client] = out_data[VDL_TAG_W+2] && rd_valid[client];
+      assign rd_last[client] = out_data[VDL_TAG_W+1] && rd_valid[client];
+      assign rd_err[client] = out_data[VDL_TAG_W] && rd_valid[client];
+      assign rd_tag[client*VDL_TAG_W+:VDL_TAG_W] =
+          out_data[VDL_TAG_W-1:0] & {VDL_TAG_W{rd_valid[client]}};
+
+      // Quota is given back as the client takes each beat, so a client never holds more than
+      // its quota between the AR channel and its own port.
+      assign free_beat[client] = rd_valid[client] && rd_ready[client];
+      assign free_id[client] = free_beat[client] && rd_last[client];
+    end
+  endgenerate
+
+  // Return grant
+  vdl_rr_arb #(
+      .N(NUM_CLIENT)
+  ) u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (ret_ok),
+      .advance    (ret_valid),
+      .grant      (ret_grant),
+      .grant_index(ret_index)
+  );
+
+  assign ret_valid = |ret_ok;
+  assign ret_id = head_bus[ret_index*ID_W+:ID_W];
+  assign ret_last = head_last[ret_index];
+
+  // Read stage
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_valid  <= 1'b0;
+      p1_client <= {CLIENT_W{1'b0}};
+      p1_first  <= 1'b0;
+      p1_last   <= 1'b0;
+      p1_err    <= 1'b0;
+      p1_tag    <= {VDL_TAG_W{1'b0}};
+    end else begin
+      p1_valid <= ret_valid;
+      if (ret_valid) begin
+        p1_client <= ret_index;
+        p1_first  <= head_first[ret_index];
+        p1_last   <= ret_last;
+        p1_err    <= id_err[ret_id];
+        p1_tag    <= id_tag[ret_id];
+      end
+    end
+  end
+
+endmodule
