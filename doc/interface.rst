@@ -362,12 +362,6 @@ Registers
      - RO
      - 0
      - Newest QP to enter ERROR: bits 9:0 QPN, bits 19:16 cause
-   * - 0x0050
-     - POOL_STATUS
-     - RO
-     - 0
-     - Bits 7:0 free blocks in the even bank, bits 15:8 in the odd bank,
-       bits 24:16 high-water of blocks in use
    * - 0x0080-0x00FC
      - CMD_ARG0-31
      - RW
@@ -391,7 +385,7 @@ Registers
    * - 0x0200 + 16 c
      - CLASS_CFG(c)
      - RW
-     - 3
+     - 0x2001
      - Class c = 0..7. Bits 1:0 type (0 exact, 1 minimum, 2 best effort, 3 off),
        bits 15:8 share in 1/256
    * - 0x0204 + 16 c

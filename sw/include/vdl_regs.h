@@ -21,7 +21,6 @@
 #define VDL_REG_IRQ_STATUS    0x0040u
 #define VDL_REG_IRQ_ENABLE    0x0044u
 #define VDL_REG_ERR_QP        0x0048u
-#define VDL_REG_POOL_STATUS   0x0050u
 #define VDL_ID_VALUE          0x56444C01u
 
 #define VDL_CTRL_TX_ENABLE    (1u << 0)
