@@ -168,6 +168,7 @@ localparam VDL_R_ACK_RNR = 76;
 localparam VDL_R_ACK_RTT_VALID = 77;
 localparam VDL_R_ACK_RETX_CAUSE_LSB = 78;
 localparam VDL_R_ACK_RETX_COUNT_LSB = 80;
+localparam VDL_R_ACK_RNR_DELAY_LSB = 88;
 
 // Retransmission causes
 localparam VDL_RETX_CAUSE_W = 2;
