@@ -225,7 +225,8 @@ which is byte 42 of the second beat. A frame is 110 bytes plus the payload.
      - ACK only. Bit i (PSN cumulative + 1 + i) is bit i mod 8 of byte 44 + i / 8.
    * - 60-63
      - Echo timestamp
-     - ACK and NAK: the timestamp of the newest accepted request packet
+     - ACK and NAK: the timestamp of the newest request packet that arrived
+       expected, ahead or duplicate
 
 .. list-table:: Opcodes
    :header-rows: 1
@@ -481,7 +482,9 @@ ignored. Commands are held until the init sweep has ended.
    * - 5
      - BAD_COMMAND: unknown command code
 
-A refused command changes nothing.
+A refused command changes nothing. MODIFY_QP checks the state transition first,
+then which groups may change in the present state, then the values, and reports
+the first failure.
 
 Modify QP
 ~~~~~~~~~
@@ -516,7 +519,7 @@ are left alone.
    * - 4
      - BASIC
      - ARG14: bits 2:0 MTU code (0..4 for 256..4,096), 6:4 class, 13:8 send CQ,
-       21:16 receive CQ, 25:24 pool cap (0, 1 or 2 blocks); ARG15 PD
+       21:16 receive CQ, 25:24 pool cap (0, 1 or 2 blocks; 3 is refused); ARG15 PD
      - RESET, INIT
    * - 5
      - LOSS
@@ -768,10 +771,13 @@ and only after every placement write issued before it has completed, so it reads
 the data of an earlier WRITE on the same QP. An ahead READ request is dropped and
 recovered as a loss.
 
-A request that fails its protection check (key, PD, rights, bounds) or names no
-receive WQE is handled by class. Expected or ahead: the QP records a NAK (remote
-access, invalid request or receiver not ready), sends it, and, except for
-receiver not ready, moves to ERROR. Duplicate or outside: it is only dropped.
+A request that fails its protection check (key, PD, rights, bounds) is handled by
+class. Expected or ahead: the QP records a NAK (remote access or invalid request),
+sends it and moves to ERROR. Duplicate or outside: it is only dropped. A SEND or
+WRITE with immediate that finds no receive WQE posted records a receiver-not-ready
+NAK when it is expected, and is dropped (NOT_READY) with an ACK requested when it
+is ahead. A recorded NAK replaces an earlier receiver-not-ready or sequence NAK that
+has not been sent, and a protection NAK is never replaced.
 
 Packets of different messages of one QP may be placed in any order, because each
 packet is placed on arrival. If two messages in one window overlap in host memory,
@@ -824,6 +830,9 @@ Each QP has one loss mode (modify QP, LOSS).
        is resent at most once per measured round trip.
    * - Timeout
      - Only the RTO resends, every PSN from UNA to the last one sent.
+
+A NAK acknowledges no PSN. It names one PSN, and UNA moves only on ACKs and READ
+responses. ACKs and NAKs are processed only while the QP is in RTS.
 
 In every mode the RTO resends every unacknowledged PSN not covered by the SACK
 bitmap (all of them in timeout mode), increments the retry count and doubles the
