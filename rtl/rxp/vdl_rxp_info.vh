@@ -1,0 +1,34 @@
+// Frame record passed from the parser to the verdict stage
+localparam RXP_TAIL_W = 160;
+localparam RXP_BEATS_W = 7;
+localparam RXP_CHUNK_W = 8;
+localparam RXP_CHUNK_COUNT_W = 5;
+
+localparam RXP_CHAIN_COUNT_LSB = 0;
+localparam RXP_CHAIN_TAIL_LSB = RXP_CHAIN_COUNT_LSB + RXP_CHUNK_COUNT_W;
+localparam RXP_CHAIN_HEAD_LSB = RXP_CHAIN_TAIL_LSB + RXP_CHUNK_W;
+localparam RXP_TO_LOSS = RXP_CHAIN_HEAD_LSB + RXP_CHUNK_W;
+localparam RXP_TRAILER_LSB = RXP_TO_LOSS + 1;
+localparam RXP_CRC_USED = RXP_TRAILER_LSB + 32;
+localparam RXP_LATE_REASON_LSB = RXP_CRC_USED + 1;
+localparam RXP_LATE_FAIL = RXP_LATE_REASON_LSB + VDL_DROP_W;
+localparam RXP_EARLY_REASON_LSB = RXP_LATE_FAIL + 1;
+localparam RXP_EARLY_FAIL = RXP_EARLY_REASON_LSB + VDL_DROP_W;
+localparam RXP_CE = RXP_EARLY_FAIL + 1;
+localparam RXP_FRAME_LEN_LSB = RXP_CE + 1;
+localparam RXP_BEATS_LSB = RXP_FRAME_LEN_LSB + VDL_FRAME_LEN_W;
+localparam RXP_PAY_LEN_LSB = RXP_BEATS_LSB + RXP_BEATS_W;
+localparam RXP_TAIL_LSB = RXP_PAY_LEN_LSB + VDL_DMA_LEN_W;
+localparam RXP_TS_LSB = RXP_TAIL_LSB + RXP_TAIL_W;
+localparam RXP_IMM_LSB = RXP_TS_LSB + VDL_TS_W;
+localparam RXP_RKEY_LSB = RXP_IMM_LSB + VDL_IMM_W;
+localparam RXP_RADDR_LSB = RXP_RKEY_LSB + VDL_KEY_W;
+localparam RXP_MSG_LEN_LSB = RXP_RADDR_LSB + VDL_ADDR_W;
+localparam RXP_OFFSET_LSB = RXP_MSG_LEN_LSB + VDL_LEN_W;
+localparam RXP_MSN_LSB = RXP_OFFSET_LSB + VDL_LEN_W;
+localparam RXP_PSN_LSB = RXP_MSN_LSB + VDL_MSN_W;
+localparam RXP_SYNDROME_LSB = RXP_PSN_LSB + VDL_PSN_W;
+localparam RXP_FLAGS_LSB = RXP_SYNDROME_LSB + VDL_SYN_W;
+localparam RXP_OPCODE_LSB = RXP_FLAGS_LSB + VDL_FLAGS_W;
+localparam RXP_QPN_LSB = RXP_OPCODE_LSB + VDL_OPC_W;
+localparam RXP_INFO_W = RXP_QPN_LSB + VDL_QPN_W;
