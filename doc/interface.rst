@@ -893,7 +893,8 @@ sent, 16 + reason drops by reason. Bytes sent and received are events 32 and 33.
    * - 3
      - ETHERTYPE
    * - 4
-     - IP_HEADER (version, IHL, protocol, total length)
+     - IP_HEADER (version, IHL, protocol, total length, destination not
+       ``IP_ADDR``)
    * - 5
      - IP_CHECKSUM
    * - 6
@@ -903,7 +904,7 @@ sent, 16 + reason drops by reason. Bytes sent and received are events 32 and 33.
    * - 8
      - CRC
    * - 9
-     - OPCODE
+     - OPCODE (unknown opcode or transport version)
    * - 10
      - QPN
    * - 11
@@ -916,6 +917,11 @@ sent, 16 + reason drops by reason. Bytes sent and received are events 32 and 33.
      - POOL
    * - 15
      - QP_STATE
+
+When a frame fails several checks, the reason counted is the first in the order of
+this table, except that payload length rules (LENGTH) are checked after OPCODE
+and before QPN. Every request frame handed on to placement holds a receive buffer
+slot until its payload has been read, whether or not it has payload.
 
 Requests that meet
 ------------------
