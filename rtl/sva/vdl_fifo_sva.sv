@@ -1,0 +1,87 @@
+// Checker for vdl_fifo, bound to every instance
+/* verilator lint_off SYNCASYNCNET */  // rst_n is sampled here only to disable the assertions
+module vdl_fifo_sva #(
+    parameter WIDTH  = 32,
+    parameter DEPTH  = 4,
+    parameter ADDR_W = 2
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             in_valid,
+    input logic             in_ready,
+    input logic             out_valid,
+    input logic             out_ready,
+    input logic [WIDTH-1:0] out_data,
+    input logic [ ADDR_W:0] count
+);
+
+  logic push;
+  logic pop;
+
+  assign push = in_valid && in_ready;
+  assign pop  = out_valid && out_ready;
+
+  initial a_depth_power_of_two : assert (DEPTH == (1 << ADDR_W));
+
+  // Reset
+  // A reset held from time zero has no falling edge in simulation, so the flops only clear at
+  // the first clock. The reset check starts once a falling edge or a clock in reset was seen.
+  logic reset_applied;
+
+  initial reset_applied = 1'b0;
+
+  always @(negedge rst_n or posedge clk) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n && reset_applied |-> !in_ready && !out_valid && count == 0);
+
+  a_flags_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({in_ready, out_valid, count}));
+
+  // Occupancy
+  a_no_push_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) count == DEPTH |-> !in_ready);
+
+  a_no_pop_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) count == 0 |-> !out_valid);
+
+  a_valid_when_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid == (count != 0));
+
+  a_count_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= DEPTH);
+
+  a_count_tracks :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> count == $past(
+      count
+  ) + $past(
+      push
+  ) - $past(
+      pop
+  ));
+
+  // Output held under backpressure
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_data
+  ));
+
+endmodule
+
+bind vdl_fifo vdl_fifo_sva #(
+    .WIDTH (WIDTH),
+    .DEPTH (DEPTH),
+    .ADDR_W(ADDR_W)
+) u_vdl_fifo_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data),
+    .count    (count)
+);
