@@ -1,0 +1,67 @@
+// Checker for the completion queue pipeline
+/* verilator lint_off SYNCASYNCNET */  // rst_n is sampled here only to disable the assertions
+module vdl_host_cq_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        cfg_apply,
+    input logic        pipe_empty,
+    input logic        take,
+    input logic        cfg_valid,
+    input logic        land,
+    input logic        flight_valid,
+    input logic [ 4:0] flight_count,
+    input logic        s1_advance,
+    input logic        s1_write,
+    input logic [15:0] pi_all      [64],
+    input logic [15:0] alloc_all   [64],
+    input logic [63:0] irq_cq
+);
+
+  // Setup only meets an empty pipeline
+  a_setup_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_apply |-> pipe_empty);
+
+  a_no_take_in_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_valid |-> !take);
+
+  // Every landing write was issued
+  a_land_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) land |-> flight_valid);
+
+  a_flight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) flight_count <= 5'd16);
+
+  // Producer index never passes the slots handed out
+  genvar cq;
+  generate
+    for (cq = 0; cq < 64; cq = cq + 1) begin : g_cq
+      a_pi_behind_alloc :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          16'(alloc_all[cq] - pi_all[cq]) <= 16'd16);
+    end
+  endgenerate
+
+  c_irq :
+  cover property (@(posedge clk) disable iff (!rst_n) irq_cq != 64'd0);
+
+  c_write_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) s1_advance && s1_write);
+
+endmodule
+
+bind vdl_host_cq vdl_host_cq_sva u_vdl_host_cq_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg_apply(cfg_apply),
+    .pipe_empty(pipe_empty),
+    .take(take),
+    .cfg_valid(cfg_valid),
+    .land(land),
+    .flight_valid(flight_valid),
+    .flight_count(flight_count),
+    .s1_advance(s1_advance),
+    .s1_write(s1_write),
+    .pi_all(pi_all),
+    .alloc_all(alloc_all),
+    .irq_cq(irq_cq)
+);

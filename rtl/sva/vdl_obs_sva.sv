@@ -1,0 +1,68 @@
+// Checker for the vdl_obs ports
+/* verilator lint_off SYNCASYNCNET */  // rst_n is sampled here only to disable the assertions
+module vdl_obs_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       obs_ctx_snap_valid,
+    input logic [9:0] obs_ctx_snap_qpn,
+    input logic       ctx_obs_snap_ready,
+    input logic       ctx_obs_snap_done,
+    input logic       host_obs_rd_valid,
+    input logic       obs_host_rd_done
+);
+
+  // Reset
+  logic reset_applied;
+
+  initial reset_applied = 1'b0;
+
+  always @(negedge rst_n or posedge clk) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n && reset_applied |->
+      !obs_ctx_snap_valid && !obs_host_rd_done);
+
+  // Snapshot requests, one op at a time
+  logic snap_out;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) snap_out <= 1'b0;
+    else if (obs_ctx_snap_valid && ctx_obs_snap_ready) snap_out <= 1'b1;
+    else if (ctx_obs_snap_done) snap_out <= 1'b0;
+  end
+
+  a_snap_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      obs_ctx_snap_valid && !ctx_obs_snap_ready |=> obs_ctx_snap_valid && $stable(
+      obs_ctx_snap_qpn
+  ));
+
+  a_snap_one :
+  assert property (@(posedge clk) disable iff (!rst_n) obs_ctx_snap_valid |-> !snap_out);
+
+  // Counter reads, one answer per request
+  logic read_out;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) read_out <= 1'b0;
+    else if (host_obs_rd_valid) read_out <= 1'b1;
+    else if (obs_host_rd_done) read_out <= 1'b0;
+  end
+
+  a_read_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) obs_host_rd_done |-> read_out);
+
+endmodule
+
+bind vdl_obs vdl_obs_sva u_vdl_obs_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .obs_ctx_snap_valid(obs_ctx_snap_valid),
+    .obs_ctx_snap_qpn(obs_ctx_snap_qpn),
+    .ctx_obs_snap_ready(ctx_obs_snap_ready),
+    .ctx_obs_snap_done(ctx_obs_snap_done),
+    .host_obs_rd_valid(host_obs_rd_valid),
+    .obs_host_rd_done(obs_host_rd_done)
+);
