@@ -332,7 +332,7 @@ Registers
      - TICK
      - RW
      - 384
-     - Core cycles per timer tick (1 us at 384 MHz). 0 acts as 1.
+     - Core cycles per timer tick (1 us at 384 MHz). A write of 0 stores 1.
    * - 0x002C
      - RTO_MIN
      - RW
@@ -436,7 +436,9 @@ Commands
 
 Software writes the argument words, then the command code to ``CMD``, and polls
 ``CMD_STATUS`` until BUSY is clear. A command written while BUSY is set is
-ignored. Commands are held until the init sweep has ended.
+ignored, and the staging words must not change while BUSY is set. Commands are held
+until the init sweep has ended. Every command clears CMD_RES0-15 first. QPN and CQ
+numbers are taken modulo their range.
 
 .. list-table:: Command codes
    :header-rows: 1
@@ -715,13 +717,18 @@ after every byte of the message is in host memory: a CQE is written only after
 the write responses of all placement writes issued before it have returned. A
 plain WRITE produces no receive completion.
 
-A CQE for a CQ whose ring is full (PI - CI equals the size) is dropped. The CQ is
+WRITE_CQ waits until no CQE is being written, then sets PI, CI and the overflow
+bit of the CQ to zero and arms its interrupt. A CQE for a CQ that is disabled is
+dropped.
+
+A CQE for a CQ whose ring is full (PI - CI is the size or more) is dropped. The CQ is
 then marked overflowed (``CQ_PI`` bit 31), ``IRQ_STATUS.CQ_OVERFLOW`` is set and
 the QP that produced it moves to ERROR with cause CQ_OVERFLOW.
 
 Interrupt moderation: ``irq_cq[q]`` rises when the CQ is armed and either the
 number of CQEs written since the last arm reaches the moderation count, or the
-oldest of them is older than the moderation time. A write of ``CQ_CI`` with bit 31
+moderation time in ticks has passed since the first of them. A count or time of 0
+fires on the first CQE. A write of ``CQ_CI`` with bit 31
 clears the interrupt and arms again. A write of ``CQ_CI`` that meets a CQE write in
 the same cycle is applied first, so the full check sees the new consumer index.
 
@@ -872,7 +879,9 @@ bytes. A rate of zero means unpaced.
 Counters
 --------
 
-Counters are 48 bits and count from the end of the init sweep. ``CNT_INDEX``
+Counters are 48 bits. Reset clears them, and they count every event from 2,048
+cycles after reset, so the NOT_READY drops of the rest of the init sweep are
+counted. ``CNT_INDEX``
 selects one: bits 15:14 kind (0 per class, 1 per selected QP), bits 13:8 class
 (0..7) or slot (0..63), bits 5:0 event. Events: 0 packets sent, 1 packets
 received, 2-5 retransmissions by cause (duplicate ACK, bitmap round, RTO, RNR), 6
