@@ -1,0 +1,1 @@
+rtl/sva/vdl_loss_sva.sv
