@@ -1,0 +1,42 @@
+#!/usr/bin/env bash
+# Build the vdl_mpt testbench and run its scenarios from the repository root
+set -u
+
+out=build/mpt
+mkdir -p "$out"
+
+tests=(
+  "contig 1"
+  "pagelist_4k 2"
+  "pagelist_2m 3"
+  "thrash 4"
+  "stream 8"
+  "ooo_errors 5"
+  "rewrite 6"
+  "reset 7"
+)
+
+if ! verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+  -Wno-fatal --prefix Vdut --top-module vdl_mpt -Irtl/include \
+  -f rtl/common.f -f rtl/mpt/mpt.f -f rtl/sva/common_sva.f -f rtl/sva/mpt_sva.f \
+  -CFLAGS -O1 --Mdir "$out/obj" -o tb_mpt dv/unit/mpt/tb_mpt.cpp >"$out/build.log" 2>&1; then
+  echo "FAIL build (see $out/build.log)"
+  echo "0 passed, ${#tests[@]} failed"
+  exit 1
+fi
+
+passed=0
+failed=0
+for entry in "${tests[@]}"; do
+  read -r name seed <<<"$entry"
+  if "$out/obj/tb_mpt" "$name" "$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    >"$out/$name.log" 2>&1; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+  fi
+  tail -n 4 "$out/$name.log"
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

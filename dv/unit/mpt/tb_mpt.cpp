@@ -1,0 +1,587 @@
+// vdl_mpt unit testbench: region rules checked against a C++ reference
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <algorithm>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vdut.h"
+#include "verilated.h"
+
+enum { ST_OK = 0, ST_REMOTE_ACCESS = 4, ST_LOCAL_PROTECTION = 6, ST_AXI_ERROR = 7 };
+enum { CST_OK = 0, CST_BAD_ARG = 3 };
+enum { LOCAL_READ = 1, LOCAL_WRITE = 2, REMOTE_READ = 4, REMOTE_WRITE = 8 };
+enum { MODE_VALID = 1, MODE_2M = 2, MODE_CONTIG = 4 };
+enum { ARG_INDEX, ARG_KEY, ARG_PD, ARG_RIGHTS, ARG_VA_LO, ARG_VA_HI, ARG_LEN_LO, ARG_LEN_HI,
+       ARG_PHYS_LO, ARG_PHYS_HI, ARG_MODE };
+
+static long g_errors = 0;
+static std::mt19937_64 rng;
+
+#define CHECK(cond, ...)                                          \
+  do {                                                            \
+    if (!(cond)) {                                                \
+      if (g_errors < 20) {                                        \
+        std::printf("  mismatch at line %d: ", __LINE__);         \
+        std::printf(__VA_ARGS__);                                 \
+        std::printf("\n");                                        \
+        std::fflush(stdout);                                      \
+      }                                                           \
+      g_errors++;                                                 \
+    }                                                             \
+  } while (0)
+
+static bool chance(double p) { return std::uniform_real_distribution<double>(0, 1)(rng) < p; }
+static uint64_t pick(uint64_t lo, uint64_t hi) {
+  return std::uniform_int_distribution<uint64_t>(lo, hi)(rng);
+}
+
+struct Region {
+  bool valid = false;
+  uint32_t key = 0;
+  uint32_t pd = 0;
+  uint32_t rights = 0;
+  uint64_t base = 0;
+  uint64_t len = 0;
+  uint64_t phys = 0;
+  bool page_2m = false;
+  bool contig = true;
+};
+
+struct Request {
+  uint32_t key, pd, access, len;
+  uint64_t va;
+  int tag;
+};
+
+struct Expect {
+  uint64_t taken;
+  bool ok;
+  int status;
+  uint64_t pa0, pa1;
+  uint32_t len0;
+};
+
+struct Stream {
+  int region;
+  uint64_t va;
+};
+
+struct Bench {
+  std::unique_ptr<Vdut> dut;
+  uint64_t cycle = 0;
+  std::string test;
+
+  // Reference state
+  Region regions[4096];
+  std::map<uint64_t, uint64_t> page_list;  // 8-byte entries of host memory
+  std::set<uint64_t> error_lines;
+  std::vector<int> used;  // region indices in use
+
+  // Request ports
+  struct Port {
+    bool pending = false;
+    Request req{};
+    std::map<int, Expect> outstanding;
+    int next_tag = 0;
+    long accepted = 0;
+    long answered = 0;
+  } port[2];
+  std::vector<Stream> streams;
+  double p_request = 0.8;
+  double p_stream = 0.0;
+  uint32_t stream_len = 0;
+
+  // Page-list reads
+  struct Read { uint64_t due; int tag; uint64_t addr; };
+  std::vector<Read> reads;
+  int lat_lo = 10, lat_hi = 60;
+  double p_dma_ready = 0.8;
+  long line_reads = 0;
+  int max_outstanding = 0;
+  long fast = 0;
+  std::map<int, long> by_status;  // 0 one segment, 100 two segments, else the failure status
+
+  // Commands
+  bool cmd_busy = false;
+  uint64_t cmd_start = 0;
+  int cmd_expect = 0;
+  int cmd_index = 0;
+  Region cmd_region;
+
+  explicit Bench(const std::string& name) : dut(new Vdut), test(name) {}
+
+  void tick() {
+    dut->clk = 1;
+    dut->eval();
+    cycle++;
+    dut->clk = 0;
+    dut->eval();
+  }
+
+  void idle_inputs() {
+    dut->host_mpt_wr_valid = 0;
+    dut->dma_mpt_pgl_ready = 0;
+    dut->dma_mpt_pgl_rd_valid = 0;
+    dut->sq_mpt_req_valid = 0;
+    dut->rxo_mpt_req_valid = 0;
+  }
+
+  // Reset, with a request offered from the first cycle after it to check the sweep holds it
+  void reset(bool command_first = false) {
+    idle_inputs();
+    dut->clk = 0;
+    dut->rst_n = 1;
+    dut->eval();
+    dut->rst_n = 0;
+    dut->eval();
+    for (int i = 0; i < 4; i++) {
+      tick();
+      CHECK(!dut->mpt_sq_req_ready && !dut->mpt_rxo_req_ready && !dut->mpt_dma_pgl_valid &&
+                !dut->mpt_sq_rsp_valid && !dut->mpt_rxo_rsp_valid && !dut->mpt_host_wr_done,
+            "port active in reset");
+    }
+    dut->rst_n = 1;
+    dut->eval();
+    reads.clear();
+    for (auto& p : port) p = Port();
+    cmd_busy = false;
+    for (int i = 0; i < 4096; i++) regions[i] = Region();
+    // A region command in the first cycle after reset waits for the sweep and then completes
+    int command_index = (int)pick(0, 4095);
+    Region first = make_region(command_index, true, false, 1 << 20);
+    if (command_first) command(command_index, first, (uint32_t)command_index, CST_OK);
+    bool done_seen = false;
+    for (int i = 0; i < 4100; i++) {
+      dut->sq_mpt_req_valid = 1;
+      dut->sq_mpt_req_len = 0;
+      dut->eval();
+      if (i < 4090) CHECK(!dut->mpt_sq_req_ready, "request taken during the init sweep");
+      if (dut->mpt_host_wr_done) {
+        CHECK(command_first && dut->mpt_host_wr_status == CST_OK, "unexpected command done");
+        done_seen = true;
+      }
+      if (dut->mpt_sq_req_ready) break;
+      tick();
+      dut->host_mpt_wr_valid = 0;
+    }
+    dut->sq_mpt_req_valid = 0;
+    dut->eval();
+    // The probe may have been taken at the very end, so let its answer drain
+    for (int i = 0; i < 20; i++) {
+      done_seen |= dut->mpt_host_wr_done;
+      tick();
+    }
+    cmd_busy = false;
+    if (command_first) {
+      CHECK(done_seen, "command from the first cycle after reset never finished");
+      regions[command_index] = first;
+      used.push_back(command_index);
+    }
+  }
+
+  // Reference check and translation
+  Expect reference(const Request& q) {
+    Expect e{cycle, false, 0, 0, 0, 0};
+    bool remote = q.access & (REMOTE_READ | REMOTE_WRITE);
+    e.status = remote ? ST_REMOTE_ACCESS : ST_LOCAL_PROTECTION;
+    const Region& r = regions[q.key & 0xFFF];
+    if (!r.valid || r.key != q.key || r.pd != q.pd || (q.access & ~r.rights) || q.len > 4096)
+      return e;
+    if (q.va < r.base) return e;
+    unsigned __int128 end = (unsigned __int128)(q.va - r.base) + q.len;
+    if (end > r.len) return e;
+    e.ok = true;
+    e.status = ST_OK;
+    if (q.len == 0) return e;
+    if (r.contig) {
+      e.pa0 = r.phys + (q.va - r.base);
+      e.len0 = q.len;
+      return e;
+    }
+    uint64_t size = r.page_2m ? 1ull << 21 : 1ull << 12;
+    uint64_t index = q.va / size - r.base / size;
+    uint64_t in = q.va % size;
+    bool cross = in + q.len > size;
+    uint64_t entry0 = r.phys + 8 * index;
+    uint64_t entry1 = entry0 + 8;
+    if (error_lines.count(entry0 & ~63ull) || (cross && error_lines.count(entry1 & ~63ull))) {
+      e.ok = false;
+      e.status = ST_AXI_ERROR;
+      return e;
+    }
+    e.pa0 = (page_list[entry0] & ~(size - 1)) | in;
+    e.len0 = cross ? (uint32_t)(size - in) : q.len;
+    if (cross) e.pa1 = page_list[entry1] & ~(size - 1);
+    return e;
+  }
+
+  // Region setup through the command port
+  void command(int index, const Region& r, uint32_t index_word, int expect) {
+    uint32_t mode = (r.valid ? MODE_VALID : 0) | (r.page_2m ? MODE_2M : 0) |
+                    (r.contig ? MODE_CONTIG : 0);
+    uint32_t words[11] = {index_word,
+                          r.key,
+                          r.pd,
+                          r.rights,
+                          (uint32_t)r.base,
+                          (uint32_t)(r.base >> 32),
+                          (uint32_t)r.len,
+                          (uint32_t)(r.len >> 32),
+                          (uint32_t)r.phys,
+                          (uint32_t)(r.phys >> 32),
+                          mode};
+    for (int w = 0; w < 11; w++) dut->host_mpt_wr_arg[w] = words[w];
+    dut->host_mpt_wr_valid = 1;
+    cmd_busy = true;
+    cmd_start = cycle;
+    cmd_expect = expect;
+    cmd_index = index;
+    cmd_region = r;
+  }
+
+  // A page-list region with its own page list in host memory
+  Region make_region(int index, bool contig, bool page_2m, uint64_t len) {
+    Region r;
+    r.valid = true;
+    r.key = ((uint32_t)pick(1, 0xFFFFF) << 12) | (uint32_t)index;
+    r.pd = (uint32_t)pick(1, 8);
+    r.rights = (uint32_t)pick(1, 15);
+    r.base = (pick(1, 1ull << 40) << 3) + pick(0, 7);
+    r.len = len;
+    r.contig = contig;
+    r.page_2m = page_2m;
+    if (contig) {
+      r.phys = pick(0, 1ull << 48);
+    } else {
+      uint64_t size = page_2m ? 1ull << 21 : 1ull << 12;
+      uint64_t pages = (r.base % size + len + size - 1) / size + 1;
+      r.phys = (pick(1, 1ull << 30) << 12) + 64 * pick(0, 63);
+      for (uint64_t i = 0; i < pages + 16; i++)
+        page_list[r.phys + 8 * i] = pick(0, 1ull << 50) * size + pick(0, size - 1);
+    }
+    return r;
+  }
+
+  void install(int index, const Region& r) {
+    command(index, r, (uint32_t)index, CST_OK);
+    wait_command();
+    if (std::find(used.begin(), used.end(), index) == used.end()) used.push_back(index);
+  }
+
+  void wait_command() {
+    for (int i = 0; i < 6000 && cmd_busy; i++) step();
+    cmd_busy = false;
+  }
+
+  // A request of the configured mix
+  Request make_request() {
+    Request q{};
+    if (!streams.empty() && chance(p_stream)) {
+      Stream& s = streams[(size_t)pick(0, streams.size() - 1)];
+      const Region& r = regions[s.region];
+      q.key = r.key;
+      q.pd = r.pd;
+      q.access = r.rights & (uint32_t)pick(1, 15);
+      q.len = stream_len ? stream_len : (uint32_t)pick(1, 4096);
+      if (s.va + q.len > r.base + r.len) s.va = r.base;
+      q.va = s.va;
+      s.va += q.len;
+      return q;
+    }
+    int index = used.empty() ? 1 : used[(size_t)pick(0, used.size() - 1)];
+    const Region& r = regions[index];
+    q.key = r.key;
+    q.pd = r.pd;
+    q.access = r.rights & (uint32_t)pick(0, 15);
+    q.len = (uint32_t)pick(0, 4096);
+    if (chance(0.05)) q.len = (uint32_t)pick(4097, 8191);
+    uint64_t span = r.len > q.len ? r.len - q.len : 0;
+    q.va = r.base + pick(0, span);
+    switch (pick(0, 19)) {
+      case 0: q.key ^= 1u << pick(12, 31); break;
+      case 1: q.key = (uint32_t)pick(0, 0xFFFFFFFF); break;
+      case 2: q.pd ^= 1; break;
+      case 3: q.access = (uint32_t)pick(1, 15); break;
+      case 4: q.va = r.base - pick(1, 64); break;
+      case 5: q.va = r.base + r.len - q.len + pick(1, 64); break;
+      case 6: q.va = r.base + r.len - q.len; break;
+      case 7: q.va = r.base; break;
+      default: break;
+    }
+    return q;
+  }
+
+  void step() {
+    // Request ports
+    for (int p = 0; p < 2; p++) {
+      Port& pt = port[p];
+      if (!pt.pending && chance(p_request) && !cmd_busy) {
+        pt.req = make_request();
+        for (int n = 0; n < 256 && pt.outstanding.count(pt.next_tag); n++)
+          pt.next_tag = (pt.next_tag + 1) & 0xFF;
+        if (!pt.outstanding.count(pt.next_tag)) {
+          pt.req.tag = pt.next_tag;
+          pt.next_tag = (pt.next_tag + 1) & 0xFF;
+          pt.pending = true;
+        }
+      }
+    }
+    dut->sq_mpt_req_valid = port[0].pending;
+    dut->sq_mpt_req_key = port[0].req.key;
+    dut->sq_mpt_req_pd = port[0].req.pd;
+    dut->sq_mpt_req_va = port[0].req.va;
+    dut->sq_mpt_req_len = port[0].req.len;
+    dut->sq_mpt_req_access = port[0].req.access;
+    dut->sq_mpt_req_tag = port[0].req.tag;
+    dut->rxo_mpt_req_valid = port[1].pending;
+    dut->rxo_mpt_req_key = port[1].req.key;
+    dut->rxo_mpt_req_pd = port[1].req.pd;
+    dut->rxo_mpt_req_va = port[1].req.va;
+    dut->rxo_mpt_req_len = port[1].req.len;
+    dut->rxo_mpt_req_access = port[1].req.access;
+    dut->rxo_mpt_req_tag = port[1].req.tag;
+
+    // Page-list data, any due read in any order
+    dut->dma_mpt_pgl_ready = chance(p_dma_ready);
+    dut->dma_mpt_pgl_rd_valid = 0;
+    std::vector<size_t> due;
+    for (size_t i = 0; i < reads.size(); i++)
+      if (reads[i].due <= cycle) due.push_back(i);
+    if (!due.empty()) {
+      size_t at = due[(size_t)pick(0, due.size() - 1)];
+      Read rd = reads[at];
+      reads.erase(reads.begin() + at);
+      dut->dma_mpt_pgl_rd_valid = 1;
+      dut->dma_mpt_pgl_rd_first = 1;
+      dut->dma_mpt_pgl_rd_last = 1;
+      dut->dma_mpt_pgl_rd_tag = rd.tag;
+      dut->dma_mpt_pgl_rd_err = error_lines.count(rd.addr) ? 1 : 0;
+      for (int e = 0; e < 8; e++) {
+        auto it = page_list.find(rd.addr + 8 * e);
+        uint64_t v = it == page_list.end() ? 0xDEAD0000DEAD0000ull : it->second;
+        dut->dma_mpt_pgl_rd_data[2 * e] = (uint32_t)v;
+        dut->dma_mpt_pgl_rd_data[2 * e + 1] = (uint32_t)(v >> 32);
+      }
+    }
+
+    dut->eval();
+
+    // Handshakes
+    bool sq_fire = dut->sq_mpt_req_valid && dut->mpt_sq_req_ready;
+    bool rxo_fire = dut->rxo_mpt_req_valid && dut->mpt_rxo_req_ready;
+    CHECK(!(sq_fire && rxo_fire), "two requests taken in one cycle");
+    for (int p = 0; p < 2; p++) {
+      bool fire = p == 0 ? sq_fire : rxo_fire;
+      if (!fire) continue;
+      Port& pt = port[p];
+      pt.outstanding[pt.req.tag] = reference(pt.req);
+      pt.pending = false;
+      pt.accepted++;
+    }
+    if (dut->mpt_dma_pgl_valid && dut->dma_mpt_pgl_ready) {
+      uint64_t addr = dut->mpt_dma_pgl_addr;
+      CHECK(dut->mpt_dma_pgl_len == 64 && (addr & 63) == 0, "page-list read %llx len %u",
+            (unsigned long long)addr, dut->mpt_dma_pgl_len);
+      for (auto& r : reads) CHECK(r.tag != dut->mpt_dma_pgl_tag, "page-list tag reused");
+      reads.push_back({cycle + pick(lat_lo, lat_hi), dut->mpt_dma_pgl_tag, addr});
+      line_reads++;
+      if ((int)reads.size() > max_outstanding) max_outstanding = (int)reads.size();
+    }
+    CHECK(dut->mpt_dma_pgl_rd_ready, "page-list data not taken");
+    response(0, dut->mpt_sq_rsp_valid, dut->mpt_sq_rsp_tag, dut->mpt_sq_rsp_ok,
+             dut->mpt_sq_rsp_status, dut->mpt_sq_rsp_pa0, dut->mpt_sq_rsp_len0,
+             dut->mpt_sq_rsp_pa1);
+    response(1, dut->mpt_rxo_rsp_valid, dut->mpt_rxo_rsp_tag, dut->mpt_rxo_rsp_ok,
+             dut->mpt_rxo_rsp_status, dut->mpt_rxo_rsp_pa0, dut->mpt_rxo_rsp_len0,
+             dut->mpt_rxo_rsp_pa1);
+
+    // Commands: requests taken up to and in the command cycle use the old region
+    bool command_now = dut->host_mpt_wr_valid;
+    if (command_now && cmd_expect == CST_OK) regions[cmd_index] = cmd_region;
+    if (dut->mpt_host_wr_done) {
+      CHECK(cmd_busy, "region command done without a command");
+      CHECK(dut->mpt_host_wr_status == (uint32_t)cmd_expect, "command status %d, expected %d",
+            dut->mpt_host_wr_status, cmd_expect);
+      cmd_busy = false;
+    }
+    CHECK(!cmd_busy || cycle - cmd_start < 5000, "region command never finished");
+    tick();
+    if (command_now) dut->host_mpt_wr_valid = 0;
+  }
+
+  void response(int p, bool valid, int tag, bool ok, int status, uint64_t pa0, uint32_t len0,
+                uint64_t pa1) {
+    if (!valid) return;
+    Port& pt = port[p];
+    auto it = pt.outstanding.find(tag);
+    CHECK(it != pt.outstanding.end(), "port %d answer for tag %d not outstanding", p, tag);
+    if (it == pt.outstanding.end()) return;
+    const Expect& e = it->second;
+    CHECK(ok == e.ok && status == e.status, "port %d tag %d: ok %d status %d, expected %d %d", p,
+          tag, ok, status, e.ok, e.status);
+    if (e.ok && ok)
+      CHECK(pa0 == e.pa0 && len0 == e.len0 && pa1 == e.pa1,
+            "port %d tag %d: %llx/%u/%llx, expected %llx/%u/%llx", p, tag,
+            (unsigned long long)pa0, len0, (unsigned long long)pa1, (unsigned long long)e.pa0,
+            e.len0, (unsigned long long)e.pa1);
+    if (cycle - e.taken <= 8) fast++;
+    pt.outstanding.erase(it);
+    pt.answered++;
+    by_status[e.ok ? ((e.pa1 ? 100 : 0)) : e.status]++;
+  }
+
+  void drain() {
+    double keep = p_request;
+    p_request = 0;
+    for (int i = 0; i < 20000; i++) {
+      bool idle = !port[0].pending && !port[1].pending && port[0].outstanding.empty() &&
+                  port[1].outstanding.empty() && reads.empty() && !cmd_busy;
+      if (idle) break;
+      step();
+    }
+    p_request = keep;
+    for (int p = 0; p < 2; p++)
+      CHECK(port[p].outstanding.empty() && !port[p].pending, "port %d: %zu requests unanswered",
+            p, port[p].outstanding.size());
+  }
+
+  void report() {
+    std::printf("  %s: %ld requests, %ld line reads, %d reads outstanding at most, %llu cycles\n",
+                test.c_str(), port[0].accepted + port[1].accepted, line_reads, max_outstanding,
+                (unsigned long long)cycle);
+    std::printf("   ");
+    for (auto& st : by_status) std::printf(" %s %ld", st.first == 0 ? "one-segment" :
+        st.first == 100 ? "two-segment" : st.first == ST_AXI_ERROR ? "axi-error" :
+        st.first == ST_REMOTE_ACCESS ? "remote-fail" : "local-fail", st.second);
+    std::printf("\n");
+  }
+};
+
+// Scenarios
+static void install_mix(Bench& b, int count, bool contig, bool page_2m, double mixed) {
+  for (int i = 0; i < count; i++) {
+    int index = (int)pick(0, 4095);
+    bool c = chance(mixed) ? !contig : contig;
+    uint64_t size = page_2m ? 1ull << 21 : 1ull << 12;
+    uint64_t len = chance(0.3) ? pick(1, 3 * size) : pick(size, 40 * size);
+    b.install(index, b.make_region(index, c, page_2m, len));
+  }
+}
+
+static int run(const std::string& name) {
+  Bench b(name);
+  b.reset();
+  if (name == "contig") {
+    install_mix(b, 20, true, false, 0.0);
+    for (int i = 0; i < 20000; i++) b.step();
+  } else if (name == "pagelist_4k") {
+    install_mix(b, 20, false, false, 0.2);
+    for (int i = 0; i < 20000; i++) b.step();
+  } else if (name == "pagelist_2m") {
+    install_mix(b, 12, false, true, 0.2);
+    for (int i = 0; i < 20000; i++) b.step();
+  } else if (name == "thrash") {
+    // 130 sequential streams over their own page lists
+    for (int i = 0; i < 130; i++) {
+      int index = 100 + i;
+      Region r = b.make_region(index, false, i % 4 == 0, pick(1ull << 16, 1ull << 20));
+      r.rights = 15;
+      b.install(index, r);
+      b.streams.push_back({index, r.base + pick(0, 4095)});
+    }
+    b.p_stream = 0.95;
+    b.lat_lo = 50;
+    b.lat_hi = 400;
+    for (int i = 0; i < 40000; i++) b.step();
+  } else if (name == "stream") {
+    // One sequential 4 KB stream at line rate (one packet per 130 cycles, split over both
+    // ports) over 4 KB pages: next-line prefetch must hide a 300 to 600 cycle page-list read,
+    // so nearly every request is a hit
+    Region r = b.make_region(7, false, false, 1ull << 24);
+    r.rights = 15;
+    b.install(7, r);
+    b.streams.push_back({7, r.base + 1000});
+    b.p_stream = 1.0;
+    b.stream_len = 4096;
+    b.p_request = 1.0 / 260;
+    b.lat_lo = 300;
+    b.lat_hi = 600;
+    for (int i = 0; i < 260000; i++) b.step();
+    long answered = b.port[0].answered + b.port[1].answered;
+    std::printf("  %ld of %ld answered within 8 cycles\n", b.fast, answered);
+    CHECK(b.fast * 100 >= answered * 95, "prefetch hides too few page-list reads");
+  } else if (name == "ooo_errors") {
+    install_mix(b, 16, false, false, 0.1);
+    // Some page-list lines answer with a read error
+    for (int i : b.used) {
+      const Region& r = b.regions[i];
+      if (!r.contig && chance(0.5)) b.error_lines.insert((r.phys + 64 * pick(0, 4)) & ~63ull);
+    }
+    b.lat_lo = 5;
+    b.lat_hi = 600;
+    b.p_dma_ready = 0.4;
+    for (int i = 0; i < 30000; i++) b.step();
+  } else if (name == "rewrite") {
+    install_mix(b, 10, false, false, 0.3);
+    b.lat_lo = 100;
+    b.lat_hi = 500;
+    for (int round = 0; round < 40; round++) {
+      for (int i = 0; i < 300; i++) b.step();
+      // Rewrite a region in use while its misses are still out, with a new page list
+      int index = b.used[(size_t)pick(0, b.used.size() - 1)];
+      Region r = b.make_region(index, chance(0.3), chance(0.3), pick(4096, 1ull << 18));
+      if (chance(0.2)) r.valid = false;
+      b.command(index, r, (uint32_t)index, CST_OK);
+      b.wait_command();
+      // Commands that must be refused
+      Region bad = b.make_region(index, false, false, 65536);
+      int kind = (int)pick(0, 3);
+      uint32_t word = (uint32_t)index;
+      if (kind == 0) word = (uint32_t)index | 0x10000;
+      if (kind == 1) bad.key ^= 1;
+      if (kind == 2) bad.phys |= 8;
+      if (kind == 3) {
+        bad.base = ~0ull - 100;
+        bad.len = 200;
+      }
+      b.command(index, bad, word, CST_BAD_ARG);
+      b.wait_command();
+    }
+  } else if (name == "reset") {
+    install_mix(b, 10, false, false, 0.3);
+    b.lat_lo = 100;
+    b.lat_hi = 300;
+    for (int i = 0; i < 3000; i++) b.step();
+    // Reset with misses out, then start over with a command in the first cycle
+    b.used.clear();
+    b.reset(true);
+    install_mix(b, 10, false, true, 0.3);
+    for (int i = 0; i < 10000; i++) b.step();
+  } else {
+    std::printf("unknown test %s\n", name.c_str());
+    return 1;
+  }
+  b.drain();
+  b.report();
+  b.dut->final();
+  if (g_errors) {
+    std::printf("FAIL %s (%ld mismatches)\n", name.c_str(), g_errors);
+    return 1;
+  }
+  std::printf("PASS %s\n", name.c_str());
+  return 0;
+}
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  std::string name = argc > 1 ? argv[1] : "contig";
+  rng.seed(argc > 2 ? std::strtoull(argv[2], nullptr, 0) : 1);
+  return run(name);
+}

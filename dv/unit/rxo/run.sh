@@ -1,0 +1,43 @@
+#!/usr/bin/env bash
+# Build the vdl_rxo testbench and run its scenarios from the repository root
+set -u
+
+out=build/rxo
+mkdir -p "$out"
+
+tests=(
+  "write_one_qp 1"
+  "write_imm 2"
+  "reorder 3"
+  "send_rnr 4"
+  "read 5"
+  "backpressure 6"
+  "records 9"
+  "error_flush 7"
+  "reset 8"
+)
+
+if ! verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+  -Wno-fatal --prefix Vdut --top-module vdl_rxo -Irtl/include \
+  -f rtl/common.f -f rtl/rxo/rxo.f -f rtl/sva/common_sva.f -f rtl/sva/rxo_sva.f \
+  -CFLAGS -O1 --Mdir "$out/obj" -o tb_rxo dv/unit/rxo/tb_rxo.cpp >"$out/build.log" 2>&1; then
+  echo "FAIL build (see $out/build.log)"
+  echo "0 passed, ${#tests[@]} failed"
+  exit 1
+fi
+
+passed=0
+failed=0
+for entry in "${tests[@]}"; do
+  read -r name seed <<<"$entry"
+  if "$out/obj/tb_rxo" "$name" "$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    >"$out/$name.log" 2>&1; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+  fi
+  tail -n 4 "$out/$name.log"
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,3 @@
+rtl/mpt/vdl_mpt_cache.v
+rtl/mpt/vdl_mpt_miss.v
+rtl/mpt/vdl_mpt.v

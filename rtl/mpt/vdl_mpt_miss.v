@@ -1,0 +1,483 @@
+// Translation misses: 16 waiting requests and 8 page-list line fetches.
+// A request that misses waits by line tag, so any fetch of that line completes it, and a line
+// already being fetched is never fetched twice. A returning line is broadcast to every waiting
+// request and written into the cache in the same cycle. Requests finish in any order.
+module vdl_mpt_miss (
+    clk,
+    rst_n,
+    compare_tag_a,
+    compare_tag_b,
+    pend_a_s4,
+    pend_b_s4,
+    free_wait_s4,
+    free_fetch_one_s4,
+    free_fetch_two_s4,
+    free_fetch_three_s4,
+    alloc_wait_s4,
+    alloc_port_s4,
+    alloc_tag_s4,
+    alloc_inpage_s4,
+    alloc_page_2m_s4,
+    alloc_len0_s4,
+    alloc_cross_s4,
+    alloc_word_s4,
+    alloc_need_b_s4,
+    alloc_tag_a_s4,
+    alloc_tag_b_s4,
+    alloc_miss_a_s4,
+    alloc_miss_b_s4,
+    alloc_fetch_a_s4,
+    alloc_fetch_b_s4,
+    alloc_addr_a_s4,
+    alloc_addr_b_s4,
+    bank_write_s5,
+    bank_write_a_s5,
+    bank_write_b_s5,
+    bank_page_a_s5,
+    bank_page_b_s5,
+    ret_valid,
+    ret_tag,
+    fill_valid,
+    fill_data,
+    idle,
+    rsp_valid,
+    rsp_taken,
+    rsp_tag,
+    rsp_ok,
+    rsp_pa0,
+    rsp_len0,
+    rsp_pa1,
+    pgl_valid,
+    pgl_addr,
+    pgl_tag,
+    pgl_ready,
+    pgl_rd_valid,
+    pgl_rd_data,
+    pgl_rd_err,
+    pgl_rd_tag
+);
+
+  // Shared definitions, of which each module uses a few
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vdl_params.vh"
+  `include "vdl_wire.vh"
+  `include "vdl_regs.vh"
+  `include "vdl_host_fmt.vh"
+  `include "vdl_ctx.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam LINE_W = 28;
+  localparam TAG_W = VDL_REGION_W + LINE_W;
+  localparam NUM_WAIT = 16;
+  localparam WAIT_W = 4;
+  localparam NUM_FETCH = 8;
+  localparam FETCH_W = 3;
+  localparam NUM_PORT = 2;
+  localparam WORD_W = 3;
+  localparam INPAGE_W = 21;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Pending compare, stage 3
+  input wire [TAG_W-1:0] compare_tag_a;
+  input wire [TAG_W-1:0] compare_tag_b;
+  output reg pend_a_s4;
+  output reg pend_b_s4;
+
+  // Room, stage 4
+  output wire free_wait_s4;
+  output wire free_fetch_one_s4;
+  output wire free_fetch_two_s4;
+  output wire free_fetch_three_s4;
+
+  // Allocation, stage 4
+  input wire alloc_wait_s4;
+  input wire alloc_port_s4;
+  input wire [VDL_TAG_W-1:0] alloc_tag_s4;
+  input wire [INPAGE_W-1:0] alloc_inpage_s4;
+  input wire alloc_page_2m_s4;
+  input wire [VDL_DMA_LEN_W-1:0] alloc_len0_s4;
+  input wire alloc_cross_s4;
+  input wire [WORD_W-1:0] alloc_word_s4;
+  input wire alloc_need_b_s4;
+  input wire [TAG_W-1:0] alloc_tag_a_s4;
+  input wire [TAG_W-1:0] alloc_tag_b_s4;
+  input wire alloc_miss_a_s4;
+  input wire alloc_miss_b_s4;
+  input wire alloc_fetch_a_s4;
+  input wire alloc_fetch_b_s4;
+  input wire [VDL_ADDR_W-1:0] alloc_addr_a_s4;
+  input wire [VDL_ADDR_W-1:0] alloc_addr_b_s4;
+
+  // Cache hits for a new waiting request, stage 5
+  input wire bank_write_s5;
+  input wire bank_write_a_s5;
+  input wire bank_write_b_s5;
+  input wire [VDL_ADDR_W-1:0] bank_page_a_s5;
+  input wire [VDL_ADDR_W-1:0] bank_page_b_s5;
+
+  // Returned line
+  output reg ret_valid;
+  output wire [TAG_W-1:0] ret_tag;
+  output wire fill_valid;
+  output wire [VDL_DATA_W-1:0] fill_data;
+  output wire idle;
+
+  // Finished requests, one per port
+  output wire [NUM_PORT-1:0] rsp_valid;
+  input wire [NUM_PORT-1:0] rsp_taken;
+  output wire [NUM_PORT*VDL_TAG_W-1:0] rsp_tag;
+  output wire [NUM_PORT-1:0] rsp_ok;
+  output wire [NUM_PORT*VDL_ADDR_W-1:0] rsp_pa0;
+  output wire [NUM_PORT*VDL_DMA_LEN_W-1:0] rsp_len0;
+  output wire [NUM_PORT*VDL_ADDR_W-1:0] rsp_pa1;
+
+  // Page-list reads
+  output reg pgl_valid;
+  output reg [VDL_ADDR_W-1:0] pgl_addr;
+  output wire [VDL_TAG_W-1:0] pgl_tag;
+  input wire pgl_ready;
+  input wire pgl_rd_valid;
+  input wire [VDL_DATA_W-1:0] pgl_rd_data;
+  input wire pgl_rd_err;
+  // Read tags are fetch indices, so the upper bits are zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [VDL_TAG_W-1:0] pgl_rd_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Waiting requests
+  reg [NUM_WAIT-1:0] wait_busy;
+  reg [NUM_WAIT-1:0] wait_port;
+  reg [NUM_WAIT-1:0] wait_miss_a;
+  reg [NUM_WAIT-1:0] wait_miss_b;
+  reg [NUM_WAIT-1:0] wait_err;
+  reg [NUM_WAIT-1:0] wait_page_2m;
+  reg [NUM_WAIT-1:0] wait_cross;
+  reg [NUM_WAIT-1:0] wait_need_b;
+  reg [VDL_TAG_W-1:0] wait_tag[0:NUM_WAIT-1];
+  reg [INPAGE_W-1:0] wait_inpage[0:NUM_WAIT-1];
+  reg [VDL_DMA_LEN_W-1:0] wait_len0[0:NUM_WAIT-1];
+  reg [WORD_W-1:0] wait_word[0:NUM_WAIT-1];
+  reg [TAG_W-1:0] wait_line_a[0:NUM_WAIT-1];
+  reg [TAG_W-1:0] wait_line_b[0:NUM_WAIT-1];
+  reg [VDL_ADDR_W-1:0] wait_page0[0:NUM_WAIT-1];
+  reg [VDL_ADDR_W-1:0] wait_page1[0:NUM_WAIT-1];
+
+  // Line fetches
+  reg [NUM_FETCH-1:0] fetch_busy;
+  reg [NUM_FETCH-1:0] fetch_sent;
+  reg [TAG_W-1:0] fetch_line[0:NUM_FETCH-1];
+  reg [VDL_ADDR_W-1:0] fetch_addr[0:NUM_FETCH-1];
+
+  // Return stage
+  reg [FETCH_W-1:0] ret_index;
+  reg ret_err;
+  reg [VDL_DATA_W-1:0] ret_data;
+
+  wire wait_found;
+  wire [WAIT_W-1:0] wait_free_index;
+  wire fetch_found_first;
+  wire [FETCH_W-1:0] fetch_first;
+  wire fetch_found_second;
+  wire [FETCH_W-1:0] fetch_second;
+  wire [NUM_FETCH-1:0] fetch_free_after_first;
+  wire fetch_found_third;
+  wire [FETCH_W-1:0] fetch_third_unused;
+  wire [NUM_FETCH-1:0] fetch_free_after_second;
+  wire [FETCH_W-1:0] fetch_index_a;
+  wire [FETCH_W-1:0] fetch_index_b;
+  wire [NUM_FETCH-1:0] pend_match_a;
+  wire [NUM_FETCH-1:0] pend_match_b;
+  wire [NUM_WAIT-1:0] line_match_a;
+  wire [NUM_WAIT-1:0] line_match_b;
+  wire [NUM_WAIT-1:0] wait_done;
+  wire [NUM_FETCH-1:0] fetch_ready;
+  wire issue_found;
+  wire [FETCH_W-1:0] issue_index;
+  wire issue_load;
+  reg [FETCH_W-1:0] pgl_index;
+  reg [WAIT_W-1:0] bank_index_s5;
+  wire [WORD_W-1:0] wait_word_next[0:NUM_WAIT-1];
+  wire [NUM_WAIT-1:0] taken_vec;
+  wire [NUM_PORT*NUM_WAIT-1:0] taken_port_vec;
+
+  // Free entries
+  vdl_pri_enc #(
+      .N(NUM_WAIT),
+      .IDX_W(WAIT_W)
+  ) u_wait_free (
+      .vec  (~wait_busy),
+      .found(wait_found),
+      .index(wait_free_index)
+  );
+
+  vdl_pri_enc #(
+      .N(NUM_FETCH),
+      .IDX_W(FETCH_W)
+  ) u_fetch_first (
+      .vec  (~fetch_busy),
+      .found(fetch_found_first),
+      .index(fetch_first)
+  );
+
+  assign fetch_free_after_first = ~fetch_busy & ~(8'd1 << fetch_first);
+
+  vdl_pri_enc #(
+      .N(NUM_FETCH),
+      .IDX_W(FETCH_W)
+  ) u_fetch_second (
+      .vec  (fetch_free_after_first),
+      .found(fetch_found_second),
+      .index(fetch_second)
+  );
+
+  assign fetch_free_after_second = fetch_free_after_first & ~(8'd1 << fetch_second);
+
+  vdl_pri_enc #(
+      .N(NUM_FETCH),
+      .IDX_W(FETCH_W)
+  ) u_fetch_third (
+      .vec  (fetch_free_after_second),
+      .found(fetch_found_third),
+      .index(fetch_third_unused)
+  );
+
+  assign free_wait_s4 = wait_found;
+  assign free_fetch_one_s4 = fetch_found_first;
+  assign free_fetch_two_s4 = fetch_found_second;
+  assign free_fetch_three_s4 = fetch_found_third;
+
+  // Line B takes the second free fetch only when line A takes the first.
+  assign fetch_index_a = fetch_first;
+  assign fetch_index_b = alloc_fetch_a_s4 ? fetch_second : fetch_first;
+
+  // Pending compare
+  // A fetch allocated in stage 4 this cycle is not yet in the table, so it is compared as well.
+  genvar entry;
+  generate
+    for (entry = 0; entry < NUM_FETCH; entry = entry + 1) begin : g_pend
+      assign pend_match_a[entry] = fetch_busy[entry] && fetch_line[entry] == compare_tag_a;
+      assign pend_match_b[entry] = fetch_busy[entry] && fetch_line[entry] == compare_tag_b;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_a_s4 <= 1'b0;
+      pend_b_s4 <= 1'b0;
+    end else begin
+      pend_a_s4 <= |pend_match_a ||
+          (alloc_fetch_a_s4 && alloc_tag_a_s4 == compare_tag_a) ||
+          (alloc_fetch_b_s4 && alloc_tag_b_s4 == compare_tag_a);
+      pend_b_s4 <= |pend_match_b ||
+          (alloc_fetch_a_s4 && alloc_tag_a_s4 == compare_tag_b) ||
+          (alloc_fetch_b_s4 && alloc_tag_b_s4 == compare_tag_b);
+    end
+  end
+
+  // Return stage
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_valid <= 1'b0;
+      ret_index <= {FETCH_W{1'b0}};
+      ret_err   <= 1'b0;
+    end else begin
+      ret_valid <= pgl_rd_valid;
+      if (pgl_rd_valid) begin
+        ret_index <= pgl_rd_tag[FETCH_W-1:0];
+        ret_err   <= pgl_rd_err;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pgl_rd_valid) ret_data <= pgl_rd_data;
+  end
+
+  assign ret_tag = fetch_line[ret_index];
+  assign fill_valid = ret_valid && !ret_err;
+  assign fill_data = ret_data;
+
+  // Fetch table
+  assign fetch_ready = fetch_busy & ~fetch_sent;
+
+  vdl_pri_enc #(
+      .N(NUM_FETCH),
+      .IDX_W(FETCH_W)
+  ) u_issue (
+      .vec  (fetch_ready),
+      .found(issue_found),
+      .index(issue_index)
+  );
+
+  assign issue_load = issue_found && (!pgl_valid || pgl_ready);
+
+  integer index;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_busy <= {NUM_FETCH{1'b0}};
+      fetch_sent <= {NUM_FETCH{1'b0}};
+    end else begin
+      if (ret_valid) fetch_busy[ret_index] <= 1'b0;
+      if (issue_load) fetch_sent[issue_index] <= 1'b1;
+      if (alloc_fetch_a_s4) begin
+        fetch_busy[fetch_index_a] <= 1'b1;
+        fetch_sent[fetch_index_a] <= 1'b0;
+      end
+      if (alloc_fetch_b_s4) begin
+        fetch_busy[fetch_index_b] <= 1'b1;
+        fetch_sent[fetch_index_b] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (index = 0; index < NUM_FETCH; index = index + 1) begin
+      if (alloc_fetch_a_s4 && {29'd0, fetch_index_a} == index) begin
+        fetch_line[index] <= alloc_tag_a_s4;
+        fetch_addr[index] <= alloc_addr_a_s4;
+      end
+      if (alloc_fetch_b_s4 && {29'd0, fetch_index_b} == index) begin
+        fetch_line[index] <= alloc_tag_b_s4;
+        fetch_addr[index] <= alloc_addr_b_s4;
+      end
+    end
+  end
+
+  // Read request
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pgl_valid <= 1'b0;
+      pgl_addr  <= {VDL_ADDR_W{1'b0}};
+      pgl_index <= {FETCH_W{1'b0}};
+    end else if (!pgl_valid || pgl_ready) begin
+      pgl_valid <= issue_found;
+      if (issue_found) begin
+        pgl_addr  <= fetch_addr[issue_index];
+        pgl_index <= issue_index;
+      end
+    end
+  end
+
+  assign pgl_tag = {{(VDL_TAG_W - FETCH_W) {1'b0}}, pgl_index};
+
+  // Waiting requests
+  generate
+    for (entry = 0; entry < NUM_WAIT; entry = entry + 1) begin : g_wait
+      assign line_match_a[entry] = wait_miss_a[entry] && wait_line_a[entry] == ret_tag;
+      assign line_match_b[entry] = wait_miss_b[entry] && wait_line_b[entry] == ret_tag;
+      assign wait_done[entry] = wait_busy[entry] && !wait_miss_a[entry] && !wait_miss_b[entry];
+      assign wait_word_next[entry] = wait_word[entry] + 1'b1;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bank_index_s5 <= {WAIT_W{1'b0}};
+    else if (alloc_wait_s4) bank_index_s5 <= wait_free_index;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_busy   <= {NUM_WAIT{1'b0}};
+      wait_miss_a <= {NUM_WAIT{1'b0}};
+      wait_miss_b <= {NUM_WAIT{1'b0}};
+      wait_err    <= {NUM_WAIT{1'b0}};
+    end else begin
+      wait_busy <= wait_busy & ~taken_vec;
+      for (index = 0; index < NUM_WAIT; index = index + 1) begin
+        if (ret_valid && line_match_a[index]) begin
+          wait_miss_a[index] <= 1'b0;
+          if (ret_err) wait_err[index] <= 1'b1;
+        end
+        if (ret_valid && line_match_b[index]) begin
+          wait_miss_b[index] <= 1'b0;
+          if (ret_err) wait_err[index] <= 1'b1;
+        end
+      end
+      if (alloc_wait_s4) begin
+        wait_busy[wait_free_index]   <= 1'b1;
+        wait_miss_a[wait_free_index] <= alloc_miss_a_s4;
+        wait_miss_b[wait_free_index] <= alloc_miss_b_s4;
+        wait_err[wait_free_index]    <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (index = 0; index < NUM_WAIT; index = index + 1) begin
+      if (ret_valid && line_match_a[index]) begin
+        wait_page0[index] <= ret_data[wait_word[index]*VDL_ADDR_W+:VDL_ADDR_W];
+        if (wait_cross[index] && !wait_need_b[index])
+          wait_page1[index] <= ret_data[wait_word_next[index]*VDL_ADDR_W+:VDL_ADDR_W];
+      end
+      if (ret_valid && line_match_b[index]) wait_page1[index] <= ret_data[VDL_ADDR_W-1:0];
+      if (bank_write_s5 && {28'd0, bank_index_s5} == index) begin
+        if (bank_write_a_s5) wait_page0[index] <= bank_page_a_s5;
+        if (bank_write_b_s5) wait_page1[index] <= bank_page_b_s5;
+      end
+      if (alloc_wait_s4 && {28'd0, wait_free_index} == index) begin
+        wait_port[index]    <= alloc_port_s4;
+        wait_tag[index]     <= alloc_tag_s4;
+        wait_inpage[index]  <= alloc_inpage_s4;
+        wait_page_2m[index] <= alloc_page_2m_s4;
+        wait_len0[index]    <= alloc_len0_s4;
+        wait_cross[index]   <= alloc_cross_s4;
+        wait_word[index]    <= alloc_word_s4;
+        wait_need_b[index]  <= alloc_need_b_s4;
+        wait_line_a[index]  <= alloc_tag_a_s4;
+        wait_line_b[index]  <= alloc_tag_b_s4;
+      end
+    end
+  end
+
+  // Response per port
+  genvar port;
+  generate
+    for (port = 0; port < NUM_PORT; port = port + 1) begin : g_port
+      wire [NUM_WAIT-1:0] port_done;
+      wire [WAIT_W-1:0] done_index;
+      // Page-list entries are page aligned, so their offset bits are ignored.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [VDL_ADDR_W-1:0] page0;
+      wire [VDL_ADDR_W-1:0] page1;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [INPAGE_W-1:0] inpage;
+      wire page_2m;
+
+      for (entry = 0; entry < NUM_WAIT; entry = entry + 1) begin : g_sel
+        assign port_done[entry] = wait_done[entry] && wait_port[entry] == port;
+      end
+
+      vdl_pri_enc #(
+          .N(NUM_WAIT),
+          .IDX_W(WAIT_W)
+      ) u_done (
+          .vec  (port_done),
+          .found(rsp_valid[port]),
+          .index(done_index)
+      );
+
+      assign taken_port_vec[port*NUM_WAIT+:NUM_WAIT] =
+          rsp_taken[port] ? {{(NUM_WAIT - 1) {1'b0}}, 1'b1} << done_index : {NUM_WAIT{1'b0}};
+
+      assign page0 = wait_page0[done_index];
+      assign page1 = wait_page1[done_index];
+      assign inpage = wait_inpage[done_index];
+      assign page_2m = wait_page_2m[done_index];
+
+      assign rsp_tag[port*VDL_TAG_W+:VDL_TAG_W] = wait_tag[done_index];
+      assign rsp_ok[port] = !wait_err[done_index];
+      assign rsp_len0[port*VDL_DMA_LEN_W+:VDL_DMA_LEN_W] = wait_len0[done_index];
+      assign rsp_pa0[port*VDL_ADDR_W+:VDL_ADDR_W] = page_2m ?
+          {page0[VDL_ADDR_W-1:21], inpage} : {page0[VDL_ADDR_W-1:12], inpage[11:0]};
+      assign rsp_pa1[port*VDL_ADDR_W+:VDL_ADDR_W] = !wait_cross[done_index] ? {VDL_ADDR_W{1'b0}} :
+          page_2m ? {page1[VDL_ADDR_W-1:21], 21'd0} : {page1[VDL_ADDR_W-1:12], 12'd0};
+    end
+  endgenerate
+
+  assign taken_vec = taken_port_vec[NUM_WAIT-1:0] | taken_port_vec[2*NUM_WAIT-1:NUM_WAIT];
+
+  assign idle = wait_busy == {NUM_WAIT{1'b0}} && fetch_busy == {NUM_FETCH{1'b0}} && !ret_valid;
+
+endmodule

@@ -1,0 +1,438 @@
+// Receive completions: records of last packets, EPSN events and the in-order CQE scanner.
+// A SEND or WRITE-with-immediate reserves a record before its op and arms it once accepted.
+// Each EPSN move of a QP with records is queued with its fence, and the scanner then completes
+// that QP's records in message order while their last PSN is below the new EPSN. A flush event
+// completes every posted receive WQE left on the QP with flush status.
+module vdl_rxo_cmpl (
+    clk,
+    rst_n,
+    sweep_done,
+    sweep_qpn,
+    host_qp_wr_valid,
+    host_qp_wr_qpn,
+    host_qp_wr_mask,
+    rec_free,
+    rec_spare,
+    rec_index,
+    head_rd_valid,
+    head_rd_qpn,
+    head_ci,
+    rec_alloc,
+    rec_qpn,
+    rec_msn,
+    rec_psn,
+    rec_byte_len,
+    rec_imm,
+    rec_opcode,
+    rec_cq,
+    rec_wqe_index,
+    rec_done_valid,
+    rec_done_index,
+    rec_done_arm,
+    ev_valid,
+    ev_qpn,
+    ev_epsn,
+    ev_fence,
+    ev_ready,
+    flush_found,
+    flush_qpn,
+    flush_take,
+    drained,
+    last_wseq,
+    hold_ops,
+    flush_rd_valid,
+    flush_rd_qpn,
+    flush_pi,
+    flush_cq,
+    cqe_valid,
+    cqe_cq,
+    cqe_qpn,
+    cqe_opcode,
+    cqe_status,
+    cqe_wqe_index,
+    cqe_byte_len,
+    cqe_imm,
+    cqe_fence,
+    cqe_ready
+);
+
+  // Shared definitions, of which each module uses a few
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vdl_params.vh"
+  `include "vdl_wire.vh"
+  `include "vdl_regs.vh"
+  `include "vdl_host_fmt.vh"
+  `include "vdl_ctx.vh"
+  `include "vdl_rxo_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam EV_W = 1 + VDL_QPN_W + VDL_PSN_W + VDL_WSEQ_W;
+  localparam EV_DEPTH = 8;
+  localparam EV_ADDR_W = 3;
+
+  // Scanner states
+  localparam SC_W = 3;
+  localparam SC_IDLE = 3'd0;
+  localparam SC_READ = 3'd1;
+  localparam SC_SCAN = 3'd2;
+  localparam SC_FLUSH = 3'd3;
+  localparam SC_FREE = 3'd4;
+  localparam SC_WRITE = 3'd5;
+
+  input wire clk;
+  input wire rst_n;
+  input wire sweep_done;
+  input wire [VDL_QPN_W-1:0] sweep_qpn;
+
+  // New RQ resets the consumer index
+  input wire host_qp_wr_valid;
+  input wire [VDL_QPN_W-1:0] host_qp_wr_qpn;
+  input wire [VDL_MQ_MASK_W-1:0] host_qp_wr_mask;
+
+  // Record reservation
+  output wire rec_free;
+  output reg rec_spare;
+  output wire [RXO_REC_W-1:0] rec_index;
+  input wire rec_alloc;
+  input wire [VDL_QPN_W-1:0] rec_qpn;
+  input wire [VDL_WQE_IDX_W-1:0] rec_msn;
+  input wire [VDL_PSN_W-1:0] rec_psn;
+  input wire [VDL_LEN_W-1:0] rec_byte_len;
+  input wire [VDL_IMM_W-1:0] rec_imm;
+  input wire [VDL_COP_W-1:0] rec_opcode;
+  input wire [VDL_CQ_W-1:0] rec_cq;
+  input wire [VDL_WQE_IDX_W-1:0] rec_wqe_index;
+  input wire rec_done_valid;
+  input wire [RXO_REC_W-1:0] rec_done_index;
+  input wire rec_done_arm;
+
+  // Consumer index for packet intake
+  input wire head_rd_valid;
+  input wire [VDL_QPN_W-1:0] head_rd_qpn;
+  output wire [VDL_WQE_IDX_W-1:0] head_ci;
+
+  // EPSN events
+  input wire ev_valid;
+  input wire [VDL_QPN_W-1:0] ev_qpn;
+  input wire [VDL_PSN_W-1:0] ev_epsn;
+  input wire [VDL_WSEQ_W-1:0] ev_fence;
+  output wire ev_ready;
+
+  // Flush requests
+  input wire flush_found;
+  input wire [VDL_QPN_W-1:0] flush_qpn;
+  output wire flush_take;
+  input wire drained;
+  input wire [VDL_WSEQ_W-1:0] last_wseq;
+  output wire hold_ops;
+  output wire flush_rd_valid;
+  output wire [VDL_QPN_W-1:0] flush_rd_qpn;
+  input wire [VDL_WQE_IDX_W-1:0] flush_pi;
+  input wire [VDL_CQ_W-1:0] flush_cq;
+
+  // Completions
+  output reg cqe_valid;
+  output reg [VDL_CQ_W-1:0] cqe_cq;
+  output reg [VDL_QPN_W-1:0] cqe_qpn;
+  output reg [VDL_COP_W-1:0] cqe_opcode;
+  output reg [VDL_ST_W-1:0] cqe_status;
+  output reg [VDL_WQE_IDX_W-1:0] cqe_wqe_index;
+  output reg [VDL_LEN_W-1:0] cqe_byte_len;
+  output reg [VDL_IMM_W-1:0] cqe_imm;
+  output reg [VDL_WSEQ_W-1:0] cqe_fence;
+  input wire cqe_ready;
+
+  // Records
+  reg [RXO_NUM_REC-1:0] rec_busy;
+  reg [RXO_NUM_REC-1:0] rec_armed;
+  reg [VDL_QPN_W-1:0] rec_qpn_store[0:RXO_NUM_REC-1];
+  reg [VDL_WQE_IDX_W-1:0] rec_msn_store[0:RXO_NUM_REC-1];
+  reg [VDL_PSN_W-1:0] rec_psn_store[0:RXO_NUM_REC-1];
+  reg [VDL_LEN_W-1:0] rec_len_store[0:RXO_NUM_REC-1];
+  reg [VDL_IMM_W-1:0] rec_imm_store[0:RXO_NUM_REC-1];
+  reg [VDL_COP_W-1:0] rec_op_store[0:RXO_NUM_REC-1];
+  reg [VDL_CQ_W-1:0] rec_cq_store[0:RXO_NUM_REC-1];
+  reg [VDL_WQE_IDX_W-1:0] rec_index_store[0:RXO_NUM_REC-1];
+
+  // Scanner
+  reg [SC_W-1:0] state;
+  reg [VDL_QPN_W-1:0] scan_qpn;
+  reg [VDL_PSN_W-1:0] scan_epsn;
+  reg [VDL_WSEQ_W-1:0] scan_fence;
+  reg scan_flush;
+  reg [VDL_WQE_IDX_W-1:0] scan_ci;
+  reg [VDL_WQE_IDX_W-1:0] scan_pi;
+  reg [VDL_CQ_W-1:0] scan_cq;
+
+  wire [RXO_NUM_REC-1:0] ev_has_rec;
+  wire [RXO_NUM_REC-1:0] scan_match;
+  wire [RXO_NUM_REC-1:0] qpn_armed;
+  wire scan_found;
+  wire [RXO_REC_W-1:0] scan_index;
+  wire [RXO_NUM_REC-1:0] scan_passed;
+  wire scan_ready;
+  wire cqe_free;
+  wire cqe_load_scan;
+  wire cqe_load_flush;
+  wire ev_keep;
+  wire ev_push;
+  wire [EV_W-1:0] ev_in;
+  wire ev_in_ready;
+  wire ev_out_valid;
+  wire ev_out_ready;
+  wire [EV_W-1:0] ev_out;
+  wire [EV_ADDR_W:0] ev_count;
+  wire flush_push;
+  wire ci_rd_en;
+  wire [VDL_WQE_IDX_W-1:0] ci_rd_data;
+  wire ci_host_wr;
+  wire ci_wr_en;
+  wire [VDL_QPN_W-1:0] ci_wr_addr;
+  wire [VDL_WQE_IDX_W-1:0] ci_wr_data;
+  wire scan_write;
+  reg [RXO_REC_W:0] free_count;
+  integer index;
+
+  // Record table
+  vdl_pri_enc #(
+      .N(RXO_NUM_REC),
+      .IDX_W(RXO_REC_W)
+  ) u_rec_pick (
+      .vec  (~rec_busy),
+      .found(rec_free),
+      .index(rec_index)
+  );
+
+  // Free records beyond the reserve
+  // The last few records go only to the oldest open message of a QP, which always completes,
+  // so records held by messages that arrived ahead can never starve every QP.
+  always @(*) begin
+    free_count = {(RXO_REC_W + 1) {1'b0}};
+    for (index = 0; index < RXO_NUM_REC; index = index + 1)
+    free_count = free_count + {{RXO_REC_W{1'b0}}, !rec_busy[index]};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rec_spare <= 1'b0;
+    else rec_spare <= free_count > RXO_REC_RESERVE;
+  end
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < RXO_NUM_REC; entry = entry + 1) begin : g_rec
+      assign ev_has_rec[entry] = rec_busy[entry] && rec_qpn_store[entry] == ev_qpn;
+      assign qpn_armed[entry]  = rec_armed[entry] && rec_qpn_store[entry] == scan_qpn;
+      assign scan_match[entry] = qpn_armed[entry] && rec_msn_store[entry] == scan_ci;
+
+      // Last PSN below EPSN in 24-bit serial order, worked out for every record at once
+      wire [VDL_PSN_W-1:0] gap = scan_epsn - rec_psn_store[entry] - 1'b1;
+      assign scan_passed[entry] = !gap[VDL_PSN_W-1];
+    end
+  endgenerate
+
+  vdl_pri_enc #(
+      .N(RXO_NUM_REC),
+      .IDX_W(RXO_REC_W)
+  ) u_scan_pick (
+      .vec  (scan_match),
+      .found(scan_found),
+      .index(scan_index)
+  );
+
+  assign scan_ready = scan_found && |(scan_match & scan_passed);
+  assign cqe_free = !cqe_valid || cqe_ready;
+  assign cqe_load_scan = state == SC_SCAN && scan_ready && cqe_free;
+  assign cqe_load_flush = state == SC_FLUSH && scan_ci != scan_pi && cqe_free;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_busy  <= {RXO_NUM_REC{1'b0}};
+      rec_armed <= {RXO_NUM_REC{1'b0}};
+    end else begin
+      if (rec_done_valid) begin
+        if (rec_done_arm) rec_armed[rec_done_index] <= 1'b1;
+        else rec_busy[rec_done_index] <= 1'b0;
+      end
+      if (cqe_load_scan) begin
+        rec_busy[scan_index]  <= 1'b0;
+        rec_armed[scan_index] <= 1'b0;
+      end
+      if (state == SC_FREE) begin
+        rec_busy  <= rec_busy & ~qpn_armed;
+        rec_armed <= rec_armed & ~qpn_armed;
+      end
+      if (rec_alloc) begin
+        rec_busy[rec_index]  <= 1'b1;
+        rec_armed[rec_index] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (index = 0; index < RXO_NUM_REC; index = index + 1) begin
+      if (rec_alloc && {27'd0, rec_index} == index) begin
+        rec_qpn_store[index] <= rec_qpn;
+        rec_msn_store[index] <= rec_msn;
+        rec_psn_store[index] <= rec_psn;
+        rec_len_store[index] <= rec_byte_len;
+        rec_imm_store[index] <= rec_imm;
+        rec_op_store[index] <= rec_opcode;
+        rec_cq_store[index] <= rec_cq;
+        rec_index_store[index] <= rec_wqe_index;
+      end
+    end
+  end
+
+  // Event queue
+  // An event for a QP without records is taken and dropped, since there is nothing to complete.
+  assign ev_keep = |ev_has_rec;
+  assign flush_push = flush_found && drained && !ev_valid;
+  assign ev_push = (ev_valid && ev_keep) || flush_push;
+  assign ev_in = ev_valid ? {1'b0, ev_fence, ev_epsn, ev_qpn} :
+      {1'b1, last_wseq, {VDL_PSN_W{1'b0}}, flush_qpn};
+  assign ev_ready = !ev_keep || ev_in_ready;
+  assign flush_take = flush_push && ev_in_ready;
+
+  // New packets wait while a flush is pending, so the flush follows every write of its QP.
+  assign hold_ops = flush_found;
+
+  vdl_fifo #(
+      .WIDTH (EV_W),
+      .DEPTH (EV_DEPTH),
+      .ADDR_W(EV_ADDR_W)
+  ) u_events (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ev_push),
+      .in_ready (ev_in_ready),
+      .in_data  (ev_in),
+      .out_valid(ev_out_valid),
+      .out_ready(ev_out_ready),
+      .out_data (ev_out),
+      .count    (ev_count)
+  );
+
+  assign ev_out_ready = state == SC_IDLE;
+
+  // Consumer index per QP
+  assign ci_rd_en = ev_out_valid && ev_out_ready;
+  assign flush_rd_valid = ci_rd_en;
+  assign flush_rd_qpn = ev_out[0+:VDL_QPN_W];
+  assign ci_host_wr = !sweep_done || (host_qp_wr_valid && host_qp_wr_mask[VDL_MQ_RQ]);
+  assign scan_write = state == SC_WRITE && !ci_host_wr;
+  assign ci_wr_en = ci_host_wr || scan_write;
+  assign ci_wr_addr = !sweep_done ? sweep_qpn : ci_host_wr ? host_qp_wr_qpn : scan_qpn;
+  assign ci_wr_data = ci_host_wr ? {VDL_WQE_IDX_W{1'b0}} : scan_ci;
+
+  vdl_ram_1r1w #(
+      .WIDTH (VDL_WQE_IDX_W),
+      .DEPTH (VDL_NUM_QP),
+      .ADDR_W(VDL_QPN_W)
+  ) u_ci (
+      .clk    (clk),
+      .wr_en  (ci_wr_en),
+      .wr_addr(ci_wr_addr),
+      .wr_data(ci_wr_data),
+      .rd_en  (ci_rd_en),
+      .rd_addr(ev_out[0+:VDL_QPN_W]),
+      .rd_data(ci_rd_data)
+  );
+
+  vdl_ram_1r1w #(
+      .WIDTH (VDL_WQE_IDX_W),
+      .DEPTH (VDL_NUM_QP),
+      .ADDR_W(VDL_QPN_W)
+  ) u_head_ci (
+      .clk    (clk),
+      .wr_en  (ci_wr_en),
+      .wr_addr(ci_wr_addr),
+      .wr_data(ci_wr_data),
+      .rd_en  (head_rd_valid),
+      .rd_addr(head_rd_qpn),
+      .rd_data(head_ci)
+  );
+
+  // Scanner
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= SC_IDLE;
+      scan_qpn <= {VDL_QPN_W{1'b0}};
+      scan_epsn <= {VDL_PSN_W{1'b0}};
+      scan_fence <= {VDL_WSEQ_W{1'b0}};
+      scan_flush <= 1'b0;
+      scan_ci <= {VDL_WQE_IDX_W{1'b0}};
+      scan_pi <= {VDL_WQE_IDX_W{1'b0}};
+      scan_cq <= {VDL_CQ_W{1'b0}};
+    end else begin
+      case (state)
+        SC_IDLE: begin
+          if (ev_out_valid) begin
+            scan_qpn <= ev_out[0+:VDL_QPN_W];
+            scan_epsn <= ev_out[VDL_QPN_W+:VDL_PSN_W];
+            scan_fence <= ev_out[VDL_QPN_W+VDL_PSN_W+:VDL_WSEQ_W];
+            scan_flush <= ev_out[EV_W-1];
+            state <= SC_READ;
+          end
+        end
+        SC_READ: begin
+          scan_ci <= ci_rd_data;
+          scan_pi <= flush_pi;
+          scan_cq <= flush_cq;
+          state   <= scan_flush ? SC_FLUSH : SC_SCAN;
+        end
+        SC_SCAN: begin
+          if (cqe_load_scan) scan_ci <= scan_ci + 1'b1;
+          else if (!scan_ready) state <= SC_WRITE;
+        end
+        SC_FLUSH: begin
+          if (cqe_load_flush) scan_ci <= scan_ci + 1'b1;
+          else if (scan_ci == scan_pi) state <= SC_FREE;
+        end
+        SC_FREE: state <= SC_WRITE;
+        default: if (scan_write) state <= SC_IDLE;
+      endcase
+    end
+  end
+
+  // CQE register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cqe_valid <= 1'b0;
+      cqe_cq <= {VDL_CQ_W{1'b0}};
+      cqe_qpn <= {VDL_QPN_W{1'b0}};
+      cqe_opcode <= {VDL_COP_W{1'b0}};
+      cqe_status <= {VDL_ST_W{1'b0}};
+      cqe_wqe_index <= {VDL_WQE_IDX_W{1'b0}};
+      cqe_byte_len <= {VDL_LEN_W{1'b0}};
+      cqe_imm <= {VDL_IMM_W{1'b0}};
+      cqe_fence <= {VDL_WSEQ_W{1'b0}};
+    end else if (cqe_free) begin
+      cqe_valid <= cqe_load_scan || cqe_load_flush;
+      if (cqe_load_scan) begin
+        cqe_cq <= rec_cq_store[scan_index];
+        cqe_qpn <= scan_qpn;
+        cqe_opcode <= rec_op_store[scan_index];
+        cqe_status <= VDL_ST_OK;
+        cqe_wqe_index <= rec_index_store[scan_index];
+        cqe_byte_len <= rec_len_store[scan_index];
+        cqe_imm <= rec_imm_store[scan_index];
+        cqe_fence <= scan_fence;
+      end else if (cqe_load_flush) begin
+        cqe_cq <= scan_cq;
+        cqe_qpn <= scan_qpn;
+        cqe_opcode <= VDL_COP_RECV;
+        cqe_status <= VDL_ST_FLUSH;
+        cqe_wqe_index <= scan_ci;
+        cqe_byte_len <= {VDL_LEN_W{1'b0}};
+        cqe_imm <= {VDL_IMM_W{1'b0}};
+        cqe_fence <= scan_fence;
+      end
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_events;
+  assign unused_events = |ev_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

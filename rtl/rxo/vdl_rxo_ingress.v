@@ -1,0 +1,624 @@
+// Packet intake for vdl_rxo: slot allocation, QP lookup, target resolution and translation.
+// Each packet takes one of 16 slots, whose index is the tag of its translation and context op.
+// Translation responses come back in any order and push their slot onto the op queue, so a
+// miss never holds up a later packet. SEND packets first visit vdl_rxo_rwqe for their buffer.
+module vdl_rxo_ingress (
+    clk,
+    rst_n,
+    enable,
+    pkt_valid,
+    pkt_qpn,
+    pkt_opcode,
+    pkt_flags,
+    pkt_psn,
+    pkt_msn,
+    pkt_offset,
+    pkt_msg_len,
+    pkt_raddr,
+    pkt_rkey,
+    pkt_imm,
+    pkt_ts,
+    pkt_sink_addr,
+    pkt_sink_key,
+    pkt_pay_len,
+    pkt_handle,
+    pkt_ready,
+    lookup_valid,
+    lookup_qpn,
+    qpn_i1,
+    pd_i1,
+    mtu_i1,
+    cq_i1,
+    rq_base_i1,
+    rq_log_i1,
+    pi_i1,
+    err_i1,
+    rec_free,
+    rec_spare,
+    head_ci_i1,
+    rec_alloc,
+    rec_qpn,
+    rec_msn,
+    rec_psn,
+    rec_byte_len,
+    rec_imm,
+    rec_opcode,
+    rec_cq,
+    rec_wqe_index,
+    rec_index,
+    wqe_valid,
+    wqe_slot,
+    wqe_qpn,
+    wqe_msn,
+    wqe_addr,
+    wqe_pd,
+    wqe_offset,
+    wqe_pay_len,
+    wqe_ready,
+    send_valid,
+    send_slot,
+    send_ok,
+    send_key,
+    send_pd,
+    send_va,
+    send_len,
+    send_ready,
+    mpt_req_valid,
+    mpt_req_key,
+    mpt_req_pd,
+    mpt_req_va,
+    mpt_req_len,
+    mpt_req_access,
+    mpt_req_tag,
+    mpt_req_ready,
+    mpt_rsp_valid,
+    mpt_rsp_tag,
+    mpt_rsp_ok,
+    mpt_rsp_status,
+    mpt_rsp_pa0,
+    mpt_rsp_len0,
+    mpt_rsp_pa1,
+    opq_valid,
+    opq_slot,
+    opq_ready,
+    op_slot,
+    op_fields,
+    place_rd_en,
+    place_rd_slot,
+    place_fields,
+    seg_slot,
+    seg_pa0,
+    seg_len0,
+    seg_pa1,
+    seg_ok,
+    slot_free_valid,
+    slot_free
+);
+
+  // Shared definitions, of which each module uses a few
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vdl_params.vh"
+  `include "vdl_wire.vh"
+  `include "vdl_regs.vh"
+  `include "vdl_host_fmt.vh"
+  `include "vdl_ctx.vh"
+  `include "vdl_rxo_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire enable;
+
+  // Received packets
+  input wire pkt_valid;
+  input wire [VDL_QPN_W-1:0] pkt_qpn;
+  input wire [VDL_OPC_W-1:0] pkt_opcode;
+  input wire [VDL_FLAGS_W-1:0] pkt_flags;
+  input wire [VDL_PSN_W-1:0] pkt_psn;
+  // Receive WQEs are named by the low 16 bits of the message number.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [VDL_MSN_W-1:0] pkt_msn;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [VDL_LEN_W-1:0] pkt_offset;
+  input wire [VDL_LEN_W-1:0] pkt_msg_len;
+  input wire [VDL_ADDR_W-1:0] pkt_raddr;
+  input wire [VDL_KEY_W-1:0] pkt_rkey;
+  input wire [VDL_IMM_W-1:0] pkt_imm;
+  input wire [VDL_TS_W-1:0] pkt_ts;
+  input wire [VDL_ADDR_W-1:0] pkt_sink_addr;
+  input wire [VDL_KEY_W-1:0] pkt_sink_key;
+  input wire [VDL_DMA_LEN_W-1:0] pkt_pay_len;
+  input wire [VDL_BUF_HANDLE_W-1:0] pkt_handle;
+  output wire pkt_ready;
+
+  // QP tables
+  output wire lookup_valid;
+  output wire [VDL_QPN_W-1:0] lookup_qpn;
+  output wire [VDL_QPN_W-1:0] qpn_i1;
+  input wire [VDL_PD_W-1:0] pd_i1;
+  input wire [VDL_MTU_W-1:0] mtu_i1;
+  input wire [VDL_CQ_W-1:0] cq_i1;
+  input wire [VDL_ADDR_W-1:0] rq_base_i1;
+  input wire [VDL_RING_LOG_W-1:0] rq_log_i1;
+  input wire [VDL_WQE_IDX_W-1:0] pi_i1;
+  input wire err_i1;
+
+  // Completion records
+  input wire rec_free;
+  input wire rec_spare;
+  input wire [VDL_WQE_IDX_W-1:0] head_ci_i1;
+  output wire rec_alloc;
+  output wire [VDL_QPN_W-1:0] rec_qpn;
+  output wire [VDL_WQE_IDX_W-1:0] rec_msn;
+  output wire [VDL_PSN_W-1:0] rec_psn;
+  output wire [VDL_LEN_W-1:0] rec_byte_len;
+  output wire [VDL_IMM_W-1:0] rec_imm;
+  output wire [VDL_COP_W-1:0] rec_opcode;
+  output wire [VDL_CQ_W-1:0] rec_cq;
+  output wire [VDL_WQE_IDX_W-1:0] rec_wqe_index;
+  input wire [RXO_REC_W-1:0] rec_index;
+
+  // SEND packets to the receive WQE stage
+  output wire wqe_valid;
+  output wire [RXO_SLOT_W-1:0] wqe_slot;
+  output wire [VDL_QPN_W-1:0] wqe_qpn;
+  output wire [VDL_WQE_IDX_W-1:0] wqe_msn;
+  output wire [VDL_ADDR_W-1:0] wqe_addr;
+  output wire [VDL_PD_W-1:0] wqe_pd;
+  output wire [VDL_LEN_W-1:0] wqe_offset;
+  output wire [VDL_DMA_LEN_W-1:0] wqe_pay_len;
+  input wire wqe_ready;
+
+  // SEND packets back with their buffer
+  input wire send_valid;
+  input wire [RXO_SLOT_W-1:0] send_slot;
+  input wire send_ok;
+  input wire [VDL_KEY_W-1:0] send_key;
+  input wire [VDL_PD_W-1:0] send_pd;
+  input wire [VDL_ADDR_W-1:0] send_va;
+  input wire [VDL_DMA_LEN_W-1:0] send_len;
+  output wire send_ready;
+
+  // Translation
+  output reg mpt_req_valid;
+  output reg [VDL_KEY_W-1:0] mpt_req_key;
+  output reg [VDL_PD_W-1:0] mpt_req_pd;
+  output reg [VDL_ADDR_W-1:0] mpt_req_va;
+  output reg [VDL_DMA_LEN_W-1:0] mpt_req_len;
+  output reg [VDL_ACCESS_W-1:0] mpt_req_access;
+  output reg [VDL_TAG_W-1:0] mpt_req_tag;
+  input wire mpt_req_ready;
+  input wire mpt_rsp_valid;
+  // Translation tags are slot indices, so the upper bits are zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [VDL_TAG_W-1:0] mpt_rsp_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire mpt_rsp_ok;
+  input wire [VDL_ST_W-1:0] mpt_rsp_status;
+  input wire [VDL_ADDR_W-1:0] mpt_rsp_pa0;
+  input wire [VDL_DMA_LEN_W-1:0] mpt_rsp_len0;
+  input wire [VDL_ADDR_W-1:0] mpt_rsp_pa1;
+
+  // Op queue and slot contents
+  output wire opq_valid;
+  output wire [RXO_SLOT_W-1:0] opq_slot;
+  input wire opq_ready;
+  input wire [RXO_SLOT_W-1:0] op_slot;
+  output wire [RXO_OPF_W-1:0] op_fields;
+  input wire place_rd_en;
+  input wire [RXO_SLOT_W-1:0] place_rd_slot;
+  output wire [RXO_PLF_W-1:0] place_fields;
+  input wire [RXO_SLOT_W-1:0] seg_slot;
+  output wire [VDL_ADDR_W-1:0] seg_pa0;
+  output wire [VDL_DMA_LEN_W-1:0] seg_len0;
+  output wire [VDL_ADDR_W-1:0] seg_pa1;
+  output wire seg_ok;
+  input wire slot_free_valid;
+  input wire [RXO_SLOT_W-1:0] slot_free;
+
+  // Slots
+  reg [RXO_NUM_SLOT-1:0] slot_busy;
+  reg [RXO_OPF_W-1:0] op_store[0:RXO_NUM_SLOT-1];
+  reg [VDL_ADDR_W-1:0] pa0_store[0:RXO_NUM_SLOT-1];
+  reg [VDL_DMA_LEN_W-1:0] len0_store[0:RXO_NUM_SLOT-1];
+  reg [VDL_ADDR_W-1:0] pa1_store[0:RXO_NUM_SLOT-1];
+  wire slot_found;
+  wire [RXO_SLOT_W-1:0] slot_next;
+
+  // Stage i1
+  reg v_i1;
+  reg [RXO_SLOT_W-1:0] slot_i1;
+  reg [VDL_QPN_W-1:0] qpn_i1_r;
+  reg ack_req_i1;
+  reg [VDL_PSN_W-1:0] psn_i1;
+  reg [VDL_WQE_IDX_W-1:0] msn_i1;
+  reg [VDL_LEN_W-1:0] offset_i1;
+  reg [VDL_LEN_W-1:0] msg_len_i1;
+  reg [VDL_ADDR_W-1:0] raddr_i1;
+  reg [VDL_KEY_W-1:0] rkey_i1;
+  reg [VDL_IMM_W-1:0] imm_i1;
+  reg [VDL_TS_W-1:0] ts_i1;
+  reg [VDL_ADDR_W-1:0] sink_addr_i1;
+  reg [VDL_KEY_W-1:0] sink_key_i1;
+  reg [VDL_DMA_LEN_W-1:0] pay_len_i1;
+  reg [VDL_BUF_HANDLE_W-1:0] handle_i1;
+  reg [RXO_KIND_W-1:0] kind_i1;
+  reg msg_end_i1;
+  reg sr_end_i1;
+  wire [VDL_WQE_IDX_W-1:0] rq_mask_i1;
+  wire [VDL_WQE_IDX_W-1:0] posted_gap_i1;
+  wire posted_i1;
+  wire wants_rq_i1;
+
+  // Stage i2
+  reg v_i2;
+  reg [RXO_SLOT_W-1:0] slot_i2;
+  reg [VDL_QPN_W-1:0] qpn_i2;
+  reg [RXO_KIND_W-1:0] kind_i2;
+  reg [VDL_DROP_W-1:0] drop_i2;
+  reg [VDL_PSN_W-1:0] psn_i2;
+  reg [VDL_WQE_IDX_W-1:0] msn_i2;
+  reg [VDL_LEN_W-1:0] offset_i2;
+  reg [VDL_LEN_W-1:0] msg_len_i2;
+  reg [VDL_ADDR_W-1:0] raddr_i2;
+  reg [VDL_KEY_W-1:0] rkey_i2;
+  reg [VDL_IMM_W-1:0] imm_i2;
+  reg [VDL_TS_W-1:0] ts_i2;
+  reg [VDL_ADDR_W-1:0] sink_addr_i2;
+  reg [VDL_KEY_W-1:0] sink_key_i2;
+  reg [VDL_DMA_LEN_W-1:0] pay_len_i2;
+  reg [VDL_BUF_HANDLE_W-1:0] handle_i2;
+  reg ack_req_i2;
+  reg msg_end_i2;
+  reg sr_end_i2;
+  reg rnr_i2;
+  reg head_i2;
+  reg [VDL_PD_W-1:0] pd_i2;
+  reg [VDL_MTU_W-1:0] mtu_i2;
+  reg [VDL_CQ_W-1:0] cq_i2;
+  reg [VDL_ADDR_W-1:0] wqe_addr_i2;
+  reg [VDL_ADDR_W-1:0] va_i2;
+  reg [VDL_LEN_W-1:0] remain_i2;
+  wire [VDL_LEN_W-1:0] mtu_bytes_i2;
+  wire [VDL_LEN_W:0] count_sum_i2;
+  wire [VDL_LEN_W:0] count_full_i2;
+  wire [VDL_COUNT_W-1:0] count_i2;
+  wire [VDL_DMA_LEN_W-1:0] read_len_i2;
+  wire want_rec_i2;
+  wire no_rec_i2;
+  wire rec_ok_i2;
+  wire [RXO_KIND_W-1:0] kind_final_i2;
+  wire [VDL_DROP_W-1:0] drop_final_i2;
+  wire to_mpt_i2;
+  wire to_wqe_i2;
+  wire to_direct_i2;
+  wire done_i2;
+  wire adv_i1;
+  wire accept_i0;
+
+  // Request and queue sources
+  wire mreq_load;
+  wire mreq_free;
+  wire mreq_from_send;
+  wire mreq_from_i2;
+  wire direct_send;
+  wire direct_i2;
+  wire opq_push;
+  wire [RXO_SLOT_W-1:0] opq_push_slot;
+  wire opq_in_ready;
+  wire [RXO_SLOT_W:0] opq_count;
+  wire rsp_fire;
+  wire [RXO_SLOT_W-1:0] rsp_slot;
+  wire [RXO_OPF_W-1:0] op_new_i2;
+  wire [RXO_PLF_W-1:0] place_new_i2;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RXO_OPF_W-1:0] seg_fields;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Slot allocation
+  vdl_pri_enc #(
+      .N(RXO_NUM_SLOT),
+      .IDX_W(RXO_SLOT_W)
+  ) u_slot_pick (
+      .vec  (~slot_busy),
+      .found(slot_found),
+      .index(slot_next)
+  );
+
+  assign accept_i0 = pkt_valid && enable && slot_found && (!v_i1 || adv_i1);
+  assign pkt_ready = accept_i0;
+  assign lookup_valid = accept_i0;
+  assign lookup_qpn = pkt_qpn;
+  assign qpn_i1 = qpn_i1_r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slot_busy <= {RXO_NUM_SLOT{1'b0}};
+    else begin
+      if (slot_free_valid) slot_busy[slot_free] <= 1'b0;
+      if (accept_i0) slot_busy[slot_next] <= 1'b1;
+    end
+  end
+
+  // Stage i1: decode, with the QP tables arriving from RAM
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) v_i1 <= 1'b0;
+    else if (accept_i0) v_i1 <= 1'b1;
+    else if (adv_i1) v_i1 <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (accept_i0) begin
+      slot_i1 <= slot_next;
+      qpn_i1_r <= pkt_qpn;
+      ack_req_i1 <= pkt_flags[VDL_FLAG_ACK_REQ];
+      psn_i1 <= pkt_psn;
+      msn_i1 <= pkt_msn[VDL_WQE_IDX_W-1:0];
+      offset_i1 <= pkt_offset;
+      msg_len_i1 <= pkt_msg_len;
+      raddr_i1 <= pkt_raddr;
+      rkey_i1 <= pkt_rkey;
+      imm_i1 <= pkt_imm;
+      ts_i1 <= pkt_ts;
+      sink_addr_i1 <= pkt_sink_addr;
+      sink_key_i1 <= pkt_sink_key;
+      pay_len_i1 <= pkt_pay_len;
+      handle_i1 <= pkt_handle;
+      kind_i1 <= rxo_kind(pkt_opcode);
+      msg_end_i1 <= pkt_opcode == VDL_OPC_SEND_LAST || pkt_opcode == VDL_OPC_SEND_ONLY ||
+          pkt_opcode == VDL_OPC_WRITE_LAST || pkt_opcode == VDL_OPC_WRITE_ONLY ||
+          pkt_opcode == VDL_OPC_WRITE_LAST_IMM || pkt_opcode == VDL_OPC_WRITE_ONLY_IMM ||
+          pkt_opcode == VDL_OPC_READ_REQ;
+      sr_end_i1 <= pkt_opcode == VDL_OPC_SEND_LAST || pkt_opcode == VDL_OPC_SEND_ONLY ||
+          pkt_opcode == VDL_OPC_WRITE_LAST_IMM || pkt_opcode == VDL_OPC_WRITE_ONLY_IMM;
+    end
+  end
+
+  // A message number names a posted receive WQE while it is below the producer index.
+  assign rq_mask_i1 = ~({VDL_WQE_IDX_W{1'b1}} << rq_log_i1);
+  assign posted_gap_i1 = pi_i1 - msn_i1;
+  assign posted_i1 = posted_gap_i1 != {VDL_WQE_IDX_W{1'b0}} && !posted_gap_i1[VDL_WQE_IDX_W-1];
+  assign wants_rq_i1 = kind_i1 == RXO_KIND_SEND || kind_i1 == RXO_KIND_WRITE_IMM;
+  assign adv_i1 = v_i1 && (!v_i2 || done_i2);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) v_i2 <= 1'b0;
+    else if (adv_i1) v_i2 <= 1'b1;
+    else if (done_i2) v_i2 <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (adv_i1) begin
+      slot_i2 <= slot_i1;
+      qpn_i2 <= qpn_i1_r;
+      kind_i2 <= err_i1 ? RXO_KIND_DROP : kind_i1;
+      drop_i2 <= err_i1 ? VDL_DROP_QP_STATE : VDL_DROP_OPCODE;
+      psn_i2 <= psn_i1;
+      msn_i2 <= msn_i1;
+      offset_i2 <= offset_i1;
+      msg_len_i2 <= msg_len_i1;
+      raddr_i2 <= raddr_i1;
+      rkey_i2 <= rkey_i1;
+      imm_i2 <= imm_i1;
+      ts_i2 <= ts_i1;
+      sink_addr_i2 <= sink_addr_i1;
+      sink_key_i2 <= sink_key_i1;
+      pay_len_i2 <= pay_len_i1;
+      handle_i2 <= handle_i1;
+      ack_req_i2 <= ack_req_i1;
+      msg_end_i2 <= msg_end_i1;
+      sr_end_i2 <= sr_end_i1;
+      rnr_i2 <= wants_rq_i1 && !posted_i1;
+      head_i2 <= msn_i1 == head_ci_i1;
+      pd_i2 <= pd_i1;
+      mtu_i2 <= mtu_i1;
+      cq_i2 <= cq_i1;
+      wqe_addr_i2 <= rq_base_i1 + {{(VDL_ADDR_W - VDL_WQE_IDX_W - 5) {1'b0}},
+                                   msn_i1 & rq_mask_i1, 5'd0};
+      va_i2 <= (kind_i1 == RXO_KIND_READ_RESP ? sink_addr_i1 : raddr_i1) +
+          {{(VDL_ADDR_W - VDL_LEN_W) {1'b0}}, offset_i1};
+      remain_i2 <= msg_len_i1 - offset_i1;
+    end
+  end
+
+  // Stage i2: dispatch
+  // A READ request asks for ceil(remaining / MTU) responses, at most 16, and its translation
+  // covers the first response only, since one check is limited to a packet.
+  assign mtu_bytes_i2 = 32'd256 << mtu_i2;
+  assign count_sum_i2 = {1'b0, remain_i2} + {1'b0, mtu_bytes_i2} - 1'b1;
+  assign count_full_i2 = count_sum_i2 >> ({1'b0, mtu_i2} + 4'd8);
+  assign count_i2 = remain_i2 == 0 ? 5'd1 : count_full_i2 > 33'd16 ? 5'd16 :
+      count_full_i2[VDL_COUNT_W-1:0];
+  assign read_len_i2 = remain_i2 > mtu_bytes_i2 ? mtu_bytes_i2[VDL_DMA_LEN_W-1:0] :
+      remain_i2[VDL_DMA_LEN_W-1:0];
+
+  // The completion record is taken before the op, so an accepted last packet always has one.
+  assign want_rec_i2 = sr_end_i2 && !rnr_i2 &&
+      (kind_i2 == RXO_KIND_SEND || kind_i2 == RXO_KIND_WRITE_IMM);
+  assign rec_ok_i2 = rec_free && (rec_spare || head_i2);
+  assign no_rec_i2 = want_rec_i2 && !rec_ok_i2;
+  assign kind_final_i2 = no_rec_i2 ? RXO_KIND_DROP : kind_i2;
+  assign drop_final_i2 = no_rec_i2 ? VDL_DROP_BUFFER_FULL : drop_i2;
+
+  assign to_wqe_i2 = kind_final_i2 == RXO_KIND_SEND && !rnr_i2;
+  assign to_mpt_i2 = !rnr_i2 && (
+      ((kind_final_i2 == RXO_KIND_WRITE || kind_final_i2 == RXO_KIND_WRITE_IMM ||
+        kind_final_i2 == RXO_KIND_READ_RESP) && pay_len_i2 != 0) ||
+      (kind_final_i2 == RXO_KIND_READ_REQ && remain_i2 != 0));
+  assign to_direct_i2 = !to_wqe_i2 && !to_mpt_i2;
+
+  assign mreq_free = !mpt_req_valid || mpt_req_ready;
+  assign mreq_from_send = send_valid && send_ok && mreq_free;
+  assign mreq_from_i2 = v_i2 && to_mpt_i2 && mreq_free && !mreq_from_send;
+  assign mreq_load = mreq_from_send || mreq_from_i2;
+
+  // Op queue pushes: translation responses first, they have no ready
+  assign rsp_fire = mpt_rsp_valid;
+  assign rsp_slot = mpt_rsp_tag[RXO_SLOT_W-1:0];
+  assign direct_i2 = v_i2 && to_direct_i2 && !rsp_fire;
+  assign direct_send = send_valid && !send_ok && !rsp_fire && !direct_i2;
+  assign opq_push = rsp_fire || direct_i2 || direct_send;
+  assign opq_push_slot = rsp_fire ? rsp_slot : direct_i2 ? slot_i2 : send_slot;
+
+  assign send_ready = send_ok ? mreq_from_send : direct_send;
+  assign wqe_valid = v_i2 && to_wqe_i2;
+  assign done_i2 = v_i2 && (to_wqe_i2 ? wqe_ready : to_mpt_i2 ? mreq_from_i2 : direct_i2);
+  assign rec_alloc = done_i2 && want_rec_i2 && rec_ok_i2;
+
+  // Receive WQE request
+  assign wqe_slot = slot_i2;
+  assign wqe_qpn = qpn_i2;
+  assign wqe_msn = msn_i2;
+  assign wqe_addr = wqe_addr_i2;
+  assign wqe_pd = pd_i2;
+  assign wqe_offset = offset_i2;
+  assign wqe_pay_len = pay_len_i2;
+
+  // Completion record
+  assign rec_qpn = qpn_i2;
+  assign rec_msn = msn_i2;
+  assign rec_psn = psn_i2;
+  assign rec_byte_len = msg_len_i2;
+  assign rec_imm = imm_i2;
+  assign rec_opcode = kind_i2 == RXO_KIND_SEND ? VDL_COP_RECV : VDL_COP_RECV_IMM;
+  assign rec_cq = cq_i2;
+  assign rec_wqe_index = msn_i2;
+
+  // Translation request
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mpt_req_valid <= 1'b0;
+      mpt_req_key <= {VDL_KEY_W{1'b0}};
+      mpt_req_pd <= {VDL_PD_W{1'b0}};
+      mpt_req_va <= {VDL_ADDR_W{1'b0}};
+      mpt_req_len <= {VDL_DMA_LEN_W{1'b0}};
+      mpt_req_access <= {VDL_ACCESS_W{1'b0}};
+      mpt_req_tag <= {VDL_TAG_W{1'b0}};
+    end else if (mreq_free) begin
+      mpt_req_valid <= mreq_load;
+      if (mreq_from_send) begin
+        mpt_req_key <= send_key;
+        mpt_req_pd <= send_pd;
+        mpt_req_va <= send_va;
+        mpt_req_len <= send_len;
+        mpt_req_access <= 4'd1 << VDL_RIGHT_LOCAL_WRITE;
+        mpt_req_tag <= {{(VDL_TAG_W - RXO_SLOT_W) {1'b0}}, send_slot};
+      end else if (mreq_from_i2) begin
+        mpt_req_key <= kind_i2 == RXO_KIND_READ_RESP ? sink_key_i2 : rkey_i2;
+        mpt_req_pd <= pd_i2;
+        mpt_req_va <= va_i2;
+        mpt_req_len <= kind_i2 == RXO_KIND_READ_REQ ? read_len_i2 : pay_len_i2;
+        mpt_req_access <= kind_i2 == RXO_KIND_READ_RESP ? 4'd1 << VDL_RIGHT_LOCAL_WRITE :
+            kind_i2 == RXO_KIND_READ_REQ ? 4'd1 << VDL_RIGHT_REMOTE_READ :
+            4'd1 << VDL_RIGHT_REMOTE_WRITE;
+        mpt_req_tag <= {{(VDL_TAG_W - RXO_SLOT_W) {1'b0}}, slot_i2};
+      end
+    end
+  end
+
+  // Slot contents
+  assign op_new_i2 = rxo_op_pack(
+      qpn_i2,
+      psn_i2,
+      ts_i2,
+      kind_final_i2 == RXO_KIND_READ_REQ ? count_i2 : 5'd1,
+      kind_final_i2 != RXO_KIND_DROP && kind_final_i2 != RXO_KIND_READ_RESP,
+      kind_final_i2 == RXO_KIND_READ_REQ,
+      ack_req_i2,
+      msg_end_i2,
+      sr_end_i2,
+      rnr_i2,
+      1'b1,
+      VDL_SYN_NONE,
+      VDL_ST_OK
+  );
+
+  assign place_new_i2 = rxo_place_pack(
+      qpn_i2,
+      kind_final_i2,
+      drop_final_i2,
+      psn_i2,
+      pay_len_i2,
+      handle_i2,
+      offset_i2,
+      msg_len_i2,
+      raddr_i2,
+      rkey_i2,
+      sink_addr_i2,
+      sink_key_i2,
+      kind_final_i2 == RXO_KIND_READ_REQ ? count_i2 : 5'd1,
+      rec_alloc,
+      rec_index
+  );
+
+  // A translation result only fills in the check of the op fields written at dispatch.
+  integer index;
+  always @(posedge clk) begin
+    for (index = 0; index < RXO_NUM_SLOT; index = index + 1) begin
+      if (done_i2 && {28'd0, slot_i2} == index) begin
+        op_store[index]   <= op_new_i2;
+        pa0_store[index]  <= {VDL_ADDR_W{1'b0}};
+        len0_store[index] <= {VDL_DMA_LEN_W{1'b0}};
+        pa1_store[index]  <= {VDL_ADDR_W{1'b0}};
+      end
+      if (direct_send && {28'd0, send_slot} == index) begin
+        op_store[index][RXO_OPF_CHECK_OK] <= 1'b0;
+        op_store[index][RXO_OPF_SYN_LSB+:VDL_SYN_W] <= VDL_SYN_INVALID_REQ;
+        op_store[index][RXO_OPF_CAUSE_LSB+:VDL_ST_W] <= VDL_ST_LOCAL_LENGTH;
+      end
+      if (rsp_fire && {28'd0, rsp_slot} == index) begin
+        op_store[index][RXO_OPF_CHECK_OK] <= mpt_rsp_ok;
+        op_store[index][RXO_OPF_SYN_LSB+:VDL_SYN_W] <=
+            mpt_rsp_ok ? VDL_SYN_NONE : VDL_SYN_REMOTE_ACCESS;
+        op_store[index][RXO_OPF_CAUSE_LSB+:VDL_ST_W] <= mpt_rsp_ok ? VDL_ST_OK : mpt_rsp_status;
+        pa0_store[index] <= mpt_rsp_pa0;
+        len0_store[index] <= mpt_rsp_len0;
+        pa1_store[index] <= mpt_rsp_pa1;
+      end
+    end
+  end
+
+  assign op_fields = op_store[op_slot];
+  assign seg_fields = op_store[seg_slot];
+  assign seg_pa0 = pa0_store[seg_slot];
+  assign seg_len0 = len0_store[seg_slot];
+  assign seg_pa1 = pa1_store[seg_slot];
+  assign seg_ok = seg_fields[RXO_OPF_CHECK_OK];
+
+  vdl_ram_1r1w #(
+      .WIDTH (RXO_PLF_W),
+      .DEPTH (RXO_NUM_SLOT),
+      .ADDR_W(RXO_SLOT_W)
+  ) u_place_store (
+      .clk    (clk),
+      .wr_en  (done_i2),
+      .wr_addr(slot_i2),
+      .wr_data(place_new_i2),
+      .rd_en  (place_rd_en),
+      .rd_addr(place_rd_slot),
+      .rd_data(place_fields)
+  );
+
+  // Op queue
+  vdl_fifo #(
+      .WIDTH (RXO_SLOT_W),
+      .DEPTH (RXO_NUM_SLOT),
+      .ADDR_W(RXO_SLOT_W)
+  ) u_opq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (opq_push),
+      .in_ready (opq_in_ready),
+      .in_data  (opq_push_slot),
+      .out_valid(opq_valid),
+      .out_ready(opq_ready),
+      .out_data (opq_slot),
+      .count    (opq_count)
+  );
+
+  // The queue holds one entry per slot at most, so opq_in_ready is never low for a push.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_opq;
+  assign unused_opq = opq_in_ready ^ (|opq_count);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

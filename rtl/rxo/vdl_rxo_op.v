@@ -1,0 +1,229 @@
+// Receive ops: one RX_REQ context op per resolved packet, results queued for placement
+module vdl_rxo_op (
+    clk,
+    rst_n,
+    hold,
+    idle,
+    opq_valid,
+    opq_slot,
+    opq_ready,
+    op_fields,
+    rdjob_avail,
+    rdjob_reserve,
+    ctx_req_valid,
+    ctx_req_qpn,
+    ctx_req_op,
+    ctx_req_arg,
+    ctx_req_tag,
+    ctx_req_ready,
+    ctx_rsp_valid,
+    ctx_rsp_qpn,
+    ctx_rsp_ok,
+    ctx_rsp_res,
+    ctx_rsp_tag,
+    ackq_valid,
+    ackq_qpn,
+    tmr_arm_valid,
+    tmr_arm_qpn,
+    tmr_arm_ticks,
+    pq_valid,
+    pq_data,
+    pq_ready
+);
+
+  // Shared definitions, of which each module uses a few
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vdl_params.vh"
+  `include "vdl_wire.vh"
+  `include "vdl_regs.vh"
+  `include "vdl_host_fmt.vh"
+  `include "vdl_ctx.vh"
+  `include "vdl_rxo_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire hold;
+  output wire idle;
+
+  // Op queue
+  input wire opq_valid;
+  input wire [RXO_SLOT_W-1:0] opq_slot;
+  output wire opq_ready;
+  input wire [RXO_OPF_W-1:0] op_fields;
+
+  // READ job slots
+  input wire rdjob_avail;
+  output wire rdjob_reserve;
+
+  // Receive client
+  output reg ctx_req_valid;
+  output reg [VDL_QPN_W-1:0] ctx_req_qpn;
+  output wire [VDL_OP_W-1:0] ctx_req_op;
+  output reg [VDL_CTX_ARG_W-1:0] ctx_req_arg;
+  output reg [VDL_TAG_W-1:0] ctx_req_tag;
+  input wire ctx_req_ready;
+  input wire ctx_rsp_valid;
+  input wire [VDL_QPN_W-1:0] ctx_rsp_qpn;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the RX_REQ result fields are used, and ok repeats the accept bit.
+  input wire ctx_rsp_ok;
+  input wire [VDL_CTX_RES_W-1:0] ctx_rsp_res;
+  input wire [VDL_TAG_W-1:0] ctx_rsp_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ACK requests
+  output wire ackq_valid;
+  output wire [VDL_QPN_W-1:0] ackq_qpn;
+  output wire tmr_arm_valid;
+  output wire [VDL_QPN_W-1:0] tmr_arm_qpn;
+  output wire [VDL_TICK_W-1:0] tmr_arm_ticks;
+
+  // Placement queue
+  output wire pq_valid;
+  output wire [RXO_PQ_W-1:0] pq_data;
+  input wire pq_ready;
+
+  reg [RXO_SLOT_W:0] outstanding;
+  reg [RXO_NUM_SLOT-1:0] reserved;
+  wire needs_op;
+  wire is_read;
+  wire no_job;
+  wire load;
+  wire skip;
+  wire req_fire;
+  wire [RXO_SLOT_W-1:0] rsp_slot;
+  wire rsp_accept;
+  wire [VDL_PSN_W-1:0] epsn_old;
+  wire [VDL_PSN_W-1:0] epsn_new;
+  wire [RXO_PQ_W-1:0] rsp_item;
+  wire [RXO_PQ_W-1:0] skip_item;
+  wire pq_push;
+  wire pq_in_ready;
+  wire [RXO_PQ_W-1:0] pq_push_data;
+  wire [RXO_SLOT_W:0] pq_count;
+  wire [VDL_CTX_ARG_W-1:0] arg_new;
+
+  assign needs_op = op_fields[RXO_OPF_NEEDS_OP];
+  assign is_read = op_fields[RXO_OPF_READ];
+
+  // A READ request that finds no job slot free is dropped and recovered by the requester.
+  assign no_job = is_read && !rdjob_avail;
+
+  // Issue
+  assign load = opq_valid && !hold && needs_op && !no_job && (!ctx_req_valid || ctx_req_ready);
+  assign skip = opq_valid && !hold && (!needs_op || no_job) && !ctx_rsp_valid;
+  assign opq_ready = load || skip;
+  assign rdjob_reserve = load && is_read;
+  assign req_fire = ctx_req_valid && ctx_req_ready;
+  assign ctx_req_op = VDL_OP_RX_REQ;
+
+  assign arg_new = {
+    {(VDL_CTX_ARG_W - VDL_A_RX_RNR - 1) {1'b0}},
+    op_fields[RXO_OPF_RNR],
+    op_fields[RXO_OPF_CAUSE_LSB+:VDL_ST_W],
+    op_fields[RXO_OPF_SYN_LSB+:VDL_SYN_W],
+    op_fields[RXO_OPF_CHECK_OK],
+    op_fields[RXO_OPF_SR_END],
+    op_fields[RXO_OPF_MSG_END],
+    op_fields[RXO_OPF_ACK_REQ],
+    is_read,
+    op_fields[RXO_OPF_COUNT_LSB+:VDL_COUNT_W],
+    op_fields[RXO_OPF_TS_LSB+:VDL_TS_W],
+    op_fields[RXO_OPF_PSN_LSB+:VDL_PSN_W]
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_req_valid <= 1'b0;
+      ctx_req_qpn   <= {VDL_QPN_W{1'b0}};
+      ctx_req_arg   <= {VDL_CTX_ARG_W{1'b0}};
+      ctx_req_tag   <= {VDL_TAG_W{1'b0}};
+    end else begin
+      if (req_fire) ctx_req_valid <= 1'b0;
+      if (load) begin
+        ctx_req_valid <= 1'b1;
+        ctx_req_qpn   <= op_fields[RXO_OPF_QPN_LSB+:VDL_QPN_W];
+        ctx_req_arg   <= arg_new;
+        ctx_req_tag   <= {{(VDL_TAG_W - RXO_SLOT_W) {1'b0}}, opq_slot};
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= {(RXO_SLOT_W + 1) {1'b0}};
+      reserved <= {RXO_NUM_SLOT{1'b0}};
+    end else begin
+      outstanding <= outstanding + {{RXO_SLOT_W{1'b0}}, req_fire} -
+          {{RXO_SLOT_W{1'b0}}, ctx_rsp_valid};
+      if (load) reserved[opq_slot] <= is_read;
+    end
+  end
+
+  assign idle = outstanding == 0 && !ctx_req_valid;
+
+  // Results
+  // The result fields decide everything, since ok only repeats the accept bit.
+  assign rsp_slot = ctx_rsp_tag[RXO_SLOT_W-1:0];
+  assign rsp_accept = ctx_rsp_res[VDL_R_RX_ACCEPT];
+  assign epsn_old = ctx_rsp_res[VDL_R_RX_EPSN_OLD_LSB+:VDL_PSN_W];
+  assign epsn_new = ctx_rsp_res[VDL_R_RX_EPSN_NEW_LSB+:VDL_PSN_W];
+
+  assign rsp_item = {
+    reserved[rsp_slot],
+    epsn_new,
+    epsn_new != epsn_old,
+    ctx_rsp_res[VDL_R_RX_DROP_LSB+:VDL_DROP_W],
+    ctx_rsp_res[VDL_R_RX_CLASS_LSB+:VDL_RXC_W],
+    ctx_rsp_res[VDL_R_RX_EXECUTE],
+    rsp_accept,
+    1'b1,
+    rsp_slot
+  };
+
+  assign skip_item = {
+    1'b0,
+    {VDL_PSN_W{1'b0}},
+    1'b0,
+    VDL_DROP_BUFFER_FULL,
+    VDL_RXC_EXPECTED,
+    1'b0,
+    1'b0,
+    1'b0,
+    opq_slot
+  };
+
+  assign pq_push = ctx_rsp_valid || skip;
+  assign pq_push_data = ctx_rsp_valid ? rsp_item : skip_item;
+
+  // The queue holds one entry per slot at most, so a response always finds room.
+  vdl_fifo #(
+      .WIDTH (RXO_PQ_W),
+      .DEPTH (RXO_NUM_SLOT),
+      .ADDR_W(RXO_SLOT_W)
+  ) u_pq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pq_push),
+      .in_ready (pq_in_ready),
+      .in_data  (pq_push_data),
+      .out_valid(pq_valid),
+      .out_ready(pq_ready),
+      .out_data (pq_data),
+      .count    (pq_count)
+  );
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_pq;
+  assign unused_pq = pq_in_ready ^ (|pq_count);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ACK requests follow the op result at once.
+  assign ackq_valid = ctx_rsp_valid && ctx_rsp_res[VDL_R_RX_ACK_QUEUE];
+  assign ackq_qpn = ctx_rsp_qpn;
+  assign tmr_arm_valid = ctx_rsp_valid && ctx_rsp_res[VDL_R_RX_ACK_TIMER];
+  assign tmr_arm_qpn = ctx_rsp_qpn;
+  assign tmr_arm_ticks = ctx_rsp_res[VDL_R_RX_ACK_TIME_LSB+:VDL_TICK_W];
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/sva/vdl_mpt_sva.sv

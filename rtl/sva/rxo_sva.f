@@ -1,0 +1,1 @@
+rtl/sva/vdl_rxo_sva.sv

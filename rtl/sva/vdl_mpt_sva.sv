@@ -1,0 +1,136 @@
+// Checkers for vdl_mpt and its cache and miss tables
+/* verilator lint_off SYNCASYNCNET */  // rst_n is sampled here only to disable the assertions
+module vdl_mpt_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        host_mpt_wr_valid,
+    input logic [ 2:0] cmd_state,
+    input logic        mpt_dma_pgl_valid,
+    input logic        dma_mpt_pgl_ready,
+    input logic [63:0] mpt_dma_pgl_addr,
+    input logic [ 7:0] mpt_dma_pgl_tag,
+    input logic        dma_mpt_pgl_rd_valid,
+    input logic        dma_mpt_pgl_rd_first,
+    input logic        dma_mpt_pgl_rd_last,
+    input logic        mpt_sq_req_ready,
+    input logic        mpt_rxo_req_ready,
+    input logic        mpt_sq_rsp_valid,
+    input logic        mpt_rxo_rsp_valid,
+    input logic        mpt_host_wr_done,
+    input logic        replay_valid,
+    input logic        sweep_done
+);
+
+  // Reset
+  // Checked from the second edge in reset, because a reset held from time zero has no falling
+  // edge in simulation and the flops only clear at the first clock.
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n && $past(
+      !rst_n
+  ) |-> !mpt_sq_req_ready && !mpt_rxo_req_ready && !mpt_dma_pgl_valid && !mpt_sq_rsp_valid &&
+      !mpt_rxo_rsp_valid && !mpt_host_wr_done);
+
+  a_no_request_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !sweep_done |-> !mpt_sq_req_ready && !mpt_rxo_req_ready);
+
+  // One request a cycle in total
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) !(mpt_sq_req_ready && mpt_rxo_req_ready));
+
+  // A replay takes stage 0, so no port is granted with it
+  a_replay_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_valid |-> !mpt_sq_req_ready && !mpt_rxo_req_ready);
+
+  // Region commands come one at a time
+  a_one_command :
+  assert property (@(posedge clk) disable iff (!rst_n) host_mpt_wr_valid |-> cmd_state == 3'd0);
+
+  // Page-list reads
+  a_pgl_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mpt_dma_pgl_valid && !dma_mpt_pgl_ready |=> mpt_dma_pgl_valid &&
+      $stable(
+      {mpt_dma_pgl_addr, mpt_dma_pgl_tag}
+  ));
+
+  a_pgl_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mpt_dma_pgl_valid |-> mpt_dma_pgl_addr[5:0] == 6'd0);
+
+  a_pgl_one_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_mpt_pgl_rd_valid |-> dma_mpt_pgl_rd_first && dma_mpt_pgl_rd_last);
+
+  c_command :
+  cover property (@(posedge clk) mpt_host_wr_done);
+  c_replay :
+  cover property (@(posedge clk) replay_valid);
+
+endmodule
+
+bind vdl_mpt vdl_mpt_sva u_vdl_mpt_sva (.*);
+
+// The cache never holds one line twice
+module vdl_mpt_cache_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        fill_valid,
+    input logic [39:0] fill_tag,
+    input logic [63:0] line_valid,
+    input logic [39:0] tag       [0:63]
+);
+
+  logic [63:0] fill_match;
+
+  always_comb begin
+    for (int way = 0; way < 64; way++) fill_match[way] = line_valid[way] && tag[way] == fill_tag;
+  end
+
+  a_fill_new_line :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> fill_match == 64'd0);
+
+endmodule
+
+bind vdl_mpt_cache vdl_mpt_cache_sva u_vdl_mpt_cache_sva (.*);
+
+// Fetches and waiting requests
+module vdl_mpt_miss_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [7:0] fetch_busy,
+    input logic [7:0] fetch_sent,
+    input logic       pgl_rd_valid,
+    input logic [7:0] pgl_rd_tag,
+    input logic       alloc_fetch_a_s4,
+    input logic       alloc_fetch_b_s4,
+    input logic       alloc_wait_s4,
+    input logic       free_fetch_one_s4,
+    input logic       free_fetch_two_s4,
+    input logic       free_wait_s4
+);
+
+  // A returned line belongs to a fetch that was sent and not yet answered
+  a_return_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pgl_rd_valid |-> pgl_rd_tag < 8'd8 && fetch_busy[pgl_rd_tag[2:0]] &&
+      fetch_sent[pgl_rd_tag[2:0]]);
+
+  a_fetch_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (alloc_fetch_a_s4 || alloc_fetch_b_s4) |-> free_fetch_one_s4);
+
+  a_two_fetch_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_fetch_a_s4 && alloc_fetch_b_s4 |-> free_fetch_two_s4);
+
+  a_wait_room :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_wait_s4 |-> free_wait_s4);
+
+  c_eight_fetches :
+  cover property (@(posedge clk) fetch_busy == 8'hFF);
+
+endmodule
+
+bind vdl_mpt_miss vdl_mpt_miss_sva u_vdl_mpt_miss_sva (.*);

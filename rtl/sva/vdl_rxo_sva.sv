@@ -1,0 +1,200 @@
+// Checker for the vdl_rxo ports
+/* verilator lint_off SYNCASYNCNET */  // rst_n is sampled here only to disable the assertions
+module vdl_rxo_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         ctx_init_done,
+    input logic         rxp_rxo_pkt_valid,
+    input logic         rxo_rxp_pkt_ready,
+    input logic         rxo_ctx_req_valid,
+    input logic         ctx_rxo_req_ready,
+    input logic [  9:0] rxo_ctx_req_qpn,
+    input logic [255:0] rxo_ctx_req_arg,
+    input logic [  7:0] rxo_ctx_req_tag,
+    input logic         rxo_mpt_req_valid,
+    input logic         mpt_rxo_req_ready,
+    input logic [ 63:0] rxo_mpt_req_va,
+    input logic [ 12:0] rxo_mpt_req_len,
+    input logic [ 31:0] rxo_mpt_req_key,
+    input logic [  7:0] rxo_mpt_req_tag,
+    input logic         rxo_dma_pw_valid,
+    input logic         dma_rxo_pw_ready,
+    input logic [ 63:0] rxo_dma_pw_addr,
+    input logic [ 12:0] rxo_dma_pw_len,
+    input logic         rxo_dma_pw_data_valid,
+    input logic         dma_rxo_pw_data_ready,
+    input logic [511:0] rxo_dma_pw_data,
+    input logic         rxo_dma_pw_data_last,
+    input logic         rxo_dma_rwqe_valid,
+    input logic         dma_rxo_rwqe_ready,
+    input logic [ 63:0] rxo_dma_rwqe_addr,
+    input logic         rxo_rxp_rd_valid,
+    input logic         rxp_rxo_rd_ready,
+    input logic [  7:0] rxo_rxp_rd_handle,
+    input logic         rxp_rxo_data_valid,
+    input logic         rxo_rxp_data_ready,
+    input logic         rxo_host_cqe_valid,
+    input logic         host_rxo_cqe_ready,
+    input logic [  9:0] rxo_host_cqe_qpn,
+    input logic [ 15:0] rxo_host_cqe_wqe_index,
+    input logic [ 15:0] rxo_host_cqe_fence,
+    input logic         rxo_loss_rdresp_valid,
+    input logic         loss_rxo_rdresp_ready,
+    input logic [ 23:0] rxo_loss_rdresp_psn,
+    input logic         rxo_host_db_ready,
+    input logic         rxo_rxp_free_valid,
+    input logic         rxo_sq_rdjob_reserve,
+    input logic         sq_rxo_rdjob_avail
+);
+
+  // Reset
+  // Checked from the second edge in reset, because a reset held from time zero has no falling
+  // edge in simulation and the flops only clear at the first clock.
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n && $past(
+      !rst_n
+  ) |-> !rxo_rxp_pkt_ready && !rxo_ctx_req_valid && !rxo_mpt_req_valid && !rxo_dma_pw_valid &&
+      !rxo_dma_pw_data_valid && !rxo_dma_rwqe_valid && !rxo_rxp_rd_valid && !rxo_host_cqe_valid &&
+      !rxo_loss_rdresp_valid && !rxo_host_db_ready && !rxo_rxp_free_valid);
+
+  a_no_packet_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !ctx_init_done |-> !rxo_rxp_pkt_ready);
+
+  // Valid held with a stable payload until ready
+  a_ctx_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxo_ctx_req_valid && !ctx_rxo_req_ready |=> rxo_ctx_req_valid &&
+      $stable(
+      {rxo_ctx_req_qpn, rxo_ctx_req_arg, rxo_ctx_req_tag}
+  ));
+
+  a_mpt_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxo_mpt_req_valid && !mpt_rxo_req_ready |=> rxo_mpt_req_valid &&
+      $stable(
+      {rxo_mpt_req_va, rxo_mpt_req_len, rxo_mpt_req_key, rxo_mpt_req_tag}
+  ));
+
+  a_pw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxo_dma_pw_valid && !dma_rxo_pw_ready |=> rxo_dma_pw_valid &&
+      $stable(
+      {rxo_dma_pw_addr, rxo_dma_pw_len}
+  ));
+
+  a_pw_data_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxo_dma_pw_data_valid && !dma_rxo_pw_data_ready |=> rxo_dma_pw_data_valid &&
+      $stable(
+      {rxo_dma_pw_data, rxo_dma_pw_data_last}
+  ));
+
+  a_rwqe_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxo_dma_rwqe_valid && !dma_rxo_rwqe_ready |=> rxo_dma_rwqe_valid &&
+      $stable(
+      rxo_dma_rwqe_addr
+  ));
+
+  a_rd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxo_rxp_rd_valid && !rxp_rxo_rd_ready |=> rxo_rxp_rd_valid &&
+      $stable(
+      rxo_rxp_rd_handle
+  ));
+
+  a_cqe_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxo_host_cqe_valid && !host_rxo_cqe_ready |=> rxo_host_cqe_valid &&
+      $stable(
+      {rxo_host_cqe_qpn, rxo_host_cqe_wqe_index, rxo_host_cqe_fence}
+  ));
+
+  a_rdresp_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxo_loss_rdresp_valid && !loss_rxo_rdresp_ready |=> rxo_loss_rdresp_valid &&
+      $stable(
+      rxo_loss_rdresp_psn
+  ));
+
+  // Placement writes carry 1 to 4,096 bytes
+  a_pw_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxo_dma_pw_valid |-> rxo_dma_pw_len != 0 && rxo_dma_pw_len <= 13'd4096);
+
+  // A READ job slot is only reserved while one is offered
+  a_reserve_avail :
+  assert property (@(posedge clk) disable iff (!rst_n) rxo_sq_rdjob_reserve |-> sq_rxo_rdjob_avail);
+
+  // Progress
+  c_packet :
+  cover property (@(posedge clk) rxp_rxo_pkt_valid && rxo_rxp_pkt_ready);
+  c_two_writes :
+  cover property (@(posedge clk) rxo_dma_pw_valid && dma_rxo_pw_ready ##[1:4]
+      rxo_dma_pw_valid && dma_rxo_pw_ready);
+  c_cqe :
+  cover property (@(posedge clk) rxo_host_cqe_valid && host_rxo_cqe_ready);
+
+endmodule
+
+bind vdl_rxo vdl_rxo_sva u_vdl_rxo_sva (.*);
+
+// Checker for the queues inside vdl_rxo that take pulses and so must never be full
+module vdl_rxo_queue_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic push,
+    input logic room
+);
+
+  a_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> room);
+
+endmodule
+
+bind vdl_rxo_ingress vdl_rxo_queue_sva u_opq_sva (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .push (opq_push),
+    .room (opq_in_ready)
+);
+
+bind vdl_rxo_op vdl_rxo_queue_sva u_pq_sva (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .push (pq_push),
+    .room (pq_in_ready)
+);
+
+// Checker for the payload mover
+module vdl_rxo_data_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       busy,
+    input logic       in_valid,
+    input logic       in_ready,
+    input logic       in_last,
+    input logic [7:0] in_left,
+    input logic       out_valid,
+    input logic       out_ready,
+    input logic       out_last,
+    input logic       free_valid
+);
+
+  // The last beat of the receive buffer is exactly the last one we count
+  a_last_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && in_ready |-> in_last == (in_left == 8'd1));
+
+  a_no_read_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) in_ready |-> busy);
+
+  a_free_once :
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> in_valid && in_ready);
+
+  c_split :
+  cover property (@(posedge clk) out_valid && out_ready && out_last ##1 out_valid && out_ready);
+
+endmodule
+
+bind vdl_rxo_data vdl_rxo_data_sva u_vdl_rxo_data_sva (.*);
