@@ -68,11 +68,13 @@ module vdl_top (
     tdo_en
 );
 
+  /* verilator lint_off UNUSEDPARAM */  // shared definitions, most unused at the top
   `include "vdl_params.vh"
   `include "vdl_wire.vh"
   `include "vdl_regs.vh"
   `include "vdl_host_fmt.vh"
   `include "vdl_ctx.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;

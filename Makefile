@@ -1,0 +1,42 @@
+# vidalia-rdma make targets
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
+BUILD ?= build
+TOP ?= vdl_top
+RTL_FILES := rtl/vdl.f
+VERILATOR ?= verilator
+SLANG ?= slang
+
+.PHONY: all ci lint test elab model mutants coverage clean
+
+all: lint test
+
+ci: lint elab test mutants
+
+# Lint the shipped build with both open front ends
+lint:
+	$(VERILATOR) --lint-only -Wall +1364-2005ext+v -Irtl/include -f $(RTL_FILES) --top-module $(TOP)
+	$(SLANG) -q -Irtl/include -f $(RTL_FILES) --top $(TOP) -Werror=default
+
+# Unit and top-level tests
+test:
+	bash dv/run_all.sh
+
+# Line and branch coverage of the top-level tests
+coverage:
+	COVERAGE=1 bash dv/tests/run.sh
+	bash dv/coverage.sh
+
+# Protocol models, outside CI
+model:
+	bash model/run.sh
+
+# Planted faults, each on a copy of the design
+mutants:
+	python3 dv/mutants/run.py
+
+clean:
+	rm -rf $(BUILD)
+
+include tools/tools.mk
