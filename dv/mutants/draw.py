@@ -26,6 +26,9 @@ OPERATORS = [
 ]
 
 DECLARATION = re.compile(r"^\s*(input|output|wire|reg|localparam|parameter|integer|genvar|`|//|module|endmodule|end\b|begin\b|else\s*$)")
+# Loop headers, replication counts and reset branches give faults that do not build
+# or that every test catches at once, so they are not drawn
+SKIP = re.compile(r"\bfor\s*\(|\{\s*\{|\{\s*\(|\brst_n\b")
 CONTROL = re.compile(r"\b(if|case|valid|ready|state|grant|stall|busy|full|empty|done|enable|_en\b|hit|ok)\b|_valid|_ready|_state|_en\b")
 
 
@@ -49,6 +52,8 @@ def candidates(unit):
                 if DECLARATION.match(line):
                     continue
                 code = line.split("//")[0]
+                if SKIP.search(code):
+                    continue
                 for op_name, pattern, _ in OPERATORS:
                     if re.search(pattern, code):
                         rows.append((path, number))
@@ -93,15 +98,22 @@ def main():
     new_rows = []
     for unit in args.unit:
         pool = [row for row in candidates(unit) if row not in seen]
-        listing = "".join("%s:%d\n" % row for row in pool)
-        drawn = subprocess.run(
-            ["bash", "-c", "shuf -n %d --random-source=<(yes %s)" % (args.count, args.seed)],
-            input=listing, capture_output=True, text=True, check=True).stdout.split()
+        text = {}
+        for path, number in pool:
+            with open(os.path.join(ROOT, path)) as handle:
+                text.setdefault(path, handle.read().split("\n"))
+        control = [row for row in pool if CONTROL.search(text[row[0]][row[1] - 1])]
+        data = [row for row in pool if row not in control]
+        drawn = []
+        for group, count in ((control, (args.count + 1) // 2), (data, args.count // 2)):
+            listing = "".join("%s:%d\n" % row for row in group)
+            drawn += subprocess.run(
+                ["bash", "-c", "shuf -n %d --random-source=<(yes %s)" % (count, args.seed)],
+                input=listing, capture_output=True, text=True, check=True).stdout.split()
         for item in drawn:
             path, number = item.rsplit(":", 1)
             number = int(number)
-            with open(os.path.join(ROOT, path)) as handle:
-                old = handle.read().split("\n")[number - 1]
+            old = text[path][number - 1]
             op_name, new = mutate(old)
             kind = "control" if CONTROL.search(old) else "data"
             test = "dv/unit/%s/run.sh" % unit
