@@ -1,0 +1,594 @@
+// vdl_sched testbench: a send-queue and line model around the scheduler, checked against the
+// eligibility and pacing rules and against the shares the weighted DRR rules predict
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vdut.h"
+#include "verilated.h"
+
+namespace vdl {
+const int QPS_RTS = 3, QPS_ERROR = 4;
+const int CLASS_EXACT = 0, CLASS_MINIMUM = 1, CLASS_BEST_EFFORT = 2, CLASS_OFF = 3;
+const int GRANT_NEW = 0, GRANT_RETX = 1, GRANT_RDRESP = 2;
+const int NUM_QP = 1024;
+const int WIRE_EXTRA = 106 + 4 + 24;
+}  // namespace vdl
+
+// 100 Gb/s at 384 MHz
+static const double kLineBytesPerCycle = 100e9 / 8 / 384e6;
+
+static long g_errors = 0;
+static bool g_counts = false;
+#define CHECK(cond, ...)                                          \
+  do {                                                            \
+    if (!(cond)) {                                                \
+      if (g_errors < 12) {                                        \
+        std::printf("  mismatch at %s:%d: ", __FILE__, __LINE__); \
+        std::printf(__VA_ARGS__);                                 \
+        std::printf("\n");                                        \
+      }                                                           \
+      g_errors++;                                                 \
+    }                                                             \
+  } while (0)
+
+struct ClassCfg {
+  int type = vdl::CLASS_OFF;
+  int share = 0;
+  uint32_t rate = 0;  // bytes per 1,024 cycles
+};
+
+struct QpModel {
+  int qpn = 0;
+  int cls = 0;
+  bool active = false;
+  bool backlogged = true;
+  bool rts = true;
+  bool window = true;
+  bool prep_new = false;
+  bool prep_rd = false;
+  bool read_server = false;  // answers READs: its work is READ responses
+  bool held = false;
+  uint32_t payload = 1024;
+  bool random_size = false;
+  // pacer model
+  uint32_t rate = 0;   // cycles per 64 bytes, 8.8
+  uint32_t burst = 0;  // bytes
+  double tat = 0;      // cycles
+  // measured
+  uint64_t bytes = 0;
+  uint64_t window_bytes = 0;
+  long grants = 0;
+};
+
+struct Config {
+  std::string name;
+  uint32_t seed = 1;
+  long warmup = 20000;
+  long measure = 200000;
+  double refuse = 0.0;
+  bool ack_load = false;
+  bool check_shares = true;
+  double share_tolerance = 2.0;
+  double jain_min = 0.98;
+  long disable_from = -1;  // host_cfg_tx_enable low from here
+  long disable_to = -1;
+  long reset_at = -1;      // core reset for three cycles from here
+};
+
+class Bench {
+ public:
+  explicit Bench(const Config& cfg) : cfg_(cfg), rng_(cfg.seed) {
+    ctx_ = std::make_unique<VerilatedContext>();
+    dut_ = std::make_unique<Vdut>(ctx_.get());
+    qps_.resize(vdl::NUM_QP);
+    for (int i = 0; i < vdl::NUM_QP; i++) qps_[i].qpn = i;
+  }
+
+  ClassCfg classes[8];
+  std::vector<QpModel> qps_;
+  int run();
+  Config cfg_;
+  std::mt19937_64 rng_;
+
+ private:
+  bool chance(double p) { return std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
+  int range(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
+  void drive();
+  void sample();
+  uint32_t packet_bytes(QpModel& qp);
+  bool pacer_allows(const QpModel& qp) const;
+
+  std::unique_ptr<VerilatedContext> ctx_;
+  std::unique_ptr<Vdut> dut_;
+  long cycle_ = 0;
+  bool measuring_ = false;
+
+  struct Pending {
+    long due;
+    int qpn;
+    int kind;
+  };
+  std::deque<Pending> ops_;
+  struct Prep {
+    long due;
+    int qpn;
+  };
+  std::vector<Prep> preps_;
+  std::deque<int> upd_;
+  std::deque<double> wire_;
+  double wire_credit_ = 0;
+  long last_grant_ = -10;
+  int outstanding_ = 0;
+  long ack_grants_ = 0;
+  long data_grants_ = 0;
+  long read_grants_ = 0;
+  bool ack_req_ = false;
+  int charge_qpn_ = -1;
+  uint32_t charge_bytes_ = 0;
+  int prep_qpn_ = -1;
+  int grant_parity_ = -1;
+  uint64_t class_bytes_[8] = {0};
+  uint64_t class_window_bytes_[8] = {0};
+  uint64_t total_window_bytes_ = 0;
+  long idle_slots_ = 0;
+};
+
+uint32_t Bench::packet_bytes(QpModel& qp) {
+  uint32_t payload = qp.payload;
+  if (qp.random_size) payload = range(1, qp.payload);
+  return payload + vdl::WIRE_EXTRA;
+}
+
+// Token bucket by the theoretical arrival time, in cycles
+bool Bench::pacer_allows(const QpModel& qp) const {
+  if (qp.rate == 0) return true;
+  double span = (double)qp.burst * qp.rate / 256.0 / 64.0;
+  return qp.tat - (double)cycle_ <= span + 1.0;
+}
+
+void Bench::drive() {
+  Vdut* d = dut_.get();
+  d->ctx_init_done = cycle_ > 20;
+  d->host_cfg_tx_enable = cycle_ > 40 && !(cycle_ >= cfg_.disable_from && cycle_ < cfg_.disable_to);
+  d->tmr_now_ts = (uint32_t)cycle_;
+  d->tmr_tick = 0;
+  d->host_qp_wr_valid = 0;
+  d->host_sched_pacer_valid = 0;
+  for (int c = 0; c < 8; c++) {
+    d->host_cfg_class_type = (d->host_cfg_class_type & ~(3u << (2 * c))) | (classes[c].type << (2 * c));
+  }
+  uint64_t share = 0;
+  for (int c = 0; c < 8; c++) share |= (uint64_t)classes[c].share << (8 * c);
+  d->host_cfg_class_share = share;
+  for (int c = 0; c < 8; c++) d->host_cfg_class_rate[c] = classes[c].rate;
+
+  // Pacer commands in the first cycles
+  static int pacer_next = 0;
+  if (cycle_ > 5 && cycle_ < 5 + 2 * vdl::NUM_QP && cycle_ % 2 == 0) {
+    while (pacer_next < vdl::NUM_QP && qps_[pacer_next].rate == 0) pacer_next++;
+    if (pacer_next < vdl::NUM_QP) {
+      d->host_sched_pacer_valid = 1;
+      d->host_sched_pacer_qpn = pacer_next;
+      d->host_sched_pacer_rate = qps_[pacer_next].rate;
+      d->host_sched_pacer_burst = qps_[pacer_next].burst;
+      qps_[pacer_next].tat = cycle_;
+      pacer_next++;
+    }
+  }
+
+  // Context updates
+  d->ctx_upd_valid = 0;
+  d->ctx_upd_to_error = 0;
+  if (!upd_.empty()) {
+    QpModel& qp = qps_[upd_.front()];
+    upd_.pop_front();
+    d->ctx_upd_valid = 1;
+    d->ctx_upd_qpn = qp.qpn;
+    d->ctx_upd_state = qp.rts ? vdl::QPS_RTS : vdl::QPS_ERROR;
+    d->ctx_upd_class = qp.cls;
+    d->ctx_upd_window_open = qp.window;
+    d->ctx_upd_retx_pending = 0;
+    d->ctx_upd_una = 0;
+    d->ctx_upd_next_psn = 0;
+    d->ctx_upd_epsn = 0;
+    d->ctx_upd_err_cause = 0;
+  }
+
+  // Send-queue stand-in: the op returns after a few cycles, then the packet waits for room in
+  // a short queue in front of the line. The charge and the cleared prepared bit go together.
+  d->sq_sched_charge_valid = 0;
+  d->sq_sched_prep_valid = 0;
+  charge_qpn_ = -1;
+  prep_qpn_ = -1;
+  if (!ops_.empty() && ops_.front().due <= cycle_ && wire_.size() < 4) {
+    Pending op = ops_.front();
+    ops_.pop_front();
+    QpModel& qp = qps_[op.qpn];
+    bool refused = op.kind == vdl::GRANT_NEW && chance(cfg_.refuse);
+    uint32_t bytes = refused ? 0 : packet_bytes(qp);
+    d->sq_sched_charge_valid = 1;
+    d->sq_sched_charge_qpn = qp.qpn;
+    d->sq_sched_charge_class = qp.cls;
+    d->sq_sched_charge_bytes = bytes;
+    charge_qpn_ = qp.qpn;
+    charge_bytes_ = bytes;
+    if (!refused) {
+      wire_.push_back(bytes);
+      if (op.kind == vdl::GRANT_RDRESP)
+        qp.prep_rd = false;
+      else
+        qp.prep_new = false;
+      if (qp.backlogged) preps_.push_back({cycle_ + range(3, 20), qp.qpn});
+    }
+    d->sq_sched_prep_valid = 1;
+    d->sq_sched_prep_qpn = qp.qpn;
+    d->sq_sched_prep_new = qp.prep_new;
+    d->sq_sched_prep_retx = 0;
+    d->sq_sched_prep_rdresp = qp.prep_rd;
+    prep_qpn_ = qp.qpn;
+  }
+  if (prep_qpn_ < 0) {
+    for (size_t i = 0; i < preps_.size(); i++) {
+      if (preps_[i].due <= cycle_) {
+        QpModel& qp = qps_[preps_[i].qpn];
+        preps_.erase(preps_.begin() + i);
+        if (qp.read_server)
+          qp.prep_rd = true;
+        else
+          qp.prep_new = true;
+        d->sq_sched_prep_valid = 1;
+        d->sq_sched_prep_qpn = qp.qpn;
+        d->sq_sched_prep_new = qp.prep_new;
+        d->sq_sched_prep_retx = 0;
+        d->sq_sched_prep_rdresp = qp.prep_rd;
+        break;
+      }
+    }
+  }
+
+  // The line
+  wire_credit_ += kLineBytesPerCycle;
+  if (wire_.empty()) wire_credit_ = std::min(wire_credit_, kLineBytesPerCycle);
+  while (!wire_.empty() && wire_credit_ >= wire_.front()) {
+    wire_credit_ -= wire_.front();
+    wire_.pop_front();
+  }
+
+  // ACK work
+  if (cfg_.ack_load) ack_req_ = cycle_ > 1000;
+  d->loss_sched_ack_req = ack_req_;
+}
+
+void Bench::sample() {
+  Vdut* d = dut_.get();
+  if (d->sched_loss_ack_grant) {
+    CHECK(ack_req_, "ACK grant without a request");
+    CHECK(d->host_cfg_tx_enable && d->ctx_init_done, "ACK grant while disabled");
+    ack_grants_++;
+  }
+  if (!d->rst_n) CHECK(!d->sched_sq_grant_valid && !d->sched_loss_ack_grant, "grant in reset");
+  if (d->sched_sq_grant_valid) {
+    CHECK(cycle_ - last_grant_ >= 2, "grants %ld cycles apart", cycle_ - last_grant_);
+    CHECK(d->host_cfg_tx_enable && d->ctx_init_done, "grant while disabled");
+    int parity = cycle_ & 1;
+    if (grant_parity_ < 0) grant_parity_ = parity;
+    CHECK(parity == grant_parity_, "grant off the decision cadence");
+    last_grant_ = cycle_;
+    QpModel& qp = qps_[d->sched_sq_grant_qpn];
+    int kind = d->sched_sq_grant_kind;
+    CHECK(qp.active, "grant for idle QP %d", qp.qpn);
+    CHECK(!qp.held, "QP %d granted again before its charge", qp.qpn);
+    CHECK(qp.rts, "QP %d granted outside RTS", qp.qpn);
+    CHECK(classes[qp.cls].type != vdl::CLASS_OFF, "grant in a class that is off");
+    if (kind == vdl::GRANT_NEW)
+      CHECK(qp.prep_new && qp.window, "QP %d granted without a prepared packet", qp.qpn);
+    else if (kind == vdl::GRANT_RDRESP)
+      CHECK(qp.prep_rd, "QP %d READ grant without a response", qp.qpn);
+    else
+      CHECK(false, "retransmission grant with none prepared");
+    CHECK(pacer_allows(qp), "QP %d granted beyond its pacer (tat %.1f now %ld)", qp.qpn, qp.tat,
+          cycle_);
+    qp.held = true;
+    qp.grants++;
+    outstanding_++;
+    if (kind == vdl::GRANT_RDRESP)
+      read_grants_++;
+    else
+      data_grants_++;
+    ops_.push_back({cycle_ + range(5, 9), qp.qpn, kind});
+  }
+
+  // Charges as seen by the scheduler
+  if (charge_qpn_ >= 0) {
+    QpModel& qp = qps_[charge_qpn_];
+    qp.held = false;
+    outstanding_--;
+    qp.bytes += charge_bytes_;
+    class_bytes_[qp.cls] += charge_bytes_;
+    if (measuring_) {
+      qp.window_bytes += charge_bytes_;
+      class_window_bytes_[qp.cls] += charge_bytes_;
+      total_window_bytes_ += charge_bytes_;
+    }
+    if (qp.rate) {
+      double base = std::max(qp.tat, (double)cycle_);
+      qp.tat = base + (double)charge_bytes_ * qp.rate / 256.0 / 64.0;
+    }
+  }
+}
+
+int Bench::run() {
+  Vdut* d = dut_.get();
+  d->rst_n = 0;
+  d->clk = 0;
+  d->host_cfg_class_type = 0;
+  d->host_cfg_class_share = 0;
+  d->loss_sched_ack_req = 0;
+  d->eval();
+  d->clk = 1;
+  d->eval();
+  d->clk = 0;
+  d->eval();
+  d->rst_n = 1;
+
+  for (auto& qp : qps_) {
+    if (!qp.active) continue;
+    upd_.push_back(qp.qpn);
+    preps_.push_back({200 + range(0, 400), qp.qpn});
+  }
+
+  long end = cfg_.warmup + cfg_.measure;
+  while (cycle_ < end) {
+    measuring_ = cycle_ >= cfg_.warmup;
+    if (cycle_ == cfg_.reset_at) {
+      // Reset in mid-traffic: the models forget what was in flight and bring every QP back
+      d->rst_n = 0;
+      ops_.clear();
+      preps_.clear();
+      upd_.clear();
+      wire_.clear();
+      outstanding_ = 0;
+      grant_parity_ = -1;
+      for (auto& qp : qps_) {
+        qp.held = false;
+        qp.prep_new = false;
+        qp.prep_rd = false;
+        if (!qp.active) continue;
+        upd_.push_back(qp.qpn);
+        preps_.push_back({cycle_ + 3, qp.qpn});
+      }
+    }
+    if (cycle_ == cfg_.reset_at + 3) d->rst_n = 1;
+    d->clk = 0;
+    d->eval();
+    drive();
+    d->eval();
+    sample();
+    d->clk = 1;
+    d->eval();
+    cycle_++;
+  }
+  d->final();
+
+  // Shares the weighted DRR rules predict: every backlogged exact or minimum class in
+  // proportion to its share, an exact class capped by its rate, best effort only on leftovers
+  double predicted[8] = {0};
+  {
+    double line = kLineBytesPerCycle * cfg_.measure;
+    bool busy[8] = {false};
+    for (auto& qp : qps_)
+      if (qp.active && qp.backlogged) busy[qp.cls] = true;
+    double left = line;
+    double weight = 0;
+    bool capped[8] = {false};
+    for (int c = 0; c < 8; c++)
+      if (busy[c] && (classes[c].type == vdl::CLASS_EXACT || classes[c].type == vdl::CLASS_MINIMUM))
+        weight += classes[c].share;
+    // capped exact classes first, then the rest in proportion
+    for (int round = 0; round < 8; round++) {
+      bool changed = false;
+      for (int c = 0; c < 8; c++) {
+        if (!busy[c] || capped[c] || classes[c].type != vdl::CLASS_EXACT || weight == 0) continue;
+        double fair = left * classes[c].share / weight;
+        double cap = (double)classes[c].rate * cfg_.measure / 1024.0;
+        if (cap < fair) {
+          predicted[c] = cap;
+          capped[c] = true;
+          left -= cap;
+          weight -= classes[c].share;
+          changed = true;
+        }
+      }
+      if (!changed) break;
+    }
+    for (int c = 0; c < 8; c++)
+      if (busy[c] && !capped[c] &&
+          (classes[c].type == vdl::CLASS_EXACT || classes[c].type == vdl::CLASS_MINIMUM))
+        predicted[c] = weight > 0 ? left * classes[c].share / weight : 0;
+    double used = 0;
+    for (int c = 0; c < 8; c++) used += predicted[c];
+    double best_weight = 0;
+    for (int c = 0; c < 8; c++)
+      if (busy[c] && classes[c].type == vdl::CLASS_BEST_EFFORT) best_weight += classes[c].share;
+    for (int c = 0; c < 8; c++)
+      if (busy[c] && classes[c].type == vdl::CLASS_BEST_EFFORT)
+        predicted[c] = (line - used) * classes[c].share / best_weight;
+    double sum = 0;
+    for (int c = 0; c < 8; c++) sum += predicted[c];
+    for (int c = 0; c < 8; c++) predicted[c] = sum > 0 ? 100.0 * predicted[c] / sum : 0;
+  }
+
+  std::printf("- %s: %ld data grants, %ld READ grants, %ld ACK grants, line use %.1f %%\n",
+              cfg_.name.c_str(), data_grants_, read_grants_, ack_grants_,
+              100.0 * total_window_bytes_ / (kLineBytesPerCycle * cfg_.measure));
+  for (int c = 0; c < 8; c++) {
+    if (classes[c].type == vdl::CLASS_OFF && class_window_bytes_[c] == 0) continue;
+    double share = total_window_bytes_ ? 100.0 * class_window_bytes_[c] / total_window_bytes_ : 0;
+    double sum = 0, squares = 0;
+    int n = 0;
+    for (auto& qp : qps_) {
+      if (!qp.active || qp.cls != c || !qp.backlogged || qp.rate) continue;
+      sum += qp.window_bytes;
+      squares += (double)qp.window_bytes * qp.window_bytes;
+      n++;
+    }
+    double jain = (n && squares > 0) ? sum * sum / (n * squares) : 1.0;
+    std::printf("- class %d: %.2f %% (predicted %.2f %%), Jain %.4f over %d QPs\n", c, share,
+                predicted[c], jain, n);
+    if (g_counts) {
+      for (auto& qp : qps_)
+        if (qp.active && qp.cls == c) std::printf(" %llu", (unsigned long long)(qp.window_bytes / 1158));
+      std::printf("\n");
+    }
+    if (cfg_.check_shares) {
+      CHECK(std::fabs(share - predicted[c]) <= cfg_.share_tolerance,
+            "class %d share %.2f %% predicted %.2f %%", c, share, predicted[c]);
+      if (n > 1) CHECK(jain >= cfg_.jain_min, "class %d Jain index %.4f", c, jain);
+    }
+  }
+  CHECK(total_window_bytes_ > 0.9 * kLineBytesPerCycle * cfg_.measure || !cfg_.check_shares,
+        "line not kept busy: %.1f %%",
+        100.0 * total_window_bytes_ / (kLineBytesPerCycle * cfg_.measure));
+
+  // Paced QPs stay within rate and burst, and a backlogged one gets close to its rate
+  for (auto& qp : qps_) {
+    if (!qp.active || qp.rate == 0) continue;
+    double allowed = (double)cfg_.measure * 64.0 * 256.0 / qp.rate + qp.burst + 4230;
+    double rate_bytes = (double)cfg_.measure * 64.0 * 256.0 / qp.rate;
+    std::printf("- paced QP %d: %llu bytes, rate allows %.0f\n", qp.qpn,
+                (unsigned long long)qp.window_bytes, rate_bytes);
+    CHECK(qp.window_bytes <= allowed, "QP %d sent %llu bytes, pacer allows %.0f", qp.qpn,
+          (unsigned long long)qp.window_bytes, allowed);
+    CHECK(qp.window_bytes >= 0.9 * rate_bytes, "QP %d sent %llu bytes, well under its rate",
+          qp.qpn, (unsigned long long)qp.window_bytes);
+  }
+  if (cfg_.ack_load) {
+    long slots = (cfg_.warmup + cfg_.measure - 1000) / 4;
+    CHECK(ack_grants_ >= slots - 10, "ACK grants %ld of %ld reserved slots", ack_grants_, slots);
+    CHECK(data_grants_ > 0, "data starved by ACK work");
+  }
+
+  if (g_errors == 0) {
+    std::printf("PASS %s\n", cfg_.name.c_str());
+    return 0;
+  }
+  std::printf("FAIL %s (%ld mismatches)\n", cfg_.name.c_str(), g_errors);
+  return 1;
+}
+
+// Four minimum classes of 64 QPs each at 40/30/20/10
+static void fair_mix(Bench& b, int payload, bool random_size) {
+  const int shares[4] = {102, 77, 51, 26};
+  for (int c = 0; c < 4; c++) {
+    b.classes[c].type = vdl::CLASS_MINIMUM;
+    b.classes[c].share = shares[c];
+  }
+  for (int i = 0; i < 256; i++) {
+    QpModel& qp = b.qps_[(i * 4 + 3) % 1024];
+    qp.active = true;
+    qp.cls = i % 4;
+    qp.payload = payload;
+    qp.random_size = random_size;
+  }
+}
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  std::string test = "fair";
+  const char* arg = Verilated::commandArgsPlusMatch("test=");
+  if (arg && *arg) test = std::string(arg).substr(6);
+
+  g_counts = Verilated::commandArgsPlusMatch("counts")[0] != 0;
+  Config cfg;
+  cfg.name = test;
+  Bench bench(cfg);
+  bench.cfg_.name = test;
+  if (test == "fair") {
+    fair_mix(bench, 1024, false);
+  } else if (test == "fair_mixed") {
+    // random packet sizes and refused ops
+    fair_mix(bench, 4096, true);
+    bench.cfg_.refuse = 0.05;
+    // Sizes are drawn per packet, so a QP's bytes over the window vary by sampling alone
+    bench.cfg_.jain_min = 0.9;
+    bench.cfg_.seed = 2;
+    bench.rng_.seed(2);
+  } else if (test == "fair_read") {
+    // class 3 (10 %) serves READs, so its work is READ responses in the reserved slot
+    fair_mix(bench, 1024, false);
+    for (auto& qp : bench.qps_)
+      if (qp.active && qp.cls == 3) qp.read_server = true;
+  } else if (test == "exact") {
+    // class 0 exact at 20 % of the line, 30 % share; three minimum classes share the rest
+    fair_mix(bench, 1024, false);
+    bench.classes[0].type = vdl::CLASS_EXACT;
+    bench.classes[0].share = 77;
+    bench.classes[0].rate = (uint32_t)(0.2 * kLineBytesPerCycle * 1024);
+  } else if (test == "best_effort") {
+    // class 3 best effort behind three backlogged minimum classes, class 4 best effort idle
+    fair_mix(bench, 1024, false);
+    bench.classes[3].type = vdl::CLASS_BEST_EFFORT;
+    bench.classes[4].type = vdl::CLASS_BEST_EFFORT;
+    bench.classes[4].share = 100;
+  } else if (test == "pacer") {
+    // class 0 holds three paced QPs at 10, 5 and 1 Gb/s and two unpaced ones, so the pacers
+    // and not the class share limit the paced QPs; class 1 keeps the line busy
+    bench.classes[0].type = vdl::CLASS_MINIMUM;
+    bench.classes[0].share = 200;
+    bench.classes[1].type = vdl::CLASS_MINIMUM;
+    bench.classes[1].share = 56;
+    double gbps[3] = {10, 5, 1};
+    for (int i = 0; i < 5; i++) {
+      QpModel& qp = bench.qps_[100 + 3 * i];
+      qp.active = true;
+      qp.cls = 0;
+      if (i < 3) {
+        double bytes_per_cycle = gbps[i] * 1e9 / 8 / 384e6;
+        qp.rate = (uint32_t)(64.0 / bytes_per_cycle * 256.0);
+        qp.burst = 2 * 1158;
+      }
+    }
+    for (int i = 0; i < 64; i++) {
+      QpModel& qp = bench.qps_[500 + i];
+      qp.active = true;
+      qp.cls = 1;
+    }
+    bench.cfg_.check_shares = false;
+  } else if (test == "best_effort_only") {
+    // two best-effort classes, 2:1, share the line when nothing else is backlogged
+    bench.classes[5].type = vdl::CLASS_BEST_EFFORT;
+    bench.classes[5].share = 100;
+    bench.classes[6].type = vdl::CLASS_BEST_EFFORT;
+    bench.classes[6].share = 50;
+    bench.classes[0].type = vdl::CLASS_MINIMUM;
+    bench.classes[0].share = 100;
+    for (int i = 0; i < 48; i++) {
+      QpModel& qp = bench.qps_[200 + 5 * i];
+      qp.active = true;
+      qp.cls = i % 2 ? 5 : 6;
+    }
+  } else if (test == "disable_reset") {
+    // tx_enable drops for a while, then a core reset in mid-traffic; the shares are measured
+    // after both
+    fair_mix(bench, 1024, false);
+    bench.cfg_.disable_from = 5000;
+    bench.cfg_.disable_to = 9000;
+    bench.cfg_.reset_at = 15000;
+    bench.cfg_.warmup = 25000;
+  } else if (test == "ack_slots") {
+    fair_mix(bench, 1024, false);
+    bench.cfg_.ack_load = true;
+    bench.cfg_.check_shares = false;
+  } else {
+    std::printf("FAIL unknown test %s\n", test.c_str());
+    return 1;
+  }
+  return bench.run();
+}

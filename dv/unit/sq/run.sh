@@ -1,0 +1,41 @@
+#!/usr/bin/env bash
+# Build and run the vdl_sq unit tests from the repository root
+set -u
+
+out=build/sq
+mkdir -p "$out"
+root=$PWD
+
+tests=(one_qp mtu0 mtu1 mtu2 mtu3 mtu4 many_qps ring_wrap backpressure window retransmit error_flush protection read reset rate)
+
+rm -rf "$out/obj"
+sva=()
+[ -f rtl/sva/sq_sva.f ] && sva=(-f rtl/sva/sq_sva.f)
+if ! verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+  --prefix Vdut -Wno-fatal -Irtl/include -f rtl/common.f -f rtl/sq/sq.f "${sva[@]}" \
+  --top-module vdl_sq --Mdir "$out/obj" -o tb_sq -CFLAGS "-O1" \
+  dv/unit/sq/tb_sq.cpp >"$out/build.log" 2>&1; then
+  tail -n 20 "$out/build.log"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+pids=()
+for test in "${tests[@]}"; do
+  "$out/obj/tb_sq" +test="$test" +verilator+rand+reset+2 +verilator+seed+5 >"$out/$test.log" 2>&1 &
+  pids+=($!)
+done
+
+passed=0
+failed=0
+for i in "${!tests[@]}"; do
+  if wait "${pids[$i]}"; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+  fi
+  tail -n 14 "$out/${tests[$i]}.log"
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,1219 @@
+// vdl_sq testbench with behavioural context, translation, DMA, header builder and scheduler
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstring>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vdut.h"
+#include "verilated.h"
+
+// Shared definitions the test needs, typed from the include files
+namespace vdl {
+const int QPS_RTS = 3, QPS_ERROR = 4;
+const int MQ_SQ = 2, MQ_BASIC = 4;
+const int ARG_SQ_BASE_LO = 8, ARG_SQ_BASE_HI = 9, ARG_SQ_LOG = 10, ARG_BASIC = 14, ARG_PD = 15;
+const int OP_TX_NEW = 0, OP_TX_RETX = 1, OP_TX_VALIDATE = 2;
+const int GRANT_NEW = 0, GRANT_RETX = 1;
+const int WOP_SEND = 0, WOP_WRITE = 1, WOP_WRITE_IMM = 2, WOP_READ = 3;
+const int COP_SEND = 0, COP_WRITE = 1, COP_WRITE_IMM = 2, COP_READ = 3;
+const int ST_OK = 0, ST_FLUSH = 1, ST_LOCAL_PROTECTION = 6;
+const int FLAG_ACK_REQ = 1, FLAG_RETX = 2;
+const int OPC_SEND_FIRST = 0x00, OPC_SEND_MIDDLE = 0x01, OPC_SEND_LAST = 0x02,
+          OPC_SEND_ONLY = 0x03, OPC_WRITE_FIRST = 0x06, OPC_WRITE_MIDDLE = 0x07,
+          OPC_WRITE_LAST = 0x08, OPC_WRITE_LAST_IMM = 0x09, OPC_WRITE_ONLY = 0x0A,
+          OPC_WRITE_ONLY_IMM = 0x0B, OPC_READ_REQ = 0x0C;
+const int FRAME_EXTRA = 106 + 4 + 24;
+const uint32_t PSN_MASK = 0xFFFFFF;
+const uint32_t WINDOW = 128;
+}  // namespace vdl
+
+static long g_errors = 0;
+static bool g_trace = false;
+#define TRACE(...)                  \
+  do {                              \
+    if (g_trace) {                  \
+      std::printf(__VA_ARGS__);     \
+      std::printf("\n");            \
+    }                               \
+  } while (0)
+#define CHECK(cond, ...)                                          \
+  do {                                                            \
+    if (!(cond)) {                                                \
+      if (g_errors < 12) {                                        \
+        std::printf("  mismatch at %s:%d: ", __FILE__, __LINE__); \
+        std::printf(__VA_ARGS__);                                 \
+        std::printf("\n");                                        \
+      }                                                           \
+      g_errors++;                                                 \
+    }                                                             \
+  } while (0)
+
+// Wide signal access
+template <size_t N>
+static void put_bits(VlWide<N>& w, int lsb, int width, uint64_t value) {
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    uint32_t mask = 1u << (bit % 32);
+    if ((value >> i) & 1)
+      w[bit / 32] |= mask;
+    else
+      w[bit / 32] &= ~mask;
+  }
+}
+template <size_t N>
+static uint64_t get_bits(const VlWide<N>& w, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    if ((w[bit / 32] >> (bit % 32)) & 1) value |= 1ull << i;
+  }
+  return value;
+}
+template <size_t N>
+static void clear_wide(VlWide<N>& w) {
+  for (size_t i = 0; i < N; i++) w[i] = 0;
+}
+
+static uint32_t psn_add(uint32_t psn, uint32_t n) { return (psn + n) & vdl::PSN_MASK; }
+static uint32_t psn_diff(uint32_t a, uint32_t b) { return (a - b) & vdl::PSN_MASK; }
+// a is before b in the window sense
+static bool psn_before(uint32_t a, uint32_t b) {
+  uint32_t d = psn_diff(b, a);
+  return d != 0 && d < 0x800000;
+}
+
+static const uint64_t kPhysOffset = 0x100000000000ull;
+
+struct Wqe {
+  int op;
+  uint32_t length;
+  uint64_t laddr;
+  uint32_t lkey;
+  uint32_t imm;
+  uint64_t raddr;
+  uint32_t rkey;
+};
+
+// One packet as the specification says it must leave
+struct Packet {
+  uint32_t wqe;
+  int opcode;
+  int flags;
+  uint32_t offset;
+  uint32_t msg_len;
+  uint32_t pay_len;
+  uint32_t msn;
+  uint64_t raddr;
+  uint32_t rkey;
+  uint32_t imm;
+  uint64_t laddr;
+  bool last;
+  bool read;
+  uint32_t count;       // PSNs the packet takes
+  uint32_t psn_offset;  // from the QP's first PSN
+  uint64_t sink;
+  uint32_t sink_key;
+};
+
+struct Sent {
+  Packet packet;
+  uint32_t psn;
+};
+
+struct Qp {
+  int qpn = 0;
+  int mtu_code = 2;
+  int log = 4;
+  uint64_t base = 0;
+  int cq = 0;
+  int cls = 0;
+  uint32_t pd = 0;
+  std::vector<Wqe> posted;
+  std::vector<uint32_t> first_psn;  // PSN offset of each WQE's first packet
+  std::vector<uint32_t> psn_count;
+  std::vector<uint32_t> fence;      // write sequence number reported for a READ
+  uint32_t psn_total = 0;
+  uint32_t ops_ok = 0;
+  std::vector<Packet> packets;  // every packet in order
+  uint32_t messages = 0;
+  uint32_t sr_messages = 0;
+  uint32_t next_packet = 0;  // next new packet expected on the wire
+  uint32_t completed = 0;
+  uint32_t doorbell_pi = 0;
+  bool doorbell_due = false;
+  // context model
+  int state = vdl::QPS_RTS;
+  uint32_t psn_start = 0;
+  uint32_t next_psn = 0;
+  uint32_t una = 0;
+  uint32_t msn_next = 0;
+  uint32_t sr_next = 0;
+  uint32_t cur_msn = 0;
+  uint32_t cur_sr = 0;
+  std::set<uint32_t> acked_ahead;
+  std::set<uint32_t> retx_marks;
+  std::map<uint32_t, Sent> sent;
+  std::map<uint32_t, uint32_t> stamp;
+  std::set<uint32_t> lost;
+  // scheduler stand-in view
+  bool prep_new = false;
+  bool prep_retx = false;
+  bool held = false;
+  uint64_t charged = 0;
+  uint64_t expected_charge = 0;
+  bool errored = false;
+  uint32_t error_una = 0;
+  long retransmitted = 0;
+};
+
+struct Config {
+  std::string name;
+  int qps = 1;
+  int wqes = 40;
+  int mtu = -1;        // -1: random per QP
+  int ops = 1;         // 1 WRITE only, 3 SEND/WRITE/WRITE_IMM
+  int ring_log = 4;
+  uint32_t max_len = 9000;
+  double busy = 0.0;   // probability that a ready is held low
+  double loss = 0.0;   // chance a first transmission is lost
+  int error_at = -1;   // cycle at which QP 0 moves to error
+  uint32_t seed = 1;
+  long cycles = 400000;
+  double ignore_window = 0.0;  // chance the scheduler stand-in grants a closed window
+  int ack_delay = 200;         // longest ACK delay
+  long reset_at = -1;          // core reset for three cycles from here
+  int bad_qp = -1;             // QP index whose translations fail after the first WQEs
+  double min_rate = 0.0;       // packets per cycle the busy phase must reach
+};
+
+class Bench {
+ public:
+  explicit Bench(const Config& cfg) : cfg_(cfg), rng_(cfg.seed) {
+    ctx_ = std::make_unique<VerilatedContext>();
+    dut_ = std::make_unique<Vdut>(ctx_.get());
+  }
+
+  int run();
+
+ private:
+  bool chance(double p) { return std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
+  int range(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
+  bool ready_now() { return !chance(cfg_.busy); }
+
+  void clear_inputs();
+  void step();
+  void setup_qps();
+  void post_wqes();
+  void build_packets(Qp& qp, uint32_t index);
+  void drive();
+  void sample();
+  void update_ctx_queue(Qp& qp, bool to_error);
+  void ack_advance(Qp& qp);
+  bool done();
+
+  Config cfg_;
+  std::mt19937_64 rng_;
+  std::unique_ptr<VerilatedContext> ctx_;
+  std::unique_ptr<Vdut> dut_;
+  long cycle_ = 0;
+  std::vector<Qp> qps_;
+  std::map<uint64_t, uint8_t> memory_;
+
+  // host configuration pulses
+  std::deque<int> cfg_queue_;
+  // context
+  struct CtxRsp {
+    long due;
+    int qpn;
+    int op;
+    bool ok;
+    int tag;
+    uint32_t psn;
+    uint32_t ts;
+    uint32_t msn;
+    uint32_t sr_msn;
+  };
+  std::deque<CtxRsp> ctx_rsp_;
+  struct Upd {
+    int qpn;
+    bool to_error;
+  };
+  std::deque<Upd> upd_;
+  struct Ack {
+    long due;
+    int qpn;
+    uint32_t psn;
+  };
+  std::deque<Ack> acks_;
+  struct Fence {
+    long due;
+    int qpn;
+    uint32_t psn;
+    uint32_t seq;
+  };
+  std::deque<Fence> fences_;
+  uint32_t fence_seq_ = 0;
+  // translation
+  struct MptRsp {
+    long due;
+    int tag;
+    bool ok;
+    uint64_t pa0;
+    uint32_t len0;
+    uint64_t pa1;
+  };
+  std::vector<MptRsp> mpt_rsp_;
+  // WQE reads
+  struct WqeRead {
+    long due;
+    uint64_t addr;
+    int beats;
+  };
+  std::deque<WqeRead> wqe_reads_;
+  int beat_ = 0;
+  // payload reads
+  struct PlRead {
+    uint64_t addr;
+    uint32_t len;
+    int qpn;
+  };
+  std::deque<PlRead> pl_seen_;
+  std::deque<PlRead> pl_expected_;
+  // scheduler stand-in
+  int grants_out_ = 0;
+  long last_grant_ = -10;
+  bool db_taken_ = false;
+  long epoch_ = 0;
+  uint32_t bad_key_ = 0;
+  long protection_errors_ = 0;
+  long busy_start_ = -1;
+  long busy_packets_ = 0;
+  // results
+  long descriptors_ = 0;
+  long cqes_ = 0;
+  long refused_ = 0;
+};
+
+void Bench::clear_inputs() {
+  Vdut* d = dut_.get();
+  d->ctx_init_done = 0;
+  d->tmr_now_ts = 0;
+  d->tmr_tick = 0;
+  d->host_qp_wr_valid = 0;
+  d->host_qp_wr_qpn = 0;
+  d->host_qp_wr_mask = 0;
+  clear_wide(d->host_qp_wr_arg);
+  d->host_sq_db_valid = 0;
+  d->host_sq_db_qpn = 0;
+  d->host_sq_db_pi = 0;
+  d->host_sq_cqe_ready = 0;
+  d->ctx_sq_err_ready = 0;
+  d->ctx_sq_req_ready = 0;
+  d->ctx_sq_rsp_valid = 0;
+  d->ctx_sq_rsp_qpn = 0;
+  d->ctx_sq_rsp_op = 0;
+  d->ctx_sq_rsp_ok = 0;
+  clear_wide(d->ctx_sq_rsp_res);
+  d->ctx_sq_rsp_tag = 0;
+  d->ctx_upd_valid = 0;
+  d->ctx_upd_qpn = 0;
+  d->ctx_upd_state = 0;
+  d->ctx_upd_class = 0;
+  d->ctx_upd_window_open = 0;
+  d->ctx_upd_retx_pending = 0;
+  d->ctx_upd_una = 0;
+  d->ctx_upd_next_psn = 0;
+  d->ctx_upd_epsn = 0;
+  d->ctx_upd_to_error = 0;
+  d->ctx_upd_err_cause = 0;
+  d->sched_sq_grant_valid = 0;
+  d->sched_sq_grant_qpn = 0;
+  d->sched_sq_grant_kind = 0;
+  d->dma_sq_wqe_ready = 0;
+  d->dma_sq_wqe_rd_valid = 0;
+  clear_wide(d->dma_sq_wqe_rd_data);
+  d->dma_sq_wqe_rd_first = 0;
+  d->dma_sq_wqe_rd_last = 0;
+  d->dma_sq_wqe_rd_err = 0;
+  d->dma_sq_wqe_rd_tag = 0;
+  d->dma_sq_pl_ready = 0;
+  d->dma_wr_done_seq = 0;
+  d->mpt_sq_req_ready = 0;
+  d->mpt_sq_rsp_valid = 0;
+  d->mpt_sq_rsp_tag = 0;
+  d->mpt_sq_rsp_ok = 0;
+  d->mpt_sq_rsp_status = 0;
+  d->mpt_sq_rsp_pa0 = 0;
+  d->mpt_sq_rsp_len0 = 0;
+  d->mpt_sq_rsp_pa1 = 0;
+  d->txb_sq_desc_ready = 0;
+  d->rxo_sq_rdjob_reserve = 0;
+  d->rxo_sq_rdjob_release = 0;
+  d->rxo_sq_rdjob_valid = 0;
+  d->rxo_sq_rdfence_valid = 0;
+}
+
+void Bench::setup_qps() {
+  qps_.resize(cfg_.qps);
+  for (int i = 0; i < cfg_.qps; i++) {
+    Qp& qp = qps_[i];
+    qp.qpn = (i * 37 + 5) % 1024;
+    qp.mtu_code = cfg_.mtu >= 0 ? cfg_.mtu : range(0, 4);
+    qp.log = cfg_.ring_log;
+    qp.base = 0x200000000ull + (uint64_t)i * 0x100000ull;
+    qp.cq = range(0, 63);
+    qp.cls = range(0, 7);
+    qp.pd = range(1, 0xFFFF);
+    // Some QPs start just below the PSN wrap
+    qp.psn_start = (i % 3 == 0) ? (0xFFFFFF - range(0, 40)) : range(0, 0xFFFFFF);
+    qp.next_psn = qp.psn_start;
+    qp.una = qp.psn_start;
+    cfg_queue_.push_back(i);
+  }
+}
+
+void Bench::build_packets(Qp& qp, uint32_t index) {
+  const Wqe& w = qp.posted[index];
+  uint32_t mtu = 256u << qp.mtu_code;
+  uint32_t units = w.length == 0 ? 1 : (w.length + mtu - 1) / mtu;
+  bool read = w.op == vdl::WOP_READ;
+  bool sr = w.op == vdl::WOP_SEND || w.op == vdl::WOP_WRITE_IMM;
+  uint32_t msn = sr ? qp.sr_messages++ : qp.messages;
+  qp.messages++;
+  qp.first_psn.push_back(qp.psn_total);
+  qp.psn_count.push_back(units);
+  qp.fence.push_back(0);
+  // A READ goes out as requests of at most 16 responses, any other message one packet per MTU
+  uint32_t step = read ? 16 : 1;
+  for (uint32_t k = 0; k < units; k += step) {
+    Packet p{};
+    uint32_t count = read ? std::min(step, units - k) : 1;
+    bool first = k == 0, last = k + count == units;
+    p.wqe = index;
+    p.read = read;
+    p.count = count;
+    p.psn_offset = qp.psn_total + k;
+    p.offset = k * mtu;
+    p.pay_len = read ? 0 : last ? w.length - p.offset : mtu;
+    p.msg_len = w.length;
+    p.last = last;
+    p.flags = last ? vdl::FLAG_ACK_REQ : 0;
+    p.msn = msn;
+    p.raddr = w.raddr;
+    p.rkey = w.rkey;
+    p.laddr = w.laddr;
+    p.sink = read ? w.laddr : 0;
+    p.sink_key = read ? w.lkey : 0;
+    p.imm = (w.op == vdl::WOP_WRITE_IMM && last) ? w.imm : 0;
+    if (read)
+      p.opcode = vdl::OPC_READ_REQ;
+    else if (w.op == vdl::WOP_SEND)
+      p.opcode = first ? (last ? vdl::OPC_SEND_ONLY : vdl::OPC_SEND_FIRST)
+                       : (last ? vdl::OPC_SEND_LAST : vdl::OPC_SEND_MIDDLE);
+    else if (w.op == vdl::WOP_WRITE)
+      p.opcode = first ? (last ? vdl::OPC_WRITE_ONLY : vdl::OPC_WRITE_FIRST)
+                       : (last ? vdl::OPC_WRITE_LAST : vdl::OPC_WRITE_MIDDLE);
+    else
+      p.opcode = first ? (last ? vdl::OPC_WRITE_ONLY_IMM : vdl::OPC_WRITE_FIRST)
+                       : (last ? vdl::OPC_WRITE_LAST_IMM : vdl::OPC_WRITE_MIDDLE);
+    qp.packets.push_back(p);
+    qp.expected_charge += p.pay_len + vdl::FRAME_EXTRA;
+  }
+  qp.psn_total += units;
+}
+
+// Post WQEs into free ring slots and queue a doorbell
+void Bench::post_wqes() {
+  for (auto& qp : qps_) {
+    uint32_t ring = 1u << qp.log;
+    if ((int)qp.posted.size() >= cfg_.wqes) continue;
+    if (qp.posted.size() - qp.completed >= ring) continue;
+    if (!chance(0.05)) continue;
+    int burst = range(1, 6);
+    for (int b = 0; b < burst; b++) {
+      if ((int)qp.posted.size() >= cfg_.wqes || qp.posted.size() - qp.completed >= ring) break;
+      Wqe w{};
+      int pick = range(0, 9);
+      w.op = cfg_.ops == 1 ? vdl::WOP_WRITE
+             : cfg_.ops == 4 && pick >= 8
+                 ? vdl::WOP_READ
+                 : (pick < 3 ? vdl::WOP_SEND : pick < 6 ? vdl::WOP_WRITE : vdl::WOP_WRITE_IMM);
+      int shape = range(0, 9);
+      uint32_t mtu = 256u << qp.mtu_code;
+      if (shape == 0)
+        w.length = 0;
+      else if (shape == 1)
+        w.length = mtu;
+      else if (shape == 2)
+        w.length = mtu * range(2, 4);
+      else
+        w.length = range(1, cfg_.max_len);
+      w.laddr = 0x7000000000ull + (uint64_t)range(0, 1 << 20) * 8 + (uint64_t)qp.qpn * 0x10000000ull;
+      w.lkey = rng_();
+      if (cfg_.bad_qp >= 0 && &qp == &qps_[cfg_.bad_qp] && qp.posted.size() >= 5) {
+        if (bad_key_ == 0) bad_key_ = w.lkey | 1;
+        w.lkey = bad_key_;
+      }
+      w.imm = rng_();
+      w.raddr = ((uint64_t)rng_() << 20) ^ rng_();
+      w.rkey = rng_();
+      uint32_t index = qp.posted.size();
+      qp.posted.push_back(w);
+      uint64_t addr = qp.base + (uint64_t)(index & (ring - 1)) * 64;
+      uint8_t bytes[64];
+      std::memset(bytes, 0, sizeof(bytes));
+      bytes[0] = w.op;
+      bytes[1] = 0x5A;  // flags are ignored
+      std::memcpy(bytes + 4, &w.length, 4);
+      std::memcpy(bytes + 8, &w.laddr, 8);
+      std::memcpy(bytes + 16, &w.lkey, 4);
+      std::memcpy(bytes + 20, &w.imm, 4);
+      std::memcpy(bytes + 24, &w.raddr, 8);
+      std::memcpy(bytes + 32, &w.rkey, 4);
+      for (int i = 0; i < 64; i++) memory_[addr + i] = bytes[i];
+      build_packets(qp, index);
+    }
+    if ((qp.posted.size() & 0xFFFF) != qp.doorbell_pi) {
+      qp.doorbell_pi = qp.posted.size() & 0xFFFF;
+      qp.doorbell_due = true;
+    }
+  }
+}
+
+void Bench::update_ctx_queue(Qp& qp, bool to_error) { upd_.push_back({qp.qpn, to_error}); }
+
+void Bench::ack_advance(Qp& qp) {
+  bool moved = false;
+  while (qp.acked_ahead.count(qp.una)) {
+    qp.acked_ahead.erase(qp.una);
+    qp.una = psn_add(qp.una, 1);
+    moved = true;
+  }
+  if (moved) update_ctx_queue(qp, false);
+}
+
+static Qp* find_qp(std::vector<Qp>& qps, int qpn) {
+  for (auto& qp : qps)
+    if (qp.qpn == qpn) return &qp;
+  return nullptr;
+}
+
+// Inputs for this cycle
+void Bench::drive() {
+  Vdut* d = dut_.get();
+  d->ctx_init_done = cycle_ > 50;
+  d->tmr_now_ts = (uint32_t)cycle_;
+  // Every write the fences name has completed by the time the fence is reported
+  d->dma_wr_done_seq = fence_seq_ + 1;
+  d->rxo_sq_rdfence_valid = 0;
+  if (!fences_.empty() && fences_.front().due <= cycle_) {
+    Fence f = fences_.front();
+    fences_.pop_front();
+    d->rxo_sq_rdfence_valid = 1;
+    d->rxo_sq_rdfence_qpn = f.qpn;
+    d->rxo_sq_rdfence_psn = f.psn;
+    d->rxo_sq_rdfence_seq = f.seq;
+    TRACE("%ld fence qp %d psn %u seq %u", cycle_, f.qpn, f.psn, f.seq);
+  }
+
+  // Configuration after the sweep, then the QP enters RTS
+  d->host_qp_wr_valid = 0;
+  if (cycle_ > epoch_ + 1100 && !cfg_queue_.empty() && cycle_ % 7 == 0) {
+    Qp& qp = qps_[cfg_queue_.front()];
+    cfg_queue_.pop_front();
+    d->host_qp_wr_valid = 1;
+    d->host_qp_wr_qpn = qp.qpn;
+    d->host_qp_wr_mask = (1 << vdl::MQ_SQ) | (1 << vdl::MQ_BASIC);
+    clear_wide(d->host_qp_wr_arg);
+    put_bits(d->host_qp_wr_arg, 32 * vdl::ARG_SQ_BASE_LO, 32, qp.base & 0xFFFFFFFF);
+    put_bits(d->host_qp_wr_arg, 32 * vdl::ARG_SQ_BASE_HI, 32, qp.base >> 32);
+    put_bits(d->host_qp_wr_arg, 32 * vdl::ARG_SQ_LOG, 32, qp.log);
+    put_bits(d->host_qp_wr_arg, 32 * vdl::ARG_BASIC, 32,
+             qp.mtu_code | (qp.cls << 4) | (qp.cq << 8));
+    put_bits(d->host_qp_wr_arg, 32 * vdl::ARG_PD, 32, qp.pd);
+    update_ctx_queue(qp, false);
+  }
+
+  // Doorbells, one at a time, held until taken
+  if (db_taken_) d->host_sq_db_valid = 0;
+  if (!d->host_sq_db_valid) {
+    if (cycle_ > epoch_ + 1200 && cfg_queue_.empty()) post_wqes();
+    for (auto& qp : qps_) {
+      if (qp.doorbell_due) {
+        qp.doorbell_due = false;
+        d->host_sq_db_valid = 1;
+        d->host_sq_db_qpn = qp.qpn;
+        d->host_sq_db_pi = qp.doorbell_pi;
+        break;
+      }
+    }
+  }
+
+  // Error injection
+  if (cycle_ == cfg_.error_at) {
+    Qp& qp = qps_[0];
+    qp.state = vdl::QPS_ERROR;
+    qp.errored = true;
+    update_ctx_queue(qp, true);
+  }
+
+  // Acknowledgements
+  while (!acks_.empty() && acks_.front().due <= cycle_) {
+    Ack a = acks_.front();
+    acks_.pop_front();
+    Qp* qp = find_qp(qps_, a.qpn);
+    if (qp->state != vdl::QPS_RTS) continue;
+    if (psn_before(a.psn, qp->una)) continue;
+    qp->acked_ahead.insert(a.psn);
+    qp->retx_marks.erase(a.psn);
+    ack_advance(*qp);
+  }
+
+  // Losses turn into retransmit marks after a while
+  if (cfg_.loss > 0 && cycle_ % 64 == 0) {
+    for (auto& qp : qps_) {
+      if (qp.state != vdl::QPS_RTS) continue;
+      bool marked = false;
+      for (auto it = qp.lost.begin(); it != qp.lost.end();) {
+        uint32_t psn = *it;
+        if (cycle_ - (long)qp.stamp[psn] > 400) {
+          qp.retx_marks.insert(psn);
+          it = qp.lost.erase(it);
+          marked = true;
+        } else {
+          ++it;
+        }
+      }
+      if (marked) update_ctx_queue(qp, false);
+    }
+  }
+
+  // Context updates, one per cycle
+  d->ctx_upd_valid = 0;
+  d->ctx_upd_to_error = 0;
+  if (!upd_.empty()) {
+    Upd u = upd_.front();
+    upd_.pop_front();
+    Qp* qp = find_qp(qps_, u.qpn);
+    d->ctx_upd_valid = 1;
+    d->ctx_upd_qpn = qp->qpn;
+    d->ctx_upd_state = qp->state;
+    d->ctx_upd_class = qp->cls;
+    d->ctx_upd_window_open = psn_diff(qp->next_psn, qp->una) < vdl::WINDOW;
+    d->ctx_upd_retx_pending = !qp->retx_marks.empty();
+    d->ctx_upd_una = qp->una;
+    d->ctx_upd_next_psn = qp->next_psn;
+    d->ctx_upd_to_error = u.to_error;
+    d->ctx_upd_err_cause = u.to_error ? vdl::ST_LOCAL_PROTECTION : 0;
+  }
+
+  // Context responses
+  d->ctx_sq_rsp_valid = 0;
+  if (!ctx_rsp_.empty() && ctx_rsp_.front().due <= cycle_) {
+    CtxRsp r = ctx_rsp_.front();
+    ctx_rsp_.pop_front();
+    d->ctx_sq_rsp_valid = 1;
+    d->ctx_sq_rsp_qpn = r.qpn;
+    d->ctx_sq_rsp_op = r.op;
+    d->ctx_sq_rsp_ok = r.ok;
+    d->ctx_sq_rsp_tag = r.tag;
+    clear_wide(d->ctx_sq_rsp_res);
+    put_bits(d->ctx_sq_rsp_res, 0, 24, r.psn);
+    put_bits(d->ctx_sq_rsp_res, 24, 32, r.ts);
+    if (r.op == vdl::OP_TX_NEW) {
+      put_bits(d->ctx_sq_rsp_res, 80, 24, r.msn);
+      put_bits(d->ctx_sq_rsp_res, 104, 24, r.sr_msn);
+    }
+  }
+  d->ctx_sq_req_ready = ready_now();
+  d->ctx_sq_err_ready = ready_now();
+
+  // Translation responses, in any order
+  d->mpt_sq_rsp_valid = 0;
+  for (size_t i = 0; i < mpt_rsp_.size(); i++) {
+    if (mpt_rsp_[i].due <= cycle_) {
+      MptRsp r = mpt_rsp_[i];
+      mpt_rsp_.erase(mpt_rsp_.begin() + i);
+      d->mpt_sq_rsp_valid = 1;
+      d->mpt_sq_rsp_tag = r.tag;
+      d->mpt_sq_rsp_ok = r.ok;
+      d->mpt_sq_rsp_status = r.ok ? 0 : vdl::ST_LOCAL_PROTECTION;
+      d->mpt_sq_rsp_pa0 = r.pa0;
+      d->mpt_sq_rsp_len0 = r.len0;
+      d->mpt_sq_rsp_pa1 = r.pa1;
+      break;
+    }
+  }
+  d->mpt_sq_req_ready = ready_now();
+
+  // WQE read data, in order
+  d->dma_sq_wqe_ready = ready_now();
+  d->dma_sq_wqe_rd_valid = 0;
+  if (!wqe_reads_.empty() && wqe_reads_.front().due <= cycle_ && !chance(cfg_.busy)) {
+    const WqeRead& r = wqe_reads_.front();
+    d->dma_sq_wqe_rd_valid = 1;
+    d->dma_sq_wqe_rd_first = beat_ == 0;
+    d->dma_sq_wqe_rd_last = beat_ == r.beats - 1;
+    d->dma_sq_wqe_rd_err = 0;
+    clear_wide(d->dma_sq_wqe_rd_data);
+    uint64_t addr = r.addr + 64ull * beat_;
+    for (int i = 0; i < 64; i++) {
+      auto it = memory_.find(addr + i);
+      put_bits(d->dma_sq_wqe_rd_data, 8 * i, 8, it == memory_.end() ? 0xEE : it->second);
+    }
+  }
+  d->dma_sq_pl_ready = ready_now();
+  d->txb_sq_desc_ready = ready_now();
+  d->host_sq_cqe_ready = ready_now();
+
+  // Scheduler stand-in: one grant every second cycle, eight outstanding at most
+  d->sched_sq_grant_valid = 0;
+  if (cycle_ - last_grant_ >= 2 && grants_out_ < 8) {
+    std::vector<Qp*> ready;
+    for (auto& qp : qps_) {
+      if (qp.held || qp.state != vdl::QPS_RTS) continue;
+      bool window = psn_diff(qp.next_psn, qp.una) < vdl::WINDOW || chance(cfg_.ignore_window);
+      if (qp.prep_retx || (qp.prep_new && window)) ready.push_back(&qp);
+    }
+    if (!ready.empty()) {
+      Qp* qp = ready[range(0, ready.size() - 1)];
+      d->sched_sq_grant_valid = 1;
+      d->sched_sq_grant_qpn = qp->qpn;
+      d->sched_sq_grant_kind = qp->prep_retx ? vdl::GRANT_RETX : vdl::GRANT_NEW;
+      qp->held = true;
+      grants_out_++;
+      last_grant_ = cycle_;
+    }
+  }
+}
+
+// Outputs of this cycle, checked against the models
+void Bench::sample() {
+  Vdut* d = dut_.get();
+
+  // Doorbell taken
+  db_taken_ = d->host_sq_db_valid && d->sq_host_db_ready;
+
+  if (d->host_qp_wr_valid) TRACE("%ld cfg qp %d", cycle_, d->host_qp_wr_qpn);
+  if (d->host_sq_db_valid && d->sq_host_db_ready)
+    TRACE("%ld doorbell qp %d pi %d", cycle_, d->host_sq_db_qpn, d->host_sq_db_pi);
+  if (d->sq_dma_wqe_valid && d->dma_sq_wqe_ready)
+    TRACE("%ld wqe read %llx len %d", cycle_, (unsigned long long)d->sq_dma_wqe_addr, d->sq_dma_wqe_len);
+  if (d->sq_mpt_req_valid && d->mpt_sq_req_ready)
+    TRACE("%ld mpt req tag %d len %d", cycle_, d->sq_mpt_req_tag, d->sq_mpt_req_len);
+  if (d->mpt_sq_rsp_valid) TRACE("%ld mpt rsp tag %d", cycle_, d->mpt_sq_rsp_tag);
+  if (d->sq_sched_prep_valid)
+    TRACE("%ld prep qp %d new %d retx %d", cycle_, d->sq_sched_prep_qpn, d->sq_sched_prep_new, d->sq_sched_prep_retx);
+  if (d->sched_sq_grant_valid) TRACE("%ld grant qp %d", cycle_, d->sched_sq_grant_qpn);
+  if (d->sq_ctx_req_valid && d->ctx_sq_req_ready)
+    TRACE("%ld ctx op %d qp %d", cycle_, d->sq_ctx_req_op, d->sq_ctx_req_qpn);
+  if (d->ctx_sq_rsp_valid) TRACE("%ld ctx rsp ok %d qp %d", cycle_, d->ctx_sq_rsp_ok, d->ctx_sq_rsp_qpn);
+  if (d->sq_txb_desc_valid && d->txb_sq_desc_ready)
+    TRACE("%ld desc qp %d psn %d", cycle_, d->sq_txb_desc_qpn, d->sq_txb_desc_psn);
+  if (d->sq_host_cqe_valid && d->host_sq_cqe_ready)
+    TRACE("%ld cqe qp %d index %d status %d", cycle_, d->sq_host_cqe_qpn, d->sq_host_cqe_wqe_index, d->sq_host_cqe_status);
+
+  // Context requests
+  if (d->sq_ctx_req_valid && d->ctx_sq_req_ready) {
+    Qp* qp = find_qp(qps_, d->sq_ctx_req_qpn);
+    CHECK(qp != nullptr, "op for unknown QP %d", d->sq_ctx_req_qpn);
+    if (qp) {
+      CtxRsp r{};
+      long due = cycle_ + range(3, 8);
+      if (!ctx_rsp_.empty() && ctx_rsp_.back().due > due) due = ctx_rsp_.back().due;
+      r.due = due;
+      r.qpn = qp->qpn;
+      r.op = d->sq_ctx_req_op;
+      r.tag = d->sq_ctx_req_tag;
+      r.ts = (uint32_t)cycle_;
+      if (r.op == vdl::OP_TX_NEW) {
+        uint32_t count = get_bits(d->sq_ctx_req_arg, 0, 5);
+        bool read = get_bits(d->sq_ctx_req_arg, 5, 1);
+        bool sr = get_bits(d->sq_ctx_req_arg, 6, 1);
+        bool start = get_bits(d->sq_ctx_req_arg, 7, 1);
+        bool fits = psn_diff(psn_add(qp->next_psn, count - 1), qp->una) < vdl::WINDOW;
+        r.ok = qp->state == vdl::QPS_RTS && fits;
+        if (r.ok) {
+          bool known = qp->ops_ok < qp->packets.size();
+          CHECK(known, "op beyond the expected packets");
+          if (known) {
+            const Packet& p = qp->packets[qp->ops_ok];
+            CHECK(count == p.count && read == p.read, "QP %d op count %u read %d want %u %d",
+                  qp->qpn, count, read, p.count, p.read);
+          }
+          qp->ops_ok++;
+          if (start) {
+            qp->cur_msn = qp->msn_next++;
+            if (sr) qp->cur_sr = qp->sr_next++;
+          }
+          r.psn = qp->next_psn;
+          r.msn = qp->cur_msn;
+          r.sr_msn = qp->cur_sr;
+          qp->stamp[r.psn] = r.ts;
+          qp->next_psn = psn_add(qp->next_psn, count);
+          update_ctx_queue(*qp, false);
+        }
+      } else if (r.op == vdl::OP_TX_RETX) {
+        r.ok = qp->state == vdl::QPS_RTS && !qp->retx_marks.empty();
+        if (r.ok) {
+          // lowest marked PSN in window order
+          uint32_t best = *qp->retx_marks.begin();
+          for (uint32_t p : qp->retx_marks)
+            if (psn_diff(p, qp->una) < psn_diff(best, qp->una)) best = p;
+          qp->retx_marks.erase(best);
+          r.psn = best;
+          update_ctx_queue(*qp, false);
+        }
+      } else if (r.op == vdl::OP_TX_VALIDATE) {
+        uint32_t psn = get_bits(d->sq_ctx_req_arg, 0, 24);
+        r.ok = qp->state == vdl::QPS_RTS && !psn_before(psn, qp->una) &&
+               !qp->acked_ahead.count(psn);
+      } else {
+        CHECK(false, "unexpected op %d", r.op);
+      }
+      if (!r.ok) refused_++;
+      ctx_rsp_.push_back(r);
+    }
+  }
+
+  // Translation requests
+  if (d->sq_mpt_req_valid && d->mpt_sq_req_ready) {
+    MptRsp r{};
+    r.due = cycle_ + range(2, 30);
+    r.tag = d->sq_mpt_req_tag;
+    r.ok = true;
+    if (cfg_.bad_qp >= 0 && d->sq_mpt_req_key == bad_key_) r.ok = false;
+    uint64_t va = d->sq_mpt_req_va;
+    uint32_t len = d->sq_mpt_req_len;
+    CHECK(d->sq_mpt_req_access == 1, "access %d", d->sq_mpt_req_access);
+    CHECK(len >= 1 && len <= 4096, "translation length %u", len);
+    uint32_t room = 4096 - (va & 4095);
+    r.pa0 = va + kPhysOffset;
+    r.len0 = len < room ? len : room;
+    r.pa1 = va + r.len0 + kPhysOffset;
+    mpt_rsp_.push_back(r);
+  }
+
+  // WQE reads
+  if (d->sq_dma_wqe_valid && d->dma_sq_wqe_ready) {
+    WqeRead r{};
+    r.due = cycle_ + range(5, 60);
+    if (!wqe_reads_.empty() && wqe_reads_.back().due > r.due) r.due = wqe_reads_.back().due;
+    r.addr = d->sq_dma_wqe_addr;
+    r.beats = d->sq_dma_wqe_len / 64;
+    CHECK(r.addr % 64 == 0 && d->sq_dma_wqe_len % 64 == 0 && r.beats >= 1 && r.beats <= 4,
+          "WQE read %llx len %d", (unsigned long long)r.addr, d->sq_dma_wqe_len);
+    Qp* qp = find_qp(qps_, d->sq_dma_wqe_qpn);
+    if (qp) {
+      uint64_t ring_end = qp->base + (64ull << qp->log);
+      CHECK(r.addr >= qp->base && r.addr + 64ull * r.beats <= ring_end,
+            "WQE read outside the ring of QP %d", qp->qpn);
+    }
+    wqe_reads_.push_back(r);
+  }
+  if (d->dma_sq_wqe_rd_valid && d->sq_dma_wqe_rd_ready) {
+    beat_++;
+    if (beat_ == wqe_reads_.front().beats) {
+      beat_ = 0;
+      wqe_reads_.pop_front();
+    }
+  }
+
+  // Payload reads
+  if (d->sq_dma_pl_valid && d->dma_sq_pl_ready) {
+    pl_seen_.push_back({d->sq_dma_pl_addr, d->sq_dma_pl_len, d->sq_dma_pl_qpn});
+    CHECK((d->sq_dma_pl_tag & 63) == (d->sq_dma_pl_addr & 63), "payload tag offset");
+  }
+
+  // Prepared bits
+  if (d->sq_sched_prep_valid) {
+    Qp* qp = find_qp(qps_, d->sq_sched_prep_qpn);
+    CHECK(qp != nullptr, "prepared bits for unknown QP");
+    if (qp) {
+      qp->prep_new = d->sq_sched_prep_new;
+      qp->prep_retx = d->sq_sched_prep_retx;
+    }
+  }
+
+  // Charges
+  if (d->sq_sched_charge_valid) {
+    Qp* qp = find_qp(qps_, d->sq_sched_charge_qpn);
+    CHECK(qp && qp->held, "charge without a grant");
+    if (qp) {
+      qp->held = false;
+      qp->charged += d->sq_sched_charge_bytes;
+      CHECK(d->sq_sched_charge_class == qp->cls || d->sq_sched_charge_bytes == 0,
+            "charge class");
+    }
+    grants_out_--;
+  }
+
+  // Descriptors
+  if (d->sq_txb_desc_valid && d->txb_sq_desc_ready) {
+    descriptors_++;
+    if (cycle_ >= 3000 && cycle_ < 13000) busy_packets_++;
+    Qp* qp = find_qp(qps_, d->sq_txb_desc_qpn);
+    CHECK(qp != nullptr, "descriptor for unknown QP");
+    if (qp) {
+      bool retx = d->sq_txb_desc_flags & vdl::FLAG_RETX;
+      uint32_t psn = d->sq_txb_desc_psn;
+      const Packet* expect = nullptr;
+      if (retx) {
+        auto it = qp->sent.find(psn);
+        CHECK(it != qp->sent.end(), "retransmission of PSN %u never sent", psn);
+        if (it != qp->sent.end()) expect = &it->second.packet;
+        qp->retransmitted++;
+        qp->expected_charge += expect ? expect->pay_len + vdl::FRAME_EXTRA : 0;
+      } else {
+        CHECK(qp->next_packet < qp->packets.size(), "extra packet on QP %d", qp->qpn);
+        if (qp->next_packet < qp->packets.size()) {
+          expect = &qp->packets[qp->next_packet];
+          uint32_t want_psn = psn_add(qp->psn_start, expect->psn_offset);
+          CHECK(psn == want_psn, "QP %d PSN %u want %u", qp->qpn, psn, want_psn);
+          CHECK(d->sq_txb_desc_ts == qp->stamp[psn], "timestamp");
+          qp->sent[psn] = {*expect, psn};
+          qp->next_packet++;
+        }
+      }
+      if (expect) {
+        const Packet& p = *expect;
+        int want_flags = p.flags | (retx ? vdl::FLAG_RETX : 0);
+        CHECK(d->sq_txb_desc_opcode == p.opcode, "QP %d PSN %u opcode %x want %x", qp->qpn, psn,
+              d->sq_txb_desc_opcode, p.opcode);
+        CHECK(d->sq_txb_desc_flags == want_flags, "flags %x want %x", d->sq_txb_desc_flags,
+              want_flags);
+        CHECK(d->sq_txb_desc_msn == p.msn, "QP %d msn %u want %u", qp->qpn,
+              d->sq_txb_desc_msn, p.msn);
+        CHECK(d->sq_txb_desc_offset == p.offset, "offset %u want %u", d->sq_txb_desc_offset,
+              p.offset);
+        CHECK(d->sq_txb_desc_msg_len == p.msg_len, "message length");
+        CHECK(d->sq_txb_desc_raddr == p.raddr && d->sq_txb_desc_rkey == p.rkey, "remote");
+        CHECK(d->sq_txb_desc_imm == p.imm, "immediate");
+        CHECK(d->sq_txb_desc_pay_len == p.pay_len, "payload %u want %u", d->sq_txb_desc_pay_len,
+              p.pay_len);
+        CHECK(d->sq_txb_desc_sink_addr == p.sink && d->sq_txb_desc_sink_key == p.sink_key,
+              "sink fields");
+        CHECK(d->sq_txb_desc_class == qp->cls, "class");
+        // payload segments from the translation model
+        uint32_t segs = 0, len0 = 0;
+        if (p.pay_len) {
+          uint64_t va = p.laddr + p.offset;
+          uint32_t room = 4096 - (va & 4095);
+          len0 = p.pay_len < room ? p.pay_len : room;
+          segs = len0 < p.pay_len ? 2 : 1;
+          pl_expected_.push_back({va + kPhysOffset, len0, qp->qpn});
+          if (segs == 2) pl_expected_.push_back({va + len0 + kPhysOffset, p.pay_len - len0, qp->qpn});
+        }
+        CHECK(d->sq_txb_desc_seg_count == segs, "segments %d want %u", d->sq_txb_desc_seg_count,
+              segs);
+        CHECK(d->sq_txb_desc_seg0_len == len0 || segs == 0, "first segment");
+        // the peer acknowledges unless the first transmission is lost
+        // READ requests are never lost here: their responses acknowledge every PSN, and the
+        // last one is followed by the placement fence.
+        if (!retx && !p.read && chance(cfg_.loss)) {
+          qp->lost.insert(psn);
+        } else {
+          long due = cycle_ + range(20, cfg_.ack_delay);
+          for (uint32_t k = 0; k < p.count; k++) acks_.push_back({due, qp->qpn, psn_add(psn, k)});
+          std::sort(acks_.begin(), acks_.end(),
+                    [](const Ack& a, const Ack& b) { return a.due < b.due; });
+          if (p.read && p.last) {
+            uint32_t seq = ++fence_seq_;
+            qp->fence[p.wqe] = seq;
+            fences_.push_back({due + range(1, 50), qp->qpn, psn_add(psn, p.count - 1), seq});
+            std::sort(fences_.begin(), fences_.end(),
+                      [](const Fence& a, const Fence& b) { return a.due < b.due; });
+          }
+        }
+      }
+    }
+  }
+
+  // Completions in post order
+  if (d->sq_host_cqe_valid && d->host_sq_cqe_ready) {
+    cqes_++;
+    Qp* qp = find_qp(qps_, d->sq_host_cqe_qpn);
+    CHECK(qp != nullptr, "CQE for unknown QP");
+    if (qp) {
+      uint32_t index = qp->completed;
+      CHECK(index < qp->posted.size(), "CQE beyond the posted WQEs");
+      CHECK(d->sq_host_cqe_wqe_index == (index & 0xFFFF), "QP %d CQE index %u want %u", qp->qpn,
+            d->sq_host_cqe_wqe_index, index);
+      if (index < qp->posted.size()) {
+        const Wqe& w = qp->posted[index];
+        uint32_t last_psn =
+            psn_add(qp->psn_start, qp->first_psn[index] + qp->psn_count[index] - 1);
+        bool acked = psn_before(last_psn, qp->una);
+        CHECK(d->sq_host_cqe_cq == qp->cq, "CQ number");
+        if (d->sq_host_cqe_status == vdl::ST_OK) {
+          CHECK(acked, "QP %d WQE %u completed before its ACK", qp->qpn, index);
+          int cop = w.op == vdl::WOP_SEND    ? vdl::COP_SEND
+                    : w.op == vdl::WOP_WRITE ? vdl::COP_WRITE
+                    : w.op == vdl::WOP_READ  ? vdl::COP_READ
+                                             : vdl::COP_WRITE_IMM;
+          CHECK(d->sq_host_cqe_opcode == cop, "CQE opcode");
+          if (w.op == vdl::WOP_READ) {
+            // Only the newest fence of a QP is kept, and a later write completes after an
+            // earlier one, so a newer fence of the same QP also covers this READ.
+            uint16_t ahead = (uint16_t)(d->sq_host_cqe_fence - qp->fence[index]);
+            CHECK(qp->fence[index] != 0 && ahead < 0x8000 && d->sq_host_cqe_fence <= fence_seq_,
+                  "READ completed with fence %u, its placement fence is %u", d->sq_host_cqe_fence,
+                  qp->fence[index]);
+          }
+          CHECK(d->sq_host_cqe_byte_len == w.length, "CQE length");
+        } else {
+          CHECK(d->sq_host_cqe_status == vdl::ST_FLUSH, "CQE status %d", d->sq_host_cqe_status);
+          CHECK(qp->errored, "flush on a healthy QP %d", qp->qpn);
+          CHECK(!acked, "acknowledged WQE flushed");
+        }
+      }
+      qp->completed++;
+    }
+  }
+
+  // Error requests move the QP to error, as the context would
+  if (d->sq_ctx_err_valid && d->ctx_sq_err_ready) {
+    Qp* qp = find_qp(qps_, d->sq_ctx_err_qpn);
+    bool expected = cfg_.bad_qp >= 0 && qp == &qps_[cfg_.bad_qp];
+    CHECK(expected, "unexpected error request for QP %d", d->sq_ctx_err_qpn);
+    CHECK(d->sq_ctx_err_cause == vdl::ST_LOCAL_PROTECTION, "error cause %d", d->sq_ctx_err_cause);
+    if (expected && qp->state == vdl::QPS_RTS) {
+      protection_errors_++;
+      qp->state = vdl::QPS_ERROR;
+      qp->errored = true;
+      update_ctx_queue(*qp, true);
+    }
+  }
+
+  // Payload reads match the descriptors in order
+  while (!pl_seen_.empty() && !pl_expected_.empty()) {
+    PlRead a = pl_seen_.front(), b = pl_expected_.front();
+    pl_seen_.pop_front();
+    pl_expected_.pop_front();
+    CHECK(a.addr == b.addr && a.len == b.len && a.qpn == b.qpn,
+          "payload read %llx/%u want %llx/%u", (unsigned long long)a.addr, a.len,
+          (unsigned long long)b.addr, b.len);
+  }
+}
+
+bool Bench::done() {
+  for (auto& qp : qps_) {
+    if ((int)qp.posted.size() < cfg_.wqes && !qp.errored) return false;
+    if (qp.completed < qp.posted.size()) return false;
+  }
+  return true;
+}
+
+void Bench::step() {
+  dut_->clk = 0;
+  dut_->eval();
+  drive();
+  dut_->eval();
+  sample();
+  dut_->clk = 1;
+  dut_->eval();
+  cycle_++;
+}
+
+int Bench::run() {
+  clear_inputs();
+  dut_->rst_n = 0;
+  dut_->clk = 0;
+  dut_->eval();
+  dut_->clk = 1;
+  dut_->eval();
+  dut_->clk = 0;
+  dut_->eval();
+  dut_->rst_n = 1;
+  setup_qps();
+
+  // The error test keeps posting after the error so late WQEs are flushed too
+  while (cycle_ < cfg_.cycles && !(cycle_ > epoch_ + 2000 && done())) {
+    if (cfg_.error_at >= 0 && cycle_ > cfg_.error_at) qps_[0].errored = true;
+    if (cycle_ == cfg_.reset_at) {
+      // Reset in mid-traffic: every model forgets what was in flight and the QPs start over
+      dut_->rst_n = 0;
+      ctx_rsp_.clear();
+      upd_.clear();
+      acks_.clear();
+      fences_.clear();
+      mpt_rsp_.clear();
+      wqe_reads_.clear();
+      beat_ = 0;
+      pl_seen_.clear();
+      pl_expected_.clear();
+      cfg_queue_.clear();
+      grants_out_ = 0;
+      db_taken_ = false;
+      dut_->host_sq_db_valid = 0;
+      qps_.clear();
+      setup_qps();
+    }
+    if (cycle_ == cfg_.reset_at + 3) {
+      dut_->rst_n = 1;
+      epoch_ = cycle_;
+      // A doorbell in the first cycle after reset must wait for the sweep
+      dut_->host_sq_db_valid = 1;
+      dut_->host_sq_db_qpn = qps_[0].qpn;
+      dut_->host_sq_db_pi = 1;
+      dut_->clk = 0;
+      dut_->eval();
+      CHECK(!dut_->sq_host_db_ready, "doorbell taken during the sweep");
+      dut_->host_sq_db_valid = 0;
+    }
+    if (!dut_->rst_n) {
+      dut_->clk = 0;
+      dut_->eval();
+      CHECK(!dut_->sq_host_db_ready && !dut_->sq_txb_desc_valid && !dut_->sq_ctx_req_valid &&
+                !dut_->sq_dma_wqe_valid && !dut_->sq_host_cqe_valid,
+            "port active in reset");
+      dut_->clk = 1;
+      dut_->eval();
+      cycle_++;
+      continue;
+    }
+    step();
+  }
+
+  bool finished = done();
+  CHECK(finished, "not finished after %ld cycles", cycle_);
+  if (!finished) {
+    for (auto& qp : qps_) {
+      if (qp.completed >= qp.posted.size()) continue;
+      uint32_t i = qp.completed;
+      std::printf("  QP %d waits on WQE %u (op %d, length %u, PSNs %u+%u), UNA %u, next PSN %u\n",
+                  qp.qpn, i, qp.posted[i].op, qp.posted[i].length,
+                  psn_add(qp.psn_start, qp.first_psn[i]), qp.psn_count[i], qp.una, qp.next_psn);
+    }
+  }
+  for (auto& qp : qps_) {
+    if (!qp.errored) {
+      CHECK(qp.next_packet == qp.packets.size(), "QP %d sent %u of %zu packets", qp.qpn,
+            qp.next_packet, qp.packets.size());
+      CHECK(qp.charged == qp.expected_charge, "QP %d charged %llu want %llu", qp.qpn,
+            (unsigned long long)qp.charged, (unsigned long long)qp.expected_charge);
+    }
+  }
+  CHECK(pl_seen_.empty() && pl_expected_.empty(), "payload reads left over");
+  long retx = 0;
+  for (auto& qp : qps_) retx += qp.retransmitted;
+  if (cfg_.min_rate > 0) {
+    double rate = busy_packets_ / 10000.0;
+    std::printf("- %.3f packets per cycle between cycles 3,000 and 13,000\n", rate);
+    CHECK(rate >= cfg_.min_rate, "packet rate %.3f below %.3f", rate, cfg_.min_rate);
+  }
+  if (cfg_.bad_qp >= 0) CHECK(protection_errors_ == 1, "protection errors %ld", protection_errors_);
+  if (cfg_.ignore_window > 0) CHECK(refused_ > 0, "the window never refused an op");
+  std::printf("- %s: %ld cycles, %ld packets, %ld retransmitted, %ld CQEs, %ld refused ops\n",
+              cfg_.name.c_str(), cycle_, descriptors_, retx, cqes_, refused_);
+  dut_->final();
+  if (g_errors == 0) {
+    std::printf("PASS %s\n", cfg_.name.c_str());
+    return 0;
+  }
+  std::printf("FAIL %s (%ld mismatches)\n", cfg_.name.c_str(), g_errors);
+  return 1;
+}
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  std::string test = "one_qp";
+  const char* arg = Verilated::commandArgsPlusMatch("test=");
+  if (arg && *arg) test = std::string(arg).substr(6);
+
+  g_trace = Verilated::commandArgsPlusMatch("trace")[0] != 0;
+  Config cfg;
+  cfg.name = test;
+  if (test == "one_qp") {
+    cfg.mtu = 2;
+    cfg.wqes = 60;
+  } else if (test.rfind("mtu", 0) == 0) {
+    cfg.mtu = test[3] - '0';
+    cfg.ops = 3;
+    cfg.wqes = 50;
+    cfg.max_len = 3 * (256u << cfg.mtu) + 17;
+    cfg.seed = 10 + cfg.mtu;
+  } else if (test == "many_qps") {
+    cfg.qps = 24;
+    cfg.ops = 3;
+    cfg.wqes = 30;
+    cfg.max_len = 5000;
+    cfg.seed = 3;
+  } else if (test == "ring_wrap") {
+    cfg.qps = 4;
+    cfg.ring_log = 2;
+    cfg.ops = 3;
+    cfg.wqes = 80;
+    cfg.max_len = 700;
+    cfg.seed = 4;
+  } else if (test == "backpressure") {
+    cfg.qps = 8;
+    cfg.ops = 3;
+    cfg.wqes = 30;
+    cfg.busy = 0.5;
+    cfg.seed = 5;
+  } else if (test == "retransmit") {
+    cfg.qps = 6;
+    cfg.ops = 3;
+    cfg.wqes = 40;
+    cfg.max_len = 6000;
+    cfg.loss = 0.05;
+    cfg.seed = 6;
+  } else if (test == "error_flush") {
+    cfg.qps = 3;
+    cfg.ops = 3;
+    cfg.wqes = 60;
+    cfg.error_at = 6000;
+    cfg.seed = 7;
+  } else if (test == "window") {
+    // slow ACKs close the window, and the stand-in sometimes grants anyway
+    cfg.qps = 2;
+    cfg.ops = 3;
+    cfg.wqes = 60;
+    cfg.mtu = 0;
+    cfg.ack_delay = 12000;
+    cfg.ignore_window = 0.3;
+    cfg.seed = 8;
+  } else if (test == "read") {
+    // READs of up to 60 responses among the other operations
+    cfg.qps = 6;
+    cfg.ops = 4;
+    cfg.wqes = 40;
+    cfg.max_len = 15000;
+    cfg.seed = 12;
+  } else if (test == "reset") {
+    cfg.qps = 6;
+    cfg.ops = 3;
+    cfg.wqes = 30;
+    cfg.reset_at = 4000;
+    cfg.seed = 11;
+  } else if (test == "protection") {
+    cfg.qps = 3;
+    cfg.ops = 3;
+    cfg.wqes = 30;
+    cfg.bad_qp = 1;
+    cfg.seed = 9;
+  } else if (test == "rate") {
+    // many QPs with 256-byte packets and nothing holding them back
+    cfg.qps = 32;
+    cfg.mtu = 0;
+    cfg.ops = 1;
+    cfg.wqes = 12;
+    cfg.max_len = 16000;
+    cfg.ring_log = 4;
+    cfg.min_rate = 0.4;
+    cfg.seed = 10;
+  } else {
+    std::printf("FAIL unknown test %s\n", test.c_str());
+    return 1;
+  }
+  Bench bench(cfg);
+  return bench.run();
+}

@@ -1,0 +1,3 @@
+rtl/sched/vdl_sched_search.v
+rtl/sched/vdl_sched_pacer.v
+rtl/sched/vdl_sched.v

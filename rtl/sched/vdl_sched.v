@@ -1,0 +1,455 @@
+// Transmit scheduler: weighted deficit round robin over classes, round robin over their QPs.
+// A decision takes two cycles: the first finds, in every class, the next ready QP from the
+// class pointer, and the second picks the class and issues the grant. Decisions alternate
+// between a data slot and a reserved slot for ACK work and READ responses, and an unused slot
+// of either kind falls through to the other. Class deficits move on the bytes charged.
+module vdl_sched (
+    clk,
+    rst_n,
+    ctx_init_done,
+    tmr_now_ts,
+    tmr_tick,
+    host_cfg_tx_enable,
+    host_cfg_class_type,
+    host_cfg_class_share,
+    host_cfg_class_rate,
+    host_qp_wr_valid,
+    host_qp_wr_qpn,
+    host_qp_wr_mask,
+    host_qp_wr_arg,
+    host_sched_pacer_valid,
+    host_sched_pacer_qpn,
+    host_sched_pacer_rate,
+    host_sched_pacer_burst,
+    ctx_upd_valid,
+    ctx_upd_qpn,
+    ctx_upd_state,
+    ctx_upd_class,
+    ctx_upd_window_open,
+    ctx_upd_retx_pending,
+    ctx_upd_una,
+    ctx_upd_next_psn,
+    ctx_upd_epsn,
+    ctx_upd_to_error,
+    ctx_upd_err_cause,
+    sq_sched_prep_valid,
+    sq_sched_prep_qpn,
+    sq_sched_prep_new,
+    sq_sched_prep_retx,
+    sq_sched_prep_rdresp,
+    sched_sq_grant_valid,
+    sched_sq_grant_qpn,
+    sched_sq_grant_kind,
+    sq_sched_charge_valid,
+    sq_sched_charge_qpn,
+    sq_sched_charge_class,
+    sq_sched_charge_bytes,
+    loss_sched_ack_req,
+    sched_loss_ack_grant
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // the shared definitions cover every unit
+  `include "vdl_params.vh"
+  `include "vdl_wire.vh"
+  `include "vdl_regs.vh"
+  `include "vdl_host_fmt.vh"
+  `include "vdl_ctx.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+
+  // Init sweep
+  input wire ctx_init_done;
+
+  // Time base
+  input wire [VDL_TS_W-1:0] tmr_now_ts;
+  /* verilator lint_off UNUSEDSIGNAL */  // pacer time is taken from tmr_now_ts
+  input wire tmr_tick;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Global configuration
+  input wire host_cfg_tx_enable;
+
+  // Class configuration
+  input wire [VDL_NUM_CLASS*VDL_CLASS_TYPE_W-1:0] host_cfg_class_type;
+  input wire [VDL_NUM_CLASS*VDL_SHARE_W-1:0] host_cfg_class_share;
+  input wire [VDL_NUM_CLASS*VDL_RATE_W-1:0] host_cfg_class_rate;
+
+  // QP table writes
+  /* verilator lint_off UNUSEDSIGNAL */  // the class comes from the context updates
+  input wire host_qp_wr_valid;
+  input wire [VDL_QPN_W-1:0] host_qp_wr_qpn;
+  input wire [VDL_MQ_MASK_W-1:0] host_qp_wr_mask;
+  input wire [VDL_CMD_NUM_ARG*VDL_AXIL_DATA_W-1:0] host_qp_wr_arg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Pacer command
+  input wire host_sched_pacer_valid;
+  input wire [VDL_QPN_W-1:0] host_sched_pacer_qpn;
+  input wire [VDL_RATE_W-1:0] host_sched_pacer_rate;
+  input wire [VDL_RATE_W-1:0] host_sched_pacer_burst;
+
+  // Context updates
+  input wire ctx_upd_valid;
+  input wire [VDL_QPN_W-1:0] ctx_upd_qpn;
+  input wire [VDL_QPS_W-1:0] ctx_upd_state;
+  input wire [VDL_CLASS_W-1:0] ctx_upd_class;
+  input wire ctx_upd_window_open;
+  /* verilator lint_off UNUSEDSIGNAL */  // readiness comes from the prepared bits and the window flag
+  input wire ctx_upd_retx_pending;
+  input wire [VDL_PSN_W-1:0] ctx_upd_una;
+  input wire [VDL_PSN_W-1:0] ctx_upd_next_psn;
+  input wire [VDL_PSN_W-1:0] ctx_upd_epsn;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire ctx_upd_to_error;
+  /* verilator lint_off UNUSEDSIGNAL */  // the cause does not matter here
+  input wire [VDL_ST_W-1:0] ctx_upd_err_cause;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Prepared packets
+  input wire sq_sched_prep_valid;
+  input wire [VDL_QPN_W-1:0] sq_sched_prep_qpn;
+  input wire sq_sched_prep_new;
+  input wire sq_sched_prep_retx;
+  input wire sq_sched_prep_rdresp;
+
+  // Grants
+  output wire sched_sq_grant_valid;
+  output wire [VDL_QPN_W-1:0] sched_sq_grant_qpn;
+  output wire [VDL_GRANT_W-1:0] sched_sq_grant_kind;
+
+  // Charges
+  input wire sq_sched_charge_valid;
+  input wire [VDL_QPN_W-1:0] sq_sched_charge_qpn;
+  input wire [VDL_CLASS_W-1:0] sq_sched_charge_class;
+  input wire [VDL_CHARGE_W-1:0] sq_sched_charge_bytes;
+
+  // ACK slots
+  input wire loss_sched_ack_req;
+  output wire sched_loss_ack_grant;
+
+
+  localparam NUM_CLASS = VDL_NUM_CLASS;
+  localparam DEF_W = 20;
+  localparam TOKEN_W = 40;
+  localparam UNIT_SHIFT = 6;
+  localparam OUT_W = 4;
+  localparam [OUT_W-1:0] GRANT_CAP = 4'd8;
+  localparam signed [DEF_W-1:0] DEF_FLOOR = -20'sd262144;
+  localparam [TOKEN_W-1:0] TOKEN_CAP = 40'd8388608;
+
+  // Slot choices
+  localparam CHOICE_W = 2;
+  localparam [CHOICE_W-1:0] CHOICE_NONE = 2'd0;
+  localparam [CHOICE_W-1:0] CHOICE_DATA = 2'd1;
+  localparam [CHOICE_W-1:0] CHOICE_READ = 2'd2;
+  localparam [CHOICE_W-1:0] CHOICE_ACK = 2'd3;
+
+  // QP flags
+  reg [VDL_NUM_QP-1:0] new_vec;
+  reg [VDL_NUM_QP-1:0] retx_vec;
+  reg [VDL_NUM_QP-1:0] read_vec;
+  reg [VDL_NUM_QP-1:0] window_vec;
+  reg [VDL_NUM_QP-1:0] rts_vec;
+  reg [VDL_NUM_QP-1:0] held_vec;
+  reg [VDL_NUM_QP-1:0] member_vec[0:NUM_CLASS-1];
+  wire [VDL_NUM_QP-1:0] pacer_vec;
+  wire [VDL_NUM_QP-1:0] open_vec = rts_vec & pacer_vec & ~held_vec;
+  wire [VDL_NUM_QP-1:0] ready_vec = open_vec & (retx_vec | read_vec | (new_vec & window_vec));
+  wire [VDL_NUM_QP-1:0] read_ready_vec = open_vec & read_vec;
+
+  // Class state
+  reg [VDL_QPN_W-1:0] pointer[0:NUM_CLASS-1];
+  reg signed [DEF_W-1:0] deficit[0:NUM_CLASS-1];
+  reg signed [TOKEN_W-1:0] tokens[0:NUM_CLASS-1];
+
+  // Decision timing
+  wire enable = ctx_init_done && host_cfg_tx_enable;
+  reg phase;
+  reg reserved_slot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase <= 1'b0;
+      reserved_slot <= 1'b0;
+    end else begin
+      phase <= !phase;
+      if (phase) reserved_slot <= !reserved_slot;
+    end
+  end
+
+  // Search, first cycle of a decision
+  reg [NUM_CLASS-1:0] data_found_q;
+  reg [NUM_CLASS-1:0] read_found_q;
+  reg [VDL_QPN_W-1:0] data_index_q [0:NUM_CLASS-1];
+  reg [VDL_QPN_W-1:0] read_index_q [0:NUM_CLASS-1];
+
+  genvar class_index;
+  generate
+    for (class_index = 0; class_index < NUM_CLASS; class_index = class_index + 1) begin : g_search
+      // A turn is one packet. The granted QP is held until its charge, which takes longer
+      // than the class needs to come round again, so longer turns would only reach the QPs
+      // that end a burst of the class and make the split uneven.
+      wire [VDL_QPN_W-1:0] start = pointer[class_index] + 1'b1;
+      wire data_found;
+      wire read_found;
+      wire [VDL_QPN_W-1:0] data_index;
+      wire [VDL_QPN_W-1:0] read_index;
+
+      vdl_sched_search u_data (
+          .vec  (ready_vec & member_vec[class_index]),
+          .start(start),
+          .found(data_found),
+          .index(data_index)
+      );
+
+      vdl_sched_search u_read (
+          .vec  (read_ready_vec & member_vec[class_index]),
+          .start(start),
+          .found(read_found),
+          .index(read_index)
+      );
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          data_found_q[class_index] <= 1'b0;
+          read_found_q[class_index] <= 1'b0;
+          data_index_q[class_index] <= {VDL_QPN_W{1'b0}};
+          read_index_q[class_index] <= {VDL_QPN_W{1'b0}};
+        end else if (!phase) begin
+          data_found_q[class_index] <= data_found;
+          read_found_q[class_index] <= read_found;
+          data_index_q[class_index] <= data_index;
+          read_index_q[class_index] <= read_index;
+        end
+      end
+    end
+  endgenerate
+
+  // Class eligibility
+  reg [NUM_CLASS-1:0] guaranteed;
+  reg [NUM_CLASS-1:0] best_effort;
+  reg [NUM_CLASS-1:0] tokens_ok;
+  reg [NUM_CLASS-1:0] deficit_positive;
+  reg [NUM_CLASS-1:0] deficit_after;
+  reg [DEF_W-1:0] quantum[0:NUM_CLASS-1];
+
+  integer class_loop;
+  always @(*) begin
+    for (class_loop = 0; class_loop < NUM_CLASS; class_loop = class_loop + 1) begin
+      guaranteed[class_loop] =
+          host_cfg_class_type[class_loop*VDL_CLASS_TYPE_W+:VDL_CLASS_TYPE_W] == VDL_CLASS_EXACT ||
+          host_cfg_class_type[class_loop*VDL_CLASS_TYPE_W+:VDL_CLASS_TYPE_W] == VDL_CLASS_MINIMUM;
+      best_effort[class_loop] =
+          host_cfg_class_type[class_loop*VDL_CLASS_TYPE_W+:VDL_CLASS_TYPE_W] ==
+          VDL_CLASS_BEST_EFFORT;
+      tokens_ok[class_loop] =
+          host_cfg_class_type[class_loop*VDL_CLASS_TYPE_W+:VDL_CLASS_TYPE_W] != VDL_CLASS_EXACT ||
+          tokens[class_loop] > 0;
+      quantum[class_loop] = {
+        {(DEF_W - VDL_SHARE_W - UNIT_SHIFT) {1'b0}},
+        host_cfg_class_share[class_loop*VDL_SHARE_W+:VDL_SHARE_W],
+        {UNIT_SHIFT{1'b0}}
+      };
+      deficit_positive[class_loop] = deficit[class_loop] > 0;
+      deficit_after[class_loop] = deficit[class_loop] + $signed(quantum[class_loop]) > 0;
+    end
+  end
+
+  // Class choice, second cycle of a decision
+  // Best-effort classes are looked at only when no exact or minimum class can send. When no
+  // candidate of the group has deficit left, the whole group gets its quantum in this same
+  // decision, so the refill never costs a slot.
+  wire [NUM_CLASS-1:0] guaranteed_set = data_found_q & guaranteed & tokens_ok;
+  wire [NUM_CLASS-1:0] best_set = data_found_q & best_effort;
+  wire use_guaranteed = |guaranteed_set;
+  wire [NUM_CLASS-1:0] group_set = use_guaranteed ? guaranteed_set : best_set;
+  wire [NUM_CLASS-1:0] group_positive = group_set & deficit_positive;
+  wire refill = |group_set && !(|group_positive);
+  wire [NUM_CLASS-1:0] data_candidates = refill ? group_set & deficit_after : group_positive;
+  wire [NUM_CLASS-1:0] read_candidates = read_found_q & (guaranteed | best_effort) & tokens_ok &
+      deficit_positive;
+  reg [2:0] guaranteed_pointer;
+  reg [2:0] best_pointer;
+  reg [2:0] read_pointer;
+  wire data_class_found;
+  wire [2:0] data_class;
+  wire read_class_found;
+  wire [2:0] read_class;
+
+  vdl_find_next #(
+      .N    (NUM_CLASS),
+      .IDX_W(3)
+  ) u_data_class (
+      .vec  (data_candidates),
+      .start(use_guaranteed ? guaranteed_pointer : best_pointer),
+      .found(data_class_found),
+      .index(data_class)
+  );
+
+  vdl_find_next #(
+      .N    (NUM_CLASS),
+      .IDX_W(3)
+  ) u_read_class (
+      .vec  (read_candidates),
+      .start(read_pointer),
+      .found(read_class_found),
+      .index(read_class)
+  );
+
+  reg [OUT_W-1:0] outstanding;
+  wire decide = phase && enable;
+  wire room = outstanding < GRANT_CAP;
+  wire data_ok = data_class_found && room;
+  wire read_ok = read_class_found && room;
+  reg [CHOICE_W-1:0] choice;
+
+  always @(*) begin
+    choice = CHOICE_NONE;
+    if (decide) begin
+      if (reserved_slot) begin
+        if (loss_sched_ack_req) choice = CHOICE_ACK;
+        else if (read_ok) choice = CHOICE_READ;
+        else if (data_ok) choice = CHOICE_DATA;
+      end else begin
+        if (data_ok) choice = CHOICE_DATA;
+        else if (loss_sched_ack_req) choice = CHOICE_ACK;
+        else if (read_ok) choice = CHOICE_READ;
+      end
+    end
+  end
+
+  wire grant_data = choice == CHOICE_DATA;
+  wire grant_read = choice == CHOICE_READ;
+  wire grant_any = grant_data || grant_read;
+  wire do_refill = decide && refill && (choice == CHOICE_DATA || choice == CHOICE_NONE);
+  wire [2:0] grant_class = grant_read ? read_class : data_class;
+  wire [VDL_QPN_W-1:0] grant_qpn = grant_read ? read_index_q[read_class] : data_index_q[data_class];
+  wire [VDL_GRANT_W-1:0] grant_kind = grant_read ? VDL_GRANT_RDRESP :
+      retx_vec[grant_qpn] ? VDL_GRANT_RETX : read_vec[grant_qpn] ? VDL_GRANT_RDRESP :
+      VDL_GRANT_NEW;
+
+  // Pacer
+  wire release_valid;
+  wire [VDL_QPN_W-1:0] release_qpn;
+
+  vdl_sched_pacer u_pacer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tmr_now_ts   (tmr_now_ts),
+      .cfg_valid    (host_sched_pacer_valid),
+      .cfg_qpn      (host_sched_pacer_qpn),
+      .cfg_rate     (host_sched_pacer_rate),
+      .cfg_burst    (host_sched_pacer_burst),
+      .charge_valid (sq_sched_charge_valid),
+      .charge_qpn   (sq_sched_charge_qpn),
+      .charge_bytes (sq_sched_charge_bytes),
+      .release_valid(release_valid),
+      .release_qpn  (release_qpn),
+      .pacer_vec    (pacer_vec)
+  );
+
+  // Grants
+  reg grant_valid_q;
+  reg [VDL_QPN_W-1:0] grant_qpn_q;
+  reg [VDL_GRANT_W-1:0] grant_kind_q;
+  reg ack_grant_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_valid_q <= 1'b0;
+      grant_qpn_q   <= {VDL_QPN_W{1'b0}};
+      grant_kind_q  <= VDL_GRANT_NEW;
+      ack_grant_q   <= 1'b0;
+    end else begin
+      grant_valid_q <= grant_any;
+      grant_qpn_q   <= grant_qpn;
+      grant_kind_q  <= grant_kind;
+      ack_grant_q   <= choice == CHOICE_ACK;
+    end
+  end
+
+  assign sched_sq_grant_valid = grant_valid_q;
+  assign sched_sq_grant_qpn   = grant_qpn_q;
+  assign sched_sq_grant_kind  = grant_kind_q;
+  assign sched_loss_ack_grant = ack_grant_q;
+
+  // QP flags
+  integer member_loop;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      new_vec <= {VDL_NUM_QP{1'b0}};
+      retx_vec <= {VDL_NUM_QP{1'b0}};
+      read_vec <= {VDL_NUM_QP{1'b0}};
+      window_vec <= {VDL_NUM_QP{1'b0}};
+      rts_vec <= {VDL_NUM_QP{1'b0}};
+      held_vec <= {VDL_NUM_QP{1'b0}};
+      for (member_loop = 0; member_loop < NUM_CLASS; member_loop = member_loop + 1)
+      member_vec[member_loop] <= {VDL_NUM_QP{1'b0}};
+      outstanding <= {OUT_W{1'b0}};
+    end else begin
+      if (sq_sched_prep_valid) begin
+        new_vec[sq_sched_prep_qpn]  <= sq_sched_prep_new;
+        retx_vec[sq_sched_prep_qpn] <= sq_sched_prep_retx;
+        read_vec[sq_sched_prep_qpn] <= sq_sched_prep_rdresp;
+      end
+      if (ctx_upd_valid) begin
+        rts_vec[ctx_upd_qpn] <= ctx_upd_state == VDL_QPS_RTS && !ctx_upd_to_error;
+        window_vec[ctx_upd_qpn] <= ctx_upd_window_open;
+        for (member_loop = 0; member_loop < NUM_CLASS; member_loop = member_loop + 1)
+        member_vec[member_loop][ctx_upd_qpn] <= ctx_upd_class == member_loop[2:0];
+      end
+      if (release_valid) held_vec[release_qpn] <= 1'b0;
+      if (grant_any) held_vec[grant_qpn] <= 1'b1;
+      outstanding <= outstanding + {{(OUT_W - 1) {1'b0}}, grant_any} -
+          {{(OUT_W - 1) {1'b0}}, release_valid};
+    end
+  end
+
+  // Class deficits, pointers and exact-class tokens
+  // Tokens are kept in 1/1024 byte, so the rate in bytes per 1,024 cycles is added every cycle
+  // and the credit of an interval is spread evenly across it.
+  integer state_loop;
+  always @(posedge clk or negedge rst_n) begin : class_update
+    reg signed [DEF_W-1:0] next_deficit;
+    reg signed [TOKEN_W-1:0] next_tokens;
+    reg charged;
+    if (!rst_n) begin
+      for (state_loop = 0; state_loop < NUM_CLASS; state_loop = state_loop + 1) begin
+        pointer[state_loop] <= {VDL_QPN_W{1'b0}};
+        deficit[state_loop] <= {DEF_W{1'b0}};
+        tokens[state_loop]  <= {TOKEN_W{1'b0}};
+      end
+      guaranteed_pointer <= 3'd0;
+      best_pointer <= 3'd0;
+      read_pointer <= 3'd0;
+    end else begin
+      for (state_loop = 0; state_loop < NUM_CLASS; state_loop = state_loop + 1) begin
+        charged = sq_sched_charge_valid && sq_sched_charge_class == state_loop[2:0];
+
+        next_deficit = deficit[state_loop];
+        if (do_refill && group_set[state_loop])
+          next_deficit = next_deficit + $signed(quantum[state_loop]);
+        if (charged)
+          next_deficit = next_deficit - $signed(
+              {{(DEF_W - VDL_CHARGE_W) {1'b0}}, sq_sched_charge_bytes}
+          );
+        if (next_deficit < DEF_FLOOR) next_deficit = DEF_FLOOR;
+        deficit[state_loop] <= next_deficit;
+
+        if (grant_any && grant_class == state_loop[2:0]) pointer[state_loop] <= grant_qpn;
+
+        next_tokens = tokens[state_loop] +
+            $signed({8'd0, host_cfg_class_rate[state_loop*VDL_RATE_W+:VDL_RATE_W]});
+        if (next_tokens > $signed(TOKEN_CAP)) next_tokens = $signed(TOKEN_CAP);
+        if (charged) next_tokens = next_tokens - $signed({14'd0, sq_sched_charge_bytes, 10'd0});
+        tokens[state_loop] <= next_tokens;
+      end
+      if (grant_data && use_guaranteed) guaranteed_pointer <= data_class + 1'b1;
+      if (grant_data && !use_guaranteed) best_pointer <= data_class + 1'b1;
+      if (grant_read) read_pointer <= read_class + 1'b1;
+    end
+  end
+
+endmodule

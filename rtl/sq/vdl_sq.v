@@ -1,0 +1,879 @@
+// Send queues: WQE prefetch, packet preparation, transmit sequencing and send completions.
+// Doorbells and fetched WQEs drive a per-QP state loop that keeps each QP's next packet
+// segmented and translated before the scheduler may pick it. Grants turn prepared packets into
+// transmit ops, payload reads and descriptors, and a message table maps PSNs back to WQEs for
+// completions in post order and for retransmissions, which re-read the WQE from the ring.
+module vdl_sq (
+    clk,
+    rst_n,
+    ctx_init_done,
+    tmr_now_ts,
+    tmr_tick,
+    host_qp_wr_valid,
+    host_qp_wr_qpn,
+    host_qp_wr_mask,
+    host_qp_wr_arg,
+    host_sq_db_valid,
+    host_sq_db_qpn,
+    host_sq_db_pi,
+    sq_host_db_ready,
+    sq_host_cqe_valid,
+    sq_host_cqe_cq,
+    sq_host_cqe_qpn,
+    sq_host_cqe_opcode,
+    sq_host_cqe_status,
+    sq_host_cqe_wqe_index,
+    sq_host_cqe_byte_len,
+    sq_host_cqe_imm,
+    sq_host_cqe_fence,
+    host_sq_cqe_ready,
+    sq_ctx_err_valid,
+    sq_ctx_err_qpn,
+    sq_ctx_err_cause,
+    ctx_sq_err_ready,
+    sq_ctx_req_valid,
+    sq_ctx_req_qpn,
+    sq_ctx_req_op,
+    sq_ctx_req_arg,
+    sq_ctx_req_tag,
+    ctx_sq_req_ready,
+    ctx_sq_rsp_valid,
+    ctx_sq_rsp_qpn,
+    ctx_sq_rsp_op,
+    ctx_sq_rsp_ok,
+    ctx_sq_rsp_res,
+    ctx_sq_rsp_tag,
+    ctx_upd_valid,
+    ctx_upd_qpn,
+    ctx_upd_state,
+    ctx_upd_class,
+    ctx_upd_window_open,
+    ctx_upd_retx_pending,
+    ctx_upd_una,
+    ctx_upd_next_psn,
+    ctx_upd_epsn,
+    ctx_upd_to_error,
+    ctx_upd_err_cause,
+    sq_sched_prep_valid,
+    sq_sched_prep_qpn,
+    sq_sched_prep_new,
+    sq_sched_prep_retx,
+    sq_sched_prep_rdresp,
+    sched_sq_grant_valid,
+    sched_sq_grant_qpn,
+    sched_sq_grant_kind,
+    sq_sched_charge_valid,
+    sq_sched_charge_qpn,
+    sq_sched_charge_class,
+    sq_sched_charge_bytes,
+    sq_dma_wqe_valid,
+    sq_dma_wqe_addr,
+    sq_dma_wqe_len,
+    sq_dma_wqe_qpn,
+    sq_dma_wqe_tag,
+    dma_sq_wqe_ready,
+    dma_sq_wqe_rd_valid,
+    dma_sq_wqe_rd_data,
+    dma_sq_wqe_rd_first,
+    dma_sq_wqe_rd_last,
+    dma_sq_wqe_rd_err,
+    dma_sq_wqe_rd_tag,
+    sq_dma_wqe_rd_ready,
+    sq_dma_pl_valid,
+    sq_dma_pl_addr,
+    sq_dma_pl_len,
+    sq_dma_pl_qpn,
+    sq_dma_pl_tag,
+    dma_sq_pl_ready,
+    dma_wr_done_seq,
+    sq_mpt_req_valid,
+    sq_mpt_req_key,
+    sq_mpt_req_pd,
+    sq_mpt_req_va,
+    sq_mpt_req_len,
+    sq_mpt_req_access,
+    sq_mpt_req_tag,
+    mpt_sq_req_ready,
+    mpt_sq_rsp_valid,
+    mpt_sq_rsp_tag,
+    mpt_sq_rsp_ok,
+    mpt_sq_rsp_status,
+    mpt_sq_rsp_pa0,
+    mpt_sq_rsp_len0,
+    mpt_sq_rsp_pa1,
+    sq_txb_desc_valid,
+    sq_txb_desc_qpn,
+    sq_txb_desc_opcode,
+    sq_txb_desc_flags,
+    sq_txb_desc_psn,
+    sq_txb_desc_msn,
+    sq_txb_desc_offset,
+    sq_txb_desc_msg_len,
+    sq_txb_desc_raddr,
+    sq_txb_desc_rkey,
+    sq_txb_desc_imm,
+    sq_txb_desc_ts,
+    sq_txb_desc_sink_addr,
+    sq_txb_desc_sink_key,
+    sq_txb_desc_pay_len,
+    sq_txb_desc_seg_count,
+    sq_txb_desc_seg0_len,
+    sq_txb_desc_class,
+    txb_sq_desc_ready,
+    sq_tmr_arm_valid,
+    sq_tmr_arm_qpn,
+    sq_rxo_rdjob_avail,
+    rxo_sq_rdjob_reserve,
+    rxo_sq_rdjob_release,
+    rxo_sq_rdjob_valid,
+    rxo_sq_rdjob_qpn,
+    rxo_sq_rdjob_psn,
+    rxo_sq_rdjob_count,
+    rxo_sq_rdjob_addr,
+    rxo_sq_rdjob_key,
+    rxo_sq_rdjob_offset,
+    rxo_sq_rdjob_msg_len,
+    rxo_sq_rdjob_sink_addr,
+    rxo_sq_rdjob_sink_key,
+    rxo_sq_rdfence_valid,
+    rxo_sq_rdfence_qpn,
+    rxo_sq_rdfence_psn,
+    rxo_sq_rdfence_seq,
+    sq_obs_evt_valid,
+    sq_obs_evt_id,
+    sq_obs_evt_qpn,
+    sq_obs_evt_bytes
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // the shared definitions cover every unit
+  `include "vdl_params.vh"
+  `include "vdl_wire.vh"
+  `include "vdl_regs.vh"
+  `include "vdl_host_fmt.vh"
+  `include "vdl_ctx.vh"
+  `include "vdl_sq_fields.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+
+  // Init sweep
+  input wire ctx_init_done;
+
+  // Time base
+  input wire [VDL_TS_W-1:0] tmr_now_ts;
+  /* verilator lint_off UNUSEDSIGNAL */  // time is taken from tmr_now_ts only
+  input wire tmr_tick;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // QP table writes
+  input wire host_qp_wr_valid;
+  input wire [VDL_QPN_W-1:0] host_qp_wr_qpn;
+  input wire [VDL_MQ_MASK_W-1:0] host_qp_wr_mask;
+  /* verilator lint_off UNUSEDSIGNAL */  // other units own the other words
+  input wire [VDL_CMD_NUM_ARG*VDL_AXIL_DATA_W-1:0] host_qp_wr_arg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // SQ doorbells
+  input wire host_sq_db_valid;
+  input wire [VDL_QPN_W-1:0] host_sq_db_qpn;
+  input wire [VDL_WQE_IDX_W-1:0] host_sq_db_pi;
+  output wire sq_host_db_ready;
+
+  // Completions from sq
+  output wire sq_host_cqe_valid;
+  output wire [VDL_CQ_W-1:0] sq_host_cqe_cq;
+  output wire [VDL_QPN_W-1:0] sq_host_cqe_qpn;
+  output wire [VDL_COP_W-1:0] sq_host_cqe_opcode;
+  output wire [VDL_ST_W-1:0] sq_host_cqe_status;
+  output wire [VDL_WQE_IDX_W-1:0] sq_host_cqe_wqe_index;
+  output wire [VDL_LEN_W-1:0] sq_host_cqe_byte_len;
+  output wire [VDL_IMM_W-1:0] sq_host_cqe_imm;
+  output wire [VDL_WSEQ_W-1:0] sq_host_cqe_fence;
+  input wire host_sq_cqe_ready;
+
+  // Error requests
+  output wire sq_ctx_err_valid;
+  output wire [VDL_QPN_W-1:0] sq_ctx_err_qpn;
+  output wire [VDL_ST_W-1:0] sq_ctx_err_cause;
+  input wire ctx_sq_err_ready;
+
+  // Transmit client
+  output wire sq_ctx_req_valid;
+  output wire [VDL_QPN_W-1:0] sq_ctx_req_qpn;
+  output wire [VDL_OP_W-1:0] sq_ctx_req_op;
+  output wire [VDL_CTX_ARG_W-1:0] sq_ctx_req_arg;
+  output wire [VDL_TAG_W-1:0] sq_ctx_req_tag;
+  input wire ctx_sq_req_ready;
+  input wire ctx_sq_rsp_valid;
+  input wire [VDL_QPN_W-1:0] ctx_sq_rsp_qpn;
+  /* verilator lint_off UNUSEDSIGNAL */  // the tag tells the responses apart
+  input wire [VDL_OP_W-1:0] ctx_sq_rsp_op;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire ctx_sq_rsp_ok;
+  input wire [VDL_CTX_RES_W-1:0] ctx_sq_rsp_res;
+  input wire [VDL_TAG_W-1:0] ctx_sq_rsp_tag;
+
+  // Context updates
+  input wire ctx_upd_valid;
+  input wire [VDL_QPN_W-1:0] ctx_upd_qpn;
+  input wire [VDL_QPS_W-1:0] ctx_upd_state;
+  /* verilator lint_off UNUSEDSIGNAL */  // class and window are the scheduler's, the rest is not needed here
+  input wire [VDL_CLASS_W-1:0] ctx_upd_class;
+  input wire ctx_upd_window_open;
+  input wire ctx_upd_retx_pending;
+  input wire [VDL_PSN_W-1:0] ctx_upd_una;
+  input wire [VDL_PSN_W-1:0] ctx_upd_next_psn;
+  input wire [VDL_PSN_W-1:0] ctx_upd_epsn;
+  input wire ctx_upd_to_error;
+  input wire [VDL_ST_W-1:0] ctx_upd_err_cause;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Prepared packets
+  output wire sq_sched_prep_valid;
+  output wire [VDL_QPN_W-1:0] sq_sched_prep_qpn;
+  output wire sq_sched_prep_new;
+  output wire sq_sched_prep_retx;
+  output wire sq_sched_prep_rdresp;
+
+  // Grants
+  input wire sched_sq_grant_valid;
+  input wire [VDL_QPN_W-1:0] sched_sq_grant_qpn;
+  input wire [VDL_GRANT_W-1:0] sched_sq_grant_kind;
+
+  // Charges
+  output wire sq_sched_charge_valid;
+  output wire [VDL_QPN_W-1:0] sq_sched_charge_qpn;
+  output wire [VDL_CLASS_W-1:0] sq_sched_charge_class;
+  output wire [VDL_CHARGE_W-1:0] sq_sched_charge_bytes;
+
+  // WQE fetch
+  output wire sq_dma_wqe_valid;
+  output wire [VDL_ADDR_W-1:0] sq_dma_wqe_addr;
+  output wire [VDL_DMA_LEN_W-1:0] sq_dma_wqe_len;
+  output wire [VDL_QPN_W-1:0] sq_dma_wqe_qpn;
+  output wire [VDL_TAG_W-1:0] sq_dma_wqe_tag;
+  input wire dma_sq_wqe_ready;
+  input wire dma_sq_wqe_rd_valid;
+  input wire [VDL_DATA_W-1:0] dma_sq_wqe_rd_data;
+  /* verilator lint_off UNUSEDSIGNAL */  // beats are placed by count and last
+  input wire dma_sq_wqe_rd_first;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire dma_sq_wqe_rd_last;
+  input wire dma_sq_wqe_rd_err;
+  /* verilator lint_off UNUSEDSIGNAL */  // reads return in request order
+  input wire [VDL_TAG_W-1:0] dma_sq_wqe_rd_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire sq_dma_wqe_rd_ready;
+
+  // Payload reads
+  output wire sq_dma_pl_valid;
+  output wire [VDL_ADDR_W-1:0] sq_dma_pl_addr;
+  output wire [VDL_DMA_LEN_W-1:0] sq_dma_pl_len;
+  output wire [VDL_QPN_W-1:0] sq_dma_pl_qpn;
+  output wire [VDL_TAG_W-1:0] sq_dma_pl_tag;
+  input wire dma_sq_pl_ready;
+
+  // Write fence
+  input wire [VDL_WSEQ_W-1:0] dma_wr_done_seq;
+
+  // Translation for sq
+  output wire sq_mpt_req_valid;
+  output wire [VDL_KEY_W-1:0] sq_mpt_req_key;
+  output wire [VDL_PD_W-1:0] sq_mpt_req_pd;
+  output wire [VDL_ADDR_W-1:0] sq_mpt_req_va;
+  output wire [VDL_DMA_LEN_W-1:0] sq_mpt_req_len;
+  output wire [VDL_ACCESS_W-1:0] sq_mpt_req_access;
+  output wire [VDL_TAG_W-1:0] sq_mpt_req_tag;
+  input wire mpt_sq_req_ready;
+  input wire mpt_sq_rsp_valid;
+  input wire [VDL_TAG_W-1:0] mpt_sq_rsp_tag;
+  input wire mpt_sq_rsp_ok;
+  /* verilator lint_off UNUSEDSIGNAL */  // every failure is a local protection error
+  input wire [VDL_ST_W-1:0] mpt_sq_rsp_status;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [VDL_ADDR_W-1:0] mpt_sq_rsp_pa0;
+  input wire [VDL_DMA_LEN_W-1:0] mpt_sq_rsp_len0;
+  input wire [VDL_ADDR_W-1:0] mpt_sq_rsp_pa1;
+
+  // Transmit descriptors
+  output wire sq_txb_desc_valid;
+  output wire [VDL_QPN_W-1:0] sq_txb_desc_qpn;
+  output wire [VDL_OPC_W-1:0] sq_txb_desc_opcode;
+  output wire [VDL_FLAGS_W-1:0] sq_txb_desc_flags;
+  output wire [VDL_PSN_W-1:0] sq_txb_desc_psn;
+  output wire [VDL_MSN_W-1:0] sq_txb_desc_msn;
+  output wire [VDL_LEN_W-1:0] sq_txb_desc_offset;
+  output wire [VDL_LEN_W-1:0] sq_txb_desc_msg_len;
+  output wire [VDL_ADDR_W-1:0] sq_txb_desc_raddr;
+  output wire [VDL_KEY_W-1:0] sq_txb_desc_rkey;
+  output wire [VDL_IMM_W-1:0] sq_txb_desc_imm;
+  output wire [VDL_TS_W-1:0] sq_txb_desc_ts;
+  output wire [VDL_ADDR_W-1:0] sq_txb_desc_sink_addr;
+  output wire [VDL_KEY_W-1:0] sq_txb_desc_sink_key;
+  output wire [VDL_DMA_LEN_W-1:0] sq_txb_desc_pay_len;
+  output wire [VDL_SEG_COUNT_W-1:0] sq_txb_desc_seg_count;
+  output wire [VDL_DMA_LEN_W-1:0] sq_txb_desc_seg0_len;
+  output wire [VDL_CLASS_W-1:0] sq_txb_desc_class;
+  input wire txb_sq_desc_ready;
+
+  // Timer commands
+  output wire sq_tmr_arm_valid;
+  output wire [VDL_QPN_W-1:0] sq_tmr_arm_qpn;
+
+  // READ jobs
+  output wire sq_rxo_rdjob_avail;
+  /* verilator lint_off UNUSEDSIGNAL */  // READ responder jobs are not built yet
+  input wire rxo_sq_rdjob_reserve;
+  input wire rxo_sq_rdjob_release;
+  input wire rxo_sq_rdjob_valid;
+  input wire [VDL_QPN_W-1:0] rxo_sq_rdjob_qpn;
+  input wire [VDL_PSN_W-1:0] rxo_sq_rdjob_psn;
+  input wire [VDL_COUNT_W-1:0] rxo_sq_rdjob_count;
+  input wire [VDL_ADDR_W-1:0] rxo_sq_rdjob_addr;
+  input wire [VDL_KEY_W-1:0] rxo_sq_rdjob_key;
+  input wire [VDL_LEN_W-1:0] rxo_sq_rdjob_offset;
+  input wire [VDL_LEN_W-1:0] rxo_sq_rdjob_msg_len;
+  input wire [VDL_ADDR_W-1:0] rxo_sq_rdjob_sink_addr;
+  input wire [VDL_KEY_W-1:0] rxo_sq_rdjob_sink_key;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // READ placement fences
+  input wire rxo_sq_rdfence_valid;
+  input wire [VDL_QPN_W-1:0] rxo_sq_rdfence_qpn;
+  input wire [VDL_PSN_W-1:0] rxo_sq_rdfence_psn;
+  input wire [VDL_WSEQ_W-1:0] rxo_sq_rdfence_seq;
+
+  // Counter events
+  output wire sq_obs_evt_valid;
+  output wire [VDL_EVT_W-1:0] sq_obs_evt_id;
+  output wire [VDL_QPN_W-1:0] sq_obs_evt_qpn;
+  output wire [VDL_CHARGE_W-1:0] sq_obs_evt_bytes;
+
+
+  localparam IDX_W = VDL_WQE_IDX_W;
+
+  // Core init sweep of the unit's own tables
+  reg sweep_active;
+  reg [VDL_QPN_W-1:0] sweep_qpn;
+  reg sweep_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_active <= 1'b1;
+      sweep_qpn <= {VDL_QPN_W{1'b0}};
+      sweep_done <= 1'b0;
+    end else if (sweep_active) begin
+      sweep_qpn <= sweep_qpn + 1'b1;
+      if (&sweep_qpn) begin
+        sweep_active <= 1'b0;
+        sweep_done   <= 1'b1;
+      end
+    end
+  end
+
+  wire unit_ready = sweep_done && ctx_init_done;
+
+  // Modify QP words
+  wire [VDL_AXIL_DATA_W-1:0] word_sq_lo =
+      host_qp_wr_arg[VDL_MQ_ARG_SQ_BASE_LO*VDL_AXIL_DATA_W+:VDL_AXIL_DATA_W];
+  wire [VDL_AXIL_DATA_W-1:0] word_sq_hi =
+      host_qp_wr_arg[VDL_MQ_ARG_SQ_BASE_HI*VDL_AXIL_DATA_W+:VDL_AXIL_DATA_W];
+  wire [VDL_RING_LOG_W-1:0] cfg_log =
+      host_qp_wr_arg[VDL_MQ_ARG_SQ_LOG*VDL_AXIL_DATA_W+:VDL_RING_LOG_W];
+  wire [VDL_PD_W-1:0] cfg_pd = host_qp_wr_arg[VDL_MQ_ARG_PD*VDL_AXIL_DATA_W+:VDL_PD_W];
+  wire cfg_sq = host_qp_wr_valid && host_qp_wr_mask[VDL_MQ_SQ];
+  wire cfg_basic = host_qp_wr_valid && host_qp_wr_mask[VDL_MQ_BASIC];
+  wire [VDL_MTU_W-1:0] cfg_mtu =
+      host_qp_wr_arg[VDL_MQ_ARG_BASIC*VDL_AXIL_DATA_W+VDL_MQ_MTU_LSB+:VDL_MTU_W];
+  wire [VDL_CLASS_W-1:0] cfg_class =
+      host_qp_wr_arg[VDL_MQ_ARG_BASIC*VDL_AXIL_DATA_W+VDL_MQ_CLASS_LSB+:VDL_CLASS_W];
+  wire [VDL_CQ_W-1:0] cfg_cq =
+      host_qp_wr_arg[VDL_MQ_ARG_BASIC*VDL_AXIL_DATA_W+VDL_MQ_SEND_CQ_LSB+:VDL_CQ_W];
+
+  // QP state seen from the context
+  reg [VDL_NUM_QP-1:0] rts_vec;
+  reg [VDL_NUM_QP-1:0] error_vec;
+  wire error_set = ctx_upd_valid && ctx_upd_to_error;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rts_vec   <= {VDL_NUM_QP{1'b0}};
+      error_vec <= {VDL_NUM_QP{1'b0}};
+    end else if (ctx_upd_valid) begin
+      rts_vec[ctx_upd_qpn]   <= ctx_upd_state == VDL_QPS_RTS;
+      error_vec[ctx_upd_qpn] <= ctx_upd_state == VDL_QPS_ERROR || ctx_upd_to_error;
+    end
+  end
+
+  // Wires between the parts
+  wire issued_valid;
+  wire issued_ready;
+  wire [VDL_QPN_W-1:0] issued_qpn;
+  wire issued_ok;
+  wire issued_last;
+  wire issued_read;
+  wire done_valid;
+  wire done_ready;
+  wire done_retx;
+  wire [VDL_QPN_W-1:0] done_qpn;
+  wire done_ok;
+  wire main_prepared_ready;
+  wire fetched_valid;
+  wire fetched_ready;
+  wire [VDL_QPN_W-1:0] fetched_qpn;
+  wire [2:0] fetched_count;
+  wire fetched_err;
+  wire refetched_valid;
+  wire [VDL_QPN_W-1:0] refetched_qpn;
+  wire refetched_err;
+  wire credit_valid;
+  wire credit_ready;
+  wire [VDL_QPN_W-1:0] credit_qpn;
+  wire [IDX_W-1:0] credit_index;
+  wire main_db_ready;
+  wire [VDL_NUM_QP-1:0] issue_busy_vec;
+  wire [VDL_NUM_QP-1:0] retx_busy_vec;
+  wire fetch_room;
+  wire prep_room;
+  wire flush_room;
+  wire fetch_valid;
+  wire [VDL_QPN_W-1:0] fetch_qpn;
+  wire [IDX_W-1:0] fetch_index;
+  wire [2:0] fetch_count;
+  wire prep_valid;
+  wire [VDL_QPN_W-1:0] prep_qpn;
+  wire [IDX_W-1:0] prep_index;
+  wire [VDL_LEN_W-1:0] prep_offset;
+  wire [VDL_MTU_W-1:0] prep_mtu;
+  wire flush_valid;
+  wire [VDL_QPN_W-1:0] flush_qpn;
+  wire [IDX_W-1:0] flush_pi;
+  wire offer_new_valid;
+  wire [VDL_QPN_W-1:0] offer_new_qpn;
+  wire offer_retx_valid;
+  wire [VDL_QPN_W-1:0] offer_retx_qpn;
+  wire drop_valid;
+  wire [VDL_QPN_W-1:0] drop_qpn;
+  wire store_wr_en;
+  wire [VDL_QPN_W+1:0] store_wr_addr;
+  wire [SQ_WQE_W-1:0] store_wr_data;
+  wire reread_wr_en;
+  wire [VDL_QPN_W-1:0] reread_wr_addr;
+  wire [SQ_WQE_W-1:0] reread_wr_data;
+  wire row_wr_en;
+  wire [VDL_QPN_W:0] row_wr_addr;
+  wire [SQ_PR_W-1:0] row_wr_data;
+  wire msg_wr_valid;
+  wire [VDL_QPN_W-1:0] msg_wr_qpn;
+  wire [SQ_MT_W-1:0] msg_wr_data;
+  wire resent_valid;
+  wire [VDL_QPN_W-1:0] resent_qpn;
+  wire retx_op_valid;
+  wire retx_op_ready;
+  wire [VDL_QPN_W-1:0] retx_op_qpn;
+  wire retx_rsp_valid;
+  wire [VDL_QPN_W-1:0] retx_rsp_qpn;
+  wire retx_rsp_ok;
+  wire [VDL_CTX_RES_W-1:0] retx_rsp_res;
+  wire lookup_valid;
+  wire lookup_ready;
+  wire [VDL_QPN_W-1:0] lookup_qpn;
+  wire [VDL_PSN_W-1:0] lookup_psn;
+  wire found_valid;
+  wire found_hit;
+  wire [VDL_QPN_W-1:0] found_qpn;
+  wire [IDX_W-1:0] found_index;
+  wire [VDL_PSN_W-1:0] found_first;
+  wire [VDL_MSN_W-1:0] found_msn;
+  wire reread_valid;
+  wire reread_ready;
+  wire [VDL_QPN_W-1:0] reread_qpn;
+  wire [IDX_W-1:0] reread_index;
+  wire retx_prep_valid;
+  wire retx_prep_ready;
+  wire [VDL_QPN_W-1:0] retx_prep_qpn;
+  wire [IDX_W-1:0] retx_prep_index;
+  wire [VDL_LEN_W-1:0] retx_prep_offset;
+  wire [VDL_MTU_W-1:0] retx_prep_mtu;
+  wire [VDL_PSN_W-1:0] retx_prep_psn;
+  wire [VDL_MSN_W-1:0] retx_prep_msn;
+  wire err_valid;
+  wire [VDL_QPN_W-1:0] err_qpn;
+
+  assign sq_host_db_ready = unit_ready && main_db_ready;
+  assign done_ready = done_retx || main_prepared_ready;
+
+  // State loop
+  vdl_sq_main u_main (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sweep_active(sweep_active),
+      .sweep_qpn(sweep_qpn),
+      .cfg_valid(cfg_sq || cfg_basic),
+      .cfg_qpn(host_qp_wr_qpn),
+      .cfg_sq(cfg_sq),
+      .cfg_basic(cfg_basic),
+      .cfg_log(cfg_log),
+      .cfg_mtu(cfg_mtu),
+      .issued_valid(issued_valid),
+      .issued_ready(issued_ready),
+      .issued_qpn(issued_qpn),
+      .issued_ok(issued_ok),
+      .issued_last(issued_last),
+      .issued_read(issued_read),
+      .prepared_valid(done_valid && !done_retx),
+      .prepared_ready(main_prepared_ready),
+      .prepared_qpn(done_qpn),
+      .prepared_ok(done_ok),
+      .fetched_valid(fetched_valid),
+      .fetched_ready(fetched_ready),
+      .fetched_qpn(fetched_qpn),
+      .fetched_count(fetched_count),
+      .fetched_err(fetched_err),
+      .credit_valid(credit_valid),
+      .credit_ready(credit_ready),
+      .credit_qpn(credit_qpn),
+      .credit_index(credit_index),
+      .db_valid(host_sq_db_valid && unit_ready),
+      .db_ready(main_db_ready),
+      .db_qpn(host_sq_db_qpn),
+      .db_pi(host_sq_db_pi),
+      .kick_set_valid(error_set),
+      .kick_set_qpn(ctx_upd_qpn),
+      .error_vec(error_vec),
+      .busy_vec(issue_busy_vec | retx_busy_vec),
+      .fetch_room(fetch_room),
+      .prep_room(prep_room),
+      .flush_room(flush_room),
+      .fetch_valid(fetch_valid),
+      .fetch_qpn(fetch_qpn),
+      .fetch_index(fetch_index),
+      .fetch_count(fetch_count),
+      .prep_valid(prep_valid),
+      .prep_qpn(prep_qpn),
+      .prep_index(prep_index),
+      .prep_offset(prep_offset),
+      .prep_mtu(prep_mtu),
+      .flush_valid(flush_valid),
+      .flush_qpn(flush_qpn),
+      .flush_pi(flush_pi),
+      .offer_valid(offer_new_valid),
+      .offer_qpn(offer_new_qpn)
+  );
+
+  // WQE reads
+  vdl_sq_fetch u_fetch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_valid(cfg_sq),
+      .cfg_qpn(host_qp_wr_qpn),
+      .cfg_base({word_sq_hi, word_sq_lo}),
+      .cfg_log(cfg_log),
+      .req_valid(fetch_valid),
+      .req_qpn(fetch_qpn),
+      .req_index(fetch_index),
+      .req_count(fetch_count),
+      .req_room(fetch_room),
+      .retx_valid(reread_valid),
+      .retx_ready(reread_ready),
+      .retx_qpn(reread_qpn),
+      .retx_index(reread_index),
+      .sq_dma_wqe_valid(sq_dma_wqe_valid),
+      .sq_dma_wqe_addr(sq_dma_wqe_addr),
+      .sq_dma_wqe_len(sq_dma_wqe_len),
+      .sq_dma_wqe_qpn(sq_dma_wqe_qpn),
+      .sq_dma_wqe_tag(sq_dma_wqe_tag),
+      .dma_sq_wqe_ready(dma_sq_wqe_ready),
+      .dma_sq_wqe_rd_valid(dma_sq_wqe_rd_valid),
+      .dma_sq_wqe_rd_data(dma_sq_wqe_rd_data),
+      .dma_sq_wqe_rd_last(dma_sq_wqe_rd_last),
+      .dma_sq_wqe_rd_err(dma_sq_wqe_rd_err),
+      .sq_dma_wqe_rd_ready(sq_dma_wqe_rd_ready),
+      .store_wr_en(store_wr_en),
+      .store_wr_addr(store_wr_addr),
+      .store_wr_data(store_wr_data),
+      .retx_wr_en(reread_wr_en),
+      .retx_wr_addr(reread_wr_addr),
+      .retx_wr_data(reread_wr_data),
+      .fetched_valid(fetched_valid),
+      .fetched_ready(fetched_ready),
+      .fetched_qpn(fetched_qpn),
+      .fetched_count(fetched_count),
+      .fetched_err(fetched_err),
+      .refetched_valid(refetched_valid),
+      .refetched_qpn(refetched_qpn),
+      .refetched_err(refetched_err)
+  );
+
+  // Segmentation and translation
+  vdl_sq_prep u_prep (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pd_valid(cfg_basic),
+      .pd_qpn(host_qp_wr_qpn),
+      .pd_value(cfg_pd),
+      .class_valid(cfg_basic),
+      .class_qpn(host_qp_wr_qpn),
+      .class_value(cfg_class),
+      .store_wr_en(store_wr_en),
+      .store_wr_addr(store_wr_addr),
+      .store_wr_data(store_wr_data),
+      .retx_wr_en(reread_wr_en),
+      .retx_wr_addr(reread_wr_addr),
+      .retx_wr_data(reread_wr_data),
+      .new_valid(prep_valid),
+      .new_qpn(prep_qpn),
+      .new_index(prep_index),
+      .new_offset(prep_offset),
+      .new_mtu(prep_mtu),
+      .new_room(prep_room),
+      .retx_valid(retx_prep_valid),
+      .retx_ready(retx_prep_ready),
+      .retx_qpn(retx_prep_qpn),
+      .retx_index(retx_prep_index),
+      .retx_offset(retx_prep_offset),
+      .retx_mtu(retx_prep_mtu),
+      .retx_psn(retx_prep_psn),
+      .retx_msn(retx_prep_msn),
+      .sq_mpt_req_valid(sq_mpt_req_valid),
+      .sq_mpt_req_key(sq_mpt_req_key),
+      .sq_mpt_req_pd(sq_mpt_req_pd),
+      .sq_mpt_req_va(sq_mpt_req_va),
+      .sq_mpt_req_len(sq_mpt_req_len),
+      .sq_mpt_req_access(sq_mpt_req_access),
+      .sq_mpt_req_tag(sq_mpt_req_tag),
+      .mpt_sq_req_ready(mpt_sq_req_ready),
+      .mpt_sq_rsp_valid(mpt_sq_rsp_valid),
+      .mpt_sq_rsp_tag(mpt_sq_rsp_tag),
+      .mpt_sq_rsp_ok(mpt_sq_rsp_ok),
+      .mpt_sq_rsp_pa0(mpt_sq_rsp_pa0),
+      .mpt_sq_rsp_len0(mpt_sq_rsp_len0),
+      .mpt_sq_rsp_pa1(mpt_sq_rsp_pa1),
+      .row_wr_en(row_wr_en),
+      .row_wr_addr(row_wr_addr),
+      .row_wr_data(row_wr_data),
+      .done_valid(done_valid),
+      .done_ready(done_ready),
+      .done_retx(done_retx),
+      .done_qpn(done_qpn),
+      .done_ok(done_ok),
+      .err_valid(err_valid),
+      .err_ready(ctx_sq_err_ready),
+      .err_qpn(err_qpn)
+  );
+
+  assign sq_ctx_err_valid = err_valid;
+  assign sq_ctx_err_qpn   = err_qpn;
+  assign sq_ctx_err_cause = VDL_ST_LOCAL_PROTECTION;
+
+  // Grants, transmit ops and descriptors
+  vdl_sq_issue u_issue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tmr_now_ts(tmr_now_ts),
+      .row_wr_en(row_wr_en),
+      .row_wr_addr(row_wr_addr),
+      .row_wr_data(row_wr_data),
+      .grant_valid(sched_sq_grant_valid),
+      .grant_qpn(sched_sq_grant_qpn),
+      .grant_kind(sched_sq_grant_kind),
+      .retx_req_valid(retx_op_valid),
+      .retx_req_ready(retx_op_ready),
+      .retx_req_qpn(retx_op_qpn),
+      .retx_rsp_valid(retx_rsp_valid),
+      .retx_rsp_qpn(retx_rsp_qpn),
+      .retx_rsp_ok(retx_rsp_ok),
+      .retx_rsp_res(retx_rsp_res),
+      .sq_ctx_req_valid(sq_ctx_req_valid),
+      .sq_ctx_req_qpn(sq_ctx_req_qpn),
+      .sq_ctx_req_op(sq_ctx_req_op),
+      .sq_ctx_req_arg(sq_ctx_req_arg),
+      .sq_ctx_req_tag(sq_ctx_req_tag),
+      .ctx_sq_req_ready(ctx_sq_req_ready),
+      .ctx_sq_rsp_valid(ctx_sq_rsp_valid),
+      .ctx_sq_rsp_qpn(ctx_sq_rsp_qpn),
+      .ctx_sq_rsp_ok(ctx_sq_rsp_ok),
+      .ctx_sq_rsp_res(ctx_sq_rsp_res),
+      .ctx_sq_rsp_tag(ctx_sq_rsp_tag),
+      .offer_new_valid(offer_new_valid),
+      .offer_new_qpn(offer_new_qpn),
+      .offer_retx_valid(offer_retx_valid),
+      .offer_retx_qpn(offer_retx_qpn),
+      .clear_valid(cfg_sq),
+      .clear_qpn(host_qp_wr_qpn),
+      .drop_valid(drop_valid),
+      .drop_qpn(drop_qpn),
+      .sq_sched_prep_valid(sq_sched_prep_valid),
+      .sq_sched_prep_qpn(sq_sched_prep_qpn),
+      .sq_sched_prep_new(sq_sched_prep_new),
+      .sq_sched_prep_retx(sq_sched_prep_retx),
+      .sq_sched_prep_rdresp(sq_sched_prep_rdresp),
+      .sq_sched_charge_valid(sq_sched_charge_valid),
+      .sq_sched_charge_qpn(sq_sched_charge_qpn),
+      .sq_sched_charge_class(sq_sched_charge_class),
+      .sq_sched_charge_bytes(sq_sched_charge_bytes),
+      .sq_dma_pl_valid(sq_dma_pl_valid),
+      .sq_dma_pl_addr(sq_dma_pl_addr),
+      .sq_dma_pl_len(sq_dma_pl_len),
+      .sq_dma_pl_qpn(sq_dma_pl_qpn),
+      .sq_dma_pl_tag(sq_dma_pl_tag),
+      .dma_sq_pl_ready(dma_sq_pl_ready),
+      .sq_txb_desc_valid(sq_txb_desc_valid),
+      .sq_txb_desc_qpn(sq_txb_desc_qpn),
+      .sq_txb_desc_opcode(sq_txb_desc_opcode),
+      .sq_txb_desc_flags(sq_txb_desc_flags),
+      .sq_txb_desc_psn(sq_txb_desc_psn),
+      .sq_txb_desc_msn(sq_txb_desc_msn),
+      .sq_txb_desc_offset(sq_txb_desc_offset),
+      .sq_txb_desc_msg_len(sq_txb_desc_msg_len),
+      .sq_txb_desc_raddr(sq_txb_desc_raddr),
+      .sq_txb_desc_rkey(sq_txb_desc_rkey),
+      .sq_txb_desc_imm(sq_txb_desc_imm),
+      .sq_txb_desc_ts(sq_txb_desc_ts),
+      .sq_txb_desc_sink_addr(sq_txb_desc_sink_addr),
+      .sq_txb_desc_sink_key(sq_txb_desc_sink_key),
+      .sq_txb_desc_pay_len(sq_txb_desc_pay_len),
+      .sq_txb_desc_seg_count(sq_txb_desc_seg_count),
+      .sq_txb_desc_seg0_len(sq_txb_desc_seg0_len),
+      .sq_txb_desc_class(sq_txb_desc_class),
+      .txb_sq_desc_ready(txb_sq_desc_ready),
+      .sq_tmr_arm_valid(sq_tmr_arm_valid),
+      .sq_tmr_arm_qpn(sq_tmr_arm_qpn),
+      .msg_wr_valid(msg_wr_valid),
+      .msg_wr_qpn(msg_wr_qpn),
+      .msg_wr_data(msg_wr_data),
+      .issued_valid(issued_valid),
+      .issued_ready(issued_ready),
+      .issued_qpn(issued_qpn),
+      .issued_ok(issued_ok),
+      .issued_last(issued_last),
+      .issued_read(issued_read),
+      .resent_valid(resent_valid),
+      .resent_qpn(resent_qpn),
+      .busy_vec(issue_busy_vec)
+  );
+
+  // Message table and completions
+  vdl_sq_cmpl u_cmpl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sweep_active(sweep_active),
+      .sweep_qpn(sweep_qpn),
+      .cfg_valid(cfg_sq),
+      .cfg_qpn(host_qp_wr_qpn),
+      .cfg_sq(cfg_sq),
+      .cq_valid(cfg_basic),
+      .cq_qpn(host_qp_wr_qpn),
+      .cq_value(cfg_cq),
+      .msg_wr_valid(msg_wr_valid),
+      .msg_wr_qpn(msg_wr_qpn),
+      .msg_wr_data(msg_wr_data),
+      .upd_valid(ctx_upd_valid),
+      .upd_qpn(ctx_upd_qpn),
+      .upd_una(ctx_upd_una),
+      .error_vec(error_vec),
+      .dma_wr_done_seq(dma_wr_done_seq),
+      .rdfence_valid(rxo_sq_rdfence_valid),
+      .rdfence_qpn(rxo_sq_rdfence_qpn),
+      .rdfence_psn(rxo_sq_rdfence_psn),
+      .rdfence_seq(rxo_sq_rdfence_seq),
+      .flush_valid(flush_valid),
+      .flush_qpn(flush_qpn),
+      .flush_pi(flush_pi),
+      .flush_room(flush_room),
+      .lookup_valid(lookup_valid),
+      .lookup_ready(lookup_ready),
+      .lookup_qpn(lookup_qpn),
+      .lookup_psn(lookup_psn),
+      .found_valid(found_valid),
+      .found_hit(found_hit),
+      .found_qpn(found_qpn),
+      .found_index(found_index),
+      .found_first(found_first),
+      .found_msn(found_msn),
+      .credit_valid(credit_valid),
+      .credit_ready(credit_ready),
+      .credit_qpn(credit_qpn),
+      .credit_index(credit_index),
+      .sq_host_cqe_valid(sq_host_cqe_valid),
+      .sq_host_cqe_cq(sq_host_cqe_cq),
+      .sq_host_cqe_qpn(sq_host_cqe_qpn),
+      .sq_host_cqe_opcode(sq_host_cqe_opcode),
+      .sq_host_cqe_status(sq_host_cqe_status),
+      .sq_host_cqe_wqe_index(sq_host_cqe_wqe_index),
+      .sq_host_cqe_byte_len(sq_host_cqe_byte_len),
+      .sq_host_cqe_imm(sq_host_cqe_imm),
+      .sq_host_cqe_fence(sq_host_cqe_fence),
+      .host_sq_cqe_ready(host_sq_cqe_ready)
+  );
+
+  // Retransmissions
+  vdl_sq_retx u_retx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mtu_valid(cfg_basic),
+      .mtu_qpn(host_qp_wr_qpn),
+      .mtu_value(cfg_mtu),
+      .upd_valid(ctx_upd_valid),
+      .upd_qpn(ctx_upd_qpn),
+      .upd_retx_pending(ctx_upd_retx_pending),
+      .rts_vec(rts_vec),
+      .error_vec(error_vec),
+      .error_set_valid(error_set),
+      .error_set_qpn(ctx_upd_qpn),
+      .op_valid(retx_op_valid),
+      .op_ready(retx_op_ready),
+      .op_qpn(retx_op_qpn),
+      .op_rsp_valid(retx_rsp_valid),
+      .op_rsp_qpn(retx_rsp_qpn),
+      .op_rsp_ok(retx_rsp_ok),
+      .op_rsp_res(retx_rsp_res),
+      .lookup_valid(lookup_valid),
+      .lookup_ready(lookup_ready),
+      .lookup_qpn(lookup_qpn),
+      .lookup_psn(lookup_psn),
+      .found_valid(found_valid),
+      .found_hit(found_hit),
+      .found_qpn(found_qpn),
+      .found_index(found_index),
+      .found_first(found_first),
+      .found_msn(found_msn),
+      .reread_valid(reread_valid),
+      .reread_ready(reread_ready),
+      .reread_qpn(reread_qpn),
+      .reread_index(reread_index),
+      .refetched_valid(refetched_valid),
+      .refetched_qpn(refetched_qpn),
+      .refetched_err(refetched_err),
+      .prep_valid(retx_prep_valid),
+      .prep_ready(retx_prep_ready),
+      .prep_qpn(retx_prep_qpn),
+      .prep_index(retx_prep_index),
+      .prep_offset(retx_prep_offset),
+      .prep_mtu(retx_prep_mtu),
+      .prep_psn(retx_prep_psn),
+      .prep_msn(retx_prep_msn),
+      .done_valid(done_valid && done_retx),
+      .done_qpn(done_qpn),
+      .done_ok(done_ok),
+      .offer_valid(offer_retx_valid),
+      .offer_qpn(offer_retx_qpn),
+      .drop_valid(drop_valid),
+      .drop_qpn(drop_qpn),
+      .resent_valid(resent_valid),
+      .resent_qpn(resent_qpn),
+      .busy_vec(retx_busy_vec)
+  );
+
+  // Counter events
+  // The retransmit op does not report why a PSN was marked, so no cause can be counted here.
+  assign sq_obs_evt_valid = 1'b0;
+  assign sq_obs_evt_id = {VDL_EVT_W{1'b0}};
+  assign sq_obs_evt_qpn = {VDL_QPN_W{1'b0}};
+  assign sq_obs_evt_bytes = {VDL_CHARGE_W{1'b0}};
+
+  // READ responder jobs are not built yet, so no job slot is ever offered.
+  assign sq_rxo_rdjob_avail = 1'b0;
+
+endmodule

@@ -1,0 +1,642 @@
+// Message table and send completions.
+// Each QP has 16 message slots, written when the first packet of a message leaves. A QP whose
+// UNA, error state or READ fence may have moved is marked dirty. A completion pass reads its
+// oldest slot and completes at most one message, in post order, and marks the QP dirty again
+// when it did. The same table answers PSN lookups for retransmissions, all 16 slots at once.
+module vdl_sq_cmpl (
+    clk,
+    rst_n,
+    sweep_active,
+    sweep_qpn,
+    cfg_valid,
+    cfg_qpn,
+    cfg_sq,
+    cq_valid,
+    cq_qpn,
+    cq_value,
+    msg_wr_valid,
+    msg_wr_qpn,
+    msg_wr_data,
+    upd_valid,
+    upd_qpn,
+    upd_una,
+    error_vec,
+    dma_wr_done_seq,
+    rdfence_valid,
+    rdfence_qpn,
+    rdfence_psn,
+    rdfence_seq,
+    flush_valid,
+    flush_qpn,
+    flush_pi,
+    flush_room,
+    lookup_valid,
+    lookup_ready,
+    lookup_qpn,
+    lookup_psn,
+    found_valid,
+    found_hit,
+    found_qpn,
+    found_index,
+    found_first,
+    found_msn,
+    credit_valid,
+    credit_ready,
+    credit_qpn,
+    credit_index,
+    sq_host_cqe_valid,
+    sq_host_cqe_cq,
+    sq_host_cqe_qpn,
+    sq_host_cqe_opcode,
+    sq_host_cqe_status,
+    sq_host_cqe_wqe_index,
+    sq_host_cqe_byte_len,
+    sq_host_cqe_imm,
+    sq_host_cqe_fence,
+    host_sq_cqe_ready
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // the shared definitions cover every unit
+  `include "vdl_params.vh"
+  `include "vdl_wire.vh"
+  `include "vdl_regs.vh"
+  `include "vdl_host_fmt.vh"
+  `include "vdl_ctx.vh"
+  `include "vdl_sq_fields.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam IDX_W = VDL_WQE_IDX_W;
+  localparam SLOT_W = 4;
+  localparam ST_W = 2 * IDX_W + 1;
+  localparam FENCE_W = 1 + VDL_PSN_W + VDL_WSEQ_W;
+  localparam FLUSH_W = VDL_QPN_W + IDX_W;
+  localparam CQE_W = VDL_CQ_W + VDL_QPN_W + VDL_COP_W + VDL_ST_W + IDX_W + VDL_LEN_W + VDL_WSEQ_W;
+  localparam CREDIT_W = VDL_QPN_W + IDX_W;
+  localparam [VDL_PSN_W-1:0] PSN_HALF = 24'h800000;
+
+  // Pass kinds
+  localparam PASS_W = 2;
+  localparam [PASS_W-1:0] PASS_CHECK = 2'd0;
+  localparam [PASS_W-1:0] PASS_RESET = 2'd1;
+  localparam [PASS_W-1:0] PASS_FLUSH = 2'd2;
+  localparam [PASS_W-1:0] PASS_LOOKUP = 2'd3;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Init sweep
+  input wire sweep_active;
+  input wire [VDL_QPN_W-1:0] sweep_qpn;
+
+  // Configuration
+  input wire cfg_valid;
+  input wire [VDL_QPN_W-1:0] cfg_qpn;
+  input wire cfg_sq;
+  input wire cq_valid;
+  input wire [VDL_QPN_W-1:0] cq_qpn;
+  input wire [VDL_CQ_W-1:0] cq_value;
+
+  // Message starts
+  input wire msg_wr_valid;
+  input wire [VDL_QPN_W-1:0] msg_wr_qpn;
+  input wire [SQ_MT_W-1:0] msg_wr_data;
+
+  // Context updates
+  input wire upd_valid;
+  input wire [VDL_QPN_W-1:0] upd_qpn;
+  input wire [VDL_PSN_W-1:0] upd_una;
+  input wire [VDL_NUM_QP-1:0] error_vec;
+
+  // Write and READ placement fences
+  input wire [VDL_WSEQ_W-1:0] dma_wr_done_seq;
+  input wire rdfence_valid;
+  input wire [VDL_QPN_W-1:0] rdfence_qpn;
+  input wire [VDL_PSN_W-1:0] rdfence_psn;
+  input wire [VDL_WSEQ_W-1:0] rdfence_seq;
+
+  // Flush requests
+  input wire flush_valid;
+  input wire [VDL_QPN_W-1:0] flush_qpn;
+  input wire [IDX_W-1:0] flush_pi;
+  output wire flush_room;
+
+  // PSN lookups
+  input wire lookup_valid;
+  output wire lookup_ready;
+  input wire [VDL_QPN_W-1:0] lookup_qpn;
+  input wire [VDL_PSN_W-1:0] lookup_psn;
+  output reg found_valid;
+  output reg found_hit;
+  output reg [VDL_QPN_W-1:0] found_qpn;
+  output reg [IDX_W-1:0] found_index;
+  output reg [VDL_PSN_W-1:0] found_first;
+  output reg [VDL_MSN_W-1:0] found_msn;
+
+  // Freed message slots
+  output wire credit_valid;
+  input wire credit_ready;
+  output wire [VDL_QPN_W-1:0] credit_qpn;
+  output wire [IDX_W-1:0] credit_index;
+
+  // Completions
+  output wire sq_host_cqe_valid;
+  output wire [VDL_CQ_W-1:0] sq_host_cqe_cq;
+  output wire [VDL_QPN_W-1:0] sq_host_cqe_qpn;
+  output wire [VDL_COP_W-1:0] sq_host_cqe_opcode;
+  output wire [VDL_ST_W-1:0] sq_host_cqe_status;
+  output wire [VDL_WQE_IDX_W-1:0] sq_host_cqe_wqe_index;
+  output wire [VDL_LEN_W-1:0] sq_host_cqe_byte_len;
+  output wire [VDL_IMM_W-1:0] sq_host_cqe_imm;
+  output wire [VDL_WSEQ_W-1:0] sq_host_cqe_fence;
+  input wire host_sq_cqe_ready;
+
+  // Row clears
+  // A reconfigured QP must lose its old slots and fence. The clear waits for a cycle in which
+  // neither the message table nor the fence table has another write.
+  reg clear_pending;
+  reg [VDL_QPN_W-1:0] clear_qpn;
+  wire clear_now = sweep_active || (clear_pending && !msg_wr_valid && !rdfence_valid);
+  wire [VDL_QPN_W-1:0] clear_addr = sweep_active ? sweep_qpn : clear_qpn;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_pending <= 1'b0;
+      clear_qpn <= {VDL_QPN_W{1'b0}};
+    end else begin
+      if (clear_now && !sweep_active) clear_pending <= 1'b0;
+      if (cfg_valid && cfg_sq) begin
+        clear_pending <= 1'b1;
+        clear_qpn <= cfg_qpn;
+      end
+    end
+  end
+
+  // UNA table
+  // A context update that meets a sweep write is held for one cycle and then written before
+  // the next one, so updates of one QP stay in order.
+  reg una_held_valid;
+  reg [VDL_QPN_W-1:0] una_held_qpn;
+  reg [VDL_PSN_W-1:0] una_held_value;
+  reg una_wr_en;
+  reg [VDL_QPN_W-1:0] una_wr_addr;
+  reg [VDL_PSN_W-1:0] una_wr_data;
+
+  always @(*) begin
+    una_wr_en   = 1'b1;
+    una_wr_addr = sweep_qpn;
+    una_wr_data = {VDL_PSN_W{1'b0}};
+    if (!sweep_active) begin
+      if (una_held_valid) begin
+        una_wr_addr = una_held_qpn;
+        una_wr_data = una_held_value;
+      end else begin
+        una_wr_en   = upd_valid;
+        una_wr_addr = upd_qpn;
+        una_wr_data = upd_una;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      una_held_valid <= 1'b0;
+      una_held_qpn   <= {VDL_QPN_W{1'b0}};
+      una_held_value <= {VDL_PSN_W{1'b0}};
+    end else begin
+      if (sweep_active || una_held_valid) begin
+        una_held_valid <= upd_valid || (sweep_active && una_held_valid);
+        if (upd_valid) begin
+          una_held_qpn   <= upd_qpn;
+          una_held_value <= upd_una;
+        end
+      end
+    end
+  end
+
+  // Tables
+  reg pass_valid_s0;
+  reg [PASS_W-1:0] pass_kind_s0;
+  reg [VDL_QPN_W-1:0] pass_qpn_s0;
+  wire [VDL_PSN_W-1:0] una_rd_data;
+  wire [FENCE_W-1:0] fence_rd_data;
+  wire [VDL_CQ_W-1:0] cq_rd_data;
+  wire [ST_W-1:0] state_rd_data;
+  reg state_wr_en;
+  reg [VDL_QPN_W-1:0] state_wr_addr;
+  reg [ST_W-1:0] state_wr_data;
+  wire [SQ_MT_SLOTS*SQ_MT_W-1:0] slots_rd_data;
+
+  vdl_ram_1r1w #(
+      .WIDTH (VDL_PSN_W),
+      .DEPTH (VDL_NUM_QP),
+      .ADDR_W(VDL_QPN_W)
+  ) u_una (
+      .clk    (clk),
+      .wr_en  (una_wr_en),
+      .wr_addr(una_wr_addr),
+      .wr_data(una_wr_data),
+      .rd_en  (pass_valid_s0),
+      .rd_addr(pass_qpn_s0),
+      .rd_data(una_rd_data)
+  );
+
+  vdl_ram_1r1w #(
+      .WIDTH (FENCE_W),
+      .DEPTH (VDL_NUM_QP),
+      .ADDR_W(VDL_QPN_W)
+  ) u_fence (
+      .clk    (clk),
+      .wr_en  (clear_now || rdfence_valid),
+      .wr_addr(clear_now ? clear_addr : rdfence_qpn),
+      .wr_data(clear_now ? {FENCE_W{1'b0}} : {1'b1, rdfence_psn, rdfence_seq}),
+      .rd_en  (pass_valid_s0),
+      .rd_addr(pass_qpn_s0),
+      .rd_data(fence_rd_data)
+  );
+
+  vdl_ram_1r1w #(
+      .WIDTH (VDL_CQ_W),
+      .DEPTH (VDL_NUM_QP),
+      .ADDR_W(VDL_QPN_W)
+  ) u_cq (
+      .clk    (clk),
+      .wr_en  (cq_valid),
+      .wr_addr(cq_qpn),
+      .wr_data(cq_value),
+      .rd_en  (pass_valid_s0),
+      .rd_addr(pass_qpn_s0),
+      .rd_data(cq_rd_data)
+  );
+
+  vdl_ram_1r1w #(
+      .WIDTH (ST_W),
+      .DEPTH (VDL_NUM_QP),
+      .ADDR_W(VDL_QPN_W)
+  ) u_state (
+      .clk    (clk),
+      .wr_en  (state_wr_en),
+      .wr_addr(state_wr_addr),
+      .wr_data(state_wr_data),
+      .rd_en  (pass_valid_s0),
+      .rd_addr(pass_qpn_s0),
+      .rd_data(state_rd_data)
+  );
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < SQ_MT_SLOTS; slot = slot + 1) begin : g_slot
+      wire write_slot = msg_wr_valid && msg_wr_data[SQ_MT_INDEX_LSB+:SLOT_W] == slot;
+
+      vdl_ram_1r1w #(
+          .WIDTH (SQ_MT_W),
+          .DEPTH (VDL_NUM_QP),
+          .ADDR_W(VDL_QPN_W)
+      ) u_slot (
+          .clk    (clk),
+          .wr_en  (clear_now || write_slot),
+          .wr_addr(clear_now ? clear_addr : msg_wr_qpn),
+          .wr_data(clear_now ? {SQ_MT_W{1'b0}} : msg_wr_data),
+          .rd_en  (pass_valid_s0),
+          .rd_addr(pass_qpn_s0),
+          .rd_data(slots_rd_data[slot*SQ_MT_W+:SQ_MT_W])
+      );
+    end
+  endgenerate
+
+  // Dirty QPs
+  reg [VDL_NUM_QP-1:0] dirty_vec;
+  reg [VDL_NUM_QP-1:0] in_flight_vec;
+  wire dirty_found;
+  wire [VDL_QPN_W-1:0] dirty_qpn;
+
+  vdl_pri_enc #(
+      .N    (VDL_NUM_QP),
+      .IDX_W(VDL_QPN_W)
+  ) u_dirty_enc (
+      .vec  (dirty_vec & ~in_flight_vec),
+      .found(dirty_found),
+      .index(dirty_qpn)
+  );
+
+  // Flush queue
+  wire flush_out_valid;
+  wire flush_pop;
+  wire [FLUSH_W-1:0] flush_out_data;
+  /* verilator lint_off UNUSEDSIGNAL */  // the state loop checks flush_room
+  wire flush_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [3:0] flush_fill;
+
+  vdl_fifo #(
+      .WIDTH (FLUSH_W),
+      .DEPTH (8),
+      .ADDR_W(3)
+  ) u_flush_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (flush_valid),
+      .in_ready (flush_in_ready),
+      .in_data  ({flush_qpn, flush_pi}),
+      .out_valid(flush_out_valid),
+      .out_ready(flush_pop),
+      .out_data (flush_out_data),
+      .count    (flush_fill)
+  );
+
+  assign flush_room = flush_fill <= 4'd4;
+
+  // Output queues
+  wire [3:0] cqe_fill;
+  wire [3:0] credit_fill;
+  wire out_room = cqe_fill <= 4'd4 && credit_fill <= 4'd4;
+
+  // Pass selection
+  // A QP is never in two passes at once, so no state is forwarded between passes.
+  reg pass_valid_s1;
+  reg [PASS_W-1:0] pass_kind_s1;
+  reg [VDL_QPN_W-1:0] pass_qpn_s1;
+  reg [VDL_PSN_W-1:0] pass_psn_s1;
+  reg [IDX_W-1:0] pass_pi_s1;
+  reg pass_valid_s2;
+  reg [PASS_W-1:0] pass_kind_s2;
+  reg [VDL_QPN_W-1:0] pass_qpn_s2;
+  wire [VDL_QPN_W-1:0] flush_head_qpn = flush_out_data[FLUSH_W-1-:VDL_QPN_W];
+  wire flush_free = !in_flight_vec[flush_head_qpn];
+  wire lookup_free = !in_flight_vec[lookup_qpn];
+  wire take_reset = !sweep_active && cfg_valid && cfg_sq;
+  wire take_flush = !sweep_active && !take_reset && flush_out_valid && flush_free;
+  wire take_lookup = !sweep_active && !take_reset && !take_flush && lookup_valid && lookup_free;
+  wire take_check = !sweep_active && !take_reset && !take_flush && !take_lookup &&
+      dirty_found && out_room;
+
+  assign flush_pop = take_flush;
+  assign lookup_ready = take_lookup;
+
+  always @(*) begin
+    pass_valid_s0 = take_reset || take_flush || take_lookup || take_check;
+    pass_kind_s0  = PASS_CHECK;
+    pass_qpn_s0   = dirty_qpn;
+    if (take_reset) begin
+      pass_kind_s0 = PASS_RESET;
+      pass_qpn_s0  = cfg_qpn;
+    end else if (take_flush) begin
+      pass_kind_s0 = PASS_FLUSH;
+      pass_qpn_s0  = flush_head_qpn;
+    end else if (take_lookup) begin
+      pass_kind_s0 = PASS_LOOKUP;
+      pass_qpn_s0  = lookup_qpn;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_valid_s1 <= 1'b0;
+      pass_kind_s1 <= PASS_CHECK;
+      pass_qpn_s1 <= {VDL_QPN_W{1'b0}};
+      pass_psn_s1 <= {VDL_PSN_W{1'b0}};
+      pass_pi_s1 <= {IDX_W{1'b0}};
+    end else begin
+      pass_valid_s1 <= pass_valid_s0;
+      pass_kind_s1 <= pass_kind_s0;
+      pass_qpn_s1 <= pass_qpn_s0;
+      pass_psn_s1 <= lookup_psn;
+      pass_pi_s1 <= flush_out_data[IDX_W-1:0];
+    end
+  end
+
+  // Oldest slot and lookup match
+  wire [IDX_W-1:0] cmpl_index_s1 = state_rd_data[IDX_W-1:0];
+  wire [SQ_MT_W-1:0] oldest_s1 = slots_rd_data[cmpl_index_s1[SLOT_W-1:0]*SQ_MT_W+:SQ_MT_W];
+  reg [SQ_MT_SLOTS-1:0] match_s1;
+  wire match_found;
+  wire [SLOT_W-1:0] match_slot;
+
+  integer slot_index;
+  always @(*) begin : slot_match
+    reg [SQ_MT_W-1:0] entry;
+    reg [VDL_PSN_W-1:0] into;
+    reg [VDL_PSN_W-1:0] span;
+    reg [IDX_W-1:0] age;
+    for (slot_index = 0; slot_index < SQ_MT_SLOTS; slot_index = slot_index + 1) begin
+      entry = slots_rd_data[slot_index*SQ_MT_W+:SQ_MT_W];
+      into = pass_psn_s1 - entry[SQ_MT_FIRST_LSB+:VDL_PSN_W];
+      span = entry[SQ_MT_LAST_LSB+:VDL_PSN_W] - entry[SQ_MT_FIRST_LSB+:VDL_PSN_W];
+      age = entry[SQ_MT_INDEX_LSB+:IDX_W] - cmpl_index_s1;
+      match_s1[slot_index] = entry[SQ_MT_VALID] && age < SQ_MT_SLOTS && into <= span;
+    end
+  end
+
+  vdl_pri_enc #(
+      .N    (SQ_MT_SLOTS),
+      .IDX_W(SLOT_W)
+  ) u_match_enc (
+      .vec  (match_s1),
+      .found(match_found),
+      .index(match_slot)
+  );
+
+  /* verilator lint_off UNUSEDSIGNAL */  // a lookup returns only what a retransmission needs
+  wire [SQ_MT_W-1:0] matched_s1 = slots_rd_data[match_slot*SQ_MT_W+:SQ_MT_W];
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      found_valid <= 1'b0;
+      found_hit   <= 1'b0;
+      found_qpn   <= {VDL_QPN_W{1'b0}};
+      found_index <= {IDX_W{1'b0}};
+      found_first <= {VDL_PSN_W{1'b0}};
+      found_msn   <= {VDL_MSN_W{1'b0}};
+    end else begin
+      found_valid <= pass_valid_s1 && pass_kind_s1 == PASS_LOOKUP;
+      found_hit   <= match_found;
+      found_qpn   <= pass_qpn_s1;
+      found_index <= matched_s1[SQ_MT_INDEX_LSB+:IDX_W];
+      found_first <= matched_s1[SQ_MT_FIRST_LSB+:VDL_PSN_W];
+      found_msn   <= matched_s1[SQ_MT_MSN_LSB+:VDL_MSN_W];
+    end
+  end
+
+  // Decision stage registers
+  reg [ST_W-1:0] state_s2;
+  reg [SQ_MT_W-1:0] oldest_s2;
+  reg [VDL_PSN_W-1:0] una_s2;
+  reg [FENCE_W-1:0] fence_s2;
+  reg [VDL_CQ_W-1:0] cq_s2;
+  reg [IDX_W-1:0] pi_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_valid_s2 <= 1'b0;
+      pass_kind_s2 <= PASS_CHECK;
+      pass_qpn_s2 <= {VDL_QPN_W{1'b0}};
+      state_s2 <= {ST_W{1'b0}};
+      oldest_s2 <= {SQ_MT_W{1'b0}};
+      una_s2 <= {VDL_PSN_W{1'b0}};
+      fence_s2 <= {FENCE_W{1'b0}};
+      cq_s2 <= {VDL_CQ_W{1'b0}};
+      pi_s2 <= {IDX_W{1'b0}};
+    end else begin
+      pass_valid_s2 <= pass_valid_s1 && pass_kind_s1 != PASS_LOOKUP;
+      pass_kind_s2 <= pass_kind_s1;
+      pass_qpn_s2 <= pass_qpn_s1;
+      state_s2 <= state_rd_data;
+      oldest_s2 <= oldest_s1;
+      una_s2 <= una_rd_data;
+      fence_s2 <= fence_rd_data;
+      cq_s2 <= cq_rd_data;
+      pi_s2 <= pass_pi_s1;
+    end
+  end
+
+  // Completion decision
+  wire [IDX_W-1:0] cmpl_index = state_s2[IDX_W-1:0];
+  wire flush_armed = state_s2[IDX_W];
+  wire [IDX_W-1:0] flush_limit = state_s2[IDX_W+1+:IDX_W];
+  wire started = oldest_s2[SQ_MT_VALID] && oldest_s2[SQ_MT_INDEX_LSB+:IDX_W] == cmpl_index;
+  wire [VDL_PSN_W-1:0] last_psn = oldest_s2[SQ_MT_LAST_LSB+:VDL_PSN_W];
+  wire [VDL_WOP_W-1:0] oldest_wop = oldest_s2[SQ_MT_WOP_LSB+:VDL_WOP_W];
+  wire [VDL_PSN_W-1:0] una_past = una_s2 - last_psn;
+  wire acked = una_past != {VDL_PSN_W{1'b0}} && una_past < PSN_HALF;
+  wire fence_valid = fence_s2[FENCE_W-1];
+  wire [VDL_PSN_W-1:0] fence_psn = fence_s2[VDL_WSEQ_W+:VDL_PSN_W];
+  wire [VDL_WSEQ_W-1:0] fence_seq = fence_s2[VDL_WSEQ_W-1:0];
+  wire [VDL_PSN_W-1:0] fence_past = fence_psn - last_psn;
+  wire is_read = oldest_wop == VDL_WOP_READ;
+  wire placed = !is_read || (fence_valid && fence_past < PSN_HALF);
+  wire done_ok = started && acked && placed;
+  wire in_error = error_vec[pass_qpn_s2];
+  wire flushing = in_error && flush_armed && cmpl_index != flush_limit;
+  wire check = pass_valid_s2 && pass_kind_s2 == PASS_CHECK;
+  wire complete = check && (in_error ? flushing : done_ok);
+  reg [VDL_COP_W-1:0] cqe_opcode;
+
+  always @(*) begin
+    case (oldest_wop)
+      VDL_WOP_SEND: cqe_opcode = VDL_COP_SEND;
+      VDL_WOP_WRITE: cqe_opcode = VDL_COP_WRITE;
+      VDL_WOP_WRITE_IMM: cqe_opcode = VDL_COP_WRITE_IMM;
+      default: cqe_opcode = VDL_COP_READ;
+    endcase
+    if (!started) cqe_opcode = VDL_COP_SEND;
+  end
+
+  // A flushed WQE that never started has no table entry, so its CQE reports length zero.
+  wire [VDL_LEN_W-1:0] cqe_length = started ? oldest_s2[SQ_MT_LEN_LSB+:VDL_LEN_W] :
+      {VDL_LEN_W{1'b0}};
+  wire [VDL_ST_W-1:0] cqe_status = done_ok ? VDL_ST_OK : VDL_ST_FLUSH;
+  wire [VDL_WSEQ_W-1:0] cqe_fence = is_read && started ? fence_seq : dma_wr_done_seq - 1'b1;
+
+  // A QP that has left the error state drops its flush limit, so a later error waits for its
+  // own flush request.
+  wire disarm = check && !in_error && flush_armed;
+
+  always @(*) begin
+    state_wr_en   = pass_valid_s2 && (pass_kind_s2 != PASS_CHECK || complete || disarm);
+    state_wr_addr = pass_qpn_s2;
+    state_wr_data = state_s2;
+    case (pass_kind_s2)
+      PASS_RESET: state_wr_data = {ST_W{1'b0}};
+      PASS_FLUSH: state_wr_data = {pi_s2, 1'b1, cmpl_index};
+      default: begin
+        if (complete) state_wr_data[IDX_W-1:0] = cmpl_index + 1'b1;
+        if (disarm) state_wr_data[IDX_W] = 1'b0;
+      end
+    endcase
+    if (sweep_active) begin
+      state_wr_en   = 1'b1;
+      state_wr_addr = sweep_qpn;
+      state_wr_data = {ST_W{1'b0}};
+    end
+  end
+
+  // Completion queue
+  /* verilator lint_off UNUSEDSIGNAL */  // a pass starts only with room for its CQE
+  wire cqe_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CQE_W-1:0] cqe_out_data;
+
+  vdl_fifo #(
+      .WIDTH (CQE_W),
+      .DEPTH (8),
+      .ADDR_W(3)
+  ) u_cqe_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (complete),
+      .in_ready (cqe_in_ready),
+      .in_data  ({cq_s2, pass_qpn_s2, cqe_opcode, cqe_status, cmpl_index, cqe_length, cqe_fence}),
+      .out_valid(sq_host_cqe_valid),
+      .out_ready(host_sq_cqe_ready),
+      .out_data (cqe_out_data),
+      .count    (cqe_fill)
+  );
+
+  assign {sq_host_cqe_cq, sq_host_cqe_qpn, sq_host_cqe_opcode, sq_host_cqe_status,
+          sq_host_cqe_wqe_index, sq_host_cqe_byte_len, sq_host_cqe_fence} = cqe_out_data;
+  assign sq_host_cqe_imm = {VDL_IMM_W{1'b0}};
+
+  // Freed slots for the state loop
+  /* verilator lint_off UNUSEDSIGNAL */  // a pass starts only with room for its credit
+  wire credit_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CREDIT_W-1:0] credit_out_data;
+
+  vdl_fifo #(
+      .WIDTH (CREDIT_W),
+      .DEPTH (8),
+      .ADDR_W(3)
+  ) u_credit_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (complete && !in_error),
+      .in_ready (credit_in_ready),
+      .in_data  ({pass_qpn_s2, cmpl_index + 1'b1}),
+      .out_valid(credit_valid),
+      .out_ready(credit_ready),
+      .out_data (credit_out_data),
+      .count    (credit_fill)
+  );
+
+  assign {credit_qpn, credit_index} = credit_out_data;
+
+  // Dirty and in-flight vectors
+  // A fence or an update marks the QP only once its write has reached the table, so the next
+  // pass reads it.
+  reg mark_una_valid;
+  reg [VDL_QPN_W-1:0] mark_una_qpn;
+  reg mark_fence_valid;
+  reg [VDL_QPN_W-1:0] mark_fence_qpn;
+  reg mark_msg_valid;
+  reg [VDL_QPN_W-1:0] mark_msg_qpn;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dirty_vec <= {VDL_NUM_QP{1'b0}};
+      in_flight_vec <= {VDL_NUM_QP{1'b0}};
+      mark_una_valid <= 1'b0;
+      mark_una_qpn <= {VDL_QPN_W{1'b0}};
+      mark_fence_valid <= 1'b0;
+      mark_fence_qpn <= {VDL_QPN_W{1'b0}};
+      mark_msg_valid <= 1'b0;
+      mark_msg_qpn <= {VDL_QPN_W{1'b0}};
+    end else begin
+      mark_una_valid <= una_wr_en && !sweep_active;
+      mark_una_qpn <= una_wr_addr;
+      mark_fence_valid <= rdfence_valid && !clear_now;
+      mark_fence_qpn <= rdfence_qpn;
+      mark_msg_valid <= msg_wr_valid;
+      mark_msg_qpn <= msg_wr_qpn;
+      if (take_check) dirty_vec[dirty_qpn] <= 1'b0;
+      if (mark_una_valid) dirty_vec[mark_una_qpn] <= 1'b1;
+      if (mark_fence_valid) dirty_vec[mark_fence_qpn] <= 1'b1;
+      if (mark_msg_valid) dirty_vec[mark_msg_qpn] <= 1'b1;
+      if (pass_valid_s2 && (complete || pass_kind_s2 == PASS_FLUSH)) dirty_vec[pass_qpn_s2] <= 1'b1;
+      if (pass_valid_s2) in_flight_vec[pass_qpn_s2] <= 1'b0;
+      if (pass_valid_s1 && pass_kind_s1 == PASS_LOOKUP) in_flight_vec[pass_qpn_s1] <= 1'b0;
+      if (pass_valid_s0) in_flight_vec[pass_qpn_s0] <= 1'b1;
+    end
+  end
+
+endmodule

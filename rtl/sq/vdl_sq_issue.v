@@ -1,0 +1,700 @@
+// Transmit sequencing: from a scheduler grant to a descriptor for the header builder.
+// A grant reads the QP's prepared-packet row and issues the transmit op (new packet or
+// validation of a prepared retransmission). When the op returns we queue the payload reads and
+// the descriptor, charge the wire length and arm the retransmission timer. A refused op charges
+// zero and leaves the packet prepared. We also keep the prepared bits seen by the scheduler.
+module vdl_sq_issue (
+    clk,
+    rst_n,
+    tmr_now_ts,
+    row_wr_en,
+    row_wr_addr,
+    row_wr_data,
+    grant_valid,
+    grant_qpn,
+    grant_kind,
+    retx_req_valid,
+    retx_req_ready,
+    retx_req_qpn,
+    retx_rsp_valid,
+    retx_rsp_qpn,
+    retx_rsp_ok,
+    retx_rsp_res,
+    sq_ctx_req_valid,
+    sq_ctx_req_qpn,
+    sq_ctx_req_op,
+    sq_ctx_req_arg,
+    sq_ctx_req_tag,
+    ctx_sq_req_ready,
+    ctx_sq_rsp_valid,
+    ctx_sq_rsp_qpn,
+    ctx_sq_rsp_ok,
+    ctx_sq_rsp_res,
+    ctx_sq_rsp_tag,
+    offer_new_valid,
+    offer_new_qpn,
+    offer_retx_valid,
+    offer_retx_qpn,
+    clear_valid,
+    clear_qpn,
+    drop_valid,
+    drop_qpn,
+    sq_sched_prep_valid,
+    sq_sched_prep_qpn,
+    sq_sched_prep_new,
+    sq_sched_prep_retx,
+    sq_sched_prep_rdresp,
+    sq_sched_charge_valid,
+    sq_sched_charge_qpn,
+    sq_sched_charge_class,
+    sq_sched_charge_bytes,
+    sq_dma_pl_valid,
+    sq_dma_pl_addr,
+    sq_dma_pl_len,
+    sq_dma_pl_qpn,
+    sq_dma_pl_tag,
+    dma_sq_pl_ready,
+    sq_txb_desc_valid,
+    sq_txb_desc_qpn,
+    sq_txb_desc_opcode,
+    sq_txb_desc_flags,
+    sq_txb_desc_psn,
+    sq_txb_desc_msn,
+    sq_txb_desc_offset,
+    sq_txb_desc_msg_len,
+    sq_txb_desc_raddr,
+    sq_txb_desc_rkey,
+    sq_txb_desc_imm,
+    sq_txb_desc_ts,
+    sq_txb_desc_sink_addr,
+    sq_txb_desc_sink_key,
+    sq_txb_desc_pay_len,
+    sq_txb_desc_seg_count,
+    sq_txb_desc_seg0_len,
+    sq_txb_desc_class,
+    txb_sq_desc_ready,
+    sq_tmr_arm_valid,
+    sq_tmr_arm_qpn,
+    msg_wr_valid,
+    msg_wr_qpn,
+    msg_wr_data,
+    issued_valid,
+    issued_ready,
+    issued_qpn,
+    issued_ok,
+    issued_last,
+    issued_read,
+    resent_valid,
+    resent_qpn,
+    busy_vec
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // the shared definitions cover every unit
+  `include "vdl_params.vh"
+  `include "vdl_wire.vh"
+  `include "vdl_regs.vh"
+  `include "vdl_host_fmt.vh"
+  `include "vdl_ctx.vh"
+  `include "vdl_sq_fields.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam IDX_W = VDL_WQE_IDX_W;
+  localparam OP_W = VDL_COUNT_W + 3 + VDL_PSN_W;
+  localparam GRANT_W = VDL_QPN_W + VDL_GRANT_W;
+  localparam PL_W = VDL_QPN_W + 2 * VDL_ADDR_W + 2 * VDL_DMA_LEN_W + VDL_SEG_COUNT_W;
+  localparam DESC_W = VDL_QPN_W + VDL_OPC_W + VDL_FLAGS_W + VDL_PSN_W + VDL_MSN_W +
+      2 * VDL_LEN_W + 2 * VDL_ADDR_W + 2 * VDL_KEY_W + VDL_IMM_W + VDL_TS_W +
+      2 * VDL_DMA_LEN_W + VDL_SEG_COUNT_W + VDL_CLASS_W;
+  localparam ISSUED_W = VDL_QPN_W + 3;
+  localparam QUEUE_DEPTH = 8;
+  localparam QUEUE_ADDR_W = 3;
+  localparam [VDL_TAG_W-1:0] TAG_RETX_PATH = 8'h80;
+  localparam [VDL_CHARGE_W-1:0] FRAME_EXTRA = VDL_HDR_LEN + VDL_CRC_LEN + VDL_WIRE_EXTRA;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [VDL_TS_W-1:0] tmr_now_ts;
+
+  // Prepared-packet rows
+  input wire row_wr_en;
+  input wire [VDL_QPN_W:0] row_wr_addr;
+  input wire [SQ_PR_W-1:0] row_wr_data;
+
+  // Grants
+  input wire grant_valid;
+  input wire [VDL_QPN_W-1:0] grant_qpn;
+  input wire [VDL_GRANT_W-1:0] grant_kind;
+
+  // Retransmit ops from the retransmission engine
+  input wire retx_req_valid;
+  output wire retx_req_ready;
+  input wire [VDL_QPN_W-1:0] retx_req_qpn;
+  output reg retx_rsp_valid;
+  output reg [VDL_QPN_W-1:0] retx_rsp_qpn;
+  output reg retx_rsp_ok;
+  output reg [VDL_CTX_RES_W-1:0] retx_rsp_res;
+
+  // Transmit client
+  output reg sq_ctx_req_valid;
+  output reg [VDL_QPN_W-1:0] sq_ctx_req_qpn;
+  output reg [VDL_OP_W-1:0] sq_ctx_req_op;
+  output reg [VDL_CTX_ARG_W-1:0] sq_ctx_req_arg;
+  output reg [VDL_TAG_W-1:0] sq_ctx_req_tag;
+  input wire ctx_sq_req_ready;
+  input wire ctx_sq_rsp_valid;
+  input wire [VDL_QPN_W-1:0] ctx_sq_rsp_qpn;
+  input wire ctx_sq_rsp_ok;
+  input wire [VDL_CTX_RES_W-1:0] ctx_sq_rsp_res;
+  input wire [VDL_TAG_W-1:0] ctx_sq_rsp_tag;
+
+  // Prepared bits
+  input wire offer_new_valid;
+  input wire [VDL_QPN_W-1:0] offer_new_qpn;
+  input wire offer_retx_valid;
+  input wire [VDL_QPN_W-1:0] offer_retx_qpn;
+  input wire clear_valid;
+  input wire [VDL_QPN_W-1:0] clear_qpn;
+  input wire drop_valid;
+  input wire [VDL_QPN_W-1:0] drop_qpn;
+  output reg sq_sched_prep_valid;
+  output reg [VDL_QPN_W-1:0] sq_sched_prep_qpn;
+  output reg sq_sched_prep_new;
+  output reg sq_sched_prep_retx;
+  output reg sq_sched_prep_rdresp;
+
+  // Charges
+  output reg sq_sched_charge_valid;
+  output reg [VDL_QPN_W-1:0] sq_sched_charge_qpn;
+  output reg [VDL_CLASS_W-1:0] sq_sched_charge_class;
+  output reg [VDL_CHARGE_W-1:0] sq_sched_charge_bytes;
+
+  // Payload reads
+  output wire sq_dma_pl_valid;
+  output wire [VDL_ADDR_W-1:0] sq_dma_pl_addr;
+  output wire [VDL_DMA_LEN_W-1:0] sq_dma_pl_len;
+  output wire [VDL_QPN_W-1:0] sq_dma_pl_qpn;
+  output wire [VDL_TAG_W-1:0] sq_dma_pl_tag;
+  input wire dma_sq_pl_ready;
+
+  // Descriptors
+  output wire sq_txb_desc_valid;
+  output wire [VDL_QPN_W-1:0] sq_txb_desc_qpn;
+  output wire [VDL_OPC_W-1:0] sq_txb_desc_opcode;
+  output wire [VDL_FLAGS_W-1:0] sq_txb_desc_flags;
+  output wire [VDL_PSN_W-1:0] sq_txb_desc_psn;
+  output wire [VDL_MSN_W-1:0] sq_txb_desc_msn;
+  output wire [VDL_LEN_W-1:0] sq_txb_desc_offset;
+  output wire [VDL_LEN_W-1:0] sq_txb_desc_msg_len;
+  output wire [VDL_ADDR_W-1:0] sq_txb_desc_raddr;
+  output wire [VDL_KEY_W-1:0] sq_txb_desc_rkey;
+  output wire [VDL_IMM_W-1:0] sq_txb_desc_imm;
+  output wire [VDL_TS_W-1:0] sq_txb_desc_ts;
+  output wire [VDL_ADDR_W-1:0] sq_txb_desc_sink_addr;
+  output wire [VDL_KEY_W-1:0] sq_txb_desc_sink_key;
+  output wire [VDL_DMA_LEN_W-1:0] sq_txb_desc_pay_len;
+  output wire [VDL_SEG_COUNT_W-1:0] sq_txb_desc_seg_count;
+  output wire [VDL_DMA_LEN_W-1:0] sq_txb_desc_seg0_len;
+  output wire [VDL_CLASS_W-1:0] sq_txb_desc_class;
+  input wire txb_sq_desc_ready;
+
+  // Timer arming
+  output reg sq_tmr_arm_valid;
+  output reg [VDL_QPN_W-1:0] sq_tmr_arm_qpn;
+
+  // Message table writes
+  output reg msg_wr_valid;
+  output reg [VDL_QPN_W-1:0] msg_wr_qpn;
+  output reg [SQ_MT_W-1:0] msg_wr_data;
+
+  // Results for the state loop and the retransmission engine
+  output wire issued_valid;
+  input wire issued_ready;
+  output wire [VDL_QPN_W-1:0] issued_qpn;
+  output wire issued_ok;
+  output wire issued_last;
+  output wire issued_read;
+  output reg resent_valid;
+  output reg [VDL_QPN_W-1:0] resent_qpn;
+
+  // Grants in flight
+  output reg [VDL_NUM_QP-1:0] busy_vec;
+
+  // Op table, the few fields the transmit op needs
+  wire [OP_W-1:0] op_row = {
+    row_wr_data[SQ_PR_PSN_LSB+:VDL_PSN_W],
+    row_wr_data[SQ_PR_START],
+    row_wr_data[SQ_PR_SR],
+    row_wr_data[SQ_PR_READ],
+    row_wr_data[SQ_PR_COUNT_LSB+:VDL_COUNT_W]
+  };
+
+  // Grant queue
+  // The scheduler keeps at most a few grants outstanding and holds a granted QP until its
+  // charge, so eight entries never overflow.
+  wire grant_out_valid;
+  wire grant_pop;
+  wire [GRANT_W-1:0] grant_out_data;
+  /* verilator lint_off UNUSEDSIGNAL */  // overflow is checked by the bound assertions
+  wire grant_in_ready;
+  wire [QUEUE_ADDR_W:0] grant_fill;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  vdl_fifo #(
+      .WIDTH (GRANT_W),
+      .DEPTH (QUEUE_DEPTH),
+      .ADDR_W(QUEUE_ADDR_W)
+  ) u_grant_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (grant_valid),
+      .in_ready (grant_in_ready),
+      .in_data  ({grant_qpn, grant_kind}),
+      .out_valid(grant_out_valid),
+      .out_ready(grant_pop),
+      .out_data (grant_out_data),
+      .count    (grant_fill)
+  );
+
+  wire [VDL_QPN_W-1:0] grant_head_qpn = grant_out_data[GRANT_W-1-:VDL_QPN_W];
+  wire [VDL_GRANT_W-1:0] grant_head_kind = grant_out_data[VDL_GRANT_W-1:0];
+  wire grant_head_retx = grant_head_kind == VDL_GRANT_RETX;
+
+  // Credits
+  // Every op in flight owns a place in each output queue, so responses, which cannot wait,
+  // always find room.
+  reg [QUEUE_ADDR_W:0] ops_out;
+  wire [QUEUE_ADDR_W:0] pl_fill;
+  wire [QUEUE_ADDR_W:0] desc_fill;
+  wire [QUEUE_ADDR_W:0] issued_fill;
+  reg op_valid_s1;
+  wire ctx_free = !sq_ctx_req_valid || ctx_sq_req_ready;
+  wire [QUEUE_ADDR_W+1:0] claimed_pl = {1'b0, ops_out} + {1'b0, pl_fill};
+  wire [QUEUE_ADDR_W+1:0] claimed_desc = {1'b0, ops_out} + {1'b0, desc_fill};
+  wire [QUEUE_ADDR_W+1:0] claimed_issued = {1'b0, ops_out} + {1'b0, issued_fill};
+  wire room = claimed_pl < QUEUE_DEPTH - 2 && claimed_desc < QUEUE_DEPTH - 2 &&
+      claimed_issued < QUEUE_DEPTH - 2;
+  wire retx_pick = retx_req_valid && !op_valid_s1 && ctx_free;
+  wire grant_pick = grant_out_valid && !retx_req_valid && !op_valid_s1 && ctx_free && room;
+
+  assign retx_req_ready = retx_pick;
+  assign grant_pop = grant_pick;
+
+  // Op table read
+  wire [OP_W-1:0] op_rd_data;
+
+  vdl_ram_1r1w #(
+      .WIDTH (OP_W),
+      .DEPTH (2 * VDL_NUM_QP),
+      .ADDR_W(VDL_QPN_W + 1)
+  ) u_op_table (
+      .clk    (clk),
+      .wr_en  (row_wr_en),
+      .wr_addr(row_wr_addr),
+      .wr_data(op_row),
+      .rd_en  (grant_pick),
+      .rd_addr({grant_head_retx, grant_head_qpn}),
+      .rd_data(op_rd_data)
+  );
+
+  reg [VDL_QPN_W-1:0] op_qpn_s1;
+  reg [VDL_GRANT_W-1:0] op_kind_s1;
+  reg op_retx_engine_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_valid_s1 <= 1'b0;
+      op_qpn_s1 <= {VDL_QPN_W{1'b0}};
+      op_kind_s1 <= VDL_GRANT_NEW;
+      op_retx_engine_s1 <= 1'b0;
+    end else begin
+      op_valid_s1 <= grant_pick || retx_pick;
+      if (retx_pick) begin
+        op_qpn_s1 <= retx_req_qpn;
+        op_retx_engine_s1 <= 1'b1;
+      end else if (grant_pick) begin
+        op_qpn_s1 <= grant_head_qpn;
+        op_kind_s1 <= grant_head_kind;
+        op_retx_engine_s1 <= 1'b0;
+      end
+    end
+  end
+
+  // Transmit op
+  wire [VDL_COUNT_W-1:0] op_count = op_rd_data[VDL_COUNT_W-1:0];
+  wire op_read = op_rd_data[VDL_COUNT_W];
+  wire op_sr = op_rd_data[VDL_COUNT_W+1];
+  wire op_start = op_rd_data[VDL_COUNT_W+2];
+  wire [VDL_PSN_W-1:0] op_psn = op_rd_data[VDL_COUNT_W+3+:VDL_PSN_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_ctx_req_valid <= 1'b0;
+      sq_ctx_req_qpn <= {VDL_QPN_W{1'b0}};
+      sq_ctx_req_op <= VDL_OP_TX_NEW;
+      sq_ctx_req_arg <= {VDL_CTX_ARG_W{1'b0}};
+      sq_ctx_req_tag <= {VDL_TAG_W{1'b0}};
+    end else begin
+      if (op_valid_s1) begin
+        sq_ctx_req_valid <= 1'b1;
+        sq_ctx_req_qpn   <= op_qpn_s1;
+        sq_ctx_req_arg   <= {VDL_CTX_ARG_W{1'b0}};
+        if (op_retx_engine_s1) begin
+          sq_ctx_req_op  <= VDL_OP_TX_RETX;
+          sq_ctx_req_tag <= TAG_RETX_PATH;
+        end else if (op_kind_s1 == VDL_GRANT_RDRESP) begin
+          // READ responses are not prepared yet, so such a grant only checks the state and
+          // charges nothing.
+          sq_ctx_req_op  <= VDL_OP_TX_RDRESP;
+          sq_ctx_req_tag <= {6'd0, op_kind_s1};
+        end else if (op_kind_s1 == VDL_GRANT_RETX) begin
+          sq_ctx_req_op <= VDL_OP_TX_VALIDATE;
+          sq_ctx_req_arg[VDL_A_VAL_PSN_LSB+:VDL_PSN_W] <= op_psn;
+          sq_ctx_req_tag <= {6'd0, op_kind_s1};
+        end else begin
+          sq_ctx_req_op <= VDL_OP_TX_NEW;
+          sq_ctx_req_arg[VDL_A_NEW_COUNT_LSB+:VDL_A_NEW_COUNT_W] <= op_count;
+          sq_ctx_req_arg[VDL_A_NEW_READ] <= op_read;
+          sq_ctx_req_arg[VDL_A_NEW_SR] <= op_sr;
+          sq_ctx_req_arg[VDL_A_NEW_MSG_START] <= op_start;
+          sq_ctx_req_tag <= {6'd0, op_kind_s1};
+        end
+      end else if (ctx_sq_req_ready) begin
+        sq_ctx_req_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Responses
+  wire rsp_retx_engine = ctx_sq_rsp_tag[VDL_TAG_W-1];
+  wire rsp_issue = ctx_sq_rsp_valid && !rsp_retx_engine;
+  reg rsp_valid_s1;
+  reg [VDL_QPN_W-1:0] rsp_qpn_s1;
+  reg [VDL_GRANT_W-1:0] rsp_kind_s1;
+  reg rsp_ok_s1;
+  /* verilator lint_off UNUSEDSIGNAL */  // the new-packet result also carries UNA
+  reg [VDL_CTX_RES_W-1:0] rsp_res_s1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [VDL_TS_W-1:0] rsp_now_s1;
+  wire [SQ_PR_W-1:0] row;
+
+  vdl_ram_1r1w #(
+      .WIDTH (SQ_PR_W),
+      .DEPTH (2 * VDL_NUM_QP),
+      .ADDR_W(VDL_QPN_W + 1)
+  ) u_row_table (
+      .clk    (clk),
+      .wr_en  (row_wr_en),
+      .wr_addr(row_wr_addr),
+      .wr_data(row_wr_data),
+      .rd_en  (rsp_issue),
+      .rd_addr({ctx_sq_rsp_tag[VDL_GRANT_W-1:0] == VDL_GRANT_RETX, ctx_sq_rsp_qpn}),
+      .rd_data(row)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_s1 <= 1'b0;
+      rsp_qpn_s1 <= {VDL_QPN_W{1'b0}};
+      rsp_kind_s1 <= VDL_GRANT_NEW;
+      rsp_ok_s1 <= 1'b0;
+      rsp_res_s1 <= {VDL_CTX_RES_W{1'b0}};
+      rsp_now_s1 <= {VDL_TS_W{1'b0}};
+      retx_rsp_valid <= 1'b0;
+      retx_rsp_qpn <= {VDL_QPN_W{1'b0}};
+      retx_rsp_ok <= 1'b0;
+      retx_rsp_res <= {VDL_CTX_RES_W{1'b0}};
+    end else begin
+      rsp_valid_s1 <= rsp_issue;
+      rsp_qpn_s1 <= ctx_sq_rsp_qpn;
+      rsp_kind_s1 <= ctx_sq_rsp_tag[VDL_GRANT_W-1:0];
+      rsp_ok_s1 <= ctx_sq_rsp_ok;
+      rsp_res_s1 <= ctx_sq_rsp_res;
+      rsp_now_s1 <= tmr_now_ts;
+      retx_rsp_valid <= ctx_sq_rsp_valid && rsp_retx_engine;
+      retx_rsp_qpn <= ctx_sq_rsp_qpn;
+      retx_rsp_ok <= ctx_sq_rsp_ok;
+      retx_rsp_res <= ctx_sq_rsp_res;
+    end
+  end
+
+  // Ops in flight
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ops_out <= {(QUEUE_ADDR_W + 1) {1'b0}};
+    end else begin
+      ops_out <= ops_out + {{QUEUE_ADDR_W{1'b0}}, grant_pick} - {{QUEUE_ADDR_W{1'b0}}, rsp_valid_s1};
+    end
+  end
+
+  // Row fields
+  wire [VDL_OPC_W-1:0] row_opcode = row[SQ_PR_OPCODE_LSB+:VDL_OPC_W];
+  wire [VDL_FLAGS_W-1:0] row_flags = row[SQ_PR_FLAGS_LSB+:VDL_FLAGS_W];
+  wire [VDL_WOP_W-1:0] row_wop = row[SQ_PR_WOP_LSB+:VDL_WOP_W];
+  wire row_sr = row[SQ_PR_SR];
+  wire row_start = row[SQ_PR_START];
+  wire row_last = row[SQ_PR_LAST];
+  wire [IDX_W-1:0] row_index = row[SQ_PR_INDEX_LSB+:IDX_W];
+  wire [VDL_LEN_W-1:0] row_offset = row[SQ_PR_OFFSET_LSB+:VDL_LEN_W];
+  wire [VDL_LEN_W-1:0] row_msg_len = row[SQ_PR_MSG_LEN_LSB+:VDL_LEN_W];
+  wire [VDL_DMA_LEN_W-1:0] row_pay_len = row[SQ_PR_PAY_LEN_LSB+:VDL_DMA_LEN_W];
+  wire [VDL_PSN_W-1:0] row_npkts = row[SQ_PR_NPKTS_LSB+:VDL_PSN_W];
+  wire [VDL_ADDR_W-1:0] row_raddr = row[SQ_PR_RADDR_LSB+:VDL_ADDR_W];
+  wire [VDL_KEY_W-1:0] row_rkey = row[SQ_PR_RKEY_LSB+:VDL_KEY_W];
+  wire [VDL_IMM_W-1:0] row_imm = row[SQ_PR_IMM_LSB+:VDL_IMM_W];
+  wire [VDL_ADDR_W-1:0] row_sink = row[SQ_PR_SINK_LSB+:VDL_ADDR_W];
+  wire [VDL_KEY_W-1:0] row_sink_key = row[SQ_PR_SINK_KEY_LSB+:VDL_KEY_W];
+  wire [VDL_CLASS_W-1:0] row_class = row[SQ_PR_CLASS_LSB+:VDL_CLASS_W];
+  wire [VDL_PSN_W-1:0] row_psn = row[SQ_PR_PSN_LSB+:VDL_PSN_W];
+  wire [VDL_MSN_W-1:0] row_msn = row[SQ_PR_MSN_LSB+:VDL_MSN_W];
+  wire [VDL_SEG_COUNT_W-1:0] row_segs = row[SQ_PR_SEGS_LSB+:VDL_SEG_COUNT_W];
+  wire [VDL_DMA_LEN_W-1:0] row_seg0 = row[SQ_PR_SEG0_LSB+:VDL_DMA_LEN_W];
+  wire [VDL_ADDR_W-1:0] row_pa0 = row[SQ_PR_PA0_LSB+:VDL_ADDR_W];
+  wire [VDL_ADDR_W-1:0] row_pa1 = row[SQ_PR_PA1_LSB+:VDL_ADDR_W];
+
+  // Op results
+  wire rsp_new = rsp_kind_s1 == VDL_GRANT_NEW;
+  wire rsp_resend = rsp_kind_s1 == VDL_GRANT_RETX;
+  wire [VDL_PSN_W-1:0] new_psn = rsp_res_s1[VDL_R_NEW_PSN_LSB+:VDL_PSN_W];
+  wire [VDL_TS_W-1:0] new_ts = rsp_res_s1[VDL_R_NEW_TS_LSB+:VDL_TS_W];
+  wire [VDL_MSN_W-1:0] new_msn = rsp_res_s1[VDL_R_NEW_MSN_LSB+:VDL_MSN_W];
+  wire [VDL_MSN_W-1:0] new_sr_msn = rsp_res_s1[VDL_R_NEW_SR_MSN_LSB+:VDL_MSN_W];
+  wire send_now = rsp_valid_s1 && rsp_ok_s1 && (rsp_new || rsp_resend);
+  wire [VDL_PSN_W-1:0] packet_psn = rsp_resend ? row_psn : new_psn;
+  wire [VDL_MSN_W-1:0] packet_msn = rsp_resend ? row_msn : row_sr ? new_sr_msn : new_msn;
+  wire [VDL_TS_W-1:0] packet_ts = rsp_resend ? rsp_now_s1 : new_ts;
+  wire [VDL_CHARGE_W-1:0] packet_bytes = {{(VDL_CHARGE_W - VDL_DMA_LEN_W) {1'b0}}, row_pay_len} +
+      FRAME_EXTRA;
+
+  // Payload read queue
+  wire pl_out_valid;
+  wire pl_pop;
+  wire [PL_W-1:0] pl_out_data;
+  /* verilator lint_off UNUSEDSIGNAL */  // room is reserved before the op, see the credits
+  wire pl_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire pl_push = send_now && row_segs != 2'd0;
+
+  vdl_fifo #(
+      .WIDTH (PL_W),
+      .DEPTH (QUEUE_DEPTH),
+      .ADDR_W(QUEUE_ADDR_W)
+  ) u_pl_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pl_push),
+      .in_ready (pl_in_ready),
+      .in_data  ({rsp_qpn_s1, row_pa1, row_pay_len - row_seg0, row_pa0, row_seg0, row_segs}),
+      .out_valid(pl_out_valid),
+      .out_ready(pl_pop),
+      .out_data (pl_out_data),
+      .count    (pl_fill)
+  );
+
+  // One read per physical segment; bits 5:0 of the tag carry the start offset in the beat.
+  reg second_segment;
+  wire [VDL_SEG_COUNT_W-1:0] pl_segs = pl_out_data[VDL_SEG_COUNT_W-1:0];
+  wire [VDL_DMA_LEN_W-1:0] pl_len0 = pl_out_data[VDL_SEG_COUNT_W+:VDL_DMA_LEN_W];
+  wire [VDL_ADDR_W-1:0] pl_pa0 = pl_out_data[VDL_SEG_COUNT_W+VDL_DMA_LEN_W+:VDL_ADDR_W];
+  wire [VDL_DMA_LEN_W-1:0] pl_len1 =
+      pl_out_data[VDL_SEG_COUNT_W+VDL_DMA_LEN_W+VDL_ADDR_W+:VDL_DMA_LEN_W];
+  wire [VDL_ADDR_W-1:0] pl_pa1 =
+      pl_out_data[VDL_SEG_COUNT_W+2*VDL_DMA_LEN_W+VDL_ADDR_W+:VDL_ADDR_W];
+  wire [VDL_QPN_W-1:0] pl_qpn = pl_out_data[PL_W-1-:VDL_QPN_W];
+  wire pl_take = pl_out_valid && dma_sq_pl_ready;
+  wire pl_final = second_segment || pl_segs == 2'd1;
+
+  assign sq_dma_pl_valid = pl_out_valid;
+  assign sq_dma_pl_addr = second_segment ? pl_pa1 : pl_pa0;
+  assign sq_dma_pl_len = second_segment ? pl_len1 : pl_len0;
+  assign sq_dma_pl_qpn = pl_qpn;
+  assign sq_dma_pl_tag = {{(VDL_TAG_W - 6) {1'b0}}, sq_dma_pl_addr[5:0]};
+  assign pl_pop = pl_take && pl_final;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_segment <= 1'b0;
+    end else if (pl_take) begin
+      second_segment <= !pl_final;
+    end
+  end
+
+  // Descriptor queue
+  /* verilator lint_off UNUSEDSIGNAL */  // room is reserved before the op, see the credits
+  wire desc_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [DESC_W-1:0] desc_out_data;
+  wire [VDL_FLAGS_W-1:0] desc_flags = row_flags;
+
+  vdl_fifo #(
+      .WIDTH (DESC_W),
+      .DEPTH (QUEUE_DEPTH),
+      .ADDR_W(QUEUE_ADDR_W)
+  ) u_desc_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(send_now),
+      .in_ready(desc_in_ready),
+      .in_data({
+        rsp_qpn_s1,
+        row_opcode,
+        desc_flags,
+        packet_psn,
+        packet_msn,
+        row_offset,
+        row_msg_len,
+        row_raddr,
+        row_rkey,
+        row_imm,
+        packet_ts,
+        row_sink,
+        row_sink_key,
+        row_pay_len,
+        row_segs,
+        row_seg0,
+        row_class
+      }),
+      .out_valid(sq_txb_desc_valid),
+      .out_ready(txb_sq_desc_ready),
+      .out_data(desc_out_data),
+      .count(desc_fill)
+  );
+
+  assign {sq_txb_desc_qpn, sq_txb_desc_opcode, sq_txb_desc_flags, sq_txb_desc_psn,
+          sq_txb_desc_msn, sq_txb_desc_offset, sq_txb_desc_msg_len, sq_txb_desc_raddr,
+          sq_txb_desc_rkey, sq_txb_desc_imm, sq_txb_desc_ts, sq_txb_desc_sink_addr,
+          sq_txb_desc_sink_key, sq_txb_desc_pay_len, sq_txb_desc_seg_count,
+          sq_txb_desc_seg0_len, sq_txb_desc_class} = desc_out_data;
+
+  // Results for the state loop
+  /* verilator lint_off UNUSEDSIGNAL */  // room is reserved before the op, see the credits
+  wire issued_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ISSUED_W-1:0] issued_out_data;
+
+  vdl_fifo #(
+      .WIDTH (ISSUED_W),
+      .DEPTH (QUEUE_DEPTH),
+      .ADDR_W(QUEUE_ADDR_W)
+  ) u_issued_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rsp_valid_s1 && rsp_new),
+      .in_ready (issued_in_ready),
+      .in_data  ({rsp_qpn_s1, rsp_ok_s1, row_last, row[SQ_PR_READ]}),
+      .out_valid(issued_valid),
+      .out_ready(issued_ready),
+      .out_data (issued_out_data),
+      .count    (issued_fill)
+  );
+
+  assign {issued_qpn, issued_ok, issued_last, issued_read} = issued_out_data;
+
+  // Charge, timer, message table and retransmission result
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_sched_charge_valid <= 1'b0;
+      sq_sched_charge_qpn <= {VDL_QPN_W{1'b0}};
+      sq_sched_charge_class <= {VDL_CLASS_W{1'b0}};
+      sq_sched_charge_bytes <= {VDL_CHARGE_W{1'b0}};
+      sq_tmr_arm_valid <= 1'b0;
+      sq_tmr_arm_qpn <= {VDL_QPN_W{1'b0}};
+      msg_wr_valid <= 1'b0;
+      msg_wr_qpn <= {VDL_QPN_W{1'b0}};
+      msg_wr_data <= {SQ_MT_W{1'b0}};
+      resent_valid <= 1'b0;
+      resent_qpn <= {VDL_QPN_W{1'b0}};
+    end else begin
+      sq_sched_charge_valid <= rsp_valid_s1;
+      sq_sched_charge_qpn <= rsp_qpn_s1;
+      sq_sched_charge_class <= row_class;
+      sq_sched_charge_bytes <= send_now ? packet_bytes : {VDL_CHARGE_W{1'b0}};
+      sq_tmr_arm_valid <= send_now;
+      sq_tmr_arm_qpn <= rsp_qpn_s1;
+      msg_wr_valid <= send_now && rsp_new && row_start;
+      msg_wr_qpn <= rsp_qpn_s1;
+      msg_wr_data <= {
+        packet_msn, row_msg_len, row_wop, new_psn + row_npkts - 1'b1, new_psn, row_index, 1'b1
+      };
+      resent_valid <= rsp_valid_s1 && rsp_resend;
+      resent_qpn <= rsp_qpn_s1;
+    end
+  end
+
+  // Prepared bits
+  // The scheduler sees a QP's bits change in the same cycle as the charge of its grant, so it
+  // never grants a packet that has already left. Other changes wait in a pending vector.
+  reg [VDL_NUM_QP-1:0] new_vec;
+  reg [VDL_NUM_QP-1:0] retx_vec;
+  reg [VDL_NUM_QP-1:0] pending_vec;
+  wire pending_found;
+  wire [VDL_QPN_W-1:0] pending_qpn;
+  wire consume_new = rsp_valid_s1 && rsp_new && rsp_ok_s1;
+  wire consume_retx = rsp_valid_s1 && rsp_resend;
+  wire pending_send = pending_found && !rsp_valid_s1;
+
+  vdl_pri_enc #(
+      .N    (VDL_NUM_QP),
+      .IDX_W(VDL_QPN_W)
+  ) u_pending_enc (
+      .vec  (pending_vec),
+      .found(pending_found),
+      .index(pending_qpn)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      new_vec <= {VDL_NUM_QP{1'b0}};
+      retx_vec <= {VDL_NUM_QP{1'b0}};
+      pending_vec <= {VDL_NUM_QP{1'b0}};
+      sq_sched_prep_valid <= 1'b0;
+      sq_sched_prep_qpn <= {VDL_QPN_W{1'b0}};
+      sq_sched_prep_new <= 1'b0;
+      sq_sched_prep_retx <= 1'b0;
+      sq_sched_prep_rdresp <= 1'b0;
+    end else begin
+      if (rsp_valid_s1) pending_vec[rsp_qpn_s1] <= 1'b0;
+      if (pending_send) pending_vec[pending_qpn] <= 1'b0;
+      if (consume_new) new_vec[rsp_qpn_s1] <= 1'b0;
+      if (consume_retx) retx_vec[rsp_qpn_s1] <= 1'b0;
+      if (offer_new_valid) begin
+        new_vec[offer_new_qpn] <= 1'b1;
+        pending_vec[offer_new_qpn] <= 1'b1;
+      end
+      if (offer_retx_valid) begin
+        retx_vec[offer_retx_qpn] <= 1'b1;
+        pending_vec[offer_retx_qpn] <= 1'b1;
+      end
+      if (drop_valid) begin
+        retx_vec[drop_qpn] <= 1'b0;
+        pending_vec[drop_qpn] <= 1'b1;
+      end
+      if (clear_valid) begin
+        new_vec[clear_qpn] <= 1'b0;
+        retx_vec[clear_qpn] <= 1'b0;
+        pending_vec[clear_qpn] <= 1'b1;
+      end
+      sq_sched_prep_valid  <= rsp_valid_s1 || pending_found;
+      sq_sched_prep_rdresp <= 1'b0;
+      if (rsp_valid_s1) begin
+        sq_sched_prep_qpn  <= rsp_qpn_s1;
+        sq_sched_prep_new  <= new_vec[rsp_qpn_s1] && !consume_new;
+        sq_sched_prep_retx <= retx_vec[rsp_qpn_s1] && !consume_retx;
+      end else begin
+        sq_sched_prep_qpn  <= pending_qpn;
+        sq_sched_prep_new  <= new_vec[pending_qpn];
+        sq_sched_prep_retx <= retx_vec[pending_qpn];
+      end
+    end
+  end
+
+  // Grants in flight
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_vec <= {VDL_NUM_QP{1'b0}};
+    end else begin
+      if (rsp_valid_s1) busy_vec[rsp_qpn_s1] <= 1'b0;
+      if (grant_valid) busy_vec[grant_qpn] <= 1'b1;
+    end
+  end
+
+endmodule

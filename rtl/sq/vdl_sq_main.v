@@ -1,0 +1,558 @@
+// Per-QP send queue state and the event loop that advances it.
+// Every event for a QP (configuration, doorbell, fetched WQEs, finished translation, issued
+// packet, freed message slot, error kick) makes one read-modify-write pass over the QP's state
+// word. In the same pass we decide whether to fetch more WQEs and whether to prepare the next
+// packet, and an errored QP that has nothing left in flight asks the completion side to flush.
+module vdl_sq_main (
+    clk,
+    rst_n,
+    sweep_active,
+    sweep_qpn,
+    cfg_valid,
+    cfg_qpn,
+    cfg_sq,
+    cfg_basic,
+    cfg_log,
+    cfg_mtu,
+    issued_valid,
+    issued_ready,
+    issued_qpn,
+    issued_ok,
+    issued_last,
+    issued_read,
+    prepared_valid,
+    prepared_ready,
+    prepared_qpn,
+    prepared_ok,
+    fetched_valid,
+    fetched_ready,
+    fetched_qpn,
+    fetched_count,
+    fetched_err,
+    credit_valid,
+    credit_ready,
+    credit_qpn,
+    credit_index,
+    db_valid,
+    db_ready,
+    db_qpn,
+    db_pi,
+    kick_set_valid,
+    kick_set_qpn,
+    error_vec,
+    busy_vec,
+    fetch_room,
+    prep_room,
+    flush_room,
+    fetch_valid,
+    fetch_qpn,
+    fetch_index,
+    fetch_count,
+    prep_valid,
+    prep_qpn,
+    prep_index,
+    prep_offset,
+    prep_mtu,
+    flush_valid,
+    flush_qpn,
+    flush_pi,
+    offer_valid,
+    offer_qpn
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // the shared definitions cover every unit
+  `include "vdl_params.vh"
+  `include "vdl_wire.vh"
+  `include "vdl_regs.vh"
+  `include "vdl_host_fmt.vh"
+  `include "vdl_ctx.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam IDX_W = VDL_WQE_IDX_W;
+  localparam FETCH_COUNT_W = 3;
+
+  // State word fields
+  localparam ST_VALID = 0;
+  localparam ST_LOG_LSB = 1;
+  localparam ST_MTU_LSB = ST_LOG_LSB + VDL_RING_LOG_W;
+  localparam ST_PI_LSB = ST_MTU_LSB + VDL_MTU_W;
+  localparam ST_FETCH_LSB = ST_PI_LSB + IDX_W;
+  localparam ST_FETCHED_LSB = ST_FETCH_LSB + IDX_W;
+  localparam ST_SEG_LSB = ST_FETCHED_LSB + IDX_W;
+  localparam ST_CMPL_LSB = ST_SEG_LSB + IDX_W;
+  localparam ST_OFFSET_LSB = ST_CMPL_LSB + IDX_W;
+  localparam ST_PREP_LSB = ST_OFFSET_LSB + VDL_LEN_W;
+  localparam PREP_W = 2;
+  localparam ST_W = ST_PREP_LSB + PREP_W;
+
+  // Preparation states
+  localparam [PREP_W-1:0] PREP_IDLE = 2'd0;
+  localparam [PREP_W-1:0] PREP_XLATE = 2'd1;
+  localparam [PREP_W-1:0] PREP_READY = 2'd2;
+  localparam [PREP_W-1:0] PREP_FAILED = 2'd3;
+
+  // Events
+  localparam EV_W = 3;
+  localparam [EV_W-1:0] EV_CFG = 3'd0;
+  localparam [EV_W-1:0] EV_ISSUED = 3'd1;
+  localparam [EV_W-1:0] EV_PREPARED = 3'd2;
+  localparam [EV_W-1:0] EV_FETCHED = 3'd3;
+  localparam [EV_W-1:0] EV_CREDIT = 3'd4;
+  localparam [EV_W-1:0] EV_DOORBELL = 3'd5;
+  localparam [EV_W-1:0] EV_KICK = 3'd6;
+  localparam [EV_W-1:0] EV_SWEEP = 3'd7;
+
+  localparam ARG_W = IDX_W;
+  localparam ARG_MTU_LSB = 8;
+  localparam [IDX_W:0] STORE_DEPTH = 4;
+  localparam [IDX_W:0] MSG_SLOTS = 16;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Init sweep
+  input wire sweep_active;
+  input wire [VDL_QPN_W-1:0] sweep_qpn;
+
+  // Configuration
+  input wire cfg_valid;
+  input wire [VDL_QPN_W-1:0] cfg_qpn;
+  input wire cfg_sq;
+  input wire cfg_basic;
+  input wire [VDL_RING_LOG_W-1:0] cfg_log;
+  input wire [VDL_MTU_W-1:0] cfg_mtu;
+
+  // Issued packets
+  input wire issued_valid;
+  output wire issued_ready;
+  input wire [VDL_QPN_W-1:0] issued_qpn;
+  input wire issued_ok;
+  input wire issued_last;
+  input wire issued_read;
+
+  // Finished translations
+  input wire prepared_valid;
+  output wire prepared_ready;
+  input wire [VDL_QPN_W-1:0] prepared_qpn;
+  input wire prepared_ok;
+
+  // Fetched WQEs
+  input wire fetched_valid;
+  output wire fetched_ready;
+  input wire [VDL_QPN_W-1:0] fetched_qpn;
+  input wire [FETCH_COUNT_W-1:0] fetched_count;
+  input wire fetched_err;
+
+  // Freed message slots
+  input wire credit_valid;
+  output wire credit_ready;
+  input wire [VDL_QPN_W-1:0] credit_qpn;
+  input wire [IDX_W-1:0] credit_index;
+
+  // Doorbells
+  input wire db_valid;
+  output wire db_ready;
+  input wire [VDL_QPN_W-1:0] db_qpn;
+  input wire [IDX_W-1:0] db_pi;
+
+  // Error kicks
+  input wire kick_set_valid;
+  input wire [VDL_QPN_W-1:0] kick_set_qpn;
+  input wire [VDL_NUM_QP-1:0] error_vec;
+  input wire [VDL_NUM_QP-1:0] busy_vec;
+
+  // Room in the output queues
+  input wire fetch_room;
+  input wire prep_room;
+  input wire flush_room;
+
+  // Fetch requests
+  output reg fetch_valid;
+  output reg [VDL_QPN_W-1:0] fetch_qpn;
+  output reg [IDX_W-1:0] fetch_index;
+  output reg [FETCH_COUNT_W-1:0] fetch_count;
+
+  // Preparation requests
+  output reg prep_valid;
+  output reg [VDL_QPN_W-1:0] prep_qpn;
+  output reg [IDX_W-1:0] prep_index;
+  output reg [VDL_LEN_W-1:0] prep_offset;
+  output reg [VDL_MTU_W-1:0] prep_mtu;
+
+  // Flush requests
+  output reg flush_valid;
+  output reg [VDL_QPN_W-1:0] flush_qpn;
+  output reg [IDX_W-1:0] flush_pi;
+
+  // Packets ready to offer
+  output reg offer_valid;
+  output reg [VDL_QPN_W-1:0] offer_qpn;
+
+  // Kick vector
+  reg [VDL_NUM_QP-1:0] kick_vec;
+  wire kick_found;
+  wire [VDL_QPN_W-1:0] kick_qpn;
+
+  vdl_pri_enc #(
+      .N    (VDL_NUM_QP),
+      .IDX_W(VDL_QPN_W)
+  ) u_kick_enc (
+      .vec  (kick_vec),
+      .found(kick_found),
+      .index(kick_qpn)
+  );
+
+  // Event selection
+  reg event_valid_s0;
+  reg [EV_W-1:0] event_kind_s0;
+  reg [VDL_QPN_W-1:0] event_qpn_s0;
+  reg [ARG_W-1:0] event_arg_s0;
+  reg [2:0] event_flags_s0;
+  wire take_issued;
+  wire take_prepared;
+  wire take_fetched;
+  wire take_credit;
+  wire take_db;
+  wire take_kick;
+  wire work_open;
+  wire retry;
+
+  assign work_open = !sweep_active && !cfg_valid;
+  assign take_issued = work_open && issued_valid;
+  assign take_prepared = work_open && !issued_valid && prepared_valid;
+  assign take_fetched = work_open && !issued_valid && !prepared_valid && fetched_valid;
+  assign take_credit = work_open && !issued_valid && !prepared_valid && !fetched_valid &&
+      credit_valid;
+  assign take_db = work_open && !issued_valid && !prepared_valid && !fetched_valid &&
+      !credit_valid && db_valid;
+  assign take_kick = work_open && !issued_valid && !prepared_valid && !fetched_valid &&
+      !credit_valid && !db_valid && kick_found && fetch_room && prep_room && flush_room;
+
+  assign issued_ready = take_issued;
+  assign prepared_ready = take_prepared;
+  assign fetched_ready = take_fetched;
+  assign credit_ready = take_credit;
+  assign db_ready = take_db;
+
+  always @(*) begin
+    event_valid_s0 = 1'b1;
+    event_kind_s0  = EV_KICK;
+    event_qpn_s0   = kick_qpn;
+    event_arg_s0   = {ARG_W{1'b0}};
+    event_flags_s0 = 3'b000;
+    if (sweep_active) begin
+      event_kind_s0 = EV_SWEEP;
+      event_qpn_s0  = sweep_qpn;
+    end else if (cfg_valid) begin
+      event_kind_s0 = EV_CFG;
+      event_qpn_s0 = cfg_qpn;
+      event_arg_s0[VDL_RING_LOG_W-1:0] = cfg_log;
+      event_arg_s0[ARG_MTU_LSB+:VDL_MTU_W] = cfg_mtu;
+      event_flags_s0 = {1'b0, cfg_basic, cfg_sq};
+    end else if (take_issued) begin
+      event_kind_s0  = EV_ISSUED;
+      event_qpn_s0   = issued_qpn;
+      event_flags_s0 = {issued_read, issued_last, issued_ok};
+    end else if (take_prepared) begin
+      event_kind_s0  = EV_PREPARED;
+      event_qpn_s0   = prepared_qpn;
+      event_flags_s0 = {2'b00, prepared_ok};
+    end else if (take_fetched) begin
+      event_kind_s0 = EV_FETCHED;
+      event_qpn_s0 = fetched_qpn;
+      event_arg_s0[FETCH_COUNT_W-1:0] = fetched_count;
+      event_flags_s0 = {2'b00, fetched_err};
+    end else if (take_credit) begin
+      event_kind_s0 = EV_CREDIT;
+      event_qpn_s0 = credit_qpn;
+      event_arg_s0[IDX_W-1:0] = credit_index;
+    end else if (take_db) begin
+      event_kind_s0 = EV_DOORBELL;
+      event_qpn_s0 = db_qpn;
+      event_arg_s0[IDX_W-1:0] = db_pi;
+    end else begin
+      event_valid_s0 = take_kick;
+    end
+  end
+
+  // State RAM
+  wire [ST_W-1:0] state_rd_data;
+  reg state_wr_en;
+  reg [VDL_QPN_W-1:0] state_wr_addr;
+  reg [ST_W-1:0] state_wr_data;
+
+  vdl_ram_1r1w #(
+      .WIDTH (ST_W),
+      .DEPTH (VDL_NUM_QP),
+      .ADDR_W(VDL_QPN_W)
+  ) u_state (
+      .clk    (clk),
+      .wr_en  (state_wr_en),
+      .wr_addr(state_wr_addr),
+      .wr_data(state_wr_data),
+      .rd_en  (event_valid_s0),
+      .rd_addr(event_qpn_s0),
+      .rd_data(state_rd_data)
+  );
+
+  // Pipeline registers
+  reg event_valid_s1;
+  reg [EV_W-1:0] event_kind_s1;
+  reg [VDL_QPN_W-1:0] event_qpn_s1;
+  reg [ARG_W-1:0] event_arg_s1;
+  reg [2:0] event_flags_s1;
+  reg event_valid_s2;
+  reg [EV_W-1:0] event_kind_s2;
+  reg [VDL_QPN_W-1:0] event_qpn_s2;
+  reg [ARG_W-1:0] event_arg_s2;
+  reg [2:0] event_flags_s2;
+  reg [ST_W-1:0] state_s2;
+  reg written_valid_s3;
+  reg [VDL_QPN_W-1:0] written_qpn_s3;
+  reg [ST_W-1:0] written_state_s3;
+  reg [ST_W-1:0] next_state_s2;
+  reg [ST_W-1:0] state_fwd_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_valid_s1 <= 1'b0;
+      event_kind_s1 <= EV_KICK;
+      event_qpn_s1 <= {VDL_QPN_W{1'b0}};
+      event_arg_s1 <= {ARG_W{1'b0}};
+      event_flags_s1 <= 3'b000;
+      event_valid_s2 <= 1'b0;
+      event_kind_s2 <= EV_KICK;
+      event_qpn_s2 <= {VDL_QPN_W{1'b0}};
+      event_arg_s2 <= {ARG_W{1'b0}};
+      event_flags_s2 <= 3'b000;
+      state_s2 <= {ST_W{1'b0}};
+      written_valid_s3 <= 1'b0;
+      written_qpn_s3 <= {VDL_QPN_W{1'b0}};
+      written_state_s3 <= {ST_W{1'b0}};
+    end else begin
+      event_valid_s1 <= event_valid_s0;
+      event_kind_s1 <= event_kind_s0;
+      event_qpn_s1 <= event_qpn_s0;
+      event_arg_s1 <= event_arg_s0;
+      event_flags_s1 <= event_flags_s0;
+      event_valid_s2 <= event_valid_s1;
+      event_kind_s2 <= event_kind_s1;
+      event_qpn_s2 <= event_qpn_s1;
+      event_arg_s2 <= event_arg_s1;
+      event_flags_s2 <= event_flags_s1;
+      state_s2 <= state_fwd_s1;
+      written_valid_s3 <= state_wr_en;
+      written_qpn_s3 <= state_wr_addr;
+      written_state_s3 <= state_wr_data;
+    end
+  end
+
+  // Forwarding
+  // The RAM returns the old word when it is written in the cycle it is read, so a pass reading
+  // the QP that the previous pass wrote takes the written copy instead.
+  always @(*) begin
+    if (event_valid_s2 && event_qpn_s2 == event_qpn_s1) state_fwd_s1 = next_state_s2;
+    else if (written_valid_s3 && written_qpn_s3 == event_qpn_s1) state_fwd_s1 = written_state_s3;
+    else state_fwd_s1 = state_rd_data;
+  end
+
+  // Fields of the pass
+  wire entry_valid = state_s2[ST_VALID];
+  wire [VDL_RING_LOG_W-1:0] entry_log = state_s2[ST_LOG_LSB+:VDL_RING_LOG_W];
+  wire [VDL_MTU_W-1:0] entry_mtu = state_s2[ST_MTU_LSB+:VDL_MTU_W];
+  wire [IDX_W-1:0] entry_pi = state_s2[ST_PI_LSB+:IDX_W];
+  wire [IDX_W-1:0] entry_fetch = state_s2[ST_FETCH_LSB+:IDX_W];
+  wire [IDX_W-1:0] entry_fetched = state_s2[ST_FETCHED_LSB+:IDX_W];
+  wire [IDX_W-1:0] entry_seg = state_s2[ST_SEG_LSB+:IDX_W];
+  wire [IDX_W-1:0] entry_cmpl = state_s2[ST_CMPL_LSB+:IDX_W];
+  wire [VDL_LEN_W-1:0] entry_offset = state_s2[ST_OFFSET_LSB+:VDL_LEN_W];
+  wire [PREP_W-1:0] entry_prep = state_s2[ST_PREP_LSB+:PREP_W];
+
+  // A READ request that is not the last one always asks for 16 responses.
+  wire [3:0] mtu_shift = 4'd8 + {1'b0, entry_mtu};
+  wire [VDL_LEN_W-1:0] mtu_bytes = {{(VDL_LEN_W - 1) {1'b0}}, 1'b1} << mtu_shift;
+  wire [VDL_LEN_W-1:0] advance = event_flags_s2[2] ? mtu_bytes << 4 : mtu_bytes;
+
+  // Apply the event
+  reg new_valid;
+  reg [VDL_RING_LOG_W-1:0] new_log;
+  reg [VDL_MTU_W-1:0] new_mtu;
+  reg [IDX_W-1:0] new_pi;
+  reg [IDX_W-1:0] new_fetched;
+  reg [IDX_W-1:0] new_seg;
+  reg [IDX_W-1:0] new_cmpl;
+  reg [VDL_LEN_W-1:0] new_offset;
+  reg [PREP_W-1:0] new_prep;
+  reg base_fetch_reset;
+
+  always @(*) begin
+    new_valid = entry_valid;
+    new_log = entry_log;
+    new_mtu = entry_mtu;
+    new_pi = entry_pi;
+    new_fetched = entry_fetched;
+    new_seg = entry_seg;
+    new_cmpl = entry_cmpl;
+    new_offset = entry_offset;
+    new_prep = entry_prep;
+    base_fetch_reset = 1'b0;
+    case (event_kind_s2)
+      EV_SWEEP: begin
+        new_valid = 1'b0;
+        base_fetch_reset = 1'b1;
+        new_log = {VDL_RING_LOG_W{1'b0}};
+        new_mtu = VDL_MTU_256;
+      end
+      EV_CFG: begin
+        if (event_flags_s2[0]) begin
+          new_valid = 1'b1;
+          new_log = event_arg_s2[VDL_RING_LOG_W-1:0];
+          base_fetch_reset = 1'b1;
+        end
+        if (event_flags_s2[1]) new_mtu = event_arg_s2[ARG_MTU_LSB+:VDL_MTU_W];
+      end
+      EV_ISSUED: begin
+        if (event_flags_s2[0]) begin
+          new_prep = PREP_IDLE;
+          if (event_flags_s2[1]) begin
+            new_seg = entry_seg + 1'b1;
+            new_offset = {VDL_LEN_W{1'b0}};
+          end else begin
+            new_offset = entry_offset + advance;
+          end
+        end
+      end
+      EV_PREPARED: begin
+        if (entry_prep == PREP_XLATE) new_prep = event_flags_s2[0] ? PREP_READY : PREP_FAILED;
+      end
+      EV_FETCHED: begin
+        new_fetched = entry_fetched + {{(IDX_W - FETCH_COUNT_W) {1'b0}}, event_arg_s2[FETCH_COUNT_W-1:0]};
+        if (event_flags_s2[0]) new_prep = PREP_FAILED;
+      end
+      EV_CREDIT: new_cmpl = event_arg_s2[IDX_W-1:0];
+      EV_DOORBELL: if (entry_valid) new_pi = event_arg_s2[IDX_W-1:0];
+      default: ;
+    endcase
+    if (base_fetch_reset) begin
+      new_pi = {IDX_W{1'b0}};
+      new_fetched = {IDX_W{1'b0}};
+      new_seg = {IDX_W{1'b0}};
+      new_cmpl = {IDX_W{1'b0}};
+      new_offset = {VDL_LEN_W{1'b0}};
+      new_prep = PREP_IDLE;
+    end
+  end
+
+  // Fetch decision
+  // The count is the smallest of the posted WQEs, the free store entries and the entries left
+  // before the ring end, because one read never wraps the ring.
+  wire [IDX_W-1:0] fetch_base = base_fetch_reset ? {IDX_W{1'b0}} : entry_fetch;
+  wire [IDX_W-1:0] posted = new_pi - fetch_base;
+  wire [IDX_W-1:0] held = fetch_base - new_seg;
+  wire [IDX_W:0] ring_size = {{IDX_W{1'b0}}, 1'b1} << new_log;
+  wire [IDX_W:0] ring_mask = ring_size - 1'b1;
+  wire [IDX_W:0] ring_left = ring_size - ({1'b0, fetch_base} & ring_mask);
+  wire [IDX_W:0] store_free = STORE_DEPTH - {1'b0, held};
+  wire error_now = error_vec[event_qpn_s2];
+  reg [FETCH_COUNT_W-1:0] fetch_amount;
+  wire fetch_go;
+
+  always @(*) begin
+    fetch_amount = 3'd4;
+    if (store_free < {{(IDX_W - 2) {1'b0}}, 3'd4}) fetch_amount = store_free[FETCH_COUNT_W-1:0];
+    if ({1'b0, posted} < {{(IDX_W - 2) {1'b0}}, fetch_amount})
+      fetch_amount = posted[FETCH_COUNT_W-1:0];
+    if (ring_left < {{(IDX_W - 2) {1'b0}}, fetch_amount})
+      fetch_amount = ring_left[FETCH_COUNT_W-1:0];
+  end
+
+  wire fetch_want = event_valid_s2 && new_valid && !error_now && new_prep != PREP_FAILED &&
+      posted != {IDX_W{1'b0}} && held < STORE_DEPTH[IDX_W-1:0];
+
+  assign fetch_go = fetch_want && fetch_room;
+
+  // Preparation decision
+  wire [IDX_W-1:0] open_messages = new_seg - new_cmpl;
+  wire message_slot = new_offset != {VDL_LEN_W{1'b0}} || open_messages < MSG_SLOTS[IDX_W-1:0];
+  wire prep_want = event_valid_s2 && new_valid && !error_now && new_prep == PREP_IDLE &&
+      new_seg != new_fetched && message_slot;
+  wire prep_go = prep_want && prep_room;
+
+  // Flush once nothing is in flight
+  wire quiet = fetch_base == new_fetched && new_prep != PREP_XLATE && !busy_vec[event_qpn_s2];
+  wire flush_want = event_valid_s2 && new_valid && error_now && quiet;
+  wire flush_go = flush_want && flush_room;
+
+  // A full output queue must not stall the loop, because the events that drain it pass
+  // through here. The QP is kicked instead and tries again once there is room.
+  assign retry = fetch_want && !fetch_room || prep_want && !prep_room || flush_want && !flush_room;
+
+  // Kicks taken and retried
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kick_vec <= {VDL_NUM_QP{1'b0}};
+    end else begin
+      if (take_kick) kick_vec[kick_qpn] <= 1'b0;
+      if (retry) kick_vec[event_qpn_s2] <= 1'b1;
+      if (kick_set_valid) kick_vec[kick_set_qpn] <= 1'b1;
+    end
+  end
+
+  always @(*) begin
+    next_state_s2 = {ST_W{1'b0}};
+    next_state_s2[ST_VALID] = new_valid;
+    next_state_s2[ST_LOG_LSB+:VDL_RING_LOG_W] = new_log;
+    next_state_s2[ST_MTU_LSB+:VDL_MTU_W] = new_mtu;
+    next_state_s2[ST_PI_LSB+:IDX_W] = new_pi;
+    next_state_s2[ST_FETCH_LSB+:IDX_W] = fetch_go ?
+        fetch_base + {{(IDX_W - FETCH_COUNT_W) {1'b0}}, fetch_amount} : fetch_base;
+    next_state_s2[ST_FETCHED_LSB+:IDX_W] = new_fetched;
+    next_state_s2[ST_SEG_LSB+:IDX_W] = new_seg;
+    next_state_s2[ST_CMPL_LSB+:IDX_W] = new_cmpl;
+    next_state_s2[ST_OFFSET_LSB+:VDL_LEN_W] = new_offset;
+    next_state_s2[ST_PREP_LSB+:PREP_W] = prep_go ? PREP_XLATE : new_prep;
+  end
+
+  always @(*) begin
+    state_wr_en   = event_valid_s2;
+    state_wr_addr = event_qpn_s2;
+    state_wr_data = next_state_s2;
+  end
+
+  // Outputs
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_valid <= 1'b0;
+      fetch_qpn <= {VDL_QPN_W{1'b0}};
+      fetch_index <= {IDX_W{1'b0}};
+      fetch_count <= {FETCH_COUNT_W{1'b0}};
+      prep_valid <= 1'b0;
+      prep_qpn <= {VDL_QPN_W{1'b0}};
+      prep_index <= {IDX_W{1'b0}};
+      prep_offset <= {VDL_LEN_W{1'b0}};
+      prep_mtu <= {VDL_MTU_W{1'b0}};
+      flush_valid <= 1'b0;
+      flush_qpn <= {VDL_QPN_W{1'b0}};
+      flush_pi <= {IDX_W{1'b0}};
+      offer_valid <= 1'b0;
+      offer_qpn <= {VDL_QPN_W{1'b0}};
+    end else begin
+      fetch_valid <= fetch_go;
+      fetch_qpn <= event_qpn_s2;
+      fetch_index <= fetch_base;
+      fetch_count <= fetch_amount;
+      prep_valid <= prep_go;
+      prep_qpn <= event_qpn_s2;
+      prep_index <= new_seg;
+      prep_offset <= new_offset;
+      prep_mtu <= new_mtu;
+      flush_valid <= flush_go;
+      flush_qpn <= event_qpn_s2;
+      flush_pi <= new_pi;
+      offer_valid <= event_valid_s2 && event_kind_s2 == EV_PREPARED &&
+          entry_prep == PREP_XLATE && event_flags_s2[0];
+      offer_qpn <= event_qpn_s2;
+    end
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/sva/vdl_sched_sva.sv

@@ -1,0 +1,2 @@
+rtl/sva/vdl_sq_sva.sv
+rtl/sva/vdl_sq_queues_sva.sv

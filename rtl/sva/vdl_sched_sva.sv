@@ -1,0 +1,95 @@
+// Checker for vdl_sched
+/* verilator lint_off SYNCASYNCNET */  // rst_n is sampled here only to disable the assertions
+module vdl_sched_sva (
+    input logic          clk,
+    input logic          rst_n,
+    input logic          enable,
+    input logic          sched_sq_grant_valid,
+    input logic          sched_loss_ack_grant,
+    input logic          loss_sched_ack_req,
+    input logic          grant_any,
+    input logic [   9:0] grant_qpn,
+    input logic [1023:0] held_vec,
+    input logic [1023:0] pacer_vec,
+    input logic [   3:0] outstanding,
+    input logic          charge_valid,
+    input logic          release_valid,
+    input logic [   9:0] release_qpn
+);
+
+  // Reset
+  logic reset_applied;
+
+  initial reset_applied = 1'b0;
+
+  always @(negedge rst_n or posedge clk) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n && reset_applied |-> !sched_sq_grant_valid &&
+      !sched_loss_ack_grant);
+
+  a_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {sched_sq_grant_valid, sched_loss_ack_grant}
+  ));
+
+  // Cadence and gating
+  a_one_decision_per_two_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_sq_grant_valid || sched_loss_ack_grant |=> !sched_sq_grant_valid &&
+      !sched_loss_ack_grant);
+
+  a_one_kind_per_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(sched_sq_grant_valid && sched_loss_ack_grant));
+
+  a_grant_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_any |-> enable);
+
+  a_ack_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_loss_ack_grant |-> $past(
+      loss_sched_ack_req
+  ) && $past(
+      enable
+  ));
+
+  // Eligibility at the decision
+  a_grant_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_any |-> !held_vec[grant_qpn]);
+
+  // A pacer bit drops only on a charge, which only a held QP can get, so the bit seen by the
+  // search still holds at the decision. The state bit may drop in between, which the context
+  // then refuses.
+  a_grant_paced :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_any |-> pacer_vec[grant_qpn]);
+
+  a_outstanding_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 4'd8);
+
+  // Every charge releases its QP through the pacer three cycles later
+  a_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> held_vec[release_qpn]);
+
+  a_release_follows_charge :
+  assert property (@(posedge clk) disable iff (!rst_n) charge_valid |-> ##3 release_valid);
+
+endmodule
+
+bind vdl_sched vdl_sched_sva u_vdl_sched_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .enable(enable),
+    .sched_sq_grant_valid(sched_sq_grant_valid),
+    .sched_loss_ack_grant(sched_loss_ack_grant),
+    .loss_sched_ack_req(loss_sched_ack_req),
+    .grant_any(grant_any),
+    .grant_qpn(grant_qpn),
+    .held_vec(held_vec),
+    .pacer_vec(pacer_vec),
+    .outstanding(outstanding),
+    .charge_valid(sq_sched_charge_valid),
+    .release_valid(release_valid),
+    .release_qpn(release_qpn)
+);
