@@ -603,7 +603,8 @@ receive WQEs, both in host memory, both of a power-of-two size. A ring index is
 taken modulo the ring size by masking. Software writes WQEs and then writes the
 new producer index (a 16-bit count that wraps) to the doorbell register. A
 doorbell that would make more than the ring size outstanding is a software error
-whose outcome is not defined.
+whose outcome is not defined. Writing the SQ or RQ group of MODIFY_QP sets that
+ring's producer and consumer indices to zero.
 
 .. list-table:: Send WQE
    :header-rows: 1
@@ -851,7 +852,8 @@ error NAK marks its PSN. An RNR NAK resends from its PSN after the QP's RNR dela
 counted against the RNR limit.
 
 RTT and timeout: each ACK that advances UNA with a non-zero echo timestamp gives
-an RTT sample. SRTT and RTTVAR follow RFC 6298 with gains 1/8 and 1/4, and
+an RTT sample, measured in whole ticks. A timer never expires before its deadline
+and at most one tick after it. SRTT and RTTVAR follow RFC 6298 with gains 1/8 and 1/4, and
 RTO = SRTT + 4 RTTVAR, clamped to [RTO_MIN, RTO_MAX] ticks, times 2^backoff.
 
 Scheduler
