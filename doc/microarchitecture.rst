@@ -51,6 +51,10 @@ asserted, and its design must guarantee room for them.
    * - ``*_tmr_*``, ``*_loss_ackq_*``
      - Timer commands and ACK queue pushes. The receivers keep one flag per QP, so
        a repeated command only updates that flag.
+   * - ``sq_ctx_drained_*``, ``rxo_ctx_drained_*``
+     - Sent once per QP in ERROR, when the unit has completed every WQE of the QP
+       with FLUSH and has nothing of it outstanding. When both have arrived, the
+       context sets the QP's drained flag with an MT_DRAINED op.
    * - ``rxo_rxp_free_*``
      - Returns a receive buffer handle. Handles are returned in any order.
 

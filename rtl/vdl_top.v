@@ -261,6 +261,12 @@ module vdl_top (
   wire [VDL_ST_W-1:0] host_ctx_err_cause;
   wire ctx_host_err_ready;
 
+  // Drain reports
+  wire sq_ctx_drained_valid;
+  wire [VDL_QPN_W-1:0] sq_ctx_drained_qpn;
+  wire rxo_ctx_drained_valid;
+  wire [VDL_QPN_W-1:0] rxo_ctx_drained_qpn;
+
   // Transmit client
   wire sq_ctx_req_valid;
   wire [VDL_QPN_W-1:0] sq_ctx_req_qpn;
@@ -640,6 +646,10 @@ module vdl_top (
   vdl_ctx u_ctx (
       .clk(clk),
       .rst_n(core_rst_n),
+      .sq_ctx_drained_valid(sq_ctx_drained_valid),
+      .sq_ctx_drained_qpn(sq_ctx_drained_qpn),
+      .rxo_ctx_drained_valid(rxo_ctx_drained_valid),
+      .rxo_ctx_drained_qpn(rxo_ctx_drained_qpn),
       .ctx_init_done(ctx_init_done),
       .tmr_now_ts(tmr_now_ts),
       .tmr_tick(tmr_tick),
@@ -967,6 +977,8 @@ module vdl_top (
   vdl_sq u_sq (
       .clk(clk),
       .rst_n(core_rst_n),
+      .sq_ctx_drained_valid(sq_ctx_drained_valid),
+      .sq_ctx_drained_qpn(sq_ctx_drained_qpn),
       .ctx_init_done(ctx_init_done),
       .tmr_now_ts(tmr_now_ts),
       .tmr_tick(tmr_tick),
@@ -1319,6 +1331,8 @@ module vdl_top (
   vdl_rxo u_rxo (
       .clk(clk),
       .rst_n(core_rst_n),
+      .rxo_ctx_drained_valid(rxo_ctx_drained_valid),
+      .rxo_ctx_drained_qpn(rxo_ctx_drained_qpn),
       .ctx_init_done(ctx_init_done),
       .tmr_now_ts(tmr_now_ts),
       .tmr_tick(tmr_tick),

@@ -5,6 +5,10 @@
 module vdl_ctx (
     clk,
     rst_n,
+    sq_ctx_drained_valid,
+    sq_ctx_drained_qpn,
+    rxo_ctx_drained_valid,
+    rxo_ctx_drained_qpn,
     ctx_init_done,
     tmr_now_ts,
     tmr_tick,
@@ -110,6 +114,12 @@ module vdl_ctx (
 
   input wire clk;
   input wire rst_n;
+
+  // Drain reports
+  input wire sq_ctx_drained_valid;
+  input wire [VDL_QPN_W-1:0] sq_ctx_drained_qpn;
+  input wire rxo_ctx_drained_valid;
+  input wire [VDL_QPN_W-1:0] rxo_ctx_drained_qpn;
 
   // Init sweep
   output wire ctx_init_done;
@@ -835,5 +845,8 @@ module vdl_ctx (
   assign ctx_obs_evt_id = VDL_EVT_POOL_HIGH;
   assign ctx_obs_evt_qpn = qpn_s5;
   assign ctx_obs_evt_bytes = {{(VDL_CHARGE_W - VDL_POOL_BLOCK_W - 1) {1'b0}}, pool_evt_count};
+
+  // Drain reports are not used yet
+  wire drained_unused = sq_ctx_drained_valid ^ rxo_ctx_drained_valid ^ (^sq_ctx_drained_qpn) ^ (^rxo_ctx_drained_qpn);
 
 endmodule

@@ -6,6 +6,8 @@
 module vdl_rxo (
     clk,
     rst_n,
+    rxo_ctx_drained_valid,
+    rxo_ctx_drained_qpn,
     ctx_init_done,
     tmr_now_ts,
     tmr_tick,
@@ -159,6 +161,10 @@ module vdl_rxo (
 
   input wire clk;
   input wire rst_n;
+
+  // Drain reports
+  output wire rxo_ctx_drained_valid;
+  output wire [VDL_QPN_W-1:0] rxo_ctx_drained_qpn;
 
   // Init sweep
   input wire ctx_init_done;
@@ -831,5 +837,9 @@ module vdl_rxo (
                            dma_rxo_rwqe_rd_first, dma_rxo_rwqe_rd_last, dma_rxo_rwqe_rd_tag,
                            job_count, engine_idle};
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Drain reports
+  assign rxo_ctx_drained_valid = 1'b0;
+  assign rxo_ctx_drained_qpn = {VDL_QPN_W{1'b0}};
 
 endmodule

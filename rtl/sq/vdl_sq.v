@@ -6,6 +6,8 @@
 module vdl_sq (
     clk,
     rst_n,
+    sq_ctx_drained_valid,
+    sq_ctx_drained_qpn,
     ctx_init_done,
     tmr_now_ts,
     tmr_tick,
@@ -156,6 +158,10 @@ module vdl_sq (
 
   input wire clk;
   input wire rst_n;
+
+  // Drain reports
+  output wire sq_ctx_drained_valid;
+  output wire [VDL_QPN_W-1:0] sq_ctx_drained_qpn;
 
   // Init sweep
   input wire ctx_init_done;
@@ -875,5 +881,9 @@ module vdl_sq (
 
   // READ responder jobs are not built yet, so no job slot is ever offered.
   assign sq_rxo_rdjob_avail = 1'b0;
+
+  // Drain reports
+  assign sq_ctx_drained_valid = 1'b0;
+  assign sq_ctx_drained_qpn = {VDL_QPN_W{1'b0}};
 
 endmodule
