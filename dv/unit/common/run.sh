@@ -36,6 +36,7 @@ tests=(
   "pri_enc_8|vdl_pri_enc|tb_arb.cpp|-GN=8 -GIDX_W=3|-DVEC_N=8 -DVEC_IDX_W=3"
   "pri_enc_13|vdl_pri_enc|tb_arb.cpp|-GN=13 -GIDX_W=4|-DVEC_N=13 -DVEC_IDX_W=4"
   "pri_enc_1024|vdl_pri_enc|tb_arb.cpp|-GN=1024 -GIDX_W=10|-DVEC_N=1024 -DVEC_IDX_W=10"
+  "ram_macro|tb_ram_macro|tb_ram_macro.cpp|dv/unit/common/tb_ram_macro.v +define+VDL_RAM_MACROS -y syn/models|"
 )
 
 # Every model links the same Verilator runtime, so it is compiled once and copied in. The

@@ -1,0 +1,28 @@
+// Simulation model of the fakeregfile_32x46 register file macro
+module fakeregfile_32x46 (
+    input  wire        rclk,
+    input  wire        ren_in,
+    input  wire [ 4:0] raddr_in,
+    output reg  [45:0] rdata_out,
+    input  wire        wclk,
+    input  wire        wen_in,
+    input  wire [ 4:0] waddr_in,
+    input  wire [45:0] wdata_in,
+    input  wire [45:0] wmask_in
+);
+
+  // Assumed behaviour, since the Liberty model has only timing: rdata_out holds while ren_in
+  // is low, a read on the edge that writes the same word returns the old word, and a write
+  // changes only the bits whose wmask_in is high.
+
+  reg [45:0] memory[0:31];
+
+  always @(posedge wclk) begin
+    if (wen_in) memory[waddr_in] <= (memory[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+  end
+
+  always @(posedge rclk) begin
+    if (ren_in) rdata_out <= memory[raddr_in];
+  end
+
+endmodule
