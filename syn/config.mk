@@ -1,0 +1,43 @@
+# OpenROAD flow settings for one vidalia-rdma block on ASAP7
+
+VDL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+VDL_UNITS = ctx dma host sq sched txb rxp mpt rxo loss tmr obs
+
+# The block is vdl_top or a single unit, such as vdl_dma
+export PLATFORM = asap7
+export DESIGN_NAME ?= vdl_dma
+export DESIGN_NICKNAME ?= $(patsubst vdl_%,%,$(DESIGN_NAME))
+
+# Sources, from the file lists
+ifeq ($(DESIGN_NAME),vdl_top)
+  VDL_LISTS = $(VDL_ROOT)/rtl/common.f $(foreach unit,$(VDL_UNITS),$(VDL_ROOT)/rtl/$(unit)/$(unit).f)
+  VDL_TOP_FILE = rtl/vdl_top.v
+else
+  VDL_LISTS = $(VDL_ROOT)/rtl/common.f $(wildcard $(VDL_ROOT)/rtl/$(DESIGN_NICKNAME)/$(DESIGN_NICKNAME).f)
+  VDL_TOP_FILE =
+endif
+VDL_WORDS := $(shell cat $(VDL_LISTS) 2>/dev/null)
+export VERILOG_FILES = $(addprefix $(VDL_ROOT)/,$(filter %.v,$(VDL_WORDS)) $(VDL_TOP_FILE))
+export VERILOG_INCLUDE_DIRS = $(addprefix $(VDL_ROOT)/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(VDL_WORDS))) rtl/include)
+export VERILOG_DEFINES = -DVDL_RAM_MACROS
+export SDC_FILE = $(VDL_ROOT)/syn/constraints.sdc
+
+# Corners: the slow corner times setup, both are checked after routing
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros that the wrappers in rtl/common can place
+VDL_MACROS = \
+  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
+  fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 \
+  fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39
+export ADDITIONAL_LEFS = $(foreach macro,$(VDL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(VDL_MACROS),$(LIB_DIR)/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2

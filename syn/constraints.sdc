@@ -1,0 +1,53 @@
+# Timing constraints for vdl_top and for each unit synthesized on its own (ASAP7, times in ps)
+
+set core_period 2604
+set tck_period 40000
+
+# The pure logic blocks of the common library have no clock port, so a virtual clock times
+# them between their ports.
+if {[llength [get_ports -quiet clk]] > 0} {
+  create_clock -name clk -period $core_period [get_ports clk]
+} else {
+  create_clock -name clk -period $core_period
+}
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 10 [get_clocks clk]
+
+# Only vdl_obs and vdl_top have the JTAG port
+set jtag_names {trst_n tms tdi tdo tdo_en}
+set jtag_inputs [get_ports -quiet {trst_n tms tdi}]
+set jtag_outputs [get_ports -quiet {tdo tdo_en}]
+if {[llength [get_ports -quiet tck]] > 0} {
+  create_clock -name tck -period $tck_period [get_ports tck]
+
+  # The two clocks meet only in the snapshot handshake. Its request and acknowledge pass
+  # through synchronizers and its data is held stable until the other side has taken it, so no
+  # path between the clocks is timed.
+  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
+
+  set_input_delay -max [expr {0.3 * $tck_period}] -clock tck $jtag_inputs
+  set_input_delay -min [expr {0.02 * $tck_period}] -clock tck $jtag_inputs
+  set_output_delay -max [expr {0.3 * $tck_period}] -clock tck $jtag_outputs
+  set_output_delay -min 0 -clock tck $jtag_outputs
+}
+
+# Core ports
+set core_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if {[lsearch -exact $jtag_names [get_name $port]] < 0} {
+    lappend core_inputs $port
+  }
+}
+set core_outputs {}
+foreach port [all_outputs] {
+  if {[lsearch -exact $jtag_names [get_name $port]] < 0} {
+    lappend core_outputs $port
+  }
+}
+
+# A neighbouring unit drives and samples through a short path of its own, which leaves
+# 40 percent of the cycle for logic that goes straight from an input to an output.
+set_input_delay -max [expr {0.3 * $core_period}] -clock clk $core_inputs
+set_input_delay -min 100 -clock clk $core_inputs
+set_output_delay -max [expr {0.3 * $core_period}] -clock clk $core_outputs
+set_output_delay -min 0 -clock clk $core_outputs
