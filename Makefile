@@ -40,3 +40,4 @@ clean:
 	rm -rf $(BUILD)
 
 include tools/tools.mk
+include tools/synth.mk

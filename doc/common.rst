@@ -73,12 +73,13 @@ Modules
 RAM wrappers
 ------------
 
-Every array larger than 4,096 bits goes through a RAM wrapper, so the wrapper is
-where the ASAP7 macros will be tiled: ``fakeregfile`` macros for
-``vdl_ram_1r1w`` and ``fakeram7`` macros for ``vdl_ram_1p``. For now both
-wrappers hold a behavioural array in simulation and in synthesis. The
-``VDL_RAM_BEHAVIOURAL`` define selects the plain array even once macro tiling is
-in, and the synthesis configuration leaves it undefined to get the macros.
+Every array larger than 4,096 bits goes through a RAM wrapper. In simulation the
+wrapper is a plain array. Synthesis defines ``VDL_RAM_MACROS``, and the wrapper
+then tiles the array onto the ASAP7 macros: ``fakeregfile`` tiles for
+``vdl_ram_1r1w`` and ``fakeram7`` tiles for ``vdl_ram_1p``. The
+``ram_macro`` unit test compares the tiled wrappers, built with our own macro
+models in ``syn/models``, against the plain arrays. ``syn/README.rst`` explains
+the tiling.
 
 Neither wrapper resets its contents, so a unit that needs known contents must
 sweep them after reset. ``vdl_ram_1r1w`` returns the old word on a read of the
