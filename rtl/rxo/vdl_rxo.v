@@ -2,7 +2,8 @@
 // Request packets and READ responses are resolved to a target (translation, or receive WQE and
 // translation), run through the RX_REQ context op and placed in op order through the placement
 // write client. Receive completions leave in message order once EPSN has passed the message,
-// each fenced by the write that moved EPSN past it. READ requests become READ jobs in vdl_sq.
+// each fenced by the newest placement write once the packet that moved EPSN past it is placed.
+// READ requests become READ jobs in vdl_sq.
 module vdl_rxo (
     clk,
     rst_n,
@@ -368,6 +369,11 @@ module vdl_rxo (
   wire flush_found;
   wire [VDL_QPN_W-1:0] flush_qpn;
   wire flush_take;
+  wire op_err;
+  wire fetch_err;
+  wire [VDL_QPN_W-1:0] report_qpn;
+  wire report_due;
+  wire report_take;
   wire enable;
 
   // Records
@@ -406,6 +412,8 @@ module vdl_rxo (
   wire [VDL_ADDR_W-1:0] send_va;
   wire [VDL_DMA_LEN_W-1:0] send_len;
   wire send_ready;
+  wire fetching;
+  wire [VDL_QPN_W-1:0] fetch_qpn;
 
   // Ops and placement
   wire opq_valid;
@@ -428,7 +436,7 @@ module vdl_rxo (
   wire slot_free_valid;
   wire [RXO_SLOT_W-1:0] slot_free;
   wire place_idle;
-  wire [VDL_WSEQ_W-1:0] last_wseq;
+  wire [VDL_WSEQ_W-1:0] fence;
   wire drained;
 
   // Data jobs and handle returns
@@ -490,7 +498,14 @@ module vdl_rxo (
       .flush_cq        (flush_cq),
       .flush_found     (flush_found),
       .flush_qpn       (flush_qpn),
-      .flush_take      (flush_take)
+      .flush_take      (flush_take),
+      .op_qpn          (op_fields[RXO_OPF_QPN_LSB+:VDL_QPN_W]),
+      .op_err          (op_err),
+      .fetch_qpn       (fetch_qpn),
+      .fetch_err       (fetch_err),
+      .report_qpn      (report_qpn),
+      .report_due      (report_due),
+      .report_take     (report_take)
   );
 
   vdl_rxo_ingress u_ingress (
@@ -617,7 +632,10 @@ module vdl_rxo (
       .rwqe_rd_valid   (dma_rxo_rwqe_rd_valid),
       .rwqe_rd_data    (dma_rxo_rwqe_rd_data),
       .rwqe_rd_err     (dma_rxo_rwqe_rd_err),
-      .rwqe_rd_ready   (rxo_dma_rwqe_rd_ready)
+      .rwqe_rd_ready   (rxo_dma_rwqe_rd_ready),
+      .fetching        (fetching),
+      .fetch_qpn       (fetch_qpn),
+      .fetch_err       (fetch_err)
   );
 
   vdl_rxo_op u_op (
@@ -629,6 +647,7 @@ module vdl_rxo (
       .opq_slot     (opq_slot),
       .opq_ready    (opq_ready),
       .op_fields    (op_fields),
+      .qp_error     (op_err),
       .rdjob_avail  (sq_rxo_rdjob_avail),
       .rdjob_reserve(rxo_sq_rdjob_reserve),
       .ctx_req_valid(rxo_ctx_req_valid),
@@ -656,7 +675,8 @@ module vdl_rxo (
       .clk            (clk),
       .rst_n          (rst_n),
       .idle           (place_idle),
-      .last_wseq      (last_wseq),
+      .done_seq       (dma_wr_done_seq),
+      .fence          (fence),
       .pq_valid       (pq_valid),
       .pq_data        (pq_data),
       .pq_ready       (pq_ready),
@@ -751,7 +771,8 @@ module vdl_rxo (
   assign rxo_rxp_free_handle = engine_free ? engine_handle : place_handle;
 
   // Completions
-  assign drained = op_idle && !pq_valid && place_idle;
+  // A flush waits for placement to empty and for a receive WQE read of its QP to return.
+  assign drained = op_idle && !pq_valid && place_idle && !(fetching && fetch_qpn == flush_qpn);
 
   vdl_rxo_cmpl u_cmpl (
       .clk             (clk),
@@ -788,7 +809,8 @@ module vdl_rxo (
       .flush_qpn       (flush_qpn),
       .flush_take      (flush_take),
       .drained         (drained),
-      .last_wseq       (last_wseq),
+      .fence           (fence),
+      .done_seq        (dma_wr_done_seq),
       .hold_ops        (hold_ops),
       .flush_rd_valid  (flush_rd_valid),
       .flush_rd_qpn    (flush_rd_qpn),
@@ -803,7 +825,12 @@ module vdl_rxo (
       .cqe_byte_len    (rxo_host_cqe_byte_len),
       .cqe_imm         (rxo_host_cqe_imm),
       .cqe_fence       (rxo_host_cqe_fence),
-      .cqe_ready       (host_rxo_cqe_ready)
+      .cqe_ready       (host_rxo_cqe_ready),
+      .report_qpn      (report_qpn),
+      .report_due      (report_due),
+      .report_take     (report_take),
+      .drained_valid   (rxo_ctx_drained_valid),
+      .drained_qpn     (rxo_ctx_drained_qpn)
   );
 
   // READ jobs
@@ -837,9 +864,5 @@ module vdl_rxo (
                            dma_rxo_rwqe_rd_first, dma_rxo_rwqe_rd_last, dma_rxo_rwqe_rd_tag,
                            job_count, engine_idle};
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // Drain reports
-  assign rxo_ctx_drained_valid = 1'b0;
-  assign rxo_ctx_drained_qpn = {VDL_QPN_W{1'b0}};
 
 endmodule

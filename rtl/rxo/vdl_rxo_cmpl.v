@@ -2,7 +2,8 @@
 // A SEND or WRITE-with-immediate reserves a record before its op and arms it once accepted.
 // Each EPSN move of a QP with records is queued with its fence, and the scanner then completes
 // that QP's records in message order while their last PSN is below the new EPSN. A flush event
-// completes every posted receive WQE left on the QP with flush status.
+// completes every posted receive WQE left on the QP with flush status, and the first flush after
+// an error then waits for its fence and reports the QP drained.
 module vdl_rxo_cmpl (
     clk,
     rst_n,
@@ -38,7 +39,8 @@ module vdl_rxo_cmpl (
     flush_qpn,
     flush_take,
     drained,
-    last_wseq,
+    fence,
+    done_seq,
     hold_ops,
     flush_rd_valid,
     flush_rd_qpn,
@@ -53,7 +55,12 @@ module vdl_rxo_cmpl (
     cqe_byte_len,
     cqe_imm,
     cqe_fence,
-    cqe_ready
+    cqe_ready,
+    report_qpn,
+    report_due,
+    report_take,
+    drained_valid,
+    drained_qpn
 );
 
   // Shared definitions, of which each module uses a few
@@ -78,6 +85,7 @@ module vdl_rxo_cmpl (
   localparam SC_FLUSH = 3'd3;
   localparam SC_FREE = 3'd4;
   localparam SC_WRITE = 3'd5;
+  localparam SC_DRAIN = 3'd6;
 
   input wire clk;
   input wire rst_n;
@@ -123,7 +131,8 @@ module vdl_rxo_cmpl (
   input wire [VDL_QPN_W-1:0] flush_qpn;
   output wire flush_take;
   input wire drained;
-  input wire [VDL_WSEQ_W-1:0] last_wseq;
+  input wire [VDL_WSEQ_W-1:0] fence;
+  input wire [VDL_WSEQ_W-1:0] done_seq;
   output wire hold_ops;
   output wire flush_rd_valid;
   output wire [VDL_QPN_W-1:0] flush_rd_qpn;
@@ -141,6 +150,13 @@ module vdl_rxo_cmpl (
   output reg [VDL_IMM_W-1:0] cqe_imm;
   output reg [VDL_WSEQ_W-1:0] cqe_fence;
   input wire cqe_ready;
+
+  // Drain reports
+  output wire [VDL_QPN_W-1:0] report_qpn;
+  input wire report_due;
+  output wire report_take;
+  output reg drained_valid;
+  output reg [VDL_QPN_W-1:0] drained_qpn;
 
   // Records
   reg [RXO_NUM_REC-1:0] rec_busy;
@@ -190,6 +206,8 @@ module vdl_rxo_cmpl (
   wire [VDL_QPN_W-1:0] ci_wr_addr;
   wire [VDL_WQE_IDX_W-1:0] ci_wr_data;
   wire scan_write;
+  wire [VDL_WSEQ_W-1:0] fence_gap;
+  wire drain_ready;
   reg [RXO_REC_W:0] free_count;
   integer index;
 
@@ -289,7 +307,7 @@ module vdl_rxo_cmpl (
   assign flush_push = flush_found && drained && !ev_valid;
   assign ev_push = (ev_valid && ev_keep) || flush_push;
   assign ev_in = ev_valid ? {1'b0, ev_fence, ev_epsn, ev_qpn} :
-      {1'b1, last_wseq, {VDL_PSN_W{1'b0}}, flush_qpn};
+      {1'b1, fence, {VDL_PSN_W{1'b0}}, flush_qpn};
   assign ev_ready = !ev_keep || ev_in_ready;
   assign flush_take = flush_push && ev_in_ready;
 
@@ -388,8 +406,10 @@ module vdl_rxo_cmpl (
           if (cqe_load_flush) scan_ci <= scan_ci + 1'b1;
           else if (scan_ci == scan_pi) state <= SC_FREE;
         end
-        SC_FREE: state <= SC_WRITE;
-        default: if (scan_write) state <= SC_IDLE;
+        SC_FREE:  state <= SC_WRITE;
+        SC_WRITE: if (scan_write) state <= scan_flush ? SC_DRAIN : SC_IDLE;
+        SC_DRAIN: if (drain_ready) state <= SC_IDLE;
+        default:  state <= SC_IDLE;
       endcase
     end
   end
@@ -427,6 +447,24 @@ module vdl_rxo_cmpl (
         cqe_imm <= {VDL_IMM_W{1'b0}};
         cqe_fence <= scan_fence;
       end
+    end
+  end
+
+  // Drain report
+  // The flush fence covers every write of the QP, since the flush waited for placement to empty.
+  // The last flush CQE has left once the CQE register is empty, as the scanner loads no more.
+  assign fence_gap   = done_seq - scan_fence - 1'b1;
+  assign drain_ready = state == SC_DRAIN && !cqe_valid && !fence_gap[VDL_WSEQ_W-1];
+  assign report_qpn  = scan_qpn;
+  assign report_take = drain_ready && report_due;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drained_valid <= 1'b0;
+      drained_qpn   <= {VDL_QPN_W{1'b0}};
+    end else begin
+      drained_valid <= report_take;
+      if (report_take) drained_qpn <= scan_qpn;
     end
   end
 

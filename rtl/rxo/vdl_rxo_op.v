@@ -8,6 +8,7 @@ module vdl_rxo_op (
     opq_slot,
     opq_ready,
     op_fields,
+    qp_error,
     rdjob_avail,
     rdjob_reserve,
     ctx_req_valid,
@@ -51,6 +52,7 @@ module vdl_rxo_op (
   input wire [RXO_SLOT_W-1:0] opq_slot;
   output wire opq_ready;
   input wire [RXO_OPF_W-1:0] op_fields;
+  input wire qp_error;
 
   // READ job slots
   input wire rdjob_avail;
@@ -171,6 +173,7 @@ module vdl_rxo_op (
   assign epsn_new = ctx_rsp_res[VDL_R_RX_EPSN_NEW_LSB+:VDL_PSN_W];
 
   assign rsp_item = {
+    1'b0,
     reserved[rsp_slot],
     epsn_new,
     epsn_new != epsn_old,
@@ -182,11 +185,13 @@ module vdl_rxo_op (
     rsp_slot
   };
 
+  // A READ response has no op to find its QP in error, so the flag goes with it to placement.
   assign skip_item = {
+    qp_error,
     1'b0,
     {VDL_PSN_W{1'b0}},
     1'b0,
-    VDL_DROP_BUFFER_FULL,
+    qp_error ? VDL_DROP_QP_STATE : VDL_DROP_BUFFER_FULL,
     VDL_RXC_EXPECTED,
     1'b0,
     1'b0,

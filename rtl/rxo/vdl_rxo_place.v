@@ -1,12 +1,13 @@
 // Placement of resolved packets in op order: payload writes, then completions and READ work.
 // An item first issues its receive-buffer read, its one or two placement writes and its data
 // job. Only then does it push its completion event or READ job, so the fence it carries is the
-// sequence number of its own last write. Dropped packets just return their buffer handle.
+// newest placement write, its own or an earlier one. Dropped packets just return their handle.
 module vdl_rxo_place (
     clk,
     rst_n,
     idle,
-    last_wseq,
+    done_seq,
+    fence,
     pq_valid,
     pq_data,
     pq_ready,
@@ -78,7 +79,10 @@ module vdl_rxo_place (
   input wire clk;
   input wire rst_n;
   output wire idle;
-  output reg [VDL_WSEQ_W-1:0] last_wseq;
+
+  // Write fence
+  input wire [VDL_WSEQ_W-1:0] done_seq;
+  output wire [VDL_WSEQ_W-1:0] fence;
 
   // Placement queue
   input wire pq_valid;
@@ -164,6 +168,8 @@ module vdl_rxo_place (
   reg ev_done;
   reg rj_done;
   reg rdresp_done;
+  reg [VDL_WSEQ_W-1:0] last_wseq;
+  reg settled;
 
   wire [RXO_SLOT_W-1:0] slot_p1;
   wire has_op;
@@ -171,6 +177,8 @@ module vdl_rxo_place (
   wire execute;
   wire reserved;
   wire moved;
+  wire qp_error;
+  wire [VDL_WSEQ_W-1:0] settle_gap;
   wire [VDL_RXC_W-1:0] rx_class;
   wire [VDL_DROP_W-1:0] op_drop;
   wire [VDL_QPN_W-1:0] qpn;
@@ -202,6 +210,7 @@ module vdl_rxo_place (
   assign execute = item_p1[RXO_PQ_EXECUTE];
   assign reserved = item_p1[RXO_PQ_RESERVED];
   assign moved = item_p1[RXO_PQ_MOVED];
+  assign qp_error = item_p1[RXO_PQ_QP_ERROR];
   assign rx_class = item_p1[RXO_PQ_CLASS_LSB+:VDL_RXC_W];
   assign op_drop = item_p1[RXO_PQ_DROP_LSB+:VDL_DROP_W];
   assign qpn = place_fields[RXO_PLF_QPN_LSB+:VDL_QPN_W];
@@ -213,7 +222,7 @@ module vdl_rxo_place (
 
   // What the item does
   assign data_kind = kind == RXO_KIND_WRITE || kind == RXO_KIND_WRITE_IMM || kind == RXO_KIND_SEND;
-  assign is_rdresp = !has_op && kind == RXO_KIND_READ_RESP && seg_ok;
+  assign is_rdresp = !has_op && !qp_error && kind == RXO_KIND_READ_RESP && seg_ok;
   assign place = pay_len != 0 && (has_op ? accept && data_kind : is_rdresp);
   assign two = place && seg_len0 != 0 && seg_len0 < pay_len;
   assign len0 = two ? seg_len0 : pay_len;
@@ -259,10 +268,10 @@ module vdl_rxo_place (
   assign ev_valid = v_p1 && data_done && event_needed && !ev_done;
   assign ev_qpn = qpn;
   assign ev_epsn = item_p1[RXO_PQ_EPSN_LSB+:VDL_PSN_W];
-  assign ev_fence = last_wseq;
+  assign ev_fence = fence;
   assign rj_valid = v_p1 && data_done && exec_read && !rj_done;
   assign rj_data = {
-    last_wseq,
+    fence,
     place_fields[RXO_PLF_SINK_KEY_LSB+:VDL_KEY_W],
     place_fields[RXO_PLF_SINK_ADDR_LSB+:VDL_ADDR_W],
     place_fields[RXO_PLF_MSG_LEN_LSB+:VDL_LEN_W],
@@ -295,7 +304,6 @@ module vdl_rxo_place (
       ev_done <= 1'b0;
       rj_done <= 1'b0;
       rdresp_done <= 1'b0;
-      last_wseq <= {VDL_WSEQ_W{1'b1}};
     end else begin
       if (retire || !v_p1) begin
         rd_done <= 1'b0;
@@ -314,8 +322,24 @@ module vdl_rxo_place (
         if (rj_fire) rj_done <= 1'b1;
         if (rdresp_fire) rdresp_done <= 1'b1;
       end
-      if (pw_fire) last_wseq <= pw_seq;
     end
+  end
+
+  // Fence
+  // Once our newest write is complete, the fence follows the completed count instead. Sequence
+  // numbers are compared within half their range, and CQE writes keep counting them up, so a
+  // number kept from a write long ago would read as not complete again.
+  assign settle_gap = done_seq - last_wseq - 1'b1;
+  assign fence = settled ? done_seq - 1'b1 : last_wseq;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_wseq <= {VDL_WSEQ_W{1'b1}};
+      settled   <= 1'b1;
+    end else if (pw_fire) begin
+      last_wseq <= pw_seq;
+      settled   <= 1'b0;
+    end else if (!settle_gap[VDL_WSEQ_W-1]) settled <= 1'b1;
   end
 
   // Records are settled on the first cycle, ahead of any event that could complete them.
@@ -330,7 +354,7 @@ module vdl_rxo_place (
   assign rdfence_valid = retire && is_rdresp;
   assign rdfence_qpn = qpn;
   assign rdfence_psn = psn;
-  assign rdfence_seq = last_wseq;
+  assign rdfence_seq = fence;
   assign slot_free_valid = retire;
   assign slot_free = slot_p1;
 

@@ -31,7 +31,14 @@ module vdl_rxo_qp (
     flush_cq,
     flush_found,
     flush_qpn,
-    flush_take
+    flush_take,
+    op_qpn,
+    op_err,
+    fetch_qpn,
+    fetch_err,
+    report_qpn,
+    report_due,
+    report_take
 );
 
   // Shared definitions, of which each module uses a few
@@ -92,8 +99,20 @@ module vdl_rxo_qp (
   output wire [VDL_QPN_W-1:0] flush_qpn;
   input wire flush_take;
 
+  // Error checks for op-less packets and receive WQE fetches
+  input wire [VDL_QPN_W-1:0] op_qpn;
+  output wire op_err;
+  input wire [VDL_QPN_W-1:0] fetch_qpn;
+  output wire fetch_err;
+
+  // Drain reports
+  input wire [VDL_QPN_W-1:0] report_qpn;
+  output wire report_due;
+  input wire report_take;
+
   reg [VDL_NUM_QP-1:0] err_flag;
   reg [VDL_NUM_QP-1:0] flush_pending;
+  reg [VDL_NUM_QP-1:0] drain_due;
   // The other fields of these words belong to other units.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [VDL_AXIL_DATA_W-1:0] basic_word;
@@ -246,25 +265,33 @@ module vdl_rxo_qp (
 
   // Error flags and flush requests
   // A doorbell on a QP in error asks for another flush, so late receive WQEs also complete.
+  // Only the first flush after the error is reported as drained.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_flag <= {VDL_NUM_QP{1'b0}};
       flush_pending <= {VDL_NUM_QP{1'b0}};
+      drain_due <= {VDL_NUM_QP{1'b0}};
     end else begin
       if (flush_take) flush_pending[flush_qpn] <= 1'b0;
+      if (report_take) drain_due[report_qpn] <= 1'b0;
       if (db_fire && err_flag[db_qpn]) flush_pending[db_qpn] <= 1'b1;
       if (to_reset) begin
         err_flag[host_qp_wr_qpn] <= 1'b0;
         flush_pending[host_qp_wr_qpn] <= 1'b0;
+        drain_due[host_qp_wr_qpn] <= 1'b0;
       end
       if (upd_valid && upd_to_error) begin
         err_flag[upd_qpn] <= 1'b1;
         flush_pending[upd_qpn] <= 1'b1;
+        drain_due[upd_qpn] <= 1'b1;
       end
     end
   end
 
   assign err_i1 = err_flag[lookup_qpn_i1];
+  assign op_err = err_flag[op_qpn];
+  assign fetch_err = err_flag[fetch_qpn];
+  assign report_due = drain_due[report_qpn];
 
   vdl_pri_enc #(
       .N(VDL_NUM_QP),

@@ -33,7 +33,10 @@ module vdl_rxo_rwqe (
     rwqe_rd_valid,
     rwqe_rd_data,
     rwqe_rd_err,
-    rwqe_rd_ready
+    rwqe_rd_ready,
+    fetching,
+    fetch_qpn,
+    fetch_err
 );
 
   // Shared definitions, of which each module uses a few
@@ -99,6 +102,11 @@ module vdl_rxo_rwqe (
   input wire [VDL_DATA_W-1:0] rwqe_rd_data;
   input wire rwqe_rd_err;
   output wire rwqe_rd_ready;
+
+  // Fetch in flight, and the error flag of the QP at the head
+  output wire fetching;
+  output wire [VDL_QPN_W-1:0] fetch_qpn;
+  input wire fetch_err;
 
   reg [ST_W-1:0] state;
   reg [NUM_ENTRY-1:0] entry_valid;
@@ -193,10 +201,11 @@ module vdl_rxo_rwqe (
       if (host_qp_wr_valid) entry_valid <= entry_valid & ~qp_match;
       case (state)
         ST_LOOK: begin
+          // A QP in error fetches nothing more, so no read of it is left once it is flushed.
           if (head_valid) begin
-            wqe_err <= 1'b0;
+            wqe_err <= !hit && fetch_err;
             wqe <= entry_wqe[hit_index];
-            state <= hit ? ST_CALC : ST_FETCH;
+            state <= hit || fetch_err ? ST_CALC : ST_FETCH;
           end
         end
         ST_FETCH: if (rwqe_ready) state <= ST_WAIT;
@@ -243,6 +252,9 @@ module vdl_rxo_rwqe (
   assign rwqe_qpn = head_qpn;
   assign rwqe_tag = {VDL_TAG_W{1'b0}};
   assign rwqe_rd_ready = 1'b1;
+
+  assign fetching = state == ST_FETCH || state == ST_WAIT;
+  assign fetch_qpn = head_qpn;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_count;

@@ -1,51 +1,75 @@
 // Checker for the vdl_rxo ports
 /* verilator lint_off SYNCASYNCNET */  // rst_n is sampled here only to disable the assertions
 module vdl_rxo_sva (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         ctx_init_done,
-    input logic         rxp_rxo_pkt_valid,
-    input logic         rxo_rxp_pkt_ready,
-    input logic         rxo_ctx_req_valid,
-    input logic         ctx_rxo_req_ready,
-    input logic [  9:0] rxo_ctx_req_qpn,
-    input logic [255:0] rxo_ctx_req_arg,
-    input logic [  7:0] rxo_ctx_req_tag,
-    input logic         rxo_mpt_req_valid,
-    input logic         mpt_rxo_req_ready,
-    input logic [ 63:0] rxo_mpt_req_va,
-    input logic [ 12:0] rxo_mpt_req_len,
-    input logic [ 31:0] rxo_mpt_req_key,
-    input logic [  7:0] rxo_mpt_req_tag,
-    input logic         rxo_dma_pw_valid,
-    input logic         dma_rxo_pw_ready,
-    input logic [ 63:0] rxo_dma_pw_addr,
-    input logic [ 12:0] rxo_dma_pw_len,
-    input logic         rxo_dma_pw_data_valid,
-    input logic         dma_rxo_pw_data_ready,
-    input logic [511:0] rxo_dma_pw_data,
-    input logic         rxo_dma_pw_data_last,
-    input logic         rxo_dma_rwqe_valid,
-    input logic         dma_rxo_rwqe_ready,
-    input logic [ 63:0] rxo_dma_rwqe_addr,
-    input logic         rxo_rxp_rd_valid,
-    input logic         rxp_rxo_rd_ready,
-    input logic [  7:0] rxo_rxp_rd_handle,
-    input logic         rxp_rxo_data_valid,
-    input logic         rxo_rxp_data_ready,
-    input logic         rxo_host_cqe_valid,
-    input logic         host_rxo_cqe_ready,
-    input logic [  9:0] rxo_host_cqe_qpn,
-    input logic [ 15:0] rxo_host_cqe_wqe_index,
-    input logic [ 15:0] rxo_host_cqe_fence,
-    input logic         rxo_loss_rdresp_valid,
-    input logic         loss_rxo_rdresp_ready,
-    input logic [ 23:0] rxo_loss_rdresp_psn,
-    input logic         rxo_host_db_ready,
-    input logic         rxo_rxp_free_valid,
-    input logic         rxo_sq_rdjob_reserve,
-    input logic         sq_rxo_rdjob_avail
+    input logic          clk,
+    input logic          rst_n,
+    input logic          ctx_init_done,
+    input logic          rxp_rxo_pkt_valid,
+    input logic          rxo_rxp_pkt_ready,
+    input logic          rxo_ctx_req_valid,
+    input logic          ctx_rxo_req_ready,
+    input logic [   9:0] rxo_ctx_req_qpn,
+    input logic [ 255:0] rxo_ctx_req_arg,
+    input logic [   7:0] rxo_ctx_req_tag,
+    input logic          rxo_mpt_req_valid,
+    input logic          mpt_rxo_req_ready,
+    input logic [  63:0] rxo_mpt_req_va,
+    input logic [  12:0] rxo_mpt_req_len,
+    input logic [  31:0] rxo_mpt_req_key,
+    input logic [   7:0] rxo_mpt_req_tag,
+    input logic          rxo_dma_pw_valid,
+    input logic          dma_rxo_pw_ready,
+    input logic [  63:0] rxo_dma_pw_addr,
+    input logic [  12:0] rxo_dma_pw_len,
+    input logic          rxo_dma_pw_data_valid,
+    input logic          dma_rxo_pw_data_ready,
+    input logic [ 511:0] rxo_dma_pw_data,
+    input logic          rxo_dma_pw_data_last,
+    input logic          rxo_dma_rwqe_valid,
+    input logic          dma_rxo_rwqe_ready,
+    input logic [  63:0] rxo_dma_rwqe_addr,
+    input logic          rxo_rxp_rd_valid,
+    input logic          rxp_rxo_rd_ready,
+    input logic [   7:0] rxo_rxp_rd_handle,
+    input logic          rxp_rxo_data_valid,
+    input logic          rxo_rxp_data_ready,
+    input logic          rxo_host_cqe_valid,
+    input logic          host_rxo_cqe_ready,
+    input logic [   9:0] rxo_host_cqe_qpn,
+    input logic [  15:0] rxo_host_cqe_wqe_index,
+    input logic [  15:0] rxo_host_cqe_fence,
+    input logic          rxo_loss_rdresp_valid,
+    input logic          loss_rxo_rdresp_ready,
+    input logic [  23:0] rxo_loss_rdresp_psn,
+    input logic          rxo_host_db_ready,
+    input logic          rxo_rxp_free_valid,
+    input logic          rxo_sq_rdjob_reserve,
+    input logic          sq_rxo_rdjob_avail,
+    input logic [   9:0] rxo_dma_pw_qpn,
+    input logic          rxo_ctx_drained_valid,
+    input logic [   9:0] rxo_ctx_drained_qpn,
+    input logic          host_qp_wr_valid,
+    input logic [   9:0] host_qp_wr_qpn,
+    input logic [   7:0] host_qp_wr_mask,
+    input logic [1023:0] host_qp_wr_arg
 );
+
+  // Modify QP to RESET (state group in mask bit 0, new state in bits 2:0 of argument word 2)
+  localparam int MQ_STATE = 0;
+  localparam int ARG_STATE_LSB = 2 * 32;
+
+  // QPs reported drained and not yet reset
+  logic [1023:0] reported;
+  wire to_reset = host_qp_wr_valid && host_qp_wr_mask[MQ_STATE] &&
+      host_qp_wr_arg[ARG_STATE_LSB+:3] == 3'd0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reported <= '0;
+    else begin
+      if (to_reset) reported[host_qp_wr_qpn] <= 1'b0;
+      if (rxo_ctx_drained_valid) reported[rxo_ctx_drained_qpn] <= 1'b1;
+    end
+  end
 
   // Reset
   // Checked from the second edge in reset, because a reset held from time zero has no falling
@@ -55,7 +79,8 @@ module vdl_rxo_sva (
       !rst_n
   ) |-> !rxo_rxp_pkt_ready && !rxo_ctx_req_valid && !rxo_mpt_req_valid && !rxo_dma_pw_valid &&
       !rxo_dma_pw_data_valid && !rxo_dma_rwqe_valid && !rxo_rxp_rd_valid && !rxo_host_cqe_valid &&
-      !rxo_loss_rdresp_valid && !rxo_host_db_ready && !rxo_rxp_free_valid);
+      !rxo_loss_rdresp_valid && !rxo_host_db_ready && !rxo_rxp_free_valid &&
+      !rxo_ctx_drained_valid);
 
   a_no_packet_before_init :
   assert property (@(posedge clk) disable iff (!rst_n) !ctx_init_done |-> !rxo_rxp_pkt_ready);
@@ -122,6 +147,19 @@ module vdl_rxo_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       rxo_dma_pw_valid |-> rxo_dma_pw_len != 0 && rxo_dma_pw_len <= 13'd4096);
 
+  // Drain reports
+  a_drain_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxo_ctx_drained_valid |-> !reported[rxo_ctx_drained_qpn]);
+
+  a_drain_after_cqes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxo_ctx_drained_valid |-> !(rxo_host_cqe_valid && rxo_host_cqe_qpn == rxo_ctx_drained_qpn));
+
+  a_no_write_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxo_dma_pw_valid |-> !reported[rxo_dma_pw_qpn]);
+
   // A READ job slot is only reserved while one is offered
   a_reserve_avail :
   assert property (@(posedge clk) disable iff (!rst_n) rxo_sq_rdjob_reserve |-> sq_rxo_rdjob_avail);
@@ -134,6 +172,8 @@ module vdl_rxo_sva (
       rxo_dma_pw_valid && dma_rxo_pw_ready);
   c_cqe :
   cover property (@(posedge clk) rxo_host_cqe_valid && host_rxo_cqe_ready);
+  c_drained :
+  cover property (@(posedge clk) rxo_ctx_drained_valid);
 
 endmodule
 

@@ -59,10 +59,13 @@ module vdl_rxp_sva #(
   assign read_taken = rxo_rxp_rd_valid && rxp_rxo_rd_ready;
   assign read_done  = rxp_rxo_data_valid && rxo_rxp_data_ready && rxp_rxo_data_last;
 
+  // A free may come with the last beat of its read, because every beat has then left the RAM
+  // and the chunks go back on the free list two cycles later.
   always_comb begin
     free_hits_read = 1'b0;
     for (int k = 0; k < READS; k++) begin
-      if (k < reads_open && read_queue[3'(read_head+k)] == rxo_rxp_free_handle) begin
+      if (k < reads_open && !(k == 0 && read_done) &&
+          read_queue[3'(read_head+k)] == rxo_rxp_free_handle) begin
         free_hits_read = 1'b1;
       end
     end
