@@ -714,8 +714,11 @@ of one QP appear in post order. A SEND, WRITE or WRITE with immediate completes
 when every one of its PSNs has been acknowledged. A READ completes when all its
 responses have arrived and their data has been written to host memory. Receive
 completions (RECV, RECV_IMM) appear on the receive CQ in message order, and only
-after every byte of the message is in host memory: a CQE is written only after
-the write responses of all placement writes issued before it have returned. A
+after every byte of the message is in host memory. A receive CQE is written only
+after every placement write issued up to and including the write of the packet
+that moved EPSN past the message's last PSN has completed. Because writes complete
+in order, that covers every earlier message of the QP, and also a retransmitted
+packet that filled a hole below a later SEND. A
 plain WRITE produces no receive completion.
 
 WRITE_CQ waits until no CQE is being written, then sets PI, CI and the overflow

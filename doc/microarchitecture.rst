@@ -56,7 +56,8 @@ asserted, and its design must guarantee room for them.
        with FLUSH and has nothing of it outstanding. When both have arrived, the
        context sets the QP's drained flag with an MT_DRAINED op.
    * - ``rxo_rxp_free_*``
-     - Returns a receive buffer handle. Handles are returned in any order.
+     - Returns a receive buffer handle. Handles are returned in any order, at the
+       earliest in the cycle of the last beat of the handle's read.
 
 Context pipeline
 ----------------
