@@ -843,10 +843,16 @@ Each QP has one loss mode (modify QP, LOSS).
      - Only the RTO resends, every PSN from UNA to the last one sent.
 
 A NAK acknowledges no PSN. It names one PSN, and UNA moves only on ACKs and READ
-responses. ACKs and NAKs are processed only while the QP is in RTS.
+responses. A READ response for PSN p acknowledges every PSN up to and including p.
+When an ACK's cumulative PSN lies beyond a READ PSN still awaiting its response,
+UNA stops at that READ PSN and the PSNs between it and the cumulative PSN are
+recorded as SACKed, so they are not lost: the response that arrives later moves
+UNA past all of them. A READ PSN whose response has arrived counts as acknowledged
+and is never resent. ACKs and NAKs are processed only while the QP is in RTS.
 
-In every mode the RTO resends every unacknowledged PSN not covered by the SACK
-bitmap (all of them in timeout mode), increments the retry count and doubles the
+In every mode the RTO resends the PSN at UNA, even when it is SACKed, and every
+other unacknowledged PSN not covered by the SACK bitmap (all of them in timeout
+mode), increments the retry count and doubles the
 timeout up to ``RTO_MAX``. When the retry count exceeds the retry limit, the QP
 moves to ERROR with RETRY_EXCEEDED. An ACK that advances UNA clears the retry
 count, RNR count and backoff. An ACK that covers a marked PSN unmarks it, so an ACK
