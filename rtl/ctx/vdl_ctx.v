@@ -262,6 +262,7 @@ module vdl_ctx (
   wire                      dma_err_ready;
   wire                      sq_err_ready;
   wire                      host_err_ready;
+  wire                      drain_ready;
   wire                      err_ready;
   wire [     VDL_QPN_W-1:0] err_qpn;
   wire [      VDL_ST_W-1:0] err_cause;
@@ -376,6 +377,20 @@ module vdl_ctx (
   wire                      pool_evt_valid;
   wire [VDL_POOL_BLOCK_W:0] pool_evt_count;
 
+  // Drain reports
+  reg                       sq_report_valid;
+  reg  [     VDL_QPN_W-1:0] sq_report_qpn;
+  reg                       rxo_report_valid;
+  reg  [     VDL_QPN_W-1:0] rxo_report_qpn;
+  reg  [    VDL_NUM_QP-1:0] sq_drained_vec;
+  reg  [    VDL_NUM_QP-1:0] rxo_drained_vec;
+  wire                      drain_found;
+  wire [     VDL_QPN_W-1:0] drain_found_qpn;
+  reg                       drain_valid;
+  reg  [     VDL_QPN_W-1:0] drain_qpn;
+  wire                      from_error_s4;
+  reg                       from_error_s5;
+
   // Update broadcast
   wire [     VDL_QPS_W-1:0] state_s5;
   wire [     VDL_PSN_W-1:0] una_s5;
@@ -410,6 +425,7 @@ module vdl_ctx (
       .dma_err_valid (dma_ctx_err_valid),
       .sq_err_valid  (sq_ctx_err_valid),
       .host_err_valid(host_ctx_err_valid),
+      .drain_valid   (drain_valid),
       .rx_ready      (rx_ready),
       .ack_ready     (ack_ready),
       .tmr_ready     (tmr_ready),
@@ -419,6 +435,7 @@ module vdl_ctx (
       .dma_err_ready (dma_err_ready),
       .sq_err_ready  (sq_err_ready),
       .host_err_ready(host_err_ready),
+      .drain_ready   (drain_ready),
       .grant_valid   (grant_valid),
       .grant_client  (grant_client)
   );
@@ -474,6 +491,9 @@ module vdl_ctx (
       grant_qpn = err_qpn;
       grant_op = VDL_OP_MT_ERROR;
       grant_arg[VDL_A_ERR_CAUSE_LSB+:VDL_ST_W] = err_cause;
+    end else if (drain_ready) begin
+      grant_qpn = drain_qpn;
+      grant_op  = VDL_OP_MT_DRAINED;
     end
   end
 
@@ -684,6 +704,10 @@ module vdl_ctx (
       new_entry_s4[VDL_CX_STATE_LSB+:VDL_CX_STATE_W] == VDL_QPS_ERROR &&
       entry_s4[VDL_CX_STATE_LSB+:VDL_CX_STATE_W] != VDL_QPS_ERROR;
 
+  assign from_error_s4 =
+      new_entry_s4[VDL_CX_STATE_LSB+:VDL_CX_STATE_W] != VDL_QPS_ERROR &&
+      entry_s4[VDL_CX_STATE_LSB+:VDL_CX_STATE_W] == VDL_QPS_ERROR;
+
   assign free_en_s4 = entry_s4[VDL_CX_BLOCK_VALID_LSB+:2] & ~new_entry_s4[VDL_CX_BLOCK_VALID_LSB+:2];
 
   // Bitmap pool
@@ -729,12 +753,14 @@ module vdl_ctx (
       ok_s5 <= 1'b0;
       changed_s5 <= 1'b0;
       to_error_s5 <= 1'b0;
+      from_error_s5 <= 1'b0;
       free_en_s5 <= 2'b00;
       entry_s5 <= {VDL_CX_W{1'b0}};
     end else begin
       valid_s5 <= valid_s4;
       changed_s5 <= valid_s4 && changed_s4;
       to_error_s5 <= valid_s4 && to_error_s4;
+      from_error_s5 <= valid_s4 && from_error_s4;
       free_en_s5 <= valid_s4 ? free_en_s4 : 2'b00;
 
       // Outputs keep their last value between ops, so they never show unwritten flops.
@@ -846,7 +872,60 @@ module vdl_ctx (
   assign ctx_obs_evt_qpn = qpn_s5;
   assign ctx_obs_evt_bytes = {{(VDL_CHARGE_W - VDL_POOL_BLOCK_W - 1) {1'b0}}, pool_evt_count};
 
-  // Drain reports are not used yet
-  wire drained_unused = sq_ctx_drained_valid ^ rxo_ctx_drained_valid ^ (^sq_ctx_drained_qpn) ^ (^rxo_ctx_drained_qpn);
+  // Drain reports
+  // Each side reports a QP once when it has flushed it. The pair is consumed by the MT_DRAINED
+  // op and also cleared when the QP leaves ERROR, so a report can never carry over to the QP's
+  // next error.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_report_valid  <= 1'b0;
+      sq_report_qpn    <= {VDL_QPN_W{1'b0}};
+      rxo_report_valid <= 1'b0;
+      rxo_report_qpn   <= {VDL_QPN_W{1'b0}};
+    end else begin
+      sq_report_valid  <= sq_ctx_drained_valid;
+      sq_report_qpn    <= sq_ctx_drained_qpn;
+      rxo_report_valid <= rxo_ctx_drained_valid;
+      rxo_report_qpn   <= rxo_ctx_drained_qpn;
+    end
+  end
+
+  vdl_pri_enc #(
+      .N    (VDL_NUM_QP),
+      .IDX_W(VDL_QPN_W)
+  ) u_drain_enc (
+      .vec  (sq_drained_vec & rxo_drained_vec),
+      .found(drain_found),
+      .index(drain_found_qpn)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_drained_vec <= {VDL_NUM_QP{1'b0}};
+      rxo_drained_vec <= {VDL_NUM_QP{1'b0}};
+      drain_valid <= 1'b0;
+      drain_qpn <= {VDL_QPN_W{1'b0}};
+    end else begin
+      if (drain_ready) begin
+        sq_drained_vec[drain_qpn]  <= 1'b0;
+        rxo_drained_vec[drain_qpn] <= 1'b0;
+      end
+      if (sq_report_valid) sq_drained_vec[sq_report_qpn] <= 1'b1;
+      if (rxo_report_valid) rxo_drained_vec[rxo_report_qpn] <= 1'b1;
+      if (from_error_s5) begin
+        sq_drained_vec[qpn_s5]  <= 1'b0;
+        rxo_drained_vec[qpn_s5] <= 1'b0;
+      end
+
+      // The request is loaded only while none is waiting, so a granted pair is cleared before
+      // the encoder is read again.
+      if (drain_ready) begin
+        drain_valid <= 1'b0;
+      end else if (!drain_valid && drain_found) begin
+        drain_valid <= 1'b1;
+        drain_qpn   <= drain_found_qpn;
+      end
+    end
+  end
 
 endmodule

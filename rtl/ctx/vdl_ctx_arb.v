@@ -12,6 +12,7 @@ module vdl_ctx_arb (
     dma_err_valid,
     sq_err_valid,
     host_err_valid,
+    drain_valid,
     rx_ready,
     ack_ready,
     tmr_ready,
@@ -21,6 +22,7 @@ module vdl_ctx_arb (
     dma_err_ready,
     sq_err_ready,
     host_err_ready,
+    drain_ready,
     grant_valid,
     grant_client
 );
@@ -55,6 +57,7 @@ module vdl_ctx_arb (
   input wire dma_err_valid;
   input wire sq_err_valid;
   input wire host_err_valid;
+  input wire drain_valid;
   output wire rx_ready;
   output wire ack_ready;
   output wire tmr_ready;
@@ -64,14 +67,15 @@ module vdl_ctx_arb (
   output wire dma_err_ready;
   output wire sq_err_ready;
   output wire host_err_ready;
+  output wire drain_ready;
   output wire grant_valid;
   output reg [CLIENT_W-1:0] grant_client;
 
   wire [1:0] front_req;
   wire [1:0] front_grant;
   wire       front_index;
-  wire [4:0] maint_req;
-  wire [4:0] maint_grant;
+  wire [5:0] maint_req;
+  wire [5:0] maint_grant;
   wire [2:0] maint_index;
   wire       front_win;
   wire       tmr_win;
@@ -92,11 +96,13 @@ module vdl_ctx_arb (
       .grant_index(front_index)
   );
 
-  // Maintenance: host op, snapshot and the three error ports
-  assign maint_req = {host_err_valid, sq_err_valid, dma_err_valid, snap_valid, host_valid};
+  // Maintenance: host op, snapshot, the three error ports and the drained op
+  assign maint_req = {
+    drain_valid, host_err_valid, sq_err_valid, dma_err_valid, snap_valid, host_valid
+  };
 
   vdl_rr_arb #(
-      .N(5)
+      .N(6)
   ) u_maint_arb (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -123,6 +129,7 @@ module vdl_ctx_arb (
   assign dma_err_ready = enable && maint_win && maint_grant[2];
   assign sq_err_ready = enable && maint_win && maint_grant[3];
   assign host_err_ready = enable && maint_win && maint_grant[4];
+  assign drain_ready = enable && maint_win && maint_grant[5];
 
   // Granted client
   always @(*) begin

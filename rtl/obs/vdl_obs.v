@@ -365,7 +365,7 @@ module vdl_obs (
   );
 
   // The class of a QP comes from the context updates alone, and the counters start at the end
-  // of this unit's own sweep, ahead of the context's.
+  // of this unit's own sweep.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs = ^{
     ctx_init_done,

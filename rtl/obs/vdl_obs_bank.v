@@ -91,16 +91,20 @@ module vdl_obs_bank (
     end
   end
 
-  // The sweep writes class 0, which is the class of every QP after the context sweep.
+  // Only the first 1,024 cycles of the sweep clear the class table, to class 0 as the context
+  // sweep leaves every QP. That sweep runs from the same reset at one entry per cycle, so class
+  // updates start only after this part, and the rest of the sweep must not overwrite them.
+  wire class_clear = clear && clear_addr[ADDR_W-1:VDL_QPN_W] == {(ADDR_W - VDL_QPN_W) {1'b0}};
+
   vdl_ram_1r1w #(
       .WIDTH (VDL_CLASS_W),
       .DEPTH (VDL_NUM_QP),
       .ADDR_W(VDL_QPN_W)
   ) u_class (
       .clk    (clk),
-      .wr_en  (clear || upd_valid),
-      .wr_addr(clear ? clear_addr[VDL_QPN_W-1:0] : upd_qpn),
-      .wr_data(clear ? {VDL_CLASS_W{1'b0}} : upd_class),
+      .wr_en  (class_clear || upd_valid),
+      .wr_addr(class_clear ? clear_addr[VDL_QPN_W-1:0] : upd_qpn),
+      .wr_data(class_clear ? {VDL_CLASS_W{1'b0}} : upd_class),
       .rd_en  (evt_valid),
       .rd_addr(evt_qpn),
       .rd_data(e0_class)

@@ -437,6 +437,10 @@ module vdl_sq (
   wire credit_ready;
   wire [VDL_QPN_W-1:0] credit_qpn;
   wire [IDX_W-1:0] credit_index;
+  wire flushed_valid;
+  wire flushed_ready;
+  wire [VDL_QPN_W-1:0] flushed_qpn;
+  wire [IDX_W-1:0] flushed_index;
   wire main_db_ready;
   wire [VDL_NUM_QP-1:0] issue_busy_vec;
   wire [VDL_NUM_QP-1:0] retx_busy_vec;
@@ -541,6 +545,10 @@ module vdl_sq (
       .credit_ready(credit_ready),
       .credit_qpn(credit_qpn),
       .credit_index(credit_index),
+      .flushed_valid(flushed_valid),
+      .flushed_ready(flushed_ready),
+      .flushed_qpn(flushed_qpn),
+      .flushed_index(flushed_index),
       .db_valid(host_sq_db_valid && unit_ready),
       .db_ready(main_db_ready),
       .db_qpn(host_sq_db_qpn),
@@ -565,7 +573,9 @@ module vdl_sq (
       .flush_qpn(flush_qpn),
       .flush_pi(flush_pi),
       .offer_valid(offer_new_valid),
-      .offer_qpn(offer_new_qpn)
+      .offer_qpn(offer_new_qpn),
+      .drained_valid(sq_ctx_drained_valid),
+      .drained_qpn(sq_ctx_drained_qpn)
   );
 
   // WQE reads
@@ -811,7 +821,11 @@ module vdl_sq (
       .sq_host_cqe_byte_len(sq_host_cqe_byte_len),
       .sq_host_cqe_imm(sq_host_cqe_imm),
       .sq_host_cqe_fence(sq_host_cqe_fence),
-      .host_sq_cqe_ready(host_sq_cqe_ready)
+      .host_sq_cqe_ready(host_sq_cqe_ready),
+      .flushed_valid(flushed_valid),
+      .flushed_ready(flushed_ready),
+      .flushed_qpn(flushed_qpn),
+      .flushed_index(flushed_index)
   );
 
   // Retransmissions
@@ -881,9 +895,5 @@ module vdl_sq (
 
   // READ responder jobs are not built yet, so no job slot is ever offered.
   assign sq_rxo_rdjob_avail = 1'b0;
-
-  // Drain reports
-  assign sq_ctx_drained_valid = 1'b0;
-  assign sq_ctx_drained_qpn = {VDL_QPN_W{1'b0}};
 
 endmodule

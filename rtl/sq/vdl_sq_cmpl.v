@@ -53,7 +53,11 @@ module vdl_sq_cmpl (
     sq_host_cqe_byte_len,
     sq_host_cqe_imm,
     sq_host_cqe_fence,
-    host_sq_cqe_ready
+    host_sq_cqe_ready,
+    flushed_valid,
+    flushed_ready,
+    flushed_qpn,
+    flushed_index
 );
 
   /* verilator lint_off UNUSEDPARAM */  // the shared definitions cover every unit
@@ -67,10 +71,12 @@ module vdl_sq_cmpl (
 
   localparam IDX_W = VDL_WQE_IDX_W;
   localparam SLOT_W = 4;
-  localparam ST_W = 2 * IDX_W + 1;
+  localparam ST_W = 2 * IDX_W + 2;
+  localparam ST_MARKED = 2 * IDX_W + 1;
   localparam FENCE_W = 1 + VDL_PSN_W + VDL_WSEQ_W;
   localparam FLUSH_W = VDL_QPN_W + IDX_W;
-  localparam CQE_W = VDL_CQ_W + VDL_QPN_W + VDL_COP_W + VDL_ST_W + IDX_W + VDL_LEN_W + VDL_WSEQ_W;
+  localparam CQE_W = 1 + VDL_CQ_W + VDL_QPN_W + VDL_COP_W + VDL_ST_W + IDX_W + VDL_LEN_W +
+      VDL_WSEQ_W;
   localparam CREDIT_W = VDL_QPN_W + IDX_W;
   localparam [VDL_PSN_W-1:0] PSN_HALF = 24'h800000;
 
@@ -149,6 +155,12 @@ module vdl_sq_cmpl (
   output wire [VDL_IMM_W-1:0] sq_host_cqe_imm;
   output wire [VDL_WSEQ_W-1:0] sq_host_cqe_fence;
   input wire host_sq_cqe_ready;
+
+  // Flush ends
+  output wire flushed_valid;
+  input wire flushed_ready;
+  output wire [VDL_QPN_W-1:0] flushed_qpn;
+  output wire [IDX_W-1:0] flushed_index;
 
   // Row clears
   // A reconfigured QP must lose its old slots and fence. The clear waits for a cycle in which
@@ -510,6 +522,9 @@ module vdl_sq_cmpl (
   wire flushing = in_error && flush_armed && cmpl_index != flush_limit;
   wire check = pass_valid_s2 && pass_kind_s2 == PASS_CHECK;
   wire complete = check && (in_error ? flushing : done_ok);
+  wire marked = state_s2[ST_MARKED];
+  wire flush_mark = check && in_error && flush_armed && cmpl_index == flush_limit && !marked;
+  wire cqe_push = complete || flush_mark;
   reg [VDL_COP_W-1:0] cqe_opcode;
 
   always @(*) begin
@@ -530,18 +545,22 @@ module vdl_sq_cmpl (
 
   // A QP that has left the error state drops its flush limit, so a later error waits for its
   // own flush request.
-  wire disarm = check && !in_error && flush_armed;
+  wire disarm = check && !in_error && (flush_armed || marked);
 
   always @(*) begin
-    state_wr_en   = pass_valid_s2 && (pass_kind_s2 != PASS_CHECK || complete || disarm);
+    state_wr_en = pass_valid_s2 && (pass_kind_s2 != PASS_CHECK || complete || flush_mark || disarm);
     state_wr_addr = pass_qpn_s2;
     state_wr_data = state_s2;
     case (pass_kind_s2)
       PASS_RESET: state_wr_data = {ST_W{1'b0}};
-      PASS_FLUSH: state_wr_data = {pi_s2, 1'b1, cmpl_index};
+      PASS_FLUSH: state_wr_data = {marked && pi_s2 == flush_limit, pi_s2, 1'b1, cmpl_index};
       default: begin
         if (complete) state_wr_data[IDX_W-1:0] = cmpl_index + 1'b1;
-        if (disarm) state_wr_data[IDX_W] = 1'b0;
+        if (flush_mark) state_wr_data[ST_MARKED] = 1'b1;
+        if (disarm) begin
+          state_wr_data[IDX_W] = 1'b0;
+          state_wr_data[ST_MARKED] = 1'b0;
+        end
       end
     endcase
     if (sweep_active) begin
@@ -556,26 +575,38 @@ module vdl_sq_cmpl (
   wire cqe_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [CQE_W-1:0] cqe_out_data;
+  wire cqe_out_valid;
+  wire cqe_pop;
+  wire cqe_marker;
 
+  // A QP that reaches its flush limit queues a marker behind its last CQEs, so the state loop
+  // sees the end of the flush only after vdl_host has taken every one of them.
   vdl_fifo #(
       .WIDTH (CQE_W),
       .DEPTH (8),
       .ADDR_W(3)
   ) u_cqe_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (complete),
-      .in_ready (cqe_in_ready),
-      .in_data  ({cq_s2, pass_qpn_s2, cqe_opcode, cqe_status, cmpl_index, cqe_length, cqe_fence}),
-      .out_valid(sq_host_cqe_valid),
-      .out_ready(host_sq_cqe_ready),
-      .out_data (cqe_out_data),
-      .count    (cqe_fill)
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(cqe_push),
+      .in_ready(cqe_in_ready),
+      .in_data({
+        flush_mark, cq_s2, pass_qpn_s2, cqe_opcode, cqe_status, cmpl_index, cqe_length, cqe_fence
+      }),
+      .out_valid(cqe_out_valid),
+      .out_ready(cqe_pop),
+      .out_data(cqe_out_data),
+      .count(cqe_fill)
   );
 
-  assign {sq_host_cqe_cq, sq_host_cqe_qpn, sq_host_cqe_opcode, sq_host_cqe_status,
+  assign {cqe_marker, sq_host_cqe_cq, sq_host_cqe_qpn, sq_host_cqe_opcode, sq_host_cqe_status,
           sq_host_cqe_wqe_index, sq_host_cqe_byte_len, sq_host_cqe_fence} = cqe_out_data;
+  assign sq_host_cqe_valid = cqe_out_valid && !cqe_marker;
   assign sq_host_cqe_imm = {VDL_IMM_W{1'b0}};
+  assign cqe_pop = cqe_out_valid && (cqe_marker ? flushed_ready : host_sq_cqe_ready);
+  assign flushed_valid = cqe_out_valid && cqe_marker;
+  assign flushed_qpn = sq_host_cqe_qpn;
+  assign flushed_index = sq_host_cqe_wqe_index;
 
   // Freed slots for the state loop
   /* verilator lint_off UNUSEDSIGNAL */  // a pass starts only with room for its credit

@@ -1,8 +1,9 @@
 // Per-QP send queue state and the event loop that advances it.
 // Every event for a QP (configuration, doorbell, fetched WQEs, finished translation, issued
-// packet, freed message slot, error kick) makes one read-modify-write pass over the QP's state
-// word. In the same pass we decide whether to fetch more WQEs and whether to prepare the next
-// packet, and an errored QP that has nothing left in flight asks the completion side to flush.
+// packet, freed message slot, end of a flush, error kick) makes one read-modify-write pass over
+// the QP's state word. In the same pass we decide whether to fetch more WQEs and whether to
+// prepare the next packet, and an errored QP that has nothing left in flight asks the
+// completion side to flush. The QP is reported drained when a flush ends at its producer index.
 module vdl_sq_main (
     clk,
     rst_n,
@@ -33,6 +34,10 @@ module vdl_sq_main (
     credit_ready,
     credit_qpn,
     credit_index,
+    flushed_valid,
+    flushed_ready,
+    flushed_qpn,
+    flushed_index,
     db_valid,
     db_ready,
     db_qpn,
@@ -57,7 +62,9 @@ module vdl_sq_main (
     flush_qpn,
     flush_pi,
     offer_valid,
-    offer_qpn
+    offer_qpn,
+    drained_valid,
+    drained_qpn
 );
 
   /* verilator lint_off UNUSEDPARAM */  // the shared definitions cover every unit
@@ -92,15 +99,16 @@ module vdl_sq_main (
   localparam [PREP_W-1:0] PREP_FAILED = 2'd3;
 
   // Events
-  localparam EV_W = 3;
-  localparam [EV_W-1:0] EV_CFG = 3'd0;
-  localparam [EV_W-1:0] EV_ISSUED = 3'd1;
-  localparam [EV_W-1:0] EV_PREPARED = 3'd2;
-  localparam [EV_W-1:0] EV_FETCHED = 3'd3;
-  localparam [EV_W-1:0] EV_CREDIT = 3'd4;
-  localparam [EV_W-1:0] EV_DOORBELL = 3'd5;
-  localparam [EV_W-1:0] EV_KICK = 3'd6;
-  localparam [EV_W-1:0] EV_SWEEP = 3'd7;
+  localparam EV_W = 4;
+  localparam [EV_W-1:0] EV_CFG = 4'd0;
+  localparam [EV_W-1:0] EV_ISSUED = 4'd1;
+  localparam [EV_W-1:0] EV_PREPARED = 4'd2;
+  localparam [EV_W-1:0] EV_FETCHED = 4'd3;
+  localparam [EV_W-1:0] EV_CREDIT = 4'd4;
+  localparam [EV_W-1:0] EV_DOORBELL = 4'd5;
+  localparam [EV_W-1:0] EV_KICK = 4'd6;
+  localparam [EV_W-1:0] EV_SWEEP = 4'd7;
+  localparam [EV_W-1:0] EV_FLUSHED = 4'd8;
 
   localparam ARG_W = IDX_W;
   localparam ARG_MTU_LSB = 8;
@@ -149,6 +157,12 @@ module vdl_sq_main (
   input wire [VDL_QPN_W-1:0] credit_qpn;
   input wire [IDX_W-1:0] credit_index;
 
+  // Flush ends
+  input wire flushed_valid;
+  output wire flushed_ready;
+  input wire [VDL_QPN_W-1:0] flushed_qpn;
+  input wire [IDX_W-1:0] flushed_index;
+
   // Doorbells
   input wire db_valid;
   output wire db_ready;
@@ -188,6 +202,10 @@ module vdl_sq_main (
   output reg offer_valid;
   output reg [VDL_QPN_W-1:0] offer_qpn;
 
+  // Drain reports
+  output reg drained_valid;
+  output reg [VDL_QPN_W-1:0] drained_qpn;
+
   // Kick vector
   reg [VDL_NUM_QP-1:0] kick_vec;
   wire kick_found;
@@ -212,6 +230,7 @@ module vdl_sq_main (
   wire take_prepared;
   wire take_fetched;
   wire take_credit;
+  wire take_flushed;
   wire take_db;
   wire take_kick;
   wire work_open;
@@ -223,15 +242,19 @@ module vdl_sq_main (
   assign take_fetched = work_open && !issued_valid && !prepared_valid && fetched_valid;
   assign take_credit = work_open && !issued_valid && !prepared_valid && !fetched_valid &&
       credit_valid;
+  assign take_flushed = work_open && !issued_valid && !prepared_valid && !fetched_valid &&
+      !credit_valid && flushed_valid;
   assign take_db = work_open && !issued_valid && !prepared_valid && !fetched_valid &&
-      !credit_valid && db_valid;
+      !credit_valid && !flushed_valid && db_valid;
   assign take_kick = work_open && !issued_valid && !prepared_valid && !fetched_valid &&
-      !credit_valid && !db_valid && kick_found && fetch_room && prep_room && flush_room;
+      !credit_valid && !flushed_valid && !db_valid && kick_found && fetch_room && prep_room &&
+      flush_room;
 
   assign issued_ready = take_issued;
   assign prepared_ready = take_prepared;
   assign fetched_ready = take_fetched;
   assign credit_ready = take_credit;
+  assign flushed_ready = take_flushed;
   assign db_ready = take_db;
 
   always @(*) begin
@@ -266,6 +289,10 @@ module vdl_sq_main (
       event_kind_s0 = EV_CREDIT;
       event_qpn_s0 = credit_qpn;
       event_arg_s0[IDX_W-1:0] = credit_index;
+    end else if (take_flushed) begin
+      event_kind_s0 = EV_FLUSHED;
+      event_qpn_s0 = flushed_qpn;
+      event_arg_s0[IDX_W-1:0] = flushed_index;
     end else if (take_db) begin
       event_kind_s0 = EV_DOORBELL;
       event_qpn_s0 = db_qpn;
@@ -478,20 +505,51 @@ module vdl_sq_main (
       new_seg != new_fetched && message_slot;
   wire prep_go = prep_want && prep_room;
 
-  // Flush once nothing is in flight
+  // Flush once nothing is in flight. A QP without a configured SQ flushes too, so that it
+  // still reports drained.
   wire quiet = fetch_base == new_fetched && new_prep != PREP_XLATE && !busy_vec[event_qpn_s2];
-  wire flush_want = event_valid_s2 && new_valid && error_now && quiet;
+  wire flush_want = event_valid_s2 && event_kind_s2 != EV_FLUSHED && error_now && quiet;
   wire flush_go = flush_want && flush_room;
+
+  // Drained once a flush has ended at the producer index. A flush that ended short of it met a
+  // later doorbell, whose own flush request is already on its way. The reported flags fall with
+  // the error flags, so each stay in ERROR is reported once.
+  reg [VDL_NUM_QP-1:0] reported_vec;
+  wire drained_now = event_valid_s2 && event_kind_s2 == EV_FLUSHED && error_now &&
+      event_arg_s2[IDX_W-1:0] == entry_pi && !reported_vec[event_qpn_s2];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reported_vec <= {VDL_NUM_QP{1'b0}};
+    end else begin
+      reported_vec <= reported_vec & error_vec;
+      if (drained_now) reported_vec[event_qpn_s2] <= 1'b1;
+    end
+  end
 
   // A full output queue must not stall the loop, because the events that drain it pass
   // through here. The QP is kicked instead and tries again once there is room.
   assign retry = fetch_want && !fetch_room || prep_want && !prep_room || flush_want && !flush_room;
+
+  // An errored QP flushes only once its grants and retransmission steps have ended. Their ends
+  // send no event into this loop, so the fall of the QP's busy bit kicks it instead.
+  reg  [VDL_NUM_QP-1:0] busy_seen;
+  wire [VDL_NUM_QP-1:0] released = busy_seen & ~busy_vec & error_vec;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_seen <= {VDL_NUM_QP{1'b0}};
+    end else begin
+      busy_seen <= busy_vec;
+    end
+  end
 
   // Kicks taken and retried
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       kick_vec <= {VDL_NUM_QP{1'b0}};
     end else begin
+      kick_vec <= kick_vec | released;
       if (take_kick) kick_vec[kick_qpn] <= 1'b0;
       if (retry) kick_vec[event_qpn_s2] <= 1'b1;
       if (kick_set_valid) kick_vec[kick_set_qpn] <= 1'b1;
@@ -536,6 +594,8 @@ module vdl_sq_main (
       flush_pi <= {IDX_W{1'b0}};
       offer_valid <= 1'b0;
       offer_qpn <= {VDL_QPN_W{1'b0}};
+      drained_valid <= 1'b0;
+      drained_qpn <= {VDL_QPN_W{1'b0}};
     end else begin
       fetch_valid <= fetch_go;
       fetch_qpn <= event_qpn_s2;
@@ -552,6 +612,8 @@ module vdl_sq_main (
       offer_valid <= event_valid_s2 && event_kind_s2 == EV_PREPARED &&
           entry_prep == PREP_XLATE && event_flags_s2[0];
       offer_qpn <= event_qpn_s2;
+      drained_valid <= drained_now;
+      drained_qpn <= event_qpn_s2;
     end
   end
 

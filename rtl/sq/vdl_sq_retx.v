@@ -364,8 +364,11 @@ module vdl_sq_retx (
   assign {prep_qpn, prep_index, prep_offset, prep_mtu, prep_psn, prep_msn} = prep_out_data;
 
   // Step count and flags
-  wire done_good = done_valid && done_ok;
-  wire done_bad = done_valid && !done_ok;
+  // A step that finishes after its QP entered ERROR is dropped here. It was never offered, so
+  // the error pulse found nothing to drop, and the QP must not stay busy or it never flushes.
+  wire done_errored = error_vec[done_qpn] || error_set_valid && error_set_qpn == done_qpn;
+  wire done_good = done_valid && done_ok && !done_errored;
+  wire done_bad = done_valid && !done_good;
   wire step_end = op_miss || found_lost || reread_bad || done_valid;
   wire error_drop = error_set_valid && offered_vec[error_set_qpn];
 

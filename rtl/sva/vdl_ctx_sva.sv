@@ -10,8 +10,8 @@ module vdl_ctx_sva #(
     input logic             clk,
     input logic             rst_n,
     input logic             init_done,
-    input logic [      8:0] valid,
-    input logic [      8:0] ready,
+    input logic [      9:0] valid,
+    input logic [      9:0] ready,
     input logic [QPN_W-1:0] sq_qpn,
     input logic [ OP_W-1:0] sq_op,
     input logic [ARG_W-1:0] sq_arg,
@@ -38,6 +38,7 @@ module vdl_ctx_sva #(
     input logic [ ST_W-1:0] sq_err_cause,
     input logic [QPN_W-1:0] host_err_qpn,
     input logic [ ST_W-1:0] host_err_cause,
+    input logic [QPN_W-1:0] drain_qpn,
     input logic [      5:0] rsp_valid,
     input logic             upd_valid,
     input logic             upd_to_error,
@@ -139,6 +140,12 @@ module vdl_ctx_sva #(
       {host_err_qpn, host_err_cause}
   ));
 
+  a_drain_held :
+  assert property (@(posedge clk) disable iff (!rst_n) valid[9] && !ready[9] |=>
+                   valid[9] && $stable(
+      drain_qpn
+  ));
+
   // Pipeline
   a_one_response :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rsp_valid));
@@ -176,6 +183,7 @@ bind vdl_ctx vdl_ctx_sva #(
     .rst_n(rst_n),
     .init_done(ctx_init_done),
     .valid({
+      drain_valid,
       host_ctx_err_valid,
       sq_ctx_err_valid,
       dma_ctx_err_valid,
@@ -187,6 +195,7 @@ bind vdl_ctx vdl_ctx_sva #(
       rxo_ctx_req_valid
     }),
     .ready({
+      drain_ready,
       ctx_host_err_ready,
       ctx_sq_err_ready,
       ctx_dma_err_ready,
@@ -223,6 +232,7 @@ bind vdl_ctx vdl_ctx_sva #(
     .sq_err_cause(sq_ctx_err_cause),
     .host_err_qpn(host_ctx_err_qpn),
     .host_err_cause(host_ctx_err_cause),
+    .drain_qpn(drain_qpn),
     .rsp_valid({
       ctx_obs_snap_done,
       ctx_host_rsp_valid,

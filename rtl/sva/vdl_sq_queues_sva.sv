@@ -113,7 +113,7 @@ bind vdl_sq vdl_sq_queues_sva u_vdl_sq_queues_sva (
     .prep_room(u_prep.new_in_ready),
     .flush_push(u_cmpl.flush_valid),
     .flush_room(u_cmpl.flush_in_ready),
-    .cqe_push(u_cmpl.complete),
+    .cqe_push(u_cmpl.cqe_push),
     .cqe_room(u_cmpl.cqe_in_ready),
     .credit_push(u_cmpl.complete && !u_cmpl.in_error),
     .credit_room(u_cmpl.credit_in_ready),

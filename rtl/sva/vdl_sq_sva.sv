@@ -40,7 +40,9 @@ module vdl_sq_sva (
     input logic [  9:0] sq_sched_charge_qpn,
     input logic [ 15:0] sq_sched_charge_bytes,
     input logic         host_qp_wr_valid,
-    input logic         sweep_active
+    input logic         sweep_active,
+    input logic         sq_ctx_drained_valid,
+    input logic         drained_in_error
 );
 
   // Reset
@@ -56,7 +58,7 @@ module vdl_sq_sva (
   assert property (@(posedge clk) !rst_n && reset_applied |-> !sq_host_db_ready &&
       !sq_dma_wqe_rd_ready && !sq_host_cqe_valid && !sq_ctx_err_valid && !sq_ctx_req_valid &&
       !sq_dma_wqe_valid && !sq_dma_pl_valid && !sq_mpt_req_valid && !sq_txb_desc_valid &&
-      !sq_sched_charge_valid && !sq_sched_prep_valid);
+      !sq_sched_charge_valid && !sq_sched_prep_valid && !sq_ctx_drained_valid);
 
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -71,7 +73,8 @@ module vdl_sq_sva (
         sq_mpt_req_valid,
         sq_txb_desc_valid,
         sq_sched_charge_valid,
-        sq_sched_prep_valid
+        sq_sched_prep_valid,
+        sq_ctx_drained_valid
       }
   ));
 
@@ -163,6 +166,10 @@ module vdl_sq_sva (
       sq_sched_charge_bytes == 16'd0 ||
       (sq_sched_charge_bytes >= 16'd134 && sq_sched_charge_bytes <= 16'd4230));
 
+  // Drain reports name a QP that is in ERROR
+  a_drained_in_error :
+  assert property (@(posedge clk) disable iff (!rst_n) sq_ctx_drained_valid |-> drained_in_error);
+
   // The own sweep ends before any QP can be configured
   a_no_modify_in_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) sweep_active |-> !host_qp_wr_valid);
@@ -242,5 +249,7 @@ bind vdl_sq vdl_sq_sva u_vdl_sq_sva (
     .sq_sched_charge_qpn(sq_sched_charge_qpn),
     .sq_sched_charge_bytes(sq_sched_charge_bytes),
     .host_qp_wr_valid(host_qp_wr_valid),
-    .sweep_active(sweep_active)
+    .sweep_active(sweep_active),
+    .sq_ctx_drained_valid(sq_ctx_drained_valid),
+    .drained_in_error(error_vec[sq_ctx_drained_qpn])
 );
