@@ -114,8 +114,11 @@ module vdl_ctx_upd_tx (
   wire outstanding = una != next_psn;
   wire [VDL_WINDOW-1:0] retx_bit = {{(VDL_WINDOW - 1) {1'b0}}, 1'b1} << retx_index_s4;
   wire [VDL_WINDOW-1:0] retx_left = retx & ~retx_bit;
+  // UNA is resent even when SACKed, because a lost final ACK would otherwise leave
+  // nothing to resend and the responder would never acknowledge again.
+  wire [VDL_WINDOW-1:0] una_bit = {{(VDL_WINDOW - 1) {1'b0}}, 1'b1};
   wire [VDL_WINDOW-1:0] rto_mark = loss_mode == VDL_LOSS_TIMEOUT ? in_flight_mask_s4 :
-      in_flight_mask_s4 & ~(sack & ~rdresp);
+      in_flight_mask_s4 & (~(sack & ~rdresp) | una_bit);
   wire [VDL_CX_BACKOFF_W-1:0] backoff_next = backoff == BACKOFF_MAX ? backoff : backoff + 1'b1;
   wire rto_fired = rts && outstanding;
   wire rto_error = rto_fired && retry_over_s4;

@@ -308,7 +308,7 @@ struct Model {
                     e.retry_cnt++;
                     for (uint32_t i = 0; i < in_flight && i < 128; i++) {
                         bool acked = bit_of(e.sack, i) && !bit_of(e.rdresp, i);
-                        if (e.loss_mode == VDL_LOSS_TIMEOUT || !acked) e.retx |= one_at(i);
+                        if (e.loss_mode == VDL_LOSS_TIMEOUT || !acked || i == 0) e.retx |= one_at(i);
                     }
                     if (e.backoff < 15) e.backoff++;
                 }
