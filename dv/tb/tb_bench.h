@@ -1,0 +1,78 @@
+// One test run: world, endpoints, hosts, scoreboard and the shared steps of the tests
+#pragma once
+
+#include <memory>
+#include <string>
+
+#include "tb_check.h"
+#include "tb_host.h"
+#include "tb_options.h"
+#include "tb_world.h"
+
+namespace tb {
+
+// Settings of an RTL endpoint's host memory and MAC models
+struct PortConfig {
+  uint64_t read_latency_min = 20;
+  uint64_t read_latency_max = 200;
+  uint64_t write_latency_max = 100;
+  double stall = 0;      // chance per cycle that a ready or valid of the slave is held low
+  double mac_stall = 0;  // extra chance per cycle that transmit tready is low
+  bool interleave = false;
+};
+
+class RtlEndpointBase : public Endpoint {
+ public:
+  using Endpoint::Endpoint;
+  virtual void set_reset(bool asserted) = 0;
+  virtual bool in_reset() const = 0;
+  // RRESP or BRESP errors for accesses that touch [low, high)
+  virtual void inject_error(uint64_t low, uint64_t high, bool read) = 0;
+  virtual uint32_t reg_read_first_cycle(uint32_t address) = 0;
+  // Keep the newest frame that arrives during reset and present it in the first cycle after
+  bool hold_frame_for_release = false;
+  uint64_t first_cycle_frame_at = 0;
+  uint64_t first_cycle_register_at = 0;
+  uint64_t reset_released_at = 0;
+};
+
+// Provided by the RTL build; the model-only build returns null
+RtlEndpointBase* make_rtl_endpoint(World& world, int side, const PortConfig& config, Scoreboard& board,
+                                   uint64_t seed);
+ClockDriver* make_clock(uint64_t seed, const std::string& coverage_path);
+
+class Bench {
+ public:
+  Bench(const Options& options, const std::string& name, uint64_t seed, const std::string& out_dir);
+  ~Bench();
+
+  bool build();
+  bool bring_up();
+  // Setup of one QP at each side, connected to each other
+  bool connect(uint32_t qpn_a, uint32_t qpn_b);
+  void quiesce(uint64_t cycles);
+  bool finish();
+
+  const Options& opt;
+  std::string name;
+  uint64_t seed;
+  std::string out_dir;
+  std::unique_ptr<World> world;
+  Scoreboard board;
+  std::unique_ptr<Endpoint> endpoint[2];
+  std::unique_ptr<Host> host[2];
+  std::unique_ptr<ClockDriver> clock;
+  HostConfig host_config[2];
+  vdl::QpConfig qp[2];
+  uint64_t expected_inverted = 0;
+  bool inverted_at_least = false;
+  bool rtl_used = false;
+
+  RtlEndpointBase* rtl(int side) {
+    return endpoint[side]->is_rtl() ? static_cast<RtlEndpointBase*>(endpoint[side].get()) : nullptr;
+  }
+};
+
+int run_test(const Options& options);
+
+}  // namespace tb
