@@ -4,7 +4,8 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had no part
 in it and were given only the requirements and the plan. Each finding below was
 shown with a failing case, and the plan was changed before the RTL was written. A
-second reading of the plan later added the R rows. The last column names the test
+second reading of the plan later added the R rows, and the Murphi models
+(``doc/models.rst``) the M rows. The last column names the test
 or run that covers the finding. A test marked *planned* is not in the suite yet.
 
 .. list-table::
@@ -24,7 +25,8 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - high
      - An awaited READ-response mask in the context. UNA never passes a READ PSN
        whose response has not arrived, and only responses clear those bits.
-     - Message model (``make model``); top-level READ tests, *planned*
+     - Message model CE-1 (``make model``); top-level ``ce1_response_overtakes``,
+       a known issue until READ responses are built
    * - DR-2
      - QP A frees pool block 17 with bits set, QP B allocates it within the
        pipeline depth, reads the stale bits, and jumps EPSN over PSNs it never
@@ -33,15 +35,15 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - An allocating op writes the block as zeros plus its own mark. A freed block
        returns to the free list only after the freeing op's write-back, and every
        free is a context op.
-     - Pipeline model (``make model``); ``vdl_ctx`` unit test, two QPs on one
-       block
+     - Pipeline model CE-7 (``make model``); ``vdl_ctx`` unit test, two QPs on
+       one block
    * - DR-3
      - The payload read of a SEND's last packet returns SLVERR and the peer
        completes the SEND with wrong data under a valid CRC.
      - high
      - The read error travels with the beats. The packet leaves with an inverted
        CRC-32 and the QP moves to error.
-     - ``vdl_txb`` unit test; top-level ``write_read_error``
+     - ``vdl_txb`` unit test; top-level ``read_error``
    * - DR-4
      - Modify QP changes the MTU mid-WRITE and a retransmission computes its
        offset with the new MTU. Changing class with a pool block held leaks the
@@ -57,7 +59,7 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - The init sweep is the only context client. Until it ends, frames are
        dropped and counted, commands and doorbells are held, and the scheduler
        and timers are idle.
-     - ``vdl_rxp`` unit test (drops before init); top-level ``reset_mid_traffic``
+     - ``vdl_rxp`` unit test (drops before init); top-level ``core_reset``
    * - DR-6
      - WRITE PSN 10 is lost and SEND PSN 11 placed. The retransmitted 10 moves
        EPSN to 12 and the SEND's CQE is written while 10's data is still in
@@ -65,8 +67,8 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - high
      - Each receive completion is fenced with the write sequence number taken
        after the write of the packet that moved EPSN past it.
-     - ``vdl_dma`` unit test (fences); top-level tests with long write-response
-       latency
+     - ``vdl_dma`` unit test (fences); top-level ``receive_fence``, whose
+       checker holds every receive CQE against the write responses
    * - DR-7
      - The last packet of the last WRITE is lost. The RTO marks it, but with no
        new work the scheduler never picks the QP and it fails with retry
@@ -97,7 +99,7 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - high
      - Line-sized cache entries with next-line prefetch per stream, transmit
        translation before the QP is offered, non-blocking receive misses.
-     - ``vdl_mpt`` unit test; target 1 run
+     - ``vdl_mpt`` unit test; top-level ``goodput`` (target 1, 4 KB pages)
    * - DR-11
      - Minimum classes earned time credit with shares summing to 100 %, so any
        uncharged wire use leaves the split to the tie-break.
@@ -111,7 +113,7 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - medium
      - 64 KB reorder buffer with a 48 KB transmit-payload quota. Target runs state
        their latency bound.
-     - ``vdl_dma`` unit test; target 1 run at 1,000 cycles
+     - ``vdl_dma`` unit test; top-level ``goodput`` at up to 1,000 cycles
    * - DR-13
      - A lossy QP's retransmissions wait on WQE re-reads and translation misses
        in the one ordered transmit stream and idle the line for every class.
@@ -131,13 +133,13 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - medium
      - Four-phase level handshake. Each side returns to idle when the other's
        level falls.
-     - TAP reset tests, *planned*
+     - ``vdl_obs`` unit test ``tap`` (TAP reset and core reset in mid-snapshot)
    * - DR-16
      - A READ request of 16 responses sent at UNA+120 puts responses outside the
        window.
      - medium
      - READ requests are clipped to the window.
-     - Testbench window checker on every packet
+     - Testbench window checker on every packet of every top-level test
    * - DR-17
      - Nothing cleared the retry count on progress, so recovered timeouts add up
        until a healthy QP fails.
@@ -164,7 +166,8 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - high
      - A READ request that starts before EPSN and ends at or after it is handled
        as expected and moves EPSN past its end.
-     - Message model (``make model``); ``vdl_ctx`` unit test
+     - Message model CE-3 (``make model``); ``vdl_ctx`` unit test; top-level
+       ``ce3_straddle_*``, a known issue until READ responses are built
    * - R-3
      - With 256 active QPs every packet misses the 64-entry translation cache and
        eight outstanding misses carry only 28 % of line rate.
@@ -183,5 +186,33 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
        most of its class's share.
      - medium
      - A READ response takes the reserved slot only while its QP also has deficit
-       in the current round.
-     - ``vdl_sched`` unit test, *planned*
+       in the current round. Not built: QPs of a class are served one packet per
+       turn, and READ responses are not built in ``vdl_sq``. Listed as a known
+       issue.
+     - ``vdl_sched`` unit test ``fair_read`` (class share only), *planned*
+   * - M-1
+     - Found by the message model. An ACK's cumulative PSN lies beyond a READ PSN
+       still awaiting its response. UNA stops at the READ PSN, the rest of the
+       cumulative PSN is forgotten, the later PSNs are already SACKed and nothing
+       repeats them, so the QP stalls until retry exceeded.
+     - high
+     - The PSNs between UNA and the cumulative PSN are recorded as SACKed, and the
+       READ response moves UNA past them.
+     - Message model CE-2 (``make model``); top-level ``ce2_cumulative_held``, a
+       known issue until READ responses are built
+   * - M-2
+     - Found by the message model. The final ACK is lost while the PSN at UNA is
+       already SACKed. The RTO marks only PSNs not SACKed, so it resends nothing
+       and the responder never acknowledges again.
+     - high
+     - Every RTO resends the PSN at UNA.
+     - Message model CE-4 (``make model``); ``vdl_ctx`` unit test; top-level
+       ``ce4_*``, a known issue until READ responses are built
+   * - M-3
+     - Found by the pipeline model. Without the one-cycle wait, two back-to-back
+       ops of one QP with no block both allocate and the QP holds two blocks of
+       one bank.
+     - high
+     - The wait on a QPN match with the op one modify stage ahead, as planned.
+     - Pipeline model CE-5 (``make model``); ``vdl_ctx`` unit test, whose cases
+       must each see at least 100 same-QP ops back to back
