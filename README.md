@@ -34,7 +34,30 @@ registers is specified in `doc/interface.rst`, and software uses `sw/include/vdl
 
 ## Features
 
-Status of this build is listed under "Known issues" below.
+What runs in this build, as exercised by `make test`:
+
+- Reliable-connection WRITE and WRITE with immediate between two instances, messages of 0 bytes
+  to 1 MB, MTU 256 to 4,096 bytes, any source and destination alignment, 4 KB and 2 MB pages,
+  PSN wrap at 2^24 inside an open window.
+- SEND/RECEIVE with receive WQEs matched by message number (`send_basic`).
+- Loss recovery in all three per-QP modes (duplicate ACK, receiver bitmap, timeout) under drop,
+  duplication, reordering up to 32 deep, corruption and pauses on the link, with a 128-PSN
+  window, SACK bitmaps, RTT estimation and exponential backoff.
+- 1,024 QP contexts in a read-modify-write pipeline with per-QPN hazard detection and forwarding,
+  the bitmap pool with per-bank class reservations, the QP state machine with error flush and the
+  drained flag.
+- Host side: AXI-Lite registers and commands, doorbell FIFOs, 64 completion queues with fenced
+  CQE writes, overflow handling and interrupt moderation; AXI4 master with 64 tagged reads, a
+  64 KB reorder buffer with client quotas, 4 KB splitting and strobed write packing.
+- Line side: header build, payload shift-merge, IPv4 checksum and CRC-32 at 64 bytes per cycle;
+  a receive parser that never stalls the MAC and drops with a counted reason.
+- Scheduler with eight exact, minimum or best-effort classes, per-QP pacers and the reserved
+  ACK slot; counters per class and for 64 selected QPs; the JTAG TAP with an atomic snapshot of
+  one QP, read out by OpenOCD through a remote_bitbang server in the `vdl_obs` testbench.
+- A core reset in mid-traffic with the peer still sending, and payload read errors sent with an
+  inverted CRC-32 so the peer drops them.
+
+READ is not built end to end (see Known issues).
 
 ## Running the tests
 
@@ -52,7 +75,55 @@ runs `make ci`. The tool versions and which tool runs each step are in `tools/RE
 
 ## Measured results
 
+| Item | Target | Result | Measured by |
+|---|---|---|---|
+| Goodput, one QP, 4 KB MTU, 1 MB WRITEs, no loss, host read latency up to 1,000 cycles, 4 KB pages | 95 Gb/s | 96.27 Gb/s | `make test` (top-level `goodput`) |
+| Class shares, four minimum classes 40/30/20/10 %, 200,000 cycles, scheduler alone | within 2 points, Jain >= 0.98 | 39.83/30.11/19.92/10.14 %, Jain 0.999 to 1.000 | `make test` (`vdl_sched` unit test `fair`) |
+| Class shares through the whole block with 256 QPs (target 2) | as above | not measured | see Known issues |
+| Isolation under 5 % drop and a silent peer (target 3) | as above | not measured | see Known issues |
+| Retransmitted / dropped packets in bitmap mode at 1 % drop (target 4) | <= 1.05 | not measured | see Known issues |
+| Top-level tests | | 52 passed, 0 failed, 16 known issues | `make test` |
+| Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +92 ps estimated before layout, 942,123 cells, 538,468 um2 | `make synth` |
+| Murphi models | under 5 minutes each | message model 148 s (6.2 M states), pipeline model 84 s (1.07 M states) | `make model` |
+
+Per-unit synthesis figures are in `syn/README.rst`, the test plan and cover points in
+`doc/verification.rst`, and the model results in `doc/models.rst`.
+
 ## Known issues
+
+Each line is a missing feature, a missed target or a failing test, with its reason.
+
+- READ is not built end to end: `vdl_sq` has no READ-response jobs, so READ requests are never
+  answered. The tests `read_send_basic`, `read_live_peer` and the RTL runs of model
+  counterexamples CE-1 to CE-4 (`ce*`) fail and are listed in `dv/tests/known_issues.txt`.
+- Retransmitted READ requests ask for up to 16 responses from the lost PSN, not only the
+  missing ones, and READ requests are not clipped to the window by `vdl_sq` (the context
+  refuses them until they fit).
+- Targets 2, 3 and 4 are not measured through the whole block: the 256-QP fair-sharing,
+  isolation and recovery-ratio runs are not written yet. Target 2 is met by the scheduler alone.
+- Within a class the scheduler serves QPs one packet per turn instead of by deficit round robin,
+  so QPs of one class are fair in bytes only when they share an MTU. A deficit version missed
+  the Jain index target in the unit test because a granted QP is held until its charge returns.
+- A READ response may take the reserved slot while its QP has no deficit left (second-review
+  case R-5), because per-QP deficits are not kept.
+- Per-QP translations behind the 64-entry cache (second-review case R-3) are not built, so 256
+  interleaved streams miss the cache on most packets.
+- Retransmission is slow: each PSN is one preparation step (WQE re-read, translation, grant),
+  one per QP at a time, about 200 cycles each. An RTO round of a full window takes far longer
+  than the timeout, so a QP can reach its retry limit having resent only part of the window.
+- A sequence NAK is not sent for an ahead packet dropped for lack of a pool block; the design
+  requests an ACK instead and relies on the loss mode or the RTO. The message model was checked
+  with the NAK (rule 6 in `doc/models.rst`).
+- Page-list read errors are reported against QP 0, because translation requests carry no QPN.
+- A READ response that fails its sink check is dropped without moving the QP to error.
+- In `vdl_rxo`, a SEND whose receive WQE is not on chip blocks later SENDs until it is fetched.
+- Flushed send WQEs that never started report opcode SEND and length 0 in their CQEs.
+- Layout (`make pnr`) closes only for `vdl_crc32_64`. Blocks with RAM macros end with router
+  DRC violations at the macro pins of the platform's fakeram and fakeregfile views.
+- Equivalence of the synthesized and routed netlists, and a gate-level run of the netlist, have
+  not been done.
+- The coverage, formal and mutant targets are not all in CI yet; see below.
+- The IDCODE value 0x0564C0D1 decodes as a real JEDEC manufacturer code.
 
 ## Layout
 
