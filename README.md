@@ -84,6 +84,7 @@ runs `make ci`. The tool versions and which tool runs each step are in `tools/RE
 | Retransmitted / dropped packets in bitmap mode at 1 % drop (target 4) | <= 1.05 | not measured | see Known issues |
 | Top-level tests | | 52 passed, 0 failed, 16 known issues | `make test` |
 | Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +92 ps estimated before layout, 942,123 cells, 538,468 um2 | `make synth` |
+| Line and branch coverage of the RTL from the top-level tests | 90 % each | lines 96.5 %, branches 68.5 % | `make coverage` |
 | Murphi models | under 5 minutes each | message model 148 s (6.2 M states), pipeline model 84 s (1.07 M states) | `make model` |
 
 Per-unit synthesis figures are in `syn/README.rst`, the test plan and cover points in
@@ -122,7 +123,9 @@ Each line is a missing feature, a missed target or a failing test, with its reas
   DRC violations at the macro pins of the platform's fakeram and fakeregfile views.
 - Equivalence of the synthesized and routed netlists, and a gate-level run of the netlist, have
   not been done.
-- The coverage, formal and mutant targets are not all in CI yet; see below.
+- Branch coverage from the top-level tests is 68.5 % against the 90 % target (lines 96.5 %).
+  Most uncovered branches are in the common library's generated search trees, and the unit
+  testbenches' coverage is not merged in yet. `make coverage` is not run in CI yet.
 - The IDCODE value 0x0564C0D1 decodes as a real JEDEC manufacturer code.
 
 ## Layout
@@ -134,7 +137,8 @@ Each line is a missing feature, a missed target or a failing test, with its reas
 | `rtl/sva/` | bound SystemVerilog checkers, `rtl/sva/sva.f` |
 | `dv/` | unit testbenches, the two-instance C++ testbench, reference model, mutants |
 | `doc/` | specification, microarchitecture, design review, verification plan |
-| `model/` | Murphi models |
+| `model/` | Line and branch coverage of the RTL from the top-level tests | 90 % each | lines 96.5 %, branches 68.5 % | `make coverage` |
+| Murphi models |
 | `syn/` | constraints and layout settings |
 | `sw/include/` | register header for software |
 | `tools/` | make include and scripts for the team's synthesis and simulation tools |
