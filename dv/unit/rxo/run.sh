@@ -12,6 +12,7 @@ tests=(
   "send_rnr 4"
   "read 5"
   "backpressure 6"
+  "ready_after_valid 10"
   "records 9"
   "error_flush 7"
   "reset 8"

@@ -178,6 +178,7 @@ struct Bench {
   std::vector<QpModel> qp;
   std::vector<Region> regions;
   double p_ready = 0.7;
+  bool ready_after_valid = false;
 
   // Traffic
   std::vector<Packet> all_packets;
@@ -648,6 +649,19 @@ struct Bench {
     }
 
     dut->eval();
+
+    // Stand-ins that raise ready only once they see valid, which the handshake rules allow
+    if (ready_after_valid) {
+      dut->rxp_rxo_rd_ready = dut->rxp_rxo_rd_ready && dut->rxo_rxp_rd_valid;
+      dut->mpt_rxo_req_ready = dut->mpt_rxo_req_ready && dut->rxo_mpt_req_valid;
+      dut->ctx_rxo_req_ready = dut->ctx_rxo_req_ready && dut->rxo_ctx_req_valid;
+      dut->dma_rxo_pw_ready = dut->dma_rxo_pw_ready && dut->rxo_dma_pw_valid;
+      dut->dma_rxo_pw_data_ready = dut->dma_rxo_pw_data_ready && dut->rxo_dma_pw_data_valid;
+      dut->dma_rxo_rwqe_ready = dut->dma_rxo_rwqe_ready && dut->rxo_dma_rwqe_valid;
+      dut->host_rxo_cqe_ready = dut->host_rxo_cqe_ready && dut->rxo_host_cqe_valid;
+      dut->loss_rxo_rdresp_ready = dut->loss_rxo_rdresp_ready && dut->rxo_loss_rdresp_valid;
+      dut->eval();
+    }
     sample();
     tick();
   }
@@ -1161,6 +1175,15 @@ static int run(const std::string& name) {
     traffic(b, 20, true, true, true, 5000);
     read_responses(b, 5);
     b.schedule(6, 0.03, 0.03);
+    b.final_checks(b.run_to_completion(30));
+  } else if (name == "ready_after_valid") {
+    b.ready_after_valid = true;
+    b.p_ready = 0.8;
+    setup_qps(b, 3, 3);
+    start(b);
+    traffic(b, 20, true, true, true, 9000);
+    read_responses(b, 5);
+    b.schedule(4, 0.02, 0.02);
     b.final_checks(b.run_to_completion(30));
   } else if (name == "records") {
     // Many short completing messages arriving far out of order fill the record table
