@@ -115,6 +115,9 @@ Each line is a missing feature, a missed target or a failing test, with its reas
 - A sequence NAK is not sent for an ahead packet dropped for lack of a pool block; the design
   requests an ACK instead and relies on the loss mode or the RTO. The message model was checked
   with the NAK (rule 6 in `doc/models.rst`).
+- WRITE_REGION waits only for translations inside `vdl_mpt`. Packets checked before the
+  command, and packets prepared in `vdl_sq` and held by their pacer, still use the old
+  translation (second-review case R-1). The specification tells software to quiesce first.
 - Page-list read errors are reported against QP 0, because translation requests carry no QPN.
 - A READ response that fails its sink check is dropped without moving the QP to error.
 - In `vdl_rxo`, a SEND whose receive WQE is not on chip blocks later SENDs until it is fetched.
@@ -126,6 +129,10 @@ Each line is a missing feature, a missed target or a failing test, with its reas
 - Branch coverage from the top-level tests is 68.5 % against the 90 % target (lines 96.5 %).
   Most uncovered branches are in the common library's generated search trees, and the unit
   testbenches' coverage is not merged in yet. `make coverage` is not run in CI yet.
+- Five mutants (M08, M14, M15, M17, M30) survive with neither a killing test nor a finished
+  equivalence proof; they are listed in `dv/mutants/known_issues.tsv` with the argument still
+  to be proved. Two more (M21, M27) are waived with reasons in `dv/mutants/waivers.tsv`.
+- The formal target (SymbiYosys proofs) is not in this build yet.
 - The IDCODE value 0x0564C0D1 decodes as a real JEDEC manufacturer code.
 
 ## Layout
