@@ -1,0 +1,284 @@
+Formal verification
+===================
+
+We prove with SymbiYosys the properties that random simulation is most likely to
+miss: that queues keep order and lose or repeat nothing, that the context
+pipeline never lets an op see a stale entry, that a pool block or a receive
+buffer chunk has exactly one owner, that the DMA returns each client's reads in
+order within its quotas, and that the snapshot handshake never hands the TAP
+unfinished data. Each proof is a small check module in ``formal/`` that wraps
+the RTL, adds a reference model or a tracked token, constrains the inputs with
+assumptions, and states every property as an immediate assertion or a clocked
+``assert property`` of one expression. The same check module also carries the
+concurrent form of each property (``|->``, ``|=>``, ``##N``) in a bound checker,
+and a random driver runs it in the simulator.
+
+``formal/run.sh`` runs every proof into ``build/formal`` and prints one line per
+proof with its result, engine, depth and wall time, then ``N passed, N failed``.
+It exits non-zero if any proof fails, is undecided, times out or cannot run.
+``make formal-sim`` runs the concurrent forms on seeds 1, 2 and 3.
+
+Tracked tokens
+--------------
+
+Most properties follow one token instead of modelling the whole block. The
+solver chooses the token, for example any word pushed into a FIFO, any request
+of any client, any queue pair, any pool block or any receive buffer chunk. The
+check then counts what stands ahead of the token and asserts that it comes out
+exactly when that count reaches zero, with its own data. Because the choice is
+free, a proof over one token covers every token. For example, a FIFO that
+dropped word 5 would fail the check that tracks word 5, since word 6 would be at
+the head when nothing stood ahead of word 5.
+
+Where a RAM is too large for the solver, its read data are cut and only the
+words that a property needs are kept in the check, written and read as the RAM
+wrapper does. Every other read returns any value. The real RAM can only narrow
+that down, so a property proved this way also holds for the RAM.
+
+Results
+-------
+
+These figures come from one run of ``formal/run.sh`` with all ten proofs in
+parallel on eight cores shared with other work. The whole run took 3 min 16 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 16 18 10
+
+   * - Proof
+     - Unit and size
+     - Engine
+     - Result
+     - Time
+   * - ``fifo``
+     - ``vdl_fifo``, 4 words of 4 bits
+     - abc pdr
+     - pass, unbounded
+     - 7 s
+   * - ``fifo_ram``
+     - ``vdl_fifo_ram``, 8 words of 4 bits
+     - abc pdr
+     - pass, unbounded
+     - 183 s
+   * - ``skid``
+     - ``vdl_skid``, 4 bits
+     - abc pdr
+     - pass, unbounded
+     - 3 s
+   * - ``ctx_hazard``
+     - ``vdl_ctx``, full size
+     - smtbmc bitwuzla
+     - pass, unbounded (k-induction, 12)
+     - 175 s
+   * - ``ctx_pool``
+     - ``vdl_ctx``, full size, ops on 4 QPs
+     - smtbmc bitwuzla
+     - pass, unbounded (k-induction, 12)
+     - 149 s
+   * - ``dma_read``
+     - ``vdl_dma_rd`` and ``vdl_dma_rob``, 2 ARIDs and 8 beats per client
+     - smtbmc bitwuzla
+     - pass, depth 12
+     - 142 s
+   * - ``dma_write``
+     - ``vdl_dma_wr``, full size
+     - smtbmc bitwuzla
+     - pass, depth 16
+     - 59 s
+   * - ``rxp_buf``
+     - ``vdl_rxp_buf``, full size (256 chunks)
+     - smtbmc bitwuzla
+     - pass, depth 11
+     - 184 s
+   * - ``obs_snap_steady``
+     - ``vdl_obs_tap`` and ``vdl_obs_snap``, core reset at the start only
+     - smtbmc bitwuzla
+     - pass, depth 45 steps
+     - 193 s
+   * - ``obs_snap_resets``
+     - ``vdl_obs_tap`` and ``vdl_obs_snap``, core reset at any time
+     - smtbmc bitwuzla
+     - fail at step 24
+     - 57 s
+
+Depth is in clock cycles, except for the two snapshot proofs, which run in
+multiclock mode and count formal steps (one ``clk`` edge per step).
+
+FIFOs and the register slice
+----------------------------
+
+For ``vdl_fifo`` and ``vdl_fifo_ram`` the check keeps its own occupancy and
+follows any pushed word. The properties are:
+
+* the tracked word is at the output, with its data, once every word ahead of it
+  has been popped, and it stays inside the FIFO until then,
+* ``count`` equals pushes minus pops and never exceeds ``DEPTH``,
+* ``in_ready`` is high exactly when the FIFO is not full, from the second cycle
+  after reset on,
+* ``out_valid`` is never high on an empty FIFO, and a held word reaches the
+  output at once in ``vdl_fifo`` and within two cycles in ``vdl_fifo_ram``,
+* with ``in_valid`` and ``out_ready`` held high from an empty FIFO, a word
+  moves on both sides every cycle.
+
+The ``vdl_skid`` check is the same without ``count``. It also proves that the
+slice holds at most two words, that ``in_ready`` is low only while both are
+full, and that ``in_ready`` is high in any cycle after one with ``out_ready``
+high. All three are proved for every reset sequence, resets in mid-traffic
+included. The RAM FIFO at eight words covers the bypass, a RAM that runs empty
+and refills, and a full prefetch queue. Larger depths only widen the pointers.
+
+Full throughput is proved only when streaming starts from an empty FIFO.
+``vdl_fifo_ram`` can lose one output cycle while it holds two words under
+back-to-back traffic, as shown under Findings.
+
+Context pipeline
+----------------
+
+``ctx_hazard`` runs on the real ``vdl_ctx`` at full size. Its four update
+modules are cut, so every op writes back whatever value the solver picks, and
+the proof therefore holds for any update function. The init sweep and the
+drain report logic are also cut, so ops start in the first cycle on arbitrary
+RAM contents and drain ops come at any time for any QP. The reset is applied
+only at the start. For a tracked QP and a tracked pool block we prove that:
+
+* an op in modify 2 sees exactly the entry of the tracked QP as the last older
+  op left it, the op in write-back included,
+* an op that names the tracked block in modify 2 sees the block as the last
+  older write left it,
+* two ops on one QP are never in modify 1 and modify 2 together, and an op waits
+  in read issue for at most one cycle,
+* ops on the tracked QP reach write-back in grant order (each carries its
+  client's tag), the check's count of them in flight matches the pipeline, and
+  each reaches write-back five or six cycles after its grant.
+
+``ctx_pool`` keeps the real update modules and restricts every client to QPs 0
+to 3, whose entries start with no blocks. Only the block fields of those
+entries are kept. Every other field, and every pool block, reads as any value.
+For a tracked block we prove that the pool hands it out only while no QP owns
+it, that only its owner frees it, that no write-back makes any other QP claim
+it, and that the free list and every stored entry agree with its owner. Two QPs
+never hold one block.
+
+Both proofs close by k-induction at length 12. They leave out the init sweep,
+resets after the start, and whether the update functions compute the right
+values, which the unit and top-level tests check.
+
+DMA
+---
+
+``dma_read`` instantiates ``vdl_dma_rd`` and ``vdl_dma_rob``, connected as in
+``vdl_dma``, with two ARIDs and eight buffer beats per client instead of the
+unit's 8 to 40 ARIDs and 80 to 768 beats, so that quotas bind after a few
+requests. Requests are 1 to 256 bytes anywhere in the low 4 MB, some of them
+across a 4 KB boundary. The memory model returns a beat of any ARID that still
+has beats due, in any interleaving, with the line number as data, and it may
+return errors. We prove that:
+
+* the tracked request of the tracked client comes back as that client's request
+  of the same number, as its own lines in order, with ``first`` and ``last``
+  on the right beats and its own tag,
+* an ARID is issued again only after every beat of its previous request has
+  arrived, except for the second burst of a split request, which follows the
+  first at once,
+* no client holds more ARIDs or buffer beats than its quota,
+* reorder-buffer addresses stay inside the client rings.
+
+At depth 12 each client gets its first requests back. ARID reuse and ring wrap
+need more cycles, and only the simulator runs reach them.
+
+``dma_write`` runs on ``vdl_dma_wr`` as it is, with writes of 1 to 4,096 bytes
+and write responses only for bursts whose address and last data beat were
+taken. Each write's sequence number is the count of writes accepted before it,
+``dma_wr_done_seq`` moves by at most one per cycle, and it is never ahead of,
+and at most one behind, the writes whose last response has been taken. Write
+data and strobes are not checked here.
+
+Receive buffer
+--------------
+
+``rxp_buf`` runs on ``vdl_rxp_buf`` at its full 256 chunks with the data path
+cut and no reads. The parser side is modelled: frames run from a first beat to
+a last one, a frame asks for 1 to 4 chunks at its first beat, and verdicts come
+in frame order once a frame has ended. Only a whole chain is kept, with a beat
+count that matches its chunks, and up to four kept handles are freed in any
+order. The check models where a tracked chunk is: in the free list at a given
+position, in the chain being built, waiting for its verdict, or behind a live
+handle. Drops and frees are spliced at the front of the list, dropped chain
+first. We prove that a pop takes the tracked chunk exactly when the model puts
+it at the front, so it is never handed out twice and every drop or free
+returns it once and in place. ``free_count`` always equals 256 minus the chunks
+out, a kept handle is never one that is still live, a handle is the first chunk
+of its chain, and a free reaches the list two cycles after it is issued. The
+bound is 11 cycles, in which a chunk is dropped and reused or kept, freed and
+reused.
+
+Snapshot handshake
+------------------
+
+The snapshot proofs use sby's multiclock mode with ``vdl_obs_tap`` on ``tck``
+and ``vdl_obs_snap`` on ``clk``. ``clk`` toggles every step and ``tck`` holds
+each level for two to four steps, so a TAP cycle lasts two to four core cycles.
+The hardware ratio is about 15, which gives the core even more time. The
+snapshot data are eight free bits, zero extended, because every bit takes the
+same path. The context answers an accepted snapshot op one to four cycles later.
+The TAP starts in any controller state with no snapshot open and may be reset
+at any time. The core reset is released off a rising ``clk`` edge, as its
+synchronizer does. We prove that the request rises only while the acknowledge
+is low, that the acknowledge rises only for a request the core has seen and
+falls one cycle after the core sees the request low, and that while the TAP
+holds ``done`` and ``held``, which is when a Capture-DR of SNAP_DATA takes the
+core data, the data equal the snapshot that the core acknowledged and do not
+change.
+
+``obs_snap_steady`` applies the core reset only at the start and passes.
+``obs_snap_resets`` allows it at any time and fails, as described below.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Proof
+     - Case
+   * - ``obs_snap_resets``
+     - A snapshot finishes and the TAP raises ``done`` with ``held`` high. A core
+       reset then clears the snapshot register in ``vdl_obs_snap`` at once, but
+       the TAP sees ``held`` fall only two ``tck`` cycles later. A Capture-DR
+       of SNAP_DATA in those two cycles is expected to return the snapshot, or
+       the not-ready pattern, and returns all zeros. The solver reaches this at
+       step 24, and the simulator run with core resets hits it on every seed.
+       Clearing ``data`` on the core reset in ``vdl_obs_snap`` is the cause.
+       ``held`` already keeps the TAP from capturing before a snapshot exists,
+       so the data register needs no reset.
+   * - ``fifo_ram``
+     - With ``in_valid`` and ``out_ready`` high, a word that arrives while a RAM
+       read is landing goes to the RAM, not the queue. With two words held the
+       output then drops for one cycle (cycle 12 of the solver's trace, after
+       pushes from cycle 2 and pops from cycle 6). Throughput recovers at once,
+       and no data are lost, so we prove full throughput only from an empty
+       FIFO.
+
+Concurrent forms in the simulator
+---------------------------------
+
+Each folder in ``formal/`` holds, besides its check module and ``.sby`` file,
+a bound checker with the concurrent form of every property, a random driver
+and a file list. The drivers keep to the proof's assumptions and go further:
+20,000 cycles of random traffic with resets in mid-run for the FIFOs, the slice
+and ``vdl_ctx`` (real init sweep, real RAMs, eight QPs set up through modify
+QP), long request streams for the DMA, and 300 snapshots at the real clock
+ratio with TAP resets. The DMA and receive buffer drivers use the same reduced
+and modelled environments as their proofs. ``obs_snap_resets`` fails in the
+simulator for the reason given above. Every other run passes on seeds 1, 2 and
+3.
+
+Not covered
+-----------
+
+The whole ``vdl_dma`` (its error arbitration and the real quotas), reads of the
+receive buffer, the data and strobes of DMA writes, the context update
+functions, the init sweep, the host, transmit, scheduler, loss, timer,
+translation and placement units have no proof. The bounded proofs say nothing
+beyond their depth, and ``dma_read`` in particular does not reach ARID reuse.

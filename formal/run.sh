@@ -1,0 +1,100 @@
+#!/usr/bin/env bash
+# Runs every formal proof into build/formal and prints one line per proof.
+set -u
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+out=$root/build/formal
+jobs=${FORMAL_JOBS:-$(nproc)}
+limit=${FORMAL_TIMEOUT:-900}
+
+# name, folder, sby file, task
+proofs=(
+  "fifo fifo fifo.sby flops"
+  "fifo_ram fifo fifo.sby ram"
+  "skid skid skid.sby -"
+  "ctx_hazard ctx ctx.sby hazard"
+  "ctx_pool ctx ctx.sby pool"
+  "dma_read dma dma.sby read"
+  "dma_write dma dma.sby write"
+  "rxp_buf rxp_buf rxp_buf.sby -"
+  "obs_snap_steady obs_snap obs_snap.sby steady"
+  "obs_snap_resets obs_snap obs_snap.sby resets"
+)
+
+mkdir -p "$out"
+rm -f "$out"/*.result
+
+# One proof: its result line goes to build/formal/NAME.result
+run_one() {
+  local name=$1 folder=$2 file=$3 task=$4
+  local dir=$out/$name
+  local sby_file=$root/formal/$folder/$file
+  local task_args=()
+  [ "$task" != "-" ] && task_args=("$task")
+
+  # Mode, depth and engine as the file sets them for this task
+  local mode depth engine
+  mode=$(sed -n 's/^\(\('"$task"'\): \)\{0,1\}mode \(.*\)$/\3/p' "$sby_file" | head -1)
+  depth=$(sed -n 's/^\(\('"$task"'\): \)\{0,1\}depth \(.*\)$/\3/p' "$sby_file" | head -1)
+  engine=$(sed -n '/^\[engines\]/{n;p;}' "$sby_file" | head -1)
+
+  local start end status
+  start=$(date +%s)
+  if command -v sby > /dev/null; then
+    (cd "$root/formal/$folder" &&
+      timeout "$limit" sby -f "$file" "${task_args[@]}" -d "$dir" > "$out/$name.log" 2>&1)
+    local code=$?
+    if [ $code -eq 124 ]; then
+      status=TIMEOUT
+    else
+      status=$(awk '{print $1; exit}' "$dir/status" 2> /dev/null)
+      [ -z "$status" ] && status=ERROR
+    fi
+  else
+    echo "sby not found" > "$out/$name.log"
+    status=ERROR
+  fi
+  end=$(date +%s)
+
+  # A bounded run states its depth, a failure the step it failed at
+  local reach
+  if [ "$status" = PASS ] && [ "$mode" = prove ]; then
+    reach=unbounded
+  elif [ "$status" = FAIL ]; then
+    local step
+    step=$(grep -o 'step [0-9]*' "$dir/logfile.txt" 2> /dev/null | tail -1 | cut -d' ' -f2)
+    reach="failed at step ${step:-?}"
+  else
+    reach="depth ${depth:-20}"
+  fi
+
+  printf '%-16s %-8s %-18s %-18s %5d s\n' "$name" "$status" "$engine" "$reach" \
+    $((end - start)) > "$out/$name.result"
+}
+
+export -f run_one
+export root out limit
+
+printf '%s\n' "${proofs[@]}" |
+  xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
+
+# Report in list order
+passed=0
+failed=0
+for proof in "${proofs[@]}"; do
+  name=${proof%% *}
+  if [ -f "$out/$name.result" ]; then
+    cat "$out/$name.result"
+    if [ "$(awk '{print $2}' "$out/$name.result")" = PASS ]; then
+      passed=$((passed + 1))
+    else
+      failed=$((failed + 1))
+    fi
+  else
+    printf '%-16s %-8s\n' "$name" ERROR
+    failed=$((failed + 1))
+  fi
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
