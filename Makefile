@@ -8,7 +8,7 @@ RTL_FILES := rtl/vdl.f
 VERILATOR ?= verilator
 SLANG ?= slang
 
-.PHONY: all ci lint test elab model mutants coverage clean
+.PHONY: all ci lint test elab model mutants coverage formal clean
 
 all: lint test
 
@@ -28,6 +28,10 @@ coverage:
 	COVERAGE=1 bash dv/tests/run.sh
 	bash dv/coverage.sh
 
+# Formal proofs, not in CI yet
+formal:
+	bash formal/run.sh
+
 # Protocol models, outside CI
 model:
 	bash model/run.sh
@@ -41,3 +45,4 @@ clean:
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/formal_sim.mk
