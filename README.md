@@ -67,6 +67,10 @@ make elab     # synthesis front end: no latch, loop, undriven or multiply driven
 make test     # unit testbenches and top-level tests, ending with "N passed, N failed"
 make mutants  # planted faults, each applied to a copy of the RTL
 make model    # Murphi models of the transport and of the context pipeline (outside CI)
+make coverage # line and branch coverage of the RTL from the top-level tests (outside CI)
+make formal   # SymbiYosys proofs (outside CI)
+make synth    # synthesis of every unit and the full-size design at the slow corner
+make pnr      # layout of one block under the OpenROAD flow scripts
 make ci       # lint, elab, test and mutants, as run by .ci/run
 ```
 
