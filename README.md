@@ -89,6 +89,7 @@ runs `make ci`. The tool versions and which tool runs each step are in `tools/RE
 | Top-level tests | | 52 passed, 0 failed, 16 known issues | `make test` |
 | Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +92 ps estimated before layout, 942,123 cells, 538,468 um2 | `make synth` |
 | Line and branch coverage of the RTL from the top-level tests | 90 % each | lines 96.5 %, branches 68.5 % | `make coverage` |
+| Mutants (30 drawn, deliberate test bugs) | every one killed, proved equivalent or waived (at most two) | 20 killed, 3 proved equivalent, 2 waived, 5 listed as known issues | `make mutants` |
 | Murphi models | under 5 minutes each | message model 148 s (6.2 M states), pipeline model 84 s (1.07 M states) | `make model` |
 
 Per-unit synthesis figures are in `syn/README.rst`, the test plan and cover points in
@@ -152,6 +153,7 @@ Each line is a missing feature, a missed target or a failing test, with its reas
 | `dv/` | unit testbenches, the two-instance C++ testbench, reference model, mutants |
 | `doc/` | specification, microarchitecture, design review, verification plan |
 | `model/` | Line and branch coverage of the RTL from the top-level tests | 90 % each | lines 96.5 %, branches 68.5 % | `make coverage` |
+| Mutants (30 drawn, deliberate test bugs) | every one killed, proved equivalent or waived (at most two) | 20 killed, 3 proved equivalent, 2 waived, 5 listed as known issues | `make mutants` |
 | Murphi models |
 | `syn/` | constraints and layout settings |
 | `sw/include/` | register header for software |
