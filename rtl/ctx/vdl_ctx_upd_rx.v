@@ -184,6 +184,7 @@ module vdl_ctx_upd_rx (
       entry_s4[VDL_CX_BLOCK_EVEN_LSB+1+:INDEX_W];
   wire [INDEX_W-1:0] free_index = ahead_bank ? alloc_index_odd_s4 : alloc_index_even_s4;
 
+  wire protection_pending = nak_pending && nak_syn != VDL_SYN_RNR && nak_syn != VDL_SYN_SEQ_ERR;
   wire rx_op = active_s4 && op_s4 == VDL_OP_RX_REQ;
   wire state_ok = state == VDL_QPS_RTR || state == VDL_QPS_RTS;
   wire is_expected = class_s4 == VDL_RXC_EXPECTED;
@@ -205,6 +206,7 @@ module vdl_ctx_upd_rx (
   reg ack_request;
   reg ack_timer;
   reg nak;
+  reg sequence_nak;
   reg to_error;
   reg [VDL_DROP_W-1:0] drop;
   reg update_echo;
@@ -216,6 +218,7 @@ module vdl_ctx_upd_rx (
     ack_request = 1'b0;
     ack_timer = 1'b0;
     nak = 1'b0;
+    sequence_nak = 1'b0;
     to_error = 1'b0;
     drop = VDL_DROP_NOT_READY;
     update_echo = 1'b0;
@@ -238,9 +241,9 @@ module vdl_ctx_upd_rx (
       update_echo = 1'b1;
       if (rnr) begin
         // No receive WQE
-        nak = !nak_pending;
+        nak = !protection_pending;
         ack_request = 1'b1;
-        if (!nak_pending) begin
+        if (!protection_pending) begin
           rx_entry[VDL_CX_NAK_SYN_LSB+:VDL_SYN_W] = VDL_SYN_RNR;
           rx_entry[VDL_CX_NAK_PSN_LSB+:VDL_PSN_W] = psn;
         end
@@ -262,15 +265,19 @@ module vdl_ctx_upd_rx (
     end else if (is_ahead) begin
       update_echo = 1'b1;
       ack_request = 1'b1;
-      // An ahead READ request is never kept, because only an in-order one may run.
+      // An ahead READ request is never kept, because only an in-order one may run. It and an
+      // ahead packet without a pool block leave a hole that no SACK bit shows, so they record a
+      // sequence NAK, which replaces an unsent RNR NAK but never a protection NAK.
       if (read) begin
         drop = VDL_DROP_OUTSIDE;
+        sequence_nak = 1'b1;
       end else if (rnr) begin
         drop = VDL_DROP_NOT_READY;
       end else if (ahead_marked) begin
         drop = VDL_DROP_DUPLICATE;
       end else if (!ahead_mark) begin
         drop = VDL_DROP_POOL;
+        sequence_nak = 1'b1;
       end else begin
         accept = 1'b1;
         rx_entry[VDL_CX_BLOCK_VALID_LSB+ahead_bank] = 1'b1;
@@ -291,6 +298,11 @@ module vdl_ctx_upd_rx (
       drop = VDL_DROP_OUTSIDE;
     end
 
+    if (sequence_nak && !protection_pending) begin
+      nak = 1'b1;
+      rx_entry[VDL_CX_NAK_SYN_LSB+:VDL_SYN_W] = VDL_SYN_SEQ_ERR;
+      rx_entry[VDL_CX_NAK_PSN_LSB+:VDL_PSN_W] = psn;
+    end
     if (nak) begin
       rx_entry[VDL_CX_NAK_PENDING_LSB] = 1'b1;
     end
@@ -305,7 +317,8 @@ module vdl_ctx_upd_rx (
   // ACK build
   wire [VDL_ACKK_W-1:0] ack_kind = nak_pending ? VDL_ACKK_NAK :
       ack_pending ? VDL_ACKK_ACK : VDL_ACKK_NONE;
-  wire [VDL_PSN_W-1:0] ack_psn = nak_pending ? nak_psn : epsn;
+  // A sequence NAK names EPSN as it is when built, not when it was recorded.
+  wire [VDL_PSN_W-1:0] ack_psn = nak_pending && nak_syn != VDL_SYN_SEQ_ERR ? nak_psn : epsn;
 
   always @(*) begin
     entry_out_s4 = entry_s4;

@@ -343,8 +343,9 @@ struct Model {
             r.ok = kind != VDL_ACKK_NONE;
             r.res.set(VDL_R_AB_KIND_LSB, VDL_ACKK_W, kind);
             r.res.set(VDL_R_AB_SYN_LSB, VDL_SYN_W, e.nak_pending ? e.nak_syn : 0);
-            r.res.set(VDL_R_AB_PSN_LSB, 24,
-                      e.nak_pending ? e.nak_psn : e.epsn);
+            // A sequence NAK names EPSN when it is built
+            bool named = e.nak_pending && e.nak_syn != VDL_SYN_SEQ_ERR;
+            r.res.set(VDL_R_AB_PSN_LSB, 24, named ? e.nak_psn : e.epsn);
             r.res.set(VDL_R_AB_MSN_LSB, 24, e.rx_msn);
             r.res.set(VDL_R_AB_ECHO_TS_LSB, 32, e.echo_ts);
             r.res.set(VDL_R_AB_CLASS_LSB, VDL_CLASS_W, e.cls);
@@ -400,7 +401,8 @@ struct Model {
             echo = true;
             if (rnr) {
                 ack_request = true;
-                if (!e.nak_pending) {
+                // An RNR NAK replaces an unsent RNR or sequence NAK, never a protection NAK
+                if (!e.nak_pending || e.nak_syn == VDL_SYN_RNR || e.nak_syn == VDL_SYN_SEQ_ERR) {
                     nak = true;
                     e.nak_syn = VDL_SYN_RNR;
                     e.nak_psn = psn;
@@ -436,14 +438,20 @@ struct Model {
                 apply_frees(modify2);
                 can_alloc = held_count < int(e.pool_cap) && alloc_allowed(e.cls, bank);
             }
+            // An ahead READ request and a packet with no pool block record a sequence NAK,
+            // unless a protection NAK is waiting
+            bool protection = e.nak_pending && e.nak_syn != VDL_SYN_RNR && e.nak_syn != VDL_SYN_SEQ_ERR;
+            bool sequence = false;
             if (read) {
                 drop = VDL_DROP_OUTSIDE;
+                sequence = true;
             } else if (rnr) {
                 drop = VDL_DROP_NOT_READY;
             } else if (already) {
                 drop = VDL_DROP_DUPLICATE;
             } else if (!held && !can_alloc) {
                 drop = VDL_DROP_POOL;
+                sequence = true;
             } else {
                 accept = true;
                 if (!held) {
@@ -462,6 +470,11 @@ struct Model {
                 }
                 int index = (bank ? e.block_odd : e.block_even) >> 1;
                 block[bank][index] |= one_at(psn & 127);
+            }
+            if (sequence && !protection) {
+                nak = true;
+                e.nak_syn = VDL_SYN_SEQ_ERR;
+                e.nak_psn = psn;
             }
         } else if (cls == VDL_RXC_DUPLICATE) {
             echo = ack_request = true;
@@ -839,6 +852,7 @@ class Bench {
     int op_count[16][2] = {};
     int rx_class[4] = {};
     int rx_drop[16] = {};
+    int sequence_naks = 0;
     int allocs = 0;
     int same_qp_back_to_back = 0;
 
@@ -1297,6 +1311,9 @@ void Bench::accept_requests() {
             rx_class[r.res.get(VDL_R_RX_CLASS_LSB, VDL_RXC_W)]++;
             if (!r.ok) rx_drop[r.res.get(VDL_R_RX_DROP_LSB, VDL_DROP_W)]++;
         }
+        if (o.op == VDL_OP_ACK_BUILD && r.res.get(VDL_R_AB_KIND_LSB, VDL_ACKK_W) == VDL_ACKK_NAK &&
+            r.res.get(VDL_R_AB_SYN_LSB, VDL_SYN_W) == VDL_SYN_SEQ_ERR)
+            sequence_naks++;
         if (c < 5) expect_rsp[c].push_back(r);
         if (c == 5) expect_snap.push_back(model->snapshot(o.qpn));
         if (upd) expect_upd.push_back(u);
@@ -1405,12 +1422,13 @@ int Bench::run() {
         rx_drop[VDL_DROP_QP_STATE] < 10)
         fail("coverage: receive drops", 0);
     if (cfg.tight_pool && rx_drop[VDL_DROP_POOL] < 10) fail("coverage: pool drops", 0);
+    if (cfg.tight_pool && sequence_naks < 10) fail("coverage: sequence NAKs built", sequence_naks);
     if (getenv("CTX_TB_VERBOSE")) {
         for (int op = 0; op < 16; op++)
             printf("  %-12s refused %6d done %6d\n", op_names[op], op_count[op][0], op_count[op][1]);
-        printf("  rx classes %d %d %d %d, allocations %d (%d handed over), back to back %d, pool drops %d\n",
+        printf("  rx classes %d %d %d %d, allocations %d (%d handed over), back to back %d, pool drops %d, sequence NAKs %d\n",
                rx_class[0], rx_class[1], rx_class[2], rx_class[3], allocs, model->handovers, same_qp_back_to_back,
-               rx_drop[VDL_DROP_POOL]);
+               rx_drop[VDL_DROP_POOL], sequence_naks);
     }
     printf("%-24s %s (%d checks, %d mismatches)\n", cfg.name.c_str(), errors ? "FAIL" : "pass",
            checks, errors);
