@@ -431,8 +431,10 @@ module vdl_tmr_wheel (
         start = !running_c2 && outstanding_c2;
       end
 
+      // An ACK timer is armed only by the first unacknowledged in-order packet, so a deadline
+      // left from packets that an ACK has since covered is replaced, not kept.
       KIND_RXO: begin
-        start = !running_c2;
+        start = 1'b1;
       end
 
       KIND_REARM: begin

@@ -226,7 +226,7 @@ void Bench::command() {
         top->rxo_tmr_arm_valid = 1;
         top->rxo_tmr_arm_qpn = qpn;
         top->rxo_tmr_arm_ticks = ticks;
-        if (!q.ack_timer.running) start(q.ack_timer, ticks, false);
+        start(q.ack_timer, ticks, false);
     }
 }
 
