@@ -65,6 +65,7 @@ module vdl_ctx_upd_tx (
   reg retx_found_s4;
   reg [WINDOW_INDEX_W-1:0] retx_index_s4;
   reg val_ok_s4;
+  reg [VDL_WINDOW-1:0] val_bit_s4;
   reg [VDL_WINDOW-1:0] in_flight_mask_s4;
   reg retry_over_s4;
 
@@ -84,6 +85,7 @@ module vdl_ctx_upd_tx (
     retx_index_s4 <= retx_index_s3;
     val_ok_s4 <= state_s3 == VDL_QPS_RTS && val_offset_s3 < in_flight_s3 &&
         !sack_s3[val_offset_s3[WINDOW_INDEX_W-1:0]];
+    val_bit_s4 <= {{(VDL_WINDOW - 1) {1'b0}}, 1'b1} << val_offset_s3[WINDOW_INDEX_W-1:0];
     in_flight_mask_s4 <= ~({VDL_WINDOW{1'b1}} << in_flight_s3[WINDOW_INDEX_W:0]);
     retry_over_s4 <= {1'b0, retry_cnt_s3} + 1'b1 > {1'b0, retry_limit_s3};
   end
@@ -164,8 +166,14 @@ module vdl_ctx_upd_tx (
         end
       end
 
+      // A validated retransmission is the one that leaves, so the bitmap round is timed from
+      // it, and a mark its PSN got again while it was being prepared is already served.
       VDL_OP_TX_VALIDATE: begin
         ok_s4 = val_ok_s4;
+        if (ok_s4) begin
+          entry_out_s4[VDL_CX_RETX_LSB+:VDL_WINDOW]   = retx & ~val_bit_s4;
+          entry_out_s4[VDL_CX_ROUND_TS_LSB+:VDL_TS_W] = now_s4;
+        end
       end
 
       VDL_OP_TX_RDRESP: begin

@@ -290,6 +290,12 @@ struct Model {
             case VDL_OP_TX_VALIDATE: {
                 uint32_t d = psn_sub(op.arg.get(VDL_A_VAL_PSN_LSB, 24), e.una);
                 r.ok = rts && d < in_flight && !bit_of(e.sack, d);
+                // The validated packet leaves now: the round is timed from it, and a new mark
+                // of its PSN is served by it
+                if (r.ok) {
+                    e.retx &= ~one_at(int(d));
+                    e.round_ts = now;
+                }
                 break;
             }
             case VDL_OP_TX_RDRESP:
