@@ -835,6 +835,8 @@ module vdl_sq (
       .mtu_valid(cfg_basic),
       .mtu_qpn(host_qp_wr_qpn),
       .mtu_value(cfg_mtu),
+      .clear_valid(cfg_sq),
+      .clear_qpn(host_qp_wr_qpn),
       .upd_valid(ctx_upd_valid),
       .upd_qpn(ctx_upd_qpn),
       .upd_retx_pending(ctx_upd_retx_pending),

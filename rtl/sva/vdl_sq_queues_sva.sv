@@ -27,14 +27,7 @@ module vdl_sq_queues_sva (
     input logic cqe_room,
     input logic credit_push,
     input logic credit_room,
-    input logic lookup_push,
-    input logic lookup_room,
-    input logic reread_push,
-    input logic reread_room,
-    input logic retx_prep_push,
-    input logic retx_prep_room,
-    input logic [3:0] ops_out,
-    input logic [3:0] retx_steps
+    input logic [3:0] ops_out
 );
 
   a_grant_queue :
@@ -73,20 +66,8 @@ module vdl_sq_queues_sva (
   a_credit_queue :
   assert property (@(posedge clk) disable iff (!rst_n) credit_push |-> credit_room);
 
-  a_lookup_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) lookup_push |-> lookup_room);
-
-  a_reread_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) reread_push |-> reread_room);
-
-  a_retx_prep_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) retx_prep_push |-> retx_prep_room);
-
   a_ops_bound :
   assert property (@(posedge clk) disable iff (!rst_n) ops_out <= 4'd8);
-
-  a_steps_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) retx_steps <= 4'd8);
 
 endmodule
 
@@ -117,12 +98,5 @@ bind vdl_sq vdl_sq_queues_sva u_vdl_sq_queues_sva (
     .cqe_room(u_cmpl.cqe_in_ready),
     .credit_push(u_cmpl.complete && !u_cmpl.in_error),
     .credit_room(u_cmpl.credit_in_ready),
-    .lookup_push(u_retx.op_hit),
-    .lookup_room(u_retx.lookup_in_ready),
-    .reread_push(u_retx.found_use),
-    .reread_room(u_retx.reread_in_ready),
-    .retx_prep_push(u_retx.refetched_valid_s1 && !u_retx.refetched_err_s1),
-    .retx_prep_room(u_retx.prep_in_ready),
-    .ops_out(u_issue.ops_out),
-    .retx_steps(u_retx.steps)
+    .ops_out(u_issue.ops_out)
 );

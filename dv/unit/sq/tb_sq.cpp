@@ -191,6 +191,12 @@ struct Config {
   long reset_at = -1;          // core reset for three cycles from here
   int bad_qp = -1;             // QP index whose translations fail after the first WQEs
   double min_rate = 0.0;       // packets per cycle the busy phase must reach
+  // Go-back cases: every QP fills its window, then all of it is marked at once
+  int go_back = 0;             // PSNs marked per QP, 0 for the ordinary cases
+  uint32_t min_len = 0;        // shortest WQE, so the window spans few messages
+  int middle_ack = 0;          // PSNs an ACK covers in the middle of the marked range
+  double time_ratio = 1.25;    // go-back time over the time of as many new packets
+  bool remark = false;         // mark each PSN again as soon as its first step takes it
 };
 
 class Bench {
@@ -214,6 +220,9 @@ class Bench {
   void build_packets(Qp& qp, uint32_t index);
   void drive();
   void sample();
+  void go_back_drive();
+  void go_back_sample();
+  void go_back_report();
   void update_ctx_queue(Qp& qp, bool to_error);
   void ack_advance(Qp& qp);
   bool done();
@@ -299,6 +308,27 @@ class Bench {
   long descriptors_ = 0;
   long cqes_ = 0;
   long refused_ = 0;
+  // go-back cases
+  struct GoBack {
+    long doorbell = -1;           // first doorbell taken
+    long new_last = -1;           // the go_back-th new packet left
+    long new_count = 0;
+    long retx_last = -1;
+    long retx_count = 0;
+    std::set<uint32_t> marked;    // PSNs marked by the go-back
+    std::set<uint32_t> covered;   // PSNs the middle ACK covered
+    std::set<uint32_t> messages;  // WQEs the go-back touched
+    long covered_late = 0;        // covered PSNs resent after the ACK was processed
+    std::set<uint32_t> remarked;  // PSNs marked again while being prepared
+    long takes = 0;               // PSNs taken by retransmit ops during the go-back
+  };
+  std::map<int, GoBack> go_;
+  int go_phase_ = 0;  // 0 new packets, 1 go-back, 2 ACKs released
+  long go_mark_ = -1;
+  long go_ack_at_ = -1;
+  long go_quiet_ = 0;
+  long go_rereads_ = 0;
+  std::deque<Ack> held_acks_;
 };
 
 void Bench::clear_inputs() {
@@ -435,8 +465,8 @@ void Bench::post_wqes() {
     uint32_t ring = 1u << qp.log;
     if ((int)qp.posted.size() >= cfg_.wqes) continue;
     if (qp.posted.size() - qp.completed >= ring) continue;
-    if (!chance(0.05)) continue;
-    int burst = range(1, 6);
+    if (cfg_.go_back == 0 && !chance(0.05)) continue;
+    int burst = cfg_.go_back ? cfg_.wqes : range(1, 6);
     for (int b = 0; b < burst; b++) {
       if ((int)qp.posted.size() >= cfg_.wqes || qp.posted.size() - qp.completed >= ring) break;
       Wqe w{};
@@ -455,6 +485,7 @@ void Bench::post_wqes() {
         w.length = mtu * range(2, 4);
       else
         w.length = range(1, cfg_.max_len);
+      if (cfg_.min_len) w.length = range(cfg_.min_len, cfg_.max_len);
       w.laddr = 0x7000000000ull + (uint64_t)range(0, 1 << 20) * 8 + (uint64_t)qp.qpn * 0x10000000ull;
       w.lkey = rng_();
       if (cfg_.bad_qp >= 0 && &qp == &qps_[cfg_.bad_qp] && qp.posted.size() >= 5) {
@@ -769,12 +800,18 @@ void Bench::sample() {
             if (psn_diff(p, qp->una) < psn_diff(best, qp->una)) best = p;
           qp->retx_marks.erase(best);
           r.psn = best;
+          if (go_phase_ == 1) go_[qp->qpn].takes++;
+          // A new round marks the PSN again while its first step is still being prepared
+          if (cfg_.remark && go_phase_ == 1 && go_[qp->qpn].remarked.insert(best).second)
+            qp->retx_marks.insert(best);
           update_ctx_queue(*qp, false);
         }
       } else if (r.op == vdl::OP_TX_VALIDATE) {
         uint32_t psn = get_bits(d->sq_ctx_req_arg, 0, 24);
         r.ok = qp->state == vdl::QPS_RTS && !psn_before(psn, qp->una) &&
                !qp->acked_ahead.count(psn);
+        // The validated packet serves a mark its PSN got while it was prepared
+        if (r.ok && qp->retx_marks.erase(psn)) update_ctx_queue(*qp, false);
       } else {
         CHECK(false, "unexpected op %d", r.op);
       }
@@ -921,7 +958,12 @@ void Bench::sample() {
           qp->lost.insert(psn);
         } else {
           long due = cycle_ + range(20, cfg_.ack_delay);
-          for (uint32_t k = 0; k < p.count; k++) acks_.push_back({due, qp->qpn, psn_add(psn, k)});
+          for (uint32_t k = 0; k < p.count; k++) {
+            if (cfg_.go_back && go_phase_ < 2)
+              held_acks_.push_back({due, qp->qpn, psn_add(psn, k)});
+            else
+              acks_.push_back({due, qp->qpn, psn_add(psn, k)});
+          }
           std::sort(acks_.begin(), acks_.end(),
                     [](const Ack& a, const Ack& b) { return a.due < b.due; });
           if (p.read && p.last) {
@@ -1015,8 +1057,10 @@ void Bench::step() {
   dut_->clk = 0;
   dut_->eval();
   drive();
+  if (cfg_.go_back) go_back_drive();
   dut_->eval();
   sample();
+  if (cfg_.go_back) go_back_sample();
   dut_->clk = 1;
   dut_->eval();
   cycle_++;
@@ -1104,6 +1148,7 @@ int Bench::run() {
   CHECK(pl_seen_.empty() && pl_expected_.empty(), "payload reads left over");
   long retx = 0;
   for (auto& qp : qps_) retx += qp.retransmitted;
+  if (cfg_.go_back) go_back_report();
   if (cfg_.min_rate > 0) {
     double rate = busy_packets_ / 10000.0;
     std::printf("- %.3f packets per cycle between cycles 3,000 and 13,000\n", rate);
@@ -1120,6 +1165,126 @@ int Bench::run() {
   }
   std::printf("FAIL %s (%ld mismatches)\n", cfg_.name.c_str(), g_errors);
   return 1;
+}
+
+// Go-back cases
+// Every QP fills its window of 128 PSNs with the ACKs held back, then all of it is marked at
+// once, as an RTO in timeout mode would. We time the go-back against the new packets, count the
+// WQE re-reads, and optionally let an ACK cover the middle of the marked range while it is sent.
+static const long kAckDepth = 32;  // cycles a validated retransmission may still take to leave
+
+void Bench::go_back_drive() {
+  if (go_phase_ == 0) {
+    for (auto& qp : qps_)
+      if (go_[qp.qpn].new_count < cfg_.go_back) return;
+    if (++go_quiet_ < 200) return;
+    go_phase_ = 1;
+    go_mark_ = cycle_;
+    go_quiet_ = 0;
+    for (auto& qp : qps_) {
+      GoBack& g = go_[qp.qpn];
+      for (int k = 0; k < cfg_.go_back; k++) {
+        uint32_t psn = psn_add(qp.una, k);
+        qp.retx_marks.insert(psn);
+        g.marked.insert(psn);
+      }
+      update_ctx_queue(qp, false);
+    }
+    return;
+  }
+  if (go_phase_ != 1) return;
+
+  // ACK for the middle of the range once the go-back is under way, starting at the first PSN
+  // not yet resent, so that steps already taken and prepared are covered too
+  if (cfg_.middle_ack && go_ack_at_ < 0 && go_[qps_[0].qpn].retx_count >= 16) {
+    go_ack_at_ = cycle_;
+    for (auto& qp : qps_) {
+      GoBack& g = go_[qp.qpn];
+      for (int k = 0; k < cfg_.middle_ack; k++) {
+        uint32_t psn = psn_add(qp.una, g.retx_count + k);
+        qp.acked_ahead.insert(psn);
+        qp.retx_marks.erase(psn);
+        g.covered.insert(psn);
+      }
+      update_ctx_queue(qp, false);
+    }
+  }
+
+  // Release the held ACKs once every mark is gone and nothing has moved for a while
+  for (auto& qp : qps_)
+    if (!qp.retx_marks.empty()) return;
+  if (++go_quiet_ < 300) return;
+  go_phase_ = 2;
+  for (Ack a : held_acks_) {
+    a.due = cycle_ + range(20, 200);
+    acks_.push_back(a);
+  }
+  held_acks_.clear();
+  std::sort(acks_.begin(), acks_.end(), [](const Ack& a, const Ack& b) { return a.due < b.due; });
+}
+
+void Bench::go_back_sample() {
+  Vdut* d = dut_.get();
+  if (d->host_sq_db_valid && d->sq_host_db_ready && go_[d->host_sq_db_qpn].doorbell < 0)
+    go_[d->host_sq_db_qpn].doorbell = cycle_;
+  if (go_phase_ == 1 && d->sq_dma_wqe_valid && d->dma_sq_wqe_ready) go_rereads_++;
+  if (!(d->sq_txb_desc_valid && d->txb_sq_desc_ready)) return;
+  Qp* qp = find_qp(qps_, d->sq_txb_desc_qpn);
+  if (!qp) return;
+  GoBack& g = go_[qp->qpn];
+  uint32_t psn = d->sq_txb_desc_psn;
+  if (!(d->sq_txb_desc_flags & vdl::FLAG_RETX)) {
+    if (go_phase_ == 0 && ++g.new_count == cfg_.go_back) g.new_last = cycle_;
+    return;
+  }
+  if (go_phase_ != 1) return;
+  go_quiet_ = 0;
+  g.retx_count++;
+  g.retx_last = cycle_;
+  CHECK(g.marked.count(psn), "QP %d resent PSN %u, which the go-back did not mark", qp->qpn, psn);
+  g.marked.erase(psn);
+  auto it = qp->sent.find(psn);
+  if (it != qp->sent.end()) g.messages.insert(it->second.packet.wqe);
+  if (g.covered.count(psn) && cycle_ > go_ack_at_ + kAckDepth) g.covered_late++;
+}
+
+void Bench::go_back_report() {
+  CHECK(go_phase_ == 2, "the go-back never finished (phase %d)", go_phase_);
+  long messages = 0;
+  for (auto& qp : qps_) {
+    GoBack& g = go_[qp.qpn];
+    long t_new = g.new_last - g.doorbell;
+    long t_retx = g.retx_last - go_mark_;
+    messages += g.messages.size();
+    std::printf("- QP %d: %d new packets in %ld cycles, go-back of %ld in %ld cycles (%.2f), %zu messages\n",
+                qp.qpn, cfg_.go_back, t_new, g.retx_count, t_retx,
+                t_new > 0 ? double(t_retx) / t_new : 0.0, g.messages.size());
+    // Marked PSNs that were not resent must be exactly those the ACK covered
+    for (uint32_t psn : g.marked)
+      CHECK(g.covered.count(psn), "QP %d never resent PSN %u", qp.qpn, psn);
+    CHECK(g.covered_late == 0, "QP %d resent %ld covered PSNs more than %ld cycles after the ACK",
+          qp.qpn, g.covered_late, kAckDepth);
+    if (cfg_.middle_ack == 0 && !cfg_.remark)
+      CHECK(t_retx <= cfg_.time_ratio * t_new, "QP %d go-back took %ld cycles, new packets %ld",
+            qp.qpn, t_retx, t_new);
+  }
+  if (cfg_.middle_ack) CHECK(refused_ > 0, "no prepared retransmission was dropped at validation");
+  if (cfg_.remark) {
+    size_t remarked = 0;
+    long served = 0;
+    for (auto& qp : qps_) {
+      remarked += go_[qp.qpn].remarked.size();
+      served += go_[qp.qpn].takes - go_[qp.qpn].retx_count;
+    }
+    std::printf("- %zu PSNs marked again while being prepared, %ld of them taken again and "
+                "dropped as served, each resent once\n", remarked, served);
+    CHECK(remarked >= 100 && served >= 50, "only %zu PSNs marked again, %ld dropped as served",
+          remarked, served);
+  }
+  // The cursor enters each message once; aging may clear it once per QP during the go-back
+  std::printf("- %ld WQE re-reads for %ld messages\n", go_rereads_, messages);
+  CHECK(go_rereads_ >= messages && go_rereads_ <= messages + (long)qps_.size(),
+        "%ld WQE re-reads for %ld messages", go_rereads_, messages);
 }
 
 int main(int argc, char** argv) {
@@ -1166,6 +1331,19 @@ int main(int argc, char** argv) {
     cfg.max_len = 6000;
     cfg.loss = 0.05;
     cfg.seed = 6;
+  } else if (test == "go_back" || test == "go_back_ack" || test == "go_back_qps" ||
+             test == "go_back_remark") {
+    cfg.qps = test == "go_back_qps" ? 4 : 1;
+    cfg.mtu = 2;
+    cfg.ops = 1;
+    cfg.wqes = 16;
+    cfg.ring_log = 5;
+    cfg.min_len = 9000;
+    cfg.max_len = 14000;
+    cfg.go_back = 128;
+    cfg.middle_ack = test == "go_back_ack" ? 40 : 0;
+    cfg.remark = test == "go_back_remark";
+    cfg.seed = test == "go_back" ? 20 : test == "go_back_ack" ? 21 : test == "go_back_qps" ? 22 : 23;
   } else if (test == "error_flush") {
     cfg.qps = 3;
     cfg.ops = 3;
