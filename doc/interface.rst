@@ -765,8 +765,8 @@ The responder classifies each request by ``d = PSN - EPSN``:
      - Placed, EPSN moves past the packet and past every PSN already received
    * - Ahead
      - 0 < d < 128
-     - Placed and marked in a bitmap block, or dropped (POOL) without one; an ACK
-       is requested at once
+     - Placed and marked in a bitmap block, and an ACK is requested at once.
+       Without a block it is dropped (POOL) and records a sequence NAK
    * - Duplicate
      - PSN before EPSN
      - Dropped (DUPLICATE), an ACK is requested at once; a READ request is
@@ -779,8 +779,8 @@ A READ request whose first PSN is before EPSN but whose last PSN is at or after
 EPSN is handled as expected: it is executed and EPSN moves past its last PSN and
 then past every PSN already received. A READ request is executed only in order,
 and only after every placement write issued before it has completed, so it reads
-the data of an earlier WRITE on the same QP. An ahead READ request is dropped and
-recovered as a loss.
+the data of an earlier WRITE on the same QP. An ahead READ request is dropped
+(OUTSIDE), records a sequence NAK and is recovered as a loss.
 
 A request that fails its protection check (key, PD, rights, bounds) is handled by
 class. Expected or ahead: the QP records a NAK (remote access or invalid request),
@@ -789,6 +789,12 @@ WRITE with immediate that finds no receive WQE posted records a receiver-not-rea
 NAK when it is expected, and is dropped (NOT_READY) with an ACK requested when it
 is ahead. A recorded NAK replaces an earlier receiver-not-ready or sequence NAK that
 has not been sent, and a protection NAK is never replaced.
+
+A dropped ahead packet leaves a hole that no SACK bit shows, which is why it
+records a sequence NAK rather than an ACK. The NAK names the EPSN of the moment it
+is built, not the dropped PSN, so the requester resends the first missing packet.
+For example, with EPSN 40 and PSNs 41 to 60 marked, PSN 70 finding no pool block
+sends a NAK for 40.
 
 Packets of different messages of one QP may be placed in any order, because each
 packet is placed on arrival. If two messages in one window overlap in host memory,
@@ -819,6 +825,14 @@ unacknowledged in-order packet, and at once after an ahead, duplicate or
 hole-filling packet. Requests that meet before the ACK is sent produce one ACK,
 built when its slot comes, so it carries the newest state. A NAK takes the place of
 the next ACK and is never lost.
+
+Coalescing counts in-order packets only. The first in-order packet after an ACK
+or NAK was built starts the QP's ACK timer with the coalescing time, replacing any
+deadline left from packets that an earlier ACK covered, and later packets leave
+the timer alone. The ACK for that packet is therefore requested at most the
+coalescing time plus one tick after it arrived. Apart from the timer, ACK_REQ and
+the immediate cases above, in-order packets request an ACK only when their count
+since the last ACK or NAK reaches the coalescing count.
 
 Loss recovery
 ~~~~~~~~~~~~~
@@ -856,9 +870,23 @@ mode), increments the retry count and doubles the
 timeout up to ``RTO_MAX``. When the retry count exceeds the retry limit, the QP
 moves to ERROR with RETRY_EXCEEDED. An ACK that advances UNA clears the retry
 count, RNR count and backoff. An ACK that covers a marked PSN unmarks it, so an ACK
-that arrives during a retransmission cancels what has not been sent. A sequence
-error NAK marks its PSN. An RNR NAK resends from its PSN after the QP's RNR delay,
-counted against the RNR limit.
+that arrives during a retransmission cancels what has not been sent. A
+retransmission already prepared is checked against the context when its slot
+comes and is dropped if an ACK has covered it, so a covered PSN can still leave
+only if it was checked before the ACK was processed. A sequence error NAK marks
+its PSN. An RNR NAK resends from its PSN after the QP's RNR delay, counted against
+the RNR limit.
+
+Retransmissions of one QP leave in the order their PSNs were taken, lowest marked
+PSN first, one PSN per packet. Several marked
+PSNs of one QP are sent back to back, with the WQE read from host memory again
+only when the retransmission moves into another message. A retransmission is
+timestamped, and times the bitmap round, when it is checked against the context
+just before it leaves. If its PSN was marked again while it was being prepared,
+it serves that mark too, so the PSN leaves once. A retransmitted packet has the
+offset (PSN - first PSN of the message) x MTU, READ requests included, so a READ
+resumes at its first missing response. Retransmissions are charged to the class
+and QP like new packets.
 
 RTT and timeout: each ACK that advances UNA with a non-zero echo timestamp gives
 an RTT sample, measured in whole ticks. A timer never expires before its deadline

@@ -127,6 +127,57 @@ ACK and NAK frames come to ``vdl_txb`` on their own lane from ``vdl_loss``, whic
 builds them from the context with an ACK build op once ``vdl_sched`` grants its
 slot.
 
+Retransmission preparation
+--------------------------
+
+``vdl_sq_retx`` turns the context's retransmit-pending bit into prepared
+retransmissions. We work in steps, each one PSN: a retransmit op takes the lowest
+marked PSN, the message table gives its WQE index and the first PSN of its
+message, and the step then waits in a step table until it can be prepared. Every
+QP has two step slots. While its older step is being translated or waits for its
+grant, the younger one already holds the next PSN, so the op and the lookup never
+sit in the loop between two packets of one QP. Up to 16 steps of any QPs are in
+motion (op, lookup, re-read or translation) at once, and the queues between the
+phases are sized for that.
+
+Only the oldest step of a QP is released to preparation, because the prepared
+row and the re-read WQE buffer in ``vdl_sq_prep`` hold one retransmission per QP.
+At release we compare the step's message (WQE index and first PSN) with the QP's
+cursor, which names the message whose WQE the re-read buffer holds. A step of the
+same message goes straight to translation. A step of another message re-reads
+its WQE first and moves the cursor there. A go-back of 128 PSNs over eight
+messages therefore costs eight WQE reads, not 128.
+
+.. list-table:: Per-QP retransmission state
+   :header-rows: 1
+
+   * - State
+     - Meaning
+   * - Slot used, slot stored (two each)
+     - A step owns the slot, and its lookup result is in the step table
+   * - Older
+     - Which used slot holds the older step
+   * - Front, front slot
+     - The oldest step has been released and is re-read, translated or offered
+   * - Offered
+     - The front step is prepared and waits for its grant
+   * - Cursor valid, cursor (index, first PSN)
+     - The message held by the re-read buffer
+
+A released step ends when its validation op has run (sent or dropped because an
+ACK covered it), when translation fails, or when its QP enters ERROR. The
+validation op also stamps the bitmap round and clears the step's PSN from the
+retransmit mask, because a bitmap round can mark a hole again while its
+retransmission is still being prepared. If the younger step took that new mark
+before the older one was validated, it carries an early flag, and at release it
+is dropped when its PSN equals the one the older step sent. For example, the
+older step holds PSN 70 and waits for its grant, an ACK opens a round that marks
+70 again, and the younger step takes 70. Without the flag, 70 would leave twice
+within one round trip. A cursor is
+cleared when its QP enters ERROR or its SQ is set up again, and one cursor every
+64 cycles ages out, because a WQE index and first PSN can come back after 2^24
+PSNs.
+
 Receive path
 ------------
 
@@ -140,3 +191,8 @@ Timers and time
 
 ``vdl_tmr`` owns the time base: ``tmr_now_ts`` counts core cycles and ``tmr_tick``
 pulses once every ``host_cfg_tick`` cycles. Timer values are in ticks.
+
+The receive op asks for the ACK timer only for the first in-order packet after an
+ACK or NAK was built. The wheel restarts a running ACK timer on such a request,
+since its old deadline belonged to packets that an ACK has already covered. RTO
+timers keep their running deadline on an arm from ``vdl_sq``.
