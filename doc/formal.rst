@@ -40,6 +40,8 @@ Results
 
 These figures come from one run of ``formal/run.sh`` with all ten proofs in
 parallel on eight cores shared with other work. The whole run took 3 min 16 s.
+The two snapshot proofs were run again on their own after the handshake change,
+on a busier machine, and their times are from that run.
 
 .. list-table::
    :header-rows: 1
@@ -98,8 +100,8 @@ parallel on eight cores shared with other work. The whole run took 3 min 16 s.
    * - ``obs_snap_resets``
      - ``vdl_obs_tap`` and ``vdl_obs_snap``, core reset at any time
      - smtbmc bitwuzla
-     - fail at step 24
-     - 57 s
+     - pass, depth 30 steps
+     - 277 s
 
 Depth is in clock cycles, except for the two snapshot proofs, which run in
 multiclock mode and count formal steps (one ``clk`` edge per step).
@@ -221,17 +223,19 @@ each level for two to four steps, so a TAP cycle lasts two to four core cycles.
 The hardware ratio is about 15, which gives the core even more time. The
 snapshot data are eight free bits, zero extended, because every bit takes the
 same path. The context answers an accepted snapshot op one to four cycles later.
-The TAP starts in any controller state with no snapshot open and may be reset
-at any time. The core reset is released off a rising ``clk`` edge, as its
-synchronizer does. We prove that the request rises only while the acknowledge
-is low, that the acknowledge rises only for a request the core has seen and
-falls one cycle after the core sees the request low, and that while the TAP
-holds ``done`` and ``held``, which is when a Capture-DR of SNAP_DATA takes the
-core data, the data equal the snapshot that the core acknowledged and do not
+The TAP starts in any controller state with no snapshot open and may be reset at
+any time. The core reset is released off a rising ``clk`` edge, as its
+synchronizer does. The core side also drives a ``ready`` level, low from its
+reset until it has seen the request low, and the TAP withdraws an open request
+while it sees ``ready`` low. We prove that the request rises only while the
+acknowledge is low, that the acknowledge rises only for a request the core has
+seen and falls one cycle after the core sees the request low, and that while the
+TAP holds ``done`` and ``held``, which is when a Capture-DR of SNAP_DATA takes
+the core data, the data equal the snapshot that the core acknowledged and do not
 change.
 
-``obs_snap_steady`` applies the core reset only at the start and passes.
-``obs_snap_resets`` allows it at any time and fails, as described below.
+``obs_snap_steady`` applies the core reset only at the start.
+``obs_snap_resets`` allows it at any time. Both pass.
 
 Findings
 --------
@@ -244,14 +248,26 @@ Findings
      - Case
    * - ``obs_snap_resets``
      - A snapshot finishes and the TAP raises ``done`` with ``held`` high. A core
-       reset then clears the snapshot register in ``vdl_obs_snap`` at once, but
-       the TAP sees ``held`` fall only two ``tck`` cycles later. A Capture-DR
-       of SNAP_DATA in those two cycles is expected to return the snapshot, or
-       the not-ready pattern, and returns all zeros. The solver reaches this at
-       step 24, and the simulator run with core resets hits it on every seed.
-       Clearing ``data`` on the core reset in ``vdl_obs_snap`` is the cause.
-       ``held`` already keeps the TAP from capturing before a snapshot exists,
-       so the data register needs no reset.
+       reset then cleared the snapshot register in ``vdl_obs_snap`` at once, but
+       the TAP sees ``held`` fall only two ``tck`` cycles later, so a Capture-DR
+       in those two cycles returned all zeros (step 24). The data register is no
+       longer reset, since ``held`` already keeps the TAP from capturing before a
+       snapshot exists, and it is written only for an acknowledged op.
+   * - ``obs_snap_resets``
+     - With the data kept, the solver found the next case (step 23). A request
+       that is high through a core reset may already have taken its
+       acknowledge, and answering it again after the reset raised an acknowledge
+       that the TAP took for the next request, whose request then rose while the
+       acknowledge was high. The core side now keeps a ``ready`` level low after
+       its reset until it has seen the request low, and the TAP withdraws an
+       open request when it sees ``ready`` low and raises it again later.
+   * - ``obs_snap_resets``
+     - The TAP could see ``ready`` low from a reset that ended before the core
+       saw its request, withdraw it, and raise it again while the core still
+       acknowledged the withdrawn one (step 16). A withdrawn request now stays
+       low for four ``tck`` cycles, which covers the core's synchronizer and
+       acknowledge when ``tck`` runs at no more than half the core clock, as it
+       does in the proof and on the chip.
    * - ``fifo_ram``
      - With ``in_valid`` and ``out_ready`` high, a word that arrives while a RAM
        read is landing goes to the RAM, not the queue. With two words held the
@@ -270,9 +286,8 @@ and a file list. The drivers keep to the proof's assumptions and go further:
 and ``vdl_ctx`` (real init sweep, real RAMs, eight QPs set up through modify
 QP), long request streams for the DMA, and 300 snapshots at the real clock
 ratio with TAP resets. The DMA and receive buffer drivers use the same reduced
-and modelled environments as their proofs. ``obs_snap_resets`` fails in the
-simulator for the reason given above. Every other run passes on seeds 1, 2 and
-3.
+and modelled environments as their proofs. Every run passes on seeds 1, 2 and
+3. The two snapshot runs were repeated after the handshake change below.
 
 Not covered
 -----------

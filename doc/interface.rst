@@ -93,7 +93,8 @@ to the reset values in the register map.
 
 ``trst_n`` low, or five ``tck`` cycles with ``tms`` high, resets only the TAP. It
 does not disturb traffic. A snapshot that was in progress is abandoned by both
-sides.
+sides. A core reset does not reset the TAP, and a snapshot request that is open
+across it is raised again afterwards (see TAP).
 
 Wire format
 -----------
@@ -975,16 +976,34 @@ Requests that meet
 TAP
 ---
 
-The instruction register is 4 bits. IDCODE (0001) selects a 32-bit register
-reading 0x0564C0D1 and is the instruction after a TAP reset; BYPASS is 1111.
-SNAP_QPN (1000) selects a 10-bit register holding the QPN to snapshot. SNAP_DATA
-(1001) selects the 1,032-bit snapshot register: passing Update-DR with SNAP_QPN
-starts a snapshot of that QP, and Capture-DR with SNAP_DATA loads the finished
-snapshot, bit 0 shifting out first. The snapshot is the whole context entry and
-the QP's two bitmap blocks, taken in one update slot. The request crosses to the
-core clock and the completion back by a four-phase handshake. A TAP reset drops
-the request and the core side returns to idle, and a core reset drops the
-acknowledge, so the TAP never captures data from a snapshot that did not finish.
-A capture before the snapshot has finished returns all ones in the low 32 bits
-and zeros elsewhere. The snapshot layout is the context layout in
-``rtl/include/vdl_ctx.vh``.
+The instruction register is 4 bits. IDCODE (0001) selects a 32-bit register and
+is the instruction after a TAP reset. BYPASS is 1111. SNAP_QPN (1000) selects a
+10-bit register holding the QPN to snapshot. SNAP_DATA (1001) selects the
+1,032-bit snapshot register. Passing Update-DR with SNAP_QPN starts a snapshot of
+that QP, and Capture-DR with SNAP_DATA loads the finished snapshot, bit 0
+shifting out first. The snapshot is the whole context entry and the QP's two
+bitmap blocks, taken in one update slot. The snapshot layout is the context
+layout in ``rtl/include/vdl_ctx.vh``.
+
+The IDCODE value is the ``IDCODE`` parameter of ``vdl_top``. Its default,
+0x0564C001, has version 0, part number 0x564C, manufacturer identity 0 and bit 0
+set. Manufacturer identity 0 is not assigned by JEDEC, so the default names no
+manufacturer. A chip that carries a JEDEC identity sets the parameter.
+
+The request crosses to the core clock and the completion back by a four-phase
+handshake. A capture returns all ones in the low 32 bits and zeros elsewhere (the
+not-ready pattern) until the snapshot has finished, and the same snapshot on every
+later capture until the next Update-DR of SNAP_QPN. The TAP never captures data
+from a snapshot that did not finish:
+
+* A TAP reset drops the request. The core side completes the op it started but
+  never hands its result over.
+* A core reset keeps the last finished snapshot in the core's snapshot register,
+  so a capture in the first two ``tck`` cycles after it returns that snapshot or
+  the not-ready pattern. Later captures return the not-ready pattern.
+* A request that is open when the core is reset is withdrawn by the TAP and
+  raised again once the core is out of reset and its init sweep has ended, so it
+  completes with a snapshot taken after the reset.
+
+``tck`` must run at no more than half the core clock, because a withdrawn request
+is held low for four ``tck`` cycles so that the core sees it fall.

@@ -1,4 +1,6 @@
-module vdl_top (
+module vdl_top #(
+    parameter [31:0] IDCODE = 32'h0564C001
+) (
     clk,
     rst_n,
     m_axi_awid,
@@ -1599,7 +1601,9 @@ module vdl_top (
       .tmr_obs_evt_bytes(tmr_obs_evt_bytes)
   );
 
-  vdl_obs u_obs (
+  vdl_obs #(
+      .IDCODE(IDCODE)
+  ) u_obs (
       .clk(clk),
       .rst_n(core_rst_n),
       .tdo_en(tdo_en),

@@ -27,6 +27,7 @@ module obs_snap_check (
   logic [ VDL_QPN_W-1:0] qpn;
   logic                  ack;
   logic                  held;
+  logic                  core_ready;
   logic [VDL_SNAP_W-1:0] data;
   logic                  snap_valid;
   logic                  snap_done;
@@ -49,6 +50,7 @@ module obs_snap_check (
       .qpn      (qpn),
       .ack_core (ack),
       .held_core(held),
+      .ready_core(core_ready),
       .data_core(data)
   );
 
@@ -59,6 +61,7 @@ module obs_snap_check (
       .qpn_tck   (qpn),
       .ack       (ack),
       .held      (held),
+      .ready     (core_ready),
       .data      (data),
       .snap_valid(snap_valid),
       .snap_qpn  (),

@@ -1,7 +1,9 @@
 // Observation unit: event counters per class and per selected QP, and the JTAG TAP that
 // shifts out queue pair snapshots. Each event source has its own counter bank, so every source
 // can send an event on every cycle, and a host read adds the six banks' values.
-module vdl_obs (
+module vdl_obs #(
+    parameter [31:0] IDCODE = 32'h0564C001
+) (
     clk,
     rst_n,
     tdo_en,
@@ -333,9 +335,12 @@ module vdl_obs (
   wire [VDL_QPN_W-1:0] snap_qpn;
   wire snap_ack;
   wire snap_held;
+  wire snap_ready;
   wire [VDL_SNAP_W-1:0] snap_data;
 
-  vdl_obs_tap u_tap (
+  vdl_obs_tap #(
+      .IDCODE(IDCODE)
+  ) u_tap (
       .tck      (tck),
       .trst_n   (trst_n),
       .tms      (tms),
@@ -346,6 +351,7 @@ module vdl_obs (
       .qpn      (snap_qpn),
       .ack_core (snap_ack),
       .held_core(snap_held),
+      .ready_core(snap_ready),
       .data_core(snap_data)
   );
 
@@ -356,6 +362,7 @@ module vdl_obs (
       .qpn_tck   (snap_qpn),
       .ack       (snap_ack),
       .held      (snap_held),
+      .ready     (snap_ready),
       .data      (snap_data),
       .snap_valid(obs_ctx_snap_valid),
       .snap_qpn  (obs_ctx_snap_qpn),

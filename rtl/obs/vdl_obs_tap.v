@@ -2,7 +2,9 @@
 // SNAP_QPN asks the core for a snapshot through a four-phase level handshake, and a Capture-DR
 // of SNAP_DATA loads the held result if that snapshot finished. Everything here runs on tck,
 // and tdo changes on its falling edge.
-module vdl_obs_tap (
+module vdl_obs_tap #(
+    parameter [31:0] IDCODE = 32'h0564C001
+) (
     tck,
     trst_n,
     tms,
@@ -13,6 +15,7 @@ module vdl_obs_tap (
     qpn,
     ack_core,
     held_core,
+    ready_core,
     data_core
 );
 
@@ -33,6 +36,7 @@ module vdl_obs_tap (
   output reg [VDL_QPN_W-1:0] qpn;
   input wire ack_core;
   input wire held_core;
+  input wire ready_core;
   input wire [VDL_SNAP_W-1:0] data_core;
 
   // Instructions
@@ -40,7 +44,6 @@ module vdl_obs_tap (
   localparam [IR_W-1:0] IR_IDCODE = 4'b0001;
   localparam [IR_W-1:0] IR_SNAP_QPN = 4'b1000;
   localparam [IR_W-1:0] IR_SNAP_DATA = 4'b1001;
-  localparam [31:0] IDCODE_VALUE = 32'h0564C0D1;
   localparam [VDL_SNAP_W-1:0] NOT_READY = {{(VDL_SNAP_W - 32) {1'b0}}, 32'hFFFFFFFF};
 
   // Controller states
@@ -124,10 +127,30 @@ module vdl_obs_tap (
       .q    ({ack, held})
   );
 
+  wire ready;
+
+  vdl_sync #(
+      .WIDTH (1),
+      .STAGES(2)
+  ) u_ready_sync (
+      .clk  (tck),
+      .rst_n(trst_n),
+      .d    (ready_core),
+      .q    (ready)
+  );
+
   // Snapshot request
   // A new request waits for the acknowledge of the last one to fall, so each phase of the
   // handshake is seen by the other side. The request stays low for many tck cycles after a TAP
-  // reset, far longer than the core needs to see it fall.
+  // reset, far longer than the core needs to see it fall. A core reset drops ready, and an
+  // open request is then withdrawn and raised again once the core is back.
+  // The withdrawn request stays low for four tck cycles before it may rise again. An acknowledge
+  // that the core raised before it saw the fall is gone by then, as long as tck runs at no more
+  // than half the core clock.
+  localparam WAIT_W = 3;
+  localparam [WAIT_W-1:0] WITHDRAW_WAIT = 3'd4;
+
+  reg [WAIT_W-1:0] withdraw_wait;
   reg [VDL_QPN_W-1:0] qpn_reg;
   reg pending;
   reg done;
@@ -141,12 +164,16 @@ module vdl_obs_tap (
       qpn_reg <= {VDL_QPN_W{1'b0}};
       pending <= 1'b0;
       done <= 1'b0;
+      withdraw_wait <= {WAIT_W{1'b0}};
     end else if (state == ST_RESET) begin
       req <= 1'b0;
       pending <= 1'b0;
       done <= 1'b0;
+      withdraw_wait <= {WAIT_W{1'b0}};
     end else begin
-      if (pending && !req && !ack) begin
+      if (withdraw_wait != {WAIT_W{1'b0}}) withdraw_wait <= withdraw_wait - 1'b1;
+
+      if (pending && !req && !ack && ready && withdraw_wait == {WAIT_W{1'b0}}) begin
         req <= 1'b1;
         qpn <= qpn_reg;
         pending <= 1'b0;
@@ -154,6 +181,10 @@ module vdl_obs_tap (
       end else if (req && ack) begin
         req  <= 1'b0;
         done <= 1'b1;
+      end else if (req && !ready) begin
+        req <= 1'b0;
+        pending <= 1'b1;
+        withdraw_wait <= WITHDRAW_WAIT;
       end
 
       if (snap_update) begin
@@ -177,7 +208,7 @@ module vdl_obs_tap (
       snap_shift <= {VDL_SNAP_W{1'b0}};
     end else if (state == ST_CAPTURE_DR) begin
       case (ir)
-        IR_IDCODE: id_shift <= IDCODE_VALUE;
+        IR_IDCODE: id_shift <= IDCODE;
         IR_SNAP_QPN: qpn_shift <= qpn_reg;
         // The core holds the data from its acknowledge until the next request, which only this
         // side raises, so the capture needs no synchronizer.

@@ -24,7 +24,7 @@ constexpr int kNumQp = 1024;
 constexpr int kSnapBits = 1032;
 constexpr uint64_t kCounterMask = (1ull << 48) - 1;
 constexpr int kEvtTxPacket = 0, kEvtRxPacket = 1, kEvtPoolHigh = 9;
-constexpr uint32_t kIdcode = 0x0564C0D1;
+constexpr uint32_t kIdcode = 0x0564C001;
 constexpr uint32_t kIrIdcode = 0x1, kIrSnapQpn = 0x8, kIrSnapData = 0x9, kIrBypass = 0xF;
 
 // Time in picoseconds
@@ -636,7 +636,37 @@ bool test_tap(Bench& b) {
     b.error("snapshot not retried after a core reset (%zu ops)", b.snap_issued.size() - before);
   else expect_snapshot(b, b.read_snapshot(), b.snap_issued.back(), "after a core reset");
 
+  // A capture in each of the first tck cycles after a core reset returns the finished snapshot
+  // or the not-ready pattern, never zeros
+  for (int delay = 0; delay < 4; delay++) {
+    b.request_snapshot(0x100 + delay);
+    b.run(300);
+    Snapshot want = b.snap_issued.back();
+    // The capture edge leaves Capture-DR, delay + 1 tck cycles after the reset
+    b.shift_ir(kIrSnapData);
+    if (delay <= 1) b.tap_cycle(1, 0);  // Select-DR
+    if (delay == 0) b.tap_cycle(0, 0);  // Capture-DR
+    b.set_core_reset(true);
+    b.run(2);
+    b.set_core_reset(false);
+    if (delay == 3) b.tap_cycle(0, 0);  // Run-Test/Idle
+    if (delay >= 2) b.tap_cycle(1, 0);  // Select-DR
+    if (delay >= 1) b.tap_cycle(0, 0);  // Capture-DR
+    std::vector<int> bits;
+    b.tap_cycle(0, 0);  // Shift-DR
+    for (int i = 0; i < kSnapBits; i++) bits.push_back(b.tap_cycle(i + 1 == kSnapBits, 0));
+    b.tap_cycle(1, 0);  // Update-DR
+    b.tap_cycle(0, 0);  // Run-Test/Idle
+    std::vector<uint32_t> words(33, 0);
+    for (int i = 0; i < kSnapBits; i++) words[i / 32] |= uint32_t(bits[i]) << (i % 32);
+    if (!is_not_ready(words) && words != want.words)
+      b.error("capture %d tck after a core reset, word 0 %08x", delay, words[0]);
+    b.run(4200);
+  }
+
   // A finished snapshot is not returned once the core has been reset
+  b.request_snapshot(0x0F0);
+  b.run(300);
   b.set_core_reset(true);
   b.run(10);
   b.set_core_reset(false);

@@ -137,11 +137,9 @@ Each line is a missing feature, a missed target or a failing test, with its reas
 - Five mutants (M08, M14, M15, M17, M30) survive with neither a killing test nor a finished
   equivalence proof; they are listed in `dv/mutants/known_issues.tsv` with the argument still
   to be proved. Two more (M21, M27) are waived with reasons in `dv/mutants/waivers.tsv`.
-- `make formal` ends 9 passed, 1 failed and is not in CI yet. The failing proof
-  (`obs_snap_resets`) shows that a TAP capture within two tck cycles of a core reset loads
-  zeros instead of the finished snapshot or the not-ready pattern (`vdl_obs_snap` clears its
-  data on the core reset). The proofs and their depths are in `doc/formal.rst`.
-- The IDCODE value 0x0564C0D1 decodes as a real JEDEC manufacturer code.
+- `make formal` is not in CI yet. Both snapshot proofs pass since the handshake change of
+  `vdl_obs`, and the other eight passed in the last full run. The proofs and their depths are
+  in `doc/formal.rst`.
 
 ## Layout
 
