@@ -135,6 +135,15 @@ Receive path
 passed. The payload stays in the receive buffer under a handle until ``vdl_rxo``
 reads it (packed, byte 0 in lane 0) and frees the handle.
 
+Inside ``vdl_rxo`` a SEND first looks up its receive WQE in ``vdl_rxo_rwqe``,
+which caches eight WQEs. A SEND that misses, or whose QP already has a SEND
+waiting, is parked in one of 16 entries, one per packet slot, so parking never
+fills up. Parked entries read their WQEs with several reads in flight, and a
+SEND that needs a WQE already being read waits for that read instead of issuing
+its own. Each QP's parked SENDs form a chain in arrival order and leave in that
+order, so a slow WQE read holds up the later SENDs of its own QP only. A QP's
+flush waits until none of its WQE reads is outstanding.
+
 Timers and time
 ---------------
 

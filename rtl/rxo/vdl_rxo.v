@@ -412,7 +412,7 @@ module vdl_rxo (
   wire [VDL_ADDR_W-1:0] send_va;
   wire [VDL_DMA_LEN_W-1:0] send_len;
   wire send_ready;
-  wire fetching;
+  wire fetch_busy;
   wire [VDL_QPN_W-1:0] fetch_qpn;
 
   // Ops and placement
@@ -633,7 +633,8 @@ module vdl_rxo (
       .rwqe_rd_data    (dma_rxo_rwqe_rd_data),
       .rwqe_rd_err     (dma_rxo_rwqe_rd_err),
       .rwqe_rd_ready   (rxo_dma_rwqe_rd_ready),
-      .fetching        (fetching),
+      .busy_qpn        (flush_qpn),
+      .busy            (fetch_busy),
       .fetch_qpn       (fetch_qpn),
       .fetch_err       (fetch_err)
   );
@@ -772,7 +773,7 @@ module vdl_rxo (
 
   // Completions
   // A flush waits for placement to empty and for a receive WQE read of its QP to return.
-  assign drained = op_idle && !pq_valid && place_idle && !(fetching && fetch_qpn == flush_qpn);
+  assign drained = op_idle && !pq_valid && place_idle && !fetch_busy;
 
   vdl_rxo_cmpl u_cmpl (
       .clk             (clk),

@@ -1,7 +1,9 @@
 // Receive WQE lookup for SEND packets, with a small cache of fetched WQEs.
-// SEND packets are served in arrival order. A packet whose WQE is not cached fetches it and
-// waits, while WRITE packets keep passing through the rest of vdl_rxo. Entries are keyed by QP
-// and the full 16-bit RQ index, so a reused ring slot never hits an old WQE.
+// A SEND whose WQE is cached, and whose QP has nothing parked here, goes straight on. Any other
+// SEND is parked, and parked entries fetch their WQEs with several reads in flight. There is an
+// entry for each of the 16 packet slots, so parking never fills up, and a miss holds up only the
+// later SENDs of its own QP, which wait behind it in a chain. Cache entries are keyed by QP and
+// the full 16-bit RQ index, so a reused ring slot never hits an old WQE.
 module vdl_rxo_rwqe (
     clk,
     rst_n,
@@ -34,7 +36,8 @@ module vdl_rxo_rwqe (
     rwqe_rd_data,
     rwqe_rd_err,
     rwqe_rd_ready,
-    fetching,
+    busy_qpn,
+    busy,
     fetch_qpn,
     fetch_err
 );
@@ -53,15 +56,16 @@ module vdl_rxo_rwqe (
       VDL_LEN_W + VDL_DMA_LEN_W;
   localparam NUM_ENTRY = 8;
   localparam ENTRY_W = 3;
+  localparam NUM_PARK = RXO_NUM_SLOT;
+  localparam PARK_W = RXO_SLOT_W;
   localparam WQE_W = VDL_ADDR_W + VDL_LEN_W + VDL_KEY_W;
 
-  // States
-  localparam ST_W = 3;
-  localparam ST_LOOK = 3'd0;
-  localparam ST_FETCH = 3'd1;
-  localparam ST_WAIT = 3'd2;
-  localparam ST_CALC = 3'd3;
-  localparam ST_SEND = 3'd4;
+  // Parked entry states
+  localparam PK_W = 2;
+  localparam [PK_W-1:0] PK_NEED = 2'd0;
+  localparam [PK_W-1:0] PK_WAIT = 2'd1;
+  localparam [PK_W-1:0] PK_FOLLOW = 2'd2;
+  localparam [PK_W-1:0] PK_DONE = 2'd3;
 
   input wire clk;
   input wire rst_n;
@@ -82,13 +86,13 @@ module vdl_rxo_rwqe (
   output wire req_ready;
 
   // Resolved buffers
-  output wire send_valid;
-  output wire [RXO_SLOT_W-1:0] send_slot;
+  output reg send_valid;
+  output reg [RXO_SLOT_W-1:0] send_slot;
   output reg send_ok;
   output wire [VDL_KEY_W-1:0] send_key;
-  output wire [VDL_PD_W-1:0] send_pd;
+  output reg [VDL_PD_W-1:0] send_pd;
   output reg [VDL_ADDR_W-1:0] send_va;
-  output wire [VDL_DMA_LEN_W-1:0] send_len;
+  output reg [VDL_DMA_LEN_W-1:0] send_len;
   input wire send_ready;
 
   // Receive WQE reads
@@ -103,21 +107,21 @@ module vdl_rxo_rwqe (
   input wire rwqe_rd_err;
   output wire rwqe_rd_ready;
 
-  // Fetch in flight, and the error flag of the QP at the head
-  output wire fetching;
+  // WQE reads of one QP still to come back, for the drain check
+  input wire [VDL_QPN_W-1:0] busy_qpn;
+  output wire busy;
+
+  // Error flag of the QP at the head
   output wire [VDL_QPN_W-1:0] fetch_qpn;
   input wire fetch_err;
 
-  reg [ST_W-1:0] state;
-  reg [NUM_ENTRY-1:0] entry_valid;
-  reg [VDL_QPN_W-1:0] entry_qpn[0:NUM_ENTRY-1];
-  reg [VDL_WQE_IDX_W-1:0] entry_msn[0:NUM_ENTRY-1];
-  reg [WQE_W-1:0] entry_wqe[0:NUM_ENTRY-1];
-  reg [ENTRY_W-1:0] rotate;
-  reg [WQE_W-1:0] wqe;
-  reg wqe_err;
+  integer index;
+  genvar entry;
 
+  // Arrival queue
+  wire [PARK_W-1:0] return_index;
   wire head_valid;
+  wire head_pop;
   wire [REQ_W-1:0] head;
   wire [RXO_SLOT_W-1:0] head_slot;
   wire [VDL_QPN_W-1:0] head_qpn;
@@ -126,16 +130,6 @@ module vdl_rxo_rwqe (
   wire [VDL_PD_W-1:0] head_pd;
   wire [VDL_LEN_W-1:0] head_offset;
   wire [VDL_DMA_LEN_W-1:0] head_pay_len;
-  wire [NUM_ENTRY-1:0] match;
-  wire [NUM_ENTRY-1:0] qp_match;
-  wire hit;
-  wire [ENTRY_W-1:0] hit_index;
-  // A receive WQE has 16 bytes of fields in its 32 bytes.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [VDL_DATA_W/2-1:0] half;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [WQE_W-1:0] fetched;
-  wire [VDL_LEN_W:0] end_offset;
   wire [2:0] count;
 
   vdl_fifo #(
@@ -149,34 +143,165 @@ module vdl_rxo_rwqe (
       .in_ready (req_ready),
       .in_data  ({req_pay_len, req_offset, req_pd, req_addr, req_msn, req_qpn, req_slot}),
       .out_valid(head_valid),
-      .out_ready(send_valid && send_ready),
+      .out_ready(head_pop),
       .out_data (head),
       .count    (count)
   );
 
   assign {head_pay_len, head_offset, head_pd, head_addr, head_msn, head_qpn, head_slot} = head;
 
-  // Cache compare
-  genvar entry;
+  // Cache
+  reg [NUM_ENTRY-1:0] cache_valid;
+  reg [VDL_QPN_W-1:0] cache_qpn[0:NUM_ENTRY-1];
+  reg [VDL_WQE_IDX_W-1:0] cache_msn[0:NUM_ENTRY-1];
+  reg [WQE_W-1:0] cache_wqe[0:NUM_ENTRY-1];
+  reg [ENTRY_W-1:0] rotate;
+  wire [NUM_ENTRY-1:0] cache_match;
+  wire [NUM_ENTRY-1:0] cache_qp_match;
+  wire hit;
+  wire [ENTRY_W-1:0] hit_index;
+
   generate
-    for (entry = 0; entry < NUM_ENTRY; entry = entry + 1) begin : g_entry
-      assign match[entry] = entry_valid[entry] && entry_qpn[entry] == head_qpn &&
-          entry_msn[entry] == head_msn;
-      assign qp_match[entry] = entry_valid[entry] && entry_qpn[entry] == host_qp_wr_qpn;
+    for (entry = 0; entry < NUM_ENTRY; entry = entry + 1) begin : g_cache
+      assign cache_match[entry] = cache_valid[entry] && cache_qpn[entry] == head_qpn &&
+          cache_msn[entry] == head_msn;
+      assign cache_qp_match[entry] = cache_valid[entry] && cache_qpn[entry] == host_qp_wr_qpn;
     end
   endgenerate
 
   vdl_pri_enc #(
-      .N(NUM_ENTRY),
+      .N    (NUM_ENTRY),
       .IDX_W(ENTRY_W)
   ) u_hit (
-      .vec  (match),
+      .vec  (cache_match),
       .found(hit),
       .index(hit_index)
   );
 
+  // Parked entries
+  reg [NUM_PARK-1:0] park_valid;
+  reg [PK_W-1:0] park_state[0:NUM_PARK-1];
+  reg [NUM_PARK-1:0] park_tail;
+  reg [NUM_PARK-1:0] park_behind;
+  reg [PARK_W-1:0] park_ahead[0:NUM_PARK-1];
+  reg [RXO_SLOT_W-1:0] park_slot[0:NUM_PARK-1];
+  reg [VDL_QPN_W-1:0] park_qpn[0:NUM_PARK-1];
+  reg [VDL_WQE_IDX_W-1:0] park_msn[0:NUM_PARK-1];
+  reg [VDL_ADDR_W-1:0] park_addr[0:NUM_PARK-1];
+  reg [VDL_PD_W-1:0] park_pd[0:NUM_PARK-1];
+  reg [VDL_LEN_W-1:0] park_offset[0:NUM_PARK-1];
+  reg [VDL_DMA_LEN_W-1:0] park_pay_len[0:NUM_PARK-1];
+  reg [WQE_W-1:0] park_wqe[0:NUM_PARK-1];
+  reg [NUM_PARK-1:0] park_err;
+
+  wire [VDL_QPN_W-1:0] return_qpn = park_qpn[return_index];
+  wire [VDL_WQE_IDX_W-1:0] return_msn = park_msn[return_index];
+  wire [NUM_PARK-1:0] head_qp_parked;
+  wire [NUM_PARK-1:0] head_qp_tail;
+  wire [NUM_PARK-1:0] head_msg_open;
+  wire [NUM_PARK-1:0] busy_match;
+  wire [NUM_PARK-1:0] need_vec;
+  wire [NUM_PARK-1:0] ready_vec;
+  wire [NUM_PARK-1:0] free_vec;
+  wire [NUM_PARK-1:0] answered;
+  wire [NUM_PARK-1:0] issued;
+  reg issue_valid;
+  reg [PARK_W-1:0] issue_index;
+  wire issue_take;
+  wire from_park;
+  wire free_found;
+  wire [PARK_W-1:0] free_index;
+  wire need_found;
+  wire [PARK_W-1:0] need_index;
+  wire ready_found;
+  wire [PARK_W-1:0] ready_index;
+
+  generate
+    for (entry = 0; entry < NUM_PARK; entry = entry + 1) begin : g_park
+      localparam [PARK_W-1:0] ID = entry;
+
+      assign head_qp_parked[entry] = park_valid[entry] && park_qpn[entry] == head_qpn;
+      assign head_qp_tail[entry] = head_qp_parked[entry] && park_tail[entry];
+      assign head_msg_open[entry] = head_qp_parked[entry] && park_msn[entry] == head_msn &&
+          park_state[entry] != PK_DONE;
+      assign busy_match[entry] = park_valid[entry] && park_qpn[entry] == busy_qpn &&
+          park_state[entry] != PK_DONE;
+      assign need_vec[entry] = park_valid[entry] && park_state[entry] == PK_NEED;
+      assign free_vec[entry] = !park_valid[entry];
+
+      // The answer also serves every entry that follows the same WQE.
+      assign answered[entry] = rwqe_rd_valid && park_valid[entry] &&
+          park_qpn[entry] == return_qpn && park_msn[entry] == return_msn &&
+          (park_state[entry] == PK_FOLLOW || return_index == ID);
+      assign issued[entry] = issue_take && issue_index == ID;
+
+      // Finished and the oldest of its QP
+      assign ready_vec[entry] = park_valid[entry] && park_state[entry] == PK_DONE &&
+          !park_behind[entry];
+    end
+  endgenerate
+
+  vdl_pri_enc #(
+      .N    (NUM_PARK),
+      .IDX_W(PARK_W)
+  ) u_free (
+      .vec  (free_vec),
+      .found(free_found),
+      .index(free_index)
+  );
+
+  vdl_pri_enc #(
+      .N    (NUM_PARK),
+      .IDX_W(PARK_W)
+  ) u_need (
+      .vec  (need_vec),
+      .found(need_found),
+      .index(need_index)
+  );
+
+  vdl_pri_enc #(
+      .N    (NUM_PARK),
+      .IDX_W(PARK_W)
+  ) u_ready (
+      .vec  (ready_vec),
+      .found(ready_found),
+      .index(ready_index)
+  );
+
+  // Fetch issue
+  // The chosen entry is held in a register, so the read request stays stable until taken.
+  assign issue_take = issue_valid && rwqe_ready;
+
+  // Reads in flight, answered in request order
+  wire return_pending;
+  /* verilator lint_off UNUSEDSIGNAL */  // at most one read per entry is ever in flight
+  wire return_in_ready;
+  wire [PARK_W:0] return_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  vdl_fifo #(
+      .WIDTH (PARK_W),
+      .DEPTH (NUM_PARK),
+      .ADDR_W(PARK_W)
+  ) u_return (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (issue_take),
+      .in_ready (return_in_ready),
+      .in_data  (issue_index),
+      .out_valid(return_pending),
+      .out_ready(rwqe_rd_valid),
+      .out_data (return_index),
+      .count    (return_count)
+  );
+
   // A 32-byte WQE is one half of the beat, chosen by address bit 5.
-  assign half = head_addr[5] ? rwqe_rd_data[VDL_DATA_W-1:VDL_DATA_W/2] :
+  /* verilator lint_off UNUSEDSIGNAL */  // 16 bytes of fields in each 32-byte WQE
+  wire [VDL_DATA_W/2-1:0] half;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [WQE_W-1:0] fetched;
+
+  assign half = park_addr[return_index][5] ? rwqe_rd_data[VDL_DATA_W-1:VDL_DATA_W/2] :
       rwqe_rd_data[VDL_DATA_W/2-1:0];
   assign fetched = {
     half[VDL_RWQE_LKEY*8+:VDL_KEY_W],
@@ -184,81 +309,197 @@ module vdl_rxo_rwqe (
     half[VDL_RWQE_ADDR*8+:VDL_ADDR_W]
   };
 
-  assign end_offset = {1'b0, head_offset} + {{(VDL_LEN_W - VDL_DMA_LEN_W + 1) {1'b0}}, head_pay_len};
+  // Head decision
+  // A QP in error fetches nothing more, so its SEND goes on at once as a failed lookup and no
+  // read of it is left once it is flushed.
+  reg calc_valid;
+  wire calc_move;
+  wire calc_open = !calc_valid || calc_move;
+  assign from_park = ready_found && calc_open;
+  wire qp_parked = |head_qp_parked;
+  wire head_direct = head_valid && !from_park && calc_open && (fetch_err || (hit && !qp_parked));
+  wire head_park = head_valid && !fetch_err && (!hit || qp_parked) && free_found;
+  wire return_head = rwqe_rd_valid && return_qpn == head_qpn && return_msn == head_msn;
 
-  // Lookup sequence
-  integer index;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state <= ST_LOOK;
-      entry_valid <= {NUM_ENTRY{1'b0}};
-      rotate <= {ENTRY_W{1'b0}};
-      wqe <= {WQE_W{1'b0}};
-      wqe_err <= 1'b0;
-      send_ok <= 1'b0;
-      send_va <= {VDL_ADDR_W{1'b0}};
-    end else begin
-      if (host_qp_wr_valid) entry_valid <= entry_valid & ~qp_match;
-      case (state)
-        ST_LOOK: begin
-          // A QP in error fetches nothing more, so no read of it is left once it is flushed.
-          if (head_valid) begin
-            wqe_err <= !hit && fetch_err;
-            wqe <= entry_wqe[hit_index];
-            state <= hit || fetch_err ? ST_CALC : ST_FETCH;
-          end
-        end
-        ST_FETCH: if (rwqe_ready) state <= ST_WAIT;
-        ST_WAIT: begin
-          if (rwqe_rd_valid) begin
-            wqe <= fetched;
-            wqe_err <= rwqe_rd_err;
-            if (!rwqe_rd_err) begin
-              entry_valid[rotate] <= 1'b1;
-              rotate <= rotate + 1'b1;
-            end
-            state <= ST_CALC;
-          end
-        end
-        ST_CALC: begin
-          send_va <= wqe[VDL_ADDR_W-1:0] + {{(VDL_ADDR_W - VDL_LEN_W) {1'b0}}, head_offset};
-          send_ok <= !wqe_err && end_offset <= {1'b0, wqe[VDL_ADDR_W+:VDL_LEN_W]};
-          state   <= ST_SEND;
-        end
-        default:  if (send_ready) state <= ST_LOOK;
-      endcase
-    end
+  assign head_pop = head_direct || head_park;
+  assign fetch_qpn = head_qpn;
+
+  // Parking
+  wire tail_found;
+  wire [PARK_W-1:0] tail_index;
+
+  vdl_pri_enc #(
+      .N    (NUM_PARK),
+      .IDX_W(PARK_W)
+  ) u_tail (
+      .vec  (head_qp_tail),
+      .found(tail_found),
+      .index(tail_index)
+  );
+  reg [PK_W-1:0] park_new_state;
+
+  always @(*) begin
+    park_new_state = PK_NEED;
+    if (return_head || hit) park_new_state = PK_DONE;
+    else if (|head_msg_open) park_new_state = PK_FOLLOW;
   end
 
-  always @(posedge clk) begin
-    for (index = 0; index < NUM_ENTRY; index = index + 1) begin
-      if (state == ST_WAIT && rwqe_rd_valid && !rwqe_rd_err && {29'd0, rotate} == index) begin
-        entry_qpn[index] <= head_qpn;
-        entry_msn[index] <= head_msn;
-        entry_wqe[index] <= fetched;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_valid <= {NUM_PARK{1'b0}};
+      park_tail <= {NUM_PARK{1'b0}};
+      park_behind <= {NUM_PARK{1'b0}};
+      issue_valid <= 1'b0;
+      issue_index <= {PARK_W{1'b0}};
+      for (index = 0; index < NUM_PARK; index = index + 1) begin
+        park_state[index] <= PK_NEED;
+        park_ahead[index] <= {PARK_W{1'b0}};
+      end
+    end else begin
+      // Fetch request register
+      if (issue_take) issue_valid <= 1'b0;
+      else if (!issue_valid && need_found) begin
+        issue_valid <= 1'b1;
+        issue_index <= need_index;
+      end
+
+      for (index = 0; index < NUM_PARK; index = index + 1) begin
+        if (issued[index]) park_state[index] <= PK_WAIT;
+
+        if (answered[index]) park_state[index] <= PK_DONE;
+
+        // The entry that leaves is the oldest of its QP, so only the next one waited on it.
+        if (from_park && park_ahead[index] == ready_index) park_behind[index] <= 1'b0;
+      end
+
+      if (from_park) begin
+        park_valid[ready_index] <= 1'b0;
+        park_tail[ready_index]  <= 1'b0;
+      end
+
+      // The new entry joins the end of its QP's chain. A tail that leaves in the same cycle
+      // leaves nothing to wait for.
+      if (head_park) begin
+        if (tail_found) park_tail[tail_index] <= 1'b0;
+        park_valid[free_index] <= 1'b1;
+        park_state[free_index] <= park_new_state;
+        park_tail[free_index] <= 1'b1;
+        park_behind[free_index] <= tail_found && !(from_park && ready_index == tail_index);
+        park_ahead[free_index] <= tail_index;
       end
     end
   end
 
-  assign send_valid = state == ST_SEND;
-  assign send_slot = head_slot;
-  assign send_key = wqe[VDL_ADDR_W+VDL_LEN_W+:VDL_KEY_W];
-  assign send_pd = head_pd;
-  assign send_len = head_pay_len;
+  always @(posedge clk) begin
+    for (index = 0; index < NUM_PARK; index = index + 1) begin
+      if (answered[index]) begin
+        park_wqe[index] <= fetched;
+        park_err[index] <= rwqe_rd_err;
+      end
+    end
 
-  assign rwqe_valid = state == ST_FETCH;
-  assign rwqe_addr = head_addr;
+    if (head_park) begin
+      park_slot[free_index] <= head_slot;
+      park_qpn[free_index] <= head_qpn;
+      park_msn[free_index] <= head_msn;
+      park_addr[free_index] <= head_addr;
+      park_pd[free_index] <= head_pd;
+      park_offset[free_index] <= head_offset;
+      park_pay_len[free_index] <= head_pay_len;
+      park_wqe[free_index] <= return_head ? fetched : cache_wqe[hit_index];
+      park_err[free_index] <= return_head && rwqe_rd_err;
+    end
+  end
+
+  // Cache fill
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cache_valid <= {NUM_ENTRY{1'b0}};
+      rotate <= {ENTRY_W{1'b0}};
+    end else begin
+      if (host_qp_wr_valid) cache_valid <= cache_valid & ~cache_qp_match;
+      if (rwqe_rd_valid && !rwqe_rd_err) begin
+        cache_valid[rotate] <= 1'b1;
+        rotate <= rotate + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rwqe_rd_valid && !rwqe_rd_err) begin
+      cache_qpn[rotate] <= return_qpn;
+      cache_msn[rotate] <= return_msn;
+      cache_wqe[rotate] <= fetched;
+    end
+  end
+
+  // Buffer check
+  reg [RXO_SLOT_W-1:0] calc_slot;
+  reg [VDL_PD_W-1:0] calc_pd;
+  reg [VDL_LEN_W-1:0] calc_offset;
+  reg [VDL_DMA_LEN_W-1:0] calc_pay_len;
+  reg [WQE_W-1:0] calc_wqe;
+  reg calc_err;
+  reg [VDL_KEY_W-1:0] send_key_reg;
+  wire [VDL_LEN_W:0] end_offset = {1'b0, calc_offset} +
+      {{(VDL_LEN_W - VDL_DMA_LEN_W + 1) {1'b0}}, calc_pay_len};
+
+  assign calc_move = calc_valid && (!send_valid || send_ready);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      calc_valid <= 1'b0;
+      send_valid <= 1'b0;
+    end else begin
+      if (from_park || head_direct) calc_valid <= 1'b1;
+      else if (calc_move) calc_valid <= 1'b0;
+
+      if (calc_move) send_valid <= 1'b1;
+      else if (send_ready) send_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (from_park) begin
+      calc_slot <= park_slot[ready_index];
+      calc_pd <= park_pd[ready_index];
+      calc_offset <= park_offset[ready_index];
+      calc_pay_len <= park_pay_len[ready_index];
+      calc_wqe <= park_wqe[ready_index];
+      calc_err <= park_err[ready_index];
+    end else if (head_direct) begin
+      calc_slot <= head_slot;
+      calc_pd <= head_pd;
+      calc_offset <= head_offset;
+      calc_pay_len <= head_pay_len;
+      calc_wqe <= cache_wqe[hit_index];
+      calc_err <= fetch_err;
+    end
+
+    if (calc_move) begin
+      send_slot <= calc_slot;
+      send_pd <= calc_pd;
+      send_len <= calc_pay_len;
+      send_key_reg <= calc_wqe[VDL_ADDR_W+VDL_LEN_W+:VDL_KEY_W];
+      send_va <= calc_wqe[VDL_ADDR_W-1:0] + {{(VDL_ADDR_W - VDL_LEN_W) {1'b0}}, calc_offset};
+      send_ok <= !calc_err && end_offset <= {1'b0, calc_wqe[VDL_ADDR_W+:VDL_LEN_W]};
+    end
+  end
+
+  assign send_key = send_key_reg;
+
+  assign rwqe_valid = issue_valid;
+  assign rwqe_addr = park_addr[issue_index];
   assign rwqe_len = 13'd32;
-  assign rwqe_qpn = head_qpn;
-  assign rwqe_tag = {VDL_TAG_W{1'b0}};
+  assign rwqe_qpn = park_qpn[issue_index];
+  assign rwqe_tag = {{(VDL_TAG_W - PARK_W) {1'b0}}, issue_index};
   assign rwqe_rd_ready = 1'b1;
 
-  assign fetching = state == ST_FETCH || state == ST_WAIT;
-  assign fetch_qpn = head_qpn;
+  assign busy = |busy_match;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_count;
-  assign unused_count = |count;
+  assign unused_count = |{count, return_pending};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

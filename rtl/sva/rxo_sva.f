@@ -1,1 +1,2 @@
 rtl/sva/vdl_rxo_sva.sv
+rtl/sva/vdl_rxo_rwqe_sva.sv

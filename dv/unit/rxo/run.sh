@@ -40,5 +40,24 @@ for entry in "${tests[@]}"; do
   tail -n 4 "$out/$name.log"
 done
 
+# Receive WQE lookup alone, with fetches held up for one QP
+rm -f "$out/rwqe.log"
+if verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+  -Wno-fatal --prefix Vrwqe --top-module vdl_rxo_rwqe -Irtl/include -Irtl/rxo \
+  -f rtl/common.f rtl/rxo/vdl_rxo_rwqe.v rtl/sva/vdl_rxo_rwqe_sva.sv \
+  -CFLAGS -O1 --Mdir "$out/rwqe" -o tb_rwqe dv/unit/rxo/tb_rwqe.cpp >"$out/rwqe_build.log" 2>&1; then
+  "$out/rwqe/tb_rwqe" +verilator+rand+reset+2 +verilator+seed+5 >"$out/rwqe.log" 2>&1
+  grep -E "^(PASS|FAIL)|mismatch" "$out/rwqe.log"
+else
+  echo "FAIL rwqe build (see $out/rwqe_build.log)"
+fi
+rwqe_summary=$(tail -n 1 "$out/rwqe.log" 2>/dev/null)
+if [[ $rwqe_summary =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$ ]]; then
+  passed=$((passed + BASH_REMATCH[1]))
+  failed=$((failed + BASH_REMATCH[2]))
+else
+  failed=$((failed + 1))
+fi
+
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -1,0 +1,353 @@
+// vdl_rxo_rwqe testbench: receive WQE lookup with fetches in flight for several QPs
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vrwqe.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kSlots = 16;
+constexpr int kQps = 1024;
+
+long g_errors = 0;
+
+#define CHECK(cond, ...)                                  \
+  do {                                                    \
+    if (!(cond)) {                                        \
+      if (g_errors < 20) {                                \
+        std::printf("  mismatch at line %d: ", __LINE__); \
+        std::printf(__VA_ARGS__);                         \
+        std::printf("\n");                                \
+      }                                                   \
+      g_errors++;                                         \
+    }                                                     \
+  } while (0)
+
+struct Wqe {
+  uint64_t addr;
+  uint32_t len;
+  uint32_t key;
+};
+
+// Receive WQEs in host memory, a pure function of QP and RQ index
+Wqe wqe_of(uint32_t qpn, uint32_t msn) {
+  uint64_t mix = (uint64_t(qpn) * 0x9E3779B97F4A7C15ull) ^ (uint64_t(msn) * 0xC2B2AE3D27D4EB4Full);
+  return {mix & 0xFFFFFFFFFFC0ull, uint32_t(256 + (mix >> 40) % 8192), uint32_t(mix >> 13)};
+}
+
+uint64_t wqe_address(uint32_t qpn, uint32_t msn) { return 0x100000000ull + uint64_t(qpn) * 0x10000 + (msn & 0xFF) * 32; }
+
+struct Packet {
+  int slot;
+  uint32_t qpn;
+  uint32_t msn;
+  uint32_t pd;
+  uint32_t offset;
+  uint32_t pay_len;
+  bool qp_error;
+  bool read_error;
+  uint64_t serial;
+};
+
+struct Fetch {
+  uint64_t due;
+  uint64_t addr;
+  uint32_t qpn;
+};
+
+class Bench {
+ public:
+  explicit Bench(uint64_t seed) : rng_(seed) {
+    context_ = std::make_unique<VerilatedContext>();
+    dut_ = std::make_unique<Vrwqe>(context_.get());
+    for (int s = 0; s < kSlots; s++) free_slots_.push_back(s);
+    auto& d = *dut_;
+    d.clk = 0;
+    d.rst_n = 0;
+    idle_inputs();
+    d.eval();
+    for (int i = 0; i < 4; i++) tick();
+    d.rst_n = 1;
+    d.eval();
+  }
+
+  ~Bench() { dut_->final(); }
+
+  // Knobs
+  int fetch_min = 5;
+  int fetch_max = 40;
+  double send_ready_rate = 1.0;
+  double fetch_ready_rate = 1.0;
+  std::map<uint32_t, bool> qp_error;
+  std::map<std::pair<uint32_t, uint32_t>, bool> bad_read;  // read error for a QP and RQ index
+
+  uint64_t cycle = 0;
+  int reads_issued = 0;
+  std::vector<Packet> done;  // in output order
+  std::map<int, Packet> open;
+  std::deque<Packet> to_send;
+
+  bool idle() const { return to_send.empty() && open.empty(); }
+
+  void push(uint32_t qpn, uint32_t msn, uint32_t offset, uint32_t pay_len) {
+    Packet p{};
+    p.qpn = qpn;
+    p.msn = msn;
+    p.pd = uint32_t(rng_() & 0xFFFF);
+    p.offset = offset;
+    p.pay_len = pay_len;
+    p.serial = serial_++;
+    to_send.push_back(p);
+  }
+
+  void run(int cycles) {
+    for (int i = 0; i < cycles; i++) step();
+  }
+
+  bool run_until_idle(int limit) {
+    for (int i = 0; i < limit; i++) {
+      if (idle()) return true;
+      step();
+    }
+    return idle();
+  }
+
+ private:
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vrwqe> dut_;
+  std::mt19937_64 rng_;
+  std::deque<int> free_slots_;
+  std::deque<Fetch> fetches_;
+  uint64_t serial_ = 0;
+  uint64_t last_due_ = 0;
+
+  bool chance(double p) { return std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
+  int pick(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
+
+  void idle_inputs() {
+    auto& d = *dut_;
+    d.host_qp_wr_valid = 0;
+    d.host_qp_wr_qpn = 0;
+    d.req_valid = 0;
+    d.send_ready = 0;
+    d.rwqe_ready = 0;
+    d.rwqe_rd_valid = 0;
+    d.rwqe_rd_err = 0;
+    d.busy_qpn = 0;
+    d.fetch_err = 0;
+  }
+
+  void tick() {
+    auto& d = *dut_;
+    d.clk = 1;
+    d.eval();
+    d.clk = 0;
+    d.eval();
+  }
+
+  void step() {
+    auto& d = *dut_;
+
+    // Request offered this cycle
+    bool offer = !to_send.empty() && !free_slots_.empty() && chance(0.7);
+    if (offer) {
+      Packet& p = to_send.front();
+      d.req_valid = 1;
+      d.req_slot = free_slots_.front();
+      d.req_qpn = p.qpn;
+      d.req_msn = p.msn;
+      d.req_addr = wqe_address(p.qpn, p.msn);
+      d.req_pd = p.pd;
+      d.req_offset = p.offset;
+      d.req_pay_len = p.pay_len;
+    } else {
+      d.req_valid = 0;
+    }
+    d.send_ready = chance(send_ready_rate);
+    d.rwqe_ready = chance(fetch_ready_rate);
+
+    // Read data in request order
+    d.rwqe_rd_valid = 0;
+    d.rwqe_rd_err = 0;
+    if (!fetches_.empty() && fetches_.front().due <= cycle) {
+      Fetch f = fetches_.front();
+      fetches_.pop_front();
+      d.rwqe_rd_valid = 1;
+      uint64_t line = f.addr & ~63ull;
+      for (int w = 0; w < 16; w++) d.rwqe_rd_data[w] = 0xDEAD0000u + w;
+      for (int half = 0; half < 2; half++) {
+        uint64_t a = line + half * 32;
+        uint32_t qpn = uint32_t((a - 0x100000000ull) / 0x10000);
+        uint32_t index = uint32_t((a >> 5) & 0xFF);
+        Wqe w = wqe_of(qpn, index);
+        int base = half * 8;
+        d.rwqe_rd_data[base + 0] = uint32_t(w.addr);
+        d.rwqe_rd_data[base + 1] = uint32_t(w.addr >> 32);
+        d.rwqe_rd_data[base + 2] = w.len;
+        d.rwqe_rd_data[base + 3] = w.key;
+      }
+      uint32_t index = uint32_t((f.addr >> 5) & 0xFF);
+      d.rwqe_rd_err = bad_read.count({f.qpn, index}) ? 1 : 0;
+    }
+
+    // The error flag follows the QP at the head, as vdl_rxo_qp answers it
+    d.eval();
+    d.fetch_err = qp_error.count(d.fetch_qpn) ? qp_error[d.fetch_qpn] : 0;
+    d.eval();
+
+    // Sample the handshakes before the edge
+    bool req_take = d.req_valid && d.req_ready;
+    bool send_take = d.send_valid && d.send_ready;
+    bool fetch_take = d.rwqe_valid && d.rwqe_ready;
+    int send_slot = d.send_slot;
+    bool send_ok = d.send_ok;
+    uint64_t send_va = d.send_va;
+    uint32_t send_key = d.send_key;
+    uint32_t send_pd = d.send_pd;
+    uint32_t send_len = d.send_len;
+    uint64_t fetch_addr = d.rwqe_addr;
+    uint32_t fetch_qpn = d.rwqe_qpn;
+    CHECK(!d.rwqe_valid || d.rwqe_len == 32, "receive WQE read of %u bytes", d.rwqe_len);
+
+    tick();
+    cycle++;
+
+    if (req_take) {
+      Packet p = to_send.front();
+      to_send.pop_front();
+      p.slot = free_slots_.front();
+      free_slots_.pop_front();
+      p.qp_error = qp_error.count(p.qpn) && qp_error[p.qpn];
+      open[p.slot] = p;
+    }
+    if (fetch_take) {
+      reads_issued++;
+      CHECK(fetch_addr == wqe_address(fetch_qpn, uint32_t((fetch_addr >> 5) & 0xFF)),
+            "read of %llx for QP %u", static_cast<unsigned long long>(fetch_addr), fetch_qpn);
+      uint64_t due = cycle + pick(fetch_min, fetch_max);
+      if (due < last_due_) due = last_due_;
+      last_due_ = due;
+      fetches_.push_back({due, fetch_addr, fetch_qpn});
+    }
+    if (send_take) {
+      auto it = open.find(send_slot);
+      CHECK(it != open.end(), "result for slot %d, which holds no packet", send_slot);
+      if (it != open.end()) {
+        Packet p = it->second;
+        open.erase(it);
+        free_slots_.push_back(p.slot);
+        Wqe w = wqe_of(p.qpn, p.msn & 0xFF);
+        bool failed = p.qp_error || bad_read.count({p.qpn, p.msn & 0xFF});
+        bool fits = uint64_t(p.offset) + p.pay_len <= w.len;
+        CHECK(send_ok == (!failed && fits), "QP %u msn %u: ok %d", p.qpn, p.msn, send_ok);
+        if (send_ok) {
+          CHECK(send_va == w.addr + p.offset, "QP %u msn %u: address %llx", p.qpn, p.msn,
+                static_cast<unsigned long long>(send_va));
+          CHECK(send_key == w.key, "QP %u msn %u: key %x", p.qpn, p.msn, send_key);
+        }
+        CHECK(send_pd == p.pd, "QP %u: PD %x", p.qpn, send_pd);
+        CHECK(send_len == p.pay_len, "QP %u: length %u", p.qpn, send_len);
+        done.push_back(p);
+      }
+    }
+  }
+};
+
+// Per-QP output order follows arrival order
+void check_order(const Bench& b) {
+  std::map<uint32_t, uint64_t> last;
+  for (const Packet& p : b.done) {
+    if (last.count(p.qpn)) CHECK(p.serial > last[p.qpn], "QP %u: SEND %llu overtook an older one", p.qpn,
+                                 static_cast<unsigned long long>(p.serial));
+    last[p.qpn] = p.serial;
+  }
+}
+
+// A SEND whose WQE is still being read holds up its own QP only: cached SENDs of other QPs pass
+// it, and their misses are read while it waits
+bool test_miss_blocks_own_qp(Bench& b) {
+  for (uint32_t qpn = 100; qpn < 104; qpn++) b.push(qpn, 5, 0, 256);
+  CHECK(b.run_until_idle(1000), "warm-up lookups still open");
+  b.done.clear();
+  b.fetch_min = 2000;
+  b.fetch_max = 2000;
+  b.push(7, 40, 0, 512);
+  b.push(7, 40, 512, 512);
+  b.push(7, 41, 0, 100);
+  for (int i = 0; i < 12; i++) b.push(100 + i % 4, 5, uint32_t(i) * 16, 256);
+  b.push(200, 1, 0, 64);
+  b.push(201, 1, 0, 64);
+  b.run(1500);
+  int others = 0;
+  for (const Packet& p : b.done) {
+    CHECK(p.qpn >= 100 && p.qpn < 104, "QP %u resolved before any read returned", p.qpn);
+    others++;
+  }
+  CHECK(others == 12, "%d of 12 cached SENDs of other QPs went on while one QP waited", others);
+  CHECK(b.reads_issued == 4 + 4, "%d WQE reads issued, expected 8", b.reads_issued);
+  CHECK(b.run_until_idle(5000), "lookups still open");
+  CHECK(b.done.size() == 17, "%zu of 17 SENDs resolved", b.done.size());
+  check_order(b);
+  return g_errors == 0;
+}
+
+// Hits, misses, shared WQEs, read errors and QPs in error under backpressure
+bool test_random(Bench& b, double send_ready_rate, int qps) {
+  std::mt19937_64 rng(99);
+  b.send_ready_rate = send_ready_rate;
+  b.fetch_ready_rate = 0.6;
+  b.fetch_max = 120;
+  b.qp_error[3] = true;
+  b.bad_read[{5, 9}] = true;
+  std::map<uint32_t, uint32_t> msn;
+  for (int i = 0; i < 4000; i++) {
+    uint32_t qpn = uint32_t(rng() % qps);
+    if (rng() % 4 == 0) msn[qpn]++;
+    uint32_t m = msn[qpn];
+    if (qpn == 5 && rng() % 8 == 0) m = 9;
+    b.push(qpn, m, uint32_t(rng() % 4) * 1024, uint32_t(rng() % 1500));
+    if (i % 64 == 0) b.run(int(rng() % 200));
+  }
+  CHECK(b.run_until_idle(400000), "lookups still open");
+  CHECK(b.done.size() == 4000, "%zu of 4000 SENDs resolved", b.done.size());
+  check_order(b);
+  return g_errors == 0;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  struct Case {
+    const char* name;
+    uint64_t seed;
+    bool (*run)(Bench&);
+  };
+  const std::vector<Case> cases = {
+      {"rwqe_miss_blocks_own_qp", 1, test_miss_blocks_own_qp},
+      {"rwqe_random_few_qps", 2, [](Bench& b) { return test_random(b, 1.0, 6); }},
+      {"rwqe_random_backpressure", 3, [](Bench& b) { return test_random(b, 0.4, 24); }},
+      {"rwqe_random_many_qps", 4, [](Bench& b) { return test_random(b, 0.8, kQps); }},
+  };
+  int passed = 0;
+  int failed = 0;
+  for (const Case& c : cases) {
+    g_errors = 0;
+    bool ok;
+    {
+      Bench bench(c.seed);
+      ok = c.run(bench) && g_errors == 0;
+    }
+    std::printf("%s %s\n", ok ? "PASS" : "FAIL", c.name);
+    (ok ? passed : failed)++;
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

@@ -1,0 +1,69 @@
+// Checker for vdl_rxo_rwqe
+/* verilator lint_off SYNCASYNCNET */  // rst_n is sampled here only to disable the assertions
+module vdl_rxo_rwqe_sva #(
+    parameter NUM_PARK = 16
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                send_valid,
+    input logic                send_ready,
+    input logic [         3:0] send_slot,
+    input logic                rwqe_valid,
+    input logic                rwqe_ready,
+    input logic [        63:0] rwqe_addr,
+    input logic                rwqe_rd_valid,
+    input logic [NUM_PARK-1:0] park_valid,
+    input logic [NUM_PARK-1:0] ready_vec,
+    input logic                from_park
+);
+
+  // Handshakes
+  a_send_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_valid && !send_ready |=> send_valid && $stable(send_slot));
+
+  a_read_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rwqe_valid && !rwqe_ready |=> rwqe_valid && $stable(rwqe_addr));
+
+  // Reads in flight
+  // Every read belongs to a parked entry, so no more than one per entry is ever open and none is
+  // answered without a request.
+  logic [4:0] reads_open;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reads_open <= '0;
+    else reads_open <= reads_open + (rwqe_valid && rwqe_ready) - rwqe_rd_valid;
+  end
+
+  a_read_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) rwqe_rd_valid |-> reads_open != 0);
+
+  a_reads_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_open <= NUM_PARK);
+
+  a_read_from_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_open != 0 |-> park_valid != 0);
+
+  // An entry leaves only when it is finished and the oldest of its QP
+  a_leave_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) from_park |-> ready_vec != 0);
+
+endmodule
+
+bind vdl_rxo_rwqe vdl_rxo_rwqe_sva #(
+    .NUM_PARK(NUM_PARK)
+) u_vdl_rxo_rwqe_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .send_valid(send_valid),
+    .send_ready(send_ready),
+    .send_slot(send_slot),
+    .rwqe_valid(rwqe_valid),
+    .rwqe_ready(rwqe_ready),
+    .rwqe_addr(rwqe_addr),
+    .rwqe_rd_valid(rwqe_rd_valid),
+    .park_valid(park_valid),
+    .ready_vec(ready_vec),
+    .from_park(from_park)
+);

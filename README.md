@@ -125,7 +125,6 @@ Each line is a missing feature, a missed target or a failing test, with its reas
   translation (second-review case R-1). The specification tells software to quiesce first.
 - Page-list read errors are reported against QP 0, because translation requests carry no QPN.
 - A READ response that fails its sink check is dropped without moving the QP to error.
-- In `vdl_rxo`, a SEND whose receive WQE is not on chip blocks later SENDs until it is fetched.
 - Flushed send WQEs that never started report opcode SEND and length 0 in their CQEs.
 - Layout (`make pnr`) closes only for `vdl_crc32_64`. Blocks with RAM macros end with router
   DRC violations at the macro pins of the platform's fakeram and fakeregfile views.
