@@ -87,7 +87,8 @@ module vdl_ctx_upd_mt (
   wire path_bad = mask[VDL_MQ_PATH] && !setup_state && state != VDL_QPS_RTR;
   wire live_fields = mask[VDL_MQ_LOSS] || mask[VDL_MQ_ACK];
   wire field_bad = (setup_fields && !setup_state) || path_bad || (live_fields && state == VDL_QPS_ERROR);
-  wire value_bad = (mask[VDL_MQ_BASIC] && (mtu > VDL_MTU_4096 || pool_cap == 2'd3)) ||
+  wire ring_bad = arg_s4[VDL_A_MQ_RING_BAD];
+  wire value_bad = ring_bad || (mask[VDL_MQ_BASIC] && (mtu > VDL_MTU_4096 || pool_cap == 2'd3)) ||
       (mask[VDL_MQ_LOSS] && (loss_mode == 2'd3 || dupack_thr == {VDL_CX_DUPACK_THR_W{1'b0}})) ||
       (mask[VDL_MQ_ACK] && (ack_count == {VDL_CX_ACK_COUNT_W{1'b0}} || ack_count > ACK_COUNT_MAX));
   wire [VDL_CST_W-1:0] status = state_status != VDL_CST_OK ? state_status :

@@ -119,7 +119,6 @@ module vdl_host_cmd (
   reg [VDL_CST_W-1:0] status;
   reg [STATE_W-1:0] state;
   reg modify;
-  reg bad_arg;
   reg [VDL_CTX_ARG_W-1:0] modify_arg;
 
   wire wr_arg = wr_en && wr_addr >= VDL_REG_CMD_ARG0 && wr_addr < ARG_END;
@@ -164,6 +163,7 @@ module vdl_host_cmd (
     modify_arg[VDL_A_MQ_ACK_TIME_LSB+:VDL_CX_ACK_TIME_W] = ack[VDL_MQ_ACK_TIME_LSB+:VDL_CX_ACK_TIME_W];
     modify_arg[VDL_A_MQ_SEND_PSN_LSB+:VDL_PSN_W] = args[VDL_MQ_ARG_SEND_PSN][VDL_PSN_W-1:0];
     modify_arg[VDL_A_MQ_RECV_PSN_LSB+:VDL_PSN_W] = args[VDL_MQ_ARG_RECV_PSN][VDL_PSN_W-1:0];
+    modify_arg[VDL_A_MQ_RING_BAD] = ring_bad;
   end
 
   // Staging words
@@ -184,7 +184,6 @@ module vdl_host_cmd (
       busy <= 1'b0;
       status <= VDL_CST_OK;
       modify <= 1'b0;
-      bad_arg <= 1'b0;
       ctx_req_valid <= 1'b0;
       ctx_req_qpn <= {VDL_QPN_W{1'b0}};
       ctx_req_op <= {VDL_OP_W{1'b0}};
@@ -209,22 +208,20 @@ module vdl_host_cmd (
               results[index] <= {VDL_AXIL_DATA_W{1'b0}};
             end
             case (code)
-              // A ring size out of range is refused here, and the QP is queried instead so the
-              // result words still show its state.
+              // The ring sizes live outside the context, so their check goes along as an
+              // operand and the context reports it after the state and field checks.
               VDL_CMD_MODIFY_QP: begin
                 state <= ST_CTX;
                 busy <= 1'b1;
-                modify <= !ring_bad;
-                bad_arg <= ring_bad;
+                modify <= 1'b1;
                 ctx_req_valid <= 1'b1;
-                ctx_req_op <= ring_bad ? VDL_OP_MT_QUERY : VDL_OP_MT_MODIFY;
-                ctx_req_arg <= ring_bad ? {VDL_CTX_ARG_W{1'b0}} : modify_arg;
+                ctx_req_op <= VDL_OP_MT_MODIFY;
+                ctx_req_arg <= modify_arg;
               end
               VDL_CMD_QUERY_QP: begin
                 state <= ST_CTX;
                 busy <= 1'b1;
                 modify <= 1'b0;
-                bad_arg <= 1'b0;
                 ctx_req_valid <= 1'b1;
                 ctx_req_op <= VDL_OP_MT_QUERY;
                 ctx_req_arg <= {VDL_CTX_ARG_W{1'b0}};
@@ -257,7 +254,7 @@ module vdl_host_cmd (
           if (ctx_rsp_valid) begin
             state <= ST_IDLE;
             busy <= 1'b0;
-            status <= bad_arg ? VDL_CST_BAD_ARG : rsp_status;
+            status <= rsp_status;
             qp_wr_valid <= modify && rsp_status == VDL_CST_OK;
             results[0] <= {
               {(VDL_AXIL_DATA_W - RES0_DRAINED - 1) {1'b0}},

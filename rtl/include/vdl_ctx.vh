@@ -218,6 +218,7 @@ localparam VDL_A_MQ_ACK_COUNT_LSB = 75;
 localparam VDL_A_MQ_ACK_TIME_LSB = 80;
 localparam VDL_A_MQ_SEND_PSN_LSB = 96;
 localparam VDL_A_MQ_RECV_PSN_LSB = 120;
+localparam VDL_A_MQ_RING_BAD = 144;
 
 // MT_ERROR operands
 localparam VDL_A_ERR_CAUSE_LSB = 0;

@@ -940,7 +940,8 @@ bool test_commands(Bench& b) {
         {80, 16, (args[17] >> 8) & 0xFFFF, "ACK time"},
         {96, 24, args[18] & 0xFFFFFF, "send PSN"},
         {120, 24, args[19] & 0xFFFFFF, "receive PSN"},
-        {144, 112, 0, "spare"},
+        {144, 1, 0, "ring size refused"},
+        {145, 111, 0, "spare"},
     };
     for (const Field& f : fields) {
       int width = f.width > 64 ? 64 : f.width;
@@ -969,20 +970,26 @@ bool test_commands(Bench& b) {
     }
   }
 
-  // Ring sizes out of range, only in masked groups
+  // Ring sizes out of range, only in masked groups. The context orders this value check after
+  // its state and field checks, so the host passes it along and reports the context's answer.
   const uint32_t bad_logs[] = {0, 13, 100, 0x80000001u};
+  const uint32_t answers[] = {kCstBadArg, kCstBadState, kCstBadField, kCstBadArg};
+  int trial = 0;
   for (uint32_t bad : bad_logs) {
     for (int group = 2; group <= 3; group++) {
       size_t writes_before = b.qp_writes.size();
       std::map<int, uint32_t> args = {{0, 9}, {1, 1u << group}, {10, 4}, {13, 4}};
       args[group == 2 ? 10 : 13] = bad;
       CtxResult answer;
+      answer.status = answers[trial++ % 4];
       answer.state = 1;
       answer.next_psn = 77;
       b.ctx_answers.push_back(answer);
       uint32_t status = b.command(kCmdModify, args);
-      if ((status & 15) != kCstBadArg) b.error("ring log %u in group %d gave status %u", bad, group, status & 15);
-      if (b.ctx_requests.back().op == kOpModify) b.error("refused ring size still sent a modify");
+      if ((status & 15) != answer.status)
+        b.error("ring log %u in group %d gave status %u, context answered %u", bad, group, status & 15, answer.status);
+      if (b.ctx_requests.back().op != kOpModify || packed_field(b.ctx_requests.back(), 144, 1) != 1)
+        b.error("ring log %u in group %d not marked in the modify operand", bad, group);
       if (b.qp_writes.size() != writes_before) b.error("refused ring size wrote the QP tables");
       b.expect_read(kRegCmdRes0 + 4, 77, "RES1 of a refused modify");
     }
@@ -991,7 +998,8 @@ bool test_commands(Bench& b) {
     std::map<int, uint32_t> args = {{0, 9}, {1, 0x01}, {10, 0}, {13, 99}};
     b.ctx_answers.push_back(CtxResult());
     uint32_t status = b.command(kCmdModify, args);
-    if ((status & 15) != kCstOk || b.ctx_requests.back().op != kOpModify)
+    if ((status & 15) != kCstOk || b.ctx_requests.back().op != kOpModify ||
+        packed_field(b.ctx_requests.back(), 144, 1) != 0)
       b.error("unmasked ring sizes were checked");
   }
 
