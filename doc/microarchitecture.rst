@@ -141,8 +141,9 @@ waiting, is parked in one of 16 entries, one per packet slot, so parking never
 fills up. Parked entries read their WQEs with several reads in flight, and a
 SEND that needs a WQE already being read waits for that read instead of issuing
 its own. Each QP's parked SENDs form a chain in arrival order and leave in that
-order, so a slow WQE read holds up the later SENDs of its own QP only. A QP's
-flush waits until none of its WQE reads is outstanding.
+order, so a slow WQE read holds up the later SENDs of its own QP only. An entry
+whose QP has gone to error reads nothing and leaves as a failed lookup, and a
+QP's flush waits until none of its WQE reads is outstanding.
 
 Timers and time
 ---------------

@@ -414,6 +414,8 @@ module vdl_rxo (
   wire send_ready;
   wire fetch_busy;
   wire [VDL_QPN_W-1:0] fetch_qpn;
+  wire [VDL_QPN_W-1:0] read_qpn;
+  wire read_err;
 
   // Ops and placement
   wire opq_valid;
@@ -503,6 +505,8 @@ module vdl_rxo (
       .op_err          (op_err),
       .fetch_qpn       (fetch_qpn),
       .fetch_err       (fetch_err),
+      .read_qpn        (read_qpn),
+      .read_err        (read_err),
       .report_qpn      (report_qpn),
       .report_due      (report_due),
       .report_take     (report_take)
@@ -636,7 +640,9 @@ module vdl_rxo (
       .busy_qpn        (flush_qpn),
       .busy            (fetch_busy),
       .fetch_qpn       (fetch_qpn),
-      .fetch_err       (fetch_err)
+      .fetch_err       (fetch_err),
+      .read_qpn        (read_qpn),
+      .read_err        (read_err)
   );
 
   vdl_rxo_op u_op (

@@ -36,6 +36,8 @@ module vdl_rxo_qp (
     op_err,
     fetch_qpn,
     fetch_err,
+    read_qpn,
+    read_err,
     report_qpn,
     report_due,
     report_take
@@ -104,6 +106,8 @@ module vdl_rxo_qp (
   output wire op_err;
   input wire [VDL_QPN_W-1:0] fetch_qpn;
   output wire fetch_err;
+  input wire [VDL_QPN_W-1:0] read_qpn;
+  output wire read_err;
 
   // Drain reports
   input wire [VDL_QPN_W-1:0] report_qpn;
@@ -291,6 +295,7 @@ module vdl_rxo_qp (
   assign err_i1 = err_flag[lookup_qpn_i1];
   assign op_err = err_flag[op_qpn];
   assign fetch_err = err_flag[fetch_qpn];
+  assign read_err = err_flag[read_qpn];
   assign report_due = drain_due[report_qpn];
 
   vdl_pri_enc #(

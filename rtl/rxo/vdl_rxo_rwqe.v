@@ -39,7 +39,9 @@ module vdl_rxo_rwqe (
     busy_qpn,
     busy,
     fetch_qpn,
-    fetch_err
+    fetch_err,
+    read_qpn,
+    read_err
 );
 
   // Shared definitions, of which each module uses a few
@@ -111,9 +113,11 @@ module vdl_rxo_rwqe (
   input wire [VDL_QPN_W-1:0] busy_qpn;
   output wire busy;
 
-  // Error flag of the QP at the head
+  // Error flags of the QP at the head and of the next entry to read its WQE
   output wire [VDL_QPN_W-1:0] fetch_qpn;
   input wire fetch_err;
+  output wire [VDL_QPN_W-1:0] read_qpn;
+  input wire read_err;
 
   integer index;
   genvar entry;
@@ -204,10 +208,14 @@ module vdl_rxo_rwqe (
   wire [NUM_PARK-1:0] ready_vec;
   wire [NUM_PARK-1:0] free_vec;
   wire [NUM_PARK-1:0] answered;
+  wire [NUM_PARK-1:0] skipped;
   wire [NUM_PARK-1:0] issued;
   reg issue_valid;
   reg [PARK_W-1:0] issue_index;
   wire issue_take;
+  wire skip;
+  wire [VDL_QPN_W-1:0] skip_qpn;
+  wire [VDL_WQE_IDX_W-1:0] skip_msn;
   wire from_park;
   wire free_found;
   wire [PARK_W-1:0] free_index;
@@ -234,6 +242,11 @@ module vdl_rxo_rwqe (
           park_qpn[entry] == return_qpn && park_msn[entry] == return_msn &&
           (park_state[entry] == PK_FOLLOW || return_index == ID);
       assign issued[entry] = issue_take && issue_index == ID;
+
+      // An entry whose QP went to error while it waited reads nothing, and neither do the
+      // entries that follow it.
+      assign skipped[entry] = skip && park_valid[entry] && park_qpn[entry] == skip_qpn &&
+          park_msn[entry] == skip_msn && (park_state[entry] == PK_FOLLOW || need_index == ID);
 
       // Finished and the oldest of its QP
       assign ready_vec[entry] = park_valid[entry] && park_state[entry] == PK_DONE &&
@@ -271,6 +284,10 @@ module vdl_rxo_rwqe (
   // Fetch issue
   // The chosen entry is held in a register, so the read request stays stable until taken.
   assign issue_take = issue_valid && rwqe_ready;
+  assign skip = !issue_valid && need_found && read_err;
+  assign skip_qpn = park_qpn[need_index];
+  assign skip_msn = park_msn[need_index];
+  assign read_qpn = skip_qpn;
 
   // Reads in flight, answered in request order
   wire return_pending;
@@ -358,7 +375,7 @@ module vdl_rxo_rwqe (
     end else begin
       // Fetch request register
       if (issue_take) issue_valid <= 1'b0;
-      else if (!issue_valid && need_found) begin
+      else if (!issue_valid && need_found && !read_err) begin
         issue_valid <= 1'b1;
         issue_index <= need_index;
       end
@@ -366,7 +383,7 @@ module vdl_rxo_rwqe (
       for (index = 0; index < NUM_PARK; index = index + 1) begin
         if (issued[index]) park_state[index] <= PK_WAIT;
 
-        if (answered[index]) park_state[index] <= PK_DONE;
+        if (answered[index] || skipped[index]) park_state[index] <= PK_DONE;
 
         // The entry that leaves is the oldest of its QP, so only the next one waited on it.
         if (from_park && park_ahead[index] == ready_index) park_behind[index] <= 1'b0;
@@ -396,6 +413,7 @@ module vdl_rxo_rwqe (
         park_wqe[index] <= fetched;
         park_err[index] <= rwqe_rd_err;
       end
+      if (skipped[index]) park_err[index] <= 1'b1;
     end
 
     if (head_park) begin

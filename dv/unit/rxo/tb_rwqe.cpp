@@ -90,6 +90,8 @@ class Bench {
 
   uint64_t cycle = 0;
   int reads_issued = 0;
+  std::map<uint32_t, int> reads_of;  // reads issued per QP
+  std::map<uint32_t, bool> late_error;  // QPs sent to error with SENDs in flight
   std::vector<Packet> done;  // in output order
   std::map<int, Packet> open;
   std::deque<Packet> to_send;
@@ -142,6 +144,7 @@ class Bench {
     d.rwqe_rd_err = 0;
     d.busy_qpn = 0;
     d.fetch_err = 0;
+    d.read_err = 0;
   }
 
   void tick() {
@@ -200,6 +203,7 @@ class Bench {
     // The error flag follows the QP at the head, as vdl_rxo_qp answers it
     d.eval();
     d.fetch_err = qp_error.count(d.fetch_qpn) ? qp_error[d.fetch_qpn] : 0;
+    d.read_err = qp_error.count(d.read_qpn) ? qp_error[d.read_qpn] : 0;
     d.eval();
 
     // Sample the handshakes before the edge
@@ -229,6 +233,7 @@ class Bench {
     }
     if (fetch_take) {
       reads_issued++;
+      reads_of[fetch_qpn]++;
       CHECK(fetch_addr == wqe_address(fetch_qpn, uint32_t((fetch_addr >> 5) & 0xFF)),
             "read of %llx for QP %u", static_cast<unsigned long long>(fetch_addr), fetch_qpn);
       uint64_t due = cycle + pick(fetch_min, fetch_max);
@@ -246,7 +251,8 @@ class Bench {
         Wqe w = wqe_of(p.qpn, p.msn & 0xFF);
         bool failed = p.qp_error || bad_read.count({p.qpn, p.msn & 0xFF});
         bool fits = uint64_t(p.offset) + p.pay_len <= w.len;
-        CHECK(send_ok == (!failed && fits), "QP %u msn %u: ok %d", p.qpn, p.msn, send_ok);
+        bool either = late_error.count(p.qpn) && !send_ok;
+        CHECK(either || send_ok == (!failed && fits), "QP %u msn %u: ok %d", p.qpn, p.msn, send_ok);
         if (send_ok) {
           CHECK(send_va == w.addr + p.offset, "QP %u msn %u: address %llx", p.qpn, p.msn,
                 static_cast<unsigned long long>(send_va));
@@ -298,6 +304,29 @@ bool test_miss_blocks_own_qp(Bench& b) {
   return g_errors == 0;
 }
 
+// A QP sent to error while its SENDs wait for reads issues no more reads, and its SENDs and
+// those of other QPs still resolve
+bool test_error_while_parked(Bench& b) {
+  b.fetch_ready_rate = 0.0;
+  b.push(9, 1, 0, 128);
+  b.push(9, 2, 0, 128);
+  b.push(9, 2, 128, 128);
+  b.push(9, 3, 0, 128);
+  b.push(11, 1, 0, 128);
+  b.run(200);
+  b.qp_error[9] = true;
+  b.late_error[9] = true;
+  b.fetch_ready_rate = 1.0;
+  CHECK(b.run_until_idle(2000), "lookups still open");
+  CHECK(b.reads_of[9] <= 1, "%d WQE reads of QP 9 after its error", b.reads_of[9]);
+  CHECK(b.reads_of[11] == 1, "%d WQE reads of QP 11", b.reads_of[11]);
+  for (const Packet& p : b.done)
+    if (p.qpn == 11) CHECK(p.serial == 4, "QP 11 resolved the wrong SEND");
+  CHECK(b.done.size() == 5, "%zu of 5 SENDs resolved", b.done.size());
+  check_order(b);
+  return g_errors == 0;
+}
+
 // Hits, misses, shared WQEs, read errors and QPs in error under backpressure
 bool test_random(Bench& b, double send_ready_rate, int qps) {
   std::mt19937_64 rng(99);
@@ -332,6 +361,7 @@ int main(int argc, char** argv) {
   };
   const std::vector<Case> cases = {
       {"rwqe_miss_blocks_own_qp", 1, test_miss_blocks_own_qp},
+      {"rwqe_error_while_parked", 5, test_error_while_parked},
       {"rwqe_random_few_qps", 2, [](Bench& b) { return test_random(b, 1.0, 6); }},
       {"rwqe_random_backpressure", 3, [](Bench& b) { return test_random(b, 0.4, 24); }},
       {"rwqe_random_many_qps", 4, [](Bench& b) { return test_random(b, 0.8, kQps); }},
