@@ -2,6 +2,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <deque>
+#include <iterator>
 #include <map>
 #include <memory>
 #include <random>
@@ -174,6 +175,7 @@ class Bench {
       d.req_valid = 0;
     }
     d.send_ready = chance(send_ready_rate);
+    d.busy_qpn = open.empty() ? 0 : std::next(open.begin(), pick(0, int(open.size()) - 1))->second.qpn;
     d.rwqe_ready = chance(fetch_ready_rate);
 
     // Read data in request order
@@ -205,6 +207,11 @@ class Bench {
     d.fetch_err = qp_error.count(d.fetch_qpn) ? qp_error[d.fetch_qpn] : 0;
     d.read_err = qp_error.count(d.read_qpn) ? qp_error[d.read_qpn] : 0;
     d.eval();
+
+    // A QP with a WQE read out must show busy, so its flush waits for the read
+    bool read_out = false;
+    for (const Fetch& f : fetches_) read_out = read_out || f.qpn == d.busy_qpn;
+    CHECK(!read_out || d.busy, "QP %u has a WQE read out but is not busy", uint32_t(d.busy_qpn));
 
     // Sample the handshakes before the edge
     bool req_take = d.req_valid && d.req_ready;
