@@ -487,7 +487,9 @@ numbers are taken modulo their range.
 
 A refused command changes nothing. MODIFY_QP checks the state transition first,
 then which groups may change in the present state, then the values, and reports
-the first failure.
+the first failure. Ring sizes count as values, so a MODIFY_QP of a QP in RTS
+that sets SQ with a log2 size of 13 returns BAD_FIELD, and the same in INIT
+returns BAD_ARG.
 
 Modify QP
 ~~~~~~~~~
