@@ -132,8 +132,12 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
        reset, and a core reset returns reset data as a snapshot.
      - medium
      - Four-phase level handshake. Each side returns to idle when the other's
-       level falls.
-     - ``vdl_obs`` unit test ``tap`` (TAP reset and core reset in mid-snapshot)
+       level falls. After a core reset the core holds a ready level low until
+       it sees the request low, and the TAP withdraws and later repeats an open
+       request. The snapshot register is not reset.
+     - ``vdl_obs`` unit test ``tap`` (TAP reset and core reset in mid-snapshot,
+       captures in the first tck cycles after a core reset), proof
+       ``obs_snap_resets``
    * - DR-16
      - A READ request of 16 responses sent at UNA+120 puts responses outside the
        window.

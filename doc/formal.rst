@@ -96,12 +96,12 @@ on a busier machine, and their times are from that run.
      - ``vdl_obs_tap`` and ``vdl_obs_snap``, core reset at the start only
      - smtbmc bitwuzla
      - pass, depth 45 steps
-     - 193 s
+     - 197 s
    * - ``obs_snap_resets``
      - ``vdl_obs_tap`` and ``vdl_obs_snap``, core reset at any time
      - smtbmc bitwuzla
      - pass, depth 30 steps
-     - 277 s
+     - 109 s
 
 Depth is in clock cycles, except for the two snapshot proofs, which run in
 multiclock mode and count formal steps (one ``clk`` edge per step).
@@ -229,10 +229,10 @@ synchronizer does. The core side also drives a ``ready`` level, low from its
 reset until it has seen the request low, and the TAP withdraws an open request
 while it sees ``ready`` low. We prove that the request rises only while the
 acknowledge is low, that the acknowledge rises only for a request the core has
-seen and falls one cycle after the core sees the request low, and that while the
-TAP holds ``done`` and ``held``, which is when a Capture-DR of SNAP_DATA takes
-the core data, the data equal the snapshot that the core acknowledged and do not
-change.
+seen, is high only while ``ready`` is, and falls one cycle after the core sees
+the request low, and that while the TAP holds ``done`` and ``held``, which is
+when a Capture-DR of SNAP_DATA takes the core data, the data equal the snapshot
+that the core acknowledged and do not change.
 
 ``obs_snap_steady`` applies the core reset only at the start.
 ``obs_snap_resets`` allows it at any time. Both pass.

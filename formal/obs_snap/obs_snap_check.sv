@@ -184,6 +184,9 @@ module obs_snap_check (
   a_ack_falls :
   assert property (@(posedge clk) !rst_n || !(ack_last && !req_seen_last) || !ack);
 
+  a_ack_ready :
+  assert property (@(posedge clk) !rst_n || !ack || core_ready);
+
   a_capture_finished :
   assert property (@(posedge tck) !trst_n || !(tap_done && tap_held) || data == acked_data);
 

@@ -8,6 +8,7 @@ module obs_snap_sva #(
     input logic              trst_n,
     input logic              req,
     input logic              ack,
+    input logic              core_ready,
     input logic              req_seen,
     input logic              tap_done,
     input logic              tap_held,
@@ -24,6 +25,9 @@ module obs_snap_sva #(
 
   a_ack_falls :
   assert property (@(posedge clk) disable iff (!rst_n) ack && !req_seen |=> !ack);
+
+  a_ack_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) ack |-> core_ready);
 
   a_capture_finished :
   assert property (@(posedge tck) disable iff (!trst_n)
@@ -43,6 +47,7 @@ bind obs_snap_check obs_snap_sva #(
     .trst_n    (trst_n),
     .req       (req),
     .ack       (ack),
+    .core_ready(core_ready),
     .req_seen  (req_seen),
     .tap_done  (tap_done),
     .tap_held  (tap_held),
