@@ -1004,8 +1004,8 @@ from a snapshot that did not finish:
   so a capture in the first two ``tck`` cycles after it returns that snapshot or
   the not-ready pattern. Later captures return the not-ready pattern.
 * A request that is open when the core is reset is withdrawn by the TAP and
-  raised again once the core is out of reset and its init sweep has ended, so it
-  completes with a snapshot taken after the reset.
+  raised again once the core is out of reset. Its op waits for the init sweep,
+  so it completes with a snapshot taken after the sweep.
 
 ``tck`` must run at no more than half the core clock, because a withdrawn request
 is held low for four ``tck`` cycles so that the core sees it fall.
