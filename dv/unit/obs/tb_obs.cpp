@@ -607,7 +607,9 @@ bool test_tap(Bench& b) {
   // A second capture returns the same held data
   expect_snapshot(b, b.read_snapshot(), b.snap_issued.back(), "second capture");
 
-  // TAP reset in the middle of a snapshot, then a good one
+  // TAP reset in the middle of a snapshot, with events counted throughout, then a good one
+  b.qp_spread = 8;
+  b.events_on = true;
   b.request_snapshot(0x111);
   b.run(200);
   b.trst();
@@ -619,6 +621,10 @@ bool test_tap(Bench& b) {
   if (b.snap_issued.size() != 3 || b.snap_issued[1].qpn != 0x111 || b.snap_issued[2].qpn != 0x222)
     b.error("snapshot ops after a TAP reset: %zu", b.snap_issued.size());
   else expect_snapshot(b, b.read_snapshot(), b.snap_issued[2], "after a TAP reset");
+  check_all(b, "counting through a TAP reset");
+  b.events_on = false;
+  if (b.events_sent < 1000) b.error("only %llu events sent around the TAP reset",
+                                    static_cast<unsigned long long>(b.events_sent));
 
   // Core reset in the middle of a snapshot
   b.snap_latency = 2000;
