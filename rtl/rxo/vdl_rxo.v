@@ -412,8 +412,10 @@ module vdl_rxo (
   wire [VDL_ADDR_W-1:0] send_va;
   wire [VDL_DMA_LEN_W-1:0] send_len;
   wire send_ready;
-  wire fetching;
+  wire fetch_busy;
   wire [VDL_QPN_W-1:0] fetch_qpn;
+  wire [VDL_QPN_W-1:0] read_qpn;
+  wire read_err;
 
   // Ops and placement
   wire opq_valid;
@@ -503,6 +505,8 @@ module vdl_rxo (
       .op_err          (op_err),
       .fetch_qpn       (fetch_qpn),
       .fetch_err       (fetch_err),
+      .read_qpn        (read_qpn),
+      .read_err        (read_err),
       .report_qpn      (report_qpn),
       .report_due      (report_due),
       .report_take     (report_take)
@@ -633,9 +637,12 @@ module vdl_rxo (
       .rwqe_rd_data    (dma_rxo_rwqe_rd_data),
       .rwqe_rd_err     (dma_rxo_rwqe_rd_err),
       .rwqe_rd_ready   (rxo_dma_rwqe_rd_ready),
-      .fetching        (fetching),
+      .busy_qpn        (flush_qpn),
+      .busy            (fetch_busy),
       .fetch_qpn       (fetch_qpn),
-      .fetch_err       (fetch_err)
+      .fetch_err       (fetch_err),
+      .read_qpn        (read_qpn),
+      .read_err        (read_err)
   );
 
   vdl_rxo_op u_op (
@@ -772,7 +779,7 @@ module vdl_rxo (
 
   // Completions
   // A flush waits for placement to empty and for a receive WQE read of its QP to return.
-  assign drained = op_idle && !pq_valid && place_idle && !(fetching && fetch_qpn == flush_qpn);
+  assign drained = op_idle && !pq_valid && place_idle && !fetch_busy;
 
   vdl_rxo_cmpl u_cmpl (
       .clk             (clk),
