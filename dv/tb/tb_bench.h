@@ -74,5 +74,7 @@ class Bench {
 };
 
 int run_test(const Options& options);
+// Tests with many QPs per instance (tb_tests_qps.cpp), named qps_*
+bool run_qps_test(Bench& bench, const std::string& test);
 
 }  // namespace tb

@@ -66,7 +66,10 @@ bool Host::init(const HostConfig& config) {
 }
 
 vdl::CommandResult Host::command(uint32_t code, const std::map<int, uint32_t>& args) {
-  for (auto& [index, value] : args) endpoint.reg_write(VDL_REG_CMD_ARG(index), value);
+  for (auto& [index, value] : args) {
+    endpoint.reg_write(VDL_REG_CMD_ARG(index), value);
+    staged_[index] = value;
+  }
   endpoint.reg_write(VDL_REG_CMD, code);
   vdl::CommandResult result;
   uint32_t status = 0;
@@ -209,6 +212,74 @@ uint32_t Host::modify_state(uint32_t qpn, uint32_t state) {
   return r.status;
 }
 
+// The staging words keep their value between commands, so only changed words are written
+uint32_t Host::staged_command(uint32_t code, const std::map<int, uint32_t>& args, uint32_t* res0) {
+  for (auto& [index, value] : args) {
+    auto it = staged_.find(index);
+    if (it != staged_.end() && it->second == value) continue;
+    endpoint.reg_write(VDL_REG_CMD_ARG(index), value);
+    staged_[index] = value;
+  }
+  endpoint.reg_write(VDL_REG_CMD, code);
+  uint32_t status = 0;
+  endpoint.world.run_until(
+      [&] {
+        status = endpoint.reg_read(VDL_REG_CMD_STATUS);
+        return !(status & VDL_CMD_BUSY);
+      },
+      20000, "command completion");
+  *res0 = endpoint.reg_read(VDL_REG_CMD_RES(0));
+  return status & 15;
+}
+
+bool Host::setup_qps(std::vector<vdl::QpConfig>& configs) {
+  for (vdl::QpConfig& c : configs) {
+    if (!c.sq_base) c.sq_base = alloc_meta(64ull << c.sq_log, 4096);
+    if (!c.rq_base) c.rq_base = alloc_meta(32ull << c.rq_log, 4096);
+    std::map<int, uint32_t> args = {
+        {VDL_MQ_ARG_QPN, c.qpn},
+        {VDL_MQ_ARG_MASK, VDL_MQ_STATE | VDL_MQ_PATH | VDL_MQ_SQ | VDL_MQ_RQ | VDL_MQ_BASIC | VDL_MQ_LOSS |
+                              VDL_MQ_ACK | VDL_MQ_PSN},
+        {VDL_MQ_ARG_STATE, VDL_QPS_INIT},
+        {VDL_MQ_ARG_DMAC_LO, uint32_t(c.dst_mac)},
+        {VDL_MQ_ARG_DMAC_HI, uint32_t(c.dst_mac >> 32)},
+        {VDL_MQ_ARG_DEST_IP, c.dst_ip},
+        {VDL_MQ_ARG_SRC_PORT, c.src_port},
+        {VDL_MQ_ARG_REMOTE_QPN, c.remote_qpn},
+        {VDL_MQ_ARG_SQ_BASE_LO, uint32_t(c.sq_base)},
+        {VDL_MQ_ARG_SQ_BASE_HI, uint32_t(c.sq_base >> 32)},
+        {VDL_MQ_ARG_SQ_LOG, uint32_t(c.sq_log)},
+        {VDL_MQ_ARG_RQ_BASE_LO, uint32_t(c.rq_base)},
+        {VDL_MQ_ARG_RQ_BASE_HI, uint32_t(c.rq_base >> 32)},
+        {VDL_MQ_ARG_RQ_LOG, uint32_t(c.rq_log)},
+        {VDL_MQ_ARG_BASIC, VDL_MQ_BASIC_WORD(c.mtu_code, c.cls, c.send_cq, c.recv_cq, c.pool_cap)},
+        {VDL_MQ_ARG_PD, c.pd},
+        {VDL_MQ_ARG_LOSS,
+         VDL_MQ_LOSS_WORD(c.loss_mode, c.dupack_threshold, c.retry_limit, c.rnr_limit, c.rnr_delay)},
+        {VDL_MQ_ARG_ACK, VDL_MQ_ACK_WORD(c.ack_count, c.ack_time)},
+        {VDL_MQ_ARG_SEND_PSN, c.send_psn},
+        {VDL_MQ_ARG_RECV_PSN, c.recv_psn},
+    };
+    uint32_t res0 = 0;
+    uint32_t status = staged_command(VDL_CMD_MODIFY_QP, args, &res0);
+    for (uint32_t state : {VDL_QPS_RTR, VDL_QPS_RTS}) {
+      if (status != VDL_CST_OK) break;
+      status = staged_command(VDL_CMD_MODIFY_QP, {{VDL_MQ_ARG_QPN, c.qpn}, {VDL_MQ_ARG_MASK, VDL_MQ_STATE},
+                                                  {VDL_MQ_ARG_STATE, state}}, &res0);
+    }
+    if (status != VDL_CST_OK || (res0 & 7) != VDL_QPS_RTS) {
+      VDL_ERROR("side %d QP %u setup ended with status %u in state %u", side, c.qpn, status, res0 & 7);
+      return false;
+    }
+    qps[c.qpn] = c;
+    sq_[c.qpn] = Ring();
+    rq_[c.qpn] = Ring();
+    board.track_qp(side, c.qpn, c.remote_qpn, c.send_psn, c.mtu());
+    cover("mtu_" + std::to_string(c.mtu()));
+  }
+  return true;
+}
+
 vdl::CommandResult Host::query(uint32_t qpn) { return command(VDL_CMD_QUERY_QP, {{0, qpn}}); }
 
 // Rings
@@ -296,6 +367,7 @@ void Host::reset_software() {
   sq_.clear();
   rq_.clear();
   qps.clear();
+  staged_.clear();
   board.clear_windows(side);
 }
 

@@ -65,6 +65,8 @@ class Host {
   Buffer create_region(uint64_t length, uint32_t pd, uint32_t rights, bool page_2m, uint64_t va_offset,
                        bool allow_writes);
   uint32_t setup_qp(vdl::QpConfig& config);
+  // Setup of many QPs, writing only the staging words whose value changes
+  bool setup_qps(std::vector<vdl::QpConfig>& configs);
   uint32_t modify_state(uint32_t qpn, uint32_t state);
   vdl::CommandResult query(uint32_t qpn);
 
@@ -96,6 +98,7 @@ class Host {
     uint16_t completed = 0;
   };
   uint64_t alloc_meta(uint64_t bytes, uint64_t align);
+  uint32_t staged_command(uint32_t code, const std::map<int, uint32_t>& args, uint32_t* res0);
   uint64_t alloc_page(bool page_2m);
 
   std::map<int, CqState> cqs_;
@@ -103,6 +106,7 @@ class Host {
   uint64_t meta_next_ = 0x00100000;
   std::set<uint64_t> used_pages_;
   uint32_t next_region_ = 1;
+  std::map<int, uint32_t> staged_;
 };
 
 }  // namespace tb

@@ -685,6 +685,8 @@ int run_test(const Options& opt) {
       ok = test_core_reset(bench);
     else if (test == "counterexample")
       ok = test_counterexample(bench);
+    else if (test.rfind("qps_", 0) == 0)
+      ok = run_qps_test(bench, test);
     else {
       VDL_ERROR("unknown test %s", test.c_str());
       ok = false;
