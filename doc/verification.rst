@@ -287,6 +287,95 @@ to the last beat of the last one. It therefore leaves out the start-up latency
 (the first WQE fetch and payload read) and counts every stall after it. At a
 4 KB MTU the ceiling is 4,096 / 4,230 x 100 = 96.8 Gb/s.
 
+Many QPs, class shares and isolation
+------------------------------------
+
+The tests in ``dv/tb/tb_tests_qps.cpp`` set up 1 to 1,024 QP pairs through the
+registers. QPN i at a talks to QPN 1023 - i at b, and the QPs of the classes
+interleave, so QPN order says nothing about the class. Setup writes only the
+staging words whose value changes between commands, which brings a QP up in
+about 80 cycles. Every QP keeps a fixed number of WQEs posted (``--depth``, 4
+by default), refilled every 64 cycles, so each one stays backlogged. SQ and RQ
+rings hold 256 WQEs, so they do not wrap in a target run (``qps_ring_wrap``
+covers the wrap). The messages of one direction use one source region and one
+destination region. Each QP reads its own 16 KB slice of the source in order
+and writes its own 32 KB chunks of the destination, so its transfers are
+sequential in memory as a real stream's are, and no two messages overlap. The
+invariant checkers (window, completions in post order, receive fence, write
+protection, memory) run on every QP as in the single-QP tests.
+
+Class shares are measured on a's transmit port. Every frame except ACK and NAK
+is charged its wire length (frame plus 24 bytes of preamble, FCS and gap) to
+its QP and class, and the class is also checked against the frame's DSCP. The
+measured window starts a warm-up of 20,000 cycles after the first data frame,
+so that every QP has its first WQEs fetched, and lasts 200,000 cycles. Each
+class's share is its bytes over all bytes in the window. Jain's index of a class
+is taken over the bytes of its QPs, (sum x)^2 / (n sum x^2). A target run prints
+one ``TARGET`` line per class with the figure and the bound next to it.
+
+The pacer rate of ``SET_PACER`` is read as cycles per 64 wire bytes, the same
+bytes the scheduler charges, and a paced QP's rate is its wire bytes in the
+window over the window's length.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - qps_small
+     - 16 QPs in four classes, WRITE and WRITE with immediate, 20,000 cycles.
+       The shares are printed but not bound. This checks the many-QP harness on
+       a short run.
+   * - qps_target2
+     - Target 2: 256 QPs in four minimum classes of 40, 30, 20 and 10 % (shares
+       102, 77, 51 and 26 of 256), 1 KB WRITEs at a 1 KB MTU, host read latency
+       1 to 1,000 cycles. Each class within 2 points of its share and Jain's
+       index at least 0.98 in each class. No frame may be dropped for lack of a
+       pool block or receive buffer, read from b's per-class drop counters.
+   * - qps_target2_mixed
+     - As qps_target2 with WRITE and WRITE with immediate of 64 to 6,000 bytes,
+       so QPs of one class send packets of different lengths.
+   * - qps_target2_reads
+     - As qps_target2, but class 3 carries READs: b's QPs request and a's
+       answer, so a's class 3 bytes are READ responses (DR-9).
+   * - qps_target2_reverse
+     - As qps_target2 with every QP also sending WRITEs from b to a, so a's
+       port carries ACKs for the reverse traffic between its data (DR-11).
+   * - qps_target3
+     - Target 3: the mix of qps_target2 with 5 % random drop of class 3's data
+       frames, and class 3's first QP never receiving an ACK or NAK. Class 3 has
+       a pool reservation of 4 and a limit of 16 blocks per bank, the others 16
+       and 32. Classes 0 to 2 must keep the target 2 bounds and see no POOL or
+       BUFFER_FULL drop at b. b's pool high-water counter for class 3 is read
+       every 4,096 cycles and must never pass 32 blocks. The silent QP is moved
+       to ERROR at the end of the window and its WQEs must complete once.
+   * - qps_kinds
+     - An exact class (20 %, capped by ``CLASS_RATE`` at 6,667 bytes per 1,024
+       cycles, 16 QPs), a minimum class whose 16 QPs are each paced at 1/64 of
+       the line (``SET_PACER`` rate 32,212, burst 2,048), and a best-effort
+       class of 32 QPs. Expected shares are 20, 25 and 55 %, each within 2
+       points, and every paced QP within 2 % of its set rate.
+   * - qps_pool_exhaustion
+     - Three classes at a 256-byte MTU, each QP sending one 10-packet WRITE
+       whose first PSN is held back on the link, so b must keep a block in each
+       bank for it. First PSNs sit 8 below a block boundary, so the packets
+       behind cover both banks. The hog class (128 QPs, no reservation) is
+       refused blocks (POOL drops counted), then the reserved class (8 QPs, 8
+       blocks reserved per bank) must get its blocks in both banks without a
+       drop. The held PSNs are then let through and everything completes. A
+       third class of 120 QPs then asks for all 240 unreserved blocks, and a
+       single POOL drop means a block did not come back.
+   * - qps_many_acks
+     - 1,024 QPs, one 512-byte WRITE each. b sends nothing until every request
+       has reached it, so all 1,024 ACKs are owed at once. Every 97th WRITE
+       carries a wrong key, and its NAK (remote access) must reach a, whose QP
+       must end in ERROR with REMOTE_ACCESS. Every other QP must end in RTS, so
+       none may have run into its retry limit (DR-14).
+
+The specification defines no counter for translation misses, so the target 2
+runs cannot print a miss rate. They print b's BUFFER_FULL drops.
+
 Cover points
 ------------
 

@@ -19,6 +19,8 @@ namespace {
 constexpr uint32_t kEventBytesSent = 32;
 constexpr uint32_t kEventHighWater = 9;
 constexpr uint32_t kEventDrop = 16;
+constexpr uint64_t kSlice = 16384;
+constexpr uint64_t kChunk = 32768;
 
 std::vector<std::string> split(const std::string& text) {
   std::vector<std::string> out;
@@ -62,6 +64,9 @@ struct Stream {
   uint32_t first_psn = 0;  // first PSN from side 0
   uint64_t wire_bytes = 0;
   uint64_t frames = 0;
+  // Every QP reads its own slice of the source and writes its own chunks of the destination
+  uint64_t src_base = 0, src_offset = 0;
+  uint64_t dst_next = 0, dst_end = 0;
   std::vector<Message> messages;
   bool read() const { return ops == "read"; }
   int requester() const { return read() ? 1 - data_from : data_from; }
@@ -228,8 +233,8 @@ bool Fleet::setup() {
       c.dst_mac = b.host_config[1 - side].mac;
       c.dst_ip = b.host_config[1 - side].ip;
       c.src_port = uint16_t(0xC000 + c.qpn);
-      c.sq_log = int(b.opt.num("sq_log", 4));
-      c.rq_log = int(b.opt.num("rq_log", 5));
+      c.sq_log = int(b.opt.num("sq_log", 8));
+      c.rq_log = int(b.opt.num("rq_log", 8));
       c.mtu_code = 0;
       while ((256 << c.mtu_code) < mtu) c.mtu_code++;
       c.cls = s.cls;
@@ -261,10 +266,12 @@ bool Fleet::setup() {
   uint64_t size_max = uint64_t(b.opt.num("size_max", 4096));
   std::vector<int64_t> sizes = b.opt.list("sizes");
   for (int64_t v : sizes) size_max = std::max<uint64_t>(size_max, uint64_t(v));
-  uint64_t dst_bytes = cycles * 34 + streams.size() * depth * size_max + (1 << 20);
-  uint64_t src_bytes = 256 * 1024 + size_max;
+  uint64_t dst_bytes = cycles * 34 + streams.size() * (depth * size_max + kChunk) + (1 << 20);
+  uint64_t src_bytes = streams.size() * kSlice + size_max;
   if (!open_lane(0, dst_bytes, src_bytes)) return false;
   if (reverse && !open_lane(1, dst_bytes, src_bytes)) return false;
+
+  for (size_t i = 0; i < streams.size(); i++) streams[i].src_base = lanes[0].src.va + i * kSlice;
 
   // With reverse traffic every QP also carries WRITEs from b to a, unmeasured
   if (reverse) {
@@ -273,6 +280,7 @@ bool Fleet::setup() {
       Stream s = streams[i];
       s.data_from = 1;
       s.ops = "write";
+      s.src_base = lanes[1].src.va + i * kSlice;
       streams.push_back(s);
     }
   }
@@ -320,9 +328,16 @@ Message Fleet::make_message(Stream& s) {
     m.opcode = rng.chance(0.5) ? VDL_WOP_WRITE : VDL_WOP_WRITE_IMM;
   }
   Lane& lane = lanes[s.data_from];
-  m.src = lane.src.va + rng.below(lane.src.length - m.length + 1);
-  m.dst = lane.cursor;
-  lane.cursor += m.length;
+  if (s.src_offset + m.length > kSlice) s.src_offset = 0;
+  m.src = s.src_base + s.src_offset;
+  s.src_offset += m.length;
+  if (s.dst_next + m.length > s.dst_end) {
+    s.dst_next = lane.cursor;
+    s.dst_end = lane.cursor + std::max<uint64_t>(kChunk, m.length);
+    lane.cursor = s.dst_end;
+  }
+  m.dst = s.dst_next;
+  s.dst_next += m.length;
   if (lane.cursor > lane.dst.va + lane.dst.length) {
     VDL_ERROR("the destination region of side %d is full", s.data_from);
     b.world->stopped = true;
@@ -497,6 +512,16 @@ bool Fleet::report_shares(const std::string& target, const std::vector<double>& 
       if (s.cls == int(c) && s.data_from == 0 && s.exact) per_qp.push_back(double(s.wire_bytes));
     double share = 100.0 * double(class_bytes[c]) / double(measured_total);
     double index = jain(per_qp);
+    uint64_t fewest = UINT64_MAX, most = 0;
+    int idle = 0;
+    for (const Stream& s : streams) {
+      if (s.cls != int(c) || s.data_from != 0 || !s.exact) continue;
+      fewest = std::min(fewest, s.frames);
+      most = std::max(most, s.frames);
+      idle += s.frames == 0;
+    }
+    std::printf("class %zu frames per QP in the window: %llu to %llu, %d QPs sent none\n", c,
+                (unsigned long long)(per_qp.empty() ? 0 : fewest), (unsigned long long)most, idle);
     bool bound = checked.count(int(c)) > 0;
     std::printf("TARGET %s class %zu: share %.2f %% (target %.0f +- %.0f points), Jain %.4f over %zu QPs "
                 "(target >= %.2f)%s, make test (%s)\n",

@@ -93,3 +93,20 @@ here after its fix, with its status, so that the test that found it is known.
   while their runs between two reference models pass.
 - Suspect: the READ-response job in vdl_sq and the READ placement and fence
   report from vdl_rxo. READ may simply not be built yet.
+
+## F7: CQEs of a wrapped ring carry the unmasked WQE index (vdl_sq, vdl_rxo or vdl_host)
+
+- Stimulus: `qps_ring_wrap` (seed 309), 4 QPs each way with SQ and RQ rings of 4
+  WQEs, 1 KB WRITE and WRITE with immediate messages, 4 WQEs kept posted per QP,
+  so both rings wrap within the run.
+- Expected: the CQE's WQE index is the index in its ring (Completion queues,
+  bytes 2-3), so the fifth WQE of a 4-entry ring completes as index 0. Work
+  requests says every ring index is taken modulo the ring size by masking.
+- Seen: a's first send CQE after the wrap (QPN 0, cycle 6143) carries index 4,
+  then 5, and so on, and b's RECV_IMM CQEs do the same (QPN 1022, index 4 at
+  cycle 6527). Before the wrap every index is right, and data and post order
+  are otherwise correct. The single-QP tests use rings of 64 WQEs or more and
+  never wrap.
+- Suspect: the WQE index that vdl_sq and vdl_rxo pass with each completion (the
+  16-bit producer count rather than the masked ring index), or the CQE writer in
+  vdl_host.
