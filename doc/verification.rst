@@ -343,13 +343,17 @@ window over the window's length.
      - As qps_target2 with every QP also sending WRITEs from b to a, so a's
        port carries ACKs for the reverse traffic between its data (DR-11).
    * - qps_target3
-     - Target 3: the mix of qps_target2 with 5 % random drop of class 3's data
-       frames, and class 3's first QP never receiving an ACK or NAK. Class 3 has
-       a pool reservation of 4 and a limit of 16 blocks per bank, the others 16
-       and 32. Classes 0 to 2 must keep the target 2 bounds and see no POOL or
-       BUFFER_FULL drop at b. b's pool high-water counter for class 3 is read
-       every 4,096 cycles and must never pass 32 blocks. The silent QP is moved
-       to ERROR at the end of the window and its WQEs must complete once.
+     - Target 3: the mix of qps_target2 with 5 % random drop of class 0's data
+       frames, and class 0's first QP never receiving an ACK or NAK. Class 0 has
+       a pool reservation of 1 and a limit of 2 blocks per bank, the others 16
+       and 32. RTO_MIN is 200 ticks (77 us), longer than the gap between two
+       packets of one QP, so a loss leaves ahead packets at b and needs pool
+       blocks before it is repaired. Classes 1 to 3 must keep the target 2
+       bounds and see no POOL or BUFFER_FULL drop at b. b's pool high-water
+       counter for class 0 is read every 4,096 cycles and must never pass 4
+       blocks. Because the counter only rises, a read also catches a peak
+       between two reads. The silent QP is moved to ERROR at the end of the
+       window and its WQEs must complete once.
    * - qps_kinds
      - An exact class (20 %, capped by ``CLASS_RATE`` at 6,667 bytes per 1,024
        cycles, 16 QPs), a minimum class whose 16 QPs are each paced at 1/64 of
@@ -364,7 +368,9 @@ window over the window's length.
        refused blocks (POOL drops counted), then the reserved class (8 QPs, 8
        blocks reserved per bank) must get its blocks in both banks without a
        drop. The held PSNs are then let through and everything completes. A
-       third class of 120 QPs then asks for all 240 unreserved blocks, and a
+       block whose range still holds a QP's EPSN stays with that QP, so b's QPs
+       of the first two classes are then moved to ERROR, which returns the rest.
+       A third class of 120 QPs then asks for all 240 unreserved blocks, and a
        single POOL drop means a block did not come back.
    * - qps_many_acks
      - 1,024 QPs, one 512-byte WRITE each. b sends nothing until every request

@@ -819,8 +819,9 @@ bool test_many_acks(Bench& b) {
 // The pool driven empty by one class. Every QP's first PSN is held back on the link, so the
 // receiver must keep a bitmap block in each bank for it. The hog class (128 QPs, no reservation) asks
 // for every block; the reserved class (8 QPs, 8 blocks reserved per bank) must still get its blocks
-// in both banks. Once the held PSNs pass, everything completes. A third class of 120 QPs then asks
-// for all 240 unreserved blocks, which it only gets if every block came back.
+// in both banks. Once the held PSNs pass, everything completes, and the first two classes' QPs at the
+// receiver go to ERROR. A third class of 120 QPs then asks for all 240 unreserved blocks, which it
+// only gets if every block came back.
 bool test_pool_exhaustion(Bench& b) {
   if (!b.bring_up()) return false;
   Fleet f(b);
@@ -872,6 +873,16 @@ bool test_pool_exhaustion(Bench& b) {
   uint64_t reserved_drops = class_drops(f, reserved, vdl::kDropPool);
   uint64_t hog_high = f.counter(1, VDL_CNT_INDEX_CLASS(hog, kEventHighWater));
   if (ok) ok = settle();
+
+  // A block whose range still holds EPSN stays with its QP, so the first two classes' QPs at b are
+  // moved to ERROR, which must return every block they still hold
+  std::set<uint32_t> errored;
+  for (const Stream& s : f.streams) {
+    if (!ok || s.cls == late) continue;
+    b.host[1]->modify_state(s.qpn[1], VDL_QPS_ERROR);
+    errored.insert(s.qpn[1]);
+  }
+  b.world->run(2000);
   if (ok) ok = round(late);
   uint64_t late_drops = class_drops(f, late, vdl::kDropPool);
   uint64_t late_high = f.counter(1, VDL_CNT_INDEX_CLASS(late, kEventHighWater));
@@ -888,7 +899,7 @@ bool test_pool_exhaustion(Bench& b) {
   f.expect_memory();
   if (ok) {
     f.check_states(0, {});
-    f.check_states(1, {});
+    f.check_states(1, errored);
   }
   return ok;
 }

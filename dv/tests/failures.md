@@ -110,3 +110,57 @@ here after its fix, with its status, so that the test that found it is known.
 - Suspect: the WQE index that vdl_sq and vdl_rxo pass with each completion (the
   16-bit producer count rather than the masked ring index), or the CQE writer in
   vdl_host.
+
+## F8: with host read latency up to 1,000 cycles, 256 QPs fill 45 % of the line and most QPs starve (vdl_mpt, vdl_sq)
+
+- Stimulus: `qps_target2` (seed 301), 256 QPs in four minimum classes of
+  40/30/20/10 %, 1 KB WRITEs at a 1 KB MTU, 4 WQEs posted per QP, each QP reading
+  its own 16 KB source slice and writing its own destination chunks (4 KB pages),
+  host read latency 1 to 1,000 cycles. `qps_target2_short` is the same run with
+  the default latency of 20 to 200 cycles.
+- Expected: each class within 2 points of its share and Jain's index at least
+  0.98 in every class (target 2), and no frame dropped for a full receive buffer.
+- Seen: a's port carries 45.3 % of the line in the measured window. Per class,
+  52 to 54 of the 64 QPs send no frame at all in 200,000 cycles while the others
+  send up to 170, so Jain's index is 0.08 to 0.09 and the shares are 32.3, 28.3,
+  23.9 and 15.6 %. b drops 34 frames with reason BUFFER_FULL (all classes). With
+  20 to 200 cycles of latency the same run fills the line and meets the target
+  (39.81/30.08/19.94/10.17 %, Jain 0.9992 or more), and with 64 QPs and 1 to
+  1,000 cycles the line is again at 45 % with a third of the QPs idle, so the
+  loss follows the read latency rather than the QP count.
+- Suspect: translation misses in vdl_mpt (second-review case R-3). Each miss
+  costs a page-list read at the full host latency. On transmit a QP is not
+  offered until its packet is translated, so QPs whose misses keep losing to
+  others never become ready; on receive, waiting misses hold the receive buffer
+  until it overflows. The per-QP translations planned for vdl_mpt should fix it.
+
+## F9: CQ assertion when 1,024 QPs complete on one CQ at once (vdl_host)
+
+- Stimulus: `qps_many_acks` (seed 308). 1,024 QPs each way, all sharing send CQ 0
+  (4,096 CQEs) at a. Every a QP posts one 512-byte WRITE, b transmits nothing
+  until all 1,024 requests have reached it, and every 97th WRITE carries a wrong
+  key. When b is let go, 1,013 ACKs and 11 NAKs leave at once and a writes 1,024
+  CQEs to CQ 0 in a burst.
+- Expected: no assertion fails. Everything seen at the ports is right: 11 NAKs
+  (remote access) sent and delivered, the 11 QPs end in ERROR with
+  REMOTE_ACCESS, every other QP in RTS, every WQE completes once in order, and
+  memory is exact.
+- Seen: `u_a.u_host.u_cq.u_vdl_host_cq_sva.g_cq[0].a_pi_behind_alloc` fails in
+  4,254 consecutive cycles from cycle 179,580, during the completion burst.
+- Suspect: vdl_host CQ producer and allocation counters when CQE writes for many
+  QPs are outstanding on one CQ, or the assertion itself.
+
+## F10: QPs of one class share packets, not bytes, when their packet lengths differ (vdl_sched)
+
+- Stimulus: `qps_target2_mixed` (seed 302), the target 2 mix of 256 QPs with
+  WRITE and WRITE with immediate of 64 to 6,000 bytes at a 1 KB MTU, so QPs of a
+  class send packets of different lengths (short last packets).
+- Expected: deficit round robin among the QPs of a class on the bytes sent
+  (Scheduler), so Jain's index over the QPs' bytes is at least 0.98 in every
+  class.
+- Seen: the class shares hold (39.81/30.09/19.91/10.20 %), but every QP of a
+  class sends the same number of frames give or take one (12 or 13 in class 3)
+  whatever their length, and Jain's index over bytes is 0.9783 in class 3
+  (0.9936 to 0.9950 in the others).
+- Suspect: vdl_sched serves the QPs of a class one packet per turn instead of
+  keeping a deficit per QP.
