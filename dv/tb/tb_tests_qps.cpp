@@ -105,6 +105,7 @@ class Fleet {
   bool run_to(uint64_t end, const std::function<void()>& every = nullptr);
   bool drain(uint64_t limit);
   void expect_memory();
+  void report_stuck();
   bool check_states(int side, const std::set<uint32_t>& in_error);
   uint64_t counter(int side, uint32_t index);
   int stream_of(int side, uint32_t qpn) const {
@@ -437,16 +438,33 @@ bool Fleet::drain(uint64_t limit) {
     if (b.world->cycle - b.board.last_progress > stall_limit) {
       VDL_ERROR("hang: no new data, ACK or completion for %llu cycles (%zu WQEs outstanding)",
                 (unsigned long long)stall_limit, b.board.outstanding_total());
+      report_stuck();
       return false;
     }
     if (b.world->cycle > end) {
       VDL_ERROR("watchdog: %zu WQEs still outstanding %llu cycles after posting stopped",
                 b.board.outstanding_total(), (unsigned long long)limit);
+      report_stuck();
       return false;
     }
   }
   b.quiesce(2000);
   return true;
+}
+
+// Requester state of the first QPs that still have WQEs outstanding
+void Fleet::report_stuck() {
+  int shown = 0;
+  for (const Stream& s : streams) {
+    int side = s.requester();
+    size_t left = b.board.outstanding(side, s.qpn[side], false);
+    if (!left || shown++ >= 8) continue;
+    vdl::CommandResult r = b.host[side]->query(s.qpn[side]);
+    std::printf("side %d QP %u (class %d): %zu WQEs outstanding, state %u cause %u, next PSN %u, UNA %u, "
+                "retry count %u; peer EPSN %u\n",
+                side, s.qpn[side], s.cls, left, r.results[0] & 7, (r.results[0] >> 4) & 15, r.results[1],
+                r.results[2], r.results[4] & 7, b.host[1 - side]->query(s.qpn[1 - side]).results[3]);
+  }
 }
 
 void Fleet::expect_memory() {
@@ -883,6 +901,7 @@ bool test_pool_exhaustion(Bench& b) {
     errored.insert(s.qpn[1]);
   }
   b.world->run(2000);
+  holding = {late};
   if (ok) ok = round(late);
   uint64_t late_drops = class_drops(f, late, vdl::kDropPool);
   uint64_t late_high = f.counter(1, VDL_CNT_INDEX_CLASS(late, kEventHighWater));

@@ -146,7 +146,10 @@ here after its fix, with its status, so that the test that found it is known.
   REMOTE_ACCESS, every other QP in RTS, every WQE completes once in order, and
   memory is exact.
 - Seen: `u_a.u_host.u_cq.u_vdl_host_cq_sva.g_cq[0].a_pi_behind_alloc` fails in
-  4,254 consecutive cycles from cycle 179,580, during the completion burst.
+  4,254 consecutive cycles from cycle 179,580, during the completion burst. The
+  same assertion fails in 10 cycles from cycle 246,233 of `qps_target2_reverse`
+  (seed 304), where a's CQ 0 takes the send completions of 256 backlogged QPs.
+  Class shares and every other check pass in that run.
 - Suspect: vdl_host CQ producer and allocation counters when CQE writes for many
   QPs are outstanding on one CQ, or the assertion itself.
 
