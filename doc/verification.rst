@@ -330,25 +330,32 @@ window over the window's length.
    * - qps_target2
      - Target 2: 256 QPs in four minimum classes of 40, 30, 20 and 10 % (shares
        102, 77, 51 and 26 of 256), 1 KB WRITEs at a 1 KB MTU, host read latency
-       1 to 1,000 cycles. Each class within 2 points of its share and Jain's
+       1 to 1,000 cycles (the bound the target runs allow). Each class within 2 points of its share and Jain's
        index at least 0.98 in each class. No frame may be dropped for lack of a
        pool block or receive buffer, read from b's per-class drop counters.
+   * - qps_target2_short, qps_target3_short
+     - The same runs with host read latency of 20 to 200 cycles, which tells
+       the effect of long read latency apart from the scheduler's.
    * - qps_target2_mixed
-     - As qps_target2 with WRITE and WRITE with immediate of 64 to 6,000 bytes,
-       so QPs of one class send packets of different lengths.
+     - As qps_target2_short with WRITE and WRITE with immediate of 64 to 6,000
+       bytes, so QPs of one class send packets of different lengths.
    * - qps_target2_reads
-     - As qps_target2, but class 3 carries READs: b's QPs request and a's
-       answer, so a's class 3 bytes are READ responses (DR-9).
+     - As qps_target2_short, but class 3 carries READs: b's QPs request and
+       a's answer, so a's class 3 bytes are READ responses (DR-9).
    * - qps_target2_reverse
-     - As qps_target2 with every QP also sending WRITEs from b to a, so a's
-       port carries ACKs for the reverse traffic between its data (DR-11).
+     - As qps_target2_short with every QP also sending WRITEs from b to a, so
+       a's port carries ACKs for the reverse traffic between its data (DR-11).
    * - qps_target3
      - Target 3: the mix of qps_target2 with 5 % random drop of class 0's data
        frames, and class 0's first QP never receiving an ACK or NAK. Class 0 has
        a pool reservation of 1 and a limit of 2 blocks per bank, the others 16
-       and 32. RTO_MIN is 200 ticks (77 us), longer than the gap between two
-       packets of one QP, so a loss leaves ahead packets at b and needs pool
-       blocks before it is repaired. Classes 1 to 3 must keep the target 2
+       and 32. The default RTO_MIN of 50 ticks (19,200 cycles) is longer than
+       the gap between two packets of one class 0 QP (about 5,700 cycles), so a
+       loss leaves ahead packets at b, which need pool blocks until the hole is
+       repaired. RTO_INIT is 100 ticks, so a QP whose first packets are lost
+       before it has an RTT sample still recovers within the run (an ahead
+       packet dropped for lack of a block is not SACKed, so only the RTO
+       resends it). Classes 1 to 3 must keep the target 2
        bounds and see no POOL or BUFFER_FULL drop at b. b's pool high-water
        counter for class 0 is read every 4,096 cycles and must never pass 4
        blocks. Because the counter only rises, a read also catches a peak
@@ -442,15 +449,27 @@ one that no test hit. The same names are listed, for the runner, in
    * - frame_first_cycle_after_reset, register_first_cycle_after_reset
      - A frame and a register access were presented in the first cycle after a
        core reset
+   * - qps_1024
+     - 1,024 QPs were set up on each side
+   * - class_exact, class_minimum, class_best_effort
+     - QPs ran in a class of that type
+   * - pacer_set
+     - A QP was paced with ``SET_PACER``
+   * - pool_exhausted
+     - A class was refused a bitmap block and b counted the POOL drop
+   * - pool_class_at_limit
+     - A class's pool high-water reached its limit in both banks
 
 Not covered yet
 ---------------
 
-The suite covers one QP doing WRITE, WRITE with immediate, SEND and READ,
-with and without loss. Several QPs, the scheduler targets (2, 3 and 4), pool
-exhaustion, protection failures, CQ overflow, interrupts and the TAP snapshot
-are not tested at the top level yet, although the reference model and the
-harness already handle protection checks and NAKs. The loss tests check
+The single-QP tests cover WRITE, WRITE with immediate, SEND and READ, with
+and without loss, and the many-QP tests cover targets 2 and 3, class kinds,
+pacers, pool exhaustion and a burst of ACKs and NAKs. CQ overflow, interrupts
+and the TAP snapshot are not tested at the top level yet, and protection
+failures only as the remote access NAKs of ``qps_many_acks``. The reference
+model keeps no class scheduler, pool reservations or class counters, so the
+many-QP tests need RTL on both sides. The loss tests check
 correctness only, and the retransmission ratio of target 4 is not measured
 yet. Failing cases, and the tests that found them, are kept in
 ``dv/tests/failures.md``.

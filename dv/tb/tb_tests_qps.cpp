@@ -261,6 +261,11 @@ bool Fleet::setup() {
   for (int side = 0; side < 2; side++) {
     if (!b.host[side]->setup_qps(configs[side])) return false;
   }
+  if (streams.size() == 1024) cover("qps_1024");
+  for (const ClassSetup& k : classes) {
+    if (!k.qps) continue;
+    cover(k.type == VDL_CLASS_EXACT ? "class_exact" : k.type == VDL_CLASS_MINIMUM ? "class_minimum" : "class_best_effort");
+  }
 
   // Regions: the destination holds every byte the run can carry, so no two messages overlap
   uint64_t cycles = uint64_t(b.opt.num("warmup", 20000) + b.opt.num("measure", 200000));
@@ -671,6 +676,7 @@ bool test_shares(Bench& b, bool lossy) {
   std::printf("receive-buffer drops at side 1: %llu; translation miss rate: not readable, the specification "
               "defines no counter for it\n",
               (unsigned long long)buffer_total);
+  if (lossy && high_water == 2 * pool_limit) cover("pool_class_at_limit");
   if (lossy) {
     std::printf("TARGET %s class %d pool high-water %llu blocks (cap %u per bank, %u in all), %llu frames dropped "
                 "on the link, %llu ACKs to QP %u dropped, POOL drops %llu, make test (%s)\n",
@@ -702,6 +708,7 @@ bool test_kinds(Bench& b) {
     vdl::CommandResult r = b.host[0]->command(
         VDL_CMD_SET_PACER, {{VDL_SP_ARG_QPN, s.qpn[0]}, {VDL_SP_ARG_RATE, rate}, {VDL_SP_ARG_BURST, burst}});
     if (r.status != VDL_CST_OK) VDL_ERROR("SET_PACER for QP %u returned status %u", s.qpn[0], r.status);
+    cover("pacer_set");
   }
 
   uint64_t warmup = uint64_t(b.opt.num("warmup", 20000));
@@ -912,6 +919,7 @@ bool test_pool_exhaustion(Bench& b) {
               (unsigned long long)hog_drops, (unsigned long long)hog_high, (unsigned long long)reserved_drops,
               (unsigned long long)late_drops, (unsigned long long)late_high, b.name.c_str());
   if (!hog_drops) VDL_ERROR("the hog class was never refused a block, so the pool was not driven empty");
+  if (hog_drops) cover("pool_exhausted");
   if (reserved_drops) VDL_ERROR("the reserved class lost %llu frames for lack of a block", (unsigned long long)reserved_drops);
   if (late_drops) VDL_ERROR("the later class lost %llu frames for lack of a block: blocks did not all return",
                             (unsigned long long)late_drops);
