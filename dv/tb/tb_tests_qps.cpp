@@ -16,7 +16,6 @@ namespace tb {
 
 namespace {
 
-constexpr uint32_t kEventBytesSent = 32;
 constexpr uint32_t kEventHighWater = 9;
 constexpr uint32_t kEventDrop = 16;
 constexpr uint64_t kSlice = 16384;
