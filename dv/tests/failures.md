@@ -127,12 +127,17 @@ here after its fix, with its status, so that the test that found it is known.
   20 to 200 cycles of latency the same run fills the line and meets the target
   (39.81/30.08/19.94/10.17 %, Jain 0.9992 or more), and with 64 QPs and 1 to
   1,000 cycles the line is again at 45 % with a third of the QPs idle, so the
-  loss follows the read latency rather than the QP count.
-- Suspect: translation misses in vdl_mpt (second-review case R-3). Each miss
-  costs a page-list read at the full host latency. On transmit a QP is not
-  offered until its packet is translated, so QPs whose misses keep losing to
-  others never become ready; on receive, waiting misses hold the receive buffer
-  until it overflows. The per-QP translations planned for vdl_mpt should fix it.
+  loss follows the read latency rather than the QP count. Two 64-QP runs with
+  the long latency on one side only (`--a_lat_max=1000 --b_lat_max=200` and the
+  reverse, 50,000-cycle window) split the two effects. Long latency at a alone
+  gives 45.2 % of the line with 6 to 8 idle QPs per class and no drop at b. Long
+  latency at b alone gives the full line, fair shares and 4 BUFFER_FULL drops.
+- Suspect: on the sending side, packet preparation in vdl_sq behind translation
+  misses in vdl_mpt (second-review case R-3), where each miss costs a page-list
+  read at the full host latency and a QP is not offered until its packet is
+  translated. On the receiving side, waiting translation misses or placement
+  writes hold the receive buffer in vdl_rxp until it overflows. The per-QP
+  translations planned for vdl_mpt should be checked against both.
 
 ## F9: CQ assertion when 1,024 QPs complete on one CQ at once (vdl_host)
 
