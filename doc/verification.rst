@@ -330,12 +330,13 @@ window over the window's length.
    * - qps_target2
      - Target 2: 256 QPs in four minimum classes of 40, 30, 20 and 10 % (shares
        102, 77, 51 and 26 of 256), 1 KB WRITEs at a 1 KB MTU, host read latency
-       1 to 1,000 cycles (the bound the target runs allow). Each class within 2 points of its share and Jain's
-       index at least 0.98 in each class. No frame may be dropped for lack of a
-       pool block or receive buffer, read from b's per-class drop counters.
+       1 to 1,000 cycles (the bound the target runs allow). Each class within 2
+       points of its share and Jain's index at least 0.98 in each class. No
+       frame may be dropped for lack of a pool block or receive buffer, read
+       from b's per-class drop counters.
    * - qps_target2_short, qps_target3_short
-     - The same runs with host read latency of 20 to 200 cycles, which tells
-       the effect of long read latency apart from the scheduler's.
+     - qps_target2 and qps_target3 with host read latency of 20 to 200 cycles,
+       which tells the effect of long read latency apart from the scheduler's.
    * - qps_target2_mixed
      - As qps_target2_short with WRITE and WRITE with immediate of 64 to 6,000
        bytes, so QPs of one class send packets of different lengths.
