@@ -282,6 +282,13 @@ bool Host::setup_qps(std::vector<vdl::QpConfig>& configs) {
 
 vdl::CommandResult Host::query(uint32_t qpn) { return command(VDL_CMD_QUERY_QP, {{0, qpn}}); }
 
+uint32_t Host::query_state(uint32_t qpn) {
+  uint32_t res0 = 0;
+  uint32_t status = staged_command(VDL_CMD_QUERY_QP, {{0, qpn}}, &res0);
+  if (status != VDL_CST_OK) VDL_ERROR("side %d QUERY_QP %u returned status %u", side, qpn, status);
+  return res0;
+}
+
 // Rings
 
 uint16_t Host::post_send(uint32_t qpn, const SendWqe& w) {

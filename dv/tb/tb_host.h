@@ -69,6 +69,8 @@ class Host {
   bool setup_qps(std::vector<vdl::QpConfig>& configs);
   uint32_t modify_state(uint32_t qpn, uint32_t state);
   vdl::CommandResult query(uint32_t qpn);
+  // QUERY_QP result word 0 alone (state, cause, drained), for sweeps over many QPs
+  uint32_t query_state(uint32_t qpn);
 
   uint16_t post_send(uint32_t qpn, const SendWqe& wqe);
   void ring_sq(uint32_t qpn);

@@ -495,18 +495,15 @@ void Fleet::expect_memory() {
   }
 }
 
-// Every QP of one side in RTS with no retry count left, except those expected in ERROR
+// Every QP of one side in RTS, except those expected in ERROR
 bool Fleet::check_states(int side, const std::set<uint32_t>& in_error) {
   int bad = 0;
   for (auto& [qpn, index] : by_qpn[side]) {
-    vdl::CommandResult r = b.host[side]->query(qpn);
-    uint32_t state = r.results[0] & 7;
+    uint32_t res0 = b.host[side]->query_state(qpn);
+    uint32_t state = res0 & 7;
     uint32_t want = in_error.count(qpn) ? VDL_QPS_ERROR : VDL_QPS_RTS;
-    if (r.status != VDL_CST_OK || state != want) {
-      if (bad++ < 8)
-        VDL_ERROR("side %d QP %u: state %u cause %u, expected state %u", side, qpn, state, (r.results[0] >> 4) & 15,
-                  want);
-    }
+    if (state != want && bad++ < 8)
+      VDL_ERROR("side %d QP %u: state %u cause %u, expected state %u", side, qpn, state, (res0 >> 4) & 15, want);
   }
   if (bad > 8) VDL_ERROR("side %d: %d QPs in all ended in the wrong state", side, bad);
   return bad == 0;
