@@ -349,6 +349,7 @@ module vdl_top (
   wire sq_sched_prep_new;
   wire sq_sched_prep_retx;
   wire sq_sched_prep_rdresp;
+  wire [VDL_CHARGE_W-1:0] sq_sched_prep_bytes;
 
   // Grants
   wire sched_sq_grant_valid;
@@ -1032,6 +1033,7 @@ module vdl_top (
       .sq_sched_prep_new(sq_sched_prep_new),
       .sq_sched_prep_retx(sq_sched_prep_retx),
       .sq_sched_prep_rdresp(sq_sched_prep_rdresp),
+      .sq_sched_prep_bytes(sq_sched_prep_bytes),
       .sched_sq_grant_valid(sched_sq_grant_valid),
       .sched_sq_grant_qpn(sched_sq_grant_qpn),
       .sched_sq_grant_kind(sched_sq_grant_kind),
@@ -1152,6 +1154,7 @@ module vdl_top (
       .sq_sched_prep_new(sq_sched_prep_new),
       .sq_sched_prep_retx(sq_sched_prep_retx),
       .sq_sched_prep_rdresp(sq_sched_prep_rdresp),
+      .sq_sched_prep_bytes(sq_sched_prep_bytes),
       .sched_sq_grant_valid(sched_sq_grant_valid),
       .sched_sq_grant_qpn(sched_sq_grant_qpn),
       .sched_sq_grant_kind(sched_sq_grant_kind),

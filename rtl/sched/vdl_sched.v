@@ -1,8 +1,9 @@
-// Transmit scheduler: weighted deficit round robin over classes, round robin over their QPs.
-// A decision takes two cycles: the first finds, in every class, the next ready QP from the
-// class pointer, and the second picks the class and issues the grant. Decisions alternate
-// between a data slot and a reserved slot for ACK work and READ responses, and an unused slot
-// of either kind falls through to the other. Class deficits move on the bytes charged.
+// Transmit scheduler: weighted deficit round robin over classes and over the QPs of a class.
+// A decision takes two cycles: the first finds, in every class, the next ready QP with a
+// positive deficit from the class pointer, and the second picks the class, starts a new round
+// for a class whose ready QPs are all spent, and issues the grant.
+// Decisions alternate between a data slot and a reserved slot for ACK work and READ
+// responses, and an unused slot of either kind falls through to the other.
 module vdl_sched (
     clk,
     rst_n,
@@ -37,6 +38,7 @@ module vdl_sched (
     sq_sched_prep_new,
     sq_sched_prep_retx,
     sq_sched_prep_rdresp,
+    sq_sched_prep_bytes,
     sched_sq_grant_valid,
     sched_sq_grant_qpn,
     sched_sq_grant_kind,
@@ -113,6 +115,7 @@ module vdl_sched (
   input wire sq_sched_prep_new;
   input wire sq_sched_prep_retx;
   input wire sq_sched_prep_rdresp;
+  input wire [VDL_CHARGE_W-1:0] sq_sched_prep_bytes;
 
   // Grants
   output wire sched_sq_grant_valid;
@@ -122,7 +125,9 @@ module vdl_sched (
   // Charges
   input wire sq_sched_charge_valid;
   input wire [VDL_QPN_W-1:0] sq_sched_charge_qpn;
+  /* verilator lint_off UNUSEDSIGNAL */  // a charge goes to the class recorded at its grant
   input wire [VDL_CLASS_W-1:0] sq_sched_charge_class;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [VDL_CHARGE_W-1:0] sq_sched_charge_bytes;
 
   // ACK slots
@@ -155,9 +160,18 @@ module vdl_sched (
   reg [VDL_NUM_QP-1:0] held_vec;
   reg [VDL_NUM_QP-1:0] member_vec[0:NUM_CLASS-1];
   wire [VDL_NUM_QP-1:0] pacer_vec;
+  wire [VDL_NUM_QP-1:0] positive_vec;
+  wire [VDL_NUM_QP-1:0] usable_vec;
   wire [VDL_NUM_QP-1:0] open_vec = rts_vec & pacer_vec & ~held_vec;
   wire [VDL_NUM_QP-1:0] ready_vec = open_vec & (retx_vec | read_vec | (new_vec & window_vec));
-  wire [VDL_NUM_QP-1:0] read_ready_vec = open_vec & read_vec;
+  wire [VDL_NUM_QP-1:0] read_ready_vec = open_vec & read_vec & positive_vec;
+  wire [VDL_NUM_QP-1:0] positive_ready_vec = ready_vec & positive_vec;
+  wire [VDL_NUM_QP-1:0] usable_ready_vec = ready_vec & usable_vec;
+
+  // QPs with deficit left that are away only for the moment: granted, or released and not yet
+  // offered their next packet
+  reg [VDL_NUM_QP-1:0] busy_vec;
+  wire [VDL_NUM_QP-1:0] waiting_vec = positive_vec & (busy_vec | held_vec);
 
   // Class state
   reg [VDL_QPN_W-1:0] pointer[0:NUM_CLASS-1];
@@ -179,26 +193,46 @@ module vdl_sched (
     end
   end
 
+  // Grant registers
+  reg grant_valid_q;
+  reg [VDL_QPN_W-1:0] grant_qpn_q;
+  reg [VDL_GRANT_W-1:0] grant_kind_q;
+  reg [VDL_CLASS_W-1:0] grant_class_q;
+  reg ack_grant_q;
+
   // Search, first cycle of a decision
+  // In every class we look for the next ready QP with deficit left and, beside it, for the
+  // next ready QP that may still overdraw, which serves when the first finds none.
   reg [NUM_CLASS-1:0] data_found_q;
+  reg [NUM_CLASS-1:0] positive_q;
+  reg [NUM_CLASS-1:0] any_ready_q;
+  reg [NUM_CLASS-1:0] waiting_q;
   reg [NUM_CLASS-1:0] read_found_q;
-  reg [VDL_QPN_W-1:0] data_index_q [0:NUM_CLASS-1];
-  reg [VDL_QPN_W-1:0] read_index_q [0:NUM_CLASS-1];
+  reg [VDL_QPN_W-1:0] data_index_q[0:NUM_CLASS-1];
+  reg [VDL_QPN_W-1:0] read_index_q[0:NUM_CLASS-1];
 
   genvar class_index;
   generate
     for (class_index = 0; class_index < NUM_CLASS; class_index = class_index + 1) begin : g_search
-      // A turn is one packet. The granted QP is held until its charge, which takes longer
-      // than the class needs to come round again, so longer turns would only reach the QPs
-      // that end a burst of the class and make the split uneven.
+      // A visit sends one packet. A granted QP is held until its charge, so a turn of
+      // several packets in a row could not be served at line rate anyway.
       wire [VDL_QPN_W-1:0] start = pointer[class_index] + 1'b1;
+      wire positive_found;
       wire data_found;
       wire read_found;
+      wire [VDL_QPN_W-1:0] positive_index;
       wire [VDL_QPN_W-1:0] data_index;
       wire [VDL_QPN_W-1:0] read_index;
 
+      vdl_sched_search u_positive (
+          .vec  (positive_ready_vec & member_vec[class_index]),
+          .start(start),
+          .found(positive_found),
+          .index(positive_index)
+      );
+
       vdl_sched_search u_data (
-          .vec  (ready_vec & member_vec[class_index]),
+          .vec  (usable_ready_vec & member_vec[class_index]),
           .start(start),
           .found(data_found),
           .index(data_index)
@@ -214,18 +248,43 @@ module vdl_sched (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           data_found_q[class_index] <= 1'b0;
+          positive_q[class_index] <= 1'b0;
+          any_ready_q[class_index] <= 1'b0;
+          waiting_q[class_index] <= 1'b0;
           read_found_q[class_index] <= 1'b0;
           data_index_q[class_index] <= {VDL_QPN_W{1'b0}};
           read_index_q[class_index] <= {VDL_QPN_W{1'b0}};
         end else if (!phase) begin
-          data_found_q[class_index] <= data_found;
+          data_found_q[class_index] <= positive_found || data_found;
+          positive_q[class_index] <= positive_found;
+          any_ready_q[class_index] <= |(ready_vec & member_vec[class_index]);
+          waiting_q[class_index] <= |(waiting_vec & member_vec[class_index]);
           read_found_q[class_index] <= read_found;
-          data_index_q[class_index] <= data_index;
+          data_index_q[class_index] <= positive_found ? positive_index : data_index;
           read_index_q[class_index] <= read_index;
         end
       end
     end
   endgenerate
+
+  // New rounds
+  // A class whose ready QPs have all spent their deficit starts a new round in this decision.
+  // Every QP of the class gets its positive bit back at once and its refill at its next
+  // charge, so no deficit is swept. While a QP of the class with deficit left is only away
+  // (granted, or released and not yet offered its next packet), the round waits for it, and
+  // the class goes on with a QP that may still overdraw by up to a quantum. A QP that sends
+  // small packets is away after nearly every grant and would otherwise lose its turns to
+  // rounds that end early.
+  wire [NUM_CLASS-1:0] round_start = {NUM_CLASS{phase && enable}} & any_ready_q & ~positive_q &
+      (~waiting_q | ~data_found_q);
+  reg [VDL_NUM_QP-1:0] round_start_vec;
+
+  integer round_loop;
+  always @(*) begin
+    round_start_vec = {VDL_NUM_QP{1'b0}};
+    for (round_loop = 0; round_loop < NUM_CLASS; round_loop = round_loop + 1)
+    if (round_start[round_loop]) round_start_vec = round_start_vec | member_vec[round_loop];
+  end
 
   // Class eligibility
   reg [NUM_CLASS-1:0] guaranteed;
@@ -330,6 +389,38 @@ module vdl_sched (
       retx_vec[grant_qpn] ? VDL_GRANT_RETX : read_vec[grant_qpn] ? VDL_GRANT_RDRESP :
       VDL_GRANT_NEW;
 
+  // QP deficits and class charges
+  wire estimate_valid;
+  wire [VDL_CLASS_W-1:0] estimate_class;
+  wire [VDL_CHARGE_W-1:0] estimate_bytes;
+  wire correct_valid;
+  wire [VDL_CLASS_W-1:0] correct_class;
+  wire signed [VDL_CHARGE_W:0] correct_bytes;
+
+  vdl_sched_deficit u_deficit (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .prep_valid     (sq_sched_prep_valid),
+      .prep_qpn       (sq_sched_prep_qpn),
+      .prep_bytes     (sq_sched_prep_bytes),
+      .grant_valid    (grant_valid_q),
+      .grant_qpn      (grant_qpn_q),
+      .grant_class    (grant_class_q),
+      .round_start    (round_start),
+      .round_start_vec(round_start_vec),
+      .charge_valid   (sq_sched_charge_valid),
+      .charge_qpn     (sq_sched_charge_qpn),
+      .charge_bytes   (sq_sched_charge_bytes),
+      .positive_vec   (positive_vec),
+      .usable_vec     (usable_vec),
+      .estimate_valid (estimate_valid),
+      .estimate_class (estimate_class),
+      .estimate_bytes (estimate_bytes),
+      .correct_valid  (correct_valid),
+      .correct_class  (correct_class),
+      .correct_bytes  (correct_bytes)
+  );
+
   // Pacer
   wire release_valid;
   wire [VDL_QPN_W-1:0] release_qpn;
@@ -351,21 +442,18 @@ module vdl_sched (
   );
 
   // Grants
-  reg grant_valid_q;
-  reg [VDL_QPN_W-1:0] grant_qpn_q;
-  reg [VDL_GRANT_W-1:0] grant_kind_q;
-  reg ack_grant_q;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grant_valid_q <= 1'b0;
       grant_qpn_q   <= {VDL_QPN_W{1'b0}};
       grant_kind_q  <= VDL_GRANT_NEW;
+      grant_class_q <= {VDL_CLASS_W{1'b0}};
       ack_grant_q   <= 1'b0;
     end else begin
       grant_valid_q <= grant_any;
       grant_qpn_q   <= grant_qpn;
       grant_kind_q  <= grant_kind;
+      grant_class_q <= grant_class;
       ack_grant_q   <= choice == CHOICE_ACK;
     end
   end
@@ -376,6 +464,15 @@ module vdl_sched (
   assign sched_loss_ack_grant = ack_grant_q;
 
   // QP flags
+  reg [VDL_NUM_QP-1:0] busy_next;
+
+  always @(*) begin
+    busy_next = busy_vec & ~round_start_vec;
+    if (sq_sched_prep_valid && (sq_sched_prep_new || sq_sched_prep_retx || sq_sched_prep_rdresp))
+      busy_next[sq_sched_prep_qpn] = 1'b0;
+    if (grant_any) busy_next[grant_qpn] = 1'b1;
+  end
+
   integer member_loop;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -385,6 +482,7 @@ module vdl_sched (
       window_vec <= {VDL_NUM_QP{1'b0}};
       rts_vec <= {VDL_NUM_QP{1'b0}};
       held_vec <= {VDL_NUM_QP{1'b0}};
+      busy_vec <= {VDL_NUM_QP{1'b0}};
       for (member_loop = 0; member_loop < NUM_CLASS; member_loop = member_loop + 1)
       member_vec[member_loop] <= {VDL_NUM_QP{1'b0}};
       outstanding <= {OUT_W{1'b0}};
@@ -402,6 +500,7 @@ module vdl_sched (
       end
       if (release_valid) held_vec[release_qpn] <= 1'b0;
       if (grant_any) held_vec[grant_qpn] <= 1'b1;
+      busy_vec <= busy_next;
       outstanding <= outstanding + {{(OUT_W - 1) {1'b0}}, grant_any} -
           {{(OUT_W - 1) {1'b0}}, release_valid};
     end
@@ -409,12 +508,19 @@ module vdl_sched (
 
   // Class deficits, pointers and exact-class tokens
   // Tokens are kept in 1/1024 byte, so the rate in bytes per 1,024 cycles is added every cycle
-  // and the credit of an interval is spread evenly across it.
+  // and the credit of an interval is spread evenly across it. A class is charged three cycles
+  // after its grant, so the next decision may still see its deficit from before, and the
+  // difference is carried into the following rounds.
+  wire signed [DEF_W-1:0] estimate_amount = {{(DEF_W - VDL_CHARGE_W) {1'b0}}, estimate_bytes};
+  wire signed [DEF_W-1:0] correct_amount = {
+    {(DEF_W - VDL_CHARGE_W - 1) {correct_bytes[VDL_CHARGE_W]}}, correct_bytes
+  };
+
   integer state_loop;
   always @(posedge clk or negedge rst_n) begin : class_update
-    reg signed [DEF_W-1:0] next_deficit;
+    reg signed [  DEF_W-1:0] next_deficit;
     reg signed [TOKEN_W-1:0] next_tokens;
-    reg charged;
+    reg signed [  DEF_W-1:0] charge_amount;
     if (!rst_n) begin
       for (state_loop = 0; state_loop < NUM_CLASS; state_loop = state_loop + 1) begin
         pointer[state_loop] <= {VDL_QPN_W{1'b0}};
@@ -426,15 +532,16 @@ module vdl_sched (
       read_pointer <= 3'd0;
     end else begin
       for (state_loop = 0; state_loop < NUM_CLASS; state_loop = state_loop + 1) begin
-        charged = sq_sched_charge_valid && sq_sched_charge_class == state_loop[2:0];
+        charge_amount = {DEF_W{1'b0}};
+        if (estimate_valid && estimate_class == state_loop[2:0])
+          charge_amount = charge_amount + estimate_amount;
+        if (correct_valid && correct_class == state_loop[2:0])
+          charge_amount = charge_amount + correct_amount;
 
         next_deficit = deficit[state_loop];
         if (do_refill && group_set[state_loop])
           next_deficit = next_deficit + $signed(quantum[state_loop]);
-        if (charged)
-          next_deficit = next_deficit - $signed(
-              {{(DEF_W - VDL_CHARGE_W) {1'b0}}, sq_sched_charge_bytes}
-          );
+        next_deficit = next_deficit - charge_amount;
         if (next_deficit < DEF_FLOOR) next_deficit = DEF_FLOOR;
         deficit[state_loop] <= next_deficit;
 
@@ -443,7 +550,8 @@ module vdl_sched (
         next_tokens = tokens[state_loop] +
             $signed({8'd0, host_cfg_class_rate[state_loop*VDL_RATE_W+:VDL_RATE_W]});
         if (next_tokens > $signed(TOKEN_CAP)) next_tokens = $signed(TOKEN_CAP);
-        if (charged) next_tokens = next_tokens - $signed({14'd0, sq_sched_charge_bytes, 10'd0});
+        next_tokens = next_tokens -
+            $signed({{(TOKEN_W - DEF_W - 10) {charge_amount[DEF_W-1]}}, charge_amount, 10'd0});
         tokens[state_loop] <= next_tokens;
       end
       if (grant_data && use_guaranteed) guaranteed_pointer <= data_class + 1'b1;

@@ -61,6 +61,7 @@ module vdl_sq (
     sq_sched_prep_new,
     sq_sched_prep_retx,
     sq_sched_prep_rdresp,
+    sq_sched_prep_bytes,
     sched_sq_grant_valid,
     sched_sq_grant_qpn,
     sched_sq_grant_kind,
@@ -241,6 +242,7 @@ module vdl_sq (
   output wire sq_sched_prep_new;
   output wire sq_sched_prep_retx;
   output wire sq_sched_prep_rdresp;
+  output wire [VDL_CHARGE_W-1:0] sq_sched_prep_bytes;
 
   // Grants
   input wire sched_sq_grant_valid;
@@ -725,6 +727,7 @@ module vdl_sq (
       .sq_sched_prep_new(sq_sched_prep_new),
       .sq_sched_prep_retx(sq_sched_prep_retx),
       .sq_sched_prep_rdresp(sq_sched_prep_rdresp),
+      .sq_sched_prep_bytes(sq_sched_prep_bytes),
       .sq_sched_charge_valid(sq_sched_charge_valid),
       .sq_sched_charge_qpn(sq_sched_charge_qpn),
       .sq_sched_charge_class(sq_sched_charge_class),

@@ -44,6 +44,7 @@ module vdl_sq_issue (
     sq_sched_prep_new,
     sq_sched_prep_retx,
     sq_sched_prep_rdresp,
+    sq_sched_prep_bytes,
     sq_sched_charge_valid,
     sq_sched_charge_qpn,
     sq_sched_charge_class,
@@ -161,6 +162,7 @@ module vdl_sq_issue (
   output reg sq_sched_prep_new;
   output reg sq_sched_prep_retx;
   output reg sq_sched_prep_rdresp;
+  output wire [VDL_CHARGE_W-1:0] sq_sched_prep_bytes;
 
   // Charges
   output reg sq_sched_charge_valid;
@@ -686,6 +688,45 @@ module vdl_sq_issue (
       end
     end
   end
+
+  // Wire length of each prepared row, read with the prepared bits
+  wire prep_read = rsp_valid_s1 || pending_found;
+  wire [VDL_QPN_W-1:0] prep_read_qpn = rsp_valid_s1 ? rsp_qpn_s1 : pending_qpn;
+  wire [VDL_CHARGE_W-1:0] row_wr_bytes = {
+    {(VDL_CHARGE_W - VDL_DMA_LEN_W) {1'b0}}, row_wr_data[SQ_PR_PAY_LEN_LSB+:VDL_DMA_LEN_W]
+  } + FRAME_EXTRA;
+  wire [VDL_CHARGE_W-1:0] new_bytes;
+  wire [VDL_CHARGE_W-1:0] retx_bytes;
+
+  vdl_ram_1r1w #(
+      .WIDTH (VDL_CHARGE_W),
+      .DEPTH (VDL_NUM_QP),
+      .ADDR_W(VDL_QPN_W)
+  ) u_new_bytes (
+      .clk    (clk),
+      .wr_en  (row_wr_en && !row_wr_addr[VDL_QPN_W]),
+      .wr_addr(row_wr_addr[VDL_QPN_W-1:0]),
+      .wr_data(row_wr_bytes),
+      .rd_en  (prep_read),
+      .rd_addr(prep_read_qpn),
+      .rd_data(new_bytes)
+  );
+
+  vdl_ram_1r1w #(
+      .WIDTH (VDL_CHARGE_W),
+      .DEPTH (VDL_NUM_QP),
+      .ADDR_W(VDL_QPN_W)
+  ) u_retx_bytes (
+      .clk    (clk),
+      .wr_en  (row_wr_en && row_wr_addr[VDL_QPN_W]),
+      .wr_addr(row_wr_addr[VDL_QPN_W-1:0]),
+      .wr_data(row_wr_bytes),
+      .rd_en  (prep_read),
+      .rd_addr(prep_read_qpn),
+      .rd_data(retx_bytes)
+  );
+
+  assign sq_sched_prep_bytes = sq_sched_prep_retx ? retx_bytes : new_bytes;
 
   // Grants in flight
   always @(posedge clk or negedge rst_n) begin

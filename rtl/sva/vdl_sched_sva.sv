@@ -14,7 +14,10 @@ module vdl_sched_sva (
     input logic [   3:0] outstanding,
     input logic          charge_valid,
     input logic          release_valid,
-    input logic [   9:0] release_qpn
+    input logic [   9:0] release_qpn,
+    input logic          grant_read,
+    input logic [1023:0] positive_vec,
+    input logic [1023:0] usable_vec
 );
 
   // Reset
@@ -65,6 +68,13 @@ module vdl_sched_sva (
   a_grant_paced :
   assert property (@(posedge clk) disable iff (!rst_n) grant_any |-> pacer_vec[grant_qpn]);
 
+  // Deficit round robin inside a class
+  a_grant_usable :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_any |-> usable_vec[grant_qpn]);
+
+  a_read_slot_positive :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_read |-> positive_vec[grant_qpn]);
+
   a_outstanding_bound :
   assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 4'd8);
 
@@ -91,5 +101,8 @@ bind vdl_sched vdl_sched_sva u_vdl_sched_sva (
     .outstanding(outstanding),
     .charge_valid(sq_sched_charge_valid),
     .release_valid(release_valid),
-    .release_qpn(release_qpn)
+    .release_qpn(release_qpn),
+    .grant_read(grant_read),
+    .positive_vec(positive_vec),
+    .usable_vec(usable_vec)
 );
