@@ -3,14 +3,16 @@
 set -u
 
 out=build/sched
+jobs=${JOBS:-2}
 mkdir -p "$out"
 
-tests=(fair fair_mixed fair_read exact best_effort best_effort_only pacer ack_slots disable_reset)
+tests=(fair fair_mixed fair_read fair_sizes one_qp one_qp_small qp_1024 all_kinds read_deficit refund
+  exact best_effort best_effort_only pacer ack_slots disable_reset)
 
 rm -rf "$out/obj"
 sva=()
 [ -f rtl/sva/sched_sva.f ] && sva=(-f rtl/sva/sched_sva.f)
-if ! verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+if ! verilator --cc --exe --build -j "$jobs" --assert --x-assign unique --x-initial unique \
   --prefix Vdut -Wno-fatal -Irtl/include -f rtl/common.f -f rtl/sched/sched.f "${sva[@]}" \
   --top-module vdl_sched --Mdir "$out/obj" -o tb_sched -CFLAGS "-O1" \
   dv/unit/sched/tb_sched.cpp >"$out/build.log" 2>&1; then
@@ -19,22 +21,33 @@ if ! verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial un
   exit 1
 fi
 
-pids=()
-for test in "${tests[@]}"; do
-  "$out/obj/tb_sched" +test="$test" +verilator+rand+reset+2 +verilator+seed+3 \
-    >"$out/$test.log" 2>&1 &
-  pids+=($!)
-done
-
 passed=0
 failed=0
-for i in "${!tests[@]}"; do
-  if wait "${pids[$i]}"; then
+running=()
+finish() {
+  local test=$1
+  if wait "${pids[$test]}"; then
     passed=$((passed + 1))
   else
     failed=$((failed + 1))
   fi
-  tail -n 14 "$out/${tests[$i]}.log"
+  tail -n 14 "$out/$test.log"
+}
+
+# At most $jobs tests at a time, reported in list order
+declare -A pids
+for test in "${tests[@]}"; do
+  if [ "${#running[@]}" -ge "$jobs" ]; then
+    finish "${running[0]}"
+    running=("${running[@]:1}")
+  fi
+  "$out/obj/tb_sched" +test="$test" +verilator+rand+reset+2 +verilator+seed+3 \
+    >"$out/$test.log" 2>&1 &
+  pids[$test]=$!
+  running+=("$test")
+done
+for test in "${running[@]}"; do
+  finish "$test"
 done
 
 echo "$passed passed, $failed failed"

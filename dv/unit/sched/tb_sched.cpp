@@ -4,6 +4,7 @@
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <deque>
 #include <memory>
 #include <random>
@@ -57,6 +58,10 @@ struct QpModel {
   bool held = false;
   uint32_t payload = 1024;
   bool random_size = false;
+  uint32_t message = 0;  // message bytes, so the last packet of each is short
+  uint32_t message_left = 0;
+  uint32_t next_bytes = 0;  // wire length of the prepared packet
+  long free_at = 0;         // the scheduler releases a QP three cycles after its charge
   // pacer model
   uint32_t rate = 0;   // cycles per 64 bytes, 8.8
   uint32_t burst = 0;  // bytes
@@ -73,6 +78,8 @@ struct Config {
   long warmup = 20000;
   long measure = 200000;
   double refuse = 0.0;
+  double stale = 0.0;       // prepared length reported wrong, corrected at the charge
+  long max_wait_limit = -1; // longest wait of an eligible QP for a grant
   bool ack_load = false;
   bool check_shares = true;
   double share_tolerance = 2.0;
@@ -80,6 +87,8 @@ struct Config {
   long disable_from = -1;  // host_cfg_tx_enable low from here
   long disable_to = -1;
   long reset_at = -1;      // core reset for three cycles from here
+  bool expect_set = false;  // shares given by the test instead of the DRR prediction
+  double expect[8] = {0};
 };
 
 class Bench {
@@ -104,6 +113,10 @@ class Bench {
   void sample();
   uint32_t packet_bytes(QpModel& qp);
   bool pacer_allows(const QpModel& qp) const;
+  uint32_t reported_bytes(QpModel& qp) {
+    return chance(cfg_.stale) ? (uint32_t)range(vdl::WIRE_EXTRA + 1, vdl::WIRE_EXTRA + 4096)
+                              : qp.next_bytes;
+  }
 
   std::unique_ptr<VerilatedContext> ctx_;
   std::unique_ptr<Vdut> dut_;
@@ -138,11 +151,18 @@ class Bench {
   uint64_t class_window_bytes_[8] = {0};
   uint64_t total_window_bytes_ = 0;
   long idle_slots_ = 0;
+  long wait_ = 0;
+  long max_wait_ = 0;
 };
 
 uint32_t Bench::packet_bytes(QpModel& qp) {
   uint32_t payload = qp.payload;
   if (qp.random_size) payload = range(1, qp.payload);
+  if (qp.message) {
+    if (qp.message_left == 0) qp.message_left = qp.message;
+    payload = std::min(payload, qp.message_left);
+    qp.message_left -= payload;
+  }
   return payload + vdl::WIRE_EXTRA;
 }
 
@@ -212,7 +232,7 @@ void Bench::drive() {
     ops_.pop_front();
     QpModel& qp = qps_[op.qpn];
     bool refused = op.kind == vdl::GRANT_NEW && chance(cfg_.refuse);
-    uint32_t bytes = refused ? 0 : packet_bytes(qp);
+    uint32_t bytes = refused ? 0 : qp.next_bytes;
     d->sq_sched_charge_valid = 1;
     d->sq_sched_charge_qpn = qp.qpn;
     d->sq_sched_charge_class = qp.cls;
@@ -232,7 +252,9 @@ void Bench::drive() {
     d->sq_sched_prep_new = qp.prep_new;
     d->sq_sched_prep_retx = 0;
     d->sq_sched_prep_rdresp = qp.prep_rd;
+    d->sq_sched_prep_bytes = reported_bytes(qp);
     prep_qpn_ = qp.qpn;
+    qp.free_at = cycle_ + 4;
   }
   if (prep_qpn_ < 0) {
     for (size_t i = 0; i < preps_.size(); i++) {
@@ -243,7 +265,9 @@ void Bench::drive() {
           qp.prep_rd = true;
         else
           qp.prep_new = true;
+        qp.next_bytes = packet_bytes(qp);
         d->sq_sched_prep_valid = 1;
+        d->sq_sched_prep_bytes = reported_bytes(qp);
         d->sq_sched_prep_qpn = qp.qpn;
         d->sq_sched_prep_new = qp.prep_new;
         d->sq_sched_prep_retx = 0;
@@ -268,6 +292,16 @@ void Bench::drive() {
 
 void Bench::sample() {
   Vdut* d = dut_.get();
+  // Longest time an eligible QP waits for a grant, with fewer grants out than the cap
+  if (cfg_.max_wait_limit >= 0 && d->host_cfg_tx_enable && d->ctx_init_done && measuring_) {
+    bool eligible = false;
+    for (auto& qp : qps_)
+      if (qp.active && !qp.held && qp.rts && qp.prep_new && qp.window && cycle_ >= qp.free_at &&
+          pacer_allows(qp) && !(d->sched_sq_grant_valid && d->sched_sq_grant_qpn == qp.qpn))
+        eligible = true;
+    wait_ = eligible && outstanding_ < 6 ? wait_ + 1 : 0;
+    max_wait_ = std::max(max_wait_, wait_);
+  }
   if (d->sched_loss_ack_grant) {
     CHECK(ack_req_, "ACK grant without a request");
     CHECK(d->host_cfg_tx_enable && d->ctx_init_done, "ACK grant while disabled");
@@ -423,6 +457,8 @@ int Bench::run() {
     double sum = 0;
     for (int c = 0; c < 8; c++) sum += predicted[c];
     for (int c = 0; c < 8; c++) predicted[c] = sum > 0 ? 100.0 * predicted[c] / sum : 0;
+    if (cfg_.expect_set)
+      for (int c = 0; c < 8; c++) predicted[c] = cfg_.expect[c];
   }
 
   std::printf("- %s: %ld data grants, %ld READ grants, %ld ACK grants, line use %.1f %%\n",
@@ -444,7 +480,8 @@ int Bench::run() {
                 predicted[c], jain, n);
     if (g_counts) {
       for (auto& qp : qps_)
-        if (qp.active && qp.cls == c) std::printf(" %llu", (unsigned long long)(qp.window_bytes / 1158));
+        if (qp.active && qp.cls == c)
+          std::printf(" %u:%llu", qp.payload, (unsigned long long)(qp.window_bytes / 1000));
       std::printf("\n");
     }
     if (cfg_.check_shares) {
@@ -468,6 +505,10 @@ int Bench::run() {
           (unsigned long long)qp.window_bytes, allowed);
     CHECK(qp.window_bytes >= 0.9 * rate_bytes, "QP %d sent %llu bytes, well under its rate",
           qp.qpn, (unsigned long long)qp.window_bytes);
+  }
+  if (cfg_.max_wait_limit >= 0) {
+    std::printf("- longest wait of an eligible QP: %ld cycles\n", max_wait_);
+    CHECK(max_wait_ <= cfg_.max_wait_limit, "an eligible QP waited %ld cycles", max_wait_);
   }
   if (cfg_.ack_load) {
     long slots = (cfg_.warmup + cfg_.measure - 1000) / 4;
@@ -508,6 +549,8 @@ int main(int argc, char** argv) {
   g_counts = Verilated::commandArgsPlusMatch("counts")[0] != 0;
   Config cfg;
   cfg.name = test;
+  const char* measure = Verilated::commandArgsPlusMatch("measure=");
+  if (measure && *measure) cfg.measure = std::atol(measure + 9);
   Bench bench(cfg);
   bench.cfg_.name = test;
   if (test == "fair") {
@@ -582,6 +625,99 @@ int main(int argc, char** argv) {
     bench.cfg_.disable_to = 9000;
     bench.cfg_.reset_at = 15000;
     bench.cfg_.warmup = 25000;
+  } else if (test == "fair_sizes") {
+    // 32 QPs per class with MTUs of 256 to 4,096 bytes and messages of 3 1/3 MTU, so every
+    // third or fourth packet is short. A QP has one packet out at a time, so with fewer QPs
+    // the 256-byte ones of the 40 % class could not reach their share.
+    const int shares[4] = {102, 77, 51, 26};
+    for (int c = 0; c < 4; c++) {
+      bench.classes[c].type = vdl::CLASS_MINIMUM;
+      bench.classes[c].share = shares[c];
+    }
+    for (int i = 0; i < 128; i++) {
+      QpModel& qp = bench.qps_[(37 * i + 5) % vdl::NUM_QP];
+      qp.active = true;
+      qp.cls = i % 4;
+      qp.payload = 256u << ((i / 4 + i / 20) % 5);
+      qp.message = qp.payload * 3 + qp.payload / 3;
+    }
+  } else if (test == "one_qp") {
+    // one backlogged QP at 4 KB keeps the line busy and never waits for a decision
+    bench.classes[2].type = vdl::CLASS_MINIMUM;
+    bench.classes[2].share = 128;
+    QpModel& qp = bench.qps_[700];
+    qp.active = true;
+    qp.cls = 2;
+    qp.payload = 4096;
+    bench.cfg_.max_wait_limit = 5;
+  } else if (test == "one_qp_small") {
+    // the same at 256 bytes with short last packets; the send-queue stand-in, not the
+    // scheduler, limits one QP here, so only the wait is checked
+    bench.classes[5].type = vdl::CLASS_MINIMUM;
+    bench.classes[5].share = 10;
+    QpModel& qp = bench.qps_[1023];
+    qp.active = true;
+    qp.cls = 5;
+    qp.payload = 256;
+    qp.message = 700;
+    bench.cfg_.max_wait_limit = 5;
+    bench.cfg_.check_shares = false;
+  } else if (test == "qp_1024") {
+    // every QP backlogged, two minimum classes at 50 %, 256-byte packets
+    bench.classes[0].type = vdl::CLASS_MINIMUM;
+    bench.classes[0].share = 128;
+    bench.classes[7].type = vdl::CLASS_MINIMUM;
+    bench.classes[7].share = 128;
+    for (int i = 0; i < vdl::NUM_QP; i++) {
+      QpModel& qp = bench.qps_[i];
+      qp.active = true;
+      qp.cls = i % 2 ? 7 : 0;
+      qp.payload = 256;
+    }
+  } else if (test == "all_kinds") {
+    // exact class 0 capped at 20 % of the line, minimum class 1 held to 32 % by the pacers of
+    // its sixteen QPs, and best-effort classes 3 and 4 at 2:1 on the remaining 48 %
+    bench.classes[0].type = vdl::CLASS_EXACT;
+    bench.classes[0].share = 77;
+    bench.classes[0].rate = (uint32_t)(0.2 * kLineBytesPerCycle * 1024);
+    bench.classes[1].type = vdl::CLASS_MINIMUM;
+    bench.classes[1].share = 128;
+    bench.classes[3].type = vdl::CLASS_BEST_EFFORT;
+    bench.classes[3].share = 100;
+    bench.classes[4].type = vdl::CLASS_BEST_EFFORT;
+    bench.classes[4].share = 50;
+    for (int i = 0; i < 16; i++) {
+      QpModel& qp = bench.qps_[300 + i];
+      qp.active = true;
+      qp.cls = 1;
+      qp.rate = (uint32_t)(64.0 / (2e9 / 8 / 384e6) * 256.0);
+      qp.burst = 2 * 1158;
+    }
+    const int classes[3] = {0, 3, 4};
+    for (int i = 0; i < 48; i++) {
+      QpModel& qp = bench.qps_[400 + 7 * i];
+      qp.active = true;
+      qp.cls = classes[i % 3];
+      qp.payload = 256u << (i % 5);
+    }
+    bench.cfg_.expect_set = true;
+    bench.cfg_.expect[0] = 20;
+    bench.cfg_.expect[1] = 32;
+    bench.cfg_.expect[3] = 32;
+    bench.cfg_.expect[4] = 16;
+  } else if (test == "read_deficit") {
+    // half of the QPs of classes 0 and 3 serve READs; their responses may use the reserved
+    // slot only while the QP has deficit, so they get no more than the data QPs beside them
+    fair_mix(bench, 1024, false);
+    int count[4] = {0, 0, 0, 0};
+    for (auto& qp : bench.qps_)
+      if (qp.active && (qp.cls == 0 || qp.cls == 3) && count[qp.cls]++ % 2 == 0)
+        qp.read_server = true;
+  } else if (test == "refund") {
+    // one op in ten refused and one prepared length in ten wrong, both put right at the charge
+    fair_mix(bench, 1024, false);
+    bench.cfg_.refuse = 0.1;
+    bench.cfg_.stale = 0.1;
   } else if (test == "ack_slots") {
     fair_mix(bench, 1024, false);
     bench.cfg_.ack_load = true;
