@@ -508,13 +508,33 @@ module vdl_sched (
 
   // Class deficits, pointers and exact-class tokens
   // Tokens are kept in 1/1024 byte, so the rate in bytes per 1,024 cycles is added every cycle
-  // and the credit of an interval is spread evenly across it. A class is charged three cycles
+  // and the credit of an interval is spread evenly across it. A class is charged four cycles
   // after its grant, so the next decision may still see its deficit from before, and the
   // difference is carried into the following rounds.
   wire signed [DEF_W-1:0] estimate_amount = {{(DEF_W - VDL_CHARGE_W) {1'b0}}, estimate_bytes};
   wire signed [DEF_W-1:0] correct_amount = {
     {(DEF_W - VDL_CHARGE_W - 1) {correct_bytes[VDL_CHARGE_W]}}, correct_bytes
   };
+
+  reg signed [DEF_W-1:0] class_charge[0:NUM_CLASS-1];
+
+  integer charge_loop;
+  always @(posedge clk or negedge rst_n) begin : class_charges
+    reg signed [DEF_W-1:0] charge_amount;
+    if (!rst_n) begin
+      for (charge_loop = 0; charge_loop < NUM_CLASS; charge_loop = charge_loop + 1)
+      class_charge[charge_loop] <= {DEF_W{1'b0}};
+    end else begin
+      for (charge_loop = 0; charge_loop < NUM_CLASS; charge_loop = charge_loop + 1) begin
+        charge_amount = {DEF_W{1'b0}};
+        if (estimate_valid && estimate_class == charge_loop[2:0])
+          charge_amount = charge_amount + estimate_amount;
+        if (correct_valid && correct_class == charge_loop[2:0])
+          charge_amount = charge_amount + correct_amount;
+        class_charge[charge_loop] <= charge_amount;
+      end
+    end
+  end
 
   integer state_loop;
   always @(posedge clk or negedge rst_n) begin : class_update
@@ -532,13 +552,9 @@ module vdl_sched (
       read_pointer <= 3'd0;
     end else begin
       for (state_loop = 0; state_loop < NUM_CLASS; state_loop = state_loop + 1) begin
-        charge_amount = {DEF_W{1'b0}};
-        if (estimate_valid && estimate_class == state_loop[2:0])
-          charge_amount = charge_amount + estimate_amount;
-        if (correct_valid && correct_class == state_loop[2:0])
-          charge_amount = charge_amount + correct_amount;
+        charge_amount = class_charge[state_loop];
 
-        next_deficit = deficit[state_loop];
+        next_deficit  = deficit[state_loop];
         if (do_refill && group_set[state_loop])
           next_deficit = next_deficit + $signed(quantum[state_loop]);
         next_deficit = next_deficit - charge_amount;

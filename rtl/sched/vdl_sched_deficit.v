@@ -234,10 +234,23 @@ module vdl_sched_deficit (
   wire [REFILL_W-1:0] refills = !rmw_refill_s1 ? {REFILL_W{1'b0}} :
       rmw_fresh_s1 ? 3'd1 : missed_many ? REFILL_MAX : missed[REFILL_W-1:0];
 
+  reg signed [DEF_W-1:0] refill_amount;
+
+  always @(*) begin
+    case (refills)
+      3'd0: refill_amount = {DEF_W{1'b0}};
+      3'd1: refill_amount = QUANTUM;
+      3'd2: refill_amount = 2 * QUANTUM;
+      3'd3: refill_amount = 3 * QUANTUM;
+      default: refill_amount = 4 * QUANTUM;
+    endcase
+  end
+
   reg rmw_valid_s2;
   reg [VDL_QPN_W-1:0] rmw_qpn_s2;
-  reg [VDL_CHARGE_W-1:0] rmw_bytes_s2;
-  reg [REFILL_W-1:0] rmw_refills_s2;
+  reg signed [DEF_W-1:0] rmw_bytes_s2;
+  reg signed [DEF_W-1:0] rmw_capped_s2;
+  reg signed [DEF_W-1:0] rmw_refill_s2;
   reg [ROUND_W-1:0] rmw_round_s2;
   reg signed [DEF_W-1:0] rmw_deficit_s2;
 
@@ -245,25 +258,27 @@ module vdl_sched_deficit (
     if (!rst_n) begin
       rmw_valid_s2 <= 1'b0;
       rmw_qpn_s2 <= {VDL_QPN_W{1'b0}};
-      rmw_bytes_s2 <= {VDL_CHARGE_W{1'b0}};
-      rmw_refills_s2 <= {REFILL_W{1'b0}};
+      rmw_bytes_s2 <= {DEF_W{1'b0}};
+      rmw_capped_s2 <= {DEF_W{1'b0}};
+      rmw_refill_s2 <= {DEF_W{1'b0}};
       rmw_round_s2 <= {ROUND_W{1'b0}};
       rmw_deficit_s2 <= {DEF_W{1'b0}};
     end else begin
       rmw_valid_s2 <= rmw_valid_s1;
       rmw_qpn_s2 <= rmw_qpn_s1;
-      rmw_bytes_s2 <= rmw_bytes_s1;
-      rmw_refills_s2 <= refills;
+      rmw_bytes_s2 <= {2'b00, rmw_bytes_s1};
+      rmw_capped_s2 <= DEF_CAP - $signed({2'b00, rmw_bytes_s1});
+      rmw_refill_s2 <= refill_amount;
       rmw_round_s2 <= rmw_refill_s1 ? rmw_round_s1 : entry_round;
       rmw_deficit_s2 <= rmw_fresh_s1 ? {DEF_W{1'b0}} : entry_deficit;
     end
   end
 
   // Refill, capped so that an idle QP saves little, then the charge
-  wire signed [DEF_W-1:0] refill_amount = $signed({1'b0, rmw_refills_s2}) * QUANTUM;
-  wire signed [DEF_W-1:0] refilled_raw = rmw_deficit_s2 + refill_amount;
-  wire signed [DEF_W-1:0] refilled = refilled_raw > DEF_CAP ? DEF_CAP : refilled_raw;
-  wire signed [DEF_W-1:0] charged = refilled - $signed({2'b00, rmw_bytes_s2});
+  // The capped and the open result are formed side by side to keep one adder in the path.
+  wire signed [DEF_W-1:0] refilled = rmw_deficit_s2 + rmw_refill_s2;
+  wire signed [DEF_W-1:0] charged_open = rmw_deficit_s2 + rmw_refill_s2 - rmw_bytes_s2;
+  wire signed [DEF_W-1:0] charged = refilled > DEF_CAP ? rmw_capped_s2 : charged_open;
 
   reg rmw_valid_s3;
   reg [VDL_QPN_W-1:0] rmw_qpn_s3;
