@@ -875,14 +875,47 @@ proportional to its share, a visit sends one packet, and when no backlogged clas
 has a positive deficit every backlogged class receives its quantum at once.
 Service is therefore spread evenly across each round. An exact class is also
 capped at its rate. Best-effort classes are served only when no exact or minimum
-class can send. Within a class, QPs are served by deficit round robin. A QP is
-eligible when it is in RTS, its pacer allows it, and it has a retransmission or a
-READ response ready, or a new packet ready and its window open. A QP that cannot
-use its turn never costs the others a slot.
+class can send. A QP is eligible when it is in RTS, its pacer allows it, and it
+has a retransmission or a READ response ready, or a new packet ready and its
+window open. A QP that cannot use its turn never costs the others a slot.
+
+Within a class, QPs are served by deficit round robin on the same bytes. Each QP
+has a deficit and receives a quantum of 4,230 bytes (the longest frame on the
+wire) in every round of its class, and a visit sends one packet, so QPs of one
+class that stay backlogged receive equal bytes whatever their packet sizes.
+
+.. list-table:: Deficit round robin within a class
+   :header-rows: 1
+
+   * - Rule
+     - Value
+   * - Quantum per QP and round
+     - 4,230 bytes
+   * - Eligible for its turn
+     - deficit above zero
+   * - New round of a class
+     - when every eligible QP of the class has spent its deficit and no QP of the
+       class with deficit left has a packet in flight or is between a send and
+       its next prepared packet
+   * - Overdraw while such a QP is away
+     - the class continues with QPs whose deficit is above -4,230 bytes
+   * - Rounds credited to a QP that was not served
+     - at most 4, and a deficit never above 16,920 bytes
+   * - Charge
+     - the full wire length of the packet, at the grant; a refused transmit op
+       is refunded
+
+Over any interval, a QP that stays backlogged receives within two quanta (8,460
+bytes) of the average of the backlogged QPs of its class, provided one packet in
+flight is enough to carry its share. A QP has at most one packet between its
+grant and its transmit op, so a QP with small packets behind a full transmit
+queue can fall short, and the other QPs of its class then take what it leaves.
 
 Every second decision is a reserved slot for ACK and NAK frames, which are not
 charged, and then for READ responses whose class and QP both still have deficit
-in the current round. An unused slot of either kind falls through to the other.
+in the current round. A READ response of a QP without deficit waits for its
+class's data turn. READ-response bytes are charged to the class and the QP like
+data. An unused slot of either kind falls through to the other.
 
 Each QP has a pacer (SET_PACER) with a rate in cycles per 64 bytes and a burst in
 bytes. A rate of zero means unpaced.

@@ -41,11 +41,14 @@ asserted, and its design must guarantee room for them.
      - One response per accepted request. Responses may come back out of request
        order (a miss does not block a later hit). The tag identifies the request.
    * - ``sq_sched_prep_*``
-     - The prepared-packet bits of one QP, sent whenever any of them changes.
+     - The prepared-packet bits of one QP, sent whenever any of them changes, with
+       the wire length of the packet its next grant takes (a retransmission
+       first, then a READ response, then a new packet).
    * - ``sched_sq_grant_*``
      - One grant at most every second cycle.
    * - ``sq_sched_charge_*``
-     - One charge per grant, with zero bytes when the grant produced no packet.
+     - One charge per grant, in grant order, with zero bytes when the grant
+       produced no packet.
    * - ``*_obs_evt_*``
      - One count event per source per cycle.
    * - ``*_tmr_*``, ``*_loss_ackq_*``
@@ -126,6 +129,75 @@ its own table, written from ``host_qp_wr_*``.
 ACK and NAK frames come to ``vdl_txb`` on their own lane from ``vdl_loss``, which
 builds them from the context with an ACK build op once ``vdl_sched`` grants its
 slot.
+
+Transmit scheduler
+------------------
+
+``vdl_sched`` makes one decision every two cycles. In the first cycle every class
+searches its members for the next ready QP after the class pointer, once among
+the QPs with a positive deficit and once among those that may still overdraw. In
+the second cycle the class is chosen by the weighted round robin over classes,
+the grant goes out, and a class whose ready QPs have all spent their deficit
+starts a new round. Everything the decision looks at is in flops: the ready bits,
+the class membership and one positive-deficit bit and one overdraw bit per QP.
+The deficits themselves are in a RAM.
+
+A grant is charged in two places. The class is charged at once with the length
+``vdl_sq`` gave with the prepared bits, so the next decisions of the class see
+it. The QP is held from its grant until the pacer has taken its charge, and
+nothing reads its deficit meanwhile, so we read, refill and charge its deficit
+only when the charge from the transmit op arrives, with the real length, and
+write it back in the cycle the QP is released. A refused op therefore costs the
+QP nothing, and the class gets the difference between the two lengths back. The
+grant-time lengths wait in an eight-entry FIFO for their charges, which return in
+grant order.
+
+.. list-table:: Charge pipeline
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - g
+     - decision and grant; the class, QP and prepared length are known
+   * - g+1
+     - grant registered, prepared-length RAM read
+   * - g+3
+     - FIFO push
+   * - g+4
+     - class charged with the prepared length
+   * - c
+     - charge from the transmit op: deficit RAM read, FIFO pop
+   * - c+1 to c+2
+     - rounds missed, refill and charge of the QP deficit, class corrected
+   * - c+3
+     - deficit written back, positive and overdraw bits updated, QP released
+
+A new round never sweeps the deficits. It sets the positive, overdraw and refill
+bits of every member of the class in one cycle, and increments an 8-bit round
+number of the class. At its next charge a QP with its refill bit set gets one
+quantum for each round since the round stored with its deficit, at most four and
+never above four quanta in all. A QP not charged since reset starts from one
+quantum, because its RAM word has never been written.
+
+A round that ended whenever the ready QPs were spent would end early every time a
+QP with deficit left is in flight, and that is nearly always the case for a QP
+with small packets. We therefore keep a busy bit per QP, set at the grant and
+cleared by the next prepared packet or the class's next round. While a member
+with deficit left is held or busy, the class goes on with QPs whose deficit is
+above minus one quantum and starts the round only when none is left. The READ
+slot uses the positive bits only, so a READ response never overdraws.
+
+.. list-table:: State per QP
+   :header-rows: 1
+
+   * - Item
+     - Storage
+   * - Prepared length (16 bits)
+     - RAM, 1,024 words, written with the prepared bits
+   * - Deficit (18 bits) and round (8 bits)
+     - RAM, 1,024 words, read and written once per charge
+   * - Positive, overdraw, refill, fresh, busy and held bits
+     - flops, 1,024 each
 
 Receive path
 ------------
