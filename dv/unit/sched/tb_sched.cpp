@@ -84,6 +84,7 @@ struct Config {
   bool check_shares = true;
   double share_tolerance = 2.0;
   double jain_min = 0.98;
+  double spread_limit = 8460;  // bytes a QP may stray from its class average, two quanta
   long disable_from = -1;  // host_cfg_tx_enable low from here
   long disable_to = -1;
   long reset_at = -1;      // core reset for three cycles from here
@@ -206,7 +207,8 @@ void Bench::drive() {
   // Context updates
   d->ctx_upd_valid = 0;
   d->ctx_upd_to_error = 0;
-  if (!upd_.empty()) {
+  // Nothing is sent while the scheduler is in reset, where it would be lost
+  if (!upd_.empty() && d->rst_n) {
     QpModel& qp = qps_[upd_.front()];
     upd_.pop_front();
     d->ctx_upd_valid = 1;
@@ -256,7 +258,7 @@ void Bench::drive() {
     prep_qpn_ = qp.qpn;
     qp.free_at = cycle_ + 4;
   }
-  if (prep_qpn_ < 0) {
+  if (prep_qpn_ < 0 && d->rst_n) {
     for (size_t i = 0; i < preps_.size(); i++) {
       if (preps_[i].due <= cycle_) {
         QpModel& qp = qps_[preps_[i].qpn];
@@ -476,8 +478,13 @@ int Bench::run() {
       n++;
     }
     double jain = (n && squares > 0) ? sum * sum / (n * squares) : 1.0;
-    std::printf("- class %d: %.2f %% (predicted %.2f %%), Jain %.4f over %d QPs\n", c, share,
-                predicted[c], jain, n);
+    double spread = 0;
+    for (auto& qp : qps_) {
+      if (!qp.active || qp.cls != c || !qp.backlogged || qp.rate) continue;
+      spread = std::max(spread, std::fabs((double)qp.window_bytes - sum / n));
+    }
+    std::printf("- class %d: %.2f %% (predicted %.2f %%), Jain %.4f over %d QPs, spread %.0f B\n",
+                c, share, predicted[c], jain, n, spread);
     if (g_counts) {
       for (auto& qp : qps_)
         if (qp.active && qp.cls == c)
@@ -488,6 +495,9 @@ int Bench::run() {
       CHECK(std::fabs(share - predicted[c]) <= cfg_.share_tolerance,
             "class %d share %.2f %% predicted %.2f %%", c, share, predicted[c]);
       if (n > 1) CHECK(jain >= cfg_.jain_min, "class %d Jain index %.4f", c, jain);
+      if (cfg_.spread_limit > 0)
+        CHECK(spread <= cfg_.spread_limit, "class %d QP %.0f bytes from the class average", c,
+              spread);
     }
   }
   CHECK(total_window_bytes_ > 0.9 * kLineBytesPerCycle * cfg_.measure || !cfg_.check_shares,
