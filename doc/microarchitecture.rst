@@ -134,11 +134,13 @@ Transmit scheduler
 ------------------
 
 ``vdl_sched`` makes one decision every two cycles. In the first cycle every class
-searches its members for the next ready QP after the class pointer, once among
-the QPs with a positive deficit and once among those that may still overdraw. In
-the second cycle the class is chosen by the weighted round robin over classes,
-the grant goes out, and a class whose ready QPs have all spent their deficit
-starts a new round. Everything the decision looks at is in flops: the ready bits,
+searches its members for the next ready QP after the class pointer three times
+over: among the QPs with a positive deficit, among those that may still
+overdraw, and among all of them. The first search that finds one gives the
+class's candidate. In the second cycle the class is chosen by the weighted round
+robin over classes, the grant goes out, and a class whose ready QPs have all
+spent their deficit starts a new round. Its candidate is granted in that same
+decision, so a new round never costs a slot. Everything the decision looks at is in flops: the ready bits,
 the class membership and one positive-deficit bit and one overdraw bit per QP.
 The deficits themselves are in a RAM.
 
@@ -184,7 +186,7 @@ QP with deficit left is in flight, and that is nearly always the case for a QP
 with small packets. We therefore keep a busy bit per QP, set at the grant and
 cleared by the next prepared packet or the class's next round. While a member
 with deficit left is held or busy, the class goes on with QPs whose deficit is
-above minus one quantum and starts the round only when none is left. The READ
+above minus one quantum and starts the round only when none of those is ready. The READ
 slot uses the positive bits only, so a READ response never overdraws.
 
 .. list-table:: State per QP

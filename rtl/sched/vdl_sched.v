@@ -201,11 +201,12 @@ module vdl_sched (
   reg ack_grant_q;
 
   // Search, first cycle of a decision
-  // In every class we look for the next ready QP with deficit left and, beside it, for the
-  // next ready QP that may still overdraw, which serves when the first finds none.
+  // In every class we look for the next ready QP with deficit left, the next that may still
+  // overdraw and the next of any kind, and take the first of the three that finds one. The
+  // last serves in the decision that starts a new round, so a refill never costs a slot.
   reg [NUM_CLASS-1:0] data_found_q;
   reg [NUM_CLASS-1:0] positive_q;
-  reg [NUM_CLASS-1:0] any_ready_q;
+  reg [NUM_CLASS-1:0] usable_q;
   reg [NUM_CLASS-1:0] waiting_q;
   reg [NUM_CLASS-1:0] read_found_q;
   reg [VDL_QPN_W-1:0] data_index_q[0:NUM_CLASS-1];
@@ -218,9 +219,11 @@ module vdl_sched (
       // several packets in a row could not be served at line rate anyway.
       wire [VDL_QPN_W-1:0] start = pointer[class_index] + 1'b1;
       wire positive_found;
+      wire usable_found;
       wire data_found;
       wire read_found;
       wire [VDL_QPN_W-1:0] positive_index;
+      wire [VDL_QPN_W-1:0] usable_index;
       wire [VDL_QPN_W-1:0] data_index;
       wire [VDL_QPN_W-1:0] read_index;
 
@@ -231,8 +234,15 @@ module vdl_sched (
           .index(positive_index)
       );
 
-      vdl_sched_search u_data (
+      vdl_sched_search u_usable (
           .vec  (usable_ready_vec & member_vec[class_index]),
+          .start(start),
+          .found(usable_found),
+          .index(usable_index)
+      );
+
+      vdl_sched_search u_data (
+          .vec  (ready_vec & member_vec[class_index]),
           .start(start),
           .found(data_found),
           .index(data_index)
@@ -249,18 +259,19 @@ module vdl_sched (
         if (!rst_n) begin
           data_found_q[class_index] <= 1'b0;
           positive_q[class_index] <= 1'b0;
-          any_ready_q[class_index] <= 1'b0;
+          usable_q[class_index] <= 1'b0;
           waiting_q[class_index] <= 1'b0;
           read_found_q[class_index] <= 1'b0;
           data_index_q[class_index] <= {VDL_QPN_W{1'b0}};
           read_index_q[class_index] <= {VDL_QPN_W{1'b0}};
         end else if (!phase) begin
-          data_found_q[class_index] <= positive_found || data_found;
+          data_found_q[class_index] <= data_found;
           positive_q[class_index] <= positive_found;
-          any_ready_q[class_index] <= |(ready_vec & member_vec[class_index]);
+          usable_q[class_index] <= usable_found;
           waiting_q[class_index] <= |(waiting_vec & member_vec[class_index]);
           read_found_q[class_index] <= read_found;
-          data_index_q[class_index] <= positive_found ? positive_index : data_index;
+          data_index_q[class_index] <= positive_found ? positive_index :
+              usable_found ? usable_index : data_index;
           read_index_q[class_index] <= read_index;
         end
       end
@@ -274,9 +285,9 @@ module vdl_sched (
   // (granted, or released and not yet offered its next packet), the round waits for it, and
   // the class goes on with a QP that may still overdraw by up to a quantum. A QP that sends
   // small packets is away after nearly every grant and would otherwise lose its turns to
-  // rounds that end early.
-  wire [NUM_CLASS-1:0] round_start = {NUM_CLASS{phase && enable}} & any_ready_q & ~positive_q &
-      (~waiting_q | ~data_found_q);
+  // rounds that end early. Once no ready QP may overdraw, the round starts anyway.
+  wire [NUM_CLASS-1:0] round_start = {NUM_CLASS{phase && enable}} & data_found_q & ~positive_q &
+      (~waiting_q | ~usable_q);
   reg [VDL_NUM_QP-1:0] round_start_vec;
 
   integer round_loop;

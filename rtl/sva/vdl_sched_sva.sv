@@ -17,7 +17,8 @@ module vdl_sched_sva (
     input logic [   9:0] release_qpn,
     input logic          grant_read,
     input logic [1023:0] positive_vec,
-    input logic [1023:0] usable_vec
+    input logic [1023:0] usable_vec,
+    input logic [1023:0] round_start_vec
 );
 
   // Reset
@@ -69,8 +70,10 @@ module vdl_sched_sva (
   assert property (@(posedge clk) disable iff (!rst_n) grant_any |-> pacer_vec[grant_qpn]);
 
   // Deficit round robin inside a class
+  // A QP past its overdraw limit is granted only in the decision that starts its round
   a_grant_usable :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_any |-> usable_vec[grant_qpn]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_any |-> usable_vec[grant_qpn] || round_start_vec[grant_qpn]);
 
   a_read_slot_positive :
   assert property (@(posedge clk) disable iff (!rst_n) grant_read |-> positive_vec[grant_qpn]);
@@ -104,5 +107,6 @@ bind vdl_sched vdl_sched_sva u_vdl_sched_sva (
     .release_qpn(release_qpn),
     .grant_read(grant_read),
     .positive_vec(positive_vec),
-    .usable_vec(usable_vec)
+    .usable_vec(usable_vec),
+    .round_start_vec(round_start_vec)
 );
