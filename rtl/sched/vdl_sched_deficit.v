@@ -1,7 +1,7 @@
 // Per-QP deficits for the round robin inside each class, and the byte charges of the classes.
-// The search sees only a positive-deficit bit per QP. A grant charges its class at once with
-// the length sq gave with the prepared flag, and the charge from the transmit op later
-// corrects the class by the difference. The QP itself is held from grant to release, so its
+// The search sees only a positive-deficit bit and an overdraw bit per QP. A grant charges its
+// class at once with the length vdl_sq gave with the prepared flag, and the charge from the
+// transmit op later corrects the class by the difference. The QP itself is held from grant to release, so its
 // deficit is read, refilled for the rounds it missed and charged with the real length only
 // then, in a read-modify-write that ends in the cycle of its release.
 module vdl_sched_deficit (
