@@ -894,11 +894,11 @@ class that stay backlogged receive equal bytes whatever their packet sizes.
    * - Eligible for its turn
      - deficit above zero
    * - New round of a class
-     - when every eligible QP of the class has spent its deficit and no QP of the
-       class with deficit left has a packet in flight or is between a send and
-       its next prepared packet
+     - when every eligible QP of the class has spent its deficit, and either no
+       QP of the class with deficit left is away (a packet in flight, or sent and
+       its next packet not yet prepared) or no eligible QP may overdraw
    * - Overdraw while such a QP is away
-     - the class continues with QPs whose deficit is above -4,230 bytes
+     - by QPs whose deficit is above -4,230 bytes, one packet at a time
    * - Rounds credited to a QP that was not served
      - at most 4, and a deficit never above 16,920 bytes
    * - Charge
