@@ -351,6 +351,7 @@ module vdl_top #(
   wire sq_sched_prep_new;
   wire sq_sched_prep_retx;
   wire sq_sched_prep_rdresp;
+  wire [VDL_CHARGE_W-1:0] sq_sched_prep_bytes;
 
   // Grants
   wire sched_sq_grant_valid;
@@ -1034,6 +1035,7 @@ module vdl_top #(
       .sq_sched_prep_new(sq_sched_prep_new),
       .sq_sched_prep_retx(sq_sched_prep_retx),
       .sq_sched_prep_rdresp(sq_sched_prep_rdresp),
+      .sq_sched_prep_bytes(sq_sched_prep_bytes),
       .sched_sq_grant_valid(sched_sq_grant_valid),
       .sched_sq_grant_qpn(sched_sq_grant_qpn),
       .sched_sq_grant_kind(sched_sq_grant_kind),
@@ -1154,6 +1156,7 @@ module vdl_top #(
       .sq_sched_prep_new(sq_sched_prep_new),
       .sq_sched_prep_retx(sq_sched_prep_retx),
       .sq_sched_prep_rdresp(sq_sched_prep_rdresp),
+      .sq_sched_prep_bytes(sq_sched_prep_bytes),
       .sched_sq_grant_valid(sched_sq_grant_valid),
       .sched_sq_grant_qpn(sched_sq_grant_qpn),
       .sched_sq_grant_kind(sched_sq_grant_kind),
