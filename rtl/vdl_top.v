@@ -204,6 +204,8 @@ module vdl_top (
   wire [VDL_WR_NUM_ARG*VDL_AXIL_DATA_W-1:0] host_mpt_wr_arg;
   wire mpt_host_wr_done;
   wire [VDL_CST_W-1:0] mpt_host_wr_status;
+  wire [VDL_AXIL_DATA_W-1:0] mpt_host_hit_count;
+  wire [VDL_AXIL_DATA_W-1:0] mpt_host_miss_count;
 
   // Pacer command
   wire host_sched_pacer_valid;
@@ -460,6 +462,7 @@ module vdl_top (
   wire [VDL_DMA_LEN_W-1:0] sq_mpt_req_len;
   wire [VDL_ACCESS_W-1:0] sq_mpt_req_access;
   wire [VDL_TAG_W-1:0] sq_mpt_req_tag;
+  wire [VDL_QPN_W-1:0] sq_mpt_req_qpn;
   wire mpt_sq_req_ready;
   wire mpt_sq_rsp_valid;
   wire [VDL_TAG_W-1:0] mpt_sq_rsp_tag;
@@ -477,6 +480,7 @@ module vdl_top (
   wire [VDL_DMA_LEN_W-1:0] rxo_mpt_req_len;
   wire [VDL_ACCESS_W-1:0] rxo_mpt_req_access;
   wire [VDL_TAG_W-1:0] rxo_mpt_req_tag;
+  wire [VDL_QPN_W-1:0] rxo_mpt_req_qpn;
   wire mpt_rxo_req_ready;
   wire mpt_rxo_rsp_valid;
   wire [VDL_TAG_W-1:0] mpt_rxo_rsp_tag;
@@ -910,6 +914,8 @@ module vdl_top (
       .host_mpt_wr_arg(host_mpt_wr_arg),
       .mpt_host_wr_done(mpt_host_wr_done),
       .mpt_host_wr_status(mpt_host_wr_status),
+      .mpt_host_hit_count(mpt_host_hit_count),
+      .mpt_host_miss_count(mpt_host_miss_count),
       .host_sched_pacer_valid(host_sched_pacer_valid),
       .host_sched_pacer_qpn(host_sched_pacer_qpn),
       .host_sched_pacer_rate(host_sched_pacer_rate),
@@ -1066,6 +1072,7 @@ module vdl_top (
       .sq_mpt_req_len(sq_mpt_req_len),
       .sq_mpt_req_access(sq_mpt_req_access),
       .sq_mpt_req_tag(sq_mpt_req_tag),
+      .sq_mpt_req_qpn(sq_mpt_req_qpn),
       .mpt_sq_req_ready(mpt_sq_req_ready),
       .mpt_sq_rsp_valid(mpt_sq_rsp_valid),
       .mpt_sq_rsp_tag(mpt_sq_rsp_tag),
@@ -1283,6 +1290,8 @@ module vdl_top (
       .host_mpt_wr_arg(host_mpt_wr_arg),
       .mpt_host_wr_done(mpt_host_wr_done),
       .mpt_host_wr_status(mpt_host_wr_status),
+      .mpt_host_hit_count(mpt_host_hit_count),
+      .mpt_host_miss_count(mpt_host_miss_count),
       .mpt_dma_pgl_valid(mpt_dma_pgl_valid),
       .mpt_dma_pgl_addr(mpt_dma_pgl_addr),
       .mpt_dma_pgl_len(mpt_dma_pgl_len),
@@ -1303,6 +1312,7 @@ module vdl_top (
       .sq_mpt_req_len(sq_mpt_req_len),
       .sq_mpt_req_access(sq_mpt_req_access),
       .sq_mpt_req_tag(sq_mpt_req_tag),
+      .sq_mpt_req_qpn(sq_mpt_req_qpn),
       .mpt_sq_req_ready(mpt_sq_req_ready),
       .mpt_sq_rsp_valid(mpt_sq_rsp_valid),
       .mpt_sq_rsp_tag(mpt_sq_rsp_tag),
@@ -1318,6 +1328,7 @@ module vdl_top (
       .rxo_mpt_req_len(rxo_mpt_req_len),
       .rxo_mpt_req_access(rxo_mpt_req_access),
       .rxo_mpt_req_tag(rxo_mpt_req_tag),
+      .rxo_mpt_req_qpn(rxo_mpt_req_qpn),
       .mpt_rxo_req_ready(mpt_rxo_req_ready),
       .mpt_rxo_rsp_valid(mpt_rxo_rsp_valid),
       .mpt_rxo_rsp_tag(mpt_rxo_rsp_tag),
@@ -1408,6 +1419,7 @@ module vdl_top (
       .rxo_mpt_req_len(rxo_mpt_req_len),
       .rxo_mpt_req_access(rxo_mpt_req_access),
       .rxo_mpt_req_tag(rxo_mpt_req_tag),
+      .rxo_mpt_req_qpn(rxo_mpt_req_qpn),
       .mpt_rxo_req_ready(mpt_rxo_req_ready),
       .mpt_rxo_rsp_valid(mpt_rxo_rsp_valid),
       .mpt_rxo_rsp_tag(mpt_rxo_rsp_tag),

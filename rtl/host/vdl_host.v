@@ -56,6 +56,8 @@ module vdl_host (
     host_mpt_wr_arg,
     mpt_host_wr_done,
     mpt_host_wr_status,
+    mpt_host_hit_count,
+    mpt_host_miss_count,
     host_sched_pacer_valid,
     host_sched_pacer_qpn,
     host_sched_pacer_rate,
@@ -201,6 +203,8 @@ module vdl_host (
   output wire [VDL_WR_NUM_ARG*VDL_AXIL_DATA_W-1:0] host_mpt_wr_arg;
   input wire mpt_host_wr_done;
   input wire [VDL_CST_W-1:0] mpt_host_wr_status;
+  input wire [VDL_AXIL_DATA_W-1:0] mpt_host_hit_count;
+  input wire [VDL_AXIL_DATA_W-1:0] mpt_host_miss_count;
 
   // Pacer command
   output wire host_sched_pacer_valid;
@@ -425,7 +429,9 @@ module vdl_host (
       .obs_rd_valid   (host_obs_rd_valid),
       .obs_rd_index   (host_obs_rd_index),
       .obs_rd_done    (obs_host_rd_done),
-      .obs_rd_data    (obs_host_rd_data)
+      .obs_rd_data    (obs_host_rd_data),
+      .mpt_hit_count  (mpt_host_hit_count),
+      .mpt_miss_count (mpt_host_miss_count)
   );
 
   // Commands

@@ -35,7 +35,9 @@ module vdl_host_regs (
     obs_rd_valid,
     obs_rd_index,
     obs_rd_done,
-    obs_rd_data
+    obs_rd_data,
+    mpt_hit_count,
+    mpt_miss_count
 );
 
   // The shared include files hold every project constant, and a module uses few of them.
@@ -89,6 +91,10 @@ module vdl_host_regs (
   output reg [VDL_CNT_INDEX_W-1:0] obs_rd_index;
   input wire obs_rd_done;
   input wire [VDL_CNT_W-1:0] obs_rd_data;
+
+  // Translation counts
+  input wire [VDL_AXIL_DATA_W-1:0] mpt_hit_count;
+  input wire [VDL_AXIL_DATA_W-1:0] mpt_miss_count;
 
   localparam IRQ_W = 3;
   localparam SLOT_W = $clog2(VDL_NUM_CNT_QP);
@@ -304,6 +310,8 @@ module vdl_host_regs (
           rd_data[VDL_QPN_W-1:0] = err_qpn;
           rd_data[ERR_CAUSE_LSB+:VDL_ST_W] = err_cause;
         end
+        VDL_REG_XLATE_HITS: rd_data = mpt_hit_count;
+        VDL_REG_XLATE_MISSES: rd_data = mpt_miss_count;
         VDL_REG_CNT_INDEX: rd_data[VDL_CNT_INDEX_W-1:0] = cnt_index;
         VDL_REG_CNT_LO: rd_data = obs_rd_data[VDL_AXIL_DATA_W-1:0];
         VDL_REG_CNT_HI: rd_data[CNT_HI_W-1:0] = cnt_hi;

@@ -15,6 +15,8 @@ localparam VDL_REG_RTO_INIT = 16'h0034;
 localparam VDL_REG_IRQ_STATUS = 16'h0040;
 localparam VDL_REG_IRQ_ENABLE = 16'h0044;
 localparam VDL_REG_ERR_QP = 16'h0048;
+localparam VDL_REG_XLATE_HITS = 16'h004C;
+localparam VDL_REG_XLATE_MISSES = 16'h0050;
 localparam VDL_ID_VALUE = 32'h56444C01;
 
 // CTRL bits

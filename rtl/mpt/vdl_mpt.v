@@ -1,9 +1,10 @@
 // Memory protection and translation for the transmit and receive paths.
 // One request a cycle from either port reads its region, is checked for key, PD, rights and
 // bounds, and is translated to at most two physical segments. Page-list regions look up a
-// 64-line cache, and a miss waits in vdl_mpt_miss without holding up later requests, so
-// responses can leave out of request order. A region command first drains every request and
-// fetch, then writes the entry and drops the region's cached lines.
+// 64-line cache and the requesting QP's own pair of lines, and a request that misses both
+// waits in vdl_mpt_miss without holding up later requests, so responses can leave out of
+// request order. A region command first drains every request and fetch, then writes the
+// entry and drops the region's cached lines and every QP's lines.
 module vdl_mpt (
     clk,
     rst_n,
@@ -11,6 +12,8 @@ module vdl_mpt (
     host_mpt_wr_arg,
     mpt_host_wr_done,
     mpt_host_wr_status,
+    mpt_host_hit_count,
+    mpt_host_miss_count,
     mpt_dma_pgl_valid,
     mpt_dma_pgl_addr,
     mpt_dma_pgl_len,
@@ -31,6 +34,7 @@ module vdl_mpt (
     sq_mpt_req_len,
     sq_mpt_req_access,
     sq_mpt_req_tag,
+    sq_mpt_req_qpn,
     mpt_sq_req_ready,
     mpt_sq_rsp_valid,
     mpt_sq_rsp_tag,
@@ -46,6 +50,7 @@ module vdl_mpt (
     rxo_mpt_req_len,
     rxo_mpt_req_access,
     rxo_mpt_req_tag,
+    rxo_mpt_req_qpn,
     mpt_rxo_req_ready,
     mpt_rxo_rsp_valid,
     mpt_rxo_rsp_tag,
@@ -74,6 +79,10 @@ module vdl_mpt (
   output wire mpt_host_wr_done;
   output wire [VDL_CST_W-1:0] mpt_host_wr_status;
 
+  // Page-list translation counts
+  output reg [VDL_AXIL_DATA_W-1:0] mpt_host_hit_count;
+  output reg [VDL_AXIL_DATA_W-1:0] mpt_host_miss_count;
+
   // Page-list reads
   output wire mpt_dma_pgl_valid;
   output wire [VDL_ADDR_W-1:0] mpt_dma_pgl_addr;
@@ -97,6 +106,7 @@ module vdl_mpt (
   input wire [VDL_DMA_LEN_W-1:0] sq_mpt_req_len;
   input wire [VDL_ACCESS_W-1:0] sq_mpt_req_access;
   input wire [VDL_TAG_W-1:0] sq_mpt_req_tag;
+  input wire [VDL_QPN_W-1:0] sq_mpt_req_qpn;
   output wire mpt_sq_req_ready;
   output wire mpt_sq_rsp_valid;
   output wire [VDL_TAG_W-1:0] mpt_sq_rsp_tag;
@@ -114,6 +124,7 @@ module vdl_mpt (
   input wire [VDL_DMA_LEN_W-1:0] rxo_mpt_req_len;
   input wire [VDL_ACCESS_W-1:0] rxo_mpt_req_access;
   input wire [VDL_TAG_W-1:0] rxo_mpt_req_tag;
+  input wire [VDL_QPN_W-1:0] rxo_mpt_req_qpn;
   output wire mpt_rxo_req_ready;
   output wire mpt_rxo_rsp_valid;
   output wire [VDL_TAG_W-1:0] mpt_rxo_rsp_tag;
@@ -143,6 +154,7 @@ module vdl_mpt (
   localparam PAGE_SIZE_W = 22;
   localparam WORD_W = 3;
   localparam WAY_W = 6;
+  localparam OWNER_W = VDL_QPN_W + 1;
   localparam NUM_PORT = 2;
   localparam PORT_SQ = 1'b0;
   localparam PORT_RXO = 1'b1;
@@ -157,7 +169,8 @@ module vdl_mpt (
   localparam RQ_VA_LSB = RQ_PD_LSB + VDL_PD_W;
   localparam RQ_LEN_LSB = RQ_VA_LSB + VDL_ADDR_W;
   localparam RQ_ACCESS_LSB = RQ_LEN_LSB + VDL_DMA_LEN_W;
-  localparam RQ_W = RQ_ACCESS_LSB + VDL_ACCESS_W;
+  localparam RQ_QPN_LSB = RQ_ACCESS_LSB + VDL_ACCESS_W;
+  localparam RQ_W = RQ_QPN_LSB + VDL_QPN_W;
 
   // Command states
   localparam CMD_W = 3;
@@ -301,9 +314,14 @@ module vdl_mpt (
   reg zero_s4;
   wire hit_a_s4;
   wire [WAY_W-1:0] way_a_s4;
-  wire untouched_a_s4;
   wire hit_b_s4;
   wire [WAY_W-1:0] way_b_s4;
+  wire line_hit_a_s4;
+  wire line_hit_b_s4;
+  wire [VDL_ADDR_W-1:0] line_page_a_s4;
+  wire [VDL_ADDR_W-1:0] line_page_b_s4;
+  wire any_hit_a_s4;
+  wire any_hit_b_s4;
   wire pend_a_s4;
   wire pend_b_s4;
   wire free_wait_s4;
@@ -324,9 +342,9 @@ module vdl_mpt (
   wire prefetch_s4;
   wire alloc_fetch_a_s4;
   wire alloc_fetch_b_s4;
-  wire touch_s4;
   wire read_s4;
   wire respond_s4;
+  wire hit_event_s4;
 
   // Stage 5
   reg v_s5;
@@ -344,6 +362,12 @@ module vdl_mpt (
   reg bank_write_s5;
   reg bank_write_a_s5;
   reg bank_write_b_s5;
+  reg use_line_a_s5;
+  reg use_line_b_s5;
+  reg [VDL_ADDR_W-1:0] line_page_a_s5;
+  reg [VDL_ADDR_W-1:0] line_page_b_s5;
+  wire [VDL_ADDR_W-1:0] cache_page_a_s5;
+  wire [VDL_ADDR_W-1:0] cache_page_b_s5;
   wire [VDL_ADDR_W-1:0] page_a_s5;
   wire [VDL_ADDR_W-1:0] page_b_s5;
   wire [VDL_ST_W-1:0] status_s5;
@@ -353,6 +377,7 @@ module vdl_mpt (
   // Misses
   wire miss_ret_valid;
   wire [TAG_W-1:0] miss_ret_tag;
+  wire [OWNER_W-1:0] miss_ret_owner;
   wire fill_valid;
   wire [VDL_DATA_W-1:0] fill_data;
   wire miss_idle;
@@ -496,10 +521,10 @@ module vdl_mpt (
   assign mpt_rxo_req_ready = grant_rxo;
 
   assign req_s0 = replay_valid ? replay_req : grant_sq ?
-      {sq_mpt_req_access, sq_mpt_req_len, sq_mpt_req_va, sq_mpt_req_pd, sq_mpt_req_key,
-       sq_mpt_req_tag, PORT_SQ} :
-      {rxo_mpt_req_access, rxo_mpt_req_len, rxo_mpt_req_va, rxo_mpt_req_pd, rxo_mpt_req_key,
-       rxo_mpt_req_tag, PORT_RXO};
+      {sq_mpt_req_qpn, sq_mpt_req_access, sq_mpt_req_len, sq_mpt_req_va, sq_mpt_req_pd,
+       sq_mpt_req_key, sq_mpt_req_tag, PORT_SQ} :
+      {rxo_mpt_req_qpn, rxo_mpt_req_access, rxo_mpt_req_len, rxo_mpt_req_va, rxo_mpt_req_pd,
+       rxo_mpt_req_key, rxo_mpt_req_tag, PORT_RXO};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) last_grant <= PORT_SQ;
@@ -627,8 +652,10 @@ module vdl_mpt (
   // for a broadcast that has already gone, so it goes round again instead.
   assign page_list_s4 = v_s4 && ok_s4 && !contig_s4 && !zero_s4;
   assign need_b_s4 = cross_s4 && word_s4 == 3'd7;
-  assign miss_a_s4 = !hit_a_s4;
-  assign miss_b_s4 = need_b_s4 && !hit_b_s4;
+  assign any_hit_a_s4 = hit_a_s4 || line_hit_a_s4;
+  assign any_hit_b_s4 = hit_b_s4 || line_hit_b_s4;
+  assign miss_a_s4 = !any_hit_a_s4;
+  assign miss_b_s4 = need_b_s4 && !any_hit_b_s4;
   assign demand_s4 = miss_a_s4 || miss_b_s4;
   assign race_s4 = race_early_s4 ||
       (miss_ret_valid && (miss_ret_tag == tag_a_s4 || miss_ret_tag == tag_b_s4));
@@ -640,16 +667,28 @@ module vdl_mpt (
   assign replay_s4 = page_list_s4 && demand_s4 && (race_s4 || !free_wait_s4 || !room_s4);
   assign alloc_wait_s4 = page_list_s4 && demand_s4 && !replay_s4;
 
-  // Next-line prefetch when the request enters a line, keeping one fetch free for demand
-  assign prefetch_s4 = page_list_s4 && !replay_s4 && !race_s4 && (miss_a_s4 || untouched_a_s4) &&
+  // Next-line prefetch for the QP's other line, keeping one fetch free for demand
+  assign prefetch_s4 = page_list_s4 && !replay_s4 && !race_s4 && !line_hit_b_s4 &&
       !hit_b_s4 && !pend_b_s4 && !miss_b_s4 && next_in_region_s4 &&
       (new_a_s4 ? free_fetch_three_s4 : free_fetch_two_s4);
 
   assign alloc_fetch_a_s4 = alloc_wait_s4 && new_a_s4;
   assign alloc_fetch_b_s4 = (alloc_wait_s4 && new_b_s4) || prefetch_s4;
-  assign touch_s4 = page_list_s4 && hit_a_s4 && !replay_s4;
   assign read_s4 = page_list_s4 && !replay_s4 && (hit_a_s4 || (need_b_s4 && hit_b_s4));
   assign respond_s4 = v_s4 && !replay_s4 && !alloc_wait_s4;
+
+  // Hit and miss counts
+  assign hit_event_s4 = page_list_s4 && !replay_s4 && !demand_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mpt_host_hit_count  <= {VDL_AXIL_DATA_W{1'b0}};
+      mpt_host_miss_count <= {VDL_AXIL_DATA_W{1'b0}};
+    end else begin
+      if (hit_event_s4) mpt_host_hit_count <= mpt_host_hit_count + 1'b1;
+      if (alloc_wait_s4) mpt_host_miss_count <= mpt_host_miss_count + 1'b1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -664,8 +703,14 @@ module vdl_mpt (
   always @(posedge clk) begin
     if (replay_s4) replay_req <= req_s4;
     if (alloc_wait_s4) begin
-      bank_write_a_s5 <= hit_a_s4;
-      bank_write_b_s5 <= cross_s4 && (need_b_s4 ? hit_b_s4 : hit_a_s4);
+      bank_write_a_s5 <= any_hit_a_s4;
+      bank_write_b_s5 <= cross_s4 && (need_b_s4 ? any_hit_b_s4 : any_hit_a_s4);
+    end
+    if (alloc_wait_s4 || respond_s4) begin
+      use_line_a_s5  <= line_hit_a_s4;
+      use_line_b_s5  <= need_b_s4 ? line_hit_b_s4 : line_hit_a_s4;
+      line_page_a_s5 <= line_page_a_s4;
+      line_page_b_s5 <= line_page_b_s4;
     end
     if (respond_s4) begin
       port_s5 <= req_s4[RQ_PORT];
@@ -689,21 +734,41 @@ module vdl_mpt (
       .lookup_tag_b  (tag_b_s3),
       .hit_a_s4      (hit_a_s4),
       .way_a_s4      (way_a_s4),
-      .untouched_a_s4(untouched_a_s4),
       .hit_b_s4      (hit_b_s4),
       .way_b_s4      (way_b_s4),
-      .touch_valid_s4(touch_s4),
       .read_valid_s4 (read_s4),
       .read_word_a_s4(word_s4),
       .read_way_b_s4 (need_b_s4 ? way_b_s4 : way_a_s4),
-      .page_a_s5     (page_a_s5),
-      .page_b_s5     (page_b_s5),
+      .page_a_s5     (cache_page_a_s5),
+      .page_b_s5     (cache_page_b_s5),
       .fill_valid    (fill_valid),
       .fill_tag      (miss_ret_tag),
       .fill_data     (fill_data),
       .inval_valid   (inval_valid),
       .inval_region  (cmd_index)
   );
+
+  vdl_mpt_lines u_lines (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lookup_valid_s2(v_s2),
+      .lookup_owner_s2({req_s2[RQ_PORT], req_s2[RQ_QPN_LSB+:VDL_QPN_W]}),
+      .lookup_tag_s3  (tag_a_s3),
+      .lookup_word_s3 (word_s3),
+      .lookup_valid_s3(v_s3),
+      .hit_a_s4       (line_hit_a_s4),
+      .hit_b_s4       (line_hit_b_s4),
+      .page_a_s4      (line_page_a_s4),
+      .page_b_s4      (line_page_b_s4),
+      .fill_valid     (fill_valid),
+      .fill_owner     (miss_ret_owner),
+      .fill_tag       (miss_ret_tag),
+      .fill_data      (fill_data),
+      .inval_valid    (inval_valid)
+  );
+
+  assign page_a_s5 = use_line_a_s5 ? line_page_a_s5 : cache_page_a_s5;
+  assign page_b_s5 = use_line_b_s5 ? line_page_b_s5 : cache_page_b_s5;
 
   vdl_mpt_miss u_miss (
       .clk                (clk),
@@ -733,6 +798,7 @@ module vdl_mpt (
       .alloc_fetch_b_s4   (alloc_fetch_b_s4),
       .alloc_addr_a_s4    (line_addr_a_s4),
       .alloc_addr_b_s4    (line_addr_b_s4),
+      .alloc_owner_s4     ({req_s4[RQ_PORT], req_s4[RQ_QPN_LSB+:VDL_QPN_W]}),
       .bank_write_s5      (bank_write_s5),
       .bank_write_a_s5    (bank_write_a_s5),
       .bank_write_b_s5    (bank_write_b_s5),
@@ -740,6 +806,7 @@ module vdl_mpt (
       .bank_page_b_s5     (page_b_s5),
       .ret_valid          (miss_ret_valid),
       .ret_tag            (miss_ret_tag),
+      .ret_owner          (miss_ret_owner),
       .fill_valid         (fill_valid),
       .fill_data          (fill_data),
       .idle               (miss_idle),
@@ -752,6 +819,7 @@ module vdl_mpt (
       .rsp_pa1            (miss_rsp_pa1),
       .pgl_valid          (mpt_dma_pgl_valid),
       .pgl_addr           (mpt_dma_pgl_addr),
+      .pgl_qpn            (mpt_dma_pgl_qpn),
       .pgl_tag            (mpt_dma_pgl_tag),
       .pgl_ready          (dma_mpt_pgl_ready),
       .pgl_rd_valid       (dma_mpt_pgl_rd_valid),
@@ -763,9 +831,6 @@ module vdl_mpt (
   // Page-list lines are 64-byte aligned, so every read is one beat.
   assign mpt_dma_pgl_len = LINE_BYTES;
   assign mpt_dma_pgl_rd_ready = 1'b1;
-
-  // The request ports carry no QPN, so page-list reads are owned by no QP.
-  assign mpt_dma_pgl_qpn = {VDL_QPN_W{1'b0}};
 
   // Stage 5: responses
   assign status_s5 = ok_s5 ? VDL_ST_OK : remote_s5 ? VDL_ST_REMOTE_ACCESS : VDL_ST_LOCAL_PROTECTION;

@@ -9,10 +9,8 @@ module vdl_mpt_cache (
     lookup_tag_b,
     hit_a_s4,
     way_a_s4,
-    untouched_a_s4,
     hit_b_s4,
     way_b_s4,
-    touch_valid_s4,
     read_valid_s4,
     read_word_a_s4,
     read_way_b_s4,
@@ -51,10 +49,8 @@ module vdl_mpt_cache (
   // Hits, stage 4
   output wire hit_a_s4;
   output wire [WAY_W-1:0] way_a_s4;
-  output wire untouched_a_s4;
   output wire hit_b_s4;
   output wire [WAY_W-1:0] way_b_s4;
-  input wire touch_valid_s4;
   input wire read_valid_s4;
   input wire [WORD_W-1:0] read_word_a_s4;
   input wire [WAY_W-1:0] read_way_b_s4;
@@ -72,7 +68,6 @@ module vdl_mpt_cache (
 
   reg  [              TAG_W-1:0] tag          [0:NUM_WAY-1];
   reg  [            NUM_WAY-1:0] line_valid;
-  reg  [            NUM_WAY-1:0] touched;
   reg  [              WAY_W-1:0] rotate;
   reg  [            NUM_WAY-1:0] hit_vec_a_s4;
   reg  [            NUM_WAY-1:0] hit_vec_b_s4;
@@ -141,21 +136,16 @@ module vdl_mpt_cache (
       .index(way_b_s4)
   );
 
-  assign untouched_a_s4 = |(hit_vec_a_s4 & ~touched);
-
   // Line state
   integer index;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_valid <= {NUM_WAY{1'b0}};
-      touched    <= {NUM_WAY{1'b0}};
       rotate     <= {WAY_W{1'b0}};
     end else begin
-      if (touch_valid_s4) touched <= touched | hit_vec_a_s4;
       if (inval_valid) line_valid <= line_valid & ~inval_match;
       if (fill_valid) begin
         line_valid[victim] <= 1'b1;
-        touched[victim] <= 1'b0;
         if (!free_found) rotate <= rotate + 1'b1;
       end
     end

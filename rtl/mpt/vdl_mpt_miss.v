@@ -30,6 +30,7 @@ module vdl_mpt_miss (
     alloc_fetch_b_s4,
     alloc_addr_a_s4,
     alloc_addr_b_s4,
+    alloc_owner_s4,
     bank_write_s5,
     bank_write_a_s5,
     bank_write_b_s5,
@@ -37,6 +38,7 @@ module vdl_mpt_miss (
     bank_page_b_s5,
     ret_valid,
     ret_tag,
+    ret_owner,
     fill_valid,
     fill_data,
     idle,
@@ -49,6 +51,7 @@ module vdl_mpt_miss (
     rsp_pa1,
     pgl_valid,
     pgl_addr,
+    pgl_qpn,
     pgl_tag,
     pgl_ready,
     pgl_rd_valid,
@@ -75,6 +78,7 @@ module vdl_mpt_miss (
   localparam NUM_PORT = 2;
   localparam WORD_W = 3;
   localparam INPAGE_W = 21;
+  localparam OWNER_W = VDL_QPN_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -109,6 +113,7 @@ module vdl_mpt_miss (
   input wire alloc_fetch_b_s4;
   input wire [VDL_ADDR_W-1:0] alloc_addr_a_s4;
   input wire [VDL_ADDR_W-1:0] alloc_addr_b_s4;
+  input wire [OWNER_W-1:0] alloc_owner_s4;
 
   // Cache hits for a new waiting request, stage 5
   input wire bank_write_s5;
@@ -120,6 +125,7 @@ module vdl_mpt_miss (
   // Returned line
   output reg ret_valid;
   output wire [TAG_W-1:0] ret_tag;
+  output wire [OWNER_W-1:0] ret_owner;
   output wire fill_valid;
   output wire [VDL_DATA_W-1:0] fill_data;
   output wire idle;
@@ -136,6 +142,7 @@ module vdl_mpt_miss (
   // Page-list reads
   output reg pgl_valid;
   output reg [VDL_ADDR_W-1:0] pgl_addr;
+  output reg [VDL_QPN_W-1:0] pgl_qpn;
   output wire [VDL_TAG_W-1:0] pgl_tag;
   input wire pgl_ready;
   input wire pgl_rd_valid;
@@ -169,6 +176,7 @@ module vdl_mpt_miss (
   reg [NUM_FETCH-1:0] fetch_sent;
   reg [TAG_W-1:0] fetch_line[0:NUM_FETCH-1];
   reg [VDL_ADDR_W-1:0] fetch_addr[0:NUM_FETCH-1];
+  reg [OWNER_W-1:0] fetch_owner[0:NUM_FETCH-1];
 
   // Return stage
   reg [FETCH_W-1:0] ret_index;
@@ -296,6 +304,7 @@ module vdl_mpt_miss (
   end
 
   assign ret_tag = fetch_line[ret_index];
+  assign ret_owner = fetch_owner[ret_index];
   assign fill_valid = ret_valid && !ret_err;
   assign fill_data = ret_data;
 
@@ -335,12 +344,14 @@ module vdl_mpt_miss (
   always @(posedge clk) begin
     for (index = 0; index < NUM_FETCH; index = index + 1) begin
       if (alloc_fetch_a_s4 && {29'd0, fetch_index_a} == index) begin
-        fetch_line[index] <= alloc_tag_a_s4;
-        fetch_addr[index] <= alloc_addr_a_s4;
+        fetch_line[index]  <= alloc_tag_a_s4;
+        fetch_addr[index]  <= alloc_addr_a_s4;
+        fetch_owner[index] <= alloc_owner_s4;
       end
       if (alloc_fetch_b_s4 && {29'd0, fetch_index_b} == index) begin
-        fetch_line[index] <= alloc_tag_b_s4;
-        fetch_addr[index] <= alloc_addr_b_s4;
+        fetch_line[index]  <= alloc_tag_b_s4;
+        fetch_addr[index]  <= alloc_addr_b_s4;
+        fetch_owner[index] <= alloc_owner_s4;
       end
     end
   end
@@ -350,11 +361,13 @@ module vdl_mpt_miss (
     if (!rst_n) begin
       pgl_valid <= 1'b0;
       pgl_addr  <= {VDL_ADDR_W{1'b0}};
+      pgl_qpn   <= {VDL_QPN_W{1'b0}};
       pgl_index <= {FETCH_W{1'b0}};
     end else if (!pgl_valid || pgl_ready) begin
       pgl_valid <= issue_found;
       if (issue_found) begin
         pgl_addr  <= fetch_addr[issue_index];
+        pgl_qpn   <= fetch_owner[issue_index][VDL_QPN_W-1:0];
         pgl_index <= issue_index;
       end
     end

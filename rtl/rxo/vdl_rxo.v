@@ -84,6 +84,7 @@ module vdl_rxo (
     rxo_mpt_req_len,
     rxo_mpt_req_access,
     rxo_mpt_req_tag,
+    rxo_mpt_req_qpn,
     mpt_rxo_req_ready,
     mpt_rxo_rsp_valid,
     mpt_rxo_rsp_tag,
@@ -263,6 +264,7 @@ module vdl_rxo (
   output wire [VDL_DMA_LEN_W-1:0] rxo_mpt_req_len;
   output wire [VDL_ACCESS_W-1:0] rxo_mpt_req_access;
   output wire [VDL_TAG_W-1:0] rxo_mpt_req_tag;
+  output wire [VDL_QPN_W-1:0] rxo_mpt_req_qpn;
   input wire mpt_rxo_req_ready;
   input wire mpt_rxo_rsp_valid;
   input wire [VDL_TAG_W-1:0] mpt_rxo_rsp_tag;
@@ -563,6 +565,7 @@ module vdl_rxo (
       .wqe_ready      (wqe_ready),
       .send_valid     (send_valid),
       .send_slot      (send_slot),
+      .send_qpn       (fetch_qpn),
       .send_ok        (send_ok),
       .send_key       (send_key),
       .send_pd        (send_pd),
@@ -576,6 +579,7 @@ module vdl_rxo (
       .mpt_req_len    (rxo_mpt_req_len),
       .mpt_req_access (rxo_mpt_req_access),
       .mpt_req_tag    (rxo_mpt_req_tag),
+      .mpt_req_qpn    (rxo_mpt_req_qpn),
       .mpt_req_ready  (mpt_rxo_req_ready),
       .mpt_rsp_valid  (mpt_rxo_rsp_valid),
       .mpt_rsp_tag    (mpt_rxo_rsp_tag),

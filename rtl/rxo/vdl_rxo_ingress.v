@@ -57,6 +57,7 @@ module vdl_rxo_ingress (
     wqe_ready,
     send_valid,
     send_slot,
+    send_qpn,
     send_ok,
     send_key,
     send_pd,
@@ -70,6 +71,7 @@ module vdl_rxo_ingress (
     mpt_req_len,
     mpt_req_access,
     mpt_req_tag,
+    mpt_req_qpn,
     mpt_req_ready,
     mpt_rsp_valid,
     mpt_rsp_tag,
@@ -172,6 +174,7 @@ module vdl_rxo_ingress (
   // SEND packets back with their buffer
   input wire send_valid;
   input wire [RXO_SLOT_W-1:0] send_slot;
+  input wire [VDL_QPN_W-1:0] send_qpn;
   input wire send_ok;
   input wire [VDL_KEY_W-1:0] send_key;
   input wire [VDL_PD_W-1:0] send_pd;
@@ -187,6 +190,7 @@ module vdl_rxo_ingress (
   output reg [VDL_DMA_LEN_W-1:0] mpt_req_len;
   output reg [VDL_ACCESS_W-1:0] mpt_req_access;
   output reg [VDL_TAG_W-1:0] mpt_req_tag;
+  output reg [VDL_QPN_W-1:0] mpt_req_qpn;
   input wire mpt_req_ready;
   input wire mpt_rsp_valid;
   // Translation tags are slot indices, so the upper bits are zero.
@@ -493,6 +497,7 @@ module vdl_rxo_ingress (
       mpt_req_len <= {VDL_DMA_LEN_W{1'b0}};
       mpt_req_access <= {VDL_ACCESS_W{1'b0}};
       mpt_req_tag <= {VDL_TAG_W{1'b0}};
+      mpt_req_qpn <= {VDL_QPN_W{1'b0}};
     end else if (mreq_free) begin
       mpt_req_valid <= mreq_load;
       if (mreq_from_send) begin
@@ -502,6 +507,7 @@ module vdl_rxo_ingress (
         mpt_req_len <= send_len;
         mpt_req_access <= 4'd1 << VDL_RIGHT_LOCAL_WRITE;
         mpt_req_tag <= {{(VDL_TAG_W - RXO_SLOT_W) {1'b0}}, send_slot};
+        mpt_req_qpn <= send_qpn;
       end else if (mreq_from_i2) begin
         mpt_req_key <= kind_i2 == RXO_KIND_READ_RESP ? sink_key_i2 : rkey_i2;
         mpt_req_pd <= pd_i2;
@@ -511,6 +517,7 @@ module vdl_rxo_ingress (
             kind_i2 == RXO_KIND_READ_REQ ? 4'd1 << VDL_RIGHT_REMOTE_READ :
             4'd1 << VDL_RIGHT_REMOTE_WRITE;
         mpt_req_tag <= {{(VDL_TAG_W - RXO_SLOT_W) {1'b0}}, slot_i2};
+        mpt_req_qpn <= qpn_i2;
       end
     end
   end

@@ -95,6 +95,7 @@ module vdl_sq (
     sq_mpt_req_len,
     sq_mpt_req_access,
     sq_mpt_req_tag,
+    sq_mpt_req_qpn,
     mpt_sq_req_ready,
     mpt_sq_rsp_valid,
     mpt_sq_rsp_tag,
@@ -291,6 +292,7 @@ module vdl_sq (
   output wire [VDL_DMA_LEN_W-1:0] sq_mpt_req_len;
   output wire [VDL_ACCESS_W-1:0] sq_mpt_req_access;
   output wire [VDL_TAG_W-1:0] sq_mpt_req_tag;
+  output wire [VDL_QPN_W-1:0] sq_mpt_req_qpn;
   input wire mpt_sq_req_ready;
   input wire mpt_sq_rsp_valid;
   input wire [VDL_TAG_W-1:0] mpt_sq_rsp_tag;
@@ -659,6 +661,7 @@ module vdl_sq (
       .sq_mpt_req_len(sq_mpt_req_len),
       .sq_mpt_req_access(sq_mpt_req_access),
       .sq_mpt_req_tag(sq_mpt_req_tag),
+      .sq_mpt_req_qpn(sq_mpt_req_qpn),
       .mpt_sq_req_ready(mpt_sq_req_ready),
       .mpt_sq_rsp_valid(mpt_sq_rsp_valid),
       .mpt_sq_rsp_tag(mpt_sq_rsp_tag),

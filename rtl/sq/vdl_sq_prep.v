@@ -39,6 +39,7 @@ module vdl_sq_prep (
     sq_mpt_req_len,
     sq_mpt_req_access,
     sq_mpt_req_tag,
+    sq_mpt_req_qpn,
     mpt_sq_req_ready,
     mpt_sq_rsp_valid,
     mpt_sq_rsp_tag,
@@ -121,6 +122,7 @@ module vdl_sq_prep (
   output reg [VDL_DMA_LEN_W-1:0] sq_mpt_req_len;
   output reg [VDL_ACCESS_W-1:0] sq_mpt_req_access;
   output reg [VDL_TAG_W-1:0] sq_mpt_req_tag;
+  output reg [VDL_QPN_W-1:0] sq_mpt_req_qpn;
   input wire mpt_sq_req_ready;
   input wire mpt_sq_rsp_valid;
   /* verilator lint_off UNUSEDSIGNAL */  // only tags below 16 are issued
@@ -437,6 +439,7 @@ module vdl_sq_prep (
       sq_mpt_req_len <= {VDL_DMA_LEN_W{1'b0}};
       sq_mpt_req_access <= {VDL_ACCESS_W{1'b0}};
       sq_mpt_req_tag <= {VDL_TAG_W{1'b0}};
+      sq_mpt_req_qpn <= {VDL_QPN_W{1'b0}};
     end else begin
       if (xlate_go) begin
         sq_mpt_req_valid <= 1'b1;
@@ -446,6 +449,7 @@ module vdl_sq_prep (
         sq_mpt_req_len <= pay_len_s2;
         sq_mpt_req_access <= 4'd1 << VDL_RIGHT_LOCAL_READ;
         sq_mpt_req_tag <= {{(VDL_TAG_W - TAG_IDX_W) {1'b0}}, tag_free};
+        sq_mpt_req_qpn <= qpn_s2;
       end else if (mpt_sq_req_ready) begin
         sq_mpt_req_valid <= 1'b0;
       end

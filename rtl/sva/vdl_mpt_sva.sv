@@ -134,3 +134,34 @@ module vdl_mpt_miss_sva (
 endmodule
 
 bind vdl_mpt_miss vdl_mpt_miss_sva u_vdl_mpt_miss_sva (.*);
+
+// Per-QP lines agree with the cache
+module vdl_mpt_lines_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        page_list_s4,
+    input logic        replay_s4,
+    input logic        hit_a_s4,
+    input logic        line_hit_a_s4,
+    input logic [63:0] cache_page_a_s5,
+    input logic [63:0] line_page_a_s5,
+    input logic        fill_valid,
+    input logic        inval_valid
+);
+
+  // A page held both in the cache and in a QP's line was read from the same page list
+  a_line_matches_cache :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      page_list_s4 && !replay_s4 && hit_a_s4 && line_hit_a_s4 |=>
+      cache_page_a_s5 == line_page_a_s5);
+
+  // A rewrite waits for every fetch, so no line arrives while lines are dropped
+  a_no_fill_on_inval :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fill_valid && inval_valid));
+
+  c_line_hit :
+  cover property (@(posedge clk) page_list_s4 && !replay_s4 && !hit_a_s4 && line_hit_a_s4);
+
+endmodule
+
+bind vdl_mpt vdl_mpt_lines_sva u_vdl_mpt_lines_sva (.*);

@@ -21,6 +21,8 @@
 #define VDL_REG_IRQ_STATUS    0x0040u
 #define VDL_REG_IRQ_ENABLE    0x0044u
 #define VDL_REG_ERR_QP        0x0048u
+#define VDL_REG_XLATE_HITS    0x004Cu
+#define VDL_REG_XLATE_MISSES  0x0050u
 #define VDL_ID_VALUE          0x56444C01u
 
 #define VDL_CTRL_TX_ENABLE    (1u << 0)
