@@ -14,9 +14,13 @@ tests=(
   "ooo_errors 5"
   "rewrite 6"
   "reset 7"
+  "lines_256 9"
+  "lines_shared 10"
+  "prefetch_lines 11"
+  "errors_qpn 12"
 )
 
-if ! verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+if ! verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
   -Wno-fatal --prefix Vdut --top-module vdl_mpt -Irtl/include \
   -f rtl/common.f -f rtl/mpt/mpt.f -f rtl/sva/common_sva.f -f rtl/sva/mpt_sva.f \
   -CFLAGS -O1 --Mdir "$out/obj" -o tb_mpt dv/unit/mpt/tb_mpt.cpp >"$out/build.log" 2>&1; then

@@ -58,6 +58,7 @@ struct Request {
   uint32_t key, pd, access, len;
   uint64_t va;
   int tag;
+  int qpn;
 };
 
 struct Expect {
@@ -71,6 +72,8 @@ struct Expect {
 struct Stream {
   int region;
   uint64_t va;
+  int qpn;
+  int port;  // -1 for either port
 };
 
 struct Bench {
@@ -94,6 +97,8 @@ struct Bench {
     long answered = 0;
   } port[2];
   std::vector<Stream> streams;
+  std::map<int, int> region_owner;  // region index to the one QPN that uses it
+  long owner_checked = 0;
   double p_request = 0.8;
   double p_stream = 0.0;
   uint32_t stream_len = 0;
@@ -281,11 +286,17 @@ struct Bench {
   }
 
   // A request of the configured mix
-  Request make_request() {
+  Request make_request(int p) {
     Request q{};
-    if (!streams.empty() && chance(p_stream)) {
-      Stream& s = streams[(size_t)pick(0, streams.size() - 1)];
+    q.qpn = (int)pick(0, 7);
+    std::vector<size_t> mine;
+    if (!streams.empty() && chance(p_stream))
+      for (size_t i = 0; i < streams.size(); i++)
+        if (streams[i].port < 0 || streams[i].port == p) mine.push_back(i);
+    if (!mine.empty()) {
+      Stream& s = streams[mine[(size_t)pick(0, mine.size() - 1)]];
       const Region& r = regions[s.region];
+      q.qpn = s.qpn;
       q.key = r.key;
       q.pd = r.pd;
       q.access = r.rights & (uint32_t)pick(1, 15);
@@ -297,6 +308,7 @@ struct Bench {
     }
     int index = used.empty() ? 1 : used[(size_t)pick(0, used.size() - 1)];
     const Region& r = regions[index];
+    if (region_owner.count(index)) q.qpn = region_owner[index];
     q.key = r.key;
     q.pd = r.pd;
     q.access = r.rights & (uint32_t)pick(0, 15);
@@ -323,7 +335,7 @@ struct Bench {
     for (int p = 0; p < 2; p++) {
       Port& pt = port[p];
       if (!pt.pending && chance(p_request) && !cmd_busy) {
-        pt.req = make_request();
+        pt.req = make_request(p);
         for (int n = 0; n < 256 && pt.outstanding.count(pt.next_tag); n++)
           pt.next_tag = (pt.next_tag + 1) & 0xFF;
         if (!pt.outstanding.count(pt.next_tag)) {
@@ -340,6 +352,7 @@ struct Bench {
     dut->sq_mpt_req_len = port[0].req.len;
     dut->sq_mpt_req_access = port[0].req.access;
     dut->sq_mpt_req_tag = port[0].req.tag;
+    dut->sq_mpt_req_qpn = port[0].req.qpn;
     dut->rxo_mpt_req_valid = port[1].pending;
     dut->rxo_mpt_req_key = port[1].req.key;
     dut->rxo_mpt_req_pd = port[1].req.pd;
@@ -347,6 +360,7 @@ struct Bench {
     dut->rxo_mpt_req_len = port[1].req.len;
     dut->rxo_mpt_req_access = port[1].req.access;
     dut->rxo_mpt_req_tag = port[1].req.tag;
+    dut->rxo_mpt_req_qpn = port[1].req.qpn;
 
     // Page-list data, any due read in any order
     dut->dma_mpt_pgl_ready = chance(p_dma_ready);
@@ -390,6 +404,18 @@ struct Bench {
       CHECK(dut->mpt_dma_pgl_len == 64 && (addr & 63) == 0, "page-list read %llx len %u",
             (unsigned long long)addr, dut->mpt_dma_pgl_len);
       for (auto& r : reads) CHECK(r.tag != dut->mpt_dma_pgl_tag, "page-list tag reused");
+      // With one QPN per region, a line read is charged to the QPN that owns its page list
+      for (auto& own : region_owner) {
+        const Region& r = regions[own.first];
+        uint64_t size = r.page_2m ? 1ull << 21 : 1ull << 12;
+        uint64_t entries = (r.base % size + r.len + size - 1) / size + 16;
+        if (!r.contig && addr >= r.phys && addr < r.phys + 8 * entries) {
+          CHECK((int)dut->mpt_dma_pgl_qpn == own.second,
+                "page-list read %llx charged to QPN %d, expected %d", (unsigned long long)addr,
+                (int)dut->mpt_dma_pgl_qpn, own.second);
+          owner_checked++;
+        }
+      }
       reads.push_back({cycle + pick(lat_lo, lat_hi), dut->mpt_dma_pgl_tag, addr});
       line_reads++;
       if ((int)reads.size() > max_outstanding) max_outstanding = (int)reads.size();
@@ -452,10 +478,15 @@ struct Bench {
             p, port[p].outstanding.size());
   }
 
+  // Page-list requests counted by the block: hits in the cache or a QP's lines, and misses
+  long hits() const { return (long)dut->mpt_host_hit_count; }
+  long misses() const { return (long)dut->mpt_host_miss_count; }
+
   void report() {
     std::printf("  %s: %ld requests, %ld line reads, %d reads outstanding at most, %llu cycles\n",
                 test.c_str(), port[0].accepted + port[1].accepted, line_reads, max_outstanding,
                 (unsigned long long)cycle);
+    std::printf("    page-list translations: %ld hits, %ld misses\n", hits(), misses());
     std::printf("   ");
     for (auto& st : by_status) std::printf(" %s %ld", st.first == 0 ? "one-segment" :
         st.first == 100 ? "two-segment" : st.first == ST_AXI_ERROR ? "axi-error" :
@@ -494,7 +525,7 @@ static int run(const std::string& name) {
       Region r = b.make_region(index, false, i % 4 == 0, pick(1ull << 16, 1ull << 20));
       r.rights = 15;
       b.install(index, r);
-      b.streams.push_back({index, r.base + pick(0, 4095)});
+      b.streams.push_back({index, r.base + pick(0, 4095), i, -1});
     }
     b.p_stream = 0.95;
     b.lat_lo = 50;
@@ -507,7 +538,7 @@ static int run(const std::string& name) {
     Region r = b.make_region(7, false, false, 1ull << 24);
     r.rights = 15;
     b.install(7, r);
-    b.streams.push_back({7, r.base + 1000});
+    b.streams.push_back({7, r.base + 1000, 3, -1});
     b.p_stream = 1.0;
     b.stream_len = 4096;
     b.p_request = 1.0 / 260;
@@ -517,6 +548,75 @@ static int run(const std::string& name) {
     long answered = b.port[0].answered + b.port[1].answered;
     std::printf("  %ld of %ld answered within 8 cycles\n", b.fast, answered);
     CHECK(b.fast * 100 >= answered * 95, "prefetch hides too few page-list reads");
+  } else if (name == "lines_256" || name == "lines_shared") {
+    // 256 streams on each port, each over its own 4 KB page list and interleaved at random.
+    // In lines_shared every stream carries QPN 0, so only the cache can hold their lines.
+    bool shared = name == "lines_shared";
+    for (int p = 0; p < 2; p++) {
+      for (int i = 0; i < 256; i++) {
+        int index = 1 + p * 256 + i;
+        Region r = b.make_region(index, false, false, 1ull << 20);
+        r.rights = 15;
+        b.install(index, r);
+        b.streams.push_back({index, r.base + pick(0, 4095), shared ? 0 : i, p});
+      }
+    }
+    b.p_stream = 1.0;
+    b.stream_len = 2048;
+    b.p_request = 1.0 / 16;
+    b.lat_lo = 300;
+    b.lat_hi = 600;
+    for (int i = 0; i < 100000; i++) b.step();
+    long hits0 = b.hits(), misses0 = b.misses();
+    for (int i = 0; i < 200000; i++) b.step();
+    long hits = b.hits() - hits0, misses = b.misses() - misses0;
+    double rate = 100.0 * (double)misses / (double)std::max(1L, hits + misses);
+    std::printf("  %s: warm miss rate %.2f%% (%ld misses, %ld hits)\n", name.c_str(), rate,
+                misses, hits);
+    if (!shared) CHECK(misses * 100 <= (hits + misses), "warm miss rate above 1 percent");
+  } else if (name == "prefetch_lines") {
+    // Streams that cross page-list lines, four on 4 KB pages from the region base and four
+    // on 2 MB pages from 256 KB before their first line boundary, each on its own QPN. After
+    // the first miss of a stream, prefetch must keep every later request a hit.
+    for (int i = 0; i < 8; i++) {
+      int index = 40 + i;
+      bool big = i >= 4;
+      uint64_t size = big ? 1ull << 21 : 1ull << 12;
+      Region r = b.make_region(index, false, big, big ? 40ull << 20 : 8ull << 20);
+      r.rights = 15;
+      b.install(index, r);
+      uint64_t start = big ? (r.base / size + 8) * size - (256ull << 10) : r.base;
+      b.streams.push_back({index, start, 100 + i, i & 1});
+      b.region_owner[index] = 100 + i;
+    }
+    // Each port carries 4 KB packets at line rate, about one per 130 cycles
+    b.p_stream = 1.0;
+    b.stream_len = 4096;
+    b.p_request = 1.0 / 130;
+    b.lat_lo = 300;
+    b.lat_hi = 600;
+    for (int i = 0; i < 400000; i++) b.step();
+    long answered = b.port[0].answered + b.port[1].answered;
+    std::printf("  %ld of %ld answered within 8 cycles, %ld misses for %zu streams\n", b.fast,
+                answered, b.misses(), b.streams.size());
+    CHECK(b.misses() <= 2 * (long)b.streams.size(), "misses after the first line of a stream");
+    CHECK(b.fast * 100 >= answered * 95, "prefetch hides too few page-list reads");
+  } else if (name == "errors_qpn") {
+    // Each page-list region is used by one QPN, and its page list has read errors. Every line
+    // read must be charged to that QPN and every failing request answered with AXI_ERROR.
+    install_mix(b, 24, false, false, 0.0);
+    for (int i : b.used) {
+      b.region_owner[i] = (int)pick(0, 1023);
+      const Region& r = b.regions[i];
+      if (chance(0.6)) b.error_lines.insert((r.phys + 64 * pick(0, 4)) & ~63ull);
+    }
+    b.lat_lo = 5;
+    b.lat_hi = 400;
+    b.p_dma_ready = 0.5;
+    b.p_stream = 0.0;
+    for (int i = 0; i < 30000; i++) b.step();
+    std::printf("  %ld line reads checked for their QPN\n", b.owner_checked);
+    CHECK(b.owner_checked > 50, "too few page-list reads to check");
   } else if (name == "ooo_errors") {
     install_mix(b, 16, false, false, 0.1);
     // Some page-list lines answer with a read error
