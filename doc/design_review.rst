@@ -172,9 +172,10 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - With 256 active QPs every packet misses the 64-entry translation cache and
        eight outstanding misses carry only 28 % of line rate.
      - high
-     - Per-QP current and next page translations in RAM behind the cache. Not
-       built yet, listed as a known issue.
-     - Target 2 run, *planned*
+     - Two page-list lines per QP and direction in RAM beside the cache, the
+       next line prefetched for the QP, all dropped by a region rewrite.
+     - ``vdl_mpt`` unit tests ``lines_256`` (warm miss rate printed) and
+       ``prefetch_lines``. The target 2 run is *planned*.
    * - R-4
      - Class reservations ignored the two pool banks, so a lossy class can take
        every even block and another class's reserved packet is dropped.

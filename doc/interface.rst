@@ -363,6 +363,16 @@ Registers
      - RO
      - 0
      - Newest QP to enter ERROR: bits 9:0 QPN, bits 19:16 cause
+   * - 0x004C
+     - XLATE_HITS
+     - RO
+     - 0
+     - Page-list translations that found every page they needed on chip
+   * - 0x0050
+     - XLATE_MISSES
+     - RO
+     - 0
+     - Page-list translations that waited for a page-list read
    * - 0x0080-0x00FC
      - CMD_ARG0-31
      - RW
@@ -587,6 +597,19 @@ address of a page list in host memory, an array of 8-byte physical page addresse
 where entry i maps the i-th page counted from the page that holds the VA base.
 An access passes when the region is valid, the key and PD match, the right is
 granted and the whole range lies in [VA base, VA base + length).
+
+Page lists are read in 64-byte lines of eight entries. Every read is made for one
+QP, the QP whose packet needed the line or whose packet started it as a prefetch
+of the next line. An AXI error on the read moves that QP to ERROR. Every packet
+that was waiting for the line, of that QP or another, fails its check with status
+AXI_ERROR and is then handled as any other failed check.
+
+XLATE_HITS and XLATE_MISSES count the accesses to page-list regions that passed
+their checks and have a nonzero length, each access once. An access is a hit when
+every page it needs is in the translation cache or in its QP's own lines, and a
+miss when it has to wait for a page-list read. The miss rate of a run is
+XLATE_MISSES / (XLATE_HITS + XLATE_MISSES) over the difference of two readings.
+Both counters wrap at 2^32 and clear only on a core reset.
 
 WRITE_REGION completes only after every cached translation of that region has
 been discarded and every page-list read already under way for it has finished,

@@ -109,6 +109,55 @@ access rights and range, and to translate it. A response gives up to two physica
 segments: ``pa0`` for ``len0`` bytes, then ``pa1`` for the rest, which starts on a
 page boundary.
 
+A request also carries the QPN of its packet. ``vdl_mpt`` takes one request a
+cycle from either client into a six-stage pipeline: the region read, the key, PD
+and rights checks, the page offsets, the bounds check with the line compare, the
+hit or miss decision, and the response. Contiguous regions are answered from the
+pipeline. For a page-list region the packet needs one or two page entries, which
+sit in one line of eight entries or, for the last entry of a line, in two lines.
+They can come from three places.
+
+.. list-table:: Page-list entries on chip
+   :header-rows: 1
+
+   * - Store
+     - Size
+     - Filled by
+     - Dropped by
+   * - Translation cache
+     - 64 lines, shared by every QP
+     - Every page-list read
+     - Replacement, or a WRITE_REGION of the line's region
+   * - QP lines
+     - Two lines for each QP and direction, 4,096 lines in RAM
+     - Page-list reads that the QP started
+     - Any WRITE_REGION
+   * - Miss table
+     - 16 waiting packets, 8 line reads
+     - A packet that found its line in neither
+     - The line's return
+
+A QP's two lines are kept by the lowest bit of the line number, so the line a
+stream is in and the line after it never compete for a slot. Whenever a packet
+finds that the line after its own is neither in the QP's other slot nor in the
+cache nor already being read, it starts a read of that line for its QP, as long
+as one line read stays free for a miss. Take a 1 MB WRITE over 4 KB pages at
+4 KB MTU: the first packet misses line 0 and starts reads of lines 0 and 1. Seven
+packets later the stream enters line 1, finds it in the QP's odd slot, and starts
+the read of line 2 into the even slot, about 900 cycles at line rate before it is
+needed. With 256 QPs interleaved, each QP keeps its own pair of lines and the
+cache no longer has to hold every stream, and a stream misses only on its first
+line.
+
+A packet that misses waits in the miss table without holding up later packets. A
+line read is made for the QPN of the packet that started it, so an AXI error on it
+reaches the right QP. A line returning in the cycle a packet reads the QP lines is
+seen by that packet in the cache instead, which is written in the same cycle. The
+valid bits of the QP lines are flops, so a WRITE_REGION, which first waits for
+every request and line read to finish, can drop all of them in one cycle.
+``vdl_mpt`` counts each checked page-list access once, as a hit or a miss, for
+the XLATE_HITS and XLATE_MISSES registers.
+
 Transmit path
 -------------
 

@@ -112,8 +112,6 @@ Each line is a missing feature, a missed target or a failing test, with its reas
   the Jain index target in the unit test because a granted QP is held until its charge returns.
 - A READ response may take the reserved slot while its QP has no deficit left (second-review
   case R-5), because per-QP deficits are not kept.
-- Per-QP translations behind the 64-entry cache (second-review case R-3) are not built, so 256
-  interleaved streams miss the cache on most packets.
 - Retransmission is slow: each PSN is one preparation step (WQE re-read, translation, grant),
   one per QP at a time, about 200 cycles each. An RTO round of a full window takes far longer
   than the timeout, so a QP can reach its retry limit having resent only part of the window.
@@ -123,7 +121,6 @@ Each line is a missing feature, a missed target or a failing test, with its reas
 - WRITE_REGION waits only for translations inside `vdl_mpt`. Packets checked before the
   command, and packets prepared in `vdl_sq` and held by their pacer, still use the old
   translation (second-review case R-1). The specification tells software to quiesce first.
-- Page-list read errors are reported against QP 0, because translation requests carry no QPN.
 - A READ response that fails its sink check is dropped without moving the QP to error.
 - In `vdl_rxo`, a SEND whose receive WQE is not on chip blocks later SENDs until it is fetched.
 - Flushed send WQEs that never started report opcode SEND and length 0 in their CQEs.
