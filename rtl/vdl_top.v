@@ -481,6 +481,9 @@ module vdl_top (
   wire [VDL_ACCESS_W-1:0] rxo_mpt_req_access;
   wire [VDL_TAG_W-1:0] rxo_mpt_req_tag;
   wire [VDL_QPN_W-1:0] rxo_mpt_req_qpn;
+  wire rxo_mpt_free_valid;
+  wire [VDL_TAG_W-1:0] rxo_mpt_free_tag;
+  wire [VDL_WSEQ_W-1:0] rxo_mpt_fence;
   wire mpt_rxo_req_ready;
   wire mpt_rxo_rsp_valid;
   wire [VDL_TAG_W-1:0] mpt_rxo_rsp_tag;
@@ -1329,6 +1332,9 @@ module vdl_top (
       .rxo_mpt_req_access(rxo_mpt_req_access),
       .rxo_mpt_req_tag(rxo_mpt_req_tag),
       .rxo_mpt_req_qpn(rxo_mpt_req_qpn),
+      .rxo_mpt_free_valid(rxo_mpt_free_valid),
+      .rxo_mpt_free_tag(rxo_mpt_free_tag),
+      .rxo_mpt_fence(rxo_mpt_fence),
       .mpt_rxo_req_ready(mpt_rxo_req_ready),
       .mpt_rxo_rsp_valid(mpt_rxo_rsp_valid),
       .mpt_rxo_rsp_tag(mpt_rxo_rsp_tag),
@@ -1336,7 +1342,8 @@ module vdl_top (
       .mpt_rxo_rsp_status(mpt_rxo_rsp_status),
       .mpt_rxo_rsp_pa0(mpt_rxo_rsp_pa0),
       .mpt_rxo_rsp_len0(mpt_rxo_rsp_len0),
-      .mpt_rxo_rsp_pa1(mpt_rxo_rsp_pa1)
+      .mpt_rxo_rsp_pa1(mpt_rxo_rsp_pa1),
+      .dma_wr_done_seq(dma_wr_done_seq)
   );
 
   vdl_rxo u_rxo (
@@ -1420,6 +1427,9 @@ module vdl_top (
       .rxo_mpt_req_access(rxo_mpt_req_access),
       .rxo_mpt_req_tag(rxo_mpt_req_tag),
       .rxo_mpt_req_qpn(rxo_mpt_req_qpn),
+      .rxo_mpt_free_valid(rxo_mpt_free_valid),
+      .rxo_mpt_free_tag(rxo_mpt_free_tag),
+      .rxo_mpt_fence(rxo_mpt_fence),
       .mpt_rxo_req_ready(mpt_rxo_req_ready),
       .mpt_rxo_rsp_valid(mpt_rxo_rsp_valid),
       .mpt_rxo_rsp_tag(mpt_rxo_rsp_tag),

@@ -4,7 +4,8 @@
 // 64-line cache and the requesting QP's own pair of lines, and a request that misses both
 // waits in vdl_mpt_miss without holding up later requests, so responses can leave out of
 // request order. A region command first drains every request and fetch, then writes the
-// entry and drops the region's cached lines and every QP's lines.
+// entry and drops the region's cached lines and every QP's lines. It completes once every
+// vdl_rxo slot answered before the write has been freed and its placement writes are done.
 module vdl_mpt (
     clk,
     rst_n,
@@ -58,7 +59,11 @@ module vdl_mpt (
     mpt_rxo_rsp_status,
     mpt_rxo_rsp_pa0,
     mpt_rxo_rsp_len0,
-    mpt_rxo_rsp_pa1
+    mpt_rxo_rsp_pa1,
+    rxo_mpt_free_valid,
+    rxo_mpt_free_tag,
+    rxo_mpt_fence,
+    dma_wr_done_seq
 );
 
   // Shared definitions, of which each module uses a few
@@ -134,6 +139,15 @@ module vdl_mpt (
   output wire [VDL_DMA_LEN_W-1:0] mpt_rxo_rsp_len0;
   output wire [VDL_ADDR_W-1:0] mpt_rxo_rsp_pa1;
 
+  // Translations held by rxo slots, and the placement writes behind them
+  input wire rxo_mpt_free_valid;
+  // vdl_rxo tags are slot numbers below 16.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [VDL_TAG_W-1:0] rxo_mpt_free_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [VDL_WSEQ_W-1:0] rxo_mpt_fence;
+  input wire [VDL_WSEQ_W-1:0] dma_wr_done_seq;
+
   // Region entry
   localparam RG_KEY_LSB = 0;
   localparam RG_PD_LSB = 32;
@@ -155,6 +169,8 @@ module vdl_mpt (
   localparam WORD_W = 3;
   localparam WAY_W = 6;
   localparam OWNER_W = VDL_QPN_W + 1;
+  localparam NUM_RXO_TAG = 16;
+  localparam RXO_TAG_W = 4;
   localparam NUM_PORT = 2;
   localparam PORT_SQ = 1'b0;
   localparam PORT_RXO = 1'b1;
@@ -179,6 +195,8 @@ module vdl_mpt (
   localparam CMD_SUM = 3'd2;
   localparam CMD_PAGES = 3'd3;
   localparam CMD_WRITE = 3'd4;
+  localparam CMD_SLOTS = 3'd5;
+  localparam CMD_FENCE = 3'd6;
 
   // Init sweep
   reg sweep_done;
@@ -195,6 +213,16 @@ module vdl_mpt (
   /* verilator lint_on UNUSEDSIGNAL */
   reg cmd_done;
   reg [VDL_CST_W-1:0] cmd_status;
+  reg [VDL_WSEQ_W-1:0] cmd_fence;
+  wire [VDL_WSEQ_W-1:0] fence_gap;
+  wire fence_passed;
+
+  // Region epoch, and the epoch each rxo slot was answered in
+  reg epoch;
+  reg [NUM_RXO_TAG-1:0] slot_held;
+  reg [NUM_RXO_TAG-1:0] slot_epoch;
+  wire [NUM_RXO_TAG-1:0] epoch_vec;
+  wire old_held;
   wire [VDL_REGION_W-1:0] cmd_index;
   wire [VDL_KEY_W-1:0] cmd_key;
   wire [VDL_ADDR_W-1:0] cmd_va;
@@ -450,6 +478,30 @@ module vdl_mpt (
   assign cmd_write = cmd_state == CMD_WRITE && !cmd_bad;
   assign inval_valid = cmd_write;
 
+  // Old translations still in use
+  // A rewrite flips the epoch. vdl_rxo frees a slot only after its placement writes were
+  // accepted, so once no slot of the old epoch is held, the newest placement write then is
+  // the last one that can use the old entry.
+  assign epoch_vec = {NUM_RXO_TAG{epoch}};
+  assign old_held = |(slot_held & (slot_epoch ^ epoch_vec));
+  assign fence_gap = dma_wr_done_seq - cmd_fence - 1'b1;
+  assign fence_passed = !fence_gap[VDL_WSEQ_W-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch <= 1'b0;
+      slot_held <= {NUM_RXO_TAG{1'b0}};
+      slot_epoch <= {NUM_RXO_TAG{1'b0}};
+    end else begin
+      if (cmd_write) epoch <= !epoch;
+      if (rxo_mpt_free_valid) slot_held[rxo_mpt_free_tag[RXO_TAG_W-1:0]] <= 1'b0;
+      if (mpt_rxo_rsp_valid) begin
+        slot_held[mpt_rxo_rsp_tag[RXO_TAG_W-1:0]]  <= 1'b1;
+        slot_epoch[mpt_rxo_rsp_tag[RXO_TAG_W-1:0]] <= epoch;
+      end
+    end
+  end
+
   // Command sequence
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -458,6 +510,7 @@ module vdl_mpt (
       cmd_pages  <= {VDL_ADDR_W{1'b0}};
       cmd_done   <= 1'b0;
       cmd_status <= VDL_CST_OK;
+      cmd_fence  <= {VDL_WSEQ_W{1'b0}};
     end else begin
       cmd_done <= 1'b0;
       case (cmd_state)
@@ -471,10 +524,27 @@ module vdl_mpt (
           cmd_pages <= cmd_len == 0 ? {VDL_ADDR_W{1'b0}} : cmd_last_page - cmd_first_page;
           cmd_state <= CMD_WRITE;
         end
+        CMD_WRITE: begin
+          if (cmd_bad) begin
+            cmd_done   <= 1'b1;
+            cmd_status <= VDL_CST_BAD_ARG;
+            cmd_state  <= CMD_IDLE;
+          end else begin
+            cmd_state <= CMD_SLOTS;
+          end
+        end
+        CMD_SLOTS: begin
+          if (!old_held) begin
+            cmd_fence <= rxo_mpt_fence;
+            cmd_state <= CMD_FENCE;
+          end
+        end
         default: begin
-          cmd_done   <= 1'b1;
-          cmd_status <= cmd_bad ? VDL_CST_BAD_ARG : VDL_CST_OK;
-          cmd_state  <= CMD_IDLE;
+          if (fence_passed) begin
+            cmd_done   <= 1'b1;
+            cmd_status <= VDL_CST_OK;
+            cmd_state  <= CMD_IDLE;
+          end
         end
       endcase
     end
@@ -509,7 +579,8 @@ module vdl_mpt (
   // Stage 0: pick a request
   // A port with a finished miss waiting for its response slot takes no new request, so the
   // bubble reaches stage 5 within five cycles and the miss response goes out.
-  assign accept_open = sweep_done && cmd_state == CMD_IDLE && !replay_valid;
+  assign accept_open = sweep_done && !replay_valid &&
+      (cmd_state == CMD_IDLE || cmd_state == CMD_SLOTS || cmd_state == CMD_FENCE);
   assign done_block = miss_rsp_valid;
   assign eligible_sq = sq_mpt_req_valid && accept_open && !done_block[PORT_SQ];
   assign eligible_rxo = rxo_mpt_req_valid && accept_open && !done_block[PORT_RXO];

@@ -85,6 +85,9 @@ module vdl_rxo (
     rxo_mpt_req_access,
     rxo_mpt_req_tag,
     rxo_mpt_req_qpn,
+    rxo_mpt_free_valid,
+    rxo_mpt_free_tag,
+    rxo_mpt_fence,
     mpt_rxo_req_ready,
     mpt_rxo_rsp_valid,
     mpt_rxo_rsp_tag,
@@ -265,6 +268,9 @@ module vdl_rxo (
   output wire [VDL_ACCESS_W-1:0] rxo_mpt_req_access;
   output wire [VDL_TAG_W-1:0] rxo_mpt_req_tag;
   output wire [VDL_QPN_W-1:0] rxo_mpt_req_qpn;
+  output wire rxo_mpt_free_valid;
+  output wire [VDL_TAG_W-1:0] rxo_mpt_free_tag;
+  output wire [VDL_WSEQ_W-1:0] rxo_mpt_fence;
   input wire mpt_rxo_req_ready;
   input wire mpt_rxo_rsp_valid;
   input wire [VDL_TAG_W-1:0] mpt_rxo_rsp_tag;
@@ -734,6 +740,11 @@ module vdl_rxo (
       .slot_free_valid(slot_free_valid),
       .slot_free      (slot_free)
   );
+
+  // Slot frees and the placement fence, for region rewrites
+  assign rxo_mpt_free_valid = slot_free_valid;
+  assign rxo_mpt_free_tag = {{(VDL_TAG_W - RXO_SLOT_W) {1'b0}}, slot_free};
+  assign rxo_mpt_fence = fence;
 
   // Data jobs
   vdl_fifo #(

@@ -165,3 +165,40 @@ module vdl_mpt_lines_sva (
 endmodule
 
 bind vdl_mpt vdl_mpt_lines_sva u_vdl_mpt_lines_sva (.*);
+
+// Region rewrites and the rxo slots
+module vdl_mpt_rewrite_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       mpt_rxo_rsp_valid,
+    input logic [7:0] mpt_rxo_rsp_tag,
+    input logic       rxo_mpt_free_valid,
+    input logic [7:0] rxo_mpt_free_tag,
+    input logic       old_held,
+    input logic       fence_passed,
+    input logic       mpt_host_wr_done,
+    input logic [3:0] mpt_host_wr_status
+);
+
+  // The slot table covers every tag vdl_rxo uses
+  a_rxo_tag_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mpt_rxo_rsp_valid |-> mpt_rxo_rsp_tag < 8'd16);
+
+  a_rxo_free_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxo_mpt_free_valid |-> rxo_mpt_free_tag < 8'd16);
+
+  // A rewrite completes only with no old translation held and its fence passed
+  a_rewrite_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mpt_host_wr_done && mpt_host_wr_status == 4'd0 |-> !old_held && $past(
+      fence_passed
+  ));
+
+  c_rewrite_waits :
+  cover property (@(posedge clk) old_held);
+
+endmodule
+
+bind vdl_mpt vdl_mpt_rewrite_sva u_vdl_mpt_rewrite_sva (.*);
