@@ -18,6 +18,7 @@ tests=(
   "lines_shared 10"
   "prefetch_lines 11"
   "errors_qpn 12"
+  "rewrite_in_use 13"
 )
 
 if ! verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \

@@ -113,6 +113,21 @@ struct Bench {
   long fast = 0;
   std::map<int, long> by_status;  // 0 one segment, 100 two segments, else the failure status
 
+  // vdl_rxo slots: tags below 16, held from the answer until the slot is freed after its
+  // placement write was accepted
+  struct Slot { bool held = false; bool old = false; uint64_t free_at = 0; };
+  Slot slots[16];
+  std::set<int> rxo_old_requests;  // tags accepted before the newest rewrite, not yet answered
+  int hold_lo = 5, hold_hi = 200;
+  double p_straggler = 0.0;
+  int straggler_hold = 4000;
+  double p_write_done = 0.3;
+  uint32_t last_seq = 0xFFFF, done_seq = 0, old_write = 0;
+  bool old_write_valid = false;
+  bool requests_in_command = false;
+  long rewrites_checked = 0;
+  uint64_t longest_rewrite = 0;
+
   // Commands
   bool cmd_busy = false;
   uint64_t cmd_start = 0;
@@ -136,6 +151,10 @@ struct Bench {
     dut->dma_mpt_pgl_rd_valid = 0;
     dut->sq_mpt_req_valid = 0;
     dut->rxo_mpt_req_valid = 0;
+    dut->rxo_mpt_free_valid = 0;
+    dut->rxo_mpt_free_tag = 0;
+    dut->rxo_mpt_fence = 0xFFFF;
+    dut->dma_wr_done_seq = 0;
   }
 
   // Reset, with a request offered from the first cycle after it to check the sweep holds it
@@ -156,6 +175,11 @@ struct Bench {
     dut->eval();
     reads.clear();
     for (auto& p : port) p = Port();
+    for (auto& sl : slots) sl = Slot();
+    rxo_old_requests.clear();
+    last_seq = 0xFFFF;
+    done_seq = 0;
+    old_write_valid = false;
     cmd_busy = false;
     for (int i = 0; i < 4096; i++) regions[i] = Region();
     // A region command in the first cycle after reset waits for the sweep and then completes
@@ -281,7 +305,7 @@ struct Bench {
   }
 
   void wait_command() {
-    for (int i = 0; i < 6000 && cmd_busy; i++) step();
+    for (int i = 0; i < 6000 + straggler_hold && cmd_busy; i++) step();
     cmd_busy = false;
   }
 
@@ -334,13 +358,14 @@ struct Bench {
     // Request ports
     for (int p = 0; p < 2; p++) {
       Port& pt = port[p];
-      if (!pt.pending && chance(p_request) && !cmd_busy) {
+      if (!pt.pending && chance(p_request) && (!cmd_busy || requests_in_command)) {
         pt.req = make_request(p);
-        for (int n = 0; n < 256 && pt.outstanding.count(pt.next_tag); n++)
-          pt.next_tag = (pt.next_tag + 1) & 0xFF;
-        if (!pt.outstanding.count(pt.next_tag)) {
+        int mask = p == 1 ? 15 : 0xFF;
+        auto busy = [&](int t) { return pt.outstanding.count(t) || (p == 1 && slots[t].held); };
+        for (int n = 0; n < 256 && busy(pt.next_tag); n++) pt.next_tag = (pt.next_tag + 1) & mask;
+        if (!busy(pt.next_tag)) {
           pt.req.tag = pt.next_tag;
-          pt.next_tag = (pt.next_tag + 1) & 0xFF;
+          pt.next_tag = (pt.next_tag + 1) & mask;
           pt.pending = true;
         }
       }
@@ -361,6 +386,26 @@ struct Bench {
     dut->rxo_mpt_req_access = port[1].req.access;
     dut->rxo_mpt_req_tag = port[1].req.tag;
     dut->rxo_mpt_req_qpn = port[1].req.qpn;
+
+    // Slot frees, each after its placement write, and write completions
+    dut->rxo_mpt_free_valid = 0;
+    for (int t = 0; t < 16; t++) {
+      Slot& sl = slots[t];
+      if (!sl.held || sl.free_at > cycle) continue;
+      last_seq = (last_seq + 1) & 0xFFFF;
+      if (sl.old) {
+        old_write = last_seq;
+        old_write_valid = true;
+      }
+      sl = Slot();
+      dut->rxo_mpt_free_valid = 1;
+      dut->rxo_mpt_free_tag = t;
+      break;
+    }
+    if (done_seq != ((last_seq + 1) & 0xFFFF) && chance(p_write_done))
+      done_seq = (done_seq + 1) & 0xFFFF;
+    dut->rxo_mpt_fence = last_seq;
+    dut->dma_wr_done_seq = done_seq;
 
     // Page-list data, any due read in any order
     dut->dma_mpt_pgl_ready = chance(p_dma_ready);
@@ -430,14 +475,31 @@ struct Bench {
 
     // Commands: requests taken up to and in the command cycle use the old region
     bool command_now = dut->host_mpt_wr_valid;
-    if (command_now && cmd_expect == CST_OK) regions[cmd_index] = cmd_region;
+    if (command_now && cmd_expect == CST_OK) {
+      regions[cmd_index] = cmd_region;
+      for (auto& sl : slots) sl.old = sl.held;
+      rxo_old_requests.clear();
+      for (auto& o : port[1].outstanding) rxo_old_requests.insert(o.first);
+      old_write_valid = false;
+    }
+    if (dut->mpt_host_wr_done && cmd_expect == CST_OK) {
+      // Every slot answered from the old entry is free and its write is complete
+      for (int t = 0; t < 16; t++)
+        CHECK(!slots[t].old && !rxo_old_requests.count(t),
+              "rewrite done while slot %d holds an old translation", t);
+      CHECK(!old_write_valid || ((done_seq - old_write - 1) & 0xFFFF) < 0x8000,
+            "rewrite done before write %u completed (done %u)", old_write, done_seq);
+      rewrites_checked++;
+      longest_rewrite = std::max(longest_rewrite, cycle - cmd_start);
+    }
     if (dut->mpt_host_wr_done) {
       CHECK(cmd_busy, "region command done without a command");
       CHECK(dut->mpt_host_wr_status == (uint32_t)cmd_expect, "command status %d, expected %d",
             dut->mpt_host_wr_status, cmd_expect);
       cmd_busy = false;
     }
-    CHECK(!cmd_busy || cycle - cmd_start < 5000, "region command never finished");
+    CHECK(!cmd_busy || cycle - cmd_start < 5000 + (uint64_t)straggler_hold,
+          "region command never finished");
     tick();
     if (command_now) dut->host_mpt_wr_valid = 0;
   }
@@ -458,6 +520,13 @@ struct Bench {
             (unsigned long long)pa0, len0, (unsigned long long)pa1, (unsigned long long)e.pa0,
             e.len0, (unsigned long long)e.pa1);
     if (cycle - e.taken <= 8) fast++;
+    if (p == 1) {
+      Slot& sl = slots[tag & 15];
+      sl.held = true;
+      sl.old = rxo_old_requests.count(tag) > 0;
+      rxo_old_requests.erase(tag);
+      sl.free_at = cycle + (chance(p_straggler) ? straggler_hold : pick(hold_lo, hold_hi));
+    }
     pt.outstanding.erase(it);
     pt.answered++;
     by_status[e.ok ? ((e.pa1 ? 100 : 0)) : e.status]++;
@@ -466,9 +535,11 @@ struct Bench {
   void drain() {
     double keep = p_request;
     p_request = 0;
-    for (int i = 0; i < 20000; i++) {
+    for (int i = 0; i < 20000 + straggler_hold; i++) {
+      bool held = false;
+      for (auto& sl : slots) held |= sl.held;
       bool idle = !port[0].pending && !port[1].pending && port[0].outstanding.empty() &&
-                  port[1].outstanding.empty() && reads.empty() && !cmd_busy;
+                  port[1].outstanding.empty() && reads.empty() && !cmd_busy && !held;
       if (idle) break;
       step();
     }
@@ -654,6 +725,28 @@ static int run(const std::string& name) {
       b.command(index, bad, word, CST_BAD_ARG);
       b.wait_command();
     }
+  } else if (name == "rewrite_in_use") {
+    // Region rewrites while translations are in use: the rxo port keeps its slots for a while
+    // after each answer, one in 50 for 4,000 cycles as a QP in error whose packets are flushed
+    // late, and requests keep coming while the command waits.
+    install_mix(b, 10, false, false, 0.3);
+    b.rewrites_checked = 0;
+    b.lat_lo = 20;
+    b.lat_hi = 300;
+    b.p_straggler = 0.02;
+    b.p_write_done = 0.2;
+    b.requests_in_command = true;
+    for (int round = 0; round < 30; round++) {
+      for (int i = 0; i < (int)pick(50, 800); i++) b.step();
+      int index = b.used[(size_t)pick(0, b.used.size() - 1)];
+      Region r = b.make_region(index, chance(0.3), chance(0.3), pick(4096, 1ull << 18));
+      if (chance(0.3)) r.valid = false;
+      b.command(index, r, (uint32_t)index, CST_OK);
+      b.wait_command();
+    }
+    std::printf("  %ld rewrites checked, longest %llu cycles\n", b.rewrites_checked,
+                (unsigned long long)b.longest_rewrite);
+    CHECK(b.rewrites_checked == 30, "rewrites not all checked");
   } else if (name == "reset") {
     install_mix(b, 10, false, false, 0.3);
     b.lat_lo = 100;
