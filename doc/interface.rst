@@ -611,12 +611,22 @@ miss when it has to wait for a page-list read. The miss rate of a run is
 XLATE_MISSES / (XLATE_HITS + XLATE_MISSES) over the difference of two readings.
 Both counters wrap at 2^32 and clear only on a core reset.
 
-WRITE_REGION completes only after every cached translation of that region has
-been discarded and every page-list read already under way for it has finished,
-so no access that is checked after the command completes uses the old entry.
-Packets checked before the command was written may still complete against the
-old entry. Software that frees memory behind a region must first move every QP
-that uses the region to ERROR and wait for drained, or use a fresh key.
+WRITE_REGION changes the entry once every access already being checked has
+finished, including its page-list reads, and discards every cached translation of
+the region. Accesses checked from then on use the new entry, and packets keep
+being received and checked while the command waits for the old entry's users.
+The command completes only when every received packet checked against the old
+entry has been placed or dropped and each of its placement writes has had its
+AXI write response. Only packets checked before the entry changed are waited
+for, so the command completes under any traffic, and a packet of a QP in ERROR is
+dropped as promptly as any other. For example, software that moves a region to
+new pages may hand the old pages to another region as soon as ``CMD_STATUS``
+shows the command done, because no write of the block lands in them afterwards.
+
+The send side is not covered yet. A packet prepared for sending before the entry
+changed may still read its payload through the old entry after the command
+completes, so before freeing memory that QPs send from, software must move those
+QPs to ERROR and wait for drained, or use a fresh key.
 
 Work requests
 -------------
@@ -985,8 +995,13 @@ Requests that meet
      - The snapshot sees the state between two updates, never half of one.
    * - Two messages of one QP in one window writing overlapping memory
      - Either order (see Receiving).
-   * - WRITE_REGION and packets in flight
-     - See Memory regions.
+   * - WRITE_REGION and received packets in flight
+     - Packets checked before the entry changes are placed, with their writes
+       complete, before the command completes. Later packets use the new entry
+       (see Memory regions).
+   * - WRITE_REGION and packets prepared for sending
+     - A packet prepared before the entry changes may read its payload through
+       the old entry after the command completes (see Memory regions).
    * - ``CQ_CI`` write and a CQE write to that CQ
      - The consumer index is applied first.
    * - Two QPs and one bitmap block (one frees it, the other takes it)

@@ -158,6 +158,18 @@ every request and line read to finish, can drop all of them in one cycle.
 ``vdl_mpt`` counts each checked page-list access once, as a hit or a miss, for
 the XLATE_HITS and XLATE_MISSES registers.
 
+A region rewrite has to wait for the received packets that were checked against
+the old entry. ``vdl_mpt`` keeps a one-bit epoch that flips when the entry is
+written, and for each of the 16 ``vdl_rxo`` slots whether it holds an answer and
+the epoch it was given in. ``vdl_rxo`` reports each slot it frees
+(``rxo_mpt_free_*``), which it does only after the slot's placement writes were
+accepted or the packet was dropped. Once no slot of the old epoch is held, we take
+``rxo_mpt_fence``, the newest placement write, and complete the command when
+``dma_wr_done_seq`` has passed it. New requests are taken during both waits and
+answered in the new epoch. One bit is enough because the next command cannot
+start before this one has completed, and by then no slot of the older epoch is
+left. Prepared packets in ``vdl_sq`` are not tracked yet.
+
 Transmit path
 -------------
 
