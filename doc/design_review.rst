@@ -156,10 +156,12 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - A region is rewritten to new pages while its old translation is cached, so
        a later WRITE lands in memory that software has freed.
      - high
-     - WRITE_REGION completes only after the region's cached lines are discarded
-       and its page-list reads have finished. Packets checked before the command
-       may still use the old entry, which the specification states.
-     - ``vdl_mpt`` unit test (rewrite with misses pending)
+     - WRITE_REGION discards the region's cached lines after its page-list reads
+       finish, and completes only when every received packet checked against the
+       old entry is placed and its writes are complete. Packets prepared for
+       sending are not tracked yet, which the specification states.
+     - ``vdl_mpt`` unit tests ``rewrite`` (misses pending) and ``rewrite_in_use``
+       (slots held, late frees, traffic during the wait)
    * - R-2
      - A delayed READ request whose range straddles EPSN is taken as a duplicate,
        executed without moving EPSN, and the QP never recovers.

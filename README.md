@@ -118,9 +118,10 @@ Each line is a missing feature, a missed target or a failing test, with its reas
 - A sequence NAK is not sent for an ahead packet dropped for lack of a pool block; the design
   requests an ACK instead and relies on the loss mode or the RTO. The message model was checked
   with the NAK (rule 6 in `doc/models.rst`).
-- WRITE_REGION waits only for translations inside `vdl_mpt`. Packets checked before the
-  command, and packets prepared in `vdl_sq` and held by their pacer, still use the old
-  translation (second-review case R-1). The specification tells software to quiesce first.
+- WRITE_REGION waits for every received packet checked against the old entry, but not for
+  packets prepared in `vdl_sq` (held by their pacer or with payload reads in flight), which
+  may still read through the old translation (second-review case R-1). The specification
+  tells software to quiesce the sending QPs first.
 - A READ response that fails its sink check is dropped without moving the QP to error.
 - In `vdl_rxo`, a SEND whose receive WQE is not on chip blocks later SENDs until it is fetched.
 - Flushed send WQEs that never started report opcode SEND and length 0 in their CQEs.
