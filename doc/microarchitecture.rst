@@ -40,6 +40,9 @@ asserted, and its design must guarantee room for them.
    * - ``mpt_<client>_rsp_*``
      - One response per accepted request. Responses may come back out of request
        order (a miss does not block a later hit). The tag identifies the request.
+   * - ``rxo_mpt_free_*``
+     - One per slot that ``vdl_rxo`` frees, after the slot's placement writes were
+       accepted or its packet was dropped. The tag is the slot number.
    * - ``sq_sched_prep_*``
      - The prepared-packet bits of one QP, sent whenever any of them changes.
    * - ``sched_sq_grant_*``
