@@ -189,14 +189,16 @@ module vdl_mpt (
   localparam RQ_W = RQ_QPN_LSB + VDL_QPN_W;
 
   // Command states
-  localparam CMD_W = 3;
-  localparam CMD_IDLE = 3'd0;
-  localparam CMD_DRAIN = 3'd1;
-  localparam CMD_SUM = 3'd2;
-  localparam CMD_PAGES = 3'd3;
-  localparam CMD_WRITE = 3'd4;
-  localparam CMD_SLOTS = 3'd5;
-  localparam CMD_FENCE = 3'd6;
+  localparam CMD_W = 4;
+  localparam CMD_IDLE = 4'd0;
+  localparam CMD_DRAIN = 4'd1;
+  localparam CMD_SUM = 4'd2;
+  localparam CMD_LAST = 4'd3;
+  localparam CMD_SHIFT = 4'd4;
+  localparam CMD_PAGES = 4'd5;
+  localparam CMD_WRITE = 4'd6;
+  localparam CMD_SLOTS = 4'd7;
+  localparam CMD_FENCE = 4'd8;
 
   // Init sweep
   reg sweep_done;
@@ -230,8 +232,8 @@ module vdl_mpt (
   wire [VDL_ADDR_W-1:0] cmd_phys;
   wire [VDL_AXIL_DATA_W-1:0] cmd_mode;
   wire [VDL_AXIL_DATA_W-1:0] cmd_index_word;
-  wire [VDL_ADDR_W-1:0] cmd_last;
-  wire [VDL_ADDR_W-1:0] cmd_last_page;
+  reg [VDL_ADDR_W-1:0] cmd_last;
+  reg [VDL_ADDR_W-1:0] cmd_last_page;
   wire [VDL_ADDR_W-1:0] cmd_first_page;
   wire cmd_bad;
   wire cmd_write;
@@ -450,8 +452,8 @@ module vdl_mpt (
   assign cmd_mode = cmd_arg[VDL_WR_ARG_MODE*VDL_AXIL_DATA_W+:VDL_AXIL_DATA_W];
 
   // Page count of a page-list region
-  assign cmd_last = cmd_sum[VDL_ADDR_W-1:0] - 1'b1;
-  assign cmd_last_page = cmd_mode[VDL_REGION_PAGE_2M] ? cmd_last >> 21 : cmd_last >> 12;
+  // The end address, its last byte, the last page and the page count are registered in turn,
+  // so each 64-bit carry chain has a cycle to itself.
   assign cmd_first_page = cmd_mode[VDL_REGION_PAGE_2M] ? cmd_va >> 21 : cmd_va >> 12;
 
   // A valid region must name its own slot, must not wrap the address space, and a page list
@@ -511,6 +513,8 @@ module vdl_mpt (
       cmd_done   <= 1'b0;
       cmd_status <= VDL_CST_OK;
       cmd_fence  <= {VDL_WSEQ_W{1'b0}};
+      cmd_last <= {VDL_ADDR_W{1'b0}};
+      cmd_last_page <= {VDL_ADDR_W{1'b0}};
     end else begin
       cmd_done <= 1'b0;
       case (cmd_state)
@@ -518,6 +522,14 @@ module vdl_mpt (
         CMD_DRAIN: if (sweep_done && pipeline_empty) cmd_state <= CMD_SUM;
         CMD_SUM: begin
           cmd_sum   <= {1'b0, cmd_va} + {1'b0, cmd_len};
+          cmd_state <= CMD_LAST;
+        end
+        CMD_LAST: begin
+          cmd_last  <= cmd_sum[VDL_ADDR_W-1:0] - 1'b1;
+          cmd_state <= CMD_SHIFT;
+        end
+        CMD_SHIFT: begin
+          cmd_last_page <= cmd_mode[VDL_REGION_PAGE_2M] ? cmd_last >> 21 : cmd_last >> 12;
           cmd_state <= CMD_PAGES;
         end
         CMD_PAGES: begin

@@ -4,7 +4,7 @@ module vdl_mpt_sva (
     input logic        clk,
     input logic        rst_n,
     input logic        host_mpt_wr_valid,
-    input logic [ 2:0] cmd_state,
+    input logic [ 3:0] cmd_state,
     input logic        mpt_dma_pgl_valid,
     input logic        dma_mpt_pgl_ready,
     input logic [63:0] mpt_dma_pgl_addr,
@@ -45,7 +45,7 @@ module vdl_mpt_sva (
 
   // Region commands come one at a time
   a_one_command :
-  assert property (@(posedge clk) disable iff (!rst_n) host_mpt_wr_valid |-> cmd_state == 3'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) host_mpt_wr_valid |-> cmd_state == 4'd0);
 
   // Page-list reads
   a_pgl_held :
