@@ -160,10 +160,12 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - A region is rewritten to new pages while its old translation is cached, so
        a later WRITE lands in memory that software has freed.
      - high
-     - WRITE_REGION completes only after the region's cached lines are discarded
-       and its page-list reads have finished. Packets checked before the command
-       may still use the old entry, which the specification states.
-     - ``vdl_mpt`` unit test (rewrite with misses pending)
+     - WRITE_REGION discards the region's cached lines after its page-list reads
+       finish, and completes only when every received packet checked against the
+       old entry is placed and its writes are complete. Packets prepared for
+       sending are not tracked yet, which the specification states.
+     - ``vdl_mpt`` unit tests ``rewrite`` (misses pending) and ``rewrite_in_use``
+       (slots held, late frees, traffic during the wait)
    * - R-2
      - A delayed READ request whose range straddles EPSN is taken as a duplicate,
        executed without moving EPSN, and the QP never recovers.
@@ -176,9 +178,10 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - With 256 active QPs every packet misses the 64-entry translation cache and
        eight outstanding misses carry only 28 % of line rate.
      - high
-     - Per-QP current and next page translations in RAM behind the cache. Not
-       built yet, listed as a known issue.
-     - Target 2 run, *planned*
+     - Two page-list lines per QP and direction in RAM beside the cache, the
+       next line prefetched for the QP, all dropped by a region rewrite.
+     - ``vdl_mpt`` unit tests ``lines_256`` (warm miss rate printed) and
+       ``prefetch_lines``. The target 2 run is *planned*.
    * - R-4
      - Class reservations ignored the two pool banks, so a lossy class can take
        every even block and another class's reserved packet is dropped.

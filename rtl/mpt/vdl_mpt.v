@@ -1,9 +1,11 @@
 // Memory protection and translation for the transmit and receive paths.
 // One request a cycle from either port reads its region, is checked for key, PD, rights and
 // bounds, and is translated to at most two physical segments. Page-list regions look up a
-// 64-line cache, and a miss waits in vdl_mpt_miss without holding up later requests, so
-// responses can leave out of request order. A region command first drains every request and
-// fetch, then writes the entry and drops the region's cached lines.
+// 64-line cache and the requesting QP's own pair of lines, and a request that misses both
+// waits in vdl_mpt_miss without holding up later requests, so responses can leave out of
+// request order. A region command first drains every request and fetch, then writes the
+// entry and drops the region's cached lines and every QP's lines. It completes once every
+// vdl_rxo slot answered before the write has been freed and its placement writes are done.
 module vdl_mpt (
     clk,
     rst_n,
@@ -11,6 +13,8 @@ module vdl_mpt (
     host_mpt_wr_arg,
     mpt_host_wr_done,
     mpt_host_wr_status,
+    mpt_host_hit_count,
+    mpt_host_miss_count,
     mpt_dma_pgl_valid,
     mpt_dma_pgl_addr,
     mpt_dma_pgl_len,
@@ -31,6 +35,7 @@ module vdl_mpt (
     sq_mpt_req_len,
     sq_mpt_req_access,
     sq_mpt_req_tag,
+    sq_mpt_req_qpn,
     mpt_sq_req_ready,
     mpt_sq_rsp_valid,
     mpt_sq_rsp_tag,
@@ -46,6 +51,7 @@ module vdl_mpt (
     rxo_mpt_req_len,
     rxo_mpt_req_access,
     rxo_mpt_req_tag,
+    rxo_mpt_req_qpn,
     mpt_rxo_req_ready,
     mpt_rxo_rsp_valid,
     mpt_rxo_rsp_tag,
@@ -53,7 +59,11 @@ module vdl_mpt (
     mpt_rxo_rsp_status,
     mpt_rxo_rsp_pa0,
     mpt_rxo_rsp_len0,
-    mpt_rxo_rsp_pa1
+    mpt_rxo_rsp_pa1,
+    rxo_mpt_free_valid,
+    rxo_mpt_free_tag,
+    rxo_mpt_fence,
+    dma_wr_done_seq
 );
 
   // Shared definitions, of which each module uses a few
@@ -73,6 +83,10 @@ module vdl_mpt (
   input wire [VDL_WR_NUM_ARG*VDL_AXIL_DATA_W-1:0] host_mpt_wr_arg;
   output wire mpt_host_wr_done;
   output wire [VDL_CST_W-1:0] mpt_host_wr_status;
+
+  // Page-list translation counts
+  output reg [VDL_AXIL_DATA_W-1:0] mpt_host_hit_count;
+  output reg [VDL_AXIL_DATA_W-1:0] mpt_host_miss_count;
 
   // Page-list reads
   output wire mpt_dma_pgl_valid;
@@ -97,6 +111,7 @@ module vdl_mpt (
   input wire [VDL_DMA_LEN_W-1:0] sq_mpt_req_len;
   input wire [VDL_ACCESS_W-1:0] sq_mpt_req_access;
   input wire [VDL_TAG_W-1:0] sq_mpt_req_tag;
+  input wire [VDL_QPN_W-1:0] sq_mpt_req_qpn;
   output wire mpt_sq_req_ready;
   output wire mpt_sq_rsp_valid;
   output wire [VDL_TAG_W-1:0] mpt_sq_rsp_tag;
@@ -114,6 +129,7 @@ module vdl_mpt (
   input wire [VDL_DMA_LEN_W-1:0] rxo_mpt_req_len;
   input wire [VDL_ACCESS_W-1:0] rxo_mpt_req_access;
   input wire [VDL_TAG_W-1:0] rxo_mpt_req_tag;
+  input wire [VDL_QPN_W-1:0] rxo_mpt_req_qpn;
   output wire mpt_rxo_req_ready;
   output wire mpt_rxo_rsp_valid;
   output wire [VDL_TAG_W-1:0] mpt_rxo_rsp_tag;
@@ -122,6 +138,15 @@ module vdl_mpt (
   output wire [VDL_ADDR_W-1:0] mpt_rxo_rsp_pa0;
   output wire [VDL_DMA_LEN_W-1:0] mpt_rxo_rsp_len0;
   output wire [VDL_ADDR_W-1:0] mpt_rxo_rsp_pa1;
+
+  // Translations held by rxo slots, and the placement writes behind them
+  input wire rxo_mpt_free_valid;
+  // vdl_rxo tags are slot numbers below 16.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [VDL_TAG_W-1:0] rxo_mpt_free_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [VDL_WSEQ_W-1:0] rxo_mpt_fence;
+  input wire [VDL_WSEQ_W-1:0] dma_wr_done_seq;
 
   // Region entry
   localparam RG_KEY_LSB = 0;
@@ -143,6 +168,9 @@ module vdl_mpt (
   localparam PAGE_SIZE_W = 22;
   localparam WORD_W = 3;
   localparam WAY_W = 6;
+  localparam OWNER_W = VDL_QPN_W + 1;
+  localparam NUM_RXO_TAG = 16;
+  localparam RXO_TAG_W = 4;
   localparam NUM_PORT = 2;
   localparam PORT_SQ = 1'b0;
   localparam PORT_RXO = 1'b1;
@@ -157,15 +185,20 @@ module vdl_mpt (
   localparam RQ_VA_LSB = RQ_PD_LSB + VDL_PD_W;
   localparam RQ_LEN_LSB = RQ_VA_LSB + VDL_ADDR_W;
   localparam RQ_ACCESS_LSB = RQ_LEN_LSB + VDL_DMA_LEN_W;
-  localparam RQ_W = RQ_ACCESS_LSB + VDL_ACCESS_W;
+  localparam RQ_QPN_LSB = RQ_ACCESS_LSB + VDL_ACCESS_W;
+  localparam RQ_W = RQ_QPN_LSB + VDL_QPN_W;
 
   // Command states
-  localparam CMD_W = 3;
-  localparam CMD_IDLE = 3'd0;
-  localparam CMD_DRAIN = 3'd1;
-  localparam CMD_SUM = 3'd2;
-  localparam CMD_PAGES = 3'd3;
-  localparam CMD_WRITE = 3'd4;
+  localparam CMD_W = 4;
+  localparam CMD_IDLE = 4'd0;
+  localparam CMD_DRAIN = 4'd1;
+  localparam CMD_SUM = 4'd2;
+  localparam CMD_LAST = 4'd3;
+  localparam CMD_SHIFT = 4'd4;
+  localparam CMD_PAGES = 4'd5;
+  localparam CMD_WRITE = 4'd6;
+  localparam CMD_SLOTS = 4'd7;
+  localparam CMD_FENCE = 4'd8;
 
   // Init sweep
   reg sweep_done;
@@ -182,6 +215,16 @@ module vdl_mpt (
   /* verilator lint_on UNUSEDSIGNAL */
   reg cmd_done;
   reg [VDL_CST_W-1:0] cmd_status;
+  reg [VDL_WSEQ_W-1:0] cmd_fence;
+  wire [VDL_WSEQ_W-1:0] fence_gap;
+  wire fence_passed;
+
+  // Region epoch, and the epoch each rxo slot was answered in
+  reg epoch;
+  reg [NUM_RXO_TAG-1:0] slot_held;
+  reg [NUM_RXO_TAG-1:0] slot_epoch;
+  wire [NUM_RXO_TAG-1:0] epoch_vec;
+  wire old_held;
   wire [VDL_REGION_W-1:0] cmd_index;
   wire [VDL_KEY_W-1:0] cmd_key;
   wire [VDL_ADDR_W-1:0] cmd_va;
@@ -189,8 +232,8 @@ module vdl_mpt (
   wire [VDL_ADDR_W-1:0] cmd_phys;
   wire [VDL_AXIL_DATA_W-1:0] cmd_mode;
   wire [VDL_AXIL_DATA_W-1:0] cmd_index_word;
-  wire [VDL_ADDR_W-1:0] cmd_last;
-  wire [VDL_ADDR_W-1:0] cmd_last_page;
+  reg [VDL_ADDR_W-1:0] cmd_last;
+  reg [VDL_ADDR_W-1:0] cmd_last_page;
   wire [VDL_ADDR_W-1:0] cmd_first_page;
   wire cmd_bad;
   wire cmd_write;
@@ -301,9 +344,14 @@ module vdl_mpt (
   reg zero_s4;
   wire hit_a_s4;
   wire [WAY_W-1:0] way_a_s4;
-  wire untouched_a_s4;
   wire hit_b_s4;
   wire [WAY_W-1:0] way_b_s4;
+  wire line_hit_a_s4;
+  wire line_hit_b_s4;
+  wire [VDL_ADDR_W-1:0] line_page_a_s4;
+  wire [VDL_ADDR_W-1:0] line_page_b_s4;
+  wire any_hit_a_s4;
+  wire any_hit_b_s4;
   wire pend_a_s4;
   wire pend_b_s4;
   wire free_wait_s4;
@@ -324,9 +372,9 @@ module vdl_mpt (
   wire prefetch_s4;
   wire alloc_fetch_a_s4;
   wire alloc_fetch_b_s4;
-  wire touch_s4;
   wire read_s4;
   wire respond_s4;
+  wire hit_event_s4;
 
   // Stage 5
   reg v_s5;
@@ -344,6 +392,12 @@ module vdl_mpt (
   reg bank_write_s5;
   reg bank_write_a_s5;
   reg bank_write_b_s5;
+  reg use_line_a_s5;
+  reg use_line_b_s5;
+  reg [VDL_ADDR_W-1:0] line_page_a_s5;
+  reg [VDL_ADDR_W-1:0] line_page_b_s5;
+  wire [VDL_ADDR_W-1:0] cache_page_a_s5;
+  wire [VDL_ADDR_W-1:0] cache_page_b_s5;
   wire [VDL_ADDR_W-1:0] page_a_s5;
   wire [VDL_ADDR_W-1:0] page_b_s5;
   wire [VDL_ST_W-1:0] status_s5;
@@ -353,6 +407,7 @@ module vdl_mpt (
   // Misses
   wire miss_ret_valid;
   wire [TAG_W-1:0] miss_ret_tag;
+  wire [OWNER_W-1:0] miss_ret_owner;
   wire fill_valid;
   wire [VDL_DATA_W-1:0] fill_data;
   wire miss_idle;
@@ -397,8 +452,8 @@ module vdl_mpt (
   assign cmd_mode = cmd_arg[VDL_WR_ARG_MODE*VDL_AXIL_DATA_W+:VDL_AXIL_DATA_W];
 
   // Page count of a page-list region
-  assign cmd_last = cmd_sum[VDL_ADDR_W-1:0] - 1'b1;
-  assign cmd_last_page = cmd_mode[VDL_REGION_PAGE_2M] ? cmd_last >> 21 : cmd_last >> 12;
+  // The end address, its last byte, the last page and the page count are registered in turn,
+  // so each 64-bit carry chain has a cycle to itself.
   assign cmd_first_page = cmd_mode[VDL_REGION_PAGE_2M] ? cmd_va >> 21 : cmd_va >> 12;
 
   // A valid region must name its own slot, must not wrap the address space, and a page list
@@ -425,6 +480,30 @@ module vdl_mpt (
   assign cmd_write = cmd_state == CMD_WRITE && !cmd_bad;
   assign inval_valid = cmd_write;
 
+  // Old translations still in use
+  // A rewrite flips the epoch. vdl_rxo frees a slot only after its placement writes were
+  // accepted, so once no slot of the old epoch is held, the newest placement write then is
+  // the last one that can use the old entry.
+  assign epoch_vec = {NUM_RXO_TAG{epoch}};
+  assign old_held = |(slot_held & (slot_epoch ^ epoch_vec));
+  assign fence_gap = dma_wr_done_seq - cmd_fence - 1'b1;
+  assign fence_passed = !fence_gap[VDL_WSEQ_W-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch <= 1'b0;
+      slot_held <= {NUM_RXO_TAG{1'b0}};
+      slot_epoch <= {NUM_RXO_TAG{1'b0}};
+    end else begin
+      if (cmd_write) epoch <= !epoch;
+      if (rxo_mpt_free_valid) slot_held[rxo_mpt_free_tag[RXO_TAG_W-1:0]] <= 1'b0;
+      if (mpt_rxo_rsp_valid) begin
+        slot_held[mpt_rxo_rsp_tag[RXO_TAG_W-1:0]]  <= 1'b1;
+        slot_epoch[mpt_rxo_rsp_tag[RXO_TAG_W-1:0]] <= epoch;
+      end
+    end
+  end
+
   // Command sequence
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -433,6 +512,9 @@ module vdl_mpt (
       cmd_pages  <= {VDL_ADDR_W{1'b0}};
       cmd_done   <= 1'b0;
       cmd_status <= VDL_CST_OK;
+      cmd_fence  <= {VDL_WSEQ_W{1'b0}};
+      cmd_last <= {VDL_ADDR_W{1'b0}};
+      cmd_last_page <= {VDL_ADDR_W{1'b0}};
     end else begin
       cmd_done <= 1'b0;
       case (cmd_state)
@@ -440,16 +522,41 @@ module vdl_mpt (
         CMD_DRAIN: if (sweep_done && pipeline_empty) cmd_state <= CMD_SUM;
         CMD_SUM: begin
           cmd_sum   <= {1'b0, cmd_va} + {1'b0, cmd_len};
+          cmd_state <= CMD_LAST;
+        end
+        CMD_LAST: begin
+          cmd_last  <= cmd_sum[VDL_ADDR_W-1:0] - 1'b1;
+          cmd_state <= CMD_SHIFT;
+        end
+        CMD_SHIFT: begin
+          cmd_last_page <= cmd_mode[VDL_REGION_PAGE_2M] ? cmd_last >> 21 : cmd_last >> 12;
           cmd_state <= CMD_PAGES;
         end
         CMD_PAGES: begin
           cmd_pages <= cmd_len == 0 ? {VDL_ADDR_W{1'b0}} : cmd_last_page - cmd_first_page;
           cmd_state <= CMD_WRITE;
         end
+        CMD_WRITE: begin
+          if (cmd_bad) begin
+            cmd_done   <= 1'b1;
+            cmd_status <= VDL_CST_BAD_ARG;
+            cmd_state  <= CMD_IDLE;
+          end else begin
+            cmd_state <= CMD_SLOTS;
+          end
+        end
+        CMD_SLOTS: begin
+          if (!old_held) begin
+            cmd_fence <= rxo_mpt_fence;
+            cmd_state <= CMD_FENCE;
+          end
+        end
         default: begin
-          cmd_done   <= 1'b1;
-          cmd_status <= cmd_bad ? VDL_CST_BAD_ARG : VDL_CST_OK;
-          cmd_state  <= CMD_IDLE;
+          if (fence_passed) begin
+            cmd_done   <= 1'b1;
+            cmd_status <= VDL_CST_OK;
+            cmd_state  <= CMD_IDLE;
+          end
         end
       endcase
     end
@@ -484,7 +591,8 @@ module vdl_mpt (
   // Stage 0: pick a request
   // A port with a finished miss waiting for its response slot takes no new request, so the
   // bubble reaches stage 5 within five cycles and the miss response goes out.
-  assign accept_open = sweep_done && cmd_state == CMD_IDLE && !replay_valid;
+  assign accept_open = sweep_done && !replay_valid &&
+      (cmd_state == CMD_IDLE || cmd_state == CMD_SLOTS || cmd_state == CMD_FENCE);
   assign done_block = miss_rsp_valid;
   assign eligible_sq = sq_mpt_req_valid && accept_open && !done_block[PORT_SQ];
   assign eligible_rxo = rxo_mpt_req_valid && accept_open && !done_block[PORT_RXO];
@@ -496,10 +604,10 @@ module vdl_mpt (
   assign mpt_rxo_req_ready = grant_rxo;
 
   assign req_s0 = replay_valid ? replay_req : grant_sq ?
-      {sq_mpt_req_access, sq_mpt_req_len, sq_mpt_req_va, sq_mpt_req_pd, sq_mpt_req_key,
-       sq_mpt_req_tag, PORT_SQ} :
-      {rxo_mpt_req_access, rxo_mpt_req_len, rxo_mpt_req_va, rxo_mpt_req_pd, rxo_mpt_req_key,
-       rxo_mpt_req_tag, PORT_RXO};
+      {sq_mpt_req_qpn, sq_mpt_req_access, sq_mpt_req_len, sq_mpt_req_va, sq_mpt_req_pd,
+       sq_mpt_req_key, sq_mpt_req_tag, PORT_SQ} :
+      {rxo_mpt_req_qpn, rxo_mpt_req_access, rxo_mpt_req_len, rxo_mpt_req_va, rxo_mpt_req_pd,
+       rxo_mpt_req_key, rxo_mpt_req_tag, PORT_RXO};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) last_grant <= PORT_SQ;
@@ -627,8 +735,10 @@ module vdl_mpt (
   // for a broadcast that has already gone, so it goes round again instead.
   assign page_list_s4 = v_s4 && ok_s4 && !contig_s4 && !zero_s4;
   assign need_b_s4 = cross_s4 && word_s4 == 3'd7;
-  assign miss_a_s4 = !hit_a_s4;
-  assign miss_b_s4 = need_b_s4 && !hit_b_s4;
+  assign any_hit_a_s4 = hit_a_s4 || line_hit_a_s4;
+  assign any_hit_b_s4 = hit_b_s4 || line_hit_b_s4;
+  assign miss_a_s4 = !any_hit_a_s4;
+  assign miss_b_s4 = need_b_s4 && !any_hit_b_s4;
   assign demand_s4 = miss_a_s4 || miss_b_s4;
   assign race_s4 = race_early_s4 ||
       (miss_ret_valid && (miss_ret_tag == tag_a_s4 || miss_ret_tag == tag_b_s4));
@@ -640,16 +750,28 @@ module vdl_mpt (
   assign replay_s4 = page_list_s4 && demand_s4 && (race_s4 || !free_wait_s4 || !room_s4);
   assign alloc_wait_s4 = page_list_s4 && demand_s4 && !replay_s4;
 
-  // Next-line prefetch when the request enters a line, keeping one fetch free for demand
-  assign prefetch_s4 = page_list_s4 && !replay_s4 && !race_s4 && (miss_a_s4 || untouched_a_s4) &&
+  // Next-line prefetch for the QP's other line, keeping one fetch free for demand
+  assign prefetch_s4 = page_list_s4 && !replay_s4 && !race_s4 && !line_hit_b_s4 &&
       !hit_b_s4 && !pend_b_s4 && !miss_b_s4 && next_in_region_s4 &&
       (new_a_s4 ? free_fetch_three_s4 : free_fetch_two_s4);
 
   assign alloc_fetch_a_s4 = alloc_wait_s4 && new_a_s4;
   assign alloc_fetch_b_s4 = (alloc_wait_s4 && new_b_s4) || prefetch_s4;
-  assign touch_s4 = page_list_s4 && hit_a_s4 && !replay_s4;
   assign read_s4 = page_list_s4 && !replay_s4 && (hit_a_s4 || (need_b_s4 && hit_b_s4));
   assign respond_s4 = v_s4 && !replay_s4 && !alloc_wait_s4;
+
+  // Hit and miss counts
+  assign hit_event_s4 = page_list_s4 && !replay_s4 && !demand_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mpt_host_hit_count  <= {VDL_AXIL_DATA_W{1'b0}};
+      mpt_host_miss_count <= {VDL_AXIL_DATA_W{1'b0}};
+    end else begin
+      if (hit_event_s4) mpt_host_hit_count <= mpt_host_hit_count + 1'b1;
+      if (alloc_wait_s4) mpt_host_miss_count <= mpt_host_miss_count + 1'b1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -664,8 +786,14 @@ module vdl_mpt (
   always @(posedge clk) begin
     if (replay_s4) replay_req <= req_s4;
     if (alloc_wait_s4) begin
-      bank_write_a_s5 <= hit_a_s4;
-      bank_write_b_s5 <= cross_s4 && (need_b_s4 ? hit_b_s4 : hit_a_s4);
+      bank_write_a_s5 <= any_hit_a_s4;
+      bank_write_b_s5 <= cross_s4 && (need_b_s4 ? any_hit_b_s4 : any_hit_a_s4);
+    end
+    if (alloc_wait_s4 || respond_s4) begin
+      use_line_a_s5  <= line_hit_a_s4;
+      use_line_b_s5  <= need_b_s4 ? line_hit_b_s4 : line_hit_a_s4;
+      line_page_a_s5 <= line_page_a_s4;
+      line_page_b_s5 <= line_page_b_s4;
     end
     if (respond_s4) begin
       port_s5 <= req_s4[RQ_PORT];
@@ -689,21 +817,41 @@ module vdl_mpt (
       .lookup_tag_b  (tag_b_s3),
       .hit_a_s4      (hit_a_s4),
       .way_a_s4      (way_a_s4),
-      .untouched_a_s4(untouched_a_s4),
       .hit_b_s4      (hit_b_s4),
       .way_b_s4      (way_b_s4),
-      .touch_valid_s4(touch_s4),
       .read_valid_s4 (read_s4),
       .read_word_a_s4(word_s4),
       .read_way_b_s4 (need_b_s4 ? way_b_s4 : way_a_s4),
-      .page_a_s5     (page_a_s5),
-      .page_b_s5     (page_b_s5),
+      .page_a_s5     (cache_page_a_s5),
+      .page_b_s5     (cache_page_b_s5),
       .fill_valid    (fill_valid),
       .fill_tag      (miss_ret_tag),
       .fill_data     (fill_data),
       .inval_valid   (inval_valid),
       .inval_region  (cmd_index)
   );
+
+  vdl_mpt_lines u_lines (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lookup_valid_s2(v_s2),
+      .lookup_owner_s2({req_s2[RQ_PORT], req_s2[RQ_QPN_LSB+:VDL_QPN_W]}),
+      .lookup_tag_s3  (tag_a_s3),
+      .lookup_word_s3 (word_s3),
+      .lookup_valid_s3(v_s3),
+      .hit_a_s4       (line_hit_a_s4),
+      .hit_b_s4       (line_hit_b_s4),
+      .page_a_s4      (line_page_a_s4),
+      .page_b_s4      (line_page_b_s4),
+      .fill_valid     (fill_valid),
+      .fill_owner     (miss_ret_owner),
+      .fill_tag       (miss_ret_tag),
+      .fill_data      (fill_data),
+      .inval_valid    (inval_valid)
+  );
+
+  assign page_a_s5 = use_line_a_s5 ? line_page_a_s5 : cache_page_a_s5;
+  assign page_b_s5 = use_line_b_s5 ? line_page_b_s5 : cache_page_b_s5;
 
   vdl_mpt_miss u_miss (
       .clk                (clk),
@@ -733,6 +881,7 @@ module vdl_mpt (
       .alloc_fetch_b_s4   (alloc_fetch_b_s4),
       .alloc_addr_a_s4    (line_addr_a_s4),
       .alloc_addr_b_s4    (line_addr_b_s4),
+      .alloc_owner_s4     ({req_s4[RQ_PORT], req_s4[RQ_QPN_LSB+:VDL_QPN_W]}),
       .bank_write_s5      (bank_write_s5),
       .bank_write_a_s5    (bank_write_a_s5),
       .bank_write_b_s5    (bank_write_b_s5),
@@ -740,6 +889,7 @@ module vdl_mpt (
       .bank_page_b_s5     (page_b_s5),
       .ret_valid          (miss_ret_valid),
       .ret_tag            (miss_ret_tag),
+      .ret_owner          (miss_ret_owner),
       .fill_valid         (fill_valid),
       .fill_data          (fill_data),
       .idle               (miss_idle),
@@ -752,6 +902,7 @@ module vdl_mpt (
       .rsp_pa1            (miss_rsp_pa1),
       .pgl_valid          (mpt_dma_pgl_valid),
       .pgl_addr           (mpt_dma_pgl_addr),
+      .pgl_qpn            (mpt_dma_pgl_qpn),
       .pgl_tag            (mpt_dma_pgl_tag),
       .pgl_ready          (dma_mpt_pgl_ready),
       .pgl_rd_valid       (dma_mpt_pgl_rd_valid),
@@ -763,9 +914,6 @@ module vdl_mpt (
   // Page-list lines are 64-byte aligned, so every read is one beat.
   assign mpt_dma_pgl_len = LINE_BYTES;
   assign mpt_dma_pgl_rd_ready = 1'b1;
-
-  // The request ports carry no QPN, so page-list reads are owned by no QP.
-  assign mpt_dma_pgl_qpn = {VDL_QPN_W{1'b0}};
 
   // Stage 5: responses
   assign status_s5 = ok_s5 ? VDL_ST_OK : remote_s5 ? VDL_ST_REMOTE_ACCESS : VDL_ST_LOCAL_PROTECTION;

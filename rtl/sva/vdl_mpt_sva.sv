@@ -4,7 +4,7 @@ module vdl_mpt_sva (
     input logic        clk,
     input logic        rst_n,
     input logic        host_mpt_wr_valid,
-    input logic [ 2:0] cmd_state,
+    input logic [ 3:0] cmd_state,
     input logic        mpt_dma_pgl_valid,
     input logic        dma_mpt_pgl_ready,
     input logic [63:0] mpt_dma_pgl_addr,
@@ -45,7 +45,7 @@ module vdl_mpt_sva (
 
   // Region commands come one at a time
   a_one_command :
-  assert property (@(posedge clk) disable iff (!rst_n) host_mpt_wr_valid |-> cmd_state == 3'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) host_mpt_wr_valid |-> cmd_state == 4'd0);
 
   // Page-list reads
   a_pgl_held :
@@ -134,3 +134,71 @@ module vdl_mpt_miss_sva (
 endmodule
 
 bind vdl_mpt_miss vdl_mpt_miss_sva u_vdl_mpt_miss_sva (.*);
+
+// Per-QP lines agree with the cache
+module vdl_mpt_lines_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        page_list_s4,
+    input logic        replay_s4,
+    input logic        hit_a_s4,
+    input logic        line_hit_a_s4,
+    input logic [63:0] cache_page_a_s5,
+    input logic [63:0] line_page_a_s5,
+    input logic        fill_valid,
+    input logic        inval_valid
+);
+
+  // A page held both in the cache and in a QP's line was read from the same page list
+  a_line_matches_cache :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      page_list_s4 && !replay_s4 && hit_a_s4 && line_hit_a_s4 |=>
+      cache_page_a_s5 == line_page_a_s5);
+
+  // A rewrite waits for every fetch, so no line arrives while lines are dropped
+  a_no_fill_on_inval :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fill_valid && inval_valid));
+
+  c_line_hit :
+  cover property (@(posedge clk) page_list_s4 && !replay_s4 && !hit_a_s4 && line_hit_a_s4);
+
+endmodule
+
+bind vdl_mpt vdl_mpt_lines_sva u_vdl_mpt_lines_sva (.*);
+
+// Region rewrites and the rxo slots
+module vdl_mpt_rewrite_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       mpt_rxo_rsp_valid,
+    input logic [7:0] mpt_rxo_rsp_tag,
+    input logic       rxo_mpt_free_valid,
+    input logic [7:0] rxo_mpt_free_tag,
+    input logic       old_held,
+    input logic       fence_passed,
+    input logic       mpt_host_wr_done,
+    input logic [3:0] mpt_host_wr_status
+);
+
+  // The slot table covers every tag vdl_rxo uses
+  a_rxo_tag_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mpt_rxo_rsp_valid |-> mpt_rxo_rsp_tag < 8'd16);
+
+  a_rxo_free_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxo_mpt_free_valid |-> rxo_mpt_free_tag < 8'd16);
+
+  // A rewrite completes only with no old translation held and its fence passed
+  a_rewrite_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mpt_host_wr_done && mpt_host_wr_status == 4'd0 |-> !old_held && $past(
+      fence_passed
+  ));
+
+  c_rewrite_waits :
+  cover property (@(posedge clk) old_held);
+
+endmodule
+
+bind vdl_mpt vdl_mpt_rewrite_sva u_vdl_mpt_rewrite_sva (.*);

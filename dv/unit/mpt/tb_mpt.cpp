@@ -58,6 +58,7 @@ struct Request {
   uint32_t key, pd, access, len;
   uint64_t va;
   int tag;
+  int qpn;
 };
 
 struct Expect {
@@ -71,6 +72,8 @@ struct Expect {
 struct Stream {
   int region;
   uint64_t va;
+  int qpn;
+  int port;  // -1 for either port
 };
 
 struct Bench {
@@ -94,6 +97,8 @@ struct Bench {
     long answered = 0;
   } port[2];
   std::vector<Stream> streams;
+  std::map<int, int> region_owner;  // region index to the one QPN that uses it
+  long owner_checked = 0;
   double p_request = 0.8;
   double p_stream = 0.0;
   uint32_t stream_len = 0;
@@ -107,6 +112,21 @@ struct Bench {
   int max_outstanding = 0;
   long fast = 0;
   std::map<int, long> by_status;  // 0 one segment, 100 two segments, else the failure status
+
+  // vdl_rxo slots: tags below 16, held from the answer until the slot is freed after its
+  // placement write was accepted
+  struct Slot { bool held = false; bool old = false; uint64_t free_at = 0; };
+  Slot slots[16];
+  std::set<int> rxo_old_requests;  // tags accepted before the newest rewrite, not yet answered
+  int hold_lo = 5, hold_hi = 200;
+  double p_straggler = 0.0;
+  int straggler_hold = 4000;
+  double p_write_done = 0.3;
+  uint32_t last_seq = 0xFFFF, done_seq = 0, old_write = 0;
+  bool old_write_valid = false;
+  bool requests_in_command = false;
+  long rewrites_checked = 0;
+  uint64_t longest_rewrite = 0;
 
   // Commands
   bool cmd_busy = false;
@@ -131,6 +151,10 @@ struct Bench {
     dut->dma_mpt_pgl_rd_valid = 0;
     dut->sq_mpt_req_valid = 0;
     dut->rxo_mpt_req_valid = 0;
+    dut->rxo_mpt_free_valid = 0;
+    dut->rxo_mpt_free_tag = 0;
+    dut->rxo_mpt_fence = 0xFFFF;
+    dut->dma_wr_done_seq = 0;
   }
 
   // Reset, with a request offered from the first cycle after it to check the sweep holds it
@@ -151,6 +175,11 @@ struct Bench {
     dut->eval();
     reads.clear();
     for (auto& p : port) p = Port();
+    for (auto& sl : slots) sl = Slot();
+    rxo_old_requests.clear();
+    last_seq = 0xFFFF;
+    done_seq = 0;
+    old_write_valid = false;
     cmd_busy = false;
     for (int i = 0; i < 4096; i++) regions[i] = Region();
     // A region command in the first cycle after reset waits for the sweep and then completes
@@ -276,16 +305,22 @@ struct Bench {
   }
 
   void wait_command() {
-    for (int i = 0; i < 6000 && cmd_busy; i++) step();
+    for (int i = 0; i < 6000 + straggler_hold && cmd_busy; i++) step();
     cmd_busy = false;
   }
 
   // A request of the configured mix
-  Request make_request() {
+  Request make_request(int p) {
     Request q{};
-    if (!streams.empty() && chance(p_stream)) {
-      Stream& s = streams[(size_t)pick(0, streams.size() - 1)];
+    q.qpn = (int)pick(0, 7);
+    std::vector<size_t> mine;
+    if (!streams.empty() && chance(p_stream))
+      for (size_t i = 0; i < streams.size(); i++)
+        if (streams[i].port < 0 || streams[i].port == p) mine.push_back(i);
+    if (!mine.empty()) {
+      Stream& s = streams[mine[(size_t)pick(0, mine.size() - 1)]];
       const Region& r = regions[s.region];
+      q.qpn = s.qpn;
       q.key = r.key;
       q.pd = r.pd;
       q.access = r.rights & (uint32_t)pick(1, 15);
@@ -297,6 +332,7 @@ struct Bench {
     }
     int index = used.empty() ? 1 : used[(size_t)pick(0, used.size() - 1)];
     const Region& r = regions[index];
+    if (region_owner.count(index)) q.qpn = region_owner[index];
     q.key = r.key;
     q.pd = r.pd;
     q.access = r.rights & (uint32_t)pick(0, 15);
@@ -322,13 +358,14 @@ struct Bench {
     // Request ports
     for (int p = 0; p < 2; p++) {
       Port& pt = port[p];
-      if (!pt.pending && chance(p_request) && !cmd_busy) {
-        pt.req = make_request();
-        for (int n = 0; n < 256 && pt.outstanding.count(pt.next_tag); n++)
-          pt.next_tag = (pt.next_tag + 1) & 0xFF;
-        if (!pt.outstanding.count(pt.next_tag)) {
+      if (!pt.pending && chance(p_request) && (!cmd_busy || requests_in_command)) {
+        pt.req = make_request(p);
+        int mask = p == 1 ? 15 : 0xFF;
+        auto busy = [&](int t) { return pt.outstanding.count(t) || (p == 1 && slots[t].held); };
+        for (int n = 0; n < 256 && busy(pt.next_tag); n++) pt.next_tag = (pt.next_tag + 1) & mask;
+        if (!busy(pt.next_tag)) {
           pt.req.tag = pt.next_tag;
-          pt.next_tag = (pt.next_tag + 1) & 0xFF;
+          pt.next_tag = (pt.next_tag + 1) & mask;
           pt.pending = true;
         }
       }
@@ -340,6 +377,7 @@ struct Bench {
     dut->sq_mpt_req_len = port[0].req.len;
     dut->sq_mpt_req_access = port[0].req.access;
     dut->sq_mpt_req_tag = port[0].req.tag;
+    dut->sq_mpt_req_qpn = port[0].req.qpn;
     dut->rxo_mpt_req_valid = port[1].pending;
     dut->rxo_mpt_req_key = port[1].req.key;
     dut->rxo_mpt_req_pd = port[1].req.pd;
@@ -347,6 +385,27 @@ struct Bench {
     dut->rxo_mpt_req_len = port[1].req.len;
     dut->rxo_mpt_req_access = port[1].req.access;
     dut->rxo_mpt_req_tag = port[1].req.tag;
+    dut->rxo_mpt_req_qpn = port[1].req.qpn;
+
+    // Slot frees, each after its placement write, and write completions
+    dut->rxo_mpt_free_valid = 0;
+    for (int t = 0; t < 16; t++) {
+      Slot& sl = slots[t];
+      if (!sl.held || sl.free_at > cycle) continue;
+      last_seq = (last_seq + 1) & 0xFFFF;
+      if (sl.old) {
+        old_write = last_seq;
+        old_write_valid = true;
+      }
+      sl = Slot();
+      dut->rxo_mpt_free_valid = 1;
+      dut->rxo_mpt_free_tag = t;
+      break;
+    }
+    if (done_seq != ((last_seq + 1) & 0xFFFF) && chance(p_write_done))
+      done_seq = (done_seq + 1) & 0xFFFF;
+    dut->rxo_mpt_fence = last_seq;
+    dut->dma_wr_done_seq = done_seq;
 
     // Page-list data, any due read in any order
     dut->dma_mpt_pgl_ready = chance(p_dma_ready);
@@ -390,6 +449,18 @@ struct Bench {
       CHECK(dut->mpt_dma_pgl_len == 64 && (addr & 63) == 0, "page-list read %llx len %u",
             (unsigned long long)addr, dut->mpt_dma_pgl_len);
       for (auto& r : reads) CHECK(r.tag != dut->mpt_dma_pgl_tag, "page-list tag reused");
+      // With one QPN per region, a line read is charged to the QPN that owns its page list
+      for (auto& own : region_owner) {
+        const Region& r = regions[own.first];
+        uint64_t size = r.page_2m ? 1ull << 21 : 1ull << 12;
+        uint64_t entries = (r.base % size + r.len + size - 1) / size + 16;
+        if (!r.contig && addr >= r.phys && addr < r.phys + 8 * entries) {
+          CHECK((int)dut->mpt_dma_pgl_qpn == own.second,
+                "page-list read %llx charged to QPN %d, expected %d", (unsigned long long)addr,
+                (int)dut->mpt_dma_pgl_qpn, own.second);
+          owner_checked++;
+        }
+      }
       reads.push_back({cycle + pick(lat_lo, lat_hi), dut->mpt_dma_pgl_tag, addr});
       line_reads++;
       if ((int)reads.size() > max_outstanding) max_outstanding = (int)reads.size();
@@ -404,14 +475,31 @@ struct Bench {
 
     // Commands: requests taken up to and in the command cycle use the old region
     bool command_now = dut->host_mpt_wr_valid;
-    if (command_now && cmd_expect == CST_OK) regions[cmd_index] = cmd_region;
+    if (command_now && cmd_expect == CST_OK) {
+      regions[cmd_index] = cmd_region;
+      for (auto& sl : slots) sl.old = sl.held;
+      rxo_old_requests.clear();
+      for (auto& o : port[1].outstanding) rxo_old_requests.insert(o.first);
+      old_write_valid = false;
+    }
+    if (dut->mpt_host_wr_done && cmd_expect == CST_OK) {
+      // Every slot answered from the old entry is free and its write is complete
+      for (int t = 0; t < 16; t++)
+        CHECK(!slots[t].old && !rxo_old_requests.count(t),
+              "rewrite done while slot %d holds an old translation", t);
+      CHECK(!old_write_valid || ((done_seq - old_write - 1) & 0xFFFF) < 0x8000,
+            "rewrite done before write %u completed (done %u)", old_write, done_seq);
+      rewrites_checked++;
+      longest_rewrite = std::max(longest_rewrite, cycle - cmd_start);
+    }
     if (dut->mpt_host_wr_done) {
       CHECK(cmd_busy, "region command done without a command");
       CHECK(dut->mpt_host_wr_status == (uint32_t)cmd_expect, "command status %d, expected %d",
             dut->mpt_host_wr_status, cmd_expect);
       cmd_busy = false;
     }
-    CHECK(!cmd_busy || cycle - cmd_start < 5000, "region command never finished");
+    CHECK(!cmd_busy || cycle - cmd_start < 5000 + (uint64_t)straggler_hold,
+          "region command never finished");
     tick();
     if (command_now) dut->host_mpt_wr_valid = 0;
   }
@@ -432,6 +520,13 @@ struct Bench {
             (unsigned long long)pa0, len0, (unsigned long long)pa1, (unsigned long long)e.pa0,
             e.len0, (unsigned long long)e.pa1);
     if (cycle - e.taken <= 8) fast++;
+    if (p == 1) {
+      Slot& sl = slots[tag & 15];
+      sl.held = true;
+      sl.old = rxo_old_requests.count(tag) > 0;
+      rxo_old_requests.erase(tag);
+      sl.free_at = cycle + (chance(p_straggler) ? straggler_hold : pick(hold_lo, hold_hi));
+    }
     pt.outstanding.erase(it);
     pt.answered++;
     by_status[e.ok ? ((e.pa1 ? 100 : 0)) : e.status]++;
@@ -440,9 +535,11 @@ struct Bench {
   void drain() {
     double keep = p_request;
     p_request = 0;
-    for (int i = 0; i < 20000; i++) {
+    for (int i = 0; i < 20000 + straggler_hold; i++) {
+      bool held = false;
+      for (auto& sl : slots) held |= sl.held;
       bool idle = !port[0].pending && !port[1].pending && port[0].outstanding.empty() &&
-                  port[1].outstanding.empty() && reads.empty() && !cmd_busy;
+                  port[1].outstanding.empty() && reads.empty() && !cmd_busy && !held;
       if (idle) break;
       step();
     }
@@ -452,10 +549,15 @@ struct Bench {
             p, port[p].outstanding.size());
   }
 
+  // Page-list requests counted by the block: hits in the cache or a QP's lines, and misses
+  long hits() const { return (long)dut->mpt_host_hit_count; }
+  long misses() const { return (long)dut->mpt_host_miss_count; }
+
   void report() {
     std::printf("  %s: %ld requests, %ld line reads, %d reads outstanding at most, %llu cycles\n",
                 test.c_str(), port[0].accepted + port[1].accepted, line_reads, max_outstanding,
                 (unsigned long long)cycle);
+    std::printf("    page-list translations: %ld hits, %ld misses\n", hits(), misses());
     std::printf("   ");
     for (auto& st : by_status) std::printf(" %s %ld", st.first == 0 ? "one-segment" :
         st.first == 100 ? "two-segment" : st.first == ST_AXI_ERROR ? "axi-error" :
@@ -494,7 +596,7 @@ static int run(const std::string& name) {
       Region r = b.make_region(index, false, i % 4 == 0, pick(1ull << 16, 1ull << 20));
       r.rights = 15;
       b.install(index, r);
-      b.streams.push_back({index, r.base + pick(0, 4095)});
+      b.streams.push_back({index, r.base + pick(0, 4095), i, -1});
     }
     b.p_stream = 0.95;
     b.lat_lo = 50;
@@ -507,7 +609,7 @@ static int run(const std::string& name) {
     Region r = b.make_region(7, false, false, 1ull << 24);
     r.rights = 15;
     b.install(7, r);
-    b.streams.push_back({7, r.base + 1000});
+    b.streams.push_back({7, r.base + 1000, 3, -1});
     b.p_stream = 1.0;
     b.stream_len = 4096;
     b.p_request = 1.0 / 260;
@@ -517,6 +619,75 @@ static int run(const std::string& name) {
     long answered = b.port[0].answered + b.port[1].answered;
     std::printf("  %ld of %ld answered within 8 cycles\n", b.fast, answered);
     CHECK(b.fast * 100 >= answered * 95, "prefetch hides too few page-list reads");
+  } else if (name == "lines_256" || name == "lines_shared") {
+    // 256 streams on each port, each over its own 4 KB page list and interleaved at random.
+    // In lines_shared every stream carries QPN 0, so only the cache can hold their lines.
+    bool shared = name == "lines_shared";
+    for (int p = 0; p < 2; p++) {
+      for (int i = 0; i < 256; i++) {
+        int index = 1 + p * 256 + i;
+        Region r = b.make_region(index, false, false, 1ull << 20);
+        r.rights = 15;
+        b.install(index, r);
+        b.streams.push_back({index, r.base + pick(0, 4095), shared ? 0 : i, p});
+      }
+    }
+    b.p_stream = 1.0;
+    b.stream_len = 2048;
+    b.p_request = 1.0 / 16;
+    b.lat_lo = 300;
+    b.lat_hi = 600;
+    for (int i = 0; i < 100000; i++) b.step();
+    long hits0 = b.hits(), misses0 = b.misses();
+    for (int i = 0; i < 200000; i++) b.step();
+    long hits = b.hits() - hits0, misses = b.misses() - misses0;
+    double rate = 100.0 * (double)misses / (double)std::max(1L, hits + misses);
+    std::printf("  %s: warm miss rate %.2f%% (%ld misses, %ld hits)\n", name.c_str(), rate,
+                misses, hits);
+    if (!shared) CHECK(misses * 100 <= (hits + misses), "warm miss rate above 1 percent");
+  } else if (name == "prefetch_lines") {
+    // Streams that cross page-list lines, four on 4 KB pages from the region base and four
+    // on 2 MB pages from 256 KB before their first line boundary, each on its own QPN. After
+    // the first miss of a stream, prefetch must keep every later request a hit.
+    for (int i = 0; i < 8; i++) {
+      int index = 40 + i;
+      bool big = i >= 4;
+      uint64_t size = big ? 1ull << 21 : 1ull << 12;
+      Region r = b.make_region(index, false, big, big ? 40ull << 20 : 8ull << 20);
+      r.rights = 15;
+      b.install(index, r);
+      uint64_t start = big ? (r.base / size + 8) * size - (256ull << 10) : r.base;
+      b.streams.push_back({index, start, 100 + i, i & 1});
+      b.region_owner[index] = 100 + i;
+    }
+    // Each port carries 4 KB packets at line rate, about one per 130 cycles
+    b.p_stream = 1.0;
+    b.stream_len = 4096;
+    b.p_request = 1.0 / 130;
+    b.lat_lo = 300;
+    b.lat_hi = 600;
+    for (int i = 0; i < 400000; i++) b.step();
+    long answered = b.port[0].answered + b.port[1].answered;
+    std::printf("  %ld of %ld answered within 8 cycles, %ld misses for %zu streams\n", b.fast,
+                answered, b.misses(), b.streams.size());
+    CHECK(b.misses() <= 2 * (long)b.streams.size(), "misses after the first line of a stream");
+    CHECK(b.fast * 100 >= answered * 95, "prefetch hides too few page-list reads");
+  } else if (name == "errors_qpn") {
+    // Each page-list region is used by one QPN, and its page list has read errors. Every line
+    // read must be charged to that QPN and every failing request answered with AXI_ERROR.
+    install_mix(b, 24, false, false, 0.0);
+    for (int i : b.used) {
+      b.region_owner[i] = (int)pick(0, 1023);
+      const Region& r = b.regions[i];
+      if (chance(0.6)) b.error_lines.insert((r.phys + 64 * pick(0, 4)) & ~63ull);
+    }
+    b.lat_lo = 5;
+    b.lat_hi = 400;
+    b.p_dma_ready = 0.5;
+    b.p_stream = 0.0;
+    for (int i = 0; i < 30000; i++) b.step();
+    std::printf("  %ld line reads checked for their QPN\n", b.owner_checked);
+    CHECK(b.owner_checked > 50, "too few page-list reads to check");
   } else if (name == "ooo_errors") {
     install_mix(b, 16, false, false, 0.1);
     // Some page-list lines answer with a read error
@@ -554,6 +725,28 @@ static int run(const std::string& name) {
       b.command(index, bad, word, CST_BAD_ARG);
       b.wait_command();
     }
+  } else if (name == "rewrite_in_use") {
+    // Region rewrites while translations are in use: the rxo port keeps its slots for a while
+    // after each answer, one in 50 for 4,000 cycles as a QP in error whose packets are flushed
+    // late, and requests keep coming while the command waits.
+    install_mix(b, 10, false, false, 0.3);
+    b.rewrites_checked = 0;
+    b.lat_lo = 20;
+    b.lat_hi = 300;
+    b.p_straggler = 0.02;
+    b.p_write_done = 0.2;
+    b.requests_in_command = true;
+    for (int round = 0; round < 30; round++) {
+      for (int i = 0; i < (int)pick(50, 800); i++) b.step();
+      int index = b.used[(size_t)pick(0, b.used.size() - 1)];
+      Region r = b.make_region(index, chance(0.3), chance(0.3), pick(4096, 1ull << 18));
+      if (chance(0.3)) r.valid = false;
+      b.command(index, r, (uint32_t)index, CST_OK);
+      b.wait_command();
+    }
+    std::printf("  %ld rewrites checked, longest %llu cycles\n", b.rewrites_checked,
+                (unsigned long long)b.longest_rewrite);
+    CHECK(b.rewrites_checked == 30, "rewrites not all checked");
   } else if (name == "reset") {
     install_mix(b, 10, false, false, 0.3);
     b.lat_lo = 100;

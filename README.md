@@ -126,18 +126,16 @@ Each line is a missing feature, a missed target or a failing test, with its reas
   the Jain index target in the unit test because a granted QP is held until its charge returns.
 - A READ response may take the reserved slot while its QP has no deficit left (second-review
   case R-5), because per-QP deficits are not kept.
-- Per-QP translations behind the 64-entry cache (second-review case R-3) are not built, so 256
-  interleaved streams miss the cache on most packets.
 - Retransmission is slow: each PSN is one preparation step (WQE re-read, translation, grant),
   one per QP at a time, about 200 cycles each. An RTO round of a full window takes far longer
   than the timeout, so a QP can reach its retry limit having resent only part of the window.
 - A sequence NAK is not sent for an ahead packet dropped for lack of a pool block; the design
   requests an ACK instead and relies on the loss mode or the RTO. The message model was checked
   with the NAK (rule 6 in `doc/models.rst`).
-- WRITE_REGION waits only for translations inside `vdl_mpt`. Packets checked before the
-  command, and packets prepared in `vdl_sq` and held by their pacer, still use the old
-  translation (second-review case R-1). The specification tells software to quiesce first.
-- Page-list read errors are reported against QP 0, because translation requests carry no QPN.
+- WRITE_REGION waits for every received packet checked against the old entry, but not for
+  packets prepared in `vdl_sq` (held by their pacer or with payload reads in flight), which
+  may still read through the old translation (second-review case R-1). The specification
+  tells software to quiesce the sending QPs first.
 - A READ response that fails its sink check is dropped without moving the QP to error.
 - Flushed send WQEs that never started report opcode SEND and length 0 in their CQEs.
 - Layout (`make pnr`) closes only for `vdl_crc32_64`. Blocks with RAM macros end with router
