@@ -287,6 +287,108 @@ to the last beat of the last one. It therefore leaves out the start-up latency
 (the first WQE fetch and payload read) and counts every stall after it. At a
 4 KB MTU the ceiling is 4,096 / 4,230 x 100 = 96.8 Gb/s.
 
+Protection, errors, counters and the TAP
+----------------------------------------
+
+These tests live in ``dv/tb/tb_tests_prot.cpp``. Most of them run two QP pairs
+between the instances (QPs 5 and 9, 6 and 10): one pair is the victim of the
+fault, and the other carries traffic in both directions and must finish exactly,
+in RTS, so a fault is shown to stay with its own QP. The harness's write check
+sees every host write, so a byte that lands outside a region whose key, PD and
+rights match fails the run even when the test does not look at that address.
+
+The protection tests post three good WRITEs, wait for their completions, and then
+post one bad WRITE of a few packets into a region of its own on b, followed by
+more good messages. The region is built by the test with 4 KB pages, 2 MB pages
+or as a contiguous range. For a receive-side fault, b must send a remote access
+NAK and move its QP to ERROR, a must complete the bad WQE with REMOTE_ACCESS and
+flush the rest, and none of the later messages may land. For a local fault, a
+completes the bad WQE with LOCAL_PROTECTION, sends no frame of it, and b's QP
+stays in RTS.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - prot_key_4k, prot_pd_2m, prot_rights_contiguous, prot_invalid_4k
+     - A remote key with the right index and wrong upper bits, a region of
+       another PD, a region without remote write, and an invalid region.
+   * - prot_below_2m, prot_above_contiguous, prot_cross_4k, prot_cross_2m
+     - A WRITE that starts below the VA base, one that starts at the end, and
+       one that runs past the end (at a 1 KB MTU its first packets are inside
+       and may land).
+   * - prot_local_key, prot_local_bounds
+     - A send WQE with a wrong local key, and one whose local range runs past
+       the end of its region.
+   * - prot_duplicate_invalid
+     - A WRITE completes, its region is invalidated, and the same frame is
+       replayed into b. b must count a duplicate and a DUPLICATE drop, send an
+       ACK, stay in RTS and keep the placed bytes (design review DR-18).
+   * - prot_region_rewrite
+     - b's region takes 16 KB WRITEs page by page. Half way, the region is
+       rewritten with a fresh key and new pages, and one of its old pages is
+       handed to another region. No byte may land in an old page once the
+       WRITE_REGION command has completed (design review R-1).
+   * - prot_page_list_error
+     - The page list of b's target region answers SLVERR. b's own QP must move
+       to ERROR with AXI_ERROR and ``ERR_QP`` must name it; QP 0 stays in RESET
+       and the other pair is untouched.
+   * - qperr_command_responder, qperr_command_requester, qperr_remote_nak
+     - Host read latency of 600 to 1,000 cycles and some reordering, so DMA
+       reads and pool blocks are outstanding. Once a quarter of the victim's
+       WQEs have completed, one side's QP is sent to ERROR by MODIFY_QP, or a
+       WRITE with a wrong key is posted. No placement write of that QP may land
+       after the error was visible (the command completed, or ``QUERY_QP``
+       showed ERROR). WQEs posted after the error must flush with their own
+       opcode and length. Both sides must drain, their snapshots must show no
+       pool block held, and the pair goes back to RESET and RTS on the same
+       QPNs and carries a clean second round.
+   * - modify_qp_states
+     - Every MODIFY_QP group, each value out of range and each target state, on
+       a fresh QP in each of the five states, on the RTL and on a standalone
+       reference model. Status, result words and a following ``QUERY_QP`` must
+       agree. Then, under 1 % drop in both directions, the loss group is
+       changed in RTS every 6,000 cycles (accepted) and the MTU (refused with
+       BAD_FIELD), and every byte must still arrive.
+   * - counters_compare
+     - Two pairs in classes 0 and 1 under 1 % drop. ACKs sent and
+       retransmissions (events 2 to 5 together) per class, and ACKs and NAKs per
+       selected QP, must equal what left the transmit port. Slot 5 of b is
+       moved to QP 80 half way and must count QP 80 from then on. Then frames
+       spoiled for each drop reason a test can cause are sent into b, and each
+       reason's count summed over the classes must match.
+   * - tap_snapshot_openocd
+     - OpenOCD, through the harness's remote_bitbang server, reads the IDCODE
+       and shifts out snapshots of a quiet QP and of a QP under traffic, on each
+       instance in turn. The quiet QP must match field by field what its
+       settings and its completed flows give (PSNs, message numbers, echo
+       timestamp, clear masks, no block held); the busy QP must match its
+       settings and show a window inside the PSNs of its flow.
+   * - tap_reset_trst, tap_reset_tms
+     - Three times under traffic: a snapshot request, then ``trst_n`` low or
+       five TMS-high clocks. The first DR scan after the reset must read the
+       IDCODE, a new snapshot must complete, and the traffic must finish
+       exactly.
+   * - core_reset_tap_write, core_reset_tap_doorbell, core_reset_tap_shift
+     - b's core is reset with a snapshot requested and SNAP_DATA selected. In
+       the first cycle after the reset a register write (TICK), a doorbell or a
+       TAP scan is presented. A capture during the init sweep must return the
+       not-ready pattern, the write must stick, the doorbell's response must
+       wait for the sweep, and a later snapshot must show the QP in RESET. A
+       new pair then carries a clean round.
+
+Every test also checks, in every cycle of a core reset, that no AXI, AXI-Lite or
+stream valid or ready output of the instance is high, ``bready`` and
+``rready`` of the host port and the AXI-Lite responses included.
+
+Not checked, because the specification gives no way to read it: the pool's free
+block count (only a QP's own blocks show, in its snapshot), and the counters
+whose meaning is open (packets and bytes sent and received, timeouts, ECN marks,
+pool high-water). We also did not write a test that a SEND waiting for its
+receive WQE blocks only its own QP.
+
 Cover points
 ------------
 
@@ -347,15 +449,32 @@ one that no test hit. The same names are listed, for the runner, in
    * - frame_first_cycle_after_reset, register_first_cycle_after_reset
      - A frame and a register access were presented in the first cycle after a
        core reset
+   * - protection_key, _pd, _rights, _invalid, _below, _above, _cross,
+       _lkey, _lcross, region_contiguous
+     - A protection test posted that fault, and built a contiguous region
+   * - duplicate_after_invalidate, region_rewrite_under_traffic,
+       page_list_read_error
+     - The directed case of that name ran to its check
+   * - qp_error_by_command, qp_error_by_nak, qp_reused_after_error
+     - A QP was sent to ERROR in mid-traffic that way, and one was reused
+   * - modify_STATE_done, modify_STATE_refused
+     - A MODIFY_QP in each state was carried out, and one was refused
+   * - modify_loss_under_traffic, counter_reselect
+     - The loss group changed in RTS under traffic, and a counter slot moved
+   * - openocd_top_session, tap_trst_in_snapshot, tap_tms_reset_in_snapshot,
+       core_reset_with_tap_mid_snapshot
+     - OpenOCD ran against an instance, and each reset met a snapshot
+   * - register_write_first_cycle_after_reset, doorbell_first_cycle_after_reset,
+       tap_shift_first_cycle_after_reset
+     - That access was presented in the first cycle after a core reset
 
 Not covered yet
 ---------------
 
-The suite covers one QP doing WRITE, WRITE with immediate, SEND and READ,
-with and without loss. Several QPs, the scheduler targets (2, 3 and 4), pool
-exhaustion, protection failures, CQ overflow, interrupts and the TAP snapshot
-are not tested at the top level yet, although the reference model and the
-harness already handle protection checks and NAKs. The loss tests check
+The suite covers WRITE, WRITE with immediate, SEND and READ, with and without
+loss, and the protection, error, counter, TAP and reset tests above on two QP
+pairs. The scheduler targets (2, 3 and 4), pool exhaustion, CQ overflow and
+interrupts are not tested at the top level yet. The loss tests check
 correctness only, and the retransmission ratio of target 4 is not measured
 yet. Failing cases, and the tests that found them, are kept in
 ``dv/tests/failures.md``.

@@ -254,11 +254,11 @@ uint32_t Model::modify_qp(Qp& qp, const std::array<uint32_t, 32>& a) {
 
   if (to != from || (mask & VDL_MQ_STATE)) {
     if (to == kReset) {
+      // Protocol state is cleared, PSNs included; the PSN group sets them again on the way up
       QpConfig keep = qp.config;
+      keep.send_psn = keep.recv_psn = 0;
       qp = Qp();
       qp.config = keep;
-      qp.next_psn = qp.una = qp.cumulative = keep.send_psn;
-      qp.epsn = keep.recv_psn;
     }
     if (to == kError && from != kError) {
       qp.state = kError;

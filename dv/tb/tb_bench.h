@@ -29,6 +29,13 @@ class RtlEndpointBase : public Endpoint {
   // RRESP or BRESP errors for accesses that touch [low, high)
   virtual void inject_error(uint64_t low, uint64_t high, bool read) = 0;
   virtual uint32_t reg_read_first_cycle(uint32_t address) = 0;
+  // TAP pins, applied at the next evaluation of the core clock
+  virtual void set_tap(bool tck, bool tms, bool tdi) = 0;
+  virtual void set_trst(bool asserted) = 0;
+  virtual bool tdo() const = 0;
+  virtual bool tdo_enabled() const = 0;
+  // Cycle of the last AXI-Lite write response, for accesses held by the init sweep
+  uint64_t last_write_response_at = 0;
   // Keep the newest frame that arrives during reset and present it in the first cycle after
   bool hold_frame_for_release = false;
   uint64_t first_cycle_frame_at = 0;

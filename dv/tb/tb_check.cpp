@@ -170,6 +170,7 @@ void Scoreboard::forget(int side) {
 
 void Scoreboard::on_cqe(int side, int cq, const Cqe& cqe) {
   cqes_seen++;
+  if (cqe_hook) cqe_hook(side, cq, cqe);
   bool receive = cqe.opcode >= 4;
   uint64_t id = key(side, cqe.qpn);
   auto& queues = queues_[receive ? 1 : 0];
@@ -252,6 +253,7 @@ void Scoreboard::check_memory(vdl::Memory* memory[2]) {
 // Host writes
 
 void Scoreboard::on_write(int side, uint64_t address, uint64_t length) {
+  if (write_hook) write_hook(side, address, length);
   for (auto& [low, high] : windows_[side]) {
     if (address >= low && address + length <= high) return;
   }

@@ -45,6 +45,12 @@ class Scoreboard {
   void expect(int side, uint32_t qpn, bool receive, const ExpectedCqe& cqe);
   void allow_error(int side, uint32_t qpn) { errors_allowed_.insert(key(side, qpn)); }
   void allow_pending_receives(int side, uint32_t qpn) { pending_ok_.insert(key(side, qpn)); }
+  // A QP taken back to RESET and set up again starts with clean queues
+  void reopen(int side, uint32_t qpn) {
+    errors_allowed_.erase(key(side, qpn));
+    pending_ok_.erase(key(side, qpn));
+    for (auto& queues : queues_) queues.erase(key(side, qpn));
+  }
   void on_cqe(int side, int cq, const Cqe& cqe);
   size_t outstanding(int side, uint32_t qpn, bool receive) const;
   size_t outstanding_total() const;
@@ -71,6 +77,15 @@ class Scoreboard {
     cq_rings_[side].clear();
   }
   void on_write(int side, uint64_t address, uint64_t length);
+  // A window closes when its region is invalidated or rewritten
+  void revoke_writes(int side, uint64_t low, uint64_t high) {
+    auto& list = windows_[side];
+    for (size_t i = 0; i < list.size();)
+      if (list[i].first == low && list[i].second == high)
+        list.erase(list.begin() + long(i));
+      else
+        i++;
+  }
 
   // Destination pages of each receive WQE's message, for the CQE fence check
   void receive_ranges(int side, uint32_t qpn, uint16_t rq_index, const std::vector<vdl::Segment>& ranges) {
@@ -94,6 +109,8 @@ class Scoreboard {
   Traffic traffic[2];
   // Test hooks: every parsed frame a side sends, and every good frame delivered to a side
   std::function<void(int, const vdl::Packet&, uint64_t)> tx_hook, rx_hook;
+  std::function<void(int, uint64_t, uint64_t)> write_hook;  // side, address, length of every host write
+  std::function<void(int, int, const Cqe&)> cqe_hook;       // side, CQ and each CQE as polled
   uint64_t cqes_seen = 0;
   uint64_t last_progress = 0;
 

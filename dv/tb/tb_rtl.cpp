@@ -574,6 +574,15 @@ class RtlEndpoint : public RtlEndpointBase {
 
   void inject_error(uint64_t low, uint64_t high, bool read) override { axi_.errors.push_back({low, high, read}); }
 
+  void set_tap(bool tck, bool tms, bool tdi) override {
+    *p_.tck = tck;
+    *p_.tms = tms;
+    *p_.tdi = tdi;
+  }
+  void set_trst(bool asserted) override { *p_.trst_n = asserted ? 0 : 1; }
+  bool tdo() const override { return *p_.tdo; }
+  bool tdo_enabled() const override { return *p_.tdo_en; }
+
   void reg_write(uint32_t address, uint32_t value) override {
     if (reset_) {
       VDL_ERROR("side %d register write during reset", side);
@@ -658,13 +667,15 @@ class RtlEndpoint : public RtlEndpointBase {
     }
     if (reset_ && cycle > 1) {
       bool quiet = !*p_.awvalid && !*p_.arvalid && !*p_.wvalid && !*p_.tx_valid && !*p_.l_awready &&
-                   !*p_.l_arready && !*p_.l_wready && !*p_.rx_ready;
+                   !*p_.l_arready && !*p_.l_wready && !*p_.rx_ready && !*p_.bready && !*p_.rready &&
+                   !*p_.l_bvalid && !*p_.l_rvalid;
       if (!quiet && !reset_warned_) {
         reset_warned_ = true;
         VDL_ERROR("side %d drives a valid or ready high while rst_n is low (awvalid %d arvalid %d wvalid %d "
-                  "tx tvalid %d, AXI-Lite awready %d arready %d wready %d, rx tready %d)",
-                  side, *p_.awvalid, *p_.arvalid, *p_.wvalid, *p_.tx_valid, *p_.l_awready, *p_.l_arready,
-                  *p_.l_wready, *p_.rx_ready);
+                  "bready %d rready %d tx tvalid %d, AXI-Lite awready %d arready %d wready %d bvalid %d "
+                  "rvalid %d, rx tready %d)",
+                  side, *p_.awvalid, *p_.arvalid, *p_.wvalid, *p_.bready, *p_.rready, *p_.tx_valid,
+                  *p_.l_awready, *p_.l_arready, *p_.l_wready, *p_.l_bvalid, *p_.l_rvalid, *p_.rx_ready);
       }
     }
   }
@@ -734,7 +745,7 @@ class RtlEndpoint : public RtlEndpointBase {
     }
   }
 
-  void commit_lite(uint64_t) {
+  void commit_lite(uint64_t cycle) {
     if (!lite_active_) {
       if (l_b_ || l_r_) VDL_ERROR("side %d AXI-Lite response without a request", side);
       return;
@@ -745,6 +756,7 @@ class RtlEndpoint : public RtlEndpointBase {
     bool done = false;
     if (lite_op_.write && l_b_) {
       if (!lite_aw_done_ || !lite_w_done_) VDL_ERROR("side %d AXI-Lite B before AW and W", side);
+      last_write_response_at = cycle;
       done = true;
     }
     if (!lite_op_.write && l_r_) {

@@ -93,3 +93,87 @@ here after its fix, with its status, so that the test that found it is known.
   while their runs between two reference models pass.
 - Suspect: the READ-response job in vdl_sq and the READ placement and fence
   report from vdl_rxo. READ may simply not be built yet.
+
+## P1: flushed send WQEs report opcode 0 and length 0 (vdl_sq)
+
+- Stimulus: `prot_local_key` (seed 309) posts a 3,000-byte WRITE with a wrong
+  local key behind three good WRITEs. `qperr_command_responder`,
+  `qperr_command_requester` and `qperr_remote_nak` (seeds 321 to 323) post two
+  WRITEs of 1,000 and 1,777 bytes and a READ of 2,554 bytes into a QP that is
+  already in ERROR.
+- Expected: every outstanding WQE completes once with FLUSH, and a CQE carries
+  the WQE's opcode and byte length (CQE table), as the reference model writes it.
+- Seen: status FLUSH and the right WQE index, but opcode 0 (SEND) and length 0
+  for every flushed send WQE that never sent a packet. Everything else in these
+  tests passes: no late write, each WQE once, both sides drained with no pool
+  block in their snapshots, and the QPs reused after RESET.
+- Suspect: vdl_sq, the flush path for WQEs that were fetched but never started.
+
+## P2: duplicate requests are not counted as DUPLICATE drops (vdl_rxp or vdl_obs)
+
+- Stimulus: `prot_duplicate_invalid` (seed 311). A 512-byte WRITE completes, b
+  invalidates its region, and the same frame is sent into b again.
+- Expected: the receive classes table drops a duplicate with reason DUPLICATE,
+  and the counters have drops by reason (event 16 + 12) per class and per
+  selected QP, besides the duplicates event (7).
+- Seen: b stays in RTS, keeps the bytes, counts one duplicate on the QP's slot
+  and sends an ACK, but neither the QP's slot nor its class counts a DUPLICATE
+  drop. Drop counts for other reasons are right (`counters_compare`).
+- Suspect: vdl_rxp (drop event for duplicates) or vdl_obs.
+
+## P3: a page-list read error also moves QP 0 to ERROR (vdl_mpt)
+
+- Stimulus: `prot_page_list_error` (seed 313). The page list of b's target region
+  answers SLVERR, and a sends three WRITEs into the region on QP 5 (b's QP 9).
+- Expected: the QP whose translation needed the page list (9) moves to ERROR with
+  AXI_ERROR and no other QP changes.
+- Seen: QP 9 is in ERROR with AXI_ERROR and `ERR_QP` names it, but `QUERY_QP` of
+  QP 0, which was never set up, returns RES0 = 0x174 (ERROR, AXI_ERROR, drained).
+- Suspect: vdl_mpt, page-list read requests that do not carry their QPN.
+
+## P4: CQ assertion with two QPs completing on one CQ (vdl_host)
+
+- Stimulus: `prot_region_rewrite` (seed 312). a posts 64 WRITEs of 16 KB on QP 5,
+  one doorbell each, while QP 6 sends 8 messages; both complete on CQ 0 of a.
+  Write responses up to 600 cycles late.
+- Expected: no assertion fails.
+- Seen: `u_a.u_host.u_cq.u_vdl_host_cq_sva.g_cq[0].a_pi_behind_alloc` fails from
+  cycle 4,830 for about 2,000 cycles, with and without AXI backpressure and with
+  a 128-entry SQ. The test's own check passes on this seed: no byte lands in the
+  old pages once the WRITE_REGION rewrite has completed.
+- Suspect: vdl_host, the CQ writer's producer index against its allocation.
+
+## P5: MODIFY_QP checks values before the group rule (vdl_host or vdl_ctx)
+
+- Stimulus: `modify_qp_states` (seed 331). MODIFY_QP of the SQ group with a log
+  size of 0, and of the RQ group with 13, on a QP in RTR, RTS and ERROR.
+- Expected: the command checks the transition, then which groups may change in
+  the present state, then the values, and reports the first failure, so
+  BAD_FIELD (2), as the reference model returns.
+- Seen: BAD_ARG (3). The other 118 cases agree with the model, BASIC, LOSS and
+  ACK values out of range included.
+- Suspect: the MODIFY_QP checks in vdl_host or vdl_ctx.
+
+## P6: retransmissions are not counted (vdl_obs or its event sources)
+
+- Stimulus: `counters_compare` (seed 341), two QP pairs in classes 0 and 1 with
+  1 % drop in both directions.
+- Expected: retransmissions by cause (events 2 to 5) per class add up to the
+  request frames that left with the RETX flag.
+- Seen: one RETX frame from a in class 1 and two from b in class 0 (after two
+  RTO expiries, which the timeouts event does count), and every retransmission
+  counter reads 0. ACKs sent per class and per QP, slot reselection and drops by
+  reason all match.
+- Suspect: the retransmission count events of vdl_sq or vdl_loss, or vdl_obs.
+
+## P7: the init sweep is shorter than the counter start (vdl_ctx, vdl_obs or the specification)
+
+- Stimulus: `core_reset_tap_doorbell` (seed 355). b is reset in mid-traffic and
+  a doorbell is presented in the first cycle after the reset.
+- Expected: the doorbell's response waits for the sweep, which it does. The
+  specification gives the sweep as about 4,096 cycles and starts counting 2,048
+  cycles after reset so that the sweep's last NOT_READY drops are counted.
+- Seen: INIT_DONE reads 1 about 1,030 cycles after the reset, so no NOT_READY
+  drop of the sweep can be counted. Either the sweep or the two sentences of the
+  specification must change.
+- Suspect: vdl_ctx (sweep length) against vdl_obs (counter start).
