@@ -51,7 +51,9 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - high
      - MTU, class, PD and CQs change only in RESET or INIT. Loss mode and limits
        may change in RTS and clear the recovery state. Anything else is refused.
-     - ``vdl_ctx`` unit test (modify rules); top-level modify tests, *planned*
+     - ``vdl_ctx`` unit test (modify rules); top-level ``modify_qp_states``
+       (every group in every state against the model, and loss-mode changes
+       under lossy traffic)
    * - DR-5
      - Frames arrive in the first cycles after a core reset and run receive ops
        on entries the init sweep has not cleared.
@@ -133,7 +135,8 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - medium
      - Four-phase level handshake. Each side returns to idle when the other's
        level falls.
-     - ``vdl_obs`` unit test ``tap`` (TAP reset and core reset in mid-snapshot)
+     - ``vdl_obs`` unit test ``tap`` (TAP reset and core reset in mid-snapshot);
+       top-level ``tap_reset_trst``, ``tap_reset_tms`` and ``core_reset_tap_*``
    * - DR-16
      - A READ request of 16 responses sent at UNA+120 puts responses outside the
        window.
@@ -151,7 +154,7 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - medium
      - The check result is an operand of the receive op. Only an expected or ahead
        packet turns a failure into a NAK and an error.
-     - ``vdl_ctx`` unit test
+     - ``vdl_ctx`` unit test; top-level ``prot_duplicate_invalid``
    * - R-1
      - A region is rewritten to new pages while its old translation is cached, so
        a later WRITE lands in memory that software has freed.
@@ -159,7 +162,9 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - WRITE_REGION completes only after the region's cached lines are discarded
        and its page-list reads have finished. Packets checked before the command
        may still use the old entry, which the specification states.
-     - ``vdl_mpt`` unit test (rewrite with misses pending)
+     - ``vdl_mpt`` unit test (rewrite with misses pending); top-level
+       ``prot_region_rewrite`` (no write into an old page once the command has
+       completed)
    * - R-2
      - A delayed READ request whose range straddles EPSN is taken as a duplicate,
        executed without moving EPSN, and the QP never recovers.

@@ -53,7 +53,12 @@ What runs in this build, as exercised by `make test`:
   a receive parser that never stalls the MAC and drops with a counted reason.
 - Scheduler with eight exact, minimum or best-effort classes, per-QP pacers and the reserved
   ACK slot; counters per class and for 64 selected QPs; the JTAG TAP with an atomic snapshot of
-  one QP, read out by OpenOCD through a remote_bitbang server in the `vdl_obs` testbench.
+  one QP, read out by OpenOCD through a remote_bitbang server in the `vdl_obs` testbench and in
+  the top-level testbench while both instances carry traffic (`tap_snapshot_openocd`).
+- Region checks of key, PD, rights and bounds on received requests and of local keys on sent
+  WQEs, with 4 KB, 2 MB and contiguous regions, a remote access NAK and an error of that QP
+  alone (`prot_*`); MODIFY_QP rules in every state (`modify_qp_states`); QPs sent to ERROR in
+  mid-traffic, drained and reused (`qperr_*`); TAP resets under traffic (`tap_reset_*`).
 - A core reset in mid-traffic with the peer still sending, and payload read errors sent with an
   inverted CRC-32 so the peer drops them.
 
@@ -123,10 +128,21 @@ Each line is a missing feature, a missed target or a failing test, with its reas
 - WRITE_REGION waits only for translations inside `vdl_mpt`. Packets checked before the
   command, and packets prepared in `vdl_sq` and held by their pacer, still use the old
   translation (second-review case R-1). The specification tells software to quiesce first.
-- Page-list read errors are reported against QP 0, because translation requests carry no QPN.
+- Page-list read errors also move QP 0 to ERROR, because translation requests carry no QPN
+  (`prot_page_list_error`).
 - A READ response that fails its sink check is dropped without moving the QP to error.
 - In `vdl_rxo`, a SEND whose receive WQE is not on chip blocks later SENDs until it is fetched.
-- Flushed send WQEs that never started report opcode SEND and length 0 in their CQEs.
+- Flushed send WQEs that never started report opcode SEND and length 0 in their CQEs
+  (`prot_local_key`, `prot_local_bounds`, `qperr_*`).
+- Duplicate requests are counted as duplicates but not as DUPLICATE drops
+  (`prot_duplicate_invalid`), and retransmissions are not counted under any cause
+  (`counters_compare`).
+- MODIFY_QP refuses an out-of-range SQ or RQ size in RTR, RTS or ERROR with BAD_ARG, where the
+  group rule comes first and gives BAD_FIELD (`modify_qp_states`).
+- The CQ assertion `a_pi_behind_alloc` fails when two QPs complete on one CQ with one doorbell
+  per WQE (`prot_region_rewrite`, whose own check of the region rewrite passes).
+- The init sweep ends about 1,030 cycles after reset, before counting starts at 2,048 cycles,
+  so the sweep's NOT_READY drops are never counted (`core_reset_tap_doorbell`).
 - Layout (`make pnr`) closes only for `vdl_crc32_64`. Blocks with RAM macros end with router
   DRC violations at the macro pins of the platform's fakeram and fakeregfile views.
 - Equivalence of the synthesized and routed netlists, and a gate-level run of the netlist, have
