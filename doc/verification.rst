@@ -353,12 +353,14 @@ stays in RTS.
        changed in RTS every 6,000 cycles (accepted) and the MTU (refused with
        BAD_FIELD), and every byte must still arrive.
    * - counters_compare
-     - Two pairs in classes 0 and 1 under 1 % drop. ACKs sent and
-       retransmissions (events 2 to 5 together) per class, and ACKs and NAKs per
-       selected QP, must equal what left the transmit port. Slot 5 of b is
-       moved to QP 80 half way and must count QP 80 from then on. Then frames
-       spoiled for each drop reason a test can cause are sent into b, and each
-       reason's count summed over the classes must match.
+     - Two pairs in classes 0 and 1 under 1 % drop, one after the other. ACKs
+       sent and retransmissions (events 2 to 5 together) per class, and ACKs and
+       NAKs per selected QP, must equal what left the transmit port. Slot 40 of
+       a counts QP 40 from reset, and slot 5 of b is moved to QP 50 while QP 50
+       is idle and must count it from then on. Then frames spoiled for each drop
+       reason a test can cause (QP_STATE by a QP in RESET) are sent into b, and
+       each reason's count summed over the classes must match. Old frames marked
+       CE must show in the ECN count of their class only.
    * - tap_snapshot_openocd
      - OpenOCD, through the harness's remote_bitbang server, reads the IDCODE
        and shifts out snapshots of a quiet QP and of a QP under traffic, on each
@@ -383,11 +385,14 @@ Every test also checks, in every cycle of a core reset, that no AXI, AXI-Lite or
 stream valid or ready output of the instance is high, ``bready`` and
 ``rready`` of the host port and the AXI-Lite responses included.
 
-Not checked, because the specification gives no way to read it: the pool's free
-block count (only a QP's own blocks show, in its snapshot), and the counters
-whose meaning is open (packets and bytes sent and received, timeouts, ECN marks,
-pool high-water). We also did not write a test that a SEND waiting for its
-receive WQE blocks only its own QP.
+Not checked: the pool's free block count, which no register shows (only a QP's
+own blocks show, in its snapshot), and the counters whose meaning the
+specification leaves open (whether packets and bytes sent and received include
+ACKs, NAKs, duplicates and header bytes, and what pool high-water measures).
+Timeouts and duplicates are compared only in the counterexample tests. Drops
+that fail before the QPN lookup are summed over the classes, since the
+specification does not say which class they count against. We also did not
+write a test that a SEND waiting for its receive WQE blocks only its own QP.
 
 Cover points
 ------------

@@ -1008,6 +1008,7 @@ vdl::Bytes spoiled_frame(Bench& b, const Lane& lane, int reason, uint32_t psn) {
   if (reason == vdl::kDropMac) k.dst_mac ^= 0x10;
   if (reason == vdl::kDropUdpPort) k.dst_port ^= 1;
   if (reason == vdl::kDropQpn) k.qpn = 1500;
+  if (reason == vdl::kDropQpState) k.qpn = 7;  // never set up, so in RESET
   if (reason == vdl::kDropOpcode) k.opcode = 0x1F;
   if (reason == vdl::kDropOutside) k.psn = vdl::psn_add(psn, 1000);
   vdl::Bytes frame = vdl::build_frame(k, reason == vdl::kDropCrc);
@@ -1090,8 +1091,12 @@ bool test_counters(Bench& b) {
   if (ok) b.quiesce(3000);
 
   // Frames spoiled for each reason a test can cause, into b's receive MAC
-  static const int reasons[] = {vdl::kDropMac, vdl::kDropEtherType, vdl::kDropIpHeader, vdl::kDropIpChecksum,
-                                vdl::kDropUdpPort, vdl::kDropCrc, vdl::kDropOpcode, vdl::kDropQpn, vdl::kDropOutside};
+  static const int reasons[] = {vdl::kDropMac,     vdl::kDropEtherType, vdl::kDropIpHeader,
+                                vdl::kDropIpChecksum, vdl::kDropUdpPort, vdl::kDropCrc,
+                                vdl::kDropOpcode,  vdl::kDropQpn,       vdl::kDropOutside,
+                                vdl::kDropQpState};
+  uint64_t ecn_start[8];
+  for (int c = 0; c < 8; c++) ecn_start[c] = read_counter(b, 1, VDL_CNT_INDEX_CLASS(c, 8));
   int per_reason = int(b.opt.num("spoiled", 3));
   for (int reason : reasons)
     for (int k = 0; k < per_reason; k++) {
@@ -1103,7 +1108,24 @@ bool test_counters(Bench& b) {
   fcs.bytes = spoiled_frame(b, lanes[1], -1, lanes[1].qp[1].recv_psn);
   fcs.bad_fcs = true;
   for (int k = 0; k < per_reason; k++) b.endpoint[1]->rx_queue.push_back(fcs);
+
+  // Good but old frames marked CE, the only CE marks of the run
+  Frame marked;
+  marked.bytes = spoiled_frame(b, lanes[1], -1, lanes[1].qp[1].recv_psn);
+  marked.bytes[15] |= 3;
+  marked.bytes[24] = marked.bytes[25] = 0;
+  uint16_t sum = vdl::ipv4_checksum(marked.bytes.data() + vdl::kIpOffset);
+  marked.bytes[24] = uint8_t(sum >> 8);
+  marked.bytes[25] = uint8_t(sum);
+  for (int k = 0; k < per_reason; k++) b.endpoint[1]->rx_queue.push_back(marked);
   b.world->run(4000);
+  for (int c = 0; c < 8; c++) {
+    uint64_t marks = read_counter(b, 1, VDL_CNT_INDEX_CLASS(c, 8)) - ecn_start[c];
+    uint64_t want = c == lanes[1].qp[1].cls ? uint64_t(per_reason) : 0;
+    if (marks != want)
+      VDL_ERROR("side b class %d counted %llu ECN CE marks, expected %llu", c, (unsigned long long)marks,
+                (unsigned long long)want);
+  }
 
   // Per class: ACKs sent and retransmissions by any cause
   for (int s = 0; s < 2; s++)
