@@ -336,8 +336,10 @@ stays in RTS.
        to ERROR with AXI_ERROR and ``ERR_QP`` must name it; QP 0 stays in RESET
        and the other pair is untouched.
    * - qperr_command_responder, qperr_command_requester, qperr_remote_nak
-     - Host read latency of 600 to 1,000 cycles and some reordering, so DMA
-       reads and pool blocks are outstanding. Once a quarter of the victim's
+     - Host read latency of 600 to 1,000 cycles, so payload reads are
+       outstanding, and reordering on the link, so the responder usually holds
+       pool blocks (the test does not confirm it at the error). Once a quarter
+       of the victim's
        WQEs have completed, one side's QP is sent to ERROR by MODIFY_QP, or a
        WRITE with a wrong key is posted. No placement write of that QP may land
        after the error was visible (the command completed, or ``QUERY_QP``

@@ -1,4 +1,4 @@
-// Top-level tests of protection, QP errors, modify QP and counters
+// Top-level tests of protection, QP errors, modify QP, counters, the TAP and resets
 #include <algorithm>
 #include <cstdio>
 #include <map>
@@ -1271,7 +1271,6 @@ OpenocdResult read_openocd_log(const std::string& path) {
 // The newest request timestamp each side saw per local QP, for the echo timestamp
 struct EchoTracker {
   std::map<uint64_t, uint32_t> newest;
-  std::map<uint32_t, uint32_t> local_of[2];
   void attach(Bench& b) {
     b.board.rx_hook = [this](int side, const vdl::Packet& k, uint64_t) {
       if (!vdl::is_request(k.opcode)) return;

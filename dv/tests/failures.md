@@ -140,7 +140,9 @@ here after its fix, with its status, so that the test that found it is known.
 - Seen: `u_a.u_host.u_cq.u_vdl_host_cq_sva.g_cq[0].a_pi_behind_alloc` fails from
   cycle 4,830 for about 2,000 cycles, with and without AXI backpressure and with
   a 128-entry SQ. The test's own check passes on this seed: no byte lands in the
-  old pages once the WRITE_REGION rewrite has completed.
+  old pages once the WRITE_REGION rewrite has completed. The same assertion fails
+  on b (73 cycles from cycle 9,452) in `qperr_command_responder` run by hand on
+  seed 1321, as b's QP 9 flushes into CQ 0 while QP 10 completes there too.
 - Suspect: vdl_host, the CQ writer's producer index against its allocation.
 
 ## P5: MODIFY_QP checks values before the group rule (vdl_host or vdl_ctx)
