@@ -10,6 +10,7 @@
 #include <sys/wait.h>
 #include <unistd.h>
 
+#include <cstdio>
 #include <cstdlib>
 
 namespace tb {
@@ -163,6 +164,9 @@ bool run_openocd(Bench& bench, int side, const std::string& config, const std::s
     }
     setenv("VDL_BITBANG_PORT", port.c_str(), 1);
     setenv("VDL_SNAP_QPNS", qpns.c_str(), 1);
+    char idcode[16];
+    std::snprintf(idcode, sizeof(idcode), "0x%08x", kTapIdcode);
+    setenv("VDL_IDCODE", idcode, 1);
     execlp("openocd", "openocd", "-f", config.c_str(), static_cast<char*>(nullptr));
     _exit(127);
   }
