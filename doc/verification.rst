@@ -365,11 +365,14 @@ stays in RTS.
        CE must show in the ECN count of their class only.
    * - tap_snapshot_openocd
      - OpenOCD, through the harness's remote_bitbang server, reads the IDCODE
-       and shifts out snapshots of a quiet QP and of a QP under traffic, on each
+       and shifts out snapshots of a QP under traffic and of a quiet QP, on each
        instance in turn. The quiet QP must match field by field what its
        settings and its completed flows give (PSNs, message numbers, echo
-       timestamp, clear masks, no block held); the busy QP must match its
-       settings and show a window inside the PSNs of its flow.
+       timestamp, clear masks, no block held). The busy QP must match its
+       settings, and its next PSN, UNA and EPSN must lie between what the ports
+       showed at the request and at the capture, which the server finds by
+       following the TAP state on the pins (2,000 cycles are allowed for the
+       block's own latency).
    * - tap_reset_trst, tap_reset_tms
      - Three times under traffic: a snapshot request, then ``trst_n`` low or
        five TMS-high clocks. The first DR scan after the reset must read the
@@ -468,9 +471,11 @@ one that no test hit. The same names are listed, for the runner, in
      - A MODIFY_QP in each state was carried out, and one was refused
    * - modify_loss_under_traffic, counter_reselect
      - The loss group changed in RTS under traffic, and a counter slot moved
-   * - openocd_top_session, tap_trst_in_snapshot, tap_tms_reset_in_snapshot,
+   * - openocd_top_session, snapshot_under_traffic_in_bounds,
+       tap_trst_in_snapshot, tap_tms_reset_in_snapshot,
        core_reset_with_tap_mid_snapshot
-     - OpenOCD ran against an instance, and each reset met a snapshot
+     - OpenOCD ran against an instance and a busy QP's snapshot was checked,
+       and each reset met a snapshot
    * - register_write_first_cycle_after_reset, doorbell_first_cycle_after_reset,
        tap_shift_first_cycle_after_reset
      - That access was presented in the first cycle after a core reset

@@ -91,9 +91,22 @@ Bits TapDriver::read_snapshot() {
 
 namespace {
 
+// IEEE 1149.1 states, and the next state for TMS low and high
+enum TapState {
+  kReset, kIdle, kSelectDr, kCaptureDr, kShiftDr, kExit1Dr, kPauseDr, kExit2Dr, kUpdateDr,
+  kSelectIr, kCaptureIr, kShiftIr, kExit1Ir, kPauseIr, kExit2Ir, kUpdateIr
+};
+constexpr TapState kNext[16][2] = {
+    {kIdle, kReset},         {kIdle, kSelectDr},     {kCaptureDr, kSelectIr}, {kShiftDr, kExit1Dr},
+    {kShiftDr, kExit1Dr},    {kPauseDr, kUpdateDr},  {kPauseDr, kExit2Dr},    {kShiftDr, kUpdateDr},
+    {kIdle, kSelectDr},      {kCaptureIr, kReset},   {kShiftIr, kExit1Ir},    {kShiftIr, kExit1Ir},
+    {kPauseIr, kUpdateIr},   {kPauseIr, kExit2Ir},   {kShiftIr, kUpdateIr},   {kIdle, kSelectDr},
+};
+
 class BitbangSession {
  public:
-  BitbangSession(Bench& bench, RtlEndpointBase& endpoint) : bench_(bench), endpoint_(endpoint) {}
+  BitbangSession(Bench& bench, RtlEndpointBase& endpoint, TapEvents* events)
+      : bench_(bench), endpoint_(endpoint), events_(events) {}
 
   // One remote_bitbang command; false ends the session
   bool command(char c, int fd) {
@@ -102,8 +115,10 @@ class BitbangSession {
       bool tck = (value >> 2) & 1;
       // Each TCK edge waits half a TCK period of core cycles, so traffic runs alongside
       if (tck != tck_) bench_.world->run(kCoreCyclesPerHalfTck);
+      bool tms = (value >> 1) & 1, tdi = value & 1;
+      if (tck && !tck_) follow(tms, tdi);
       tck_ = tck;
-      endpoint_.set_tap(tck, (value >> 1) & 1, value & 1);
+      endpoint_.set_tap(tck, tms, tdi);
       return true;
     }
     switch (c) {
@@ -119,6 +134,8 @@ class BitbangSession {
       case 't':
       case 'u':
         endpoint_.set_trst(true);
+        state_ = kReset;
+        ir_ = kTapIrIdcode;
         return true;
       case 'Q':
         return false;
@@ -128,15 +145,31 @@ class BitbangSession {
   }
 
  private:
+  // The rising edge of TCK in the present state
+  void follow(bool tms, bool tdi) {
+    uint64_t cycle = bench_.world->cycle;
+    if (state_ == kShiftIr) shift_ = (shift_ >> 1) | (tdi ? 8 : 0);
+    if (state_ == kCaptureDr && ir_ == kTapIrSnapData && events_) events_->captures.push_back(cycle);
+    TapState next = kNext[state_][tms ? 1 : 0];
+    if (next == kUpdateIr) ir_ = shift_;
+    if (next == kUpdateDr && ir_ == kTapIrSnapQpn && events_) events_->requests.push_back(cycle);
+    if (next == kReset) ir_ = kTapIrIdcode;
+    state_ = next;
+  }
+
   Bench& bench_;
   RtlEndpointBase& endpoint_;
+  TapEvents* events_;
   bool tck_ = false;
+  TapState state_ = kReset;
+  int ir_ = kTapIrIdcode;
+  int shift_ = 0;
 };
 
 }  // namespace
 
 bool run_openocd(Bench& bench, int side, const std::string& config, const std::string& qpns,
-                 const std::string& log_path, uint64_t cycle_limit) {
+                 const std::string& log_path, uint64_t cycle_limit, TapEvents* events) {
   RtlEndpointBase* endpoint = bench.rtl(side);
   if (!endpoint) {
     VDL_ERROR("OpenOCD needs side %d to be RTL", side);
@@ -184,7 +217,7 @@ bool run_openocd(Bench& bench, int side, const std::string& config, const std::s
   bool ok = fd >= 0;
   if (!ok) VDL_ERROR("OpenOCD did not connect to the remote_bitbang server (see %s)", log_path.c_str());
 
-  BitbangSession session(bench, *endpoint);
+  BitbangSession session(bench, *endpoint, events);
   uint64_t end = bench.world->cycle + cycle_limit;
   char buffer[4096];
   bool open_session = ok;

@@ -44,9 +44,16 @@ class TapDriver {
   RtlEndpointBase* endpoint_;
 };
 
+// Core cycles at which the session passed Update-DR with SNAP_QPN and Capture-DR with SNAP_DATA,
+// in order, as followed on the pins by a copy of the TAP state machine
+struct TapEvents {
+  std::vector<uint64_t> requests;
+  std::vector<uint64_t> captures;
+};
+
 // Serves one OpenOCD session on the TAP of one instance while the world keeps running.
 // Returns false if OpenOCD could not be started or did not end cleanly.
 bool run_openocd(Bench& bench, int side, const std::string& config, const std::string& qpns,
-                 const std::string& log_path, uint64_t cycle_limit);
+                 const std::string& log_path, uint64_t cycle_limit, TapEvents* events = nullptr);
 
 }  // namespace tb

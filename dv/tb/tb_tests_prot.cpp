@@ -1310,12 +1310,40 @@ bool test_tap_snapshot(Bench& b) {
   post_lane(b, busy_ba, 64);
   b.world->run(3000);
 
+  // PSN progress of the busy pair as seen at the ports: new requests sent, cumulative ACKs and
+  // requests delivered, each side. The link neither drops nor reorders in this test.
+  struct Series {
+    std::vector<std::pair<uint64_t, uint32_t>> points;
+    uint32_t at(uint64_t cycle, uint32_t start) const {
+      uint32_t value = start;
+      for (auto& [when, v] : points)
+        if (when <= cycle) value = v;
+      return value;
+    }
+  };
+  Series sent_psn[2], acked_psn[2], delivered_psn[2];
+  auto previous_tx = b.board.tx_hook;
+  b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
+    if (previous_tx) previous_tx(side, k, cycle);
+    if (k.qpn == busy.qp[1 - side].qpn && vdl::is_request(k.opcode))
+      sent_psn[side].points.push_back({cycle, vdl::psn_add(k.psn, 1)});
+  };
+  auto previous_rx = b.board.rx_hook;
+  b.board.rx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
+    if (previous_rx) previous_rx(side, k, cycle);
+    if (k.qpn != busy.qp[side].qpn) return;
+    if (k.opcode == vdl::kAck) acked_psn[side].points.push_back({cycle, k.psn});
+    if (vdl::is_request(k.opcode)) delivered_psn[side].points.push_back({cycle, vdl::psn_add(k.psn, 1)});
+  };
+
   std::string config = b.opt.str("openocd_cfg", "dv/tests/cases/top_snapshot.cfg");
   for (int side = 0; side < 2 && ok; side++) {
     std::string log = b.out_dir + "/" + b.name + (side ? ".openocd_b.log" : ".openocd_a.log");
     uint32_t quiet_qpn = quiet.qp[side].qpn, busy_qpn = busy.qp[side].qpn;
     uint64_t start = b.world->cycle;
-    if (!run_openocd(b, side, config, std::to_string(quiet_qpn) + " " + std::to_string(busy_qpn), log, 20000000)) {
+    TapEvents events;
+    if (!run_openocd(b, side, config, std::to_string(busy_qpn) + " " + std::to_string(quiet_qpn), log, 20000000,
+                     &events)) {
       ok = false;
       break;
     }
@@ -1345,12 +1373,45 @@ bool test_tap_snapshot(Bench& b) {
       check_snapshot(it->second, config_fields(busy.qp[side], VDL_QPS_RTS), what);
       uint32_t next = uint32_t(bits_field(it->second, kNextPsn.lsb, 24));
       uint32_t una = uint32_t(bits_field(it->second, kUna.lsb, 24));
-      uint32_t first = busy.qp[side].send_psn;
+      uint32_t epsn = uint32_t(bits_field(it->second, kEpsn.lsb, 24));
+      uint32_t first = busy.qp[side].send_psn, expected_first = busy.qp[side].recv_psn;
       uint32_t total = flow_totals(side ? busy_ba.flow : busy.flow, busy.qp[side].mtu()).psns;
       if (vdl::psn_diff(next, una) > vdl::kWindow || vdl::psn_diff(una, first) > total ||
           vdl::psn_diff(next, first) > total)
         VDL_ERROR("%s: next PSN %u and UNA %u are not a window within PSNs %u to %u", what.c_str(), next, una, first,
                   vdl::psn_add(first, int(total)));
+
+      // The snapshot point lies between the request and the capture. A PSN is taken before its
+      // packet reaches the port, and an ACK or request is applied after it arrives, so each bound
+      // allows for the block's own latency on the far side.
+      if (events.requests.size() != 2 || events.captures.size() != 2) {
+        VDL_ERROR("%s: the session made %zu snapshot requests and %zu captures, expected 2 each", what.c_str(),
+                  events.requests.size(), events.captures.size());
+      } else {
+        uint64_t request = events.requests[0], capture = events.captures[0];
+        uint64_t slack = uint64_t(b.opt.num("snap_slack", 2000));
+        struct Bound {
+          const char* name;
+          uint32_t seen, start, low, high;
+        } bounds[] = {
+            {"next PSN", next, first, sent_psn[side].at(request, first), sent_psn[side].at(capture + slack, first)},
+            {"UNA", una, first, acked_psn[side].at(request > slack ? request - slack : 0, first), acked_psn[side].at(capture, first)},
+            {"EPSN", epsn, expected_first,
+             delivered_psn[side].at(request > slack ? request - slack : 0, expected_first),
+             delivered_psn[side].at(capture, expected_first)},
+        };
+        for (const Bound& k : bounds) {
+          uint32_t seen = vdl::psn_diff(k.seen, k.start), low = vdl::psn_diff(k.low, k.start),
+                   high = vdl::psn_diff(k.high, k.start);
+          std::printf("%s: %s %u, ports showed %u to %u\n", what.c_str(), k.name, k.seen, k.low, k.high);
+          if (seen < low || seen > high)
+            VDL_ERROR("%s: %s %u is outside %u to %u, what the ports showed between request (cycle %llu) and "
+                      "capture (cycle %llu)",
+                      what.c_str(), k.name, k.seen, k.low, k.high, (unsigned long long)request,
+                      (unsigned long long)capture);
+        }
+        cover("snapshot_under_traffic_in_bounds");
+      }
     }
   }
 
