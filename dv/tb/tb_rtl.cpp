@@ -206,6 +206,10 @@ class AxiMemory {
     bool read;
   };
   std::vector<ErrorRange> errors;
+  struct SlowRange {
+    uint64_t low, high, extra;
+  };
+  std::vector<SlowRange> slow;
   uint64_t reads = 0, writes = 0, read_errors = 0, write_errors = 0;
 
   void reset() {
@@ -369,6 +373,8 @@ class AxiMemory {
     if (((ar_.address & ~63ull) + 64ull * uint64_t(ar_.beats)) % 4096 == 0) cover("axi_read_ends_at_4k");
     if (ar_.address & 63) cover("axi_read_unaligned");
     uint64_t latency = rng_.range(config_.read_latency_min, std::max(config_.read_latency_min, config_.read_latency_max));
+    for (const SlowRange& r : slow)
+      if (ar_.address < r.high && r.low < ar_.address + 64ull * uint64_t(ar_.beats)) latency += r.extra;
     reads_.push_back({ar_.id, ar_.address, std::min(ar_.beats, 64), 0, cycle + latency});
   }
 
@@ -573,6 +579,7 @@ class RtlEndpoint : public RtlEndpointBase {
   }
 
   void inject_error(uint64_t low, uint64_t high, bool read) override { axi_.errors.push_back({low, high, read}); }
+  void slow_reads(uint64_t low, uint64_t high, uint64_t extra) override { axi_.slow.push_back({low, high, extra}); }
 
   void set_tap(bool tck, bool tms, bool tdi) override {
     *p_.tck = tck;

@@ -500,6 +500,103 @@ bool test_duplicate_invalidated(Bench& b) {
   return ok;
 }
 
+// A SEND whose receive WQE is slow to fetch holds back its own QP only
+bool test_send_blocking(Bench& b) {
+  if (!b.bring_up()) return false;
+  Lane slow, other;
+  if (!open_lane(b, slow, 5, 9, 0) || !open_lane(b, other, 6, 10, 0)) return false;
+  RtlEndpointBase* responder = b.rtl(1);
+  if (!responder) return false;
+  vdl::Rng rng = b.world->rng.fork(7);
+  size_t count = size_t(b.opt.num("count", 8));
+  uint32_t size = uint32_t(b.opt.num("size", 2048));
+  uint64_t extra = uint64_t(b.opt.num("fetch_delay", 20000));
+
+  // Buffers: a's sources and b's receive regions
+  use_lane(b, slow);
+  Flow slow_flow = make_flow(b, 0, 1, rng.fork(1));
+  use_lane(b, other);
+  Flow other_flow = make_flow(b, 0, 1, rng.fork(2));
+  RegionSpec spec;
+  spec.index = 3005;
+  spec.key = (uint32_t(rng.below(1u << 20)) << 12) | spec.index;
+  spec.va = 0x650000000000ull;
+  spec.length = uint64_t(size) * (count + 1) * 2;
+  spec.rights = VDL_RIGHT_LOCAL_WRITE;
+  Buffer sink = write_region(b, 1, spec, true);
+
+  std::map<uint32_t, std::vector<uint64_t>> received;
+  b.board.cqe_hook = [&](int side, int, const Cqe& c) {
+    if (side == 1 && c.opcode == VDL_COP_RECV) received[c.qpn].push_back(b.world->cycle);
+  };
+  auto post_pair = [&](const Lane& lane, const Flow& source, size_t index, bool ring_rq) {
+    RecvWqe r;
+    r.addr = sink.va + (lane.qp[1].qpn == other.qp[1].qpn ? size * (count + 1) : 0) + uint64_t(index) * size;
+    r.length = size;
+    r.lkey = sink.key;
+    uint16_t rq_index = b.host[1]->post_recv(lane.qp[1].qpn, r);
+    ExpectedCqe e;
+    e.opcode = VDL_COP_RECV;
+    e.wqe_index = rq_index;
+    e.cq = lane.qp[1].recv_cq;
+    e.check_length = true;
+    e.byte_len = size;
+    b.board.expect(1, lane.qp[1].qpn, true, e);
+    b.board.receive_ranges(1, lane.qp[1].qpn, rq_index, sink.translate(r.addr, size));
+    if (ring_rq) b.host[1]->ring_rq(lane.qp[1].qpn);
+    return r.addr;
+  };
+  auto send = [&](const Lane& lane, const Flow& source) {
+    SendWqe w;
+    w.opcode = VDL_WOP_SEND;
+    w.length = size;
+    w.laddr = source.src.va;
+    w.lkey = source.src.key;
+    post_one(b, lane, 0, w);
+  };
+
+  // The other QP's receive WQEs are posted well ahead; the slow QP's only just before its SEND
+  std::vector<uint64_t> other_addresses;
+  for (size_t i = 0; i < count; i++) other_addresses.push_back(post_pair(other, other_flow, i, i + 1 == count));
+  b.world->run(5000);
+  const vdl::QpConfig& c = slow.qp[1];
+  responder->slow_reads(c.rq_base, c.rq_base + (32ull << c.rq_log), extra);
+  uint64_t slow_address = post_pair(slow, slow_flow, 0, true);
+  send(slow, slow_flow);
+  b.world->run(uint64_t(b.opt.num("gap", 1000)));
+  for (size_t i = 0; i < count; i++) send(other, other_flow);
+  cover("send_waiting_for_receive_wqe");
+
+  bool ok = b.world->run_until([&] { return b.board.outstanding_total() == 0; }, 4 * extra + 400000,
+                               "every SEND and receive completion");
+  if (ok) b.quiesce(2000);
+  std::vector<uint64_t>& fast = received[other.qp[1].qpn];
+  std::vector<uint64_t>& held = received[slow.qp[1].qpn];
+  if (fast.size() != count || held.size() != 1) {
+    VDL_ERROR("b completed %zu of %zu SENDs of QP %u and %zu of 1 of QP %u", fast.size(), count, other.qp[1].qpn,
+              held.size(), slow.qp[1].qpn);
+  } else {
+    std::printf("QP %u's last RECV at cycle %llu, QP %u's RECV at cycle %llu\n", other.qp[1].qpn,
+                (unsigned long long)fast.back(), slow.qp[1].qpn, (unsigned long long)held.front());
+    if (fast.back() > held.front())
+      VDL_ERROR("QP %u's SENDs completed only after QP %u's SEND, whose receive WQE took %llu more cycles to read",
+                other.qp[1].qpn, slow.qp[1].qpn, (unsigned long long)extra);
+  }
+
+  // Every byte arrives
+  auto expect_send = [&](const Flow& source, uint64_t address) {
+    vdl::Bytes data = source.src.read(b.endpoint[0]->memory(), source.src.va, size);
+    uint64_t at = 0;
+    for (const vdl::Segment& s : sink.translate(address, size)) {
+      b.board.expect_bytes(1, s.phys, vdl::Bytes(data.begin() + long(at), data.begin() + long(at + s.length)));
+      at += s.length;
+    }
+  };
+  expect_send(slow_flow, slow_address);
+  for (uint64_t address : other_addresses) expect_send(other_flow, address);
+  return ok;
+}
+
 // A read error on a page list is charged to the QP whose translation needed it
 bool test_page_list_error(Bench& b) {
   if (!b.bring_up()) return false;
@@ -1591,6 +1688,7 @@ bool run_protection_test(const std::string& test, Bench& b, bool* ok) {
       {"modify_qp", test_modify_qp},       {"counters", test_counters},
       {"tap_snapshot", test_tap_snapshot}, {"tap_reset", test_tap_reset},
       {"core_reset_tap", test_core_reset_tap}, {"page_list_error", test_page_list_error},
+      {"send_blocking", test_send_blocking},
   };
   auto it = tests.find(test);
   if (it == tests.end()) return false;

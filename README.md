@@ -131,7 +131,8 @@ Each line is a missing feature, a missed target or a failing test, with its reas
 - Page-list read errors also move QP 0 to ERROR, because translation requests carry no QPN
   (`prot_page_list_error`).
 - A READ response that fails its sink check is dropped without moving the QP to error.
-- In `vdl_rxo`, a SEND whose receive WQE is not on chip blocks later SENDs until it is fetched.
+- In `vdl_rxo`, a SEND whose receive WQE is not on chip blocks later SENDs until it is fetched,
+  those of other QPs included (`send_blocking_other_qp`).
 - Flushed send WQEs that never started report opcode SEND and length 0 in their CQEs
   (`prot_local_key`, `prot_local_bounds`, `qperr_*`).
 - Duplicate requests are counted as duplicates but not as DUPLICATE drops

@@ -179,3 +179,17 @@ here after its fix, with its status, so that the test that found it is known.
   drop of the sweep can be counted. Either the sweep or the two sentences of the
   specification must change.
 - Suspect: vdl_ctx (sweep length) against vdl_obs (counter start).
+
+## P8: a SEND waiting for its receive WQE holds back another QP (vdl_rxo or vdl_dma)
+
+- Stimulus: `send_blocking_other_qp` (seed 314). b posts eight receive WQEs on QP
+  10 and rings its RQ doorbell. 5,000 cycles later it posts one receive WQE on QP
+  9, whose RQ ring is read with 20,000 extra cycles of latency. a sends one
+  2 KB SEND on QP 5 (to 9) and, 1,000 cycles later, eight on QP 6 (to 10).
+- Expected: the SEND waiting for its receive WQE blocks only its own QP, so QP
+  10's eight SENDs complete long before QP 9's.
+- Seen: QP 9's RECV completes at cycle 30,192 and QP 10's last at 31,248; all of
+  QP 10's wait for QP 9's WQE. Data and completions are otherwise exact.
+- Suspect: vdl_rxo, which holds later SENDs behind one whose receive WQE is not
+  on chip. If QP 10's WQEs are not fetched at its doorbell, the in-order return of
+  the receive WQE reads in vdl_dma would hold them back as well.
