@@ -335,6 +335,11 @@ stays in RTS.
      - The page list of b's target region answers SLVERR. b's own QP must move
        to ERROR with AXI_ERROR and ``ERR_QP`` must name it; QP 0 stays in RESET
        and the other pair is untouched.
+   * - send_blocking_other_qp
+     - b posts QP 10's receive WQEs and rings its doorbell, and 5,000 cycles
+       later posts QP 9's, whose RQ ring reads 20,000 cycles late. a then sends
+       one SEND to QP 9 and eight to QP 10. All of QP 10's must complete before
+       QP 9's.
    * - qperr_command_responder, qperr_command_requester, qperr_remote_nak
      - Host read latency of 600 to 1,000 cycles, so payload reads are
        outstanding, and reordering on the link, so the responder usually holds
@@ -396,8 +401,7 @@ specification leaves open (whether packets and bytes sent and received include
 ACKs, NAKs, duplicates and header bytes, and what pool high-water measures).
 Timeouts and duplicates are compared only in the counterexample tests. Drops
 that fail before the QPN lookup are summed over the classes, since the
-specification does not say which class they count against. We also did not
-write a test that a SEND waiting for its receive WQE blocks only its own QP.
+specification does not say which class they count against.
 
 Cover points
 ------------
@@ -463,7 +467,7 @@ one that no test hit. The same names are listed, for the runner, in
        _lkey, _lcross, region_contiguous
      - A protection test posted that fault, and built a contiguous region
    * - duplicate_after_invalidate, region_rewrite_under_traffic,
-       page_list_read_error
+       page_list_read_error, send_waiting_for_receive_wqe
      - The directed case of that name ran to its check
    * - qp_error_by_command, qp_error_by_nak, qp_reused_after_error
      - A QP was sent to ERROR in mid-traffic that way, and one was reused
