@@ -301,10 +301,11 @@ The protection tests post three good WRITEs, wait for their completions, and the
 post one bad WRITE of a few packets into a region of its own on b, followed by
 more good messages. The region is built by the test with 4 KB pages, 2 MB pages
 or as a contiguous range. For a receive-side fault, b must send a remote access
-NAK and move its QP to ERROR, a must complete the bad WQE with REMOTE_ACCESS and
-flush the rest, and none of the later messages may land. For a local fault, a
-completes the bad WQE with LOCAL_PROTECTION, sends no frame of it, and b's QP
-stays in RTS.
+NAK, both QPs must move to ERROR with cause REMOTE_ACCESS, and none of the later
+messages may land. For a local fault, a's QP moves to ERROR with cause
+LOCAL_PROTECTION, no frame of the bad WQE leaves, and b's QP stays in RTS. As
+in the reference model, the bad WQE and every later one complete with FLUSH and
+their own opcode and length, and the cause shows in ``QUERY_QP``.
 
 .. list-table::
    :header-rows: 1
@@ -344,11 +345,10 @@ stays in RTS.
      - Host read latency of 600 to 1,000 cycles, so payload reads are
        outstanding, and reordering on the link, so the responder usually holds
        pool blocks (the test does not confirm it at the error). Once a quarter
-       of the victim's
-       WQEs have completed, one side's QP is sent to ERROR by MODIFY_QP, or a
-       WRITE with a wrong key is posted. No placement write of that QP may land
-       after the error was visible (the command completed, or ``QUERY_QP``
-       showed ERROR). WQEs posted after the error must flush with their own
+       of the victim's WQEs have completed, one side's QP is sent to ERROR by
+       MODIFY_QP, or a WRITE with a wrong key is posted. No placement write of
+       that QP may land after the error was visible (the command completed, or
+       ``QUERY_QP`` showed ERROR). WQEs posted after the error must flush with their own
        opcode and length. Both sides must drain, their snapshots must show no
        pool block held, and the pair goes back to RESET and RTS on the same
        QPNs and carries a clean second round.
