@@ -327,11 +327,13 @@ their own opcode and length, and the cause shows in ``QUERY_QP``.
      - A WRITE completes, its region is invalidated, and the same frame is
        replayed into b. b must count a duplicate and a DUPLICATE drop, send an
        ACK, stay in RTS and keep the placed bytes (design review DR-18).
-   * - prot_region_rewrite
-     - b's region takes 16 KB WRITEs page by page. Half way, the region is
-       rewritten with a fresh key and new pages, and one of its old pages is
-       handed to another region. No byte may land in an old page once the
-       WRITE_REGION command has completed (design review R-1).
+   * - prot_region_rewrite, prot_region_rewrite_same_key
+     - b's 1 MB region takes 64 WRITEs of 16 KB, one per page. Once half have
+       completed, the region is rewritten with new pages, and one of its old
+       pages is handed to another region. No byte may land in an old page once
+       the WRITE_REGION command has completed (design review R-1). With a fresh
+       key the later WRITEs fail and both QPs go to ERROR; with the same key
+       they land in the new pages and every WRITE completes.
    * - prot_page_list_error
      - The page list of b's target region answers SLVERR. b's own QP must move
        to ERROR with AXI_ERROR and ``ERR_QP`` must name it; QP 0 stays in RESET

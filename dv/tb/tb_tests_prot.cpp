@@ -674,13 +674,26 @@ bool test_region_rewrite(Bench& b) {
   Buffer region = write_region(b, 1, spec, true);
 
   // Source on a, and one WRITE per destination page so every page is written
-  use_lane(b, lane);
-  Flow source = make_flow(b, 0, 1, rng.fork(3));
   uint32_t size = uint32_t(b.opt.num("size", 16384));
+  RegionSpec source_spec;
+  source_spec.index = 3006;
+  source_spec.key = (uint32_t(rng.below(1u << 20)) << 12) | source_spec.index;
+  source_spec.va = 0x660000000000ull;
+  source_spec.length = size;
+  source_spec.rights = VDL_RIGHT_LOCAL_READ;
+  Buffer source = write_region(b, 0, source_spec, false);
+  for (const vdl::Segment& s : source.translate(source.va, source.length))
+    b.endpoint[0]->memory().fill_random(s.phys, s.length, rng.next());
   size_t messages = size_t(spec.length / size);
   size_t sent = 0;
-  b.board.allow_error(0, lane.qp[0].qpn);
-  b.board.allow_error(1, lane.qp[1].qpn);
+
+  // With a fresh key the WRITEs that follow fail and the QP errors; with the same key they go on
+  // into the new pages and every WRITE completes
+  bool same_key = b.opt.num("same_key", 0) != 0;
+  if (!same_key) {
+    b.board.allow_error(0, lane.qp[0].qpn);
+    b.board.allow_error(1, lane.qp[1].qpn);
+  }
 
   uint64_t rewritten_at = UINT64_MAX;
   std::vector<std::pair<uint64_t, uint64_t>> old_pages;
@@ -703,8 +716,8 @@ bool test_region_rewrite(Bench& b) {
       SendWqe w;
       w.opcode = VDL_WOP_WRITE;
       w.length = size;
-      w.laddr = source.src.va;
-      w.lkey = source.src.key;
+      w.laddr = source.va;
+      w.lkey = source.key;
       w.raddr = region.va + sent * size;
       w.rkey = region.key;
       post_one(b, lane, 0, w);
@@ -712,16 +725,16 @@ bool test_region_rewrite(Bench& b) {
     }
   };
 
-  // Rewrite once half of the WRITEs have been posted, with a fresh key and new pages
+  // Rewrite once half of the WRITEs have completed, with new pages
   size_t rewrite_after = size_t(b.opt.num("rewrite_after", int64_t(messages / 2)));
   bool done = false;
   bool ok = drive_lanes(b, {&bystander}, 6000000, [&] {
     post_writes();
-    if (done || sent < rewrite_after) return;
+    if (done || sent < messages || b.board.outstanding(0, qa, false) > messages - rewrite_after) return;
     done = true;
     b.world->run(uint64_t(b.opt.num("rewrite_delay", 200)));
     RegionSpec fresh = spec;
-    fresh.key = spec.key ^ (1u << 12);
+    if (!same_key) fresh.key = spec.key ^ (1u << 12);
     write_region(b, 1, fresh, true);
     rewritten_at = b.world->cycle;
     revoke_region(b, 1, region);
@@ -736,6 +749,8 @@ bool test_region_rewrite(Bench& b) {
   });
   if (ok) b.quiesce(4000);
   if (!done) VDL_ERROR("the region was never rewritten");
+  std::printf("rewrite completed at cycle %llu; QP %u RES0 %08x, QP %u RES0 %08x\n", (unsigned long long)rewritten_at,
+              lane.qp[0].qpn, query_word(b, 0, lane.qp[0].qpn), lane.qp[1].qpn, query_word(b, 1, lane.qp[1].qpn));
   expect_memory(b, bystander.flow, [](size_t) { return true; });
   return ok;
 }

@@ -127,7 +127,9 @@ Each line is a missing feature, a missed target or a failing test, with its reas
   with the NAK (rule 6 in `doc/models.rst`).
 - WRITE_REGION waits only for translations inside `vdl_mpt`. Packets checked before the
   command, and packets prepared in `vdl_sq` and held by their pacer, still use the old
-  translation (second-review case R-1). The specification tells software to quiesce first.
+  translation (second-review case R-1), and their writes land in the old pages after the command
+  has completed (`prot_region_rewrite`, `prot_region_rewrite_same_key`). The specification
+  tells software to quiesce first.
 - Page-list read errors also move QP 0 to ERROR, because translation requests carry no QPN
   (`prot_page_list_error`).
 - A READ response that fails its sink check is dropped without moving the QP to error.
@@ -140,8 +142,8 @@ Each line is a missing feature, a missed target or a failing test, with its reas
   (`counters_compare`).
 - MODIFY_QP refuses an out-of-range SQ or RQ size in RTR, RTS or ERROR with BAD_ARG, where the
   group rule comes first and gives BAD_FIELD (`modify_qp_states`).
-- The CQ assertion `a_pi_behind_alloc` fails when two QPs complete on one CQ with one doorbell
-  per WQE (`prot_region_rewrite`, whose own check of the region rewrite passes).
+- The CQ assertion `a_pi_behind_alloc` fails when a QP flushes into a CQ that another QP
+  completes on (`prot_region_rewrite`).
 - The init sweep ends about 1,030 cycles after reset, before counting starts at 2,048 cycles,
   so the sweep's NOT_READY drops are never counted (`core_reset_tap_doorbell`).
 - Layout (`make pnr`) closes only for `vdl_crc32_64`. Blocks with RAM macros end with router

@@ -131,18 +131,18 @@ here after its fix, with its status, so that the test that found it is known.
   QP 0, which was never set up, returns RES0 = 0x174 (ERROR, AXI_ERROR, drained).
 - Suspect: vdl_mpt, page-list read requests that do not carry their QPN.
 
-## P4: CQ assertion with two QPs completing on one CQ (vdl_host)
+## P4: CQ assertion while a QP flushes into a shared CQ (vdl_host)
 
-- Stimulus: `prot_region_rewrite` (seed 312). a posts 64 WRITEs of 16 KB on QP 5,
-  one doorbell each, while QP 6 sends 8 messages; both complete on CQ 0 of a.
-  Write responses up to 600 cycles late.
+- Stimulus: `prot_region_rewrite` (seed 312). QP 5 of a fails with a remote
+  access NAK after b's region is rewritten with a fresh key, and flushes its
+  outstanding WRITEs into CQ 0, where QP 6 completes too.
 - Expected: no assertion fails.
-- Seen: `u_a.u_host.u_cq.u_vdl_host_cq_sva.g_cq[0].a_pi_behind_alloc` fails from
-  cycle 4,830 for about 2,000 cycles, with and without AXI backpressure and with
-  a 128-entry SQ. The test's own check passes on this seed: no byte lands in the
-  old pages once the WRITE_REGION rewrite has completed. The same assertion fails
-  on b (73 cycles from cycle 9,452) in `qperr_command_responder` run by hand on
-  seed 1321, as b's QP 9 flushes into CQ 0 while QP 10 completes there too.
+- Seen: `u_a.u_host.u_cq.u_vdl_host_cq_sva.g_cq[0].a_pi_behind_alloc` fails
+  535 times around the flush. The same assertion fails on b (73 cycles from cycle
+  9,452) in `qperr_command_responder` run by hand on seed 1321, as b's QP 9
+  flushes into CQ 0 while QP 10 completes there too.
+- Suspect: vdl_host, the CQ writer's producer index against its allocation
+  when flush CQEs and ordinary CQEs meet.
 - Suspect: vdl_host, the CQ writer's producer index against its allocation.
 
 ## P5: MODIFY_QP checks values before the group rule (vdl_host or vdl_ctx)
@@ -193,3 +193,19 @@ here after its fix, with its status, so that the test that found it is known.
 - Suspect: vdl_rxo, which holds later SENDs behind one whose receive WQE is not
   on chip. If QP 10's WQEs are not fetched at its doorbell, the in-order return of
   the receive WQE reads in vdl_dma would hold them back as well.
+
+## P9: writes land in a region's old pages after WRITE_REGION completed (vdl_mpt, vdl_rxo)
+
+- Stimulus: `prot_region_rewrite_same_key` (seed 315). a sends 64 WRITEs of 16 KB
+  page by page into a 1 MB region of b (4 KB pages), and b's AXI write channels
+  are held at random 60 % of the time. When half have completed, b rewrites the
+  region with the same key and new pages, and hands one old page to another
+  region. `prot_region_rewrite` (seed 312) does the same with a fresh key.
+- Expected: the command completes only after every packet checked against the
+  old entry has been placed, so no byte lands in an old page afterwards (design
+  review R-1).
+- Seen: b writes 64-byte beats into the old pages from 2 to 34 cycles after the
+  harness saw the command complete (it reads the result words first, so the gap
+  is longer than that). With the same key every WRITE still completes.
+- Suspect: the WRITE_REGION completion in vdl_mpt, which does not wait for
+  packets already translated and waiting in vdl_rxo or vdl_dma.
