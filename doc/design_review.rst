@@ -51,7 +51,9 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - high
      - MTU, class, PD and CQs change only in RESET or INIT. Loss mode and limits
        may change in RTS and clear the recovery state. Anything else is refused.
-     - ``vdl_ctx`` unit test (modify rules); top-level modify tests, *planned*
+     - ``vdl_ctx`` unit test (modify rules); top-level ``modify_qp_states``
+       (every group in every state against the model, and loss-mode changes
+       under lossy traffic)
    * - DR-5
      - Frames arrive in the first cycles after a core reset and run receive ops
        on entries the init sweep has not cleared.
@@ -137,7 +139,8 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
        request. The snapshot register is not reset.
      - ``vdl_obs`` unit test ``tap`` (TAP reset and core reset in mid-snapshot,
        captures in the first tck cycles after a core reset), proof
-       ``obs_snap_resets``
+       ``obs_snap_resets``; top-level ``tap_reset_trst``, ``tap_reset_tms`` and
+       ``core_reset_tap_*``
    * - DR-16
      - A READ request of 16 responses sent at UNA+120 puts responses outside the
        window.
@@ -155,7 +158,7 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - medium
      - The check result is an operand of the receive op. Only an expected or ahead
        packet turns a failure into a NAK and an error.
-     - ``vdl_ctx`` unit test
+     - ``vdl_ctx`` unit test; top-level ``prot_duplicate_invalid``
    * - R-1
      - A region is rewritten to new pages while its old translation is cached, so
        a later WRITE lands in memory that software has freed.
@@ -165,7 +168,9 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
        old entry is placed and its writes are complete. Packets prepared for
        sending are not tracked yet, which the specification states.
      - ``vdl_mpt`` unit tests ``rewrite`` (misses pending) and ``rewrite_in_use``
-       (slots held, late frees, traffic during the wait)
+       (slots held, late frees, traffic during the wait); top-level
+       ``prot_region_rewrite`` (no write into an old page once the command has
+       completed)
    * - R-2
      - A delayed READ request whose range straddles EPSN is taken as a duplicate,
        executed without moving EPSN, and the QP never recovers.

@@ -389,6 +389,123 @@ window over the window's length.
 
 The specification defines no counter for translation misses, so the target 2
 runs cannot print a miss rate. They print b's BUFFER_FULL drops.
+Protection, errors, counters and the TAP
+----------------------------------------
+
+These tests live in ``dv/tb/tb_tests_prot.cpp``. Most of them run two QP pairs
+between the instances (QPs 5 and 9, 6 and 10): one pair is the victim of the
+fault, and the other carries traffic in both directions and must finish exactly,
+in RTS, so a fault is shown to stay with its own QP. The harness's write check
+sees every host write, so a byte that lands outside a region whose key, PD and
+rights match fails the run even when the test does not look at that address.
+
+The protection tests post three good WRITEs, wait for their completions, and then
+post one bad WRITE of a few packets into a region of its own on b, followed by
+more good messages. The region is built by the test with 4 KB pages, 2 MB pages
+or as a contiguous range. For a receive-side fault, b must send a remote access
+NAK, both QPs must move to ERROR with cause REMOTE_ACCESS, and none of the later
+messages may land. For a local fault, a's QP moves to ERROR with cause
+LOCAL_PROTECTION, no frame of the bad WQE leaves, and b's QP stays in RTS. As
+in the reference model, the bad WQE and every later one complete with FLUSH and
+their own opcode and length, and the cause shows in ``QUERY_QP``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - prot_key_4k, prot_pd_2m, prot_rights_contiguous, prot_invalid_4k
+     - A remote key with the right index and wrong upper bits, a region of
+       another PD, a region without remote write, and an invalid region.
+   * - prot_below_2m, prot_above_contiguous, prot_cross_4k, prot_cross_2m
+     - A WRITE that starts below the VA base, one that starts at the end, and
+       one that runs past the end (at a 1 KB MTU its first packets are inside
+       and may land).
+   * - prot_local_key, prot_local_bounds
+     - A send WQE with a wrong local key, and one whose local range runs past
+       the end of its region.
+   * - prot_duplicate_invalid
+     - A WRITE completes, its region is invalidated, and the same frame is
+       replayed into b. b must count a duplicate and a DUPLICATE drop, send an
+       ACK, stay in RTS and keep the placed bytes (design review DR-18).
+   * - prot_region_rewrite, prot_region_rewrite_same_key
+     - b's 1 MB region takes 64 WRITEs of 16 KB, one per page. Once half have
+       completed, the region is rewritten with new pages, and one of its old
+       pages is handed to another region. No byte may land in an old page once
+       the WRITE_REGION command has completed (design review R-1). With a fresh
+       key the later WRITEs fail and both QPs go to ERROR; with the same key
+       they land in the new pages and every WRITE completes.
+   * - prot_page_list_error
+     - The page list of b's target region answers SLVERR. b's own QP must move
+       to ERROR with AXI_ERROR and ``ERR_QP`` must name it; QP 0 stays in RESET
+       and the other pair is untouched.
+   * - send_blocking_other_qp
+     - b posts QP 10's receive WQEs and rings its doorbell, and 5,000 cycles
+       later posts QP 9's, whose RQ ring reads 20,000 cycles late. a then sends
+       one SEND to QP 9 and eight to QP 10. All of QP 10's must complete before
+       QP 9's.
+   * - qperr_command_responder, qperr_command_requester, qperr_remote_nak
+     - Host read latency of 600 to 1,000 cycles, so payload reads are
+       outstanding, and reordering on the link, so the responder usually holds
+       pool blocks (the test does not confirm it at the error). Once a quarter
+       of the victim's WQEs have completed, one side's QP is sent to ERROR by
+       MODIFY_QP, or a WRITE with a wrong key is posted. No placement write of
+       that QP may land after the error was visible (the command completed, or
+       ``QUERY_QP`` showed ERROR). WQEs posted after the error must flush with their own
+       opcode and length. Both sides must drain, their snapshots must show no
+       pool block held, and the pair goes back to RESET and RTS on the same
+       QPNs and carries a clean second round.
+   * - modify_qp_states
+     - Every MODIFY_QP group, each value out of range and each target state, on
+       a fresh QP in each of the five states, on the RTL and on a standalone
+       reference model. Status, result words and a following ``QUERY_QP`` must
+       agree. Then, under 1 % drop in both directions, the loss group is
+       changed in RTS every 6,000 cycles (accepted) and the MTU (refused with
+       BAD_FIELD), and every byte must still arrive.
+   * - counters_compare
+     - Two pairs in classes 0 and 1 under 1 % drop, one after the other. ACKs
+       sent and retransmissions (events 2 to 5 together) per class, and ACKs and
+       NAKs per selected QP, must equal what left the transmit port. Slot 40 of
+       a counts QP 40 from reset, and slot 5 of b is moved to QP 50 while QP 50
+       is idle and must count it from then on. Then frames spoiled for each drop
+       reason a test can cause (QP_STATE by a QP in RESET) are sent into b, and
+       each reason's count summed over the classes must match. Old frames marked
+       CE must show in the ECN count of their class only.
+   * - tap_snapshot_openocd
+     - OpenOCD, through the harness's remote_bitbang server, reads the IDCODE
+       and shifts out snapshots of a QP under traffic and of a quiet QP, on each
+       instance in turn. The quiet QP must match field by field what its
+       settings and its completed flows give (PSNs, message numbers, echo
+       timestamp, clear masks, no block held). The busy QP must match its
+       settings, and its next PSN, UNA and EPSN must lie between what the ports
+       showed at the request and at the capture, which the server finds by
+       following the TAP state on the pins (2,000 cycles are allowed for the
+       block's own latency).
+   * - tap_reset_trst, tap_reset_tms
+     - Three times under traffic: a snapshot request, then ``trst_n`` low or
+       five TMS-high clocks. The first DR scan after the reset must read the
+       IDCODE, a new snapshot must complete, and the traffic must finish
+       exactly.
+   * - core_reset_tap_write, core_reset_tap_doorbell, core_reset_tap_shift
+     - b's core is reset with a snapshot requested and SNAP_DATA selected. In
+       the first cycle after the reset a register write (TICK), a doorbell or a
+       TAP scan is presented. A capture during the init sweep must return the
+       not-ready pattern, the write must stick, the doorbell's response must
+       wait for the sweep, and a later snapshot must show the QP in RESET. A
+       new pair then carries a clean round.
+
+Every test also checks, in every cycle of a core reset, that no AXI, AXI-Lite or
+stream valid or ready output of the instance is high, ``bready`` and
+``rready`` of the host port and the AXI-Lite responses included.
+
+Not checked: the pool's free block count, which no register shows (only a QP's
+own blocks show, in its snapshot), and the counters whose meaning the
+specification leaves open (whether packets and bytes sent and received include
+ACKs, NAKs, duplicates and header bytes, and what pool high-water measures).
+Timeouts and duplicates are compared only in the counterexample tests. Drops
+that fail before the QPN lookup are summed over the classes, since the
+specification does not say which class they count against.
 
 Cover points
 ------------
@@ -460,17 +577,37 @@ one that no test hit. The same names are listed, for the runner, in
      - A class was refused a bitmap block and b counted the POOL drop
    * - pool_class_at_limit
      - A class's pool high-water reached its limit in both banks
+   * - protection_key, _pd, _rights, _invalid, _below, _above, _cross,
+       _lkey, _lcross, region_contiguous
+     - A protection test posted that fault, and built a contiguous region
+   * - duplicate_after_invalidate, region_rewrite_under_traffic,
+       page_list_read_error, send_waiting_for_receive_wqe
+     - The directed case of that name ran to its check
+   * - qp_error_by_command, qp_error_by_nak, qp_reused_after_error
+     - A QP was sent to ERROR in mid-traffic that way, and one was reused
+   * - modify_STATE_done, modify_STATE_refused
+     - A MODIFY_QP in each state was carried out, and one was refused
+   * - modify_loss_under_traffic, counter_reselect
+     - The loss group changed in RTS under traffic, and a counter slot moved
+   * - openocd_top_session, snapshot_under_traffic_in_bounds,
+       tap_trst_in_snapshot, tap_tms_reset_in_snapshot,
+       core_reset_with_tap_mid_snapshot
+     - OpenOCD ran against an instance and a busy QP's snapshot was checked,
+       and each reset met a snapshot
+   * - register_write_first_cycle_after_reset, doorbell_first_cycle_after_reset,
+       tap_shift_first_cycle_after_reset
+     - That access was presented in the first cycle after a core reset
 
 Not covered yet
 ---------------
 
 The single-QP tests cover WRITE, WRITE with immediate, SEND and READ, with
-and without loss, and the many-QP tests cover targets 2 and 3, class kinds,
-pacers, pool exhaustion and a burst of ACKs and NAKs. CQ overflow, interrupts
-and the TAP snapshot are not tested at the top level yet, and protection
-failures only as the remote access NAKs of ``qps_many_acks``. The reference
-model keeps no class scheduler, pool reservations or class counters, so the
-many-QP tests need RTL on both sides. The loss tests check
+and without loss, and the protection, error, counter, TAP and reset tests above
+on two QP pairs. The many-QP tests cover targets 2 and 3, class kinds, pacers,
+pool exhaustion and a burst of ACKs and NAKs. CQ overflow and interrupts are not
+tested at the top level yet. The reference model keeps no class scheduler, pool
+reservations or class counters, so the many-QP tests need RTL on both sides. The
+loss tests check
 correctness only, and the retransmission ratio of target 4 is not measured
 yet. Failing cases, and the tests that found them, are kept in
 ``dv/tests/failures.md``.

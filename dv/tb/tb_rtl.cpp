@@ -206,6 +206,10 @@ class AxiMemory {
     bool read;
   };
   std::vector<ErrorRange> errors;
+  struct SlowRange {
+    uint64_t low, high, extra;
+  };
+  std::vector<SlowRange> slow;
   uint64_t reads = 0, writes = 0, read_errors = 0, write_errors = 0;
 
   void reset() {
@@ -369,6 +373,8 @@ class AxiMemory {
     if (((ar_.address & ~63ull) + 64ull * uint64_t(ar_.beats)) % 4096 == 0) cover("axi_read_ends_at_4k");
     if (ar_.address & 63) cover("axi_read_unaligned");
     uint64_t latency = rng_.range(config_.read_latency_min, std::max(config_.read_latency_min, config_.read_latency_max));
+    for (const SlowRange& r : slow)
+      if (ar_.address < r.high && r.low < ar_.address + 64ull * uint64_t(ar_.beats)) latency += r.extra;
     reads_.push_back({ar_.id, ar_.address, std::min(ar_.beats, 64), 0, cycle + latency});
   }
 
@@ -573,6 +579,16 @@ class RtlEndpoint : public RtlEndpointBase {
   }
 
   void inject_error(uint64_t low, uint64_t high, bool read) override { axi_.errors.push_back({low, high, read}); }
+  void slow_reads(uint64_t low, uint64_t high, uint64_t extra) override { axi_.slow.push_back({low, high, extra}); }
+
+  void set_tap(bool tck, bool tms, bool tdi) override {
+    *p_.tck = tck;
+    *p_.tms = tms;
+    *p_.tdi = tdi;
+  }
+  void set_trst(bool asserted) override { *p_.trst_n = asserted ? 0 : 1; }
+  bool tdo() const override { return *p_.tdo; }
+  bool tdo_enabled() const override { return *p_.tdo_en; }
 
   void reg_write(uint32_t address, uint32_t value) override {
     if (reset_) {
@@ -658,13 +674,15 @@ class RtlEndpoint : public RtlEndpointBase {
     }
     if (reset_ && cycle > 1) {
       bool quiet = !*p_.awvalid && !*p_.arvalid && !*p_.wvalid && !*p_.tx_valid && !*p_.l_awready &&
-                   !*p_.l_arready && !*p_.l_wready && !*p_.rx_ready;
+                   !*p_.l_arready && !*p_.l_wready && !*p_.rx_ready && !*p_.bready && !*p_.rready &&
+                   !*p_.l_bvalid && !*p_.l_rvalid;
       if (!quiet && !reset_warned_) {
         reset_warned_ = true;
         VDL_ERROR("side %d drives a valid or ready high while rst_n is low (awvalid %d arvalid %d wvalid %d "
-                  "tx tvalid %d, AXI-Lite awready %d arready %d wready %d, rx tready %d)",
-                  side, *p_.awvalid, *p_.arvalid, *p_.wvalid, *p_.tx_valid, *p_.l_awready, *p_.l_arready,
-                  *p_.l_wready, *p_.rx_ready);
+                  "bready %d rready %d tx tvalid %d, AXI-Lite awready %d arready %d wready %d bvalid %d "
+                  "rvalid %d, rx tready %d)",
+                  side, *p_.awvalid, *p_.arvalid, *p_.wvalid, *p_.bready, *p_.rready, *p_.tx_valid,
+                  *p_.l_awready, *p_.l_arready, *p_.l_wready, *p_.l_bvalid, *p_.l_rvalid, *p_.rx_ready);
       }
     }
   }
@@ -734,7 +752,7 @@ class RtlEndpoint : public RtlEndpointBase {
     }
   }
 
-  void commit_lite(uint64_t) {
+  void commit_lite(uint64_t cycle) {
     if (!lite_active_) {
       if (l_b_ || l_r_) VDL_ERROR("side %d AXI-Lite response without a request", side);
       return;
@@ -745,6 +763,7 @@ class RtlEndpoint : public RtlEndpointBase {
     bool done = false;
     if (lite_op_.write && l_b_) {
       if (!lite_aw_done_ || !lite_w_done_) VDL_ERROR("side %d AXI-Lite B before AW and W", side);
+      last_write_response_at = cycle;
       done = true;
     }
     if (!lite_op_.write && l_r_) {

@@ -172,3 +172,118 @@ here after its fix, with its status, so that the test that found it is known.
   (0.9936 to 0.9950 in the others).
 - Suspect: vdl_sched serves the QPs of a class one packet per turn instead of
   keeping a deficit per QP.
+## P1: flushed send WQEs report opcode 0 and length 0 (vdl_sq)
+
+- Stimulus: `prot_local_key` (seed 309) posts a 3,000-byte WRITE with a wrong
+  local key behind three good WRITEs. `qperr_command_responder`,
+  `qperr_command_requester` and `qperr_remote_nak` (seeds 321 to 323) post two
+  WRITEs of 1,000 and 1,777 bytes and a READ of 2,554 bytes into a QP that is
+  already in ERROR.
+- Expected: every outstanding WQE completes once with FLUSH, and a CQE carries
+  the WQE's opcode and byte length (CQE table), as the reference model writes it.
+- Seen: status FLUSH and the right WQE index, but opcode 0 (SEND) and length 0
+  for every flushed send WQE that never sent a packet. Everything else in these
+  tests passes: no late write, each WQE once, both sides drained with no pool
+  block in their snapshots, and the QPs reused after RESET.
+- Suspect: vdl_sq, the flush path for WQEs that were fetched but never started.
+
+## P2: duplicate requests are not counted as DUPLICATE drops (vdl_rxp or vdl_obs)
+
+- Stimulus: `prot_duplicate_invalid` (seed 311). A 512-byte WRITE completes, b
+  invalidates its region, and the same frame is sent into b again.
+- Expected: the receive classes table drops a duplicate with reason DUPLICATE,
+  and the counters have drops by reason (event 16 + 12) per class and per
+  selected QP, besides the duplicates event (7).
+- Seen: b stays in RTS, keeps the bytes, counts one duplicate on the QP's slot
+  and sends an ACK, but neither the QP's slot nor its class counts a DUPLICATE
+  drop. Drop counts for other reasons are right (`counters_compare`).
+- Suspect: vdl_rxp (drop event for duplicates) or vdl_obs.
+
+## P3: a page-list read error also moves QP 0 to ERROR (vdl_mpt)
+
+- Stimulus: `prot_page_list_error` (seed 313). The page list of b's target region
+  answers SLVERR, and a sends three WRITEs into the region on QP 5 (b's QP 9).
+- Expected: the QP whose translation needed the page list (9) moves to ERROR with
+  AXI_ERROR and no other QP changes.
+- Seen: QP 9 is in ERROR with AXI_ERROR and `ERR_QP` names it, but `QUERY_QP` of
+  QP 0, which was never set up, returns RES0 = 0x174 (ERROR, AXI_ERROR, drained).
+- Suspect: vdl_mpt, page-list read requests that do not carry their QPN.
+
+## P4: CQ assertion while a QP flushes into a shared CQ (vdl_host)
+
+- Stimulus: `prot_region_rewrite` (seed 312). QP 5 of a fails with a remote
+  access NAK after b's region is rewritten with a fresh key, and flushes its
+  outstanding WRITEs into CQ 0, where QP 6 completes too.
+- Expected: no assertion fails.
+- Seen: `u_a.u_host.u_cq.u_vdl_host_cq_sva.g_cq[0].a_pi_behind_alloc` fails
+  535 times around the flush. The same assertion fails on b (73 cycles from cycle
+  9,452) in `qperr_command_responder` run by hand on seed 1321, as b's QP 9
+  flushes into CQ 0 while QP 10 completes there too.
+- Suspect: vdl_host, the CQ writer's producer index against its allocation
+  when flush CQEs and ordinary CQEs meet.
+- Suspect: vdl_host, the CQ writer's producer index against its allocation.
+
+## P5: MODIFY_QP checks values before the group rule (vdl_host or vdl_ctx)
+
+- Stimulus: `modify_qp_states` (seed 331). MODIFY_QP of the SQ group with a log
+  size of 0, and of the RQ group with 13, on a QP in RTR, RTS and ERROR.
+- Expected: the command checks the transition, then which groups may change in
+  the present state, then the values, and reports the first failure, so
+  BAD_FIELD (2), as the reference model returns.
+- Seen: BAD_ARG (3). The other 118 cases agree with the model, BASIC, LOSS and
+  ACK values out of range included.
+- Suspect: the MODIFY_QP checks in vdl_host or vdl_ctx.
+
+## P6: retransmissions are not counted (vdl_obs or its event sources)
+
+- Stimulus: `counters_compare` (seed 341), two QP pairs in classes 0 and 1 with
+  1 % drop in both directions.
+- Expected: retransmissions by cause (events 2 to 5) per class add up to the
+  request frames that left with the RETX flag.
+- Seen: one RETX frame from a in class 1 and two from b in class 0 (after two
+  RTO expiries, which the timeouts event does count), and every retransmission
+  counter reads 0. ACKs sent per class and per QP, slot reselection and drops by
+  reason all match.
+- Suspect: the retransmission count events of vdl_sq or vdl_loss, or vdl_obs.
+
+## P7: the init sweep is shorter than the counter start (vdl_ctx, vdl_obs or the specification)
+
+- Stimulus: `core_reset_tap_doorbell` (seed 355). b is reset in mid-traffic and
+  a doorbell is presented in the first cycle after the reset.
+- Expected: the doorbell's response waits for the sweep, which it does. The
+  specification gives the sweep as about 4,096 cycles and starts counting 2,048
+  cycles after reset so that the sweep's last NOT_READY drops are counted.
+- Seen: INIT_DONE reads 1 about 1,030 cycles after the reset, so no NOT_READY
+  drop of the sweep can be counted. Either the sweep or the two sentences of the
+  specification must change.
+- Suspect: vdl_ctx (sweep length) against vdl_obs (counter start).
+
+## P8: a SEND waiting for its receive WQE holds back another QP (vdl_rxo or vdl_dma)
+
+- Stimulus: `send_blocking_other_qp` (seed 314). b posts eight receive WQEs on QP
+  10 and rings its RQ doorbell. 5,000 cycles later it posts one receive WQE on QP
+  9, whose RQ ring is read with 20,000 extra cycles of latency. a sends one
+  2 KB SEND on QP 5 (to 9) and, 1,000 cycles later, eight on QP 6 (to 10).
+- Expected: the SEND waiting for its receive WQE blocks only its own QP, so QP
+  10's eight SENDs complete long before QP 9's.
+- Seen: QP 9's RECV completes at cycle 30,192 and QP 10's last at 31,248; all of
+  QP 10's wait for QP 9's WQE. Data and completions are otherwise exact.
+- Suspect: vdl_rxo, which holds later SENDs behind one whose receive WQE is not
+  on chip. If QP 10's WQEs are not fetched at its doorbell, the in-order return of
+  the receive WQE reads in vdl_dma would hold them back as well.
+
+## P9: writes land in a region's old pages after WRITE_REGION completed (vdl_mpt, vdl_rxo)
+
+- Stimulus: `prot_region_rewrite_same_key` (seed 315). a sends 64 WRITEs of 16 KB
+  page by page into a 1 MB region of b (4 KB pages), and b's AXI write channels
+  are held at random 60 % of the time. When half have completed, b rewrites the
+  region with the same key and new pages, and hands one old page to another
+  region. `prot_region_rewrite` (seed 312) does the same with a fresh key.
+- Expected: the command completes only after every packet checked against the
+  old entry has been placed, so no byte lands in an old page afterwards (design
+  review R-1).
+- Seen: b writes 64-byte beats into the old pages from 2 to 34 cycles after the
+  harness saw the command complete (it reads the result words first, so the gap
+  is longer than that). With the same key every WRITE still completes.
+- Suspect: the WRITE_REGION completion in vdl_mpt, which does not wait for
+  packets already translated and waiting in vdl_rxo or vdl_dma.
