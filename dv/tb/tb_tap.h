@@ -9,7 +9,7 @@
 
 namespace tb {
 
-constexpr uint32_t kTapIdcode = 0x0564C0D1;  // the specification's IDCODE value
+constexpr uint32_t kTapIdcode = 0x0564C001;  // default of the IDCODE parameter
 constexpr int kTapIrIdcode = 0x1;
 constexpr int kTapIrBypass = 0xF;
 constexpr int kTapIrSnapQpn = 0x8;
