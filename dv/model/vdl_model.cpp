@@ -559,9 +559,11 @@ bool Model::next_frame(uint64_t cycle, Bytes* frame) {
           return psn_diff(x, qp.una) < psn_diff(y, qp.una);
         });
         qp.retransmit.erase(psn);
-        // The PSN at UNA goes even when SACKed, as an RTO marks it that way
+        // The PSN at UNA goes even when SACKed, as an RTO marks it that way. Timeout mode leaves out only
+        // what a cumulative ACK covered beyond an awaited READ PSN, since it resends every other PSN.
+        bool covered = qp.sacked.count(psn) && (qp.config.loss_mode != 2 || psn_before(psn, qp.cumulative));
         bool unacked = psn_diff(psn, qp.una) < psn_diff(qp.next_psn, qp.una) &&
-                       (qp.awaited_read.count(psn) || !qp.sacked.count(psn) || psn == qp.una);
+                       (qp.awaited_read.count(psn) || !covered || psn == qp.una);
         if (unacked && build_request(qp, psn, true, cycle, &p)) {
           have = true;
           retransmissions++;
