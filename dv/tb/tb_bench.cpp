@@ -181,7 +181,8 @@ bool Bench::finish() {
     for (int r = 0; r < vdl::kNumDropReasons; r++) {
       uint64_t n = model->model.drops[size_t(r)];
       bool explained = r == vdl::kDropFcs || r == vdl::kDropDuplicate || r == vdl::kDropOutside ||
-                       r == vdl::kDropPool || (r == vdl::kDropCrc && expected_inverted) || silent;
+                       r == vdl::kDropPool || (r == vdl::kDropCrc && expected_inverted) || silent ||
+                       (drops_expected >> r & 1);
       if (n && !explained) VDL_ERROR("model at side %d dropped %llu frames for %s", s, (unsigned long long)n, reasons[r]);
     }
   }

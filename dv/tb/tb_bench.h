@@ -65,6 +65,7 @@ class Bench {
   HostConfig host_config[2];
   vdl::QpConfig qp[2];
   uint64_t expected_inverted = 0;
+  uint32_t drops_expected = 0;  // drop reasons, one bit each, that a test causes on purpose
   bool inverted_at_least = false;
   bool rtl_used = false;
 

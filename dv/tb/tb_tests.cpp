@@ -5,33 +5,11 @@
 #include <functional>
 #include <map>
 
-#include "tb_bench.h"
 #include "tb_cover.h"
+#include "tb_flow.h"
 #include "vdl_regs.h"
 
 namespace tb {
-
-// Messages in one direction over one QP pair. For a READ the data moves the other way:
-// src is then on the responder and dst in the requester's sink region.
-struct Message {
-  uint8_t opcode = VDL_WOP_WRITE;
-  uint32_t length = 0;
-  uint64_t src = 0;
-  uint64_t dst = 0;
-  uint32_t imm = 0;
-  uint16_t sq_index = 0;
-  bool posted = false;
-  bool read() const { return opcode == VDL_WOP_READ; }
-};
-
-struct Flow {
-  int from = 0;
-  Buffer src, dst;     // sender's source, receiver's destination (WRITE, SEND)
-  Buffer rsrc, sink;   // responder's source, requester's sink (READ)
-  std::vector<Message> messages;
-  size_t posted = 0;
-  bool done() const { return posted == messages.size(); }
-};
 
 static uint32_t pick_size(Bench& b, vdl::Rng& rng, size_t i) {
   std::vector<int64_t> sizes = b.opt.list("sizes");
@@ -72,7 +50,7 @@ static bool page_choice(Bench& b, vdl::Rng& rng) {
   return false;
 }
 
-static Flow make_flow(Bench& b, int from, size_t count, vdl::Rng rng) {
+Flow make_flow(Bench& b, int from, size_t count, vdl::Rng rng) {
   Flow f;
   f.from = from;
   int to = 1 - from;
@@ -129,7 +107,7 @@ static Flow make_flow(Bench& b, int from, size_t count, vdl::Rng rng) {
 }
 
 // Post what the rings have room for, then ring both doorbells
-static void post_some(Bench& b, Flow& f, size_t limit) {
+void post_some(Bench& b, Flow& f, size_t limit) {
   int to = 1 - f.from;
   Host& sender = *b.host[f.from];
   Host& receiver = *b.host[to];
@@ -214,7 +192,7 @@ static void expect_gaps_untouched(Bench& b, const Flow& f, bool reads) {
   }
 }
 
-static void expect_memory(Bench& b, const Flow& f, const std::function<bool(size_t)>& exact) {
+void expect_memory(Bench& b, const Flow& f, const std::function<bool(size_t)>& exact) {
   expect_gaps_untouched(b, f, false);
   expect_gaps_untouched(b, f, true);
   for (size_t i = 0; i < f.messages.size(); i++) {
@@ -241,7 +219,7 @@ static void expect_memory(Bench& b, const Flow& f, const std::function<bool(size
 }
 
 // Run posting and polling until every posted WQE has completed; a stall is a hang
-static bool drive_flows(Bench& b, std::vector<Flow*> flows, uint64_t limit) {
+bool drive_flows(Bench& b, std::vector<Flow*> flows, uint64_t limit) {
   uint64_t stall_limit = uint64_t(b.opt.num("stall_limit", 300000));
   size_t batch = size_t(b.opt.num("batch", 64));
   uint64_t end = b.world->cycle + limit;
@@ -267,7 +245,7 @@ static bool drive_flows(Bench& b, std::vector<Flow*> flows, uint64_t limit) {
   return false;
 }
 
-static void check_state(Bench& b, int side, uint32_t want) {
+void check_state(Bench& b, int side, uint32_t want) {
   vdl::CommandResult r = b.host[side]->query(b.qp[side].qpn);
   uint32_t state = r.results[0] & 7;
   if (r.status != VDL_CST_OK || state != want) {
@@ -276,7 +254,7 @@ static void check_state(Bench& b, int side, uint32_t want) {
   }
 }
 
-static void print_goodput(Bench& b, int side) {
+void print_goodput(Bench& b, int side) {
   const Scoreboard::Traffic& t = b.board.traffic[side];
   if (!t.data_frames) return;
   double seconds = double(t.last_beat - t.first_beat + 1) / 384e6;
@@ -464,7 +442,7 @@ static bool test_core_reset(Bench& b) {
 }
 
 // Per-QP counter of one side, read through CNT_INDEX (slot i counts QPN i after reset)
-static uint64_t qp_counter(Bench& b, int side, uint32_t qpn, uint32_t event) {
+uint64_t qp_counter(Bench& b, int side, uint32_t qpn, uint32_t event) {
   Endpoint& e = *b.endpoint[side];
   e.reg_write(VDL_REG_CNT_INDEX, VDL_CNT_INDEX_QP(qpn, event));
   uint64_t low = e.reg_read(VDL_REG_CNT_LO);
@@ -685,7 +663,7 @@ int run_test(const Options& opt) {
       ok = test_core_reset(bench);
     else if (test == "counterexample")
       ok = test_counterexample(bench);
-    else {
+    else if (!run_readloss_test(test, bench, &ok)) {
       VDL_ERROR("unknown test %s", test.c_str());
       ok = false;
     }

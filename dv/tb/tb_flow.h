@@ -1,0 +1,45 @@
+// Message flows over one QP pair and the steps the top-level tests share
+#pragma once
+
+#include <functional>
+#include <vector>
+
+#include "tb_bench.h"
+#include "vdl_regs.h"
+
+namespace tb {
+
+// Messages in one direction over one QP pair. For a READ the data moves the other way:
+// src is then on the responder and dst in the requester's sink region.
+struct Message {
+  uint8_t opcode = VDL_WOP_WRITE;
+  uint32_t length = 0;
+  uint64_t src = 0;
+  uint64_t dst = 0;
+  uint32_t imm = 0;
+  uint16_t sq_index = 0;
+  bool posted = false;
+  bool read() const { return opcode == VDL_WOP_READ; }
+};
+
+struct Flow {
+  int from = 0;
+  Buffer src, dst;     // sender's source, receiver's destination (WRITE, SEND)
+  Buffer rsrc, sink;   // responder's source, requester's sink (READ)
+  std::vector<Message> messages;
+  size_t posted = 0;
+  bool done() const { return posted == messages.size(); }
+};
+
+Flow make_flow(Bench& b, int from, size_t count, vdl::Rng rng);
+void post_some(Bench& b, Flow& f, size_t limit);
+void expect_memory(Bench& b, const Flow& f, const std::function<bool(size_t)>& exact);
+bool drive_flows(Bench& b, std::vector<Flow*> flows, uint64_t limit);
+void check_state(Bench& b, int side, uint32_t want);
+void print_goodput(Bench& b, int side);
+uint64_t qp_counter(Bench& b, int side, uint32_t qpn, uint32_t event);
+
+// Tests of READ and loss recovery; false when the name is not one of them
+bool run_readloss_test(const std::string& test, Bench& b, bool* ok);
+
+}  // namespace tb
