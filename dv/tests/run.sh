@@ -10,8 +10,8 @@ coverage=${COVERAGE:-0}
 limit=${TEST_TIMEOUT:-900}
 mkdir -p "$tb" "$out"
 
-sources=(dv/tb/tb_main.cpp dv/tb/tb_tests.cpp dv/tb/tb_bench.cpp dv/tb/tb_world.cpp dv/tb/tb_link.cpp
-  dv/tb/tb_pcap.cpp dv/tb/tb_check.cpp dv/tb/tb_host.cpp dv/model/vdl_model.cpp dv/model/vdl_wire.cpp)
+sources=(dv/tb/tb_main.cpp dv/tb/tb_tests.cpp dv/tb/tb_tests_readloss.cpp dv/tb/tb_bench.cpp dv/tb/tb_world.cpp
+  dv/tb/tb_link.cpp dv/tb/tb_pcap.cpp dv/tb/tb_check.cpp dv/tb/tb_host.cpp dv/model/vdl_model.cpp dv/model/vdl_wire.cpp)
 includes=(-I"$root/dv/tb" -I"$root/dv/model" -I"$root/sw/include")
 
 for tool in g++ verilator tshark; do
@@ -92,7 +92,7 @@ for line in "${lines[@]}"; do
   read -r name _ <<<"$line"
   log=$out/$name.log
   time=$(grep -o '^time [0-9]* s' "$log" 2>/dev/null | tail -n 1 | cut -d' ' -f2)
-  grep -h '^goodput' "$log" 2>/dev/null
+  grep -h -E '^(goodput|TARGET|recovery)' "$log" 2>/dev/null
   if grep -q "^PASS $name" "$log" 2>/dev/null && ! grep -q "^FAIL $name" "$log"; then
     passed=$((passed + 1))
     if [ -n "${known[$name]+x}" ]; then

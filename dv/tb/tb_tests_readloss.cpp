@@ -1,0 +1,764 @@
+// Top-level tests of READ and of loss recovery
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <map>
+#include <set>
+
+#include "tb_cover.h"
+#include "tb_flow.h"
+
+namespace tb {
+
+using Verdict = Link::Verdict;
+using vdl::psn_add;
+using vdl::psn_before;
+using vdl::psn_diff;
+
+static const char* const kModes[] = {"duplicate-ACK", "bitmap", "timeout"};
+
+// Both sides of one connected QP pair, so that a test can keep several
+struct Pair {
+  vdl::QpConfig qp[2];
+};
+
+static bool connect_pair(Bench& b, uint32_t qpn_a, uint32_t qpn_b, Pair* pair) {
+  if (!b.connect(qpn_a, qpn_b)) return false;
+  pair->qp[0] = b.qp[0];
+  pair->qp[1] = b.qp[1];
+  return true;
+}
+
+static void select_pair(Bench& b, const Pair& pair) {
+  b.qp[0] = pair.qp[0];
+  b.qp[1] = pair.qp[1];
+}
+
+static void check_qp(Bench& b, int side, uint32_t qpn, uint32_t state, int cause) {
+  vdl::CommandResult r = b.host[side]->query(qpn);
+  uint32_t seen_state = r.results[0] & 7, seen_cause = (r.results[0] >> 4) & 15;
+  if (r.status != VDL_CST_OK || seen_state != state || (cause >= 0 && seen_cause != uint32_t(cause))) {
+    VDL_ERROR("side %d QP %u: state %u cause %u, expected state %u%s%d", side, qpn, seen_state, seen_cause, state,
+              cause >= 0 ? " cause " : "", cause);
+  }
+}
+
+static int loss_mode(Bench& b) { return b.qp[0].loss_mode; }
+
+// Lost READ responses
+
+// The READ is the first message, so its PSNs start at the initial send PSN. The link drops the first copy
+// of each chosen response; every READ request the requester sends is checked against the message.
+static bool test_read_loss(Bench& b) {
+  if (!b.bring_up() || !b.connect(5, 9)) return false;
+  uint32_t mtu = b.qp[0].mtu();
+  Flow f = make_flow(b, 0, size_t(b.opt.num("count", 2)), b.world->rng.fork(7));
+  const Message& read = f.messages[0];
+  if (!read.read()) {
+    VDL_ERROR("read_loss needs a READ as the first message (--ops)");
+    return false;
+  }
+  uint32_t responses = std::max<uint32_t>(1, (read.length + mtu - 1) / mtu);
+  uint32_t first = b.qp[0].send_psn;
+  std::set<uint32_t> lose;
+  for (int64_t index : b.opt.list("lose")) lose.insert(uint32_t(index));
+  uint64_t grace = uint64_t(b.opt.num("grace", 256));
+
+  std::set<uint32_t> dropped, asked, asked_again, resent_responses;
+  std::map<uint32_t, uint64_t> delivered;
+  b.world->link[1]->rule = [&](const vdl::Packet& k) {
+    uint32_t index = psn_diff(k.psn, first);
+    if (vdl::is_read_response(k.opcode) && index < responses && lose.count(index) && !dropped.count(index)) {
+      dropped.insert(index);
+      cover("read_response_lost");
+      return Verdict::kDrop;
+    }
+    return Verdict::kPass;
+  };
+  b.board.rx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
+    uint32_t index = psn_diff(k.psn, first);
+    if (side == 0 && vdl::is_read_response(k.opcode) && index < responses && !delivered.count(index))
+      delivered[index] = cycle;
+  };
+  b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
+    uint32_t index = psn_diff(k.psn, first);
+    if (side == 1 && vdl::is_read_response(k.opcode) && index < responses && dropped.count(index)) {
+      resent_responses.insert(index);
+      uint32_t bytes = std::min(mtu, read.length - index * mtu);
+      if (k.offset != index * mtu || k.raddr != read.dst || k.payload.size() != bytes)
+        VDL_ERROR("response %u resent with offset %u sink %#llx and %zu bytes, expected offset %u sink %#llx and %u",
+                  index, k.offset, (unsigned long long)k.raddr, k.payload.size(), index * mtu,
+                  (unsigned long long)read.dst, bytes);
+    }
+    if (side != 0 || k.opcode != vdl::kReadRequest || index >= responses) return;
+
+    // Resume point, length and sink of this request
+    uint32_t count = std::max<uint32_t>(1, (k.msg_len + mtu - 1) / mtu);
+    uint32_t offset = index * mtu;
+    bool whole = k.msg_len % mtu == 0 || offset + k.msg_len == read.length;
+    if (k.offset != offset || k.raddr != read.src + offset || !whole || offset + k.msg_len > read.length ||
+        k.sink_addr != read.dst || k.sink_key != f.sink.key || k.rkey != f.rsrc.key) {
+      VDL_ERROR("READ request %s does not resume the message at response %u (offset %u, address %#llx, sink %#llx)",
+                k.describe().c_str(), index, offset, (unsigned long long)(read.src + offset),
+                (unsigned long long)read.dst);
+    }
+    bool again = false;
+    for (uint32_t i = index; i < index + count; i++) again |= asked.count(i) > 0;
+    if (!again) {
+      for (uint32_t i = index; i < index + count; i++) asked.insert(i);
+      return;
+    }
+
+    // A resent request asks only for responses that have not arrived
+    cover("read_request_resent");
+    for (uint32_t i = index; i < index + count; i++) {
+      auto it = delivered.find(i);
+      if (it != delivered.end() && it->second + grace < cycle)
+        VDL_ERROR("resent READ request %s asks again for response %u, delivered at cycle %llu", k.describe().c_str(),
+                  i, (unsigned long long)it->second);
+      asked_again.insert(i);
+    }
+  };
+
+  bool ok = drive_flows(b, {&f}, uint64_t(b.opt.num("cycles", 2000000)));
+  if (ok) b.quiesce(2000);
+  expect_memory(b, f, [](size_t) { return true; });
+  check_state(b, 0, VDL_QPS_RTS);
+  check_state(b, 1, VDL_QPS_RTS);
+  if (dropped.size() != lose.size()) VDL_ERROR("%zu of %zu chosen responses were dropped", dropped.size(), lose.size());
+  for (uint32_t index : dropped) {
+    if (!asked_again.count(index)) VDL_ERROR("response %u was lost and never asked for again", index);
+    if (!resent_responses.count(index)) VDL_ERROR("response %u was lost and never sent again", index);
+  }
+  std::printf("READ of %u bytes in %u responses, lost %zu, asked again for %zu (%s mode)\n", read.length, responses,
+              dropped.size(), asked_again.size(), kModes[loss_mode(b)]);
+  return ok;
+}
+
+// Target 4 and the same figures in the other modes
+
+// The drops are the test's own, so that data packets and ACKs lost are counted apart
+static bool test_loss_ratio(Bench& b) {
+  if (!b.bring_up() || !b.connect(5, 9)) return false;
+  double rate = b.opt.real("loss_rate", 0.01);
+  vdl::Rng data_rng = b.world->rng.fork(21), ack_rng = b.world->rng.fork(22);
+  uint64_t lost_data = 0, lost_acks = 0;
+  b.world->link[0]->rule = [&](const vdl::Packet& k) {
+    if (vdl::is_request(k.opcode) && data_rng.chance(rate)) {
+      lost_data++;
+      return Verdict::kDrop;
+    }
+    return Verdict::kPass;
+  };
+  b.world->link[1]->rule = [&](const vdl::Packet& k) {
+    if (vdl::is_ack_or_nak(k.opcode) && ack_rng.chance(rate)) {
+      lost_acks++;
+      return Verdict::kDrop;
+    }
+    return Verdict::kPass;
+  };
+
+  Flow f = make_flow(b, 0, size_t(b.opt.num("count", 320)), b.world->rng.fork(7));
+  bool ok = drive_flows(b, {&f}, uint64_t(b.opt.num("cycles", 4000000)));
+  uint64_t end = b.world->cycle;
+  if (ok) b.quiesce(2000);
+  expect_memory(b, f, [](size_t) { return true; });
+  check_state(b, 0, VDL_QPS_RTS);
+  check_state(b, 1, VDL_QPS_RTS);
+
+  const Scoreboard::Traffic& t = b.board.traffic[0];
+  uint64_t packets_min = uint64_t(b.opt.num("packets_min", 20000));
+  if (t.data_frames < packets_min)
+    VDL_ERROR("only %llu data packets were sent, the figure needs %llu", (unsigned long long)t.data_frames,
+              (unsigned long long)packets_min);
+  if (!lost_data) {
+    VDL_ERROR("no data packet was dropped, so there is no ratio");
+    return false;
+  }
+  double ratio = double(t.retransmissions) / double(lost_data);
+  double seconds = double(end - std::min(end, t.first_beat)) / 384e6;
+  double gbps = seconds > 0 ? double(t.payload) * 8 / seconds / 1e9 : 0;
+  int mode = loss_mode(b);
+  std::printf("%s %.3f retransmitted per dropped data packet, goodput %.2f Gb/s, make test (%s: %s mode, %.1f %% "
+              "random drop both ways, %llu data packets, %llu dropped, %llu ACKs dropped, %llu retransmitted, %lld B "
+              "MTU)%s\n",
+              mode == 1 ? "TARGET 4:" : "recovery:", ratio, gbps, b.name.c_str(), kModes[mode], rate * 100,
+              (unsigned long long)t.data_frames, (unsigned long long)lost_data, (unsigned long long)lost_acks,
+              (unsigned long long)t.retransmissions, (long long)b.opt.num("mtu", 4096),
+              mode == 1 ? "; target at most 1.05" : "; no stated target");
+  double ratio_max = b.opt.real("ratio_max", 0);
+  if (ratio_max > 0 && ratio > ratio_max)
+    VDL_ERROR("%.3f retransmissions per dropped packet, above the target of %.2f", ratio, ratio_max);
+  return ok;
+}
+
+// READ goodput, measured like the WRITE figure but on the responder's READ responses
+static bool test_read_goodput(Bench& b) {
+  if (!b.bring_up() || !b.connect(5, 9)) return false;
+  uint64_t payload = 0, frames = 0, first = 0, last = 0;
+  b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
+    if (side != 1 || !vdl::is_read_response(k.opcode)) return;
+    // The first response only starts the clock, since its frame time comes before it
+    if (frames++ == 0)
+      first = cycle;
+    else
+      payload += k.payload.size();
+    last = cycle;
+  };
+  Flow f = make_flow(b, 0, size_t(b.opt.num("count", 2)), b.world->rng.fork(7));
+  bool ok = drive_flows(b, {&f}, uint64_t(b.opt.num("cycles", 2000000)));
+  if (ok) b.quiesce(2000);
+  expect_memory(b, f, [](size_t) { return true; });
+  if (frames < 2) {
+    VDL_ERROR("only %llu READ responses were sent, so there is no goodput", (unsigned long long)frames);
+    return false;
+  }
+  double gbps = double(payload) * 8 / (double(last - first) / 384e6) / 1e9;
+  std::printf("goodput: %.2f Gb/s READ, make test (%s: one QP, %lld B MTU, %llu responses, host read latency up to "
+              "%lld cycles; no stated target, shown beside the WRITE figure)\n",
+              gbps, b.name.c_str(), (long long)b.opt.num("mtu", 4096), (unsigned long long)frames,
+              (long long)b.opt.num("lat_max", 200));
+  return ok;
+}
+
+// A bad key on one QP while a second QP on the same instances carries traffic
+
+static bool test_read_protection(Bench& b) {
+  Pair bad, clean;
+  if (!b.bring_up() || !connect_pair(b, 5, 9, &bad) || !connect_pair(b, 6, 10, &clean)) return false;
+  std::string which = b.opt.str("case", "rkey");
+  uint32_t pd = uint32_t(b.opt.num("pd", 7));
+  uint32_t length = uint32_t(b.opt.num("read_length", 6000));
+
+  // Clean traffic first, posted whole so that it is in flight while the bad READ fails
+  Flow f = make_flow(b, 0, size_t(b.opt.num("count", 12)), b.world->rng.fork(7));
+  post_some(b, f, f.messages.size());
+
+  // The bad READ, then a WRITE behind it that must be flushed
+  select_pair(b, bad);
+  Buffer source =
+      b.host[1]->create_region(length + 4096, pd, VDL_RIGHT_REMOTE_READ | VDL_RIGHT_REMOTE_WRITE, false, 0, true);
+  Buffer sink = b.host[0]->create_region(length + 4096, pd, VDL_RIGHT_LOCAL_WRITE | VDL_RIGHT_LOCAL_READ, false, 0, true);
+  for (const vdl::Segment& s : source.translate(source.va, source.length))
+    b.endpoint[1]->memory().fill_random(s.phys, s.length, 99);
+  SendWqe w;
+  w.opcode = VDL_WOP_READ;
+  w.length = length;
+  w.laddr = sink.va;
+  w.lkey = which == "lkey" ? sink.key ^ 0x100000 : sink.key;
+  w.raddr = source.va;
+  w.rkey = which == "rkey" ? source.key ^ 0x100000 : source.key;
+  uint16_t read_index = b.host[0]->post_send(5, w);
+  SendWqe behind;
+  behind.opcode = VDL_WOP_WRITE;
+  behind.length = 64;
+  behind.laddr = sink.va;
+  behind.lkey = sink.key;
+  behind.raddr = source.va + length;
+  behind.rkey = source.key;
+  uint16_t write_index = b.host[0]->post_send(5, behind);
+  b.host[0]->ring_sq(5);
+  ExpectedCqe e;
+  e.opcode = VDL_COP_READ;
+  e.wqe_index = read_index;
+  b.board.expect(0, 5, false, e);
+  e.opcode = VDL_COP_WRITE;
+  e.wqe_index = write_index;
+  b.board.expect(0, 5, false, e);
+  b.board.allow_error(0, 5);
+
+  // Frames for a QP in ERROR are dropped by its peer
+  b.drops_expected = 1u << vdl::kDropQpState;
+
+  // The WRITE may land before its QP fails, and the sink must keep its old bytes
+  uint64_t write_at = source.translate(source.va + length, 64)[0].phys;
+  uint64_t write_from = sink.translate(sink.va, 64)[0].phys;
+  b.board.expect_either(1, write_at, b.endpoint[1]->memory().read(write_at, 64),
+                        b.endpoint[0]->memory().read(write_from, 64));
+  for (const vdl::Segment& s : sink.translate(sink.va, sink.length)) {
+    vdl::Bytes before(s.length);
+    for (size_t k = 0; k < s.length; k++) before[k] = b.endpoint[0]->memory().background(s.phys + k);
+    b.board.expect_bytes(0, s.phys, before);
+  }
+
+  int naks = 0;
+  b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t) {
+    if (side == 1 && k.opcode == vdl::kNak && k.qpn == 5) {
+      naks++;
+      if (k.syndrome != vdl::kSynRemoteAccess || k.psn != bad.qp[0].send_psn)
+        VDL_ERROR("NAK %s, expected remote access for PSN %u", k.describe().c_str(), bad.qp[0].send_psn);
+    }
+  };
+
+  select_pair(b, clean);
+  bool ok = drive_flows(b, {&f}, uint64_t(b.opt.num("cycles", 2000000)));
+  if (ok) b.quiesce(3000);
+  expect_memory(b, f, [](size_t) { return true; });
+  if (which == "rkey") {
+    if (naks != 1) VDL_ERROR("b sent %d remote access NAKs for the bad READ, expected one", naks);
+    check_qp(b, 0, 5, VDL_QPS_ERROR, VDL_ST_REMOTE_ACCESS);
+    check_qp(b, 1, 9, VDL_QPS_ERROR, -1);
+  } else {
+    if (naks) VDL_ERROR("b sent %d NAKs, expected none for a bad local key", naks);
+    check_qp(b, 0, 5, VDL_QPS_ERROR, VDL_ST_LOCAL_PROTECTION);
+    check_qp(b, 1, 9, VDL_QPS_RTS, -1);
+  }
+  check_qp(b, 0, 6, VDL_QPS_RTS, -1);
+  check_qp(b, 1, 10, VDL_QPS_RTS, -1);
+  return ok;
+}
+
+// A peer that never answers one QP: RTO backoff up to the retry limit
+
+static bool test_retry_exceeded(Bench& b) {
+  Pair silent, clean;
+  if (!b.bring_up() || !connect_pair(b, 5, 9, &silent) || !connect_pair(b, 6, 10, &clean)) return false;
+  int retry = silent.qp[0].retry_limit;
+  uint32_t tick = b.host_config[0].tick, rto = b.host_config[0].rto_init, rto_max = b.host_config[0].rto_max;
+  uint64_t slack = uint64_t(b.opt.num("slack", 300));
+
+  b.world->link[1]->rule = [&](const vdl::Packet& k) { return k.qpn == 5 ? Verdict::kDrop : Verdict::kPass; };
+  std::vector<uint64_t> sends;
+  uint32_t una = silent.qp[0].send_psn;
+  b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
+    if (side == 0 && k.qpn == 9 && k.psn == una) sends.push_back(cycle);
+  };
+
+  select_pair(b, silent);
+  Flow lost = make_flow(b, 0, size_t(b.opt.num("silent_count", 6)), b.world->rng.fork(8));
+  post_some(b, lost, lost.messages.size());
+  b.board.allow_error(0, 5);
+
+  select_pair(b, clean);
+  Flow f = make_flow(b, 0, size_t(b.opt.num("count", 12)), b.world->rng.fork(7));
+  bool ok = drive_flows(b, {&f}, uint64_t(b.opt.num("cycles", 2000000)));
+  if (ok) b.quiesce(3000);
+  expect_memory(b, f, [](size_t) { return true; });
+  expect_memory(b, lost, [](size_t) { return true; });
+  check_qp(b, 0, 5, VDL_QPS_ERROR, VDL_ST_RETRY_EXCEEDED);
+  check_qp(b, 1, 9, VDL_QPS_RTS, -1);
+  check_qp(b, 0, 6, VDL_QPS_RTS, -1);
+  check_qp(b, 1, 10, VDL_QPS_RTS, -1);
+
+  // One send and one resend per retry, each wait twice the last until RTO_MAX
+  if (int(sends.size()) != retry + 1)
+    VDL_ERROR("PSN %u left %zu times, expected once and %d resends", una, sends.size(), retry);
+  for (size_t i = 2; i < sends.size(); i++) {
+    uint64_t want = uint64_t(std::min<uint64_t>(rto_max, uint64_t(rto) << (i - 1))) * tick;
+    uint64_t gap = sends[i] - sends[i - 1];
+    if (gap + slack < want || gap > want + tick + slack)
+      VDL_ERROR("resend %zu of PSN %u came %llu cycles after the one before, expected %llu (backoff %zu)", i, una,
+                (unsigned long long)gap, (unsigned long long)want, i - 1);
+  }
+  if (sends.size() > 1) cover("retry_exceeded");
+  return ok;
+}
+
+// Receiver not ready
+
+// A single-packet SEND with no receive WQE is NAKed until one is posted, or until the RNR limit
+static bool test_rnr(Bench& b) {
+  if (!b.bring_up() || !b.connect(5, 9)) return false;
+  bool exhaust = b.opt.num("exhaust", 0) != 0;
+  uint32_t pd = uint32_t(b.opt.num("pd", 7)), length = uint32_t(b.opt.num("send_length", 512));
+  uint64_t delay = uint64_t(b.qp[0].rnr_delay) * b.host_config[0].tick;
+  int limit = b.qp[0].rnr_limit;
+
+  Buffer source = b.host[0]->create_region(length + 4096, pd, VDL_RIGHT_LOCAL_READ, false, 0, false);
+  Buffer target = b.host[1]->create_region(length + 4096, pd, VDL_RIGHT_LOCAL_WRITE, false, 0, true);
+  for (const vdl::Segment& s : source.translate(source.va, source.length))
+    b.endpoint[0]->memory().fill_random(s.phys, s.length, 77);
+
+  int naks = 0, delivered = 0;
+  uint64_t nak_at_a = 0;
+  bool posted = false;
+  uint32_t psn = b.qp[0].send_psn;
+  b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
+    if (side == 1 && k.opcode == vdl::kNak) {
+      naks++;
+      cover("rnr_nak");
+      if (k.syndrome != vdl::kSynRnr || k.psn != psn)
+        VDL_ERROR("NAK %s, expected receiver not ready for PSN %u", k.describe().c_str(), psn);
+    }
+    if (side == 0 && vdl::is_send(k.opcode) && nak_at_a && cycle < nak_at_a + delay)
+      VDL_ERROR("SEND resent at cycle %llu, before the RNR delay from the NAK at %llu ended",
+                (unsigned long long)cycle, (unsigned long long)nak_at_a);
+  };
+  b.board.rx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
+    if (side == 0 && k.opcode == vdl::kNak) nak_at_a = cycle;
+    if (side == 1 && vdl::is_send(k.opcode) && !posted) delivered++;
+  };
+
+  SendWqe w;
+  w.opcode = VDL_WOP_SEND;
+  w.length = length;
+  w.laddr = source.va;
+  w.lkey = source.key;
+  ExpectedCqe e;
+  e.opcode = VDL_COP_SEND;
+  e.wqe_index = b.host[0]->post_send(5, w);
+  b.board.expect(0, 5, false, e);
+  b.host[0]->ring_sq(5);
+
+  uint64_t limit_cycles = uint64_t(b.opt.num("cycles", 1000000));
+  if (exhaust) {
+    b.board.allow_error(0, 5);
+    b.world->run_until([&] { return b.board.outstanding_total() == 0; }, limit_cycles, "the RNR_EXCEEDED completion");
+    b.quiesce(2000);
+    check_qp(b, 0, 5, VDL_QPS_ERROR, VDL_ST_RNR_EXCEEDED);
+    check_qp(b, 1, 9, VDL_QPS_RTS, -1);
+    if (naks != limit + 1) VDL_ERROR("b sent %d RNR NAKs, expected %d (the limit and one more)", naks, limit + 1);
+  } else {
+    // The receive WQE goes in right after a NAK reached a, while nothing is in flight
+    int wanted = int(b.opt.num("naks_before_post", 2));
+    b.world->run_until([&] { return naks >= wanted && nak_at_a && b.world->cycle > nak_at_a; }, limit_cycles,
+                       "the RNR NAKs before the receive WQE is posted");
+    posted = true;
+    RecvWqe r;
+    r.addr = target.va;
+    r.length = length + 64;
+    r.lkey = target.key;
+    ExpectedCqe receive;
+    receive.opcode = VDL_COP_RECV;
+    receive.wqe_index = b.host[1]->post_recv(9, r);
+    receive.cq = b.qp[1].recv_cq;
+    receive.check_length = true;
+    receive.byte_len = length;
+    b.board.expect(1, 9, true, receive);
+    b.host[1]->ring_rq(9);
+    b.world->run_until([&] { return b.board.outstanding_total() == 0; }, limit_cycles, "the SEND completions");
+    b.quiesce(2000);
+    vdl::Bytes data = source.read(b.endpoint[0]->memory(), source.va, length);
+    uint64_t at = 0;
+    for (const vdl::Segment& s : target.translate(target.va, length)) {
+      b.board.expect_bytes(1, s.phys, vdl::Bytes(data.begin() + long(at), data.begin() + long(at + s.length)));
+      at += s.length;
+    }
+    check_qp(b, 0, 5, VDL_QPS_RTS, -1);
+    check_qp(b, 1, 9, VDL_QPS_RTS, -1);
+  }
+  if (naks != delivered) VDL_ERROR("%d SEND copies reached b with no receive WQE, and b sent %d NAKs", delivered, naks);
+  return true;
+}
+
+// ACK coalescing, watched at b's ports
+
+// a's transmit is gated to one short opening per period, so in-order packets can arrive sparsely
+static bool test_ack_coalescing(Bench& b) {
+  if (!b.bring_up() || !b.connect(5, 9)) return false;
+  uint32_t count = uint32_t(b.qp[1].ack_count);
+  uint64_t tick = b.host_config[1].tick;
+  uint64_t time_limit = uint64_t(b.qp[1].ack_time) * tick;
+  uint64_t slack = uint64_t(b.opt.num("slack", 128));
+  uint64_t period = uint64_t(b.opt.num("gate_period", 0)), open = uint64_t(b.opt.num("gate_open", 12));
+
+  struct Arrival {
+    uint32_t psn;
+    uint64_t cycle;
+  };
+  std::deque<Arrival> waiting;  // in order and not yet covered by an ACK
+  uint32_t expected = b.qp[1].recv_psn;
+  bool triggered = false;
+  int by_count = 0, by_time = 0, by_request = 0;
+  b.board.rx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
+    if (side != 1 || !vdl::is_request(k.opcode)) return;
+    if (k.psn != expected) {
+      triggered = true;
+      return;
+    }
+    expected = psn_add(expected, 1);
+    waiting.push_back({k.psn, cycle});
+    if (k.flags & vdl::kFlagAckReq) triggered = true;
+  };
+  b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
+    if (side != 1 || !vdl::is_ack_or_nak(k.opcode)) return;
+    uint32_t covered = 0;
+    uint64_t oldest = waiting.empty() ? cycle : waiting.front().cycle;
+    while (!waiting.empty() && psn_before(waiting.front().psn, k.psn)) {
+      waiting.pop_front();
+      covered++;
+    }
+    bool timed = cycle >= oldest + time_limit;
+    if (k.opcode == vdl::kAck && !triggered && covered < count && !timed) {
+      VDL_ERROR("ACK %s after %u in-order packets and %llu cycles, with no request for it (count %u, time %llu)",
+                k.describe().c_str(), covered, (unsigned long long)(cycle - oldest), count,
+                (unsigned long long)time_limit);
+    }
+    if (triggered)
+      by_request++;
+    else if (covered >= count)
+      by_count++;
+    else
+      by_time++;
+    triggered = false;
+  };
+
+  std::function<void()> poll = b.world->background;
+  b.world->background = [&, poll] {
+    if (period) b.endpoint[0]->tx_paused = b.world->cycle % period >= open;
+    if (!waiting.empty() && b.world->cycle > waiting.front().cycle + time_limit + tick + slack) {
+      VDL_ERROR("PSN %u arrived in order at cycle %llu and no ACK covered it within %llu cycles", waiting.front().psn,
+                (unsigned long long)waiting.front().cycle, (unsigned long long)(time_limit + tick + slack));
+      waiting.pop_front();
+    }
+    poll();
+  };
+
+  Flow f = make_flow(b, 0, size_t(b.opt.num("count", 12)), b.world->rng.fork(7));
+  bool ok = drive_flows(b, {&f}, uint64_t(b.opt.num("cycles", 2000000)));
+  b.endpoint[0]->tx_paused = false;
+  b.world->background = poll;
+  if (ok) b.quiesce(2000);
+  expect_memory(b, f, [](size_t) { return true; });
+  check_state(b, 0, VDL_QPS_RTS);
+  check_state(b, 1, VDL_QPS_RTS);
+  std::printf("ACKs from b: %d by count, %d by time, %d asked for (count %u, time %llu cycles)\n", by_count, by_time,
+              by_request, count, (unsigned long long)time_limit);
+  if (by_count) cover("ack_by_count");
+  if (by_time) cover("ack_by_time");
+  if (b.opt.num("need_time", 0) && !by_time) VDL_ERROR("no ACK was sent on the coalescing time");
+  if (b.opt.num("need_count", 0) && !by_count) VDL_ERROR("no ACK was sent on the coalescing count");
+  return ok;
+}
+
+// Tail drop: the first copy of the last packet of the last message is lost
+static bool test_tail_drop(Bench& b) {
+  if (!b.bring_up() || !b.connect(5, 9)) return false;
+  Flow f = make_flow(b, 0, size_t(b.opt.num("count", 4)), b.world->rng.fork(7));
+  uint32_t last_msn = uint32_t(f.messages.size() - 1);
+  bool dropped = false;
+  b.world->link[0]->rule = [&](const vdl::Packet& k) {
+    if (!dropped && vdl::is_write(k.opcode) && vdl::is_last(k.opcode) && k.msn == last_msn) {
+      dropped = true;
+      cover("tail_drop");
+      return Verdict::kDrop;
+    }
+    return Verdict::kPass;
+  };
+  bool ok = drive_flows(b, {&f}, uint64_t(b.opt.num("cycles", 1000000)));
+  if (ok) b.quiesce(2000);
+  expect_memory(b, f, [](size_t) { return true; });
+  check_state(b, 0, VDL_QPS_RTS);
+  check_state(b, 1, VDL_QPS_RTS);
+  if (!dropped) VDL_ERROR("the last packet of the last message never left");
+  uint32_t retry = b.host[0]->query(5).results[4] & 7;
+  if (retry) VDL_ERROR("retry count %u at the end, expected 0", retry);
+  return ok;
+}
+
+// An ACK for the middle of a full-window go-back, delivered while the go-back is being sent
+
+static bool test_ack_mid_retransmission(Bench& b) {
+  if (!b.bring_up() || !b.connect(5, 9)) return false;
+  uint32_t una = b.qp[0].send_psn;
+  uint32_t middle = psn_add(una, b.opt.num("covered", 64));  // moved to the nearest ACK that b sent
+  int after = int(b.opt.num("after_resends", 16));
+  int allowance = int(b.opt.num("pipeline_packets", 4));
+  Link& backward = *b.world->link[1];
+
+  // Every ACK is held until the go-back is under way
+  bool hold = true;
+  int resends = 0, late = 0;
+  uint64_t ack_at = 0;
+  backward.rule = [&](const vdl::Packet& k) { return hold ? Verdict::kPark : Verdict::kPass; };
+  b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
+    if (side != 0 || !vdl::is_request(k.opcode) || !(k.flags & vdl::kFlagRetx)) return;
+    resends++;
+    if (ack_at && cycle > ack_at && psn_before(k.psn, middle) && ++late > allowance)
+      VDL_ERROR("PSN %u resent at cycle %llu, after the ACK for %u arrived at %llu (%d such resends)", k.psn,
+                (unsigned long long)cycle, middle, (unsigned long long)ack_at, late);
+  };
+  b.board.rx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
+    if (side == 0 && k.opcode == vdl::kAck && k.psn == middle && !ack_at) ack_at = cycle;
+  };
+
+  Flow f = make_flow(b, 0, size_t(b.opt.num("count", 1)), b.world->rng.fork(7));
+  post_some(b, f, f.messages.size());
+  uint64_t limit = uint64_t(b.opt.num("step_limit", 400000));
+  b.world->run_until([&] { return resends >= after; }, limit, "the go-back under way");
+
+  // Pass on the held ACK that covers the middle of the window, and keep holding the rest
+  Frame chosen;
+  uint32_t target = psn_diff(middle, una), best = UINT32_MAX;
+  for (const Frame& frame : backward.parked) {
+    vdl::Packet k;
+    if (vdl::parse_frame(frame.bytes, &k) != vdl::ParseStatus::kGood || k.opcode != vdl::kAck) continue;
+    uint32_t distance = uint32_t(std::abs(int64_t(psn_diff(k.psn, una)) - int64_t(target)));
+    if (distance < best) {
+      best = distance;
+      chosen = frame;
+      middle = k.psn;
+    }
+  }
+  if (best > 8) {
+    VDL_ERROR("b sent no ACK within 8 PSNs of cumulative PSN %u", psn_add(una, target));
+    return false;
+  }
+  std::deque<Frame> rest;
+  rest.swap(backward.parked);
+  backward.parked.push_back(chosen);
+  backward.unpark(b.world->cycle);
+  b.world->run_until([&] { return ack_at != 0; }, limit, "the ACK for the middle of the window at a");
+  b.world->run(uint64_t(b.opt.num("watch", 20000)));
+
+  hold = false;
+  backward.parked.swap(rest);
+  backward.unpark(b.world->cycle);
+  bool ok = drive_flows(b, {&f}, uint64_t(b.opt.num("cycles", 2000000)));
+  if (ok) b.quiesce(2000);
+  expect_memory(b, f, [](size_t) { return true; });
+  check_state(b, 0, VDL_QPS_RTS);
+  check_state(b, 1, VDL_QPS_RTS);
+  std::printf("go-back: %d resends, %d covered PSNs resent after the ACK (allowance %d)\n", resends, late, allowance);
+  return ok;
+}
+
+// Long lossy run: rounds of traffic until the cycle count is reached
+static bool test_long_loss(Bench& b) {
+  if (!b.bring_up() || !b.connect(5, 9)) return false;
+  uint64_t cycles = uint64_t(b.opt.num("min_cycles", 2000000));
+  size_t count = size_t(b.opt.num("count", 16));
+  vdl::Rng rng = b.world->rng.fork(7);
+  int rounds = 0;
+  bool ok = true;
+  while (ok && b.world->cycle < cycles) {
+    Flow ab = make_flow(b, 0, count, rng.fork(uint64_t(2 * rounds + 1)));
+    Flow ba = make_flow(b, 1, count, rng.fork(uint64_t(2 * rounds + 2)));
+    ok = drive_flows(b, {&ab, &ba}, uint64_t(b.opt.num("cycles", 3000000)));
+    expect_memory(b, ab, [](size_t) { return true; });
+    expect_memory(b, ba, [](size_t) { return true; });
+    rounds++;
+  }
+  if (ok) b.quiesce(2000);
+  check_state(b, 0, VDL_QPS_RTS);
+  check_state(b, 1, VDL_QPS_RTS);
+  std::printf("%d rounds in %llu cycles, %llu and %llu retransmissions, %llu timeouts at a, %llu at b\n", rounds,
+              (unsigned long long)b.world->cycle, (unsigned long long)b.board.traffic[0].retransmissions,
+              (unsigned long long)b.board.traffic[1].retransmissions,
+              (unsigned long long)qp_counter(b, 0, 5, 6), (unsigned long long)qp_counter(b, 1, 9, 6));
+  return ok;
+}
+
+// Loss mode changed in RTS at both ends while traffic runs
+static bool test_mode_change(Bench& b) {
+  if (!b.bring_up() || !b.connect(5, 9)) return false;
+  uint64_t every = uint64_t(b.opt.num("switch_every", 20000));
+  size_t count = size_t(b.opt.num("count", 24));
+  vdl::Rng rng = b.world->rng.fork(7);
+  Flow ab = make_flow(b, 0, count, rng.fork(1));
+  Flow ba = make_flow(b, 1, count, rng.fork(2));
+
+  int mode = b.qp[0].loss_mode, changes = 0;
+  uint64_t next = b.world->cycle + every, end = b.world->cycle + uint64_t(b.opt.num("cycles", 3000000));
+  b.board.last_progress = b.world->cycle;
+  bool ok = false;
+  while (!b.world->stopped && b.world->cycle < end) {
+    post_some(b, ab, 64);
+    post_some(b, ba, 64);
+    if (ab.done() && ba.done() && b.board.outstanding_total() == 0) {
+      ok = true;
+      break;
+    }
+    if (b.world->cycle >= next) {
+      mode = (mode + 1) % 3;
+      for (int s = 0; s < 2; s++) {
+        const vdl::QpConfig& c = b.qp[s];
+        uint32_t word = VDL_MQ_LOSS_WORD(mode, c.dupack_threshold, c.retry_limit, c.rnr_limit, c.rnr_delay);
+        vdl::CommandResult r = b.host[s]->command(
+            VDL_CMD_MODIFY_QP, {{VDL_MQ_ARG_QPN, c.qpn}, {VDL_MQ_ARG_MASK, VDL_MQ_LOSS}, {VDL_MQ_ARG_LOSS, word}});
+        if (r.status != VDL_CST_OK) VDL_ERROR("side %d: MODIFY_QP LOSS in RTS gave status %u", s, r.status);
+      }
+      changes++;
+      next = b.world->cycle + every;
+    }
+    b.world->run(64);
+    if (b.world->cycle - b.board.last_progress > 300000) {
+      VDL_ERROR("hang: no progress for 300000 cycles after %d mode changes", changes);
+      break;
+    }
+  }
+  if (!ok && !b.world->stopped) VDL_ERROR("traffic did not finish (%d mode changes)", changes);
+  if (ok) b.quiesce(2000);
+  expect_memory(b, ab, [](size_t) { return true; });
+  expect_memory(b, ba, [](size_t) { return true; });
+  check_state(b, 0, VDL_QPS_RTS);
+  check_state(b, 1, VDL_QPS_RTS);
+  std::printf("%d loss mode changes\n", changes);
+  if (changes < 3) VDL_ERROR("only %d mode changes, too few to visit every mode", changes);
+  return ok;
+}
+
+// The bitmap round rule under reordering: a PSN is not resent twice within one measured round trip.
+// The round trip is the shortest seen on the wire, from a data packet leaving a to its ACK arriving there.
+static bool test_bitmap_round(Bench& b) {
+  if (!b.bring_up() || !b.connect(5, 9)) return false;
+  uint64_t rto_floor = uint64_t(b.host_config[0].rto_min) * b.host_config[0].tick;
+  uint64_t slack = uint64_t(b.opt.num("slack", 32));
+  std::map<uint32_t, uint64_t> first_sent, last_resent;
+  std::set<uint32_t> resent;
+  uint64_t rtt_min = UINT64_MAX, last_ack = 0;
+  int violations = 0, checked = 0;
+  b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
+    if (side != 0 || !vdl::is_request(k.opcode)) return;
+    if (!(k.flags & vdl::kFlagRetx)) {
+      first_sent[k.psn] = cycle;
+      return;
+    }
+    resent.insert(k.psn);
+    auto it = last_resent.find(k.psn);
+    // A resend that the RTO can explain (no ACK for RTO_MIN) is left out
+    if (it != last_resent.end() && rtt_min != UINT64_MAX && cycle - last_ack < rto_floor) {
+      checked++;
+      if (cycle - it->second + slack < rtt_min && violations++ < 5)
+        VDL_ERROR("PSN %u resent at cycles %llu and %llu, within the shortest round trip of %llu", k.psn,
+                  (unsigned long long)it->second, (unsigned long long)cycle, (unsigned long long)rtt_min);
+    }
+    last_resent[k.psn] = cycle;
+  };
+  b.board.rx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
+    if (side != 0 || k.opcode != vdl::kAck) return;
+    last_ack = cycle;
+    // Karn's rule: only PSNs sent once give a sample
+    for (auto it = first_sent.begin(); it != first_sent.end();) {
+      if (!psn_before(it->first, k.psn)) {
+        ++it;
+        continue;
+      }
+      if (!resent.count(it->first)) rtt_min = std::min(rtt_min, cycle - it->second);
+      it = first_sent.erase(it);
+    }
+  };
+  Flow f = make_flow(b, 0, size_t(b.opt.num("count", 24)), b.world->rng.fork(7));
+  bool ok = drive_flows(b, {&f}, uint64_t(b.opt.num("cycles", 3000000)));
+  if (ok) b.quiesce(2000);
+  expect_memory(b, f, [](size_t) { return true; });
+  check_state(b, 0, VDL_QPS_RTS);
+  check_state(b, 1, VDL_QPS_RTS);
+  std::printf("shortest round trip %llu cycles, %zu PSNs resent, %d second resends checked\n",
+              (unsigned long long)rtt_min, resent.size(), checked);
+  if (!checked) cover("bitmap_round_unchecked");
+  return ok;
+}
+
+bool run_readloss_test(const std::string& test, Bench& b, bool* ok) {
+  static const std::map<std::string, bool (*)(Bench&)> tests = {
+      {"read_loss", test_read_loss},
+      {"loss_ratio", test_loss_ratio},
+      {"read_goodput", test_read_goodput},
+      {"read_protection", test_read_protection},
+      {"retry_exceeded", test_retry_exceeded},
+      {"rnr", test_rnr},
+      {"ack_coalescing", test_ack_coalescing},
+      {"tail_drop", test_tail_drop},
+      {"ack_mid_retransmission", test_ack_mid_retransmission},
+      {"long_loss", test_long_loss},
+      {"mode_change", test_mode_change},
+      {"bitmap_round", test_bitmap_round},
+  };
+  auto it = tests.find(test);
+  if (it == tests.end()) return false;
+  *ok = it->second(b);
+  return true;
+}
+
+}  // namespace tb
