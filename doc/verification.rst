@@ -287,6 +287,104 @@ to the last beat of the last one. It therefore leaves out the start-up latency
 (the first WQE fetch and payload read) and counts every stall after it. At a
 4 KB MTU the ceiling is 4,096 / 4,230 x 100 = 96.8 Gb/s.
 
+READ and loss recovery
+----------------------
+
+These tests live in ``dv/tb/tb_tests_readloss.cpp``. Each one runs first with the
+reference model at both ends (the same name with ``_model``), so that a failure
+between the instances points at the RTL and not at the script. Unless a line
+says otherwise they use a 1 KB MTU, a 16-cycle tick, RTO_MIN of 20 ticks and
+RTO_INIT of 100 ticks, so that timeouts come within a few thousand cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - read_loss_first, _middle, _last, _two (each in _bitmap, _dupack,
+       _timeout), read_loss_wrap
+     - A READ of 9,000 bytes (nine responses) followed by a WRITE. The link
+       drops the first copy of response 0, 4 or 8, or of responses 2 and 6.
+       Every READ request a sends is checked against the message: its offset
+       is the response index times the MTU, its read address is the source plus
+       that offset, its length ends on an MTU step or at the end of the message,
+       and its sink address and key are the message's own. A request that asks
+       again may only name responses that had not reached a 256 cycles before
+       it left. Every lost response must be asked for again and resent at its
+       own offset, and the sink must match byte for byte. The wrap case reads
+       40,000 bytes in three requests from PSN 2^24 - 8 and loses responses 0,
+       17 and 39.
+   * - read_mix_bitmap, _dupack, _timeout
+     - All four operations in both directions with drops, duplicates,
+       reordering, corruption and pauses, 2 MB pages and initial PSNs just
+       below 2^24.
+   * - read_window
+     - READs of 300,000 bytes at 1 % drop. The window invariant holds READ
+       requests to the oldest READ PSN still awaiting its response.
+   * - read_bad_rkey, read_bad_lkey
+     - Two QPs on the same instances. On QP 5, a READ with a remote key that
+       differs from the region's in its upper bits, or with such a local key,
+       followed by a WRITE. With a bad remote key b must send one remote access
+       NAK for the READ's PSN, and both ends of QP 5 end in ERROR, a with cause
+       REMOTE_ACCESS. With a bad local key b sends no NAK, a ends in ERROR with
+       LOCAL_PROTECTION and b stays in RTS. The sink keeps its old bytes, both
+       WQEs complete once in order, and QP 6 carries a full mix of traffic to
+       the end and stays in RTS.
+   * - read_goodput
+     - Two 1 MB READs at a 4 KB MTU with the host settings of the goodput
+       test. The goodput of the READ responses is printed beside the WRITE
+       figure. There is no stated target for it.
+   * - loss_target_bitmap, _dupack, _timeout
+     - Target 4: 20,480 data packets of 1 KB in 64 KB WRITEs, with 1 % of the
+       data packets and 1 % of the ACKs dropped at random by the test itself,
+       and the default timer settings. The ratio is retransmitted data packets
+       over dropped data packets, and the goodput runs from the first data beat
+       to the last completion. The bitmap line is printed as ``TARGET 4`` and
+       fails above 1.05. The other two modes print the same figures.
+   * - tail_drop_bitmap, _dupack, _timeout
+     - The first copy of the last packet of the last message is lost. The QP
+       must recover with a retry count of 0 at the end.
+   * - ack_mid_goback_timeout, _bitmap
+     - One 200,000-byte WRITE with every ACK held, so that the RTO goes back
+       over the full window. Once 16 resends have left, the held ACK nearest to
+       the middle of the window is delivered. After it reaches a, at most four
+       resends of a PSN it covers may still leave.
+   * - retry_exceeded
+     - b never answers QP 5. PSN p must leave once and then once per retry,
+       each wait twice the one before (within a tick and 300 cycles), and QP 5
+       must end in ERROR with RETRY_EXCEEDED after every WQE completed once in
+       order. QP 6 carries traffic at the same time and is unaffected.
+   * - rnr_recover, rnr_exceeded
+     - A 512-byte SEND with no receive WQE at b. Every copy that reaches b must
+       get its own RNR NAK, and no resend may leave before the RNR delay from
+       the NAK has passed. In the first test a receive WQE is posted after two
+       NAKs and the SEND completes. In the second none is posted, and a must end
+       in ERROR with RNR_EXCEEDED after the limit of 3 and one more NAK.
+   * - ack_by_count, ack_by_time
+     - WRITEs at a 256-byte MTU. The testbench tracks b's expected PSN and fails
+       an ACK that covers fewer in-order packets than the count, before the
+       coalescing time, with no ACK_REQ, ahead or duplicate packet to ask for
+       it. It also fails any in-order packet left without an ACK for the
+       coalescing time plus one tick and 128 cycles. In ack_by_time, a's
+       transmit is let through 12 cycles in every 120, so ACKs must come on the
+       timer.
+   * - loss_mode_change
+     - Traffic both ways at 2 % drop while the loss mode of both QPs moves
+       through all three modes every 3,000 cycles.
+   * - bitmap_round
+     - Bitmap mode at 3 % drop and 5 % reordering, with RTO_MIN at 200 ticks.
+       A PSN resent a second time must be at least the shortest round trip seen
+       on the wire after its previous resend, unless no ACK reached a for
+       RTO_MIN, when the RTO may resend it.
+   * - long_loss_bitmap, _dupack, _timeout
+     - Rounds of traffic both ways at 2 % drop until at least 2,000,000 cycles
+       have passed. Both QPs must stay in RTS.
+
+Between the models, every test above passes. A test that needs the READ
+responder or the new retransmission path fails on the present RTL and is listed
+in ``dv/tests/known_issues.txt``.
+
 Cover points
 ------------
 
@@ -347,15 +445,23 @@ one that no test hit. The same names are listed, for the runner, in
    * - frame_first_cycle_after_reset, register_first_cycle_after_reset
      - A frame and a register access were presented in the first cycle after a
        core reset
+   * - read_response_lost, read_request_resent
+     - A chosen READ response was dropped, and a READ request asked again
+   * - rnr_nak, retry_exceeded, tail_drop
+     - An RNR NAK was sent, a PSN was resent up to the retry limit, and the
+       last packet of a run was lost
+   * - ack_by_count, ack_by_time
+     - An ACK was sent on the coalescing count, and one on the time
+   * - bitmap_second_resend
+     - A PSN was resent a second time while the round rule applied
 
 Not covered yet
 ---------------
 
 The suite covers one QP doing WRITE, WRITE with immediate, SEND and READ,
-with and without loss. Several QPs, the scheduler targets (2, 3 and 4), pool
-exhaustion, protection failures, CQ overflow, interrupts and the TAP snapshot
-are not tested at the top level yet, although the reference model and the
-harness already handle protection checks and NAKs. The loss tests check
-correctness only, and the retransmission ratio of target 4 is not measured
-yet. Failing cases, and the tests that found them, are kept in
+with and without loss, and two QPs in the READ protection and retry tests.
+Target 4 is measured by loss_target_bitmap. Many QPs, the scheduler targets (2
+and 3), pool exhaustion, protection failures other than a READ key, CQ
+overflow, interrupts and the TAP snapshot are not tested at the top level yet.
+Failing cases, and the tests that found them, are kept in
 ``dv/tests/failures.md``.

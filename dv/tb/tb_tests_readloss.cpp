@@ -736,7 +736,7 @@ static bool test_bitmap_round(Bench& b) {
   check_state(b, 1, VDL_QPS_RTS);
   std::printf("shortest round trip %llu cycles, %zu PSNs resent, %d second resends checked\n",
               (unsigned long long)rtt_min, resent.size(), checked);
-  if (!checked) cover("bitmap_round_unchecked");
+  if (checked) cover("bitmap_second_resend");
   return ok;
 }
 
