@@ -336,12 +336,15 @@ RTO_INIT of 100 ticks, so that timeouts come within a few thousand cycles.
        test. The goodput of the READ responses is printed beside the WRITE
        figure. There is no stated target for it.
    * - loss_target_bitmap, _dupack, _timeout
-     - Target 4: 20,480 data packets of 1 KB in 64 KB WRITEs, with 1 % of the
-       data packets and 1 % of the ACKs dropped at random by the test itself,
-       and the default timer settings. The ratio is retransmitted data packets
-       over dropped data packets, and the goodput runs from the first data beat
-       to the last completion. The bitmap line is printed as ``TARGET 4`` and
-       fails above 1.05. The other two modes print the same figures.
+     - Target 4: 20,480 data packets at a 256-byte MTU in 64 KB WRITEs, with
+       1 % of the data packets and 1 % of the ACKs dropped at random by the test
+       itself. The tick is 128 cycles, so RTO_MIN (20 ticks) stays above two
+       round trips and a timeout round costs little simulation time. The ratio
+       is retransmitted data packets over dropped data packets, and the goodput
+       runs from the first data beat to the last completion. The bitmap line is
+       printed as ``TARGET 4`` and fails above 1.05. The other two modes print
+       the same figures. The small MTU keeps the run near 250,000 cycles in
+       bitmap mode.
    * - tail_drop_bitmap, _dupack, _timeout
      - The first copy of the last packet of the last message is lost. The QP
        must recover with a retry count of 0 at the end.
