@@ -93,3 +93,40 @@ here after its fix, with its status, so that the test that found it is known.
   while their runs between two reference models pass.
 - Suspect: the READ-response job in vdl_sq and the READ placement and fence
   report from vdl_rxo. READ may simply not be built yet.
+
+## F7: ACKs sent more often than the coalescing count and time allow (vdl_loss or vdl_tmr)
+
+- Stimulus: `ack_by_count` (seed 356): 12 WRITEs of 8 KB from a to b at a 256-byte
+  MTU, coalescing count 8 and time 4 ticks of 128 cycles, no loss.
+  `ack_by_time` (seed 358): the same with a time of 2 ticks, and a's transmit
+  let through 12 cycles in every 120, so that packets arrive about 120 cycles
+  apart.
+- Expected: an ACK is sent when 8 in-order packets have arrived since the last
+  one, when a packet carries ACK_REQ, or when the coalescing time has passed
+  since the first packet the last ACK did not cover. A timer never expires
+  before its deadline.
+- Seen: in `ack_by_count`, b sends ACK 272 (covering 264 to 271), then ACK 273
+  about 40 cycles later, covering only PSN 272 with no ACK_REQ among them. 15
+  such ACKs in the run cover 1 to 7 packets within 47 to 305 cycles. In
+  `ack_by_time`, 20 ACKs come 208 to 236 cycles after the first uncovered
+  packet arrived, before the 256 cycles of the coalescing time.
+- Suspect: the ACK timer in vdl_tmr or vdl_loss. It looks as if the timer is
+  not restarted when an ACK goes out on the count, and as if a time of N ticks
+  expires at the Nth tick boundary rather than N whole ticks after the packet.
+- Status: open.
+
+## F8: READ requests name the whole message from every PSN (vdl_sq)
+
+- Stimulus: `read_loss_middle_bitmap` (seed 304) and the other `read_loss_*`
+  tests: a READ of 9,000 bytes at a 1 KB MTU, then a WRITE. `read_window`
+  (seed 334) and `read_goodput`: READs of 300,000 bytes and 1 MB.
+- Expected: a READ is sent as requests of at most 16 responses, clipped to the
+  window, each with the byte offset of its first response, the read address
+  plus that offset, and the bytes still to read in that request.
+- Seen: a sends one READ request per PSN. The request at PSN 257 has offset
+  1,024 and a length of 9,000 (the whole message). A 300,000-byte READ leaves as
+  one request at PSN 512 for 293 responses, 165 PSNs past the window, and a
+  1 MB READ as one request for 256 responses at a 4 KB MTU. b answers none of
+  them (F6), so these READs never complete.
+- Suspect: READ segmentation in vdl_sq. READ may simply not be built yet.
+- Status: open.
