@@ -130,3 +130,17 @@ here after its fix, with its status, so that the test that found it is known.
   them (F6), so these READs never complete.
 - Suspect: READ segmentation in vdl_sq. READ may simply not be built yet.
 - Status: open.
+
+## F9: CQE WQE index not taken modulo the SQ size after the ring wraps (vdl_sq or vdl_host)
+
+- Stimulus: `sq_wrap` (seed 376): 40 small WRITEs and WRITEs with immediate in
+  each direction on a 16-entry SQ. It was found by `long_loss_*` and
+  `loss_target_*`, which post more WQEs than their SQ holds.
+- Expected: the CQE gives the WQE index in its ring, so the 17th WQE completes
+  with index 0, and every WQE completes once in post order.
+- Seen: from the 17th WQE on, both sides write send CQEs with indices 16, 17,
+  18 and so on, where 0, 1, 2 were posted. Data and receive completions are
+  correct.
+- Suspect: the WQE index carried from the SQ fetch in vdl_sq to the CQE writer
+  in vdl_host, masked to 16 bits instead of the SQ size.
+- Status: open.
