@@ -383,11 +383,11 @@ RTO_INIT of 100 ticks, so that timeouts come within a few thousand cycles.
    * - long_loss_bitmap, _dupack, _timeout
      - Rounds of WRITEs of 4 to 60 KB both ways at 2 % drop until at least
        2,000,000 cycles have passed. Both QPs must stay in RTS. The SQ has
-       4,096 entries, so the run does not wrap it. Each run takes about eight
+       4,096 entries and there are no receive completions, so no ring wraps. Each run takes about eight
        minutes between the instances.
    * - sq_wrap
-     - 40 short messages each way on a 16-entry SQ, so that both rings wrap
-       twice and the CQE index must follow the ring.
+     - 40 short messages each way on a 16-entry SQ and RQ, so that the rings
+       wrap and the CQE index must follow them.
 
 Between the models, every test above passes. A test that needs the READ
 responder or the new retransmission path fails on the present RTL and is listed

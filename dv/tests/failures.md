@@ -131,16 +131,34 @@ here after its fix, with its status, so that the test that found it is known.
 - Suspect: READ segmentation in vdl_sq. READ may simply not be built yet.
 - Status: open.
 
-## F9: CQE WQE index not taken modulo the SQ size after the ring wraps (vdl_sq or vdl_host)
+## F9: CQE WQE index not taken modulo the ring size after a ring wraps (vdl_sq, vdl_rxo or vdl_host)
 
 - Stimulus: `sq_wrap` (seed 376): 40 small WRITEs and WRITEs with immediate in
-  each direction on a 16-entry SQ. It was found by `long_loss_*` and
-  `loss_target_*`, which post more WQEs than their SQ holds.
+  each direction on a 16-entry SQ and a 16-entry RQ. It was found by
+  `long_loss_*` and `loss_target_*`, which post more WQEs than their SQ holds,
+  and then by `long_loss_*` again on 256-entry RQs.
 - Expected: the CQE gives the WQE index in its ring, so the 17th WQE completes
   with index 0, and every WQE completes once in post order.
-- Seen: from the 17th WQE on, both sides write send CQEs with indices 16, 17,
-  18 and so on, where 0, 1, 2 were posted. Data and receive completions are
-  correct.
-- Suspect: the WQE index carried from the SQ fetch in vdl_sq to the CQE writer
-  in vdl_host, masked to 16 bits instead of the SQ size.
+- Seen: on a 16-entry SQ, from the 17th WQE on, both sides write send CQEs with
+  indices 16, 17, 18 and so on, where 0, 1, 2 were posted. On a 256-entry RQ
+  the 257th receive CQE (RECV_IMM) carries index 256. Data is correct.
+- Suspect: the WQE index carried from the SQ fetch in vdl_sq, and the RQ index
+  taken from the MSN in vdl_rxo, to the CQE writer in vdl_host, kept to 16
+  bits instead of masked to the ring size.
+- Status: open.
+
+## F10: target 4 missed, 1.40 retransmissions per dropped packet in bitmap mode (vdl_loss, vdl_sq)
+
+- Stimulus: `loss_target_bitmap` (seed 370): 80 WRITEs of 64 KB (20,480 data
+  packets) from a to b at a 256-byte MTU, bitmap mode, 1 % of the data packets
+  and 1 % of the ACKs dropped at random, TICK 128, RTO_MIN 20 ticks.
+- Expected: at most 1.05 retransmitted data packets per dropped data packet.
+  The reference model at both ends gives 1.00 on the same script.
+- Seen: 274 retransmissions for 196 dropped data packets (1.40), goodput
+  24.4 Gb/s. Duplicate-ACK mode gives 1.00 and timeout mode 1.03 on the same
+  script, at 24.4 and 23.6 Gb/s.
+- Suspect: the one-PSN-at-a-time retransmission path, which holds UNA long
+  enough for the RTO to fire and resend PSNs that are still in flight, or the
+  round rule in vdl_loss. The timeout-mode figure also differs from the model
+  (13.8), because the model's RTO in timeout mode resends SACKed PSNs as well.
 - Status: open.
