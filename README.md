@@ -85,7 +85,7 @@ runs `make ci`. The tool versions and which tool runs each step are in `tools/RE
 | Class shares, four minimum classes 40/30/20/10 %, 200,000 cycles, scheduler alone | within 2 points, Jain >= 0.98 | 39.83/30.11/19.92/10.14 %, Jain 0.999 to 1.000 | `make test` (`vdl_sched` unit test `fair`) |
 | Class shares through the whole block with 256 QPs (target 2) | as above | not measured | see Known issues |
 | Isolation under 5 % drop and a silent peer (target 3) | as above | not measured | see Known issues |
-| Retransmitted / dropped packets in bitmap mode at 1 % drop (target 4) | <= 1.05 | not measured | see Known issues |
+| Retransmitted / dropped packets in bitmap mode at 1 % drop (target 4) | <= 1.05 | 1.40, missed (duplicate ACK 1.00, timeout 1.03) | `make test` (top-level `loss_target_bitmap`, `_dupack`, `_timeout`) |
 | Top-level tests | | 52 passed, 0 failed, 16 known issues | `make test` |
 | Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +92 ps estimated before layout, 942,123 cells, 538,468 um2 | `make synth` |
 | Line and branch coverage of the RTL from the top-level tests | 90 % each | lines 96.5 %, branches 68.5 % | `make coverage` |
@@ -105,8 +105,14 @@ Each line is a missing feature, a missed target or a failing test, with its reas
 - Retransmitted READ requests ask for up to 16 responses from the lost PSN, not only the
   missing ones, and READ requests are not clipped to the window by `vdl_sq` (the context
   refuses them until they fit).
-- Targets 2, 3 and 4 are not measured through the whole block: the 256-QP fair-sharing,
-  isolation and recovery-ratio runs are not written yet. Target 2 is met by the scheduler alone.
+- Targets 2 and 3 are not measured through the whole block: the 256-QP fair-sharing and
+  isolation runs are not written yet. Target 2 is met by the scheduler alone.
+- Target 4 is missed: at 1 % drop in bitmap mode 274 data packets are resent for 196 dropped
+  (1.40), at 24 Gb/s with a 256-byte MTU (`loss_target_bitmap`, case F10).
+- ACKs are sent before the coalescing count or time is reached (`ack_by_count`,
+  `ack_by_time`, case F7).
+- After an SQ or RQ wraps, CQEs carry the WQE index unmasked, for example 16 for index 0 of a
+  16-entry ring (`sq_wrap`, case F9).
 - Within a class the scheduler serves QPs one packet per turn instead of by deficit round robin,
   so QPs of one class are fair in bytes only when they share an MTU. A deficit version missed
   the Jain index target in the unit test because a granted QP is held until its charge returns.
