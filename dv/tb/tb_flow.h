@@ -1,4 +1,4 @@
-// Message flows over one QP pair, shared by the test files
+// Message flows over one QP pair and the steps the top-level tests share
 #pragma once
 
 #include <functional>
@@ -37,9 +37,11 @@ void post_some(Bench& b, Flow& f, size_t limit);
 void expect_memory(Bench& b, const Flow& f, const std::function<bool(size_t)>& exact);
 bool drive_flows(Bench& b, std::vector<Flow*> flows, uint64_t limit);
 void check_state(Bench& b, int side, uint32_t want);
+void print_goodput(Bench& b, int side);
 uint64_t qp_counter(Bench& b, int side, uint32_t slot, uint32_t event);
 
-// Tests of tb_tests_prot.cpp; false when the name is not one of them
+// Tests of tb_tests_prot.cpp and tb_tests_readloss.cpp; false when the name is not one of them
 bool run_protection_test(const std::string& test, Bench& b, bool* ok);
+bool run_readloss_test(const std::string& test, Bench& b, bool* ok);
 
 }  // namespace tb

@@ -5,7 +5,6 @@
 #include <functional>
 #include <map>
 
-#include "tb_bench.h"
 #include "tb_cover.h"
 #include "tb_flow.h"
 #include "vdl_regs.h"
@@ -255,7 +254,7 @@ void check_state(Bench& b, int side, uint32_t want) {
   }
 }
 
-static void print_goodput(Bench& b, int side) {
+void print_goodput(Bench& b, int side) {
   const Scoreboard::Traffic& t = b.board.traffic[side];
   if (!t.data_frames) return;
   double seconds = double(t.last_beat - t.first_beat + 1) / 384e6;
@@ -666,7 +665,7 @@ int run_test(const Options& opt) {
       ok = test_counterexample(bench);
     else if (test.rfind("qps_", 0) == 0)
       ok = run_qps_test(bench, test);
-    else if (!run_protection_test(test, bench, &ok)) {
+    else if (!run_protection_test(test, bench, &ok) && !run_readloss_test(test, bench, &ok)) {
       VDL_ERROR("unknown test %s", test.c_str());
       ok = false;
     }

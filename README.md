@@ -96,7 +96,7 @@ runs `make ci`. The tool versions and which tool runs each step are in `tools/RE
 | Isolation, 5 % drop in class 0 and a QP whose ACKs never arrive, host read latency 20 to 200 cycles (target 3) | classes 1 to 3 as above, class 0 within its pool cap of 4 blocks | 30.08/19.89/10.17 %, Jain 0.9992 or more, no POOL or BUFFER_FULL drop outside class 0; class 0 high-water 4 blocks | `make test` (`qps_target3_short`) |
 | The same with host read latency 1 to 1,000 cycles (target 3) | as above | missed: 31.83/24.68/15.44 %, Jain 0.11 to 0.12; class 0 high-water 4 blocks | `make test` (`qps_target3`) |
 | Pool driven empty by one class (corner case) | reserved class never refused, every block returns | hog refused 32 times at 240 blocks, reserved class 0 drops, later class gets all 240 blocks | `make test` (`qps_pool_exhaustion`) |
-| Retransmitted / dropped packets in bitmap mode at 1 % drop (target 4) | <= 1.05 | not measured | see Known issues |
+| Retransmitted / dropped packets in bitmap mode at 1 % drop (target 4) | <= 1.05 | 1.40, missed (duplicate ACK 1.00, timeout 1.03) | `make test` (top-level `loss_target_bitmap`, `_dupack`, `_timeout`) |
 | Top-level tests | | 52 passed, 0 failed, 16 known issues | `make test` |
 | Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +92 ps estimated before layout, 942,123 cells, 538,468 um2 | `make synth` |
 | Line and branch coverage of the RTL from the top-level tests | 90 % each | lines 96.5 %, branches 68.5 % | `make coverage` |
@@ -125,6 +125,14 @@ Each line is a missing feature, a missed target or a failing test, with its reas
 - An assertion on the CQ counters in `vdl_host` fails when many QPs complete on one CQ at
   once (`qps_many_acks`, `qps_target2_reverse`). Completions and data are right.
 - READs answered in the target 2 mix (`qps_target2_reads`) wait for READ to be built.
+- Targets 2 and 3 are not measured through the whole block: the 256-QP fair-sharing and
+  isolation runs are not written yet. Target 2 is met by the scheduler alone.
+- Target 4 is missed: at 1 % drop in bitmap mode 274 data packets are resent for 196 dropped
+  (1.40), at 24 Gb/s with a 256-byte MTU (`loss_target_bitmap`, case L4).
+- ACKs are sent before the coalescing count or time is reached (`ack_by_count`,
+  `ack_by_time`, case L1).
+- After an SQ or RQ wraps, CQEs carry the WQE index unmasked, for example 16 for index 0 of a
+  16-entry ring (`sq_wrap`, case L3).
 - Within a class the scheduler serves QPs one packet per turn instead of by deficit round robin,
   so QPs of one class are fair in bytes only when their packets have one length
   (`qps_target2_mixed`). A deficit version missed

@@ -287,3 +287,71 @@ here after its fix, with its status, so that the test that found it is known.
   is longer than that). With the same key every WRITE still completes.
 - Suspect: the WRITE_REGION completion in vdl_mpt, which does not wait for
   packets already translated and waiting in vdl_rxo or vdl_dma.
+## L1: ACKs sent more often than the coalescing count and time allow (vdl_loss or vdl_tmr)
+
+- Stimulus: `ack_by_count` (seed 356): 12 WRITEs of 8 KB from a to b at a 256-byte
+  MTU, coalescing count 8 and time 4 ticks of 128 cycles, no loss.
+  `ack_by_time` (seed 358): the same with a time of 2 ticks, and a's transmit
+  let through 12 cycles in every 120, so that packets arrive about 120 cycles
+  apart.
+- Expected: an ACK is sent when 8 in-order packets have arrived since the last
+  one, when a packet carries ACK_REQ, or when the coalescing time has passed
+  since the first packet the last ACK did not cover. A timer never expires
+  before its deadline.
+- Seen: in `ack_by_count`, b sends ACK 272 (covering 264 to 271), then ACK 273
+  about 40 cycles later, covering only PSN 272 with no ACK_REQ among them. 15
+  such ACKs in the run cover 1 to 7 packets within 47 to 305 cycles. In
+  `ack_by_time`, 20 ACKs come 208 to 236 cycles after the first uncovered
+  packet arrived, before the 256 cycles of the coalescing time.
+- Suspect: the ACK timer in vdl_tmr or vdl_loss. It looks as if the timer is
+  not restarted when an ACK goes out on the count, and as if a time of N ticks
+  expires at the Nth tick boundary rather than N whole ticks after the packet.
+- Status: open.
+
+## L2: READ requests name the whole message from every PSN (vdl_sq)
+
+- Stimulus: `read_loss_middle_bitmap` (seed 304) and the other `read_loss_*`
+  tests: a READ of 9,000 bytes at a 1 KB MTU, then a WRITE. `read_window`
+  (seed 334) and `read_goodput`: READs of 300,000 bytes and 1 MB.
+- Expected: a READ is sent as requests of at most 16 responses, clipped to the
+  window, each with the byte offset of its first response, the read address
+  plus that offset, and the bytes still to read in that request.
+- Seen: a sends one READ request per PSN. The request at PSN 257 has offset
+  1,024 and a length of 9,000 (the whole message). A 300,000-byte READ leaves as
+  one request at PSN 512 for 293 responses, 165 PSNs past the window, and a
+  1 MB READ as one request for 256 responses at a 4 KB MTU. b answers none of
+  them (F6), so these READs never complete.
+- Suspect: READ segmentation in vdl_sq. READ may simply not be built yet.
+- Status: open.
+
+## L3: CQE WQE index not taken modulo the ring size after a ring wraps (vdl_sq, vdl_rxo or vdl_host)
+
+- Stimulus: `sq_wrap` (seed 376): 40 small WRITEs and WRITEs with immediate in
+  each direction on a 16-entry SQ and a 16-entry RQ. It was found by
+  `long_loss_*` and `loss_target_*`, which post more WQEs than their SQ holds,
+  and then by `long_loss_*` again on 256-entry RQs.
+- Expected: the CQE gives the WQE index in its ring, so the 17th WQE completes
+  with index 0, and every WQE completes once in post order.
+- Seen: on a 16-entry SQ, from the 17th WQE on, both sides write send CQEs with
+  indices 16, 17, 18 and so on, where 0, 1, 2 were posted. On a 256-entry RQ
+  the 257th receive CQE (RECV_IMM) carries index 256. Data is correct.
+- Suspect: the WQE index carried from the SQ fetch in vdl_sq, and the RQ index
+  taken from the MSN in vdl_rxo, to the CQE writer in vdl_host, kept to 16
+  bits instead of masked to the ring size.
+- Status: open.
+
+## L4: target 4 missed, 1.40 retransmissions per dropped packet in bitmap mode (vdl_loss, vdl_sq)
+
+- Stimulus: `loss_target_bitmap` (seed 370): 80 WRITEs of 64 KB (20,480 data
+  packets) from a to b at a 256-byte MTU, bitmap mode, 1 % of the data packets
+  and 1 % of the ACKs dropped at random, TICK 128, RTO_MIN 20 ticks.
+- Expected: at most 1.05 retransmitted data packets per dropped data packet.
+  The reference model at both ends gives 1.00 on the same script.
+- Seen: 274 retransmissions for 196 dropped data packets (1.40), goodput
+  24.4 Gb/s. Duplicate-ACK mode gives 1.00 and timeout mode 1.03 on the same
+  script, at 24.4 and 23.6 Gb/s.
+- Suspect: the one-PSN-at-a-time retransmission path, which holds UNA long
+  enough for the RTO to fire and resend PSNs that are still in flight, or the
+  round rule in vdl_loss. The timeout-mode figure also differs from the model
+  (13.8), because the model's RTO in timeout mode resends SACKed PSNs as well.
+- Status: open.
