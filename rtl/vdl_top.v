@@ -603,6 +603,8 @@ module vdl_top (
   wire [VDL_QPN_W-1:0] rxo_sq_rdfence_qpn;
   wire [VDL_PSN_W-1:0] rxo_sq_rdfence_psn;
   wire [VDL_WSEQ_W-1:0] rxo_sq_rdfence_seq;
+  wire rxo_sq_rderr_valid;
+  wire [VDL_QPN_W-1:0] rxo_sq_rderr_qpn;
 
   // Counter events
   wire txb_obs_evt_valid;
@@ -1112,6 +1114,8 @@ module vdl_top (
       .rxo_sq_rdfence_qpn(rxo_sq_rdfence_qpn),
       .rxo_sq_rdfence_psn(rxo_sq_rdfence_psn),
       .rxo_sq_rdfence_seq(rxo_sq_rdfence_seq),
+      .rxo_sq_rderr_valid(rxo_sq_rderr_valid),
+      .rxo_sq_rderr_qpn(rxo_sq_rderr_qpn),
       .sq_obs_evt_valid(sq_obs_evt_valid),
       .sq_obs_evt_id(sq_obs_evt_id),
       .sq_obs_evt_qpn(sq_obs_evt_qpn),
@@ -1468,6 +1472,8 @@ module vdl_top (
       .rxo_sq_rdfence_qpn(rxo_sq_rdfence_qpn),
       .rxo_sq_rdfence_psn(rxo_sq_rdfence_psn),
       .rxo_sq_rdfence_seq(rxo_sq_rdfence_seq),
+      .rxo_sq_rderr_valid(rxo_sq_rderr_valid),
+      .rxo_sq_rderr_qpn(rxo_sq_rderr_qpn),
       .rxo_obs_evt_valid(rxo_obs_evt_valid),
       .rxo_obs_evt_id(rxo_obs_evt_id),
       .rxo_obs_evt_qpn(rxo_obs_evt_qpn),

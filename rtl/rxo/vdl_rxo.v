@@ -144,6 +144,8 @@ module vdl_rxo (
     rxo_sq_rdfence_qpn,
     rxo_sq_rdfence_psn,
     rxo_sq_rdfence_seq,
+    rxo_sq_rderr_valid,
+    rxo_sq_rderr_qpn,
     rxo_obs_evt_valid,
     rxo_obs_evt_id,
     rxo_obs_evt_qpn,
@@ -337,6 +339,10 @@ module vdl_rxo (
   output wire [VDL_QPN_W-1:0] rxo_sq_rdfence_qpn;
   output wire [VDL_PSN_W-1:0] rxo_sq_rdfence_psn;
   output wire [VDL_WSEQ_W-1:0] rxo_sq_rdfence_seq;
+
+  // READ responses that failed their sink check
+  output wire rxo_sq_rderr_valid;
+  output wire [VDL_QPN_W-1:0] rxo_sq_rderr_qpn;
 
   // Counter events
   output wire rxo_obs_evt_valid;
@@ -723,6 +729,8 @@ module vdl_rxo (
       .rdfence_qpn    (rxo_sq_rdfence_qpn),
       .rdfence_psn    (rxo_sq_rdfence_psn),
       .rdfence_seq    (rxo_sq_rdfence_seq),
+      .rderr_valid    (rxo_sq_rderr_valid),
+      .rderr_qpn      (rxo_sq_rderr_qpn),
       .obs_valid      (rxo_obs_evt_valid),
       .obs_id         (rxo_obs_evt_id),
       .obs_qpn        (rxo_obs_evt_qpn),

@@ -414,14 +414,17 @@ module vdl_rxo_ingress (
       cq_i2 <= cq_i1;
       wqe_addr_i2 <= rq_base_i1 + {{(VDL_ADDR_W - VDL_WQE_IDX_W - 5) {1'b0}},
                                    msn_i1 & rq_mask_i1, 5'd0};
+      // A READ request names the address to read and its own length, the offset only places
+      // the responses.
       va_i2 <= (kind_i1 == RXO_KIND_READ_RESP ? sink_addr_i1 : raddr_i1) +
-          {{(VDL_ADDR_W - VDL_LEN_W) {1'b0}}, offset_i1};
-      remain_i2 <= msg_len_i1 - offset_i1;
+          (kind_i1 == RXO_KIND_READ_REQ ? {VDL_ADDR_W{1'b0}} :
+                                          {{(VDL_ADDR_W - VDL_LEN_W) {1'b0}}, offset_i1});
+      remain_i2 <= msg_len_i1;
     end
   end
 
   // Stage i2: dispatch
-  // A READ request asks for ceil(remaining / MTU) responses, at most 16, and its translation
+  // A READ request asks for ceil(length / MTU) responses, at most 16, and its translation
   // covers the first response only, since one check is limited to a packet.
   assign mtu_bytes_i2 = 32'd256 << mtu_i2;
   assign count_sum_i2 = {1'b0, remain_i2} + {1'b0, mtu_bytes_i2} - 1'b1;

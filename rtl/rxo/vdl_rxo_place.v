@@ -54,6 +54,8 @@ module vdl_rxo_place (
     rdfence_qpn,
     rdfence_psn,
     rdfence_seq,
+    rderr_valid,
+    rderr_qpn,
     obs_valid,
     obs_id,
     obs_qpn,
@@ -147,6 +149,8 @@ module vdl_rxo_place (
   output wire [VDL_QPN_W-1:0] rdfence_qpn;
   output wire [VDL_PSN_W-1:0] rdfence_psn;
   output wire [VDL_WSEQ_W-1:0] rdfence_seq;
+  output wire rderr_valid;
+  output wire [VDL_QPN_W-1:0] rderr_qpn;
 
   // Counter events
   output wire obs_valid;
@@ -192,6 +196,7 @@ module vdl_rxo_place (
   wire two;
   wire [VDL_DMA_LEN_W-1:0] len0;
   wire is_rdresp;
+  wire rdresp_bad;
   wire exec_read;
   wire job_release;
   wire event_needed;
@@ -223,6 +228,7 @@ module vdl_rxo_place (
   // What the item does
   assign data_kind = kind == RXO_KIND_WRITE || kind == RXO_KIND_WRITE_IMM || kind == RXO_KIND_SEND;
   assign is_rdresp = !has_op && !qp_error && kind == RXO_KIND_READ_RESP && seg_ok;
+  assign rdresp_bad = !has_op && !qp_error && kind == RXO_KIND_READ_RESP && !seg_ok;
   assign place = pay_len != 0 && (has_op ? accept && data_kind : is_rdresp);
   assign two = place && seg_len0 != 0 && seg_len0 < pay_len;
   assign len0 = two ? seg_len0 : pay_len;
@@ -355,6 +361,10 @@ module vdl_rxo_place (
   assign rdfence_qpn = qpn;
   assign rdfence_psn = psn;
   assign rdfence_seq = fence;
+
+  // A READ response that fails its sink check is never placed and moves its QP to error.
+  assign rderr_valid = retire && rdresp_bad;
+  assign rderr_qpn = qpn;
   assign slot_free_valid = retire;
   assign slot_free = slot_p1;
 

@@ -3,6 +3,8 @@
 // segmented and translated before the scheduler may pick it. Grants turn prepared packets into
 // transmit ops, payload reads and descriptors, and a message table maps PSNs back to WQEs for
 // completions in post order and for retransmissions, which re-read the WQE from the ring.
+// READ requests accepted by the receive side come back as jobs that feed READ-response rows to
+// the same transmit sequencer.
 module vdl_sq (
     clk,
     rst_n,
@@ -141,6 +143,8 @@ module vdl_sq (
     rxo_sq_rdfence_qpn,
     rxo_sq_rdfence_psn,
     rxo_sq_rdfence_seq,
+    rxo_sq_rderr_valid,
+    rxo_sq_rderr_qpn,
     sq_obs_evt_valid,
     sq_obs_evt_id,
     sq_obs_evt_qpn,
@@ -329,7 +333,6 @@ module vdl_sq (
 
   // READ jobs
   output wire sq_rxo_rdjob_avail;
-  /* verilator lint_off UNUSEDSIGNAL */  // READ responder jobs are not built yet
   input wire rxo_sq_rdjob_reserve;
   input wire rxo_sq_rdjob_release;
   input wire rxo_sq_rdjob_valid;
@@ -342,13 +345,16 @@ module vdl_sq (
   input wire [VDL_LEN_W-1:0] rxo_sq_rdjob_msg_len;
   input wire [VDL_ADDR_W-1:0] rxo_sq_rdjob_sink_addr;
   input wire [VDL_KEY_W-1:0] rxo_sq_rdjob_sink_key;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // READ placement fences
   input wire rxo_sq_rdfence_valid;
   input wire [VDL_QPN_W-1:0] rxo_sq_rdfence_qpn;
   input wire [VDL_PSN_W-1:0] rxo_sq_rdfence_psn;
   input wire [VDL_WSEQ_W-1:0] rxo_sq_rdfence_seq;
+
+  // READ responses that failed their sink check
+  input wire rxo_sq_rderr_valid;
+  input wire [VDL_QPN_W-1:0] rxo_sq_rderr_qpn;
 
   // Counter events
   output wire sq_obs_evt_valid;
@@ -418,7 +424,6 @@ module vdl_sq (
   wire [VDL_QPN_W-1:0] issued_qpn;
   wire issued_ok;
   wire issued_last;
-  wire issued_read;
   wire done_valid;
   wire done_ready;
   wire done_retx;
@@ -510,6 +515,36 @@ module vdl_sq (
   wire [VDL_MSN_W-1:0] retx_prep_msn;
   wire err_valid;
   wire [VDL_QPN_W-1:0] err_qpn;
+  wire err_ready;
+  wire [VDL_COUNT_W-1:0] issued_count;
+  wire rdrow_wr_en;
+  wire [SQ_RJ_W-1:0] rdrow_wr_job;
+  wire [VDL_QPN_W-1:0] rdrow_wr_qpn;
+  wire [SQ_PR_W-1:0] rdrow_wr_data;
+  wire rdsent_valid;
+  wire [SQ_RJ_W-1:0] rdsent_job;
+  wire rdsent_ok;
+  wire retract_valid;
+  wire [VDL_QPN_W-1:0] retract_qpn;
+  wire job_err_valid;
+  wire job_err_ready;
+  wire [VDL_QPN_W-1:0] job_err_qpn;
+  wire prep_mpt_valid;
+  wire prep_mpt_ready;
+  wire [VDL_KEY_W-1:0] prep_mpt_key;
+  wire [VDL_PD_W-1:0] prep_mpt_pd;
+  wire [VDL_ADDR_W-1:0] prep_mpt_va;
+  wire [VDL_DMA_LEN_W-1:0] prep_mpt_len;
+  wire [VDL_ACCESS_W-1:0] prep_mpt_access;
+  wire [VDL_TAG_W-1:0] prep_mpt_tag;
+  wire job_mpt_valid;
+  wire job_mpt_ready;
+  wire [VDL_KEY_W-1:0] job_mpt_key;
+  wire [VDL_PD_W-1:0] job_mpt_pd;
+  wire [VDL_ADDR_W-1:0] job_mpt_va;
+  wire [VDL_DMA_LEN_W-1:0] job_mpt_len;
+  wire [VDL_ACCESS_W-1:0] job_mpt_access;
+  wire [VDL_TAG_W-1:0] job_mpt_tag;
 
   assign sq_host_db_ready = unit_ready && main_db_ready;
   assign done_ready = done_retx || main_prepared_ready;
@@ -531,7 +566,7 @@ module vdl_sq (
       .issued_qpn(issued_qpn),
       .issued_ok(issued_ok),
       .issued_last(issued_last),
-      .issued_read(issued_read),
+      .issued_count(issued_count),
       .prepared_valid(done_valid && !done_retx),
       .prepared_ready(main_prepared_ready),
       .prepared_qpn(done_qpn),
@@ -652,15 +687,15 @@ module vdl_sq (
       .retx_mtu(retx_prep_mtu),
       .retx_psn(retx_prep_psn),
       .retx_msn(retx_prep_msn),
-      .sq_mpt_req_valid(sq_mpt_req_valid),
-      .sq_mpt_req_key(sq_mpt_req_key),
-      .sq_mpt_req_pd(sq_mpt_req_pd),
-      .sq_mpt_req_va(sq_mpt_req_va),
-      .sq_mpt_req_len(sq_mpt_req_len),
-      .sq_mpt_req_access(sq_mpt_req_access),
-      .sq_mpt_req_tag(sq_mpt_req_tag),
-      .mpt_sq_req_ready(mpt_sq_req_ready),
-      .mpt_sq_rsp_valid(mpt_sq_rsp_valid),
+      .sq_mpt_req_valid(prep_mpt_valid),
+      .sq_mpt_req_key(prep_mpt_key),
+      .sq_mpt_req_pd(prep_mpt_pd),
+      .sq_mpt_req_va(prep_mpt_va),
+      .sq_mpt_req_len(prep_mpt_len),
+      .sq_mpt_req_access(prep_mpt_access),
+      .sq_mpt_req_tag(prep_mpt_tag),
+      .mpt_sq_req_ready(prep_mpt_ready),
+      .mpt_sq_rsp_valid(mpt_sq_rsp_valid && !mpt_sq_rsp_tag[VDL_TAG_W-1]),
       .mpt_sq_rsp_tag(mpt_sq_rsp_tag),
       .mpt_sq_rsp_ok(mpt_sq_rsp_ok),
       .mpt_sq_rsp_pa0(mpt_sq_rsp_pa0),
@@ -675,13 +710,158 @@ module vdl_sq (
       .done_qpn(done_qpn),
       .done_ok(done_ok),
       .err_valid(err_valid),
-      .err_ready(ctx_sq_err_ready),
+      .err_ready(err_ready),
       .err_qpn(err_qpn)
   );
 
-  assign sq_ctx_err_valid = err_valid;
-  assign sq_ctx_err_qpn   = err_qpn;
+  // READ-response jobs
+  vdl_sq_rdjob u_rdjob (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_valid(cfg_basic),
+      .cfg_qpn(host_qp_wr_qpn),
+      .cfg_mtu(cfg_mtu),
+      .cfg_pd(cfg_pd),
+      .cfg_class(cfg_class),
+      .error_vec(error_vec),
+      .error_set_valid(error_set),
+      .error_set_qpn(ctx_upd_qpn),
+      .avail(sq_rxo_rdjob_avail),
+      .reserve(rxo_sq_rdjob_reserve),
+      .release_slot(rxo_sq_rdjob_release),
+      .job_valid(rxo_sq_rdjob_valid),
+      .job_qpn(rxo_sq_rdjob_qpn),
+      .job_psn(rxo_sq_rdjob_psn),
+      .job_count(rxo_sq_rdjob_count),
+      .job_addr(rxo_sq_rdjob_addr),
+      .job_key(rxo_sq_rdjob_key),
+      .job_offset(rxo_sq_rdjob_offset),
+      .job_msg_len(rxo_sq_rdjob_msg_len),
+      .job_sink_addr(rxo_sq_rdjob_sink_addr),
+      .job_sink_key(rxo_sq_rdjob_sink_key),
+      .mpt_req_valid(job_mpt_valid),
+      .mpt_req_ready(job_mpt_ready),
+      .mpt_req_key(job_mpt_key),
+      .mpt_req_pd(job_mpt_pd),
+      .mpt_req_va(job_mpt_va),
+      .mpt_req_len(job_mpt_len),
+      .mpt_req_access(job_mpt_access),
+      .mpt_req_tag(job_mpt_tag),
+      .mpt_rsp_valid(mpt_sq_rsp_valid && mpt_sq_rsp_tag[VDL_TAG_W-1]),
+      .mpt_rsp_job(mpt_sq_rsp_tag[SQ_RJ_W-1:0]),
+      .mpt_rsp_ok(mpt_sq_rsp_ok),
+      .mpt_rsp_pa0(mpt_sq_rsp_pa0),
+      .mpt_rsp_len0(mpt_sq_rsp_len0),
+      .mpt_rsp_pa1(mpt_sq_rsp_pa1),
+      .row_wr_en(rdrow_wr_en),
+      .row_wr_job(rdrow_wr_job),
+      .row_wr_qpn(rdrow_wr_qpn),
+      .row_wr_data(rdrow_wr_data),
+      .sent_valid(rdsent_valid),
+      .sent_job(rdsent_job),
+      .sent_ok(rdsent_ok),
+      .retract_valid(retract_valid),
+      .retract_qpn(retract_qpn),
+      .err_valid(job_err_valid),
+      .err_ready(job_err_ready),
+      .err_qpn(job_err_qpn)
+  );
+
+  // Translation port
+  // The port stays with the side whose request is waiting, so a request never changes under
+  // the translation unit, and the sides take turns when both wait.
+  reg mpt_owner_job;
+  reg mpt_last_job;
+  reg mpt_held;
+  wire mpt_pick_job = job_mpt_valid && (!prep_mpt_valid || !mpt_last_job);
+  wire mpt_select_job = mpt_held ? mpt_owner_job : mpt_pick_job;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mpt_owner_job <= 1'b0;
+      mpt_last_job <= 1'b0;
+      mpt_held <= 1'b0;
+    end else begin
+      mpt_held <= sq_mpt_req_valid && !mpt_sq_req_ready;
+      mpt_owner_job <= mpt_select_job;
+      if (sq_mpt_req_valid && mpt_sq_req_ready) mpt_last_job <= mpt_select_job;
+    end
+  end
+
+  assign sq_mpt_req_valid = mpt_select_job ? job_mpt_valid : prep_mpt_valid;
+  assign sq_mpt_req_key = mpt_select_job ? job_mpt_key : prep_mpt_key;
+  assign sq_mpt_req_pd = mpt_select_job ? job_mpt_pd : prep_mpt_pd;
+  assign sq_mpt_req_va = mpt_select_job ? job_mpt_va : prep_mpt_va;
+  assign sq_mpt_req_len = mpt_select_job ? job_mpt_len : prep_mpt_len;
+  assign sq_mpt_req_access = mpt_select_job ? job_mpt_access : prep_mpt_access;
+  assign sq_mpt_req_tag = mpt_select_job ? job_mpt_tag : prep_mpt_tag;
+  assign job_mpt_ready = mpt_select_job && mpt_sq_req_ready;
+  assign prep_mpt_ready = !mpt_select_job && mpt_sq_req_ready;
+
+  // Sink check failures wait in a vector, one bit per QP, since their pulses have no ready.
+  reg [VDL_NUM_QP-1:0] sink_err_vec;
+  reg sink_err_valid;
+  reg [VDL_QPN_W-1:0] sink_err_qpn;
+  wire sink_err_ready;
+  wire sink_err_found;
+  wire [VDL_QPN_W-1:0] sink_err_next;
+  wire sink_err_load = sink_err_found && (!sink_err_valid || sink_err_ready);
+
+  vdl_pri_enc #(
+      .N    (VDL_NUM_QP),
+      .IDX_W(VDL_QPN_W)
+  ) u_sink_err_enc (
+      .vec  (sink_err_vec),
+      .found(sink_err_found),
+      .index(sink_err_next)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sink_err_vec <= {VDL_NUM_QP{1'b0}};
+      sink_err_valid <= 1'b0;
+      sink_err_qpn <= {VDL_QPN_W{1'b0}};
+    end else begin
+      if (sink_err_load) sink_err_vec[sink_err_next] <= 1'b0;
+      if (rxo_sq_rderr_valid) sink_err_vec[rxo_sq_rderr_qpn] <= 1'b1;
+      if (sink_err_load) begin
+        sink_err_valid <= 1'b1;
+        sink_err_qpn   <= sink_err_next;
+      end else if (sink_err_ready) begin
+        sink_err_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Error requests
+  // Every source is a local protection failure: a send WQE, a READ-response source range or a
+  // READ-response sink. The request stays with its source until taken.
+  localparam ERR_PREP = 2'd0;
+  localparam ERR_JOB = 2'd1;
+  localparam ERR_SINK = 2'd2;
+  reg [1:0] err_owner;
+  reg err_held;
+  wire [1:0] err_pick = err_held ? err_owner : err_valid ? ERR_PREP :
+      job_err_valid ? ERR_JOB : ERR_SINK;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_owner <= ERR_PREP;
+      err_held  <= 1'b0;
+    end else begin
+      err_owner <= err_pick;
+      err_held  <= sq_ctx_err_valid && !ctx_sq_err_ready;
+    end
+  end
+
+  assign sq_ctx_err_valid = err_pick == ERR_PREP ? err_valid :
+      err_pick == ERR_JOB ? job_err_valid : sink_err_valid;
+  assign sq_ctx_err_qpn = err_pick == ERR_PREP ? err_qpn :
+      err_pick == ERR_JOB ? job_err_qpn : sink_err_qpn;
   assign sq_ctx_err_cause = VDL_ST_LOCAL_PROTECTION;
+  assign err_ready = err_pick == ERR_PREP && ctx_sq_err_ready;
+  assign job_err_ready = err_pick == ERR_JOB && ctx_sq_err_ready;
+  assign sink_err_ready = err_pick == ERR_SINK && ctx_sq_err_ready;
 
   // Grants, transmit ops and descriptors
   vdl_sq_issue u_issue (
@@ -691,6 +871,20 @@ module vdl_sq (
       .row_wr_en(row_wr_en),
       .row_wr_addr(row_wr_addr),
       .row_wr_data(row_wr_data),
+      .rdrow_wr_en(rdrow_wr_en),
+      .rdrow_wr_job(rdrow_wr_job),
+      .rdrow_wr_qpn(rdrow_wr_qpn),
+      .rdrow_wr_data(rdrow_wr_data),
+      .rdsent_valid(rdsent_valid),
+      .rdsent_job(rdsent_job),
+      .rdsent_ok(rdsent_ok),
+      .retract_valid(retract_valid),
+      .retract_qpn(retract_qpn),
+      .error_vec(error_vec),
+      .upd_valid(ctx_upd_valid),
+      .upd_qpn(ctx_upd_qpn),
+      .upd_una(ctx_upd_una),
+      .upd_next_psn(ctx_upd_next_psn),
       .grant_valid(sched_sq_grant_valid),
       .grant_qpn(sched_sq_grant_qpn),
       .grant_kind(sched_sq_grant_kind),
@@ -764,7 +958,7 @@ module vdl_sq (
       .issued_qpn(issued_qpn),
       .issued_ok(issued_ok),
       .issued_last(issued_last),
-      .issued_read(issued_read),
+      .issued_count(issued_count),
       .resent_valid(resent_valid),
       .resent_qpn(resent_qpn),
       .busy_vec(issue_busy_vec)
@@ -892,8 +1086,5 @@ module vdl_sq (
   assign sq_obs_evt_id = {VDL_EVT_W{1'b0}};
   assign sq_obs_evt_qpn = {VDL_QPN_W{1'b0}};
   assign sq_obs_evt_bytes = {VDL_CHARGE_W{1'b0}};
-
-  // READ responder jobs are not built yet, so no job slot is ever offered.
-  assign sq_rxo_rdjob_avail = 1'b0;
 
 endmodule

@@ -21,12 +21,14 @@ localparam SQ_PR_SINK_KEY_LSB = 337;
 localparam SQ_PR_CLASS_LSB = 369;
 localparam SQ_PR_PSN_LSB = 372;
 localparam SQ_PR_MSN_LSB = 396;
-localparam SQ_PR_SAVED_W = 420;
-localparam SQ_PR_SEGS_LSB = 420;
-localparam SQ_PR_SEG0_LSB = 422;
-localparam SQ_PR_PA0_LSB = 435;
-localparam SQ_PR_PA1_LSB = 499;
-localparam SQ_PR_W = 563;
+localparam SQ_PR_REQ_LEN_LSB = 420;
+localparam SQ_PR_MTU_LSB = 452;
+localparam SQ_PR_SAVED_W = 455;
+localparam SQ_PR_SEGS_LSB = 455;
+localparam SQ_PR_SEG0_LSB = 457;
+localparam SQ_PR_PA0_LSB = 470;
+localparam SQ_PR_PA1_LSB = 534;
+localparam SQ_PR_W = 598;
 
 // Message table entry
 localparam SQ_MT_VALID = 0;
@@ -41,3 +43,7 @@ localparam SQ_MT_SLOTS = 16;
 
 // WQE store word, the first 36 bytes of a WQE
 localparam SQ_WQE_W = 288;
+
+// READ-response jobs
+localparam SQ_RJ_NUM = 32;
+localparam SQ_RJ_W = 5;

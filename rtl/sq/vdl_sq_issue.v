@@ -1,8 +1,10 @@
 // Transmit sequencing: from a scheduler grant to a descriptor for the header builder.
-// A grant reads the QP's prepared-packet row and issues the transmit op (new packet or
-// validation of a prepared retransmission). When the op returns we queue the payload reads and
-// the descriptor, charge the wire length and arm the retransmission timer. A refused op charges
-// zero and leaves the packet prepared. We also keep the prepared bits seen by the scheduler.
+// A grant reads the QP's prepared-packet row and issues the transmit op (new packet, validation
+// of a prepared retransmission, or the state check of a READ response). When the op returns we
+// queue the payload reads and the descriptor, charge the wire length and arm the retransmission
+// timer. A refused op charges zero and leaves a request prepared. A READ request is clipped here
+// to the window room last reported for its QP. We also keep the prepared bits seen by the
+// scheduler.
 module vdl_sq_issue (
     clk,
     rst_n,
@@ -10,6 +12,20 @@ module vdl_sq_issue (
     row_wr_en,
     row_wr_addr,
     row_wr_data,
+    rdrow_wr_en,
+    rdrow_wr_job,
+    rdrow_wr_qpn,
+    rdrow_wr_data,
+    rdsent_valid,
+    rdsent_job,
+    rdsent_ok,
+    retract_valid,
+    retract_qpn,
+    error_vec,
+    upd_valid,
+    upd_qpn,
+    upd_una,
+    upd_next_psn,
     grant_valid,
     grant_qpn,
     grant_kind,
@@ -83,7 +99,7 @@ module vdl_sq_issue (
     issued_qpn,
     issued_ok,
     issued_last,
-    issued_read,
+    issued_count,
     resent_valid,
     resent_qpn,
     busy_vec
@@ -105,7 +121,9 @@ module vdl_sq_issue (
   localparam DESC_W = VDL_QPN_W + VDL_OPC_W + VDL_FLAGS_W + VDL_PSN_W + VDL_MSN_W +
       2 * VDL_LEN_W + 2 * VDL_ADDR_W + 2 * VDL_KEY_W + VDL_IMM_W + VDL_TS_W +
       2 * VDL_DMA_LEN_W + VDL_SEG_COUNT_W + VDL_CLASS_W;
-  localparam ISSUED_W = VDL_QPN_W + 3;
+  localparam ISSUED_W = VDL_QPN_W + 2 + VDL_COUNT_W;
+  localparam ROOM_W = 8;
+  localparam [ROOM_W-1:0] WINDOW_ROOM = VDL_WINDOW;
   localparam QUEUE_DEPTH = 8;
   localparam QUEUE_ADDR_W = 3;
   localparam [VDL_TAG_W-1:0] TAG_RETX_PATH = 8'h80;
@@ -119,6 +137,24 @@ module vdl_sq_issue (
   input wire row_wr_en;
   input wire [VDL_QPN_W:0] row_wr_addr;
   input wire [SQ_PR_W-1:0] row_wr_data;
+
+  // READ-response rows
+  input wire rdrow_wr_en;
+  input wire [SQ_RJ_W-1:0] rdrow_wr_job;
+  input wire [VDL_QPN_W-1:0] rdrow_wr_qpn;
+  input wire [SQ_PR_W-1:0] rdrow_wr_data;
+  output reg rdsent_valid;
+  output reg [SQ_RJ_W-1:0] rdsent_job;
+  output reg rdsent_ok;
+  output wire retract_valid;
+  output wire [VDL_QPN_W-1:0] retract_qpn;
+  input wire [VDL_NUM_QP-1:0] error_vec;
+
+  // Window room
+  input wire upd_valid;
+  input wire [VDL_QPN_W-1:0] upd_qpn;
+  input wire [VDL_PSN_W-1:0] upd_una;
+  input wire [VDL_PSN_W-1:0] upd_next_psn;
 
   // Grants
   input wire grant_valid;
@@ -212,7 +248,7 @@ module vdl_sq_issue (
   output wire [VDL_QPN_W-1:0] issued_qpn;
   output wire issued_ok;
   output wire issued_last;
-  output wire issued_read;
+  output wire [VDL_COUNT_W-1:0] issued_count;
   output reg resent_valid;
   output reg [VDL_QPN_W-1:0] resent_qpn;
 
@@ -296,6 +332,57 @@ module vdl_sq_issue (
       .rd_data(op_rd_data)
   );
 
+  // Job of the prepared READ response, per QP
+  wire [SQ_RJ_W-1:0] op_job;
+
+  vdl_ram_1r1w #(
+      .WIDTH (SQ_RJ_W),
+      .DEPTH (VDL_NUM_QP),
+      .ADDR_W(VDL_QPN_W)
+  ) u_job_table (
+      .clk    (clk),
+      .wr_en  (rdrow_wr_en),
+      .wr_addr(rdrow_wr_qpn),
+      .wr_data(rdrow_wr_job),
+      .rd_en  (grant_pick),
+      .rd_addr(grant_head_qpn),
+      .rd_data(op_job)
+  );
+
+  // Window room, 128 less the PSNs in flight, from the context updates
+  reg room_wr_en;
+  reg [VDL_QPN_W-1:0] room_wr_qpn;
+  reg [VDL_PSN_W-1:0] room_in_flight;
+  wire [ROOM_W-1:0] op_room;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_wr_en <= 1'b0;
+      room_wr_qpn <= {VDL_QPN_W{1'b0}};
+      room_in_flight <= {VDL_PSN_W{1'b0}};
+    end else begin
+      room_wr_en <= upd_valid;
+      room_wr_qpn <= upd_qpn;
+      room_in_flight <= upd_next_psn - upd_una;
+    end
+  end
+
+  wire room_full = room_in_flight >= VDL_WINDOW;
+
+  vdl_ram_1r1w #(
+      .WIDTH (ROOM_W),
+      .DEPTH (VDL_NUM_QP),
+      .ADDR_W(VDL_QPN_W)
+  ) u_room_table (
+      .clk    (clk),
+      .wr_en  (room_wr_en),
+      .wr_addr(room_wr_qpn),
+      .wr_data(room_full ? {ROOM_W{1'b0}} : WINDOW_ROOM - room_in_flight[ROOM_W-1:0]),
+      .rd_en  (grant_pick),
+      .rd_addr(grant_head_qpn),
+      .rd_data(op_room)
+  );
+
   reg [VDL_QPN_W-1:0] op_qpn_s1;
   reg [VDL_GRANT_W-1:0] op_kind_s1;
   reg op_retx_engine_s1;
@@ -326,6 +413,12 @@ module vdl_sq_issue (
   wire op_start = op_rd_data[VDL_COUNT_W+2];
   wire [VDL_PSN_W-1:0] op_psn = op_rd_data[VDL_COUNT_W+3+:VDL_PSN_W];
 
+  // A READ request asks for no more responses than the window has room for. With no room
+  // reported it keeps its count, so the op is refused and the request stays prepared.
+  wire op_clip = op_read && op_room != {ROOM_W{1'b0}} &&
+      {{(ROOM_W - VDL_COUNT_W) {1'b0}}, op_count} > op_room;
+  wire [VDL_COUNT_W-1:0] op_count_clipped = op_clip ? op_room[VDL_COUNT_W-1:0] : op_count;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sq_ctx_req_valid <= 1'b0;
@@ -342,21 +435,19 @@ module vdl_sq_issue (
           sq_ctx_req_op  <= VDL_OP_TX_RETX;
           sq_ctx_req_tag <= TAG_RETX_PATH;
         end else if (op_kind_s1 == VDL_GRANT_RDRESP) begin
-          // READ responses are not prepared yet, so such a grant only checks the state and
-          // charges nothing.
           sq_ctx_req_op  <= VDL_OP_TX_RDRESP;
-          sq_ctx_req_tag <= {6'd0, op_kind_s1};
+          sq_ctx_req_tag <= {1'b0, op_job, op_kind_s1};
         end else if (op_kind_s1 == VDL_GRANT_RETX) begin
           sq_ctx_req_op <= VDL_OP_TX_VALIDATE;
           sq_ctx_req_arg[VDL_A_VAL_PSN_LSB+:VDL_PSN_W] <= op_psn;
           sq_ctx_req_tag <= {6'd0, op_kind_s1};
         end else begin
           sq_ctx_req_op <= VDL_OP_TX_NEW;
-          sq_ctx_req_arg[VDL_A_NEW_COUNT_LSB+:VDL_A_NEW_COUNT_W] <= op_count;
+          sq_ctx_req_arg[VDL_A_NEW_COUNT_LSB+:VDL_A_NEW_COUNT_W] <= op_count_clipped;
           sq_ctx_req_arg[VDL_A_NEW_READ] <= op_read;
           sq_ctx_req_arg[VDL_A_NEW_SR] <= op_sr;
           sq_ctx_req_arg[VDL_A_NEW_MSG_START] <= op_start;
-          sq_ctx_req_tag <= {6'd0, op_kind_s1};
+          sq_ctx_req_tag <= {1'b0, op_count_clipped, op_kind_s1};
         end
       end else if (ctx_sq_req_ready) begin
         sq_ctx_req_valid <= 1'b0;
@@ -375,7 +466,10 @@ module vdl_sq_issue (
   reg [VDL_CTX_RES_W-1:0] rsp_res_s1;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [VDL_TS_W-1:0] rsp_now_s1;
-  wire [SQ_PR_W-1:0] row;
+  reg [SQ_RJ_W-1:0] rsp_job_s1;
+  wire [SQ_PR_W-1:0] data_row;
+  wire [SQ_PR_W-1:0] rdresp_row;
+  wire [SQ_RJ_W-1:0] rsp_job = ctx_sq_rsp_tag[VDL_GRANT_W+:SQ_RJ_W];
 
   vdl_ram_1r1w #(
       .WIDTH (SQ_PR_W),
@@ -388,7 +482,22 @@ module vdl_sq_issue (
       .wr_data(row_wr_data),
       .rd_en  (rsp_issue),
       .rd_addr({ctx_sq_rsp_tag[VDL_GRANT_W-1:0] == VDL_GRANT_RETX, ctx_sq_rsp_qpn}),
-      .rd_data(row)
+      .rd_data(data_row)
+  );
+
+  // READ-response rows, one per job
+  vdl_ram_1r1w #(
+      .WIDTH (SQ_PR_W),
+      .DEPTH (SQ_RJ_NUM),
+      .ADDR_W(SQ_RJ_W)
+  ) u_rdresp_table (
+      .clk    (clk),
+      .wr_en  (rdrow_wr_en),
+      .wr_addr(rdrow_wr_job),
+      .wr_data(rdrow_wr_data),
+      .rd_en  (rsp_issue),
+      .rd_addr(rsp_job),
+      .rd_data(rdresp_row)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -399,6 +508,7 @@ module vdl_sq_issue (
       rsp_ok_s1 <= 1'b0;
       rsp_res_s1 <= {VDL_CTX_RES_W{1'b0}};
       rsp_now_s1 <= {VDL_TS_W{1'b0}};
+      rsp_job_s1 <= {SQ_RJ_W{1'b0}};
       retx_rsp_valid <= 1'b0;
       retx_rsp_qpn <= {VDL_QPN_W{1'b0}};
       retx_rsp_ok <= 1'b0;
@@ -410,6 +520,7 @@ module vdl_sq_issue (
       rsp_ok_s1 <= ctx_sq_rsp_ok;
       rsp_res_s1 <= ctx_sq_rsp_res;
       rsp_now_s1 <= tmr_now_ts;
+      rsp_job_s1 <= rsp_job;
       retx_rsp_valid <= ctx_sq_rsp_valid && rsp_retx_engine;
       retx_rsp_qpn <= ctx_sq_rsp_qpn;
       retx_rsp_ok <= ctx_sq_rsp_ok;
@@ -427,6 +538,8 @@ module vdl_sq_issue (
   end
 
   // Row fields
+  wire rsp_rdresp = rsp_kind_s1 == VDL_GRANT_RDRESP;
+  wire [SQ_PR_W-1:0] row = rsp_rdresp ? rdresp_row : data_row;
   wire [VDL_OPC_W-1:0] row_opcode = row[SQ_PR_OPCODE_LSB+:VDL_OPC_W];
   wire [VDL_FLAGS_W-1:0] row_flags = row[SQ_PR_FLAGS_LSB+:VDL_FLAGS_W];
   wire [VDL_WOP_W-1:0] row_wop = row[SQ_PR_WOP_LSB+:VDL_WOP_W];
@@ -450,6 +563,10 @@ module vdl_sq_issue (
   wire [VDL_DMA_LEN_W-1:0] row_seg0 = row[SQ_PR_SEG0_LSB+:VDL_DMA_LEN_W];
   wire [VDL_ADDR_W-1:0] row_pa0 = row[SQ_PR_PA0_LSB+:VDL_ADDR_W];
   wire [VDL_ADDR_W-1:0] row_pa1 = row[SQ_PR_PA1_LSB+:VDL_ADDR_W];
+  wire row_read = row[SQ_PR_READ];
+  wire [VDL_COUNT_W-1:0] row_count = row[SQ_PR_COUNT_LSB+:VDL_COUNT_W];
+  wire [VDL_LEN_W-1:0] row_req_len = row[SQ_PR_REQ_LEN_LSB+:VDL_LEN_W];
+  wire [VDL_MTU_W-1:0] row_mtu = row[SQ_PR_MTU_LSB+:VDL_MTU_W];
 
   // Op results
   wire rsp_new = rsp_kind_s1 == VDL_GRANT_NEW;
@@ -458,10 +575,23 @@ module vdl_sq_issue (
   wire [VDL_TS_W-1:0] new_ts = rsp_res_s1[VDL_R_NEW_TS_LSB+:VDL_TS_W];
   wire [VDL_MSN_W-1:0] new_msn = rsp_res_s1[VDL_R_NEW_MSN_LSB+:VDL_MSN_W];
   wire [VDL_MSN_W-1:0] new_sr_msn = rsp_res_s1[VDL_R_NEW_SR_MSN_LSB+:VDL_MSN_W];
-  wire send_now = rsp_valid_s1 && rsp_ok_s1 && (rsp_new || rsp_resend);
-  wire [VDL_PSN_W-1:0] packet_psn = rsp_resend ? row_psn : new_psn;
-  wire [VDL_MSN_W-1:0] packet_msn = rsp_resend ? row_msn : row_sr ? new_sr_msn : new_msn;
-  wire [VDL_TS_W-1:0] packet_ts = rsp_resend ? rsp_now_s1 : new_ts;
+
+  // A READ response whose row was retracted after an error is not sent, even if its op passed.
+  reg [VDL_NUM_QP-1:0] rdresp_vec;
+  wire rdresp_live = rdresp_vec[rsp_qpn_s1];
+  wire send_now = rsp_valid_s1 && rsp_ok_s1 && (rsp_new || rsp_resend || rsp_rdresp && rdresp_live);
+  wire [VDL_PSN_W-1:0] packet_psn = rsp_new ? new_psn : row_psn;
+  wire [VDL_MSN_W-1:0] packet_msn = !rsp_new ? row_msn : row_sr ? new_sr_msn : new_msn;
+  wire [VDL_TS_W-1:0] packet_ts = rsp_new ? new_ts : rsp_now_s1;
+
+  // The tag field above the kind holds the job of a READ response and the count of a new packet.
+  wire [VDL_COUNT_W-1:0] rsp_count = rsp_job_s1;
+  wire request_clipped = rsp_new && row_read && rsp_count != row_count;
+  wire [3:0] row_mtu_shift = 4'd8 + {1'b0, row_mtu};
+  wire [VDL_LEN_W-1:0] clipped_len = {{(VDL_LEN_W - VDL_COUNT_W) {1'b0}}, rsp_count} <<
+      row_mtu_shift;
+  wire [VDL_LEN_W-1:0] packet_msg_len = !row_read ? row_msg_len :
+      request_clipped ? clipped_len : row_req_len;
   wire [VDL_CHARGE_W-1:0] packet_bytes = {{(VDL_CHARGE_W - VDL_DMA_LEN_W) {1'b0}}, row_pay_len} +
       FRAME_EXTRA;
 
@@ -541,7 +671,7 @@ module vdl_sq_issue (
         packet_psn,
         packet_msn,
         row_offset,
-        row_msg_len,
+        packet_msg_len,
         row_raddr,
         row_rkey,
         row_imm,
@@ -580,14 +710,16 @@ module vdl_sq_issue (
       .rst_n    (rst_n),
       .in_valid (rsp_valid_s1 && rsp_new),
       .in_ready (issued_in_ready),
-      .in_data  ({rsp_qpn_s1, rsp_ok_s1, row_last, row[SQ_PR_READ]}),
+      .in_data  ({
+        rsp_qpn_s1, rsp_ok_s1, row_last && !request_clipped, row_read ? rsp_count : 5'd1
+      }),
       .out_valid(issued_valid),
       .out_ready(issued_ready),
       .out_data (issued_out_data),
       .count    (issued_fill)
   );
 
-  assign {issued_qpn, issued_ok, issued_last, issued_read} = issued_out_data;
+  assign {issued_qpn, issued_ok, issued_last, issued_count} = issued_out_data;
 
   // Charge, timer, message table and retransmission result
   always @(posedge clk or negedge rst_n) begin
@@ -603,18 +735,24 @@ module vdl_sq_issue (
       msg_wr_data <= {SQ_MT_W{1'b0}};
       resent_valid <= 1'b0;
       resent_qpn <= {VDL_QPN_W{1'b0}};
+      rdsent_valid <= 1'b0;
+      rdsent_job <= {SQ_RJ_W{1'b0}};
+      rdsent_ok <= 1'b0;
     end else begin
       sq_sched_charge_valid <= rsp_valid_s1;
       sq_sched_charge_qpn <= rsp_qpn_s1;
       sq_sched_charge_class <= row_class;
       sq_sched_charge_bytes <= send_now ? packet_bytes : {VDL_CHARGE_W{1'b0}};
-      sq_tmr_arm_valid <= send_now;
+      sq_tmr_arm_valid <= send_now && !rsp_rdresp;
       sq_tmr_arm_qpn <= rsp_qpn_s1;
       msg_wr_valid <= send_now && rsp_new && row_start;
       msg_wr_qpn <= rsp_qpn_s1;
       msg_wr_data <= {
         packet_msn, row_msg_len, row_wop, new_psn + row_npkts - 1'b1, new_psn, row_index, 1'b1
       };
+      rdsent_valid <= rsp_valid_s1 && rsp_rdresp && rdresp_live;
+      rdsent_job <= rsp_job_s1;
+      rdsent_ok <= rsp_ok_s1;
       resent_valid <= rsp_valid_s1 && rsp_resend;
       resent_qpn <= rsp_qpn_s1;
     end
@@ -630,7 +768,23 @@ module vdl_sq_issue (
   wire [VDL_QPN_W-1:0] pending_qpn;
   wire consume_new = rsp_valid_s1 && rsp_new && rsp_ok_s1;
   wire consume_retx = rsp_valid_s1 && rsp_resend;
+  wire consume_rdresp = rsp_valid_s1 && rsp_rdresp;
   wire pending_send = pending_found && !rsp_valid_s1;
+
+  // Rows of QPs in error are retracted one at a time, in cycles without a READ-response result,
+  // so a row is either sent or retracted, never both.
+  wire retract_found;
+
+  vdl_pri_enc #(
+      .N    (VDL_NUM_QP),
+      .IDX_W(VDL_QPN_W)
+  ) u_retract_enc (
+      .vec  (rdresp_vec & error_vec),
+      .found(retract_found),
+      .index(retract_qpn)
+  );
+
+  assign retract_valid = retract_found && !consume_rdresp;
 
   vdl_pri_enc #(
       .N    (VDL_NUM_QP),
@@ -645,6 +799,7 @@ module vdl_sq_issue (
     if (!rst_n) begin
       new_vec <= {VDL_NUM_QP{1'b0}};
       retx_vec <= {VDL_NUM_QP{1'b0}};
+      rdresp_vec <= {VDL_NUM_QP{1'b0}};
       pending_vec <= {VDL_NUM_QP{1'b0}};
       sq_sched_prep_valid <= 1'b0;
       sq_sched_prep_qpn <= {VDL_QPN_W{1'b0}};
@@ -656,6 +811,15 @@ module vdl_sq_issue (
       if (pending_send) pending_vec[pending_qpn] <= 1'b0;
       if (consume_new) new_vec[rsp_qpn_s1] <= 1'b0;
       if (consume_retx) retx_vec[rsp_qpn_s1] <= 1'b0;
+      if (consume_rdresp) rdresp_vec[rsp_qpn_s1] <= 1'b0;
+      if (retract_valid) begin
+        rdresp_vec[retract_qpn]  <= 1'b0;
+        pending_vec[retract_qpn] <= 1'b1;
+      end
+      if (rdrow_wr_en) begin
+        rdresp_vec[rdrow_wr_qpn]  <= 1'b1;
+        pending_vec[rdrow_wr_qpn] <= 1'b1;
+      end
       if (offer_new_valid) begin
         new_vec[offer_new_qpn] <= 1'b1;
         pending_vec[offer_new_qpn] <= 1'b1;
@@ -673,16 +837,17 @@ module vdl_sq_issue (
         retx_vec[clear_qpn] <= 1'b0;
         pending_vec[clear_qpn] <= 1'b1;
       end
-      sq_sched_prep_valid  <= rsp_valid_s1 || pending_found;
-      sq_sched_prep_rdresp <= 1'b0;
+      sq_sched_prep_valid <= rsp_valid_s1 || pending_found;
       if (rsp_valid_s1) begin
-        sq_sched_prep_qpn  <= rsp_qpn_s1;
-        sq_sched_prep_new  <= new_vec[rsp_qpn_s1] && !consume_new;
+        sq_sched_prep_qpn <= rsp_qpn_s1;
+        sq_sched_prep_new <= new_vec[rsp_qpn_s1] && !consume_new;
         sq_sched_prep_retx <= retx_vec[rsp_qpn_s1] && !consume_retx;
+        sq_sched_prep_rdresp <= rdresp_vec[rsp_qpn_s1] && !consume_rdresp;
       end else begin
-        sq_sched_prep_qpn  <= pending_qpn;
-        sq_sched_prep_new  <= new_vec[pending_qpn];
+        sq_sched_prep_qpn <= pending_qpn;
+        sq_sched_prep_new <= new_vec[pending_qpn];
         sq_sched_prep_retx <= retx_vec[pending_qpn];
+        sq_sched_prep_rdresp <= rdresp_vec[pending_qpn];
       end
     end
   end

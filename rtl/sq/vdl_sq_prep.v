@@ -318,6 +318,8 @@ module vdl_sq_prep (
       (left_packets == {VDL_LEN_W{1'b0}} ? 5'd1 : left_packets[VDL_COUNT_W-1:0]) : READ_COUNT_MAX;
   wire [VDL_DMA_LEN_W-1:0] pay_len = is_read ? {VDL_DMA_LEN_W{1'b0}} :
       fits ? remaining[VDL_DMA_LEN_W-1:0] : mtu_bytes[VDL_DMA_LEN_W-1:0];
+  wire [VDL_LEN_W-1:0] read_span = {{(VDL_LEN_W - VDL_COUNT_W) {1'b0}}, read_count} << mtu_shift;
+  wire [VDL_LEN_W-1:0] request_len = read_fits ? remaining : read_span;
   wire [SQ_PR_NPKTS_W-1:0] npkts = message_packets == {VDL_LEN_W{1'b0}} ?
       {{(SQ_PR_NPKTS_W - 1) {1'b0}}, 1'b1} : message_packets[SQ_PR_NPKTS_W-1:0];
   reg [VDL_OPC_W-1:0] opcode;
@@ -363,7 +365,8 @@ module vdl_sq_prep (
     saved[SQ_PR_MSG_LEN_LSB+:VDL_LEN_W] = length;
     saved[SQ_PR_PAY_LEN_LSB+:VDL_DMA_LEN_W] = pay_len;
     saved[SQ_PR_NPKTS_LSB+:SQ_PR_NPKTS_W] = npkts;
-    saved[SQ_PR_RADDR_LSB+:VDL_ADDR_W] = raddr;
+    saved[SQ_PR_RADDR_LSB+:VDL_ADDR_W] = is_read ?
+        raddr + {{(VDL_ADDR_W - VDL_LEN_W) {1'b0}}, offset_s1} : raddr;
     saved[SQ_PR_RKEY_LSB+:VDL_KEY_W] = rkey;
     saved[SQ_PR_IMM_LSB+:VDL_IMM_W] = is_imm && last ? imm : {VDL_IMM_W{1'b0}};
     saved[SQ_PR_SINK_LSB+:VDL_ADDR_W] = is_read ? laddr : {VDL_ADDR_W{1'b0}};
@@ -371,6 +374,8 @@ module vdl_sq_prep (
     saved[SQ_PR_CLASS_LSB+:VDL_CLASS_W] = class_rd_data;
     saved[SQ_PR_PSN_LSB+:VDL_PSN_W] = psn_s1;
     saved[SQ_PR_MSN_LSB+:VDL_MSN_W] = msn_s1;
+    saved[SQ_PR_REQ_LEN_LSB+:VDL_LEN_W] = is_read ? request_len : {VDL_LEN_W{1'b0}};
+    saved[SQ_PR_MTU_LSB+:VDL_MTU_W] = mtu_s1;
   end
 
   // Translation stage

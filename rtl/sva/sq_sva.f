@@ -1,2 +1,3 @@
 rtl/sva/vdl_sq_sva.sv
 rtl/sva/vdl_sq_queues_sva.sv
+rtl/sva/vdl_sq_rdjob_sva.sv

@@ -299,6 +299,7 @@ class Bench {
   long descriptors_ = 0;
   long cqes_ = 0;
   long refused_ = 0;
+  long clipped_ = 0;
 };
 
 void Bench::clear_inputs() {
@@ -402,11 +403,12 @@ void Bench::build_packets(Qp& qp, uint32_t index) {
     p.psn_offset = qp.psn_total + k;
     p.offset = k * mtu;
     p.pay_len = read ? 0 : last ? w.length - p.offset : mtu;
-    p.msg_len = w.length;
+    // A READ request names the address to read and its own length in bytes
+    p.msg_len = read ? std::min<uint32_t>(count * mtu, w.length - p.offset) : w.length;
     p.last = last;
     p.flags = last ? vdl::FLAG_ACK_REQ : 0;
     p.msn = msn;
-    p.raddr = w.raddr;
+    p.raddr = read ? w.raddr + p.offset : w.raddr;
     p.rkey = w.rkey;
     p.laddr = w.laddr;
     p.sink = read ? w.laddr : 0;
@@ -744,9 +746,30 @@ void Bench::sample() {
           bool known = qp->ops_ok < qp->packets.size();
           CHECK(known, "op beyond the expected packets");
           if (known) {
-            const Packet& p = qp->packets[qp->ops_ok];
-            CHECK(count == p.count && read == p.read, "QP %d op count %u read %d want %u %d",
-                  qp->qpn, count, read, p.count, p.read);
+            Packet& p = qp->packets[qp->ops_ok];
+            // A READ request clipped to the window room leaves the rest for the next request
+            uint32_t room = vdl::WINDOW - psn_diff(qp->next_psn, qp->una);
+            if (read && p.read && count < p.count) {
+              CHECK(count >= 1 && count <= room, "QP %d clipped count %u room %u", qp->qpn, count,
+                    room);
+              uint32_t mtu = 256u << qp->mtu_code;
+              Packet rest = p;
+              rest.count = p.count - count;
+              rest.psn_offset = p.psn_offset + count;
+              rest.offset = p.offset + count * mtu;
+              rest.raddr = p.raddr + count * mtu;
+              rest.msg_len = p.msg_len - count * mtu;
+              p.count = count;
+              p.msg_len = count * mtu;
+              p.last = false;
+              p.flags = 0;
+              qp->packets.insert(qp->packets.begin() + qp->ops_ok + 1, rest);
+              qp->expected_charge += vdl::FRAME_EXTRA;
+              clipped_++;
+            }
+            const Packet& q = qp->packets[qp->ops_ok];
+            CHECK(count == q.count && read == q.read, "QP %d op count %u read %d want %u %d",
+                  qp->qpn, count, read, q.count, q.read);
           }
           qp->ops_ok++;
           if (start) {
@@ -1111,8 +1134,9 @@ int Bench::run() {
   }
   if (cfg_.bad_qp >= 0) CHECK(protection_errors_ == 1, "protection errors %ld", protection_errors_);
   if (cfg_.ignore_window > 0) CHECK(refused_ > 0, "the window never refused an op");
-  std::printf("- %s: %ld cycles, %ld packets, %ld retransmitted, %ld CQEs, %ld refused ops\n",
-              cfg_.name.c_str(), cycle_, descriptors_, retx, cqes_, refused_);
+  std::printf("- %s: %ld cycles, %ld packets, %ld retransmitted, %ld CQEs, %ld refused ops, "
+              "%ld clipped READ requests\n",
+              cfg_.name.c_str(), cycle_, descriptors_, retx, cqes_, refused_, clipped_);
   dut_->final();
   if (g_errors == 0) {
     std::printf("PASS %s\n", cfg_.name.c_str());

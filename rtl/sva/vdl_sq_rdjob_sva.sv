@@ -1,0 +1,91 @@
+// Checker for the READ-response jobs of vdl_sq
+/* verilator lint_off SYNCASYNCNET */  // rst_n is sampled here only to disable the assertions
+module vdl_sq_rdjob_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        avail,
+    input logic        reserve,
+    input logic        release_slot,
+    input logic        job_valid,
+    input logic        slot_found,
+    input logic [ 5:0] free_count,
+    input logic [ 5:0] reserved,
+    input logic [31:0] used,
+    input logic [31:0] live,
+    input logic [31:0] busy,
+    input logic [31:0] offered,
+    input logic        sent_valid,
+    input logic [ 4:0] sent_job,
+    input logic        row_wr_en,
+    input logic [ 4:0] row_wr_job,
+    input logic        mpt_req_valid,
+    input logic        mpt_req_ready,
+    input logic [ 4:0] mpt_req_job,
+    input logic [12:0] mpt_req_len
+);
+
+  // Slots
+  a_reserve_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n) reserve |-> avail);
+
+  a_job_has_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> slot_found &&
+      reserved != 6'd0);
+
+  a_release_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) release_slot |-> reserved != 6'd0);
+
+  a_counts_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) free_count <= 6'd32 &&
+      reserved <= free_count);
+
+  a_free_count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) free_count == 6'(32 - $countones(used)));
+
+  // Job states
+  a_live_used :
+  assert property (@(posedge clk) disable iff (!rst_n) (live & ~used) == 32'd0);
+
+  a_offered_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (offered & ~busy) == 32'd0);
+
+  a_sent_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) sent_valid |-> offered[sent_job]);
+
+  a_row_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) row_wr_en |-> busy[row_wr_job] &&
+      live[row_wr_job]);
+
+  a_mpt_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) mpt_req_valid |-> busy[mpt_req_job] &&
+      mpt_req_len != 13'd0 && mpt_req_len <= 13'd4096);
+
+  a_mpt_held :
+  assert property (@(posedge clk) disable iff (!rst_n) mpt_req_valid && !mpt_req_ready |=>
+      mpt_req_valid && $stable(mpt_req_job));
+
+endmodule
+
+bind vdl_sq_rdjob vdl_sq_rdjob_sva u_vdl_sq_rdjob_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .avail(avail),
+    .reserve(reserve),
+    .release_slot(release_slot),
+    .job_valid(job_valid),
+    .slot_found(slot_found),
+    .free_count(free_count),
+    .reserved(reserved),
+    .used(used),
+    .live(live),
+    .busy(busy),
+    .offered(offered),
+    .sent_valid(sent_valid),
+    .sent_job(sent_job),
+    .row_wr_en(row_wr_en),
+    .row_wr_job(row_wr_job),
+    .mpt_req_valid(mpt_req_valid),
+    .mpt_req_ready(mpt_req_ready),
+    .mpt_req_job(mpt_req_tag[4:0]),
+    .mpt_req_len(mpt_req_len)
+);
