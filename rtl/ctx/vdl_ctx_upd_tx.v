@@ -46,6 +46,7 @@ module vdl_ctx_upd_tx (
   wire [VDL_PSN_W-1:0] una_s3 = entry_s3[VDL_CX_UNA_LSB+:VDL_PSN_W];
   wire [VDL_WINDOW-1:0] sack_s3 = entry_s3[VDL_CX_SACK_LSB+:VDL_WINDOW];
   wire [VDL_WINDOW-1:0] retx_s3 = entry_s3[VDL_CX_RETX_LSB+:VDL_WINDOW];
+  wire [VDL_WINDOW-1:0] rdresp_s3 = entry_s3[VDL_CX_RDRESP_LSB+:VDL_WINDOW];
   wire [VDL_CX_RETRY_CNT_W-1:0] retry_cnt_s3 = entry_s3[VDL_CX_RETRY_CNT_LSB+:VDL_CX_RETRY_CNT_W];
   wire [VDL_CX_RETRY_LIMIT_W-1:0] retry_limit_s3 =
       entry_s3[VDL_CX_RETRY_LIMIT_LSB+:VDL_CX_RETRY_LIMIT_W];
@@ -82,8 +83,9 @@ module vdl_ctx_upd_tx (
     new_read_mask_s4 <= ~({VDL_WINDOW{1'b1}} << count_s3) << in_flight_s3[WINDOW_INDEX_W-1:0];
     retx_found_s4 <= retx_found_s3;
     retx_index_s4 <= retx_index_s3;
+    // A READ PSN still awaiting its response may carry a SACK bit, and is still outstanding.
     val_ok_s4 <= state_s3 == VDL_QPS_RTS && val_offset_s3 < in_flight_s3 &&
-        !sack_s3[val_offset_s3[WINDOW_INDEX_W-1:0]];
+        !(sack_s3[val_offset_s3[WINDOW_INDEX_W-1:0]] && !rdresp_s3[val_offset_s3[WINDOW_INDEX_W-1:0]]);
     in_flight_mask_s4 <= ~({VDL_WINDOW{1'b1}} << in_flight_s3[WINDOW_INDEX_W:0]);
     retry_over_s4 <= {1'b0, retry_cnt_s3} + 1'b1 > {1'b0, retry_limit_s3};
   end

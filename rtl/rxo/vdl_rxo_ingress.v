@@ -414,11 +414,10 @@ module vdl_rxo_ingress (
       cq_i2 <= cq_i1;
       wqe_addr_i2 <= rq_base_i1 + {{(VDL_ADDR_W - VDL_WQE_IDX_W - 5) {1'b0}},
                                    msn_i1 & rq_mask_i1, 5'd0};
-      // A READ request names the address to read and its own length, the offset only places
-      // the responses.
-      va_i2 <= (kind_i1 == RXO_KIND_READ_RESP ? sink_addr_i1 : raddr_i1) +
-          (kind_i1 == RXO_KIND_READ_REQ ? {VDL_ADDR_W{1'b0}} :
-                                          {{(VDL_ADDR_W - VDL_LEN_W) {1'b0}}, offset_i1});
+      // A READ request names the address to read and its own length, so its offset only places
+      // the responses. A READ response carries the requester's sink as its remote address.
+      va_i2 <= raddr_i1 + (kind_i1 == RXO_KIND_READ_REQ ? {VDL_ADDR_W{1'b0}} :
+                                                          {{(VDL_ADDR_W - VDL_LEN_W) {1'b0}}, offset_i1});
       remain_i2 <= msg_len_i1;
     end
   end
@@ -506,7 +505,7 @@ module vdl_rxo_ingress (
         mpt_req_access <= 4'd1 << VDL_RIGHT_LOCAL_WRITE;
         mpt_req_tag <= {{(VDL_TAG_W - RXO_SLOT_W) {1'b0}}, send_slot};
       end else if (mreq_from_i2) begin
-        mpt_req_key <= kind_i2 == RXO_KIND_READ_RESP ? sink_key_i2 : rkey_i2;
+        mpt_req_key <= rkey_i2;
         mpt_req_pd <= pd_i2;
         mpt_req_va <= va_i2;
         mpt_req_len <= kind_i2 == RXO_KIND_READ_REQ ? read_len_i2 : pay_len_i2;

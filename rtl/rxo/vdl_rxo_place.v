@@ -357,7 +357,9 @@ module vdl_rxo_place (
   assign free_valid = retire && !place;
   assign free_handle = handle;
   assign rj_release = retire && job_release;
-  assign rdfence_valid = retire && is_rdresp;
+  // The fence goes out with the report to the ACK path, so it always reaches vdl_sq before the
+  // UNA update that the report causes.
+  assign rdfence_valid = rdresp_fire;
   assign rdfence_qpn = qpn;
   assign rdfence_psn = psn;
   assign rdfence_seq = fence;

@@ -549,6 +549,84 @@ module vdl_sq (
   assign sq_host_db_ready = unit_ready && main_db_ready;
   assign done_ready = done_retx || main_prepared_ready;
 
+  // READ placement fences
+  // Responses of one QP are placed in arrival order, which need not be PSN order, while the
+  // completion side keeps only the newest fence of a QP. We therefore pass on each fence with
+  // the highest response PSN seen so far, so a late response never moves the fence back. Its
+  // sequence number is newer than every earlier one, so it covers those responses as well.
+  reg fence_valid_f1;
+  reg [VDL_QPN_W-1:0] fence_qpn_f1;
+  reg [VDL_PSN_W-1:0] fence_psn_f1;
+  reg [VDL_WSEQ_W-1:0] fence_seq_f1;
+  reg fence_written;
+  reg [VDL_QPN_W-1:0] fence_written_qpn;
+  reg [VDL_PSN_W-1:0] fence_written_psn;
+  reg fence_out_valid;
+  reg [VDL_QPN_W-1:0] fence_out_qpn;
+  reg [VDL_PSN_W-1:0] fence_out_psn;
+  reg [VDL_WSEQ_W-1:0] fence_out_seq;
+  reg fence_clear_pending;
+  reg [VDL_QPN_W-1:0] fence_clear_qpn;
+  wire [VDL_PSN_W:0] fence_high_rd;
+  wire fence_forward = fence_written && fence_written_qpn == fence_qpn_f1;
+  wire fence_high_valid = fence_forward || fence_high_rd[VDL_PSN_W];
+  wire [VDL_PSN_W-1:0] fence_high_psn = fence_forward ? fence_written_psn :
+      fence_high_rd[VDL_PSN_W-1:0];
+  wire [VDL_PSN_W-1:0] fence_ahead = fence_psn_f1 - fence_high_psn;
+  wire [VDL_PSN_W-1:0] fence_new_psn = !fence_high_valid || !fence_ahead[VDL_PSN_W-1] ?
+      fence_psn_f1 : fence_high_psn;
+  wire fence_clear_now = sweep_active || (fence_clear_pending && !fence_valid_f1);
+
+  vdl_ram_1r1w #(
+      .WIDTH (VDL_PSN_W + 1),
+      .DEPTH (VDL_NUM_QP),
+      .ADDR_W(VDL_QPN_W)
+  ) u_fence_high (
+      .clk    (clk),
+      .wr_en  (fence_valid_f1 || fence_clear_now),
+      .wr_addr(fence_valid_f1 ? fence_qpn_f1 : sweep_active ? sweep_qpn : fence_clear_qpn),
+      .wr_data(fence_valid_f1 ? {1'b1, fence_new_psn} : {(VDL_PSN_W + 1) {1'b0}}),
+      .rd_en  (rxo_sq_rdfence_valid),
+      .rd_addr(rxo_sq_rdfence_qpn),
+      .rd_data(fence_high_rd)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_valid_f1 <= 1'b0;
+      fence_qpn_f1 <= {VDL_QPN_W{1'b0}};
+      fence_psn_f1 <= {VDL_PSN_W{1'b0}};
+      fence_seq_f1 <= {VDL_WSEQ_W{1'b0}};
+      fence_written <= 1'b0;
+      fence_written_qpn <= {VDL_QPN_W{1'b0}};
+      fence_written_psn <= {VDL_PSN_W{1'b0}};
+      fence_out_valid <= 1'b0;
+      fence_out_qpn <= {VDL_QPN_W{1'b0}};
+      fence_out_psn <= {VDL_PSN_W{1'b0}};
+      fence_out_seq <= {VDL_WSEQ_W{1'b0}};
+      fence_clear_pending <= 1'b0;
+      fence_clear_qpn <= {VDL_QPN_W{1'b0}};
+    end else begin
+      fence_valid_f1 <= rxo_sq_rdfence_valid;
+      fence_qpn_f1 <= rxo_sq_rdfence_qpn;
+      fence_psn_f1 <= rxo_sq_rdfence_psn;
+      fence_seq_f1 <= rxo_sq_rdfence_seq;
+      fence_written <= fence_valid_f1;
+      fence_written_qpn <= fence_qpn_f1;
+      fence_written_psn <= fence_new_psn;
+      fence_out_valid <= fence_valid_f1;
+      fence_out_qpn <= fence_qpn_f1;
+      fence_out_psn <= fence_new_psn;
+      fence_out_seq <= fence_seq_f1;
+      if (cfg_sq) begin
+        fence_clear_pending <= 1'b1;
+        fence_clear_qpn <= host_qp_wr_qpn;
+      end else if (fence_clear_now) begin
+        fence_clear_pending <= 1'b0;
+      end
+    end
+  end
+
   // State loop
   vdl_sq_main u_main (
       .clk(clk),
@@ -984,10 +1062,10 @@ module vdl_sq (
       .upd_una(ctx_upd_una),
       .error_vec(error_vec),
       .dma_wr_done_seq(dma_wr_done_seq),
-      .rdfence_valid(rxo_sq_rdfence_valid),
-      .rdfence_qpn(rxo_sq_rdfence_qpn),
-      .rdfence_psn(rxo_sq_rdfence_psn),
-      .rdfence_seq(rxo_sq_rdfence_seq),
+      .rdfence_valid(fence_out_valid),
+      .rdfence_qpn(fence_out_qpn),
+      .rdfence_psn(fence_out_psn),
+      .rdfence_seq(fence_out_seq),
       .flush_valid(flush_valid),
       .flush_qpn(flush_qpn),
       .flush_pi(flush_pi),

@@ -653,7 +653,9 @@ module vdl_sq_issue (
   wire desc_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [DESC_W-1:0] desc_out_data;
-  wire [VDL_FLAGS_W-1:0] desc_flags = row_flags;
+  // A clipped READ request is no longer the last of its message.
+  wire [VDL_FLAGS_W-1:0] desc_flags = row_flags & ~({{(VDL_FLAGS_W - 1) {1'b0}}, request_clipped} <<
+      VDL_FLAG_ACK_REQ);
 
   vdl_fifo #(
       .WIDTH (DESC_W),

@@ -11,6 +11,7 @@ tests=(
   "reorder 3"
   "send_rnr 4"
   "read 5"
+  "read_bad_sink 11"
   "backpressure 6"
   "ready_after_valid 10"
   "records 9"

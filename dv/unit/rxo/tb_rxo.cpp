@@ -228,6 +228,7 @@ struct Bench {
   std::map<int, long> drop_by_id;
   long rdresp_count = 0, rdfence_count = 0, jobs_done = 0, jobs_released = 0;
   std::set<std::pair<int, uint32_t>> rdresp_expect;
+  std::map<int, int> rderr_expect;
   std::deque<std::pair<int, uint32_t>> db_queue;
   long cqe_count = 0, flush_count = 0;
 
@@ -468,8 +469,9 @@ struct Bench {
     p.qpn = q;
     p.opcode = OPC_READ_RESP_ONLY;
     p.psn = (uint32_t)pick(0, PSN_MASK);
-    p.sink_addr = sink;
-    p.sink_key = key;
+    // A response carries the requester's sink in its remote address and key
+    p.raddr = sink;
+    p.rkey = key;
     p.offset = offset;
     p.payload.resize(len);
     for (auto& b : p.payload) b = (uint8_t)rng();
@@ -829,6 +831,11 @@ struct Bench {
     }
 
     // READ responses
+    if (dut->rxo_sq_rderr_valid) {
+      int q = dut->rxo_sq_rderr_qpn;
+      CHECK(rderr_expect[q] > 0, "sink check failure reported for QP %d", q);
+      rderr_expect[q]--;
+    }
     if (dut->rxo_loss_rdresp_valid && dut->loss_rxo_rdresp_ready) {
       auto key = std::make_pair((int)dut->rxo_loss_rdresp_qpn, (uint32_t)dut->rxo_loss_rdresp_psn);
       CHECK(rdresp_expect.count(key), "READ response report for psn %u not expected", key.second);
@@ -1036,6 +1043,8 @@ struct Bench {
     CHECK(tmr_count == tmr_expect, "ACK timer arms %ld, expected %ld", tmr_count, tmr_expect);
     CHECK(job_expect.empty(), "%zu READ jobs missing", job_expect.size());
     CHECK(rdresp_expect.empty(), "%zu READ response reports missing", rdresp_expect.size());
+    for (auto& e : rderr_expect)
+      CHECK(e.second == 0, "QP %d: %d sink check failures not reported", e.first, e.second);
     CHECK(rdfence_count == (long)read_responses.size(), "%ld READ fences for %zu responses",
           rdfence_count, read_responses.size());
     CHECK(jobs_free == 4, "READ job slots leaked (%d free)", jobs_free);
@@ -1125,8 +1134,31 @@ static void read_responses(Bench& b, int count) {
   // Responses are placed without an op, so they are expected as soon as they are queued
   for (size_t i = 0; i < b.read_responses.size(); i++) {
     const Packet& p = b.read_responses[i];
-    b.expect_placement(-1 - (int)i, p.sink_addr + p.offset);
+    b.expect_placement(-1 - (int)i, p.raddr + p.offset);
     b.rdresp_expect.insert({p.qpn, p.psn});
+  }
+}
+
+// READ responses of which every third carries a wrong sink key: those are never placed, never
+// reported to the ACK path, and each is reported as a sink check failure
+static void read_bad_sink(Bench& b, int count) {
+  for (int q = 0; q < b.num_qp; q++) {
+    uint64_t sink = dest_base(q) + 0xC00000;
+    int r = b.add_region(b.qp[q].pd, sink, 0x200000, RIGHT_LOCAL_WRITE);
+    uint32_t offset = (uint32_t)pick(0, 5000);
+    for (int i = 0; i < count; i++) {
+      uint32_t len = (uint32_t)pick(1, 1024);
+      bool bad = i % 3 == 2;
+      int id = b.add_read_response(q, sink, b.regions[r].key ^ (bad ? 0x10000 : 0), offset, len);
+      const Packet& p = b.read_responses[id];
+      if (bad) {
+        b.rderr_expect[q]++;
+      } else {
+        b.expect_placement(-1 - id, p.raddr + p.offset);
+        b.rdresp_expect.insert({p.qpn, p.psn});
+      }
+      offset += len + (uint32_t)pick(1, 100);
+    }
   }
 }
 
@@ -1167,6 +1199,13 @@ static int run(const std::string& name) {
     traffic(b, 30, false, true, true, 20000);
     read_responses(b, 12);
     b.schedule(4, 0.05, 0.03);
+    b.final_checks(b.run_to_completion(30));
+  } else if (name == "read_bad_sink") {
+    setup_qps(b, 3, 2);
+    start(b);
+    traffic(b, 10, false, true, true, 4000);
+    read_bad_sink(b, 9);
+    b.schedule(4, 0, 0);
     b.final_checks(b.run_to_completion(30));
   } else if (name == "backpressure") {
     b.p_ready = 0.25;

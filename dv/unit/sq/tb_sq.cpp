@@ -19,8 +19,9 @@ namespace vdl {
 const int QPS_RTS = 3, QPS_ERROR = 4;
 const int MQ_SQ = 2, MQ_BASIC = 4;
 const int ARG_SQ_BASE_LO = 8, ARG_SQ_BASE_HI = 9, ARG_SQ_LOG = 10, ARG_BASIC = 14, ARG_PD = 15;
-const int OP_TX_NEW = 0, OP_TX_RETX = 1, OP_TX_VALIDATE = 2;
-const int GRANT_NEW = 0, GRANT_RETX = 1;
+const int OP_TX_NEW = 0, OP_TX_RETX = 1, OP_TX_VALIDATE = 2, OP_TX_RDRESP = 3;
+const int GRANT_NEW = 0, GRANT_RETX = 1, GRANT_RDRESP = 2;
+const int ACCESS_LOCAL_READ = 1, ACCESS_REMOTE_READ = 4;
 const int WOP_SEND = 0, WOP_WRITE = 1, WOP_WRITE_IMM = 2, WOP_READ = 3;
 const int COP_SEND = 0, COP_WRITE = 1, COP_WRITE_IMM = 2, COP_READ = 3;
 const int ST_OK = 0, ST_FLUSH = 1, ST_LOCAL_PROTECTION = 6;
@@ -28,7 +29,8 @@ const int FLAG_ACK_REQ = 1, FLAG_RETX = 2;
 const int OPC_SEND_FIRST = 0x00, OPC_SEND_MIDDLE = 0x01, OPC_SEND_LAST = 0x02,
           OPC_SEND_ONLY = 0x03, OPC_WRITE_FIRST = 0x06, OPC_WRITE_MIDDLE = 0x07,
           OPC_WRITE_LAST = 0x08, OPC_WRITE_LAST_IMM = 0x09, OPC_WRITE_ONLY = 0x0A,
-          OPC_WRITE_ONLY_IMM = 0x0B, OPC_READ_REQ = 0x0C;
+          OPC_WRITE_ONLY_IMM = 0x0B, OPC_READ_REQ = 0x0C, OPC_READ_RESP_FIRST = 0x0D,
+          OPC_READ_RESP_MIDDLE = 0x0E, OPC_READ_RESP_LAST = 0x0F, OPC_READ_RESP_ONLY = 0x10;
 const int FRAME_EXTRA = 106 + 4 + 24;
 const uint32_t PSN_MASK = 0xFFFFFF;
 const uint32_t WINDOW = 128;
@@ -122,6 +124,31 @@ struct Packet {
   uint32_t sink_key;
 };
 
+// One READ response the responder owes
+struct Response {
+  uint32_t psn;
+  int opcode;
+  uint32_t offset;
+  uint32_t msg_len;
+  uint32_t pay_len;
+  uint64_t source;
+  uint64_t sink;
+  uint32_t sink_key;
+};
+
+// A READ request as the receive side hands it over
+struct ReadJob {
+  int qpn;
+  uint32_t psn;
+  uint32_t count;
+  uint64_t addr;
+  uint32_t key;
+  uint32_t offset;
+  uint32_t msg_len;
+  uint64_t sink;
+  uint32_t sink_key;
+};
+
 struct Sent {
   Packet packet;
   uint32_t psn;
@@ -162,9 +189,14 @@ struct Qp {
   std::map<uint32_t, Sent> sent;
   std::map<uint32_t, uint32_t> stamp;
   std::set<uint32_t> lost;
+  // responder
+  uint32_t resp_psn = 0x800000;
+  std::deque<Response> responses;
+  long responses_sent = 0;
   // scheduler stand-in view
   bool prep_new = false;
   bool prep_retx = false;
+  bool prep_rdresp = false;
   bool held = false;
   uint64_t charged = 0;
   uint64_t expected_charge = 0;
@@ -178,7 +210,7 @@ struct Config {
   int qps = 1;
   int wqes = 40;
   int mtu = -1;        // -1: random per QP
-  int ops = 1;         // 1 WRITE only, 3 SEND/WRITE/WRITE_IMM
+  int ops = 1;         // 1 WRITE only, 3 SEND/WRITE/WRITE_IMM, 4 also READ, 5 mostly READ
   int ring_log = 4;
   uint32_t max_len = 9000;
   double busy = 0.0;   // probability that a ready is held low
@@ -191,6 +223,8 @@ struct Config {
   long reset_at = -1;          // core reset for three cycles from here
   int bad_qp = -1;             // QP index whose translations fail after the first WQEs
   double min_rate = 0.0;       // packets per cycle the busy phase must reach
+  int read_jobs = 0;           // READ requests answered by the QPs
+  double job_release = 0.0;    // chance a reservation is handed back unused
 };
 
 class Bench {
@@ -256,7 +290,7 @@ class Bench {
     long due;
     int qpn;
     uint32_t psn;
-    uint32_t seq;
+    uint32_t wqe;
   };
   std::deque<Fence> fences_;
   uint32_t fence_seq_ = 0;
@@ -300,6 +334,17 @@ class Bench {
   long cqes_ = 0;
   long refused_ = 0;
   long clipped_ = 0;
+  // READ-response jobs
+  std::deque<ReadJob> jobs_waiting_;
+  struct JobDelivery {
+    long due;
+    bool release;
+    ReadJob job;
+  };
+  std::deque<JobDelivery> jobs_due_;
+  long jobs_made_ = 0;
+  long responses_ = 0;
+  void make_read_job();
 };
 
 void Bench::clear_inputs() {
@@ -444,7 +489,7 @@ void Bench::post_wqes() {
       Wqe w{};
       int pick = range(0, 9);
       w.op = cfg_.ops == 1 ? vdl::WOP_WRITE
-             : cfg_.ops == 4 && pick >= 8
+             : (cfg_.ops == 4 && pick >= 8) || (cfg_.ops == 5 && pick >= 3)
                  ? vdl::WOP_READ
                  : (pick < 3 ? vdl::WOP_SEND : pick < 6 ? vdl::WOP_WRITE : vdl::WOP_WRITE_IMM);
       int shape = range(0, 9);
@@ -489,6 +534,44 @@ void Bench::post_wqes() {
   }
 }
 
+// A READ request for a random QP, with the responses it must produce
+void Bench::make_read_job() {
+  Qp& qp = qps_[range(0, qps_.size() - 1)];
+  uint32_t mtu = 256u << qp.mtu_code;
+  ReadJob j{};
+  j.qpn = qp.qpn;
+  j.count = range(1, 16);
+  j.psn = qp.resp_psn;
+  j.msg_len = j.count == 1 ? range(0, mtu) : (j.count - 1) * mtu + range(1, mtu);
+  j.offset = range(0, 40) * mtu;
+  j.addr = (((uint64_t)rng_() << 16) ^ rng_()) & 0xFFFFFFFFFFull;
+  j.key = 0x5000 + jobs_made_;
+  j.sink = 0x700000000ull + 0x100000ull * jobs_made_;
+  j.sink_key = 0x9000 + jobs_made_;
+  qp.resp_psn = psn_add(qp.resp_psn, j.count);
+  jobs_made_++;
+  uint32_t left = j.msg_len;
+  for (uint32_t k = 0; k < j.count; k++) {
+    Response r{};
+    bool first = k == 0, last = k + 1 == j.count;
+    r.psn = psn_add(j.psn, k);
+    r.opcode = first && last ? vdl::OPC_READ_RESP_ONLY
+               : first       ? vdl::OPC_READ_RESP_FIRST
+               : last        ? vdl::OPC_READ_RESP_LAST
+                             : vdl::OPC_READ_RESP_MIDDLE;
+    r.offset = j.offset + k * mtu;
+    r.msg_len = j.msg_len;
+    r.pay_len = std::min(left, mtu);
+    r.source = j.addr + k * mtu;
+    r.sink = j.sink;
+    r.sink_key = j.sink_key;
+    left -= r.pay_len;
+    qp.responses.push_back(r);
+    qp.expected_charge += r.pay_len + vdl::FRAME_EXTRA;
+  }
+  jobs_waiting_.push_back(j);
+}
+
 void Bench::update_ctx_queue(Qp& qp, bool to_error) { upd_.push_back({qp.qpn, to_error}); }
 
 void Bench::ack_advance(Qp& qp) {
@@ -516,13 +599,52 @@ void Bench::drive() {
   d->dma_wr_done_seq = fence_seq_ + 1;
   d->rxo_sq_rdfence_valid = 0;
   if (!fences_.empty() && fences_.front().due <= cycle_) {
+    // Fences come in placement order, which need not be PSN order, and their write sequence
+    // numbers grow in that order as the receive side's do.
     Fence f = fences_.front();
     fences_.pop_front();
+    uint32_t seq = ++fence_seq_;
+    Qp* fq = find_qp(qps_, f.qpn);
+    if (fq) fq->fence[f.wqe] = seq;
     d->rxo_sq_rdfence_valid = 1;
     d->rxo_sq_rdfence_qpn = f.qpn;
     d->rxo_sq_rdfence_psn = f.psn;
-    d->rxo_sq_rdfence_seq = f.seq;
-    TRACE("%ld fence qp %d psn %u seq %u", cycle_, f.qpn, f.psn, f.seq);
+    d->rxo_sq_rdfence_seq = seq;
+    TRACE("%ld fence qp %d psn %u seq %u", cycle_, f.qpn, f.psn, seq);
+  }
+
+  // READ jobs: a reservation while a slot is free, the job a few cycles later
+  d->rxo_sq_rdjob_reserve = 0;
+  d->rxo_sq_rdjob_release = 0;
+  d->rxo_sq_rdjob_valid = 0;
+  if (!jobs_due_.empty() && jobs_due_.front().due <= cycle_) {
+    JobDelivery j = jobs_due_.front();
+    jobs_due_.pop_front();
+    if (j.release) {
+      d->rxo_sq_rdjob_release = 1;
+    } else {
+      d->rxo_sq_rdjob_valid = 1;
+      d->rxo_sq_rdjob_qpn = j.job.qpn;
+      d->rxo_sq_rdjob_psn = j.job.psn;
+      d->rxo_sq_rdjob_count = j.job.count == 16 ? 16 : j.job.count;
+      d->rxo_sq_rdjob_addr = j.job.addr;
+      d->rxo_sq_rdjob_key = j.job.key;
+      d->rxo_sq_rdjob_offset = j.job.offset;
+      d->rxo_sq_rdjob_msg_len = j.job.msg_len;
+      d->rxo_sq_rdjob_sink_addr = j.job.sink;
+      d->rxo_sq_rdjob_sink_key = j.job.sink_key;
+    }
+  }
+  if (cycle_ > epoch_ + 1300 && cfg_queue_.empty() && jobs_made_ < cfg_.read_jobs &&
+      jobs_waiting_.empty() && chance(0.3))
+    make_read_job();
+  if (!jobs_waiting_.empty() && d->sq_rxo_rdjob_avail && chance(0.5)) {
+    d->rxo_sq_rdjob_reserve = 1;
+    bool release = chance(cfg_.job_release);
+    long due = cycle_ + range(2, 12);
+    if (!jobs_due_.empty() && jobs_due_.back().due >= due) due = jobs_due_.back().due + 1;
+    jobs_due_.push_back({due, release, jobs_waiting_.front()});
+    if (!release) jobs_waiting_.pop_front();
   }
 
   // Configuration after the sweep, then the QP enters RTS
@@ -682,13 +804,17 @@ void Bench::drive() {
     for (auto& qp : qps_) {
       if (qp.held || qp.state != vdl::QPS_RTS) continue;
       bool window = psn_diff(qp.next_psn, qp.una) < vdl::WINDOW || chance(cfg_.ignore_window);
-      if (qp.prep_retx || (qp.prep_new && window)) ready.push_back(&qp);
+      if (qp.prep_retx || qp.prep_rdresp || (qp.prep_new && window)) ready.push_back(&qp);
     }
     if (!ready.empty()) {
       Qp* qp = ready[range(0, ready.size() - 1)];
+      bool window = psn_diff(qp->next_psn, qp->una) < vdl::WINDOW;
       d->sched_sq_grant_valid = 1;
       d->sched_sq_grant_qpn = qp->qpn;
-      d->sched_sq_grant_kind = qp->prep_retx ? vdl::GRANT_RETX : vdl::GRANT_NEW;
+      if (qp->prep_rdresp && (!(qp->prep_retx || (qp->prep_new && window)) || chance(0.5)))
+        d->sched_sq_grant_kind = vdl::GRANT_RDRESP;
+      else
+        d->sched_sq_grant_kind = qp->prep_retx ? vdl::GRANT_RETX : vdl::GRANT_NEW;
       qp->held = true;
       grants_out_++;
       last_grant_ = cycle_;
@@ -747,24 +873,39 @@ void Bench::sample() {
           CHECK(known, "op beyond the expected packets");
           if (known) {
             Packet& p = qp->packets[qp->ops_ok];
-            // A READ request clipped to the window room leaves the rest for the next request
+            // A READ request clipped to the window room leaves the rest of the READ to new
+            // requests of up to 16 responses from the next PSN
             uint32_t room = vdl::WINDOW - psn_diff(qp->next_psn, qp->una);
             if (read && p.read && count < p.count) {
               CHECK(count >= 1 && count <= room, "QP %d clipped count %u room %u", qp->qpn, count,
                     room);
               uint32_t mtu = 256u << qp->mtu_code;
-              Packet rest = p;
-              rest.count = p.count - count;
-              rest.psn_offset = p.psn_offset + count;
-              rest.offset = p.offset + count * mtu;
-              rest.raddr = p.raddr + count * mtu;
-              rest.msg_len = p.msg_len - count * mtu;
+              const Wqe& w = qp->posted[p.wqe];
+              uint32_t units = w.length == 0 ? 1 : (w.length + mtu - 1) / mtu;
+              uint32_t k0 = p.psn_offset - qp->first_psn[p.wqe];
+              size_t at = qp->ops_ok + 1;
+              while (at < qp->packets.size() && qp->packets[at].read &&
+                     qp->packets[at].wqe == p.wqe) {
+                qp->packets.erase(qp->packets.begin() + at);
+                qp->expected_charge -= vdl::FRAME_EXTRA;
+              }
+              Packet model = p;
               p.count = count;
               p.msg_len = count * mtu;
               p.last = false;
               p.flags = 0;
-              qp->packets.insert(qp->packets.begin() + qp->ops_ok + 1, rest);
-              qp->expected_charge += vdl::FRAME_EXTRA;
+              for (uint32_t k = k0 + count; k < units; k += 16) {
+                Packet rest = model;
+                rest.count = std::min(16u, units - k);
+                rest.last = k + rest.count == units;
+                rest.flags = rest.last ? vdl::FLAG_ACK_REQ : 0;
+                rest.psn_offset = qp->first_psn[p.wqe] + k;
+                rest.offset = k * mtu;
+                rest.raddr = w.raddr + rest.offset;
+                rest.msg_len = std::min(rest.count * mtu, w.length - rest.offset);
+                qp->packets.insert(qp->packets.begin() + at++, rest);
+                qp->expected_charge += vdl::FRAME_EXTRA;
+              }
               clipped_++;
             }
             const Packet& q = qp->packets[qp->ops_ok];
@@ -794,6 +935,8 @@ void Bench::sample() {
           r.psn = best;
           update_ctx_queue(*qp, false);
         }
+      } else if (r.op == vdl::OP_TX_RDRESP) {
+        r.ok = qp->state == vdl::QPS_RTS;
       } else if (r.op == vdl::OP_TX_VALIDATE) {
         uint32_t psn = get_bits(d->sq_ctx_req_arg, 0, 24);
         r.ok = qp->state == vdl::QPS_RTS && !psn_before(psn, qp->una) &&
@@ -815,7 +958,9 @@ void Bench::sample() {
     if (cfg_.bad_qp >= 0 && d->sq_mpt_req_key == bad_key_) r.ok = false;
     uint64_t va = d->sq_mpt_req_va;
     uint32_t len = d->sq_mpt_req_len;
-    CHECK(d->sq_mpt_req_access == 1, "access %d", d->sq_mpt_req_access);
+    bool job_tag = d->sq_mpt_req_tag & 0x80;
+    CHECK(d->sq_mpt_req_access == (job_tag ? vdl::ACCESS_REMOTE_READ : vdl::ACCESS_LOCAL_READ),
+          "access %d", d->sq_mpt_req_access);
     CHECK(len >= 1 && len <= 4096, "translation length %u", len);
     uint32_t room = 4096 - (va & 4095);
     r.pa0 = va + kPhysOffset;
@@ -862,6 +1007,7 @@ void Bench::sample() {
     if (qp) {
       qp->prep_new = d->sq_sched_prep_new;
       qp->prep_retx = d->sq_sched_prep_retx;
+      qp->prep_rdresp = d->sq_sched_prep_rdresp;
     }
   }
 
@@ -884,7 +1030,40 @@ void Bench::sample() {
     if (cycle_ >= 3000 && cycle_ < 13000) busy_packets_++;
     Qp* qp = find_qp(qps_, d->sq_txb_desc_qpn);
     CHECK(qp != nullptr, "descriptor for unknown QP");
-    if (qp) {
+    int opcode = d->sq_txb_desc_opcode;
+    bool response = opcode >= vdl::OPC_READ_RESP_FIRST && opcode <= vdl::OPC_READ_RESP_ONLY;
+    if (qp && response) {
+      // READ responses leave in PSN order per QP, with their source read in order too
+      CHECK(!qp->responses.empty(), "QP %d READ response PSN %u never asked for", qp->qpn,
+            d->sq_txb_desc_psn);
+      if (!qp->responses.empty()) {
+        Response r = qp->responses.front();
+        qp->responses.pop_front();
+        responses_++;
+        CHECK(d->sq_txb_desc_psn == r.psn, "QP %d response PSN %u want %u", qp->qpn,
+              d->sq_txb_desc_psn, r.psn);
+        CHECK(opcode == r.opcode, "QP %d response opcode %x want %x", qp->qpn, opcode, r.opcode);
+        CHECK(d->sq_txb_desc_offset == r.offset && d->sq_txb_desc_msg_len == r.msg_len,
+              "QP %d response offset %u/%u want %u/%u", qp->qpn, d->sq_txb_desc_offset,
+              d->sq_txb_desc_msg_len, r.offset, r.msg_len);
+        CHECK(d->sq_txb_desc_raddr == r.sink && d->sq_txb_desc_rkey == r.sink_key,
+              "response sink fields");
+        CHECK(d->sq_txb_desc_pay_len == r.pay_len, "response payload %u want %u",
+              d->sq_txb_desc_pay_len, r.pay_len);
+        CHECK(d->sq_txb_desc_flags == 0 && d->sq_txb_desc_class == qp->cls, "response flags");
+        uint32_t segs = 0, len0 = 0;
+        if (r.pay_len) {
+          uint32_t room = 4096 - (r.source & 4095);
+          len0 = r.pay_len < room ? r.pay_len : room;
+          segs = len0 < r.pay_len ? 2 : 1;
+          pl_expected_.push_back({r.source + kPhysOffset, len0, qp->qpn});
+          if (segs == 2)
+            pl_expected_.push_back({r.source + len0 + kPhysOffset, r.pay_len - len0, qp->qpn});
+        }
+        CHECK(d->sq_txb_desc_seg_count == segs, "response segments %d want %u",
+              d->sq_txb_desc_seg_count, segs);
+      }
+    } else if (qp) {
       bool retx = d->sq_txb_desc_flags & vdl::FLAG_RETX;
       uint32_t psn = d->sq_txb_desc_psn;
       const Packet* expect = nullptr;
@@ -948,9 +1127,9 @@ void Bench::sample() {
           std::sort(acks_.begin(), acks_.end(),
                     [](const Ack& a, const Ack& b) { return a.due < b.due; });
           if (p.read && p.last) {
-            uint32_t seq = ++fence_seq_;
-            qp->fence[p.wqe] = seq;
-            fences_.push_back({due + range(1, 50), qp->qpn, psn_add(psn, p.count - 1), seq});
+            // The receive side reports a response's placement before the response reaches the
+            // ACK path, so the fence comes ahead of the acknowledgement.
+            fences_.push_back({due - range(1, 15), qp->qpn, psn_add(psn, p.count - 1), p.wqe});
             std::sort(fences_.begin(), fences_.end(),
                       [](const Fence& a, const Fence& b) { return a.due < b.due; });
           }
@@ -1027,7 +1206,10 @@ void Bench::sample() {
 }
 
 bool Bench::done() {
+  if (jobs_made_ < cfg_.read_jobs || !jobs_waiting_.empty() || !jobs_due_.empty()) return false;
+  if (!pl_seen_.empty() || !pl_expected_.empty() || grants_out_ > 0) return false;
   for (auto& qp : qps_) {
+    if (!qp.responses.empty() && !qp.errored) return false;
     if ((int)qp.posted.size() < cfg_.wqes && !qp.errored) return false;
     if (qp.completed < qp.posted.size()) return false;
   }
@@ -1135,8 +1317,12 @@ int Bench::run() {
   if (cfg_.bad_qp >= 0) CHECK(protection_errors_ == 1, "protection errors %ld", protection_errors_);
   if (cfg_.ignore_window > 0) CHECK(refused_ > 0, "the window never refused an op");
   std::printf("- %s: %ld cycles, %ld packets, %ld retransmitted, %ld CQEs, %ld refused ops, "
-              "%ld clipped READ requests\n",
-              cfg_.name.c_str(), cycle_, descriptors_, retx, cqes_, refused_, clipped_);
+              "%ld clipped READ requests, %ld READ jobs, %ld READ responses\n",
+              cfg_.name.c_str(), cycle_, descriptors_, retx, cqes_, refused_, clipped_, jobs_made_,
+              responses_);
+  for (auto& qp : qps_)
+    CHECK(qp.responses.empty() || qp.errored, "QP %d owes %zu READ responses", qp.qpn,
+          qp.responses.size());
   dut_->final();
   if (g_errors == 0) {
     std::printf("PASS %s\n", cfg_.name.c_str());
@@ -1212,6 +1398,30 @@ int main(int argc, char** argv) {
     cfg.wqes = 40;
     cfg.max_len = 15000;
     cfg.seed = 12;
+  } else if (test == "read_window") {
+    // READs longer than the window room left by slow ACKs, so requests are clipped
+    cfg.qps = 2;
+    cfg.ops = 5;
+    cfg.wqes = 30;
+    cfg.mtu = 0;
+    cfg.max_len = 12000;
+    cfg.ack_delay = 6000;
+    cfg.seed = 13;
+  } else if (test == "responses") {
+    // READ requests answered by every QP while the QPs also send their own messages
+    cfg.qps = 6;
+    cfg.ops = 3;
+    cfg.wqes = 20;
+    cfg.read_jobs = 80;
+    cfg.job_release = 0.1;
+    cfg.seed = 14;
+  } else if (test == "responses_busy") {
+    cfg.qps = 3;
+    cfg.ops = 4;
+    cfg.wqes = 20;
+    cfg.read_jobs = 60;
+    cfg.busy = 0.5;
+    cfg.seed = 15;
   } else if (test == "reset") {
     cfg.qps = 6;
     cfg.ops = 3;
