@@ -25,8 +25,8 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - high
      - An awaited READ-response mask in the context. UNA never passes a READ PSN
        whose response has not arrived, and only responses clear those bits.
-     - Message model CE-1 (``make model``); top-level ``ce1_response_overtakes``,
-       a known issue until READ responses are built
+     - Message model CE-1 (``make model``); top-level ``ce1_response_overtakes``
+       and ``ce1_wrap``
    * - DR-2
      - QP A frees pool block 17 with bits set, QP B allocates it within the
        pipeline depth, reads the stale bits, and jumps EPSN over PSNs it never
@@ -138,8 +138,10 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - A READ request of 16 responses sent at UNA+120 puts responses outside the
        window.
      - medium
-     - READ requests are clipped to the window.
-     - Testbench window checker on every packet of every top-level test
+     - READ requests are clipped to the window room, and the rest of the READ goes
+       in the next request.
+     - Testbench window checker on every packet of every top-level test;
+       ``vdl_sq`` unit test ``read_window`` (clipped requests against slow ACKs)
    * - DR-17
      - Nothing cleared the retry count on progress, so recovered timeouts add up
        until a healthy QP fails.
@@ -167,7 +169,7 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - A READ request that starts before EPSN and ends at or after it is handled
        as expected and moves EPSN past its end.
      - Message model CE-3 (``make model``); ``vdl_ctx`` unit test; top-level
-       ``ce3_straddle_*``, a known issue until READ responses are built
+       ``ce3_straddle_*`` and ``ce3_wrap``
    * - R-3
      - With 256 active QPs every packet misses the 64-entry translation cache and
        eight outstanding misses carry only 28 % of line rate.
@@ -187,8 +189,7 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - medium
      - A READ response takes the reserved slot only while its QP also has deficit
        in the current round. Not built: QPs of a class are served one packet per
-       turn, and READ responses are not built in ``vdl_sq``. Listed as a known
-       issue.
+       turn, so the slot is gated by class deficit only. Listed as a known issue.
      - ``vdl_sched`` unit test ``fair_read`` (class share only), *planned*
    * - M-1
      - Found by the message model. An ACK's cumulative PSN lies beyond a READ PSN
@@ -198,8 +199,8 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - high
      - The PSNs between UNA and the cumulative PSN are recorded as SACKed, and the
        READ response moves UNA past them.
-     - Message model CE-2 (``make model``); top-level ``ce2_cumulative_held``, a
-       known issue until READ responses are built
+     - Message model CE-2 (``make model``); top-level ``ce2_cumulative_held`` and
+       ``ce2_wrap``
    * - M-2
      - Found by the message model. The final ACK is lost while the PSN at UNA is
        already SACKed. The RTO marks only PSNs not SACKed, so it resends nothing
@@ -207,7 +208,7 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - high
      - Every RTO resends the PSN at UNA.
      - Message model CE-4 (``make model``); ``vdl_ctx`` unit test; top-level
-       ``ce4_*``, a known issue until READ responses are built
+       ``ce4_*``
    * - M-3
      - Found by the pipeline model. Without the one-cycle wait, two back-to-back
        ops of one QP with no block both allocate and the QP holds two blocks of

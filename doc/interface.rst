@@ -749,6 +749,20 @@ ranges. The requester acknowledges READ PSNs only by their own responses: UNA
 never passes a READ PSN whose response has not arrived, whatever cumulative PSN
 an ACK carries.
 
+A READ request of a READ with local address A, remote address R and length L at
+MTU M, sent at message offset O for n responses, carries offset O, remote address
+R + O, message length min(n x M, L - O), the remote key, and A and the local key
+as its sink address and key. The responder answers it with n responses at PSNs
+p to p + n - 1, where response k carries offset O + k x M, the request's length as
+its message length, A and the sink key as its remote address and key, and
+min(M, length - k x M) bytes read from R + O + k x M. The opcodes count within the
+request: ONLY for n = 1, otherwise FIRST, MIDDLE and LAST. A request of length 0
+gets one ONLY response without payload. A retransmitted READ request asks for
+the one response of its PSN. For example, a READ of
+40 KB at a 1 KB MTU with 20 PSNs of room in the window is sent as a request of 16
+responses at offset 0 and one of 4 at offset 16,384, and the remaining 20 KB go
+in later requests as the window opens.
+
 Receiving
 ~~~~~~~~~
 

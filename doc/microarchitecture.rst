@@ -127,6 +127,52 @@ ACK and NAK frames come to ``vdl_txb`` on their own lane from ``vdl_loss``, whic
 builds them from the context with an ACK build op once ``vdl_sched`` grants its
 slot.
 
+READ responses
+--------------
+
+A READ request reaches ``vdl_sq`` as a job once its receive op has accepted it
+and every placement write issued before it has completed. ``vdl_rxo`` reserves a
+job slot before the op (``rxo_sq_rdjob_reserve``, only while
+``sq_rxo_rdjob_avail`` is high) and later either delivers the job or hands the
+slot back (``rxo_sq_rdjob_release``), so a delivered job is never refused. A job
+carries the address to read and its key, the request's PSN, response count and
+length, the message offset of its first response, and the sink address and key
+that every response echoes.
+
+``vdl_sq`` holds 32 jobs. One QP has at most eight requests of 16 responses in
+its 128-PSN window, so 32 jobs let four QPs each keep a full window of READs
+queued, or 32 QPs one request each. A request that finds no slot is dropped and
+the requester recovers it as a loss. Jobs of one QP are linked in arrival order
+and only the oldest is served, so a QP's responses leave in PSN order while other
+QPs interleave with it.
+
+The oldest job of each QP keeps one response prepared. We segment it at the
+QP's MTU, have ``vdl_mpt`` check and translate its source range (the request's
+key, remote read) and offer the finished row to ``vdl_sched`` as READ-response
+work. The grant runs the TX_RDRESP op, which checks that the QP is in RTS, and
+then the payload read and the descriptor go out like those of any other packet.
+The next response is prepared as soon as that op has returned, so preparation
+overlaps the transmission of the response before it. For example, a request at
+PSN 500 for 5,000 bytes at a 2 KB MTU gives responses at PSNs 500, 501 and 502
+(FIRST, MIDDLE, LAST) of 2,048, 2,048 and 904 bytes, at the request's offset plus
+0, 2,048 and 4,096.
+
+A QP that enters error stops its jobs. A prepared response that has not been
+granted is withdrawn, and a grant already under way finds it withdrawn and sends
+nothing, so after the error only packets already handed to ``vdl_txb`` can leave.
+The job slots come back once no response of theirs is in preparation. A response
+whose source check fails after its request was accepted (the range ran past the
+region, or the region was rewritten) moves the QP to error with
+LOCAL_PROTECTION, because no NAK can be sent for a request already acknowledged.
+
+At the requester, ``vdl_sq`` clips each READ request to the window room it last
+saw in the context updates, so a request never asks for a response at UNA + 128
+or beyond. The rest of the READ goes in the next request, at the next PSN and
+offset. ``vdl_rxo`` places each READ response through ``vdl_mpt`` with the key
+the response carries (local write). A response that fails that check is never
+placed, and ``vdl_rxo`` reports it (``rxo_sq_rderr_*``) so that ``vdl_sq`` moves
+the QP to error with LOCAL_PROTECTION.
+
 Receive path
 ------------
 

@@ -312,9 +312,11 @@ module vdl_sq_prep (
   wire is_imm = wop == VDL_WOP_WRITE_IMM;
   wire start = offset_s1 == {VDL_LEN_W{1'b0}};
   wire fits = remaining <= mtu_bytes;
-  wire read_fits = left_packets <= {{(VDL_LEN_W - VDL_COUNT_W) {1'b0}}, READ_COUNT_MAX};
+  // A retransmitted READ request asks for the one response of its PSN.
+  wire read_fits = retx_s1 ? left_packets <= {{(VDL_LEN_W - 1) {1'b0}}, 1'b1} :
+      left_packets <= {{(VDL_LEN_W - VDL_COUNT_W) {1'b0}}, READ_COUNT_MAX};
   wire last = is_read ? read_fits : fits;
-  wire [VDL_COUNT_W-1:0] read_count = read_fits ?
+  wire [VDL_COUNT_W-1:0] read_count = retx_s1 ? 5'd1 : read_fits ?
       (left_packets == {VDL_LEN_W{1'b0}} ? 5'd1 : left_packets[VDL_COUNT_W-1:0]) : READ_COUNT_MAX;
   wire [VDL_DMA_LEN_W-1:0] pay_len = is_read ? {VDL_DMA_LEN_W{1'b0}} :
       fits ? remaining[VDL_DMA_LEN_W-1:0] : mtu_bytes[VDL_DMA_LEN_W-1:0];

@@ -229,6 +229,7 @@ struct Bench {
   long rdresp_count = 0, rdfence_count = 0, jobs_done = 0, jobs_released = 0;
   std::set<std::pair<int, uint32_t>> rdresp_expect;
   std::map<int, int> rderr_expect;
+  long rderr_total = 0;
   std::deque<std::pair<int, uint32_t>> db_queue;
   long cqe_count = 0, flush_count = 0;
 
@@ -1045,8 +1046,9 @@ struct Bench {
     CHECK(rdresp_expect.empty(), "%zu READ response reports missing", rdresp_expect.size());
     for (auto& e : rderr_expect)
       CHECK(e.second == 0, "QP %d: %d sink check failures not reported", e.first, e.second);
-    CHECK(rdfence_count == (long)read_responses.size(), "%ld READ fences for %zu responses",
-          rdfence_count, read_responses.size());
+    CHECK(rdfence_count == (long)read_responses.size() - rderr_total,
+          "%ld READ fences for %zu responses, %ld of them failing their sink check", rdfence_count,
+          read_responses.size(), rderr_total);
     CHECK(jobs_free == 4, "READ job slots leaked (%d free)", jobs_free);
     for (int q = 0; q < num_qp; q++) {
       QpModel& m = qp[q];
@@ -1153,6 +1155,7 @@ static void read_bad_sink(Bench& b, int count) {
       const Packet& p = b.read_responses[id];
       if (bad) {
         b.rderr_expect[q]++;
+        b.rderr_total++;
       } else {
         b.expect_placement(-1 - id, p.raddr + p.offset);
         b.rdresp_expect.insert({p.qpn, p.psn});

@@ -537,6 +537,7 @@ void Bench::post_wqes() {
 // A READ request for a random QP, with the responses it must produce
 void Bench::make_read_job() {
   Qp& qp = qps_[range(0, qps_.size() - 1)];
+  if (qp.errored) return;
   uint32_t mtu = 256u << qp.mtu_code;
   ReadJob j{};
   j.qpn = qp.qpn;
@@ -1032,7 +1033,22 @@ void Bench::sample() {
     CHECK(qp != nullptr, "descriptor for unknown QP");
     int opcode = d->sq_txb_desc_opcode;
     bool response = opcode >= vdl::OPC_READ_RESP_FIRST && opcode <= vdl::OPC_READ_RESP_ONLY;
-    if (qp && response) {
+    if (qp && response && qp->errored) {
+      // Only responses already on their way may leave after the error
+      CHECK(cycle_ < cfg_.error_at + 60, "QP %d READ response PSN %u %ld cycles after its error",
+            qp->qpn, d->sq_txb_desc_psn, cycle_ - cfg_.error_at);
+      if (!qp->responses.empty()) {
+        const Response& r = qp->responses.front();
+        if (r.pay_len) {
+          uint32_t room = 4096 - (r.source & 4095);
+          uint32_t len0 = r.pay_len < room ? r.pay_len : room;
+          pl_expected_.push_back({r.source + kPhysOffset, len0, qp->qpn});
+          if (len0 < r.pay_len)
+            pl_expected_.push_back({r.source + len0 + kPhysOffset, r.pay_len - len0, qp->qpn});
+        }
+        qp->responses.pop_front();
+      }
+    } else if (qp && response) {
       // READ responses leave in PSN order per QP, with their source read in order too
       CHECK(!qp->responses.empty(), "QP %d READ response PSN %u never asked for", qp->qpn,
             d->sq_txb_desc_psn);
@@ -1289,6 +1305,36 @@ int Bench::run() {
 
   bool finished = done();
   CHECK(finished, "not finished after %ld cycles", cycle_);
+
+  // Every READ job slot must have come back: take all 32 reservations, then hand them back
+  if (cfg_.read_jobs > 0 && finished) {
+    int taken = 0;
+    for (int i = 0; i < 400 && taken < 32; i++) {
+      dut_->clk = 0;
+      dut_->eval();
+      bool avail = dut_->sq_rxo_rdjob_avail;
+      dut_->rxo_sq_rdjob_reserve = avail;
+      dut_->rxo_sq_rdjob_release = 0;
+      dut_->rxo_sq_rdjob_valid = 0;
+      taken += avail;
+      dut_->eval();
+      dut_->clk = 1;
+      dut_->eval();
+      cycle_++;
+    }
+    CHECK(taken == 32, "READ job slots leaked: %d of 32 free", taken);
+    for (int i = 0; i < taken; i++) {
+      dut_->clk = 0;
+      dut_->eval();
+      dut_->rxo_sq_rdjob_reserve = 0;
+      dut_->rxo_sq_rdjob_release = 1;
+      dut_->eval();
+      dut_->clk = 1;
+      dut_->eval();
+      cycle_++;
+    }
+    dut_->rxo_sq_rdjob_release = 0;
+  }
   if (!finished) {
     for (auto& qp : qps_) {
       if (qp.completed >= qp.posted.size()) continue;
@@ -1415,6 +1461,14 @@ int main(int argc, char** argv) {
     cfg.read_jobs = 80;
     cfg.job_release = 0.1;
     cfg.seed = 14;
+  } else if (test == "responses_error") {
+    // QP 0 goes to error while it has READ jobs queued and responses prepared
+    cfg.qps = 4;
+    cfg.ops = 3;
+    cfg.wqes = 20;
+    cfg.read_jobs = 120;
+    cfg.error_at = 3000;
+    cfg.seed = 16;
   } else if (test == "responses_busy") {
     cfg.qps = 3;
     cfg.ops = 4;

@@ -40,6 +40,10 @@ What runs in this build, as exercised by `make test`:
   to 1 MB, MTU 256 to 4,096 bytes, any source and destination alignment, 4 KB and 2 MB pages,
   PSN wrap at 2^24 inside an open window.
 - SEND/RECEIVE with receive WQEs matched by message number (`send_basic`).
+- READ at both ends. The requester sends requests of up to 16 responses clipped to the window
+  and places responses out of order through the sink key. The responder holds 32 READ jobs
+  of many QPs at once and streams each one's responses, preparing the next while the current
+  one is sent (`read_send_basic`, `read_live_peer`, the counterexample runs `ce*`).
 - Loss recovery in all three per-QP modes (duplicate ACK, receiver bitmap, timeout) under drop,
   duplication, reordering up to 32 deep, corruption and pauses on the link, with a 128-PSN
   window, SACK bitmaps, RTT estimation and exponential backoff.
@@ -56,8 +60,6 @@ What runs in this build, as exercised by `make test`:
   one QP, read out by OpenOCD through a remote_bitbang server in the `vdl_obs` testbench.
 - A core reset in mid-traffic with the peer still sending, and payload read errors sent with an
   inverted CRC-32 so the peer drops them.
-
-READ is not built end to end (see Known issues).
 
 ## Running the tests
 
@@ -99,12 +101,16 @@ Per-unit synthesis figures are in `syn/README.rst`, the test plan and cover poin
 
 Each line is a missing feature, a missed target or a failing test, with its reason.
 
-- READ is not built end to end: `vdl_sq` has no READ-response jobs, so READ requests are never
-  answered. The tests `read_send_basic`, `read_live_peer` and the RTL runs of model
-  counterexamples CE-1 to CE-4 (`ce*`) fail and are listed in `dv/tests/known_issues.txt`.
-- Retransmitted READ requests ask for up to 16 responses from the lost PSN, not only the
-  missing ones, and READ requests are not clipped to the window by `vdl_sq` (the context
-  refuses them until they fit).
+- A retransmitted READ request asks for the one response of its PSN, so a READ that lost
+  several responses resends one request per lost response.
+- The responder checks a READ request's key, PD, right and first response range before it
+  accepts the request, and each later response's range when it prepares it. A later response
+  that fails (a request running past its region, or a region rewritten meanwhile) moves the
+  responder's QP to error with LOCAL_PROTECTION, but no NAK is sent, so the requester ends
+  with retry exceeded.
+- A READ response that arrives after its READ has completed, for a sink region that software
+  has already invalidated, fails its sink check and moves the requester's QP to error, where
+  the specification drops it as a duplicate.
 - Targets 2, 3 and 4 are not measured through the whole block: the 256-QP fair-sharing,
   isolation and recovery-ratio runs are not written yet. Target 2 is met by the scheduler alone.
 - Within a class the scheduler serves QPs one packet per turn instead of by deficit round robin,
@@ -124,7 +130,6 @@ Each line is a missing feature, a missed target or a failing test, with its reas
   command, and packets prepared in `vdl_sq` and held by their pacer, still use the old
   translation (second-review case R-1). The specification tells software to quiesce first.
 - Page-list read errors are reported against QP 0, because translation requests carry no QPN.
-- A READ response that fails its sink check is dropped without moving the QP to error.
 - In `vdl_rxo`, a SEND whose receive WQE is not on chip blocks later SENDs until it is fetched.
 - Flushed send WQEs that never started report opcode SEND and length 0 in their CQEs.
 - Layout (`make pnr`) closes only for `vdl_crc32_64`. Blocks with RAM macros end with router
