@@ -83,9 +83,11 @@ module vdl_ctx_upd_tx (
     new_read_mask_s4 <= ~({VDL_WINDOW{1'b1}} << count_s3) << in_flight_s3[WINDOW_INDEX_W-1:0];
     retx_found_s4 <= retx_found_s3;
     retx_index_s4 <= retx_index_s3;
-    // A READ PSN still awaiting its response may carry a SACK bit, and is still outstanding.
+    // A READ PSN still awaiting its response may carry a SACK bit and is still outstanding, and
+    // the PSN at UNA is resent even when SACKed, as the RTO marks it.
     val_ok_s4 <= state_s3 == VDL_QPS_RTS && val_offset_s3 < in_flight_s3 &&
-        !(sack_s3[val_offset_s3[WINDOW_INDEX_W-1:0]] && !rdresp_s3[val_offset_s3[WINDOW_INDEX_W-1:0]]);
+        (val_offset_s3 == {VDL_PSN_W{1'b0}} || !sack_s3[val_offset_s3[WINDOW_INDEX_W-1:0]] ||
+         rdresp_s3[val_offset_s3[WINDOW_INDEX_W-1:0]]);
     in_flight_mask_s4 <= ~({VDL_WINDOW{1'b1}} << in_flight_s3[WINDOW_INDEX_W:0]);
     retry_over_s4 <= {1'b0, retry_cnt_s3} + 1'b1 > {1'b0, retry_limit_s3};
   end

@@ -289,7 +289,9 @@ struct Model {
             }
             case VDL_OP_TX_VALIDATE: {
                 uint32_t d = psn_sub(op.arg.get(VDL_A_VAL_PSN_LSB, 24), e.una);
-                r.ok = rts && d < in_flight && !bit_of(e.sack, d);
+                // The PSN at UNA and a READ PSN awaiting its response are outstanding even
+                // when SACKed
+                r.ok = rts && d < in_flight && (d == 0 || !bit_of(e.sack, d) || bit_of(e.rdresp, d));
                 break;
             }
             case VDL_OP_TX_RDRESP:

@@ -93,3 +93,25 @@ here after its fix, with its status, so that the test that found it is known.
   while their runs between two reference models pass.
 - Suspect: the READ-response job in vdl_sq and the READ placement and fence
   report from vdl_rxo. READ may simply not be built yet.
+- Status: fixed. `vdl_sq` now answers READ requests from its READ-response
+  jobs, and `vdl_rxo` places each response at the address and key the response
+  header carries (it had taken them from the sink fields, which only a READ
+  request carries). `read_send_basic`, `read_live_peer` and the counterexample
+  runs pass, apart from CE-2 (F7).
+
+## F7: UNA read too early after the held READ response in CE-2 (test timing)
+
+- Stimulus: `ce2_cumulative_held` (seed 203) and `ce2_wrap` (seed 204). The
+  response for p is held until the response for p+1 and the ACK for p+3 have
+  reached a. `QUERY_QP` is issued as soon as the response for p reaches a's
+  receive port.
+- Expected: UNA is p+3.
+- Seen: UNA is p. The rest of the run is correct: a sends no retransmission,
+  its timeout counter stays at 0, and the READ and the SEND complete with the
+  right data. The response is placed (receive buffer, translation, placement
+  write) before it reaches the ACK path, and only then does the READ-response
+  op move UNA. The query's maintenance op reads the context before that, tens
+  of cycles after the frame arrived.
+- Suspect: the test, which reads UNA without allowing for the receive path's
+  latency. Polling `QUERY_QP` until UNA moves, within a bound, would check the
+  rule of the specification without assuming a latency.
