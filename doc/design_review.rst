@@ -138,8 +138,8 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - A READ request of 16 responses sent at UNA+120 puts responses outside the
        window.
      - medium
-     - READ requests are clipped to the window room, and the rest of the READ goes
-       in the next request.
+     - READ requests are clipped to the window room, never below 8 responses, and
+       the rest of the READ goes in the next request.
      - Testbench window checker on every packet of every top-level test;
        ``vdl_sq`` unit test ``read_window`` (clipped requests against slow ACKs)
    * - DR-17

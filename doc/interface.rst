@@ -758,10 +758,14 @@ its message length, A and the sink key as its remote address and key, and
 min(M, length - k x M) bytes read from R + O + k x M. The opcodes count within the
 request: ONLY for n = 1, otherwise FIRST, MIDDLE and LAST. A request of length 0
 gets one ONLY response without payload. A retransmitted READ request asks for
-the one response of its PSN. For example, a READ of
-40 KB at a 1 KB MTU with 20 PSNs of room in the window is sent as a request of 16
-responses at offset 0 and one of 4 at offset 16,384, and the remaining 20 KB go
-in later requests as the window opens.
+the one response of its PSN.
+
+A new READ request asks for min(16, responses left) responses when the window
+has room for them all. With less room it is clipped to the room if the room is
+at least 8 PSNs, and otherwise waits. For example, a READ of 40 KB at a 1 KB MTU
+with 28 PSNs of room is sent as a request of 16 responses at offset 0 and one of
+12 at offset 16,384, and the remaining 12 KB wait until 8 more PSNs are
+acknowledged.
 
 Receiving
 ~~~~~~~~~

@@ -168,7 +168,9 @@ LOCAL_PROTECTION, because no NAK can be sent for a request already acknowledged.
 At the requester, ``vdl_sq`` clips each READ request to the window room it last
 saw in the context updates, so a request never asks for a response at UNA + 128
 or beyond. The rest of the READ goes in the next request, at the next PSN and
-offset. ``vdl_rxo`` places each READ response through ``vdl_mpt`` with the key
+offset. A request is not clipped below 8 responses, because a full window would
+otherwise be refilled one response per request, and a single QP would then need
+up to 128 jobs at the responder. ``vdl_rxo`` places each READ response through ``vdl_mpt`` with the key
 the response carries (local write). A response that fails that check is never
 placed, and ``vdl_rxo`` reports it (``rxo_sq_rderr_*``) so that ``vdl_sq`` moves
 the QP to error with LOCAL_PROTECTION.

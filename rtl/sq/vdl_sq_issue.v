@@ -124,6 +124,7 @@ module vdl_sq_issue (
   localparam ISSUED_W = VDL_QPN_W + 2 + VDL_COUNT_W;
   localparam ROOM_W = 8;
   localparam [ROOM_W-1:0] WINDOW_ROOM = VDL_WINDOW;
+  localparam [ROOM_W-1:0] CLIP_MIN = 8;
   localparam QUEUE_DEPTH = 8;
   localparam QUEUE_ADDR_W = 3;
   localparam [VDL_TAG_W-1:0] TAG_RETX_PATH = 8'h80;
@@ -413,9 +414,11 @@ module vdl_sq_issue (
   wire op_start = op_rd_data[VDL_COUNT_W+2];
   wire [VDL_PSN_W-1:0] op_psn = op_rd_data[VDL_COUNT_W+3+:VDL_PSN_W];
 
-  // A READ request asks for no more responses than the window has room for. With no room
-  // reported it keeps its count, so the op is refused and the request stays prepared.
-  wire op_clip = op_read && op_room != {ROOM_W{1'b0}} &&
+  // A READ request asks for no more responses than the window has room for. It is clipped to
+  // no fewer than CLIP_MIN responses, so one QP's window never holds more than 16 requests and
+  // a full window cannot use up the responder's job store one response at a time. With less
+  // room it keeps its count, so the op is refused and the request stays prepared.
+  wire op_clip = op_read && op_room >= CLIP_MIN &&
       {{(ROOM_W - VDL_COUNT_W) {1'b0}}, op_count} > op_room;
   wire [VDL_COUNT_W-1:0] op_count_clipped = op_clip ? op_room[VDL_COUNT_W-1:0] : op_count;
 

@@ -878,7 +878,7 @@ void Bench::sample() {
             // requests of up to 16 responses from the next PSN
             uint32_t room = vdl::WINDOW - psn_diff(qp->next_psn, qp->una);
             if (read && p.read && count < p.count) {
-              CHECK(count >= 1 && count <= room, "QP %d clipped count %u room %u", qp->qpn, count,
+              CHECK(count >= 8 && count <= room, "QP %d clipped count %u room %u", qp->qpn, count,
                     room);
               uint32_t mtu = 256u << qp->mtu_code;
               const Wqe& w = qp->posted[p.wqe];

@@ -101,6 +101,9 @@ Per-unit synthesis figures are in `syn/README.rst`, the test plan and cover poin
 
 Each line is a missing feature, a missed target or a failing test, with its reason.
 
+- `ce2_cumulative_held` and `ce2_wrap` fail: they read UNA with `QUERY_QP` as soon as the held
+  READ response reaches the receive port, before the receive path has placed it and moved
+  UNA (case F7 in `dv/tests/failures.md`). The rest of each run is correct.
 - A retransmitted READ request asks for the one response of its PSN, so a READ that lost
   several responses resends one request per lost response.
 - The responder checks a READ request's key, PD, right and first response range before it

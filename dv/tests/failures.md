@@ -115,3 +115,21 @@ here after its fix, with its status, so that the test that found it is known.
 - Suspect: the test, which reads UNA without allowing for the receive path's
   latency. Polling `QUERY_QP` until UNA moves, within a bound, would check the
   rule of the specification without assuming a latency.
+
+## F8: a READ response moves UNA over a PSN that was only SACKed (vdl_ctx)
+
+- Stimulus: `ce4_last_ack_dupack` (seed 209), `ce4_last_ack_bitmap` (seed 210)
+  and `ce4_wrap` (seed 214). READ at p and p+1, SEND at p+2. b SACKs the SEND
+  in an ACK with cumulative PSN p, then executes the held READ request, and
+  every ACK for p+3 is dropped. Both READ responses reach a.
+- Expected: the responses acknowledge up to p+1, so UNA is p+2. The SEND is
+  still unacknowledged, the RTO resends it although it is SACKed, and b's ACK
+  for p+3 then completes it.
+- Seen: a never retransmits within the 40,000-cycle watchdog. The READ-response
+  op moves UNA over every PSN whose SACK bit is set, so UNA passes the SEND as
+  if it had been acknowledged cumulatively, the timer is cancelled and nothing
+  is left to resend.
+- Suspect: `vdl_ctx` (READ-response op). The specification keeps the highest
+  cumulative PSN apart from UNA, and a response moves UNA only up to the lower
+  of that PSN and the first READ PSN still awaited. The context would need that
+  PSN, where it now uses the SACK bits.
