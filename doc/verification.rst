@@ -287,6 +287,20 @@ to the last beat of the last one. It therefore leaves out the start-up latency
 (the first WQE fetch and payload read) and counts every stall after it. At a
 4 KB MTU the ceiling is 4,096 / 4,230 x 100 = 96.8 Gb/s.
 
+READ goodput is not printed by the suite, because the harness counts the payload
+of request frames only. We measured it by hand from the capture of one run of
+the goodput settings with READs, as the payload of the READ responses divided by
+the time from the first response to the end of the last one:
+
+.. code-block:: none
+
+   build/tb/rtl/vdl_tb --name=read_goodput --seed=99 --out=build/read_goodput \
+     --count=4 --sizes=1048576 --mtu=4096 --ops=read --lat_min=1 --lat_max=1000 \
+     --page=4k --align=zero --sq_log=4
+
+It gave 96.45 Gb/s, and the same method gives 96.35 Gb/s on the capture of the
+``goodput`` test, which prints 96.27 Gb/s.
+
 Cover points
 ------------
 

@@ -41,7 +41,7 @@ What runs in this build, as exercised by `make test`:
   PSN wrap at 2^24 inside an open window.
 - SEND/RECEIVE with receive WQEs matched by message number (`send_basic`).
 - READ at both ends. The requester sends requests of up to 16 responses clipped to the window
-  and places responses out of order through the sink key. The responder holds 32 READ jobs
+  (never below 8) and places responses out of order through the sink key. The responder holds 32 READ jobs
   of many QPs at once and streams each one's responses, preparing the next while the current
   one is sent (`read_send_basic`, `read_live_peer`, the counterexample runs `ce*`).
 - Loss recovery in all three per-QP modes (duplicate ACK, receiver bitmap, timeout) under drop,
@@ -88,7 +88,8 @@ runs `make ci`. The tool versions and which tool runs each step are in `tools/RE
 | Class shares through the whole block with 256 QPs (target 2) | as above | not measured | see Known issues |
 | Isolation under 5 % drop and a silent peer (target 3) | as above | not measured | see Known issues |
 | Retransmitted / dropped packets in bitmap mode at 1 % drop (target 4) | <= 1.05 | not measured | see Known issues |
-| Top-level tests | | 52 passed, 0 failed, 16 known issues | `make test` |
+| READ goodput, one QP reading 4 x 1 MB, 4 KB MTU, no loss, host read latency up to 1,000 cycles, 4 KB pages | none | 96.45 Gb/s (the WRITE run gives 96.35 Gb/s by the same method) | by hand from the capture of one run, see `doc/verification.rst` |
+| Top-level tests | | 63 passed, 0 failed, 5 known issues | `dv/tests/run.sh` |
 | Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +92 ps estimated before layout, 942,123 cells, 538,468 um2 | `make synth` |
 | Line and branch coverage of the RTL from the top-level tests | 90 % each | lines 96.5 %, branches 68.5 % | `make coverage` |
 | Mutants (30 drawn, deliberate test bugs) | every one killed, proved equivalent or waived (at most two) | 20 killed, 3 proved equivalent, 2 waived, 5 listed as known issues | `make mutants` |
@@ -104,6 +105,11 @@ Each line is a missing feature, a missed target or a failing test, with its reas
 - `ce2_cumulative_held` and `ce2_wrap` fail: they read UNA with `QUERY_QP` as soon as the held
   READ response reaches the receive port, before the receive path has placed it and moved
   UNA (case F7 in `dv/tests/failures.md`). The rest of each run is correct.
+- A READ request that finds all 32 job slots of the responder taken is dropped. In a probe
+  where a requester refilled its full window one response per request, the requester then
+  never resent the dropped PSN although the responder repeated its ACK, and the run hung.
+  Requests are now clipped to no fewer than 8 responses, so one QP cannot fill the store, but
+  many QPs can, and the recovery after such a drop has not been found or tested.
 - A retransmitted READ request asks for the one response of its PSN, so a READ that lost
   several responses resends one request per lost response.
 - The responder checks a READ request's key, PD, right and first response range before it
