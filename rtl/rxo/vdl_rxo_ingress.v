@@ -418,14 +418,16 @@ module vdl_rxo_ingress (
       cq_i2 <= cq_i1;
       wqe_addr_i2 <= rq_base_i1 + {{(VDL_ADDR_W - VDL_WQE_IDX_W - 5) {1'b0}},
                                    msn_i1 & rq_mask_i1, 5'd0};
-      va_i2 <= (kind_i1 == RXO_KIND_READ_RESP ? sink_addr_i1 : raddr_i1) +
-          {{(VDL_ADDR_W - VDL_LEN_W) {1'b0}}, offset_i1};
-      remain_i2 <= msg_len_i1 - offset_i1;
+      // A READ request names the address to read and its own length, so its offset only places
+      // the responses. A READ response carries the requester's sink as its remote address.
+      va_i2 <= raddr_i1 + (kind_i1 == RXO_KIND_READ_REQ ? {VDL_ADDR_W{1'b0}} :
+                                                          {{(VDL_ADDR_W - VDL_LEN_W) {1'b0}}, offset_i1});
+      remain_i2 <= msg_len_i1;
     end
   end
 
   // Stage i2: dispatch
-  // A READ request asks for ceil(remaining / MTU) responses, at most 16, and its translation
+  // A READ request asks for ceil(length / MTU) responses, at most 16, and its translation
   // covers the first response only, since one check is limited to a packet.
   assign mtu_bytes_i2 = 32'd256 << mtu_i2;
   assign count_sum_i2 = {1'b0, remain_i2} + {1'b0, mtu_bytes_i2} - 1'b1;
@@ -509,7 +511,7 @@ module vdl_rxo_ingress (
         mpt_req_tag <= {{(VDL_TAG_W - RXO_SLOT_W) {1'b0}}, send_slot};
         mpt_req_qpn <= send_qpn;
       end else if (mreq_from_i2) begin
-        mpt_req_key <= kind_i2 == RXO_KIND_READ_RESP ? sink_key_i2 : rkey_i2;
+        mpt_req_key <= rkey_i2;
         mpt_req_pd <= pd_i2;
         mpt_req_va <= va_i2;
         mpt_req_len <= kind_i2 == RXO_KIND_READ_REQ ? read_len_i2 : pay_len_i2;

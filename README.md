@@ -40,6 +40,10 @@ What runs in this build, as exercised by `make test`:
   to 1 MB, MTU 256 to 4,096 bytes, any source and destination alignment, 4 KB and 2 MB pages,
   PSN wrap at 2^24 inside an open window.
 - SEND/RECEIVE with receive WQEs matched by message number (`send_basic`).
+- READ at both ends. The requester sends requests of up to 16 responses clipped to the window
+  (never below 8) and places responses out of order through the sink key. The responder holds 32 READ jobs
+  of many QPs at once and streams each one's responses, preparing the next while the current
+  one is sent (`read_send_basic`, `read_live_peer`, the counterexample runs `ce*`).
 - Loss recovery in all three per-QP modes (duplicate ACK, receiver bitmap, timeout) under drop,
   duplication, reordering up to 32 deep, corruption and pauses on the link, with a 128-PSN
   window, SACK bitmaps, RTT estimation and exponential backoff.
@@ -61,8 +65,6 @@ What runs in this build, as exercised by `make test`:
   mid-traffic, drained and reused (`qperr_*`); TAP resets under traffic (`tap_reset_*`).
 - A core reset in mid-traffic with the peer still sending, and payload read errors sent with an
   inverted CRC-32 so the peer drops them.
-
-READ is not built end to end (see Known issues).
 
 ## Running the tests
 
@@ -98,6 +100,11 @@ runs `make ci`. The tool versions and which tool runs each step are in `tools/RE
 | Pool driven empty by one class (corner case) | reserved class never refused, every block returns | hog refused 32 times at 240 blocks, reserved class 0 drops, later class gets all 240 blocks | `make test` (`qps_pool_exhaustion`) |
 | Retransmitted / dropped packets in bitmap mode at 1 % drop (target 4) | <= 1.05 | 1.40, missed (duplicate ACK 1.00, timeout 1.03) | `make test` (top-level `loss_target_bitmap`, `_dupack`, `_timeout`) |
 | Top-level tests | | 52 passed, 0 failed, 16 known issues | `make test` |
+| Class shares through the whole block with 256 QPs (target 2) | as above | not measured | see Known issues |
+| Isolation under 5 % drop and a silent peer (target 3) | as above | not measured | see Known issues |
+| Retransmitted / dropped packets in bitmap mode at 1 % drop (target 4) | <= 1.05 | not measured | see Known issues |
+| READ goodput, one QP reading 4 x 1 MB, 4 KB MTU, no loss, host read latency up to 1,000 cycles, 4 KB pages | none | 96.45 Gb/s (the WRITE run gives 96.35 Gb/s by the same method) | by hand from the capture of one run, see `doc/verification.rst` |
+| Top-level tests | | 63 passed, 0 failed, 5 known issues | `dv/tests/run.sh` |
 | Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +92 ps estimated before layout, 942,123 cells, 538,468 um2 | `make synth` |
 | Line and branch coverage of the RTL from the top-level tests | 90 % each | lines 96.5 %, branches 68.5 % | `make coverage` |
 | Mutants (30 drawn, deliberate test bugs) | every one killed, proved equivalent or waived (at most two) | 20 killed, 3 proved equivalent, 2 waived, 5 listed as known issues | `make mutants` |
@@ -133,6 +140,26 @@ Each line is a missing feature, a missed target or a failing test, with its reas
   `ack_by_time`, case L1).
 - After an SQ or RQ wraps, CQEs carry the WQE index unmasked, for example 16 for index 0 of a
   16-entry ring (`sq_wrap`, case L3).
+- `ce2_cumulative_held` and `ce2_wrap` fail: they read UNA with `QUERY_QP` as soon as the held
+  READ response reaches the receive port, before the receive path has placed it and moved
+  UNA (case F11 in `dv/tests/failures.md`). The rest of each run is correct.
+- A READ request that finds all 32 job slots of the responder taken is dropped. In a probe
+  where a requester refilled its full window one response per request, the requester then
+  never resent the dropped PSN although the responder repeated its ACK, and the run hung.
+  Requests are now clipped to no fewer than 8 responses, so one QP cannot fill the store, but
+  many QPs can, and the recovery after such a drop has not been found or tested.
+- A retransmitted READ request asks for the one response of its PSN, so a READ that lost
+  several responses resends one request per lost response.
+- The responder checks a READ request's key, PD, right and first response range before it
+  accepts the request, and each later response's range when it prepares it. A later response
+  that fails (a request running past its region, or a region rewritten meanwhile) moves the
+  responder's QP to error with LOCAL_PROTECTION, but no NAK is sent, so the requester ends
+  with retry exceeded.
+- A READ response that arrives after its READ has completed, for a sink region that software
+  has already invalidated, fails its sink check and moves the requester's QP to error, where
+  the specification drops it as a duplicate.
+- Targets 2, 3 and 4 are not measured through the whole block: the 256-QP fair-sharing,
+  isolation and recovery-ratio runs are not written yet. Target 2 is met by the scheduler alone.
 - Within a class the scheduler serves QPs one packet per turn instead of by deficit round robin,
   so QPs of one class are fair in bytes only when their packets have one length
   (`qps_target2_mixed`). A deficit version missed
@@ -172,6 +199,10 @@ Each line is a missing feature, a missed target or a failing test, with its reas
   completes on (`prot_region_rewrite`).
 - The init sweep ends about 1,030 cycles after reset, before counting starts at 2,048 cycles,
   so the sweep's NOT_READY drops are never counted (`core_reset_tap_doorbell`).
+  translation (second-review case R-1). The specification tells software to quiesce first.
+- Page-list read errors are reported against QP 0, because translation requests carry no QPN.
+- In `vdl_rxo`, a SEND whose receive WQE is not on chip blocks later SENDs until it is fetched.
+- Flushed send WQEs that never started report opcode SEND and length 0 in their CQEs.
 - Layout (`make pnr`) closes only for `vdl_crc32_64`. Blocks with RAM macros end with router
   DRC violations at the macro pins of the platform's fakeram and fakeregfile views.
 - Equivalence of the synthesized and routed netlists, and a gate-level run of the netlist, have

@@ -355,3 +355,43 @@ here after its fix, with its status, so that the test that found it is known.
   round rule in vdl_loss. The timeout-mode figure also differs from the model
   (13.8), because the model's RTO in timeout mode resends SACKed PSNs as well.
 - Status: open.
+- Status: fixed. `vdl_sq` now answers READ requests from its READ-response
+  jobs, and `vdl_rxo` places each response at the address and key the response
+  header carries (it had taken them from the sink fields, which only a READ
+  request carries). `read_send_basic`, `read_live_peer` and the counterexample
+  runs pass, apart from CE-2 (F11).
+
+## F11: UNA read too early after the held READ response in CE-2 (test timing)
+
+- Stimulus: `ce2_cumulative_held` (seed 203) and `ce2_wrap` (seed 204). The
+  response for p is held until the response for p+1 and the ACK for p+3 have
+  reached a. `QUERY_QP` is issued as soon as the response for p reaches a's
+  receive port.
+- Expected: UNA is p+3.
+- Seen: UNA is p. The rest of the run is correct: a sends no retransmission,
+  its timeout counter stays at 0, and the READ and the SEND complete with the
+  right data. The response is placed (receive buffer, translation, placement
+  write) before it reaches the ACK path, and only then does the READ-response
+  op move UNA. The query's maintenance op reads the context before that, tens
+  of cycles after the frame arrived.
+- Suspect: the test, which reads UNA without allowing for the receive path's
+  latency. Polling `QUERY_QP` until UNA moves, within a bound, would check the
+  rule of the specification without assuming a latency.
+
+## F12: a READ response moves UNA over a PSN that was only SACKed (vdl_ctx)
+
+- Stimulus: `ce4_last_ack_dupack` (seed 209), `ce4_last_ack_bitmap` (seed 210)
+  and `ce4_wrap` (seed 214). READ at p and p+1, SEND at p+2. b SACKs the SEND
+  in an ACK with cumulative PSN p, then executes the held READ request, and
+  every ACK for p+3 is dropped. Both READ responses reach a.
+- Expected: the responses acknowledge up to p+1, so UNA is p+2. The SEND is
+  still unacknowledged, the RTO resends it although it is SACKed, and b's ACK
+  for p+3 then completes it.
+- Seen: a never retransmits within the 40,000-cycle watchdog. The READ-response
+  op moves UNA over every PSN whose SACK bit is set, so UNA passes the SEND as
+  if it had been acknowledged cumulatively, the timer is cancelled and nothing
+  is left to resend.
+- Suspect: `vdl_ctx` (READ-response op). The specification keeps the highest
+  cumulative PSN apart from UNA, and a response moves UNA only up to the lower
+  of that PSN and the first READ PSN still awaited. The context would need that
+  PSN, where it now uses the SACK bits.
