@@ -93,6 +93,11 @@ here after its fix, with its status, so that the test that found it is known.
   while their runs between two reference models pass.
 - Suspect: the READ-response job in vdl_sq and the READ placement and fence
   report from vdl_rxo. READ may simply not be built yet.
+- Status: fixed. `vdl_sq` now answers READ requests from its READ-response
+  jobs, and `vdl_rxo` places each response at the address and key the response
+  header carries (it had taken them from the sink fields, which only a READ
+  request carries). `read_send_basic`, `read_live_peer` and the counterexample
+  runs pass, apart from CE-2 (F11).
 
 ## F7: CQEs of a wrapped ring carry the unmasked WQE index (vdl_sq, vdl_rxo or vdl_host)
 
@@ -355,11 +360,6 @@ here after its fix, with its status, so that the test that found it is known.
   round rule in vdl_loss. The timeout-mode figure also differs from the model
   (13.8), because the model's RTO in timeout mode resends SACKed PSNs as well.
 - Status: open.
-- Status: fixed. `vdl_sq` now answers READ requests from its READ-response
-  jobs, and `vdl_rxo` places each response at the address and key the response
-  header carries (it had taken them from the sink fields, which only a READ
-  request carries). `read_send_basic`, `read_live_peer` and the counterexample
-  runs pass, apart from CE-2 (F11).
 
 ## F11: UNA read too early after the held READ response in CE-2 (test timing)
 
