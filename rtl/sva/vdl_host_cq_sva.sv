@@ -12,6 +12,8 @@ module vdl_host_cq_sva (
     input logic [ 4:0] flight_count,
     input logic        s1_advance,
     input logic        s1_write,
+    input logic        s2_valid,
+    input logic        s3_valid,
     input logic [15:0] pi_all      [64],
     input logic [15:0] alloc_all   [64],
     input logic [63:0] irq_cq
@@ -31,13 +33,27 @@ module vdl_host_cq_sva (
   a_flight_bound :
   assert property (@(posedge clk) disable iff (!rst_n) flight_count <= 5'd16);
 
-  // Producer index never passes the slots handed out
+  // Slots handed out and not yet landed
+  // A slot is taken when its CQE leaves stage 1, so stages 2 and 3 hold slots as well as the
+  // 16 writes in flight, and one CQ can be 18 slots ahead of its producer index.
+  logic [31:0] slots_taken;
+  always_comb begin
+    slots_taken = 32'd0;
+    for (int index = 0; index < 64; index++) begin
+      slots_taken += 32'(16'(alloc_all[index] - pi_all[index]));
+    end
+  end
+
+  a_slots_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slots_taken == 32'(s2_valid) + 32'(s3_valid) + 32'(flight_count));
+
   genvar cq;
   generate
     for (cq = 0; cq < 64; cq = cq + 1) begin : g_cq
       a_pi_behind_alloc :
       assert property (@(posedge clk) disable iff (!rst_n)
-          16'(alloc_all[cq] - pi_all[cq]) <= 16'd16);
+          16'(alloc_all[cq] - pi_all[cq]) <= 16'd18);
     end
   endgenerate
 
@@ -61,6 +77,8 @@ bind vdl_host_cq vdl_host_cq_sva u_vdl_host_cq_sva (
     .flight_count(flight_count),
     .s1_advance(s1_advance),
     .s1_write(s1_write),
+    .s2_valid(s2_valid),
+    .s3_valid(s3_valid),
     .pi_all(pi_all),
     .alloc_all(alloc_all),
     .irq_cq(irq_cq)
