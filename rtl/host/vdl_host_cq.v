@@ -19,6 +19,11 @@ module vdl_host_cq (
     cfg_mod_time,
     cfg_irq_enable,
     cfg_done,
+    qp_wr_valid,
+    qp_wr_qpn,
+    qp_wr_mask,
+    qp_sq_log,
+    qp_rq_log,
     sq_valid,
     sq_cq,
     sq_qpn,
@@ -88,6 +93,13 @@ module vdl_host_cq (
   input wire [VDL_TICK_W-1:0] cfg_mod_time;
   input wire cfg_irq_enable;
   output reg cfg_done;
+
+  // QP ring sizes
+  input wire qp_wr_valid;
+  input wire [VDL_QPN_W-1:0] qp_wr_qpn;
+  input wire [VDL_MQ_MASK_W-1:0] qp_wr_mask;
+  input wire [VDL_RING_LOG_W-1:0] qp_sq_log;
+  input wire [VDL_RING_LOG_W-1:0] qp_rq_log;
 
   // Completions from sq
   input wire sq_valid;
@@ -217,6 +229,40 @@ module vdl_host_cq (
       .rd_data(ring_s1)
   );
 
+  // WQE ring sizes
+  // Both tables are read for every CQE at the head of each source, so the read address does not
+  // wait for the grant. Stage 1 then keeps the size of the ring its CQE came from.
+  wire [VDL_RING_LOG_W-1:0] sq_log_s1;
+  wire [VDL_RING_LOG_W-1:0] rq_log_s1;
+
+  vdl_ram_1r1w #(
+      .WIDTH (VDL_RING_LOG_W),
+      .DEPTH (VDL_NUM_QP),
+      .ADDR_W(VDL_QPN_W)
+  ) u_sq_log (
+      .clk    (clk),
+      .wr_en  (qp_wr_valid && qp_wr_mask[VDL_MQ_SQ]),
+      .wr_addr(qp_wr_qpn),
+      .wr_data(qp_sq_log),
+      .rd_en  (take),
+      .rd_addr(sq_qpn),
+      .rd_data(sq_log_s1)
+  );
+
+  vdl_ram_1r1w #(
+      .WIDTH (VDL_RING_LOG_W),
+      .DEPTH (VDL_NUM_QP),
+      .ADDR_W(VDL_QPN_W)
+  ) u_rq_log (
+      .clk    (clk),
+      .wr_en  (qp_wr_valid && qp_wr_mask[VDL_MQ_RQ]),
+      .wr_addr(qp_wr_qpn),
+      .wr_data(qp_rq_log),
+      .rd_en  (take),
+      .rd_addr(rxo_qpn),
+      .rd_data(rq_log_s1)
+  );
+
   // Per-CQ state
   wire [IDX_W-1:0] pi_all[0:VDL_NUM_CQ-1];
   wire [IDX_W-1:0] alloc_all[0:VDL_NUM_CQ-1];
@@ -226,6 +272,7 @@ module vdl_host_cq (
 
   // Stage 1, room check
   reg s1_valid;
+  reg s1_receive;
   reg [CQE_W-1:0] s1_cqe;
   wire [VDL_CQ_W-1:0] s1_cq = s1_cqe[CQE_W-1-:VDL_CQ_W];
   wire [VDL_QPN_W-1:0] s1_qpn = s1_cqe[CQE_W-VDL_CQ_W-1-:VDL_QPN_W];
@@ -242,6 +289,10 @@ module vdl_host_cq (
   wire [SLOT_W-1:0] s1_mask = s1_size[SLOT_W-1:0] - 1'b1;
   wire s1_skip = !configured_all[s1_cq] || s1_log == {VDL_RING_LOG_W{1'b0}};
   wire s1_full = {1'b0, s1_used} >= s1_size;
+  wire [VDL_RING_LOG_W-1:0] s1_wqe_log = s1_receive ? rq_log_s1 : sq_log_s1;
+  wire [IDX_W:0] s1_wqe_size = {{IDX_W{1'b0}}, 1'b1} << s1_wqe_log;
+  wire [IDX_W-1:0] s1_wqe_mask = s1_wqe_size[IDX_W-1:0] - 1'b1;
+  wire [IDX_W-1:0] s1_wqe_index = s1_cqe[VDL_IMM_W+VDL_LEN_W+:IDX_W] & s1_wqe_mask;
   wire err_in_ready;
   wire s1_advance;
   wire s1_write;
@@ -321,10 +372,18 @@ module vdl_host_cq (
   // Pipeline data
   // The CQE body keeps everything but the CQ number, with the phase bit on top.
   always @(posedge clk) begin
-    if (take) s1_cqe <= take_cqe;
+    if (take) begin
+      s1_cqe <= take_cqe;
+      s1_receive <= grant_index;
+    end
 
     if (s1_advance && s1_write) begin
-      s2_body <= {~s1_alloc[s1_log], s1_cqe[CQE_W-VDL_CQ_W-1:0]};
+      s2_body <= {
+        ~s1_alloc[s1_log],
+        s1_cqe[CQE_W-VDL_CQ_W-1:VDL_IMM_W+VDL_LEN_W+IDX_W],
+        s1_wqe_index,
+        s1_cqe[VDL_IMM_W+VDL_LEN_W-1:0]
+      };
       s2_cq   <= s1_cq;
       s2_base <= s1_base;
       s2_slot <= s1_alloc[SLOT_W-1:0] & s1_mask;

@@ -1,4 +1,5 @@
 // Unit testbench for vdl_host: AXI4-Lite driver, unit stand-ins and a completion queue reference
+#include <algorithm>
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
@@ -278,6 +279,27 @@ class Bench {
     std::vector<uint32_t> arg;
   };
   std::vector<QpWrite> qp_writes;
+
+  // SQ and RQ ring sizes (log2) of the QPs that CQEs name, as set by MODIFY_QP
+  std::map<uint32_t, std::pair<int, int>> rings;
+  std::vector<uint32_t> ring_qps;
+
+  void set_rings(uint32_t qpn, int sq_log, int rq_log) {
+    uint32_t mask = (sq_log ? 1u << 2 : 0) | (rq_log ? 1u << 3 : 0);
+    uint32_t status = command(kCmdModify, {{0, qpn}, {1, mask}, {10, uint32_t(sq_log)}, {13, uint32_t(rq_log)}});
+    if ((status & 15) != kCstOk) error("MODIFY_QP of the rings of QP %u returned %u", qpn, status & 15);
+    auto& r = rings[qpn];
+    if (sq_log) r.first = sq_log;
+    if (rq_log) r.second = rq_log;
+    if (std::find(ring_qps.begin(), ring_qps.end(), qpn) == ring_qps.end()) ring_qps.push_back(qpn);
+  }
+
+  // The CQE carries the WQE index taken modulo the size of the ring it came from
+  uint32_t ring_index(const Cqe& c) const {
+    auto it = rings.find(c.qpn);
+    int log = it == rings.end() ? 16 : (c.source == 0 ? it->second.first : it->second.second);
+    return c.index & ((1u << log) - 1);
+  }
   std::vector<std::vector<uint32_t>> mpt_writes;
   std::deque<uint32_t> mpt_answers;
   int mpt_latency = 10;
@@ -699,7 +721,7 @@ class Bench {
     for (int s = 0; s < 2 && !matched; s++) {
       if (m.expect[s].empty()) continue;
       const Cqe& c = m.expect[s].front();
-      if (c.qpn == qpn && c.opcode == e[0] && c.status == e[1] && c.index == index && c.length == length &&
+      if (c.qpn == qpn && c.opcode == e[0] && c.status == e[1] && ring_index(c) == index && c.length == length &&
           c.imm == imm) {
         matched = true;
         m.expect[s].pop_front();
@@ -1152,11 +1174,18 @@ bool drain(Bench& b, const std::vector<int>& cq_list) {
   return b.errors == 0;
 }
 
+// Rings for the QPs that CQEs name, from the smallest to the largest size
+void configure_rings(Bench& b) {
+  b.set_rings(0, 1, 12);
+  b.set_rings(1023, 12, 1);
+  for (int i = 0; i < 4; i++) b.set_rings(1 + b.below(1022), 1 + b.below(12), 1 + b.below(12));
+}
+
 Cqe random_cqe(Bench& b, int q, int source) {
   Cqe c;
   c.cq = q;
   c.source = source;
-  c.qpn = b.below(1024);
+  c.qpn = b.ring_qps[b.below(b.ring_qps.size())];
   c.opcode = b.below(6);
   c.status = b.below(12);
   c.index = b.below(65536);
@@ -1169,6 +1198,7 @@ Cqe random_cqe(Bench& b, int q, int source) {
 bool test_cqe_traffic(Bench& b, double backpressure) {
   b.reset();
   b.run(30);
+  configure_rings(b);
   b.cw_ready_rate = 1.0 - backpressure;
   b.cw_data_rate = 1.0 - backpressure / 2;
   std::vector<int> used = {0, 1, 17, 63};
@@ -1198,6 +1228,7 @@ bool test_cqe_traffic(Bench& b, double backpressure) {
 bool test_fence_bypass(Bench& b) {
   b.reset();
   b.run(30);
+  configure_rings(b);
   b.setup_cq(4, 0x40000, 4, 1, 0, false);
   b.setup_cq(5, 0x80000, 4, 1, 0, false);
   uint64_t slow = b.placement(400);
@@ -1219,6 +1250,7 @@ bool test_fence_bypass(Bench& b) {
 bool test_overflow(Bench& b) {
   b.reset();
   b.run(30);
+  configure_rings(b);
   b.write(kRegIrqEnable, 1);
   b.setup_cq(9, 0x900000, 2, 1, 0, false);
   std::vector<uint32_t> qpns;
@@ -1276,6 +1308,7 @@ bool test_ci_race(Bench& b) {
   for (int offset = -6; offset <= 6; offset++) {
     b.reset();
     b.run(30);
+    configure_rings(b);
     b.setup_cq(2, 0x20000, 1, 1, 0, false);
     b.post(random_cqe(b, 2, 0));
     b.post(random_cqe(b, 2, 0));
@@ -1315,11 +1348,43 @@ bool test_ci_race(Bench& b) {
   return b.errors == 0;
 }
 
+// WQE indices of wrapped rings, masked by the size of the ring each CQE came from
+bool test_wqe_index(Bench& b) {
+  b.reset();
+  b.run(30);
+  b.set_rings(7, 2, 3);
+  b.set_rings(8, 12, 1);
+  b.setup_cq(3, 0x30000, 10, 1, 0, false);
+  auto burst = [&](uint32_t qpn, int count) {
+    for (int i = 0; i < count; i++) {
+      for (int source = 0; source < 2; source++) {
+        Cqe c = random_cqe(b, 3, source);
+        c.qpn = qpn;
+        c.index = i == count - 1 ? 0xFFFF : uint32_t(i);
+        b.post(c);
+      }
+      b.run(b.below(3));
+    }
+    drain(b, {3});
+    consume(b, 3, false);
+  };
+  burst(7, 20);
+  burst(8, 20);
+
+  // A MODIFY_QP of one group leaves the other ring's size alone
+  b.set_rings(7, 5, 0);
+  burst(7, 40);
+  b.set_rings(7, 0, 12);
+  burst(7, 40);
+  return drain(b, {3});
+}
+
 // Interrupt moderation by count and by time
 bool test_moderation(Bench& b) {
   b.reset();
   b.tick_period = 10;
   b.run(30);
+  configure_rings(b);
   b.setup_cq(20, 0x200000, 6, 4, 1000, true);
   b.setup_cq(21, 0x300000, 6, 100, 5, true);
   b.setup_cq(22, 0x400000, 6, 1, 0, false);
@@ -1369,6 +1434,7 @@ bool test_moderation(Bench& b) {
 bool test_reset(Bench& b) {
   b.reset();
   b.run(30);
+  configure_rings(b);
   b.setup_cq(1, 0x10000, 8, 1, 0, true);
   b.cw_ready_rate = 0.6;
   b.hold_db = true;
@@ -1397,6 +1463,7 @@ bool test_reset(Bench& b) {
   if (b.sq_doorbells.size() != db) b.error("a doorbell from before the reset came out");
   // Traffic again
   b.run_until([&] { return b.read(kRegStatus) & 1; }, 200, "INIT_DONE");
+  configure_rings(b);
   b.setup_cq(1, 0x10000, 8, 1, 0, false);
   for (int i = 0; i < 10; i++) b.post(random_cqe(b, 1, i % 2));
   return drain(b, {1});
@@ -1421,6 +1488,7 @@ int main(int argc, char** argv) {
       {"fence_bypass", 7, test_fence_bypass},
       {"overflow", 8, test_overflow},
       {"ci_race", 9, test_ci_race},
+      {"wqe_index", 12, test_wqe_index},
       {"moderation", 10, test_moderation},
       {"reset", 11, test_reset},
   };
