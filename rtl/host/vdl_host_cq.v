@@ -290,8 +290,7 @@ module vdl_host_cq (
   wire s1_skip = !configured_all[s1_cq] || s1_log == {VDL_RING_LOG_W{1'b0}};
   wire s1_full = {1'b0, s1_used} >= s1_size;
   wire [VDL_RING_LOG_W-1:0] s1_wqe_log = s1_receive ? rq_log_s1 : sq_log_s1;
-  wire [IDX_W:0] s1_wqe_size = {{IDX_W{1'b0}}, 1'b1} << s1_wqe_log;
-  wire [IDX_W-1:0] s1_wqe_mask = s1_wqe_size[IDX_W-1:0] - 1'b1;
+  wire [IDX_W-1:0] s1_wqe_mask = ~({IDX_W{1'b1}} << s1_wqe_log);
   wire [IDX_W-1:0] s1_wqe_index = s1_cqe[VDL_IMM_W+VDL_LEN_W+:IDX_W] & s1_wqe_mask;
   wire err_in_ready;
   wire s1_advance;
