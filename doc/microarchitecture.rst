@@ -100,6 +100,16 @@ up by one per request across both write clients and wrap at 2^16.
 ``s`` is complete once ``(dma_wr_done_seq - s - 1) mod 2^16 < 2^15``. Because all
 writes share one AWID, writes complete in request order.
 
+An AXI error is reported to the context before any client can see the failed
+transfer end. The beats of a failed read are returned only once ``vdl_ctx`` has
+taken its error request, and ``dma_wr_done_seq`` stops at the number of a failed
+write until its request has been taken. So when a client has seen every read of
+a QP return and its last write pass the fence, the context already holds every
+error of those transfers, and a QP never shows drained while an error request of
+its own is still queued in ``vdl_dma``. Because the count can be held back, at
+most 1,025 writes are accepted beyond ``dma_wr_done_seq``, far inside the 2^15
+distance that the fence check needs.
+
 Translation
 -----------
 

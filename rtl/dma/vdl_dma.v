@@ -295,12 +295,17 @@ module vdl_dma (
   wire wr_err_valid;
   wire wr_err_ready;
   wire [VDL_QPN_W-1:0] wr_err_qpn;
+  // The write fence already stops at the number of a queued failed write.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [VDL_WSEQ_W-1:0] wr_err_seq;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [VDL_WSEQ_W-1:0] wr_seq;
 
-  reg err_valid;
-  reg [VDL_QPN_W-1:0] err_qpn;
+  wire err_valid;
+  wire [VDL_QPN_W-1:0] err_qpn;
   reg err_prefer_write;
-  wire err_load;
+  reg err_held;
+  reg err_held_write;
   wire err_take_write;
 
   // Read issue
@@ -422,7 +427,8 @@ module vdl_dma (
       .b_resp       (m_axi_bresp),
       .err_valid    (wr_err_valid),
       .err_ready    (wr_err_ready),
-      .err_qpn      (wr_err_qpn)
+      .err_qpn      (wr_err_qpn),
+      .err_seq      (wr_err_seq)
   );
 
   assign dma_rxo_pw_seq = wr_seq;
@@ -432,21 +438,26 @@ module vdl_dma (
   assign m_axi_awsize = m_axi_awvalid ? AXI_SIZE_64 : 3'd0;
 
   // Error requests
-  // Read and write errors take turns when both are waiting.
-  assign err_load = !err_valid || ctx_dma_err_ready;
-  assign err_take_write = wr_err_valid && (err_prefer_write || !rd_err_valid);
-  assign rd_err_ready = err_load && !err_take_write;
-  assign wr_err_ready = err_load && err_take_write;
+  // Read and write errors take turns when both are waiting. Each queue head stays in its queue
+  // until the context takes it, because a failed read is returned, and a failed write counted
+  // complete, only after that. A request shown and not taken keeps its queue chosen.
+  assign err_take_write = err_held ? err_held_write :
+      wr_err_valid && (err_prefer_write || !rd_err_valid);
+  assign err_valid = rd_err_valid || wr_err_valid;
+  assign err_qpn = err_take_write ? wr_err_qpn : rd_err_qpn;
+  assign rd_err_ready = ctx_dma_err_ready && !err_take_write;
+  assign wr_err_ready = ctx_dma_err_ready && err_take_write;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_valid        <= 1'b0;
-      err_qpn          <= {VDL_QPN_W{1'b0}};
       err_prefer_write <= 1'b0;
-    end else if (err_load) begin
-      err_valid <= rd_err_valid || wr_err_valid;
-      err_qpn   <= err_take_write ? wr_err_qpn : rd_err_qpn;
-      if (rd_err_valid && wr_err_valid) err_prefer_write <= !err_take_write;
+      err_held         <= 1'b0;
+      err_held_write   <= 1'b0;
+    end else begin
+      err_held       <= err_valid && !ctx_dma_err_ready;
+      err_held_write <= err_take_write;
+      if (err_valid && ctx_dma_err_ready && rd_err_valid && wr_err_valid)
+        err_prefer_write <= !err_take_write;
     end
   end
 

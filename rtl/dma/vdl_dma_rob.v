@@ -118,6 +118,7 @@ module vdl_dma_rob #(
   wire write_err;
 
   wire err_push;
+  wire [ID_W-1:0] err_id;
   // Queue full flags are only checked by the bound checker, because the R flow control and the
   // output credits keep both queues from overflowing.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -232,7 +233,8 @@ module vdl_dma_rob #(
   end
 
   // An ARID is granted again only after its last beat was returned, so a new grant never
-  // meets a beat or a return of the same ARID.
+  // meets a beat or a return of the same ARID. A failed request is returned only once its error
+  // request has left for the context, so a QP cannot drain with that request still queued here.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       id_done <= {NUM_ID{1'b0}};
@@ -240,7 +242,8 @@ module vdl_dma_rob #(
     end else begin
       if (alloc_valid) id_err[alloc_id] <= 1'b0;
       if (r_valid_s0 && r_err_s0) id_err[r_id_s0] <= 1'b1;
-      if (r_valid_s0 && write_final) id_done[r_id_s0] <= 1'b1;
+      if (r_valid_s0 && write_final && !write_err) id_done[r_id_s0] <= 1'b1;
+      if (err_valid && err_ready) id_done[err_id] <= 1'b1;
       if (ret_valid && ret_last) id_done[ret_id] <= 1'b0;
     end
   end
@@ -249,7 +252,7 @@ module vdl_dma_rob #(
   assign err_push = r_valid_s0 && write_final && write_err;
 
   vdl_fifo #(
-      .WIDTH (VDL_QPN_W),
+      .WIDTH (ID_W + VDL_QPN_W),
       .DEPTH (ERR_DEPTH),
       .ADDR_W(ERR_ADDR_W)
   ) u_err (
@@ -257,10 +260,10 @@ module vdl_dma_rob #(
       .rst_n    (rst_n),
       .in_valid (err_push),
       .in_ready (err_in_ready),
-      .in_data  (id_qpn[r_id_s0]),
+      .in_data  ({r_id_s0, id_qpn[r_id_s0]}),
       .out_valid(err_valid),
       .out_ready(err_ready),
-      .out_data (err_qpn),
+      .out_data ({err_id, err_qpn}),
       .count    (err_count)
   );
 

@@ -38,7 +38,8 @@ module vdl_dma_wr (
     b_resp,
     err_valid,
     err_ready,
-    err_qpn
+    err_qpn,
+    err_seq
 );
 
   // The shared include files hold every project constant, and a module uses few of them.
@@ -62,6 +63,7 @@ module vdl_dma_wr (
   localparam BQ_ADDR_W = 6;
   localparam ERR_DEPTH = 8;
   localparam ERR_ADDR_W = 3;
+  localparam [VDL_WSEQ_W-1:0] OPEN_LIMIT = 16'd1024;
 
   input wire clk;
   input wire rst_n;
@@ -85,7 +87,7 @@ module vdl_dma_wr (
   output wire cw_data_ready;
 
   output reg [VDL_WSEQ_W-1:0] seq;
-  output reg [VDL_WSEQ_W-1:0] done_seq;
+  output wire [VDL_WSEQ_W-1:0] done_seq;
 
   output wire aw_valid;
   input wire aw_ready;
@@ -108,6 +110,7 @@ module vdl_dma_wr (
   output wire err_valid;
   input wire err_ready;
   output wire [VDL_QPN_W-1:0] err_qpn;
+  output wire [VDL_WSEQ_W-1:0] err_seq;
 
   wire [NUM_CLIENT-1:0] req_valid;
   wire [NUM_CLIENT*VDL_ADDR_W-1:0] req_addr;
@@ -119,6 +122,7 @@ module vdl_dma_wr (
   wire grant_index;
   wire accept;
   wire cmd_room;
+  reg open_full;
 
   wire wq_in_ready;
   wire wq_out_valid;
@@ -148,6 +152,7 @@ module vdl_dma_wr (
   reg b_valid_s1;
   reg b_err_s1;
   reg err_pending;
+  reg [VDL_WSEQ_W-1:0] done_count;
   wire err_push;
   wire [ERR_ADDR_W:0] err_count;
 
@@ -186,7 +191,9 @@ module vdl_dma_wr (
   endgenerate
 
   // Request grant
-  assign cmd_room = wq_in_ready && awq_in_ready;
+  // Writes held behind a failed one are counted against a limit far below 2^15, so the fence
+  // distance check of the clients never wraps however long the context takes the error.
+  assign cmd_room = wq_in_ready && awq_in_ready && !open_full;
 
   vdl_rr_arb #(
       .N(NUM_CLIENT)
@@ -204,8 +211,13 @@ module vdl_dma_wr (
   assign cw_ready = grant[1];
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) seq <= {VDL_WSEQ_W{1'b0}};
-    else if (accept) seq <= seq + 1'b1;
+    if (!rst_n) begin
+      seq <= {VDL_WSEQ_W{1'b0}};
+      open_full <= 1'b0;
+    end else begin
+      if (accept) seq <= seq + 1'b1;
+      open_full <= seq - done_seq >= OPEN_LIMIT;
+    end
   end
 
   // Command queues
@@ -326,7 +338,7 @@ module vdl_dma_wr (
       b_valid_s1  <= 1'b0;
       b_err_s1    <= 1'b0;
       err_pending <= 1'b0;
-      done_seq    <= {VDL_WSEQ_W{1'b0}};
+      done_count  <= {VDL_WSEQ_W{1'b0}};
     end else begin
       b_ready <= {1'b0, err_count} + {{ERR_ADDR_W{1'b0}}, b_valid_s1} +
           {{ERR_ADDR_W{1'b0}}, b_take} + 1'b1 <= ERR_DEPTH;
@@ -334,15 +346,18 @@ module vdl_dma_wr (
       if (b_take) b_err_s1 <= b_resp[1];
       if (b_valid_s1) begin
         err_pending <= !bq_last && (err_pending || b_err_s1);
-        if (bq_last) done_seq <= done_seq + 1'b1;
+        if (bq_last) done_count <= done_count + 1'b1;
       end
     end
   end
 
   assign err_push = b_valid_s1 && bq_last && (err_pending || b_err_s1);
 
+  // A failed write keeps its number with its error request, and the write count stops short of
+  // it until the request has left, so no client sees the write complete while the context does
+  // not yet know of the error.
   vdl_fifo #(
-      .WIDTH (VDL_QPN_W),
+      .WIDTH (VDL_QPN_W + VDL_WSEQ_W),
       .DEPTH (ERR_DEPTH),
       .ADDR_W(ERR_ADDR_W)
   ) u_err (
@@ -350,11 +365,13 @@ module vdl_dma_wr (
       .rst_n    (rst_n),
       .in_valid (err_push),
       .in_ready (err_in_ready),
-      .in_data  (bq_qpn),
+      .in_data  ({bq_qpn, done_count}),
       .out_valid(err_valid),
       .out_ready(err_ready),
-      .out_data (err_qpn),
+      .out_data ({err_qpn, err_seq}),
       .count    (err_count)
   );
+
+  assign done_seq = err_valid ? err_seq : done_count;
 
 endmodule

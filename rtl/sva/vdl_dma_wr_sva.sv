@@ -12,6 +12,7 @@ module vdl_dma_wr_sva (
     input logic        bq_out_valid,
     input logic        err_push,
     input logic        err_in_ready,
+    input logic        err_valid,
     input logic        pack_emit,
     input logic        pack_last_out,
     input logic [ 6:0] pack_in_left
@@ -26,8 +27,13 @@ module vdl_dma_wr_sva (
   )});
 
   // Writes not yet complete sit in the command queue, the response queue or the response stage.
+  // A failed write whose error request is still queued holds the count back further, up to the
+  // open limit and the one write accepted while the limit flag settles.
   a_done_behind_seq :
-  assert property (@(posedge clk) disable iff (!rst_n) seq - done_seq <= 16'd69);
+  assert property (@(posedge clk) disable iff (!rst_n) !err_valid |-> seq - done_seq <= 16'd69);
+
+  a_open_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) seq - done_seq <= 16'd1025);
 
   // Response tracking
   a_bq_room :
@@ -58,6 +64,7 @@ bind vdl_dma_wr vdl_dma_wr_sva u_vdl_dma_wr_sva (
     .bq_out_valid (bq_out_valid),
     .err_push     (err_push),
     .err_in_ready (err_in_ready),
+    .err_valid    (err_valid),
     .pack_emit    (u_pack.emit),
     .pack_last_out(u_pack.last_out),
     .pack_in_left (u_pack.in_left)

@@ -6,7 +6,7 @@ out=build/dma
 mkdir -p "$out"
 rm -rf "$out/obj"
 
-if ! verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+if ! verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
   -Wno-fatal -Irtl/include -f rtl/common.f -f rtl/dma/dma.f -f rtl/sva/dma_sva.f \
   --top-module vdl_dma --Mdir "$out/obj" -o tb_dma -CFLAGS -O1 \
   dv/unit/dma/tb_dma.cpp >"$out/build.log" 2>&1; then

@@ -27,6 +27,9 @@ const char* const kRdName[kNumRd] = {"wqe", "payload", "rwqe", "pgl"};
 const int kIdBase[kNumRd] = {0, 8, 48, 56};
 const int kIdCount[kNumRd] = {8, 40, 8, 8};
 const int kBeatQuota[kNumRd] = {96, 768, 80, 80};
+// Every line in this range answers with an error, as a region torn down under a QP would
+constexpr uint64_t kBadBase = 0x0000BAD000000000ull;
+constexpr uint64_t kBadSize = 1ull << 25;
 
 uint64_t mix(uint64_t x) {
   x += 0x9e3779b97f4a7c15ull;
@@ -68,6 +71,9 @@ struct Config {
   uint64_t max_pgl_cycles = 0;
   // Page-list reads as the translation unit makes them, one 64-byte line of page addresses
   bool pgl_lines = false;
+  // QP sent to error: a third of the transfers are its own until half the run, those from a
+  // quarter of the run fail, and none are issued after half the run. -1 for none.
+  int error_qpn = -1;
 };
 
 struct RdReq {
@@ -176,6 +182,15 @@ class Bench {
     if (permille == 0) return false;
     return static_cast<int>(mix(line ^ salt ^ cfg_.seed) % 1000) < permille;
   }
+  static bool in_bad_region(uint64_t addr) { return addr >= kBadBase && addr < kBadBase + kBadSize; }
+  bool rd_poisoned(uint64_t line) const {
+    return line_poisoned(line, 0x1111, cfg_.rd_err_permille) || in_bad_region(line * kLineBytes);
+  }
+  bool wr_poisoned(uint64_t burst_addr) const {
+    return line_poisoned(burst_addr, 0x2222, cfg_.wr_err_permille) || in_bad_region(burst_addr);
+  }
+  void pick_error_qp(uint16_t& qpn, uint64_t& addr);
+  void note_failed(uint16_t qpn, const char* what);
 
   uint32_t pick_len(bool cqe);
   uint64_t pick_addr(uint32_t len, bool cqe);
@@ -208,6 +223,14 @@ class Bench {
   RdClient rd_[kNumRd];
   WrClient wr_[2];
   std::map<uint16_t, int> expect_err_;
+  // Error reports taken, and failed transfers returned or counted complete, per QP. A client must
+  // never see a failed transfer end before the context has its error report.
+  std::map<uint16_t, int> reported_;
+  std::map<uint16_t, int> failed_seen_;
+  std::vector<std::pair<uint16_t, bool>> wr_owner_;
+  uint64_t now_ = 0;
+  uint64_t error_qp_reads_ = 0;
+  uint64_t error_qp_writes_ = 0;
 
   // AXI slave
   std::map<int, std::deque<RBurst>> r_bursts_;
@@ -299,6 +322,9 @@ void Bench::reset_state() {
   for (auto& c : rd_) c = RdClient();
   for (auto& c : wr_) c = WrClient();
   expect_err_.clear();
+  reported_.clear();
+  failed_seen_.clear();
+  wr_owner_.clear();
   r_bursts_.clear();
   r_presenting_ = false;
   exp_aw_.clear();
@@ -402,6 +428,22 @@ void rd_access(Vvdl_dma& t, int c, bool write, bool v, const RdReq& r, bool out_
   if (view) *view = RdView{req_ready, rd_valid, data, first, last, err, tag, rd_ready};
 }
 
+void Bench::pick_error_qp(uint16_t& qpn, uint64_t& addr) {
+  if (cfg_.error_qpn < 0) return;
+  uint64_t half = static_cast<uint64_t>(cfg_.cycles) / 2;
+  bool own = now_ < half && chance(0.3);
+  if (!own) {
+    if (qpn == cfg_.error_qpn) qpn ^= 1;
+    return;
+  }
+  qpn = static_cast<uint16_t>(cfg_.error_qpn);
+  if (now_ >= half / 2) addr = kBadBase + (addr & 0xFFFFFFull);
+}
+
+void Bench::note_failed(uint16_t qpn, const char* what) {
+  if (++failed_seen_[qpn] > reported_[qpn]) fail("%s of a failed transfer before its error report", what);
+}
+
 void Bench::rd_drive(int c) {
   RdClient& cl = rd_[c];
   if (!cl.presenting && generating_ && cfg_.rd_rate[c] > 0 &&
@@ -414,13 +456,14 @@ void Bench::rd_drive(int c) {
       r.addr &= ~static_cast<uint64_t>(kLineBytes - 1);
     }
     r.qpn = static_cast<uint16_t>(range(0, 1023));
+    pick_error_qp(r.qpn, r.addr);
     r.tag = static_cast<uint8_t>(range(0, 255));
     uint64_t first = r.addr / kLineBytes;
     uint64_t last = (r.addr + r.len - 1) / kLineBytes;
     r.beats = static_cast<int>(last - first + 1);
     r.err = false;
     for (uint64_t line = first; line <= last; line++)
-      r.err = r.err || line_poisoned(line, 0x1111, cfg_.rd_err_permille);
+      r.err = r.err || rd_poisoned(line);
     cl.cur = r;
     cl.presenting = true;
   }
@@ -437,6 +480,7 @@ void Bench::rd_sample(int c, bool req_ready, bool rd_valid) {
     cl.cur.accepted_at = cycle_;
     cl.expect.push_back(cl.cur);
     if (cl.cur.err) expect_err_[cl.cur.qpn]++;
+    if (cl.cur.err && cl.cur.qpn == cfg_.error_qpn) error_qp_reads_++;
     rd_requests_++;
     if (cl.cur.addr / kPageBytes != (cl.cur.addr + cl.cur.len - 1) / kPageBytes) crossings_++;
     cl.presenting = false;
@@ -458,6 +502,7 @@ void Bench::rd_sample(int c, bool req_ready, bool rd_valid) {
     if (view.last != (cl.beat == r.beats - 1)) fail("%s: last flag wrong", kRdName[c]);
     if (view.err != r.err) fail("%s: err flag wrong", kRdName[c]);
     if (view.tag != r.tag) fail("%s: tag wrong", kRdName[c]);
+    if (cl.beat == 0 && r.err) note_failed(r.qpn, "read data");
     cl.outstanding_beats--;
     cl.returned_beats++;
     rd_beats_++;
@@ -478,6 +523,7 @@ void Bench::wr_generate(int c) {
   r.len = pick_len(cqe);
   r.addr = pick_addr(r.len, cqe);
   r.qpn = static_cast<uint16_t>(range(0, 1023));
+  pick_error_qp(r.qpn, r.addr);
   r.data.resize(r.len);
   for (auto& b : r.data) b = static_cast<uint8_t>(range(0, 255));
   int in_beats = static_cast<int>((r.len + kLineBytes - 1) / kLineBytes);
@@ -520,12 +566,14 @@ void Bench::wr_accept(int c) {
     if (burst_end) {
       ExpAw aw{burst_start * kLineBytes, static_cast<int>(line - burst_start + 1), req,
                line == last};
-      bad = bad || line_poisoned(aw.addr, 0x2222, cfg_.wr_err_permille);
+      bad = bad || wr_poisoned(aw.addr);
       exp_aw_.push_back(aw);
       burst_start = line + 1;
     }
   }
   if (bad) expect_err_[r.qpn]++;
+  if (bad && r.qpn == cfg_.error_qpn) error_qp_writes_++;
+  wr_owner_.push_back({r.qpn, bad});
   if (first / (kPageBytes / kLineBytes) != last / (kPageBytes / kLineBytes)) crossings_++;
   wr_requests_++;
   wr_accepted_++;
@@ -595,7 +643,7 @@ void Bench::drive() {
     set_wide(t.m_axi_rdata, bytes);
     t.m_axi_rid = r_id_;
     t.m_axi_rlast = b.beat == b.len - 1;
-    t.m_axi_rresp = line_poisoned(addr / kLineBytes, 0x1111, cfg_.rd_err_permille) ? 2 : 0;
+    t.m_axi_rresp = rd_poisoned(addr / kLineBytes) ? 2 : 0;
   } else {
     set_wide(t.m_axi_rdata, zero);
     t.m_axi_rid = 0;
@@ -724,6 +772,7 @@ void Bench::sample() {
   if (t.dma_ctx_err_valid && t.ctx_dma_err_ready) {
     uint16_t qpn = t.dma_ctx_err_qpn;
     err_reports_++;
+    reported_[qpn]++;
     if (t.dma_ctx_err_cause != kAxiErrorCause) fail("error cause is not the AXI error");
     auto it = expect_err_.find(qpn);
     if (it == expect_err_.end() || it->second == 0) {
@@ -751,7 +800,7 @@ void Bench::after_edge() {
       if (!last) fail("burst ended without W last");
       uint64_t latency = range(cfg_.latency_min, cfg_.latency_max);
       b_queue_.push_back(BPending{cycle_ + 1 + latency,
-                                  line_poisoned(aw.addr, 0x2222, cfg_.wr_err_permille),
+                                  wr_poisoned(aw.addr),
                                   aw.last_of_req});
       aw_active_.pop_front();
     } else if (last) {
@@ -762,6 +811,8 @@ void Bench::after_edge() {
   // The completion count never passes a write whose responses are not all back.
   uint32_t done = top_->dma_wr_done_seq;
   uint32_t advanced = (done - (done_seen_ & 0xffff)) & 0xffff;
+  for (uint32_t n = done_seen_; n < done_seen_ + advanced && n < wr_owner_.size(); n++)
+    if (wr_owner_[n].second) note_failed(wr_owner_[n].first, "write completion");
   done_seen_ += advanced;
   if (done_seen_ > wr_acked_) fail("write counted complete before its response");
 }
@@ -790,6 +841,7 @@ bool Bench::run() {
   uint64_t start = cycle_;
   while (cycle_ - start < limit) {
     uint64_t now = cycle_ - start;
+    now_ = now;
     if (now == static_cast<uint64_t>(cfg_.cycles)) generating_ = false;
     for (uint64_t at : reset_at)
       if (now == at) apply_reset(static_cast<int>(range(1, 5)));
@@ -842,6 +894,12 @@ bool Bench::run() {
               static_cast<unsigned long long>(max_turnaround_[1]),
               static_cast<unsigned long long>(max_turnaround_[2]),
               static_cast<unsigned long long>(max_turnaround_[3]));
+  if (cfg_.error_qpn >= 0) {
+    std::printf("  QP %d: %llu failed reads, %llu failed writes\n", cfg_.error_qpn,
+                static_cast<unsigned long long>(error_qp_reads_),
+                static_cast<unsigned long long>(error_qp_writes_));
+    if (error_qp_reads_ < 50 || error_qp_writes_ < 50) fail("too few failed transfers of the QP in error");
+  }
   if (cfg_.max_pgl_cycles && max_turnaround_[3] > cfg_.max_pgl_cycles)
     fail("page-list read waited behind other traffic");
   top_->final();
@@ -900,6 +958,20 @@ std::vector<Config> make_tests() {
   c.rd_err_permille = 300;
   c.wr_err_permille = 300;
   c.length_mode = 2;
+  tests.push_back(c);
+
+  // A QP goes to error with reads of every client and writes outstanding, its later transfers
+  // fail, and the context takes error reports slowly
+  c = Config();
+  c.name = "qp_error";
+  c.seed = 47;
+  c.cycles = 24000;
+  c.latency_max = 200;
+  c.err_ready = 0.05;
+  c.rd_rate[0] = c.rd_rate[1] = c.rd_rate[2] = c.rd_rate[3] = 0.1;
+  c.wr_rate[0] = c.wr_rate[1] = 0.1;
+  c.rd_ready = 0.8;
+  c.error_qpn = 613;
   tests.push_back(c);
 
   c = Config();
