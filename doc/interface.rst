@@ -728,9 +728,12 @@ WRITE_CQ waits until no CQE is being written, then sets PI, CI and the overflow
 bit of the CQ to zero and arms its interrupt. A CQE for a CQ that is disabled is
 dropped.
 
-A CQE for a CQ whose ring is full (PI - CI is the size or more) is dropped. The CQ is
-then marked overflowed (``CQ_PI`` bit 31), ``IRQ_STATUS.CQ_OVERFLOW`` is set and
-the QP that produced it moves to ERROR with cause CQ_OVERFLOW.
+A CQE for a CQ whose ring is full is dropped. The CQ is then marked overflowed
+(``CQ_PI`` bit 31), ``IRQ_STATUS.CQ_OVERFLOW`` is set and the QP that produced it
+moves to ERROR with cause CQ_OVERFLOW. The ring is full when the CQEs written or
+being written, less CI, are the size or more. A CQE takes its slot before its
+write starts, while ``CQ_PI`` moves on only once the write has completed, so a
+CQE can find the ring full while PI - CI is still below the size.
 
 Interrupt moderation: ``irq_cq[q]`` rises when the CQ is armed and either the
 number of CQEs written since the last arm reaches the moderation count, or the
