@@ -11,6 +11,10 @@ module vdl_dma_rob_sva (
     input logic        ret_last,
     input logic [ 5:0] ret_id,
     input logic [63:0] id_done,
+    input logic [63:0] id_err,
+    input logic        err_valid,
+    input logic        err_ready,
+    input logic [ 5:0] err_id,
     input logic        err_push,
     input logic        err_in_ready,
     input logic [ 3:0] out_push,
@@ -40,6 +44,22 @@ module vdl_dma_rob_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       ret_valid |-> in_use[ret_id] && id_done[ret_id]);
 
+  // A failed request goes back to its client only after its error request has left
+  logic [63:0] reported;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reported <= 64'd0;
+    end else begin
+      if (alloc_valid) reported[alloc_id] <= 1'b0;
+      if (err_valid && err_ready) reported[err_id] <= 1'b1;
+    end
+  end
+
+  a_error_before_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ret_valid && id_err[ret_id] |-> reported[ret_id]);
+
   // Queues never overflow
   a_err_room :
   assert property (@(posedge clk) disable iff (!rst_n) err_push |-> err_in_ready);
@@ -60,6 +80,10 @@ bind vdl_dma_rob vdl_dma_rob_sva u_vdl_dma_rob_sva (
     .ret_last(ret_last),
     .ret_id(ret_id),
     .id_done(id_done),
+    .id_err(id_err),
+    .err_valid(err_valid),
+    .err_ready(err_ready),
+    .err_id(err_id),
     .err_push(err_push),
     .err_in_ready(err_in_ready),
     .out_push({
