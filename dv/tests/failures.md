@@ -110,6 +110,9 @@ here after its fix, with its status, so that the test that found it is known.
 - Suspect: the WQE index that vdl_sq and vdl_rxo pass with each completion (the
   16-bit producer count rather than the masked ring index), or the CQE writer in
   vdl_host.
+- Status: fixed in vdl_host. The CQE writer keeps the SQ and RQ ring sizes that
+  MODIFY_QP writes and masks the index of each CQE by the size of its ring, so
+  send and receive CQEs are both right. vdl_sq and vdl_rxo still pass the count.
 
 ## F8: with host read latency up to 1,000 cycles, 256 QPs fill 45 % of the line and most QPs starve (vdl_mpt, vdl_sq)
 
@@ -157,6 +160,11 @@ here after its fix, with its status, so that the test that found it is known.
   Class shares and every other check pass in that run.
 - Suspect: vdl_host CQ producer and allocation counters when CQE writes for many
   QPs are outstanding on one CQ, or the assertion itself.
+- Status: the assertion was wrong. A CQE takes its slot when it leaves the room
+  check, so the two address stages hold slots as well as the 16 writes in
+  flight, and a CQ can be 18 slots ahead of its PI. The specification sets no
+  bound there. The bound is now 18, and a further assertion requires the lead
+  summed over all CQs to equal the CQEs in those stages and in flight.
 
 ## F10: QPs of one class share packets, not bytes, when their packet lengths differ (vdl_sched)
 
