@@ -164,7 +164,8 @@ here after its fix, with its status, so that the test that found it is known.
   check, so the two address stages hold slots as well as the 16 writes in
   flight, and a CQ can be 18 slots ahead of its PI. The specification sets no
   bound there. The bound is now 18, and a further assertion requires the lead
-  summed over all CQs to equal the CQEs in those stages and in flight.
+  summed over all CQs to equal the CQEs in those stages and in flight. Both
+  `qps_many_acks` and `qps_target2_reverse` now pass.
 
 ## F10: QPs of one class share packets, not bytes, when their packet lengths differ (vdl_sched)
 
