@@ -1,7 +1,8 @@
 // Completion queues. CQEs from vdl_sq and vdl_rxo wait at the input until their fence write is
-// complete, then enter one in-order pipeline: the CQ's ring setup is read, the ring is checked
-// for room, the address is formed and the 32-byte CQE is written through vdl_dma. CQ_PI moves
-// on when that write is complete, and the same event drives the interrupt moderation.
+// complete, then enter one in-order pipeline: the CQ's ring setup and the QP's WQE ring size are
+// read, the ring is checked for room, the address is formed and the 32-byte CQE is written
+// through vdl_dma. CQ_PI moves on when that write is complete, and the same event drives the
+// interrupt moderation.
 module vdl_host_cq (
     clk,
     rst_n,
