@@ -37,9 +37,13 @@ def apply_mutant(row, folder):
         lines = handle.read().split("\n")
     index = int(number) - 1
     if index >= len(lines) or lines[index].strip() != old:
-        # Edits above a drawn line move it, so a single exact match elsewhere is taken.
+        # Edits above a drawn line move it, so the exact match nearest the drawn line number
+        # is taken. Equal text at the same distance above and below is ambiguous.
         matches = [at for at, text in enumerate(lines) if text.strip() == old]
-        if len(matches) != 1:
+        if not matches:
+            return False
+        matches.sort(key=lambda at: abs(at - index))
+        if len(matches) > 1 and abs(matches[0] - index) == abs(matches[1] - index):
             return False
         index = matches[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
