@@ -484,6 +484,11 @@ module vdl_sq (
   wire [VDL_QPN_W:0] row_wr_addr;
   wire [SQ_PR_W-1:0] row_wr_data;
   wire msg_wr_valid;
+  wire prep_flush;
+  wire entry_valid;
+  wire [VDL_QPN_W-1:0] entry_qpn;
+  wire [SQ_MT_W-1:0] entry_data;
+  wire entry_room;
   wire [VDL_QPN_W-1:0] msg_wr_qpn;
   wire [SQ_MT_W-1:0] msg_wr_data;
   wire resent_valid;
@@ -688,6 +693,7 @@ module vdl_sq (
       .prep_index(prep_index),
       .prep_offset(prep_offset),
       .prep_mtu(prep_mtu),
+      .prep_flush(prep_flush),
       .flush_valid(flush_valid),
       .flush_qpn(flush_qpn),
       .flush_pi(flush_pi),
@@ -762,6 +768,7 @@ module vdl_sq (
       .new_index(prep_index),
       .new_offset(prep_offset),
       .new_mtu(prep_mtu),
+      .new_flush(prep_flush),
       .new_room(prep_room),
       .retx_valid(retx_prep_valid),
       .retx_ready(retx_prep_ready),
@@ -796,7 +803,11 @@ module vdl_sq (
       .done_ok(done_ok),
       .err_valid(err_valid),
       .err_ready(err_ready),
-      .err_qpn(err_qpn)
+      .err_qpn(err_qpn),
+      .entry_valid(entry_valid),
+      .entry_qpn(entry_qpn),
+      .entry_data(entry_data),
+      .entry_room(entry_room)
   );
 
   // READ-response jobs
@@ -1067,6 +1078,10 @@ module vdl_sq (
       .msg_wr_valid(msg_wr_valid),
       .msg_wr_qpn(msg_wr_qpn),
       .msg_wr_data(msg_wr_data),
+      .entry_valid(entry_valid),
+      .entry_qpn(entry_qpn),
+      .entry_data(entry_data),
+      .entry_room(entry_room),
       .upd_valid(ctx_upd_valid),
       .upd_qpn(ctx_upd_qpn),
       .upd_una(ctx_upd_una),

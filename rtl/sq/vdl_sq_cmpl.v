@@ -17,6 +17,10 @@ module vdl_sq_cmpl (
     msg_wr_valid,
     msg_wr_qpn,
     msg_wr_data,
+    entry_valid,
+    entry_qpn,
+    entry_data,
+    entry_room,
     upd_valid,
     upd_qpn,
     upd_una,
@@ -75,6 +79,7 @@ module vdl_sq_cmpl (
   localparam ST_MARKED = 2 * IDX_W + 1;
   localparam FENCE_W = 1 + VDL_PSN_W + VDL_WSEQ_W;
   localparam FLUSH_W = VDL_QPN_W + IDX_W;
+  localparam ENTRY_W = VDL_QPN_W + SQ_MT_W;
   localparam CQE_W = 1 + VDL_CQ_W + VDL_QPN_W + VDL_COP_W + VDL_ST_W + IDX_W + VDL_LEN_W +
       VDL_WSEQ_W;
   localparam CREDIT_W = VDL_QPN_W + IDX_W;
@@ -106,6 +111,12 @@ module vdl_sq_cmpl (
   input wire msg_wr_valid;
   input wire [VDL_QPN_W-1:0] msg_wr_qpn;
   input wire [SQ_MT_W-1:0] msg_wr_data;
+
+  // Flush entries
+  input wire entry_valid;
+  input wire [VDL_QPN_W-1:0] entry_qpn;
+  input wire [SQ_MT_W-1:0] entry_data;
+  output wire entry_room;
 
   // Context updates
   input wire upd_valid;
@@ -225,6 +236,36 @@ module vdl_sq_cmpl (
     end
   end
 
+  // Flush entry queue
+  // Flush entries take the table write port in cycles without a clear or a message start.
+  wire entry_out_valid;
+  wire [ENTRY_W-1:0] entry_out_data;
+  wire [2:0] entry_fill;
+  /* verilator lint_off UNUSEDSIGNAL */  // the preparation side checks entry_room
+  wire entry_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire entry_take = entry_out_valid && !clear_now && !msg_wr_valid;
+  wire [VDL_QPN_W-1:0] entry_out_qpn = entry_out_data[ENTRY_W-1-:VDL_QPN_W];
+  wire [SQ_MT_W-1:0] entry_out_entry = entry_out_data[SQ_MT_W-1:0];
+
+  vdl_fifo #(
+      .WIDTH (ENTRY_W),
+      .DEPTH (4),
+      .ADDR_W(2)
+  ) u_entry_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (entry_valid),
+      .in_ready (entry_in_ready),
+      .in_data  ({entry_qpn, entry_data}),
+      .out_valid(entry_out_valid),
+      .out_ready(entry_take),
+      .out_data (entry_out_data),
+      .count    (entry_fill)
+  );
+
+  assign entry_room = entry_fill <= 3'd2;
+
   // Tables
   reg pass_valid_s0;
   reg [PASS_W-1:0] pass_kind_s0;
@@ -298,6 +339,7 @@ module vdl_sq_cmpl (
   generate
     for (slot = 0; slot < SQ_MT_SLOTS; slot = slot + 1) begin : g_slot
       wire write_slot = msg_wr_valid && msg_wr_data[SQ_MT_INDEX_LSB+:SLOT_W] == slot;
+      wire write_entry = entry_take && entry_out_entry[SQ_MT_INDEX_LSB+:SLOT_W] == slot;
 
       vdl_ram_1r1w #(
           .WIDTH (SQ_MT_W),
@@ -305,9 +347,9 @@ module vdl_sq_cmpl (
           .ADDR_W(VDL_QPN_W)
       ) u_slot (
           .clk    (clk),
-          .wr_en  (clear_now || write_slot),
-          .wr_addr(clear_now ? clear_addr : msg_wr_qpn),
-          .wr_data(clear_now ? {SQ_MT_W{1'b0}} : msg_wr_data),
+          .wr_en  (clear_now || write_slot || write_entry),
+          .wr_addr(clear_now ? clear_addr : msg_wr_valid ? msg_wr_qpn : entry_out_qpn),
+          .wr_data(clear_now ? {SQ_MT_W{1'b0}} : msg_wr_valid ? msg_wr_data : entry_out_entry),
           .rd_en  (pass_valid_s0),
           .rd_addr(pass_qpn_s0),
           .rd_data(slots_rd_data[slot*SQ_MT_W+:SQ_MT_W])
@@ -507,6 +549,7 @@ module vdl_sq_cmpl (
   wire flush_armed = state_s2[IDX_W];
   wire [IDX_W-1:0] flush_limit = state_s2[IDX_W+1+:IDX_W];
   wire started = oldest_s2[SQ_MT_VALID] && oldest_s2[SQ_MT_INDEX_LSB+:IDX_W] == cmpl_index;
+  wire flush_entry = oldest_s2[SQ_MT_FLUSH];
   wire [VDL_PSN_W-1:0] last_psn = oldest_s2[SQ_MT_LAST_LSB+:VDL_PSN_W];
   wire [VDL_WOP_W-1:0] oldest_wop = oldest_s2[SQ_MT_WOP_LSB+:VDL_WOP_W];
   wire [VDL_PSN_W-1:0] una_past = una_s2 - last_psn;
@@ -517,9 +560,12 @@ module vdl_sq_cmpl (
   wire [VDL_PSN_W-1:0] fence_past = fence_psn - last_psn;
   wire is_read = oldest_wop == VDL_WOP_READ;
   wire placed = !is_read || (fence_valid && fence_past < PSN_HALF);
-  wire done_ok = started && acked && placed;
+  wire done_ok = started && !flush_entry && acked && placed;
   wire in_error = error_vec[pass_qpn_s2];
-  wire flushing = in_error && flush_armed && cmpl_index != flush_limit;
+
+  // Every flushed WQE waits for its table entry, written by its first packet or by the flush
+  // walk, so its CQE carries its own opcode and length.
+  wire flushing = in_error && flush_armed && cmpl_index != flush_limit && started;
   wire check = pass_valid_s2 && pass_kind_s2 == PASS_CHECK;
   wire complete = check && (in_error ? flushing : done_ok);
   wire marked = state_s2[ST_MARKED];
@@ -534,14 +580,12 @@ module vdl_sq_cmpl (
       VDL_WOP_WRITE_IMM: cqe_opcode = VDL_COP_WRITE_IMM;
       default: cqe_opcode = VDL_COP_READ;
     endcase
-    if (!started) cqe_opcode = VDL_COP_SEND;
   end
 
-  // A flushed WQE that never started has no table entry, so its CQE reports length zero.
-  wire [VDL_LEN_W-1:0] cqe_length = started ? oldest_s2[SQ_MT_LEN_LSB+:VDL_LEN_W] :
-      {VDL_LEN_W{1'b0}};
+  wire [VDL_LEN_W-1:0] cqe_length = oldest_s2[SQ_MT_LEN_LSB+:VDL_LEN_W];
   wire [VDL_ST_W-1:0] cqe_status = done_ok ? VDL_ST_OK : VDL_ST_FLUSH;
-  wire [VDL_WSEQ_W-1:0] cqe_fence = is_read && started ? fence_seq : dma_wr_done_seq - 1'b1;
+  wire [VDL_WSEQ_W-1:0] cqe_fence = is_read && started && !flush_entry ? fence_seq :
+      dma_wr_done_seq - 1'b1;
 
   // A QP that has left the error state drops its flush limit, so a later error waits for its
   // own flush request.
@@ -621,7 +665,7 @@ module vdl_sq_cmpl (
   ) u_credit_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (complete && !in_error),
+      .in_valid (complete),
       .in_ready (credit_in_ready),
       .in_data  ({pass_qpn_s2, cmpl_index + 1'b1}),
       .out_valid(credit_valid),
@@ -657,8 +701,8 @@ module vdl_sq_cmpl (
       mark_una_qpn <= una_wr_addr;
       mark_fence_valid <= rdfence_valid && !clear_now;
       mark_fence_qpn <= rdfence_qpn;
-      mark_msg_valid <= msg_wr_valid;
-      mark_msg_qpn <= msg_wr_qpn;
+      mark_msg_valid <= msg_wr_valid || entry_take;
+      mark_msg_qpn <= msg_wr_valid ? msg_wr_qpn : entry_out_qpn;
       if (take_check) dirty_vec[dirty_qpn] <= 1'b0;
       if (mark_una_valid) dirty_vec[mark_una_qpn] <= 1'b1;
       if (mark_fence_valid) dirty_vec[mark_fence_qpn] <= 1'b1;

@@ -38,7 +38,8 @@ localparam SQ_MT_LAST_LSB = 41;
 localparam SQ_MT_WOP_LSB = 65;
 localparam SQ_MT_LEN_LSB = 67;
 localparam SQ_MT_MSN_LSB = 99;
-localparam SQ_MT_W = 123;
+localparam SQ_MT_FLUSH = 123;
+localparam SQ_MT_W = 124;
 localparam SQ_MT_SLOTS = 16;
 
 // WQE store word, the first 36 bytes of a WQE

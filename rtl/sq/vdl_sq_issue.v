@@ -755,7 +755,14 @@ module vdl_sq_issue (
       msg_wr_valid <= send_now && rsp_new && row_start;
       msg_wr_qpn <= rsp_qpn_s1;
       msg_wr_data <= {
-        packet_msn, row_msg_len, row_wop, new_psn + row_npkts - 1'b1, new_psn, row_index, 1'b1
+        1'b0,
+        packet_msn,
+        row_msg_len,
+        row_wop,
+        new_psn + row_npkts - 1'b1,
+        new_psn,
+        row_index,
+        1'b1
       };
       rdsent_valid <= rsp_valid_s1 && rsp_rdresp && rdresp_live;
       rdsent_job <= rsp_job_s1;

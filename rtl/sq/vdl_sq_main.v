@@ -58,6 +58,7 @@ module vdl_sq_main (
     prep_index,
     prep_offset,
     prep_mtu,
+    prep_flush,
     flush_valid,
     flush_qpn,
     flush_pi,
@@ -89,14 +90,15 @@ module vdl_sq_main (
   localparam ST_CMPL_LSB = ST_SEG_LSB + IDX_W;
   localparam ST_OFFSET_LSB = ST_CMPL_LSB + IDX_W;
   localparam ST_PREP_LSB = ST_OFFSET_LSB + VDL_LEN_W;
-  localparam PREP_W = 2;
+  localparam PREP_W = 3;
   localparam ST_W = ST_PREP_LSB + PREP_W;
 
   // Preparation states
-  localparam [PREP_W-1:0] PREP_IDLE = 2'd0;
-  localparam [PREP_W-1:0] PREP_XLATE = 2'd1;
-  localparam [PREP_W-1:0] PREP_READY = 2'd2;
-  localparam [PREP_W-1:0] PREP_FAILED = 2'd3;
+  localparam [PREP_W-1:0] PREP_IDLE = 3'd0;
+  localparam [PREP_W-1:0] PREP_XLATE = 3'd1;
+  localparam [PREP_W-1:0] PREP_READY = 3'd2;
+  localparam [PREP_W-1:0] PREP_FAILED = 3'd3;
+  localparam [PREP_W-1:0] PREP_FLUSH = 3'd4;
 
   // Events
   localparam EV_W = 4;
@@ -192,6 +194,7 @@ module vdl_sq_main (
   output reg [IDX_W-1:0] prep_index;
   output reg [VDL_LEN_W-1:0] prep_offset;
   output reg [VDL_MTU_W-1:0] prep_mtu;
+  output reg prep_flush;
 
   // Flush requests
   output reg flush_valid;
@@ -452,6 +455,11 @@ module vdl_sq_main (
       end
       EV_PREPARED: begin
         if (entry_prep == PREP_XLATE) new_prep = event_flags_s2[0] ? PREP_READY : PREP_FAILED;
+        if (entry_prep == PREP_FLUSH) begin
+          new_prep = PREP_IDLE;
+          new_seg = entry_seg + 1'b1;
+          new_offset = {VDL_LEN_W{1'b0}};
+        end
       end
       EV_FETCHED: begin
         new_fetched = entry_fetched + {{(IDX_W - FETCH_COUNT_W) {1'b0}}, event_arg_s2[FETCH_COUNT_W-1:0]};
@@ -494,7 +502,9 @@ module vdl_sq_main (
       fetch_amount = ring_left[FETCH_COUNT_W-1:0];
   end
 
-  wire fetch_want = event_valid_s2 && new_valid && !error_now && new_prep != PREP_FAILED &&
+  // An errored QP keeps fetching, because its flush completions carry the opcode and length of
+  // every WQE, including those never read before the error.
+  wire fetch_want = event_valid_s2 && new_valid && (error_now || new_prep != PREP_FAILED) &&
       posted != {IDX_W{1'b0}} && held < STORE_DEPTH[IDX_W-1:0];
 
   assign fetch_go = fetch_want && fetch_room;
@@ -505,6 +515,17 @@ module vdl_sq_main (
   wire prep_want = event_valid_s2 && new_valid && !error_now && new_prep == PREP_IDLE &&
       new_seg != new_fetched && message_slot;
   wire prep_go = prep_want && prep_room;
+
+  // Flush walk
+  // In ERROR each WQE that never sent a packet is passed through the preparation queue once,
+  // which copies its opcode and length into the message table for its flush completion. A WQE
+  // that has sent packets already has its entry there and is only stepped over.
+  wire walk_open = event_valid_s2 && new_valid && error_now && !busy_vec[event_qpn_s2] &&
+      new_prep != PREP_XLATE && new_prep != PREP_FLUSH && new_seg != new_fetched;
+  wire walk_skip = walk_open && new_offset != {VDL_LEN_W{1'b0}};
+  wire walk_want = walk_open && new_offset == {VDL_LEN_W{1'b0}} &&
+      open_messages < MSG_SLOTS[IDX_W-1:0];
+  wire walk_go = walk_want && prep_room;
 
   // Flush once nothing is in flight. A QP without a configured SQ flushes too, so that it
   // still reports drained.
@@ -530,7 +551,8 @@ module vdl_sq_main (
 
   // A full output queue must not stall the loop, because the events that drain it pass
   // through here. The QP is kicked instead and tries again once there is room.
-  assign retry = fetch_want && !fetch_room || prep_want && !prep_room || flush_want && !flush_room;
+  assign retry = fetch_want && !fetch_room || prep_want && !prep_room || flush_want && !flush_room ||
+      walk_want && !prep_room || walk_skip;
 
   // An errored QP flushes only once its grants and retransmission steps have ended. Their ends
   // send no event into this loop, so the fall of the QP's busy bit kicks it instead.
@@ -566,10 +588,10 @@ module vdl_sq_main (
     next_state_s2[ST_FETCH_LSB+:IDX_W] = fetch_go ?
         fetch_base + {{(IDX_W - FETCH_COUNT_W) {1'b0}}, fetch_amount} : fetch_base;
     next_state_s2[ST_FETCHED_LSB+:IDX_W] = new_fetched;
-    next_state_s2[ST_SEG_LSB+:IDX_W] = new_seg;
+    next_state_s2[ST_SEG_LSB+:IDX_W] = walk_skip ? new_seg + 1'b1 : new_seg;
     next_state_s2[ST_CMPL_LSB+:IDX_W] = new_cmpl;
-    next_state_s2[ST_OFFSET_LSB+:VDL_LEN_W] = new_offset;
-    next_state_s2[ST_PREP_LSB+:PREP_W] = prep_go ? PREP_XLATE : new_prep;
+    next_state_s2[ST_OFFSET_LSB+:VDL_LEN_W] = walk_skip ? {VDL_LEN_W{1'b0}} : new_offset;
+    next_state_s2[ST_PREP_LSB+:PREP_W] = prep_go ? PREP_XLATE : walk_go ? PREP_FLUSH : new_prep;
   end
 
   always @(*) begin
@@ -590,6 +612,7 @@ module vdl_sq_main (
       prep_index <= {IDX_W{1'b0}};
       prep_offset <= {VDL_LEN_W{1'b0}};
       prep_mtu <= {VDL_MTU_W{1'b0}};
+      prep_flush <= 1'b0;
       flush_valid <= 1'b0;
       flush_qpn <= {VDL_QPN_W{1'b0}};
       flush_pi <= {IDX_W{1'b0}};
@@ -602,11 +625,12 @@ module vdl_sq_main (
       fetch_qpn <= event_qpn_s2;
       fetch_index <= fetch_base;
       fetch_count <= fetch_amount;
-      prep_valid <= prep_go;
+      prep_valid <= prep_go || walk_go;
       prep_qpn <= event_qpn_s2;
       prep_index <= new_seg;
       prep_offset <= new_offset;
       prep_mtu <= new_mtu;
+      prep_flush <= walk_go;
       flush_valid <= flush_go;
       flush_qpn <= event_qpn_s2;
       flush_pi <= new_pi;

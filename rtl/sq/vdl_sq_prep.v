@@ -23,6 +23,7 @@ module vdl_sq_prep (
     new_index,
     new_offset,
     new_mtu,
+    new_flush,
     new_room,
     retx_valid,
     retx_ready,
@@ -57,7 +58,11 @@ module vdl_sq_prep (
     done_ok,
     err_valid,
     err_ready,
-    err_qpn
+    err_qpn,
+    entry_valid,
+    entry_qpn,
+    entry_data,
+    entry_room
 );
 
   /* verilator lint_off UNUSEDPARAM */  // the shared definitions cover every unit
@@ -70,7 +75,7 @@ module vdl_sq_prep (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam IDX_W = VDL_WQE_IDX_W;
-  localparam REQ_W = VDL_QPN_W + IDX_W + VDL_LEN_W + VDL_MTU_W;
+  localparam REQ_W = 1 + VDL_QPN_W + IDX_W + VDL_LEN_W + VDL_MTU_W;
   localparam NUM_TAG = 16;
   localparam TAG_IDX_W = 4;
   localparam SAVED_W = 1 + VDL_QPN_W + SQ_PR_SAVED_W;
@@ -102,6 +107,7 @@ module vdl_sq_prep (
   input wire [IDX_W-1:0] new_index;
   input wire [VDL_LEN_W-1:0] new_offset;
   input wire [VDL_MTU_W-1:0] new_mtu;
+  input wire new_flush;
   output wire new_room;
 
   // Retransmitted packets
@@ -150,6 +156,12 @@ module vdl_sq_prep (
   input wire err_ready;
   output wire [VDL_QPN_W-1:0] err_qpn;
 
+  // Flush entries for the message table
+  output reg entry_valid;
+  output reg [VDL_QPN_W-1:0] entry_qpn;
+  output reg [SQ_MT_W-1:0] entry_data;
+  input wire entry_room;
+
   // Request queue
   wire new_out_valid;
   wire new_out_ready;
@@ -166,7 +178,7 @@ module vdl_sq_prep (
       .rst_n    (rst_n),
       .in_valid (new_valid),
       .in_ready (new_in_ready),
-      .in_data  ({new_qpn, new_index, new_offset, new_mtu}),
+      .in_data  ({new_flush, new_qpn, new_index, new_offset, new_mtu}),
       .out_valid(new_out_valid),
       .out_ready(new_out_ready),
       .out_data (new_out_data),
@@ -187,7 +199,7 @@ module vdl_sq_prep (
   assign retx_ready = pick && retx_valid;
   assign new_out_ready = pick && !retx_valid;
 
-  wire [VDL_QPN_W-1:0] pick_qpn = retx_valid ? retx_qpn : new_out_data[REQ_W-1-:VDL_QPN_W];
+  wire [VDL_QPN_W-1:0] pick_qpn = retx_valid ? retx_qpn : new_out_data[REQ_W-2-:VDL_QPN_W];
   wire [IDX_W-1:0] pick_index = retx_valid ? retx_index : new_out_data[VDL_LEN_W+VDL_MTU_W+:IDX_W];
 
   // Tables
@@ -254,6 +266,7 @@ module vdl_sq_prep (
 
   // Request held while the tables are read
   reg retx_s1;
+  reg flush_s1;
   reg [VDL_QPN_W-1:0] qpn_s1;
   reg [IDX_W-1:0] index_s1;
   reg [VDL_LEN_W-1:0] offset_s1;
@@ -265,6 +278,7 @@ module vdl_sq_prep (
     if (!rst_n) begin
       valid_s1 <= 1'b0;
       retx_s1 <= 1'b0;
+      flush_s1 <= 1'b0;
       qpn_s1 <= {VDL_QPN_W{1'b0}};
       index_s1 <= {IDX_W{1'b0}};
       offset_s1 <= {VDL_LEN_W{1'b0}};
@@ -275,6 +289,7 @@ module vdl_sq_prep (
       if (pick) begin
         valid_s1 <= 1'b1;
         retx_s1 <= retx_valid;
+        flush_s1 <= !retx_valid && new_out_data[REQ_W-1];
         qpn_s1 <= pick_qpn;
         index_s1 <= pick_index;
         offset_s1 <= retx_valid ? retx_offset : new_out_data[VDL_MTU_W+:VDL_LEN_W];
@@ -384,6 +399,7 @@ module vdl_sq_prep (
 
   // Translation stage
   reg [SAVED_W-1:0] saved_s2;
+  reg flush_s2;
   reg [VDL_ADDR_W-1:0] laddr_s2;
   reg [VDL_KEY_W-1:0] lkey_s2;
   reg [VDL_PD_W-1:0] pd_s2;
@@ -392,6 +408,7 @@ module vdl_sq_prep (
     if (!rst_n) begin
       valid_s2 <= 1'b0;
       saved_s2 <= {SAVED_W{1'b0}};
+      flush_s2 <= 1'b0;
       laddr_s2 <= {VDL_ADDR_W{1'b0}};
       lkey_s2  <= {VDL_KEY_W{1'b0}};
       pd_s2    <= {VDL_PD_W{1'b0}};
@@ -399,6 +416,7 @@ module vdl_sq_prep (
       if (advance_s1) begin
         valid_s2 <= 1'b1;
         saved_s2 <= {retx_s1, qpn_s1, saved};
+        flush_s2 <= flush_s1;
         laddr_s2 <= laddr;
         lkey_s2  <= lkey;
         pd_s2    <= pd_rd_data;
@@ -432,10 +450,35 @@ module vdl_sq_prep (
   reg  rsp_valid_s1;
   wire mpt_free = !sq_mpt_req_valid || mpt_sq_req_ready;
   wire done_room;
-  wire xlate_go = valid_s2 && needs_xlate && tag_found && mpt_free;
-  wire direct_go = valid_s2 && !needs_xlate && !rsp_valid_s1 && done_room;
+  wire xlate_go = valid_s2 && !flush_s2 && needs_xlate && tag_found && mpt_free;
+  wire direct_go = valid_s2 && !flush_s2 && !needs_xlate && !rsp_valid_s1 && done_room;
+  wire flush_go = valid_s2 && flush_s2 && !rsp_valid_s1 && done_room && entry_room;
 
-  assign advance_s2 = xlate_go || direct_go;
+  assign advance_s2 = xlate_go || direct_go || flush_go;
+
+  // Flush entries
+  // The entry is marked as a flush, so the completion side never reports it OK.
+  wire [SQ_MT_W-1:0] flush_entry = {
+    1'b1,
+    {VDL_MSN_W{1'b0}},
+    saved_s2[SQ_PR_MSG_LEN_LSB+:VDL_LEN_W],
+    saved_s2[SQ_PR_WOP_LSB+:VDL_WOP_W],
+    {(2 * VDL_PSN_W) {1'b0}},
+    saved_s2[SQ_PR_INDEX_LSB+:IDX_W],
+    1'b1
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid <= 1'b0;
+      entry_qpn <= {VDL_QPN_W{1'b0}};
+      entry_data <= {SQ_MT_W{1'b0}};
+    end else begin
+      entry_valid <= flush_go;
+      entry_qpn <= qpn_s2;
+      entry_data <= flush_entry;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -545,7 +588,7 @@ module vdl_sq_prep (
   wire [DONE_W-1:0] done_out_data;
 
   always @(*) begin
-    done_push = rsp_valid_s1 || direct_go;
+    done_push = rsp_valid_s1 || direct_go || flush_go;
     done_push_data = rsp_valid_s1 ?
         {parked_rd_data[SAVED_W-1], parked_rd_data[SQ_PR_SAVED_W+:VDL_QPN_W], rsp_ok_s1} :
         {retx_s2, qpn_s2, 1'b1};

@@ -1212,13 +1212,16 @@ void Bench::sample() {
             psn_add(qp->psn_start, qp->first_psn[index] + qp->psn_count[index] - 1);
         bool acked = psn_before(last_psn, qp->una);
         CHECK(d->sq_host_cqe_cq == qp->cq, "CQ number");
+        int cop = w.op == vdl::WOP_SEND    ? vdl::COP_SEND
+                  : w.op == vdl::WOP_WRITE ? vdl::COP_WRITE
+                  : w.op == vdl::WOP_READ  ? vdl::COP_READ
+                                           : vdl::COP_WRITE_IMM;
+        CHECK(d->sq_host_cqe_opcode == cop, "QP %d WQE %u CQE opcode %d want %d", qp->qpn, index,
+              d->sq_host_cqe_opcode, cop);
+        CHECK(d->sq_host_cqe_byte_len == w.length, "QP %d WQE %u CQE length %u want %u", qp->qpn,
+              index, d->sq_host_cqe_byte_len, w.length);
         if (d->sq_host_cqe_status == vdl::ST_OK) {
           CHECK(acked, "QP %d WQE %u completed before its ACK", qp->qpn, index);
-          int cop = w.op == vdl::WOP_SEND    ? vdl::COP_SEND
-                    : w.op == vdl::WOP_WRITE ? vdl::COP_WRITE
-                    : w.op == vdl::WOP_READ  ? vdl::COP_READ
-                                             : vdl::COP_WRITE_IMM;
-          CHECK(d->sq_host_cqe_opcode == cop, "CQE opcode");
           if (w.op == vdl::WOP_READ) {
             // Only the newest fence of a QP is kept, and a later write completes after an
             // earlier one, so a newer fence of the same QP also covers this READ.
@@ -1227,7 +1230,6 @@ void Bench::sample() {
                   "READ completed with fence %u, its placement fence is %u", d->sq_host_cqe_fence,
                   qp->fence[index]);
           }
-          CHECK(d->sq_host_cqe_byte_len == w.length, "CQE length");
         } else {
           CHECK(d->sq_host_cqe_status == vdl::ST_FLUSH, "CQE status %d", d->sq_host_cqe_status);
           CHECK(qp->errored, "flush on a healthy QP %d", qp->qpn);
