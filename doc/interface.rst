@@ -586,7 +586,10 @@ protection failure, an AXI error on one of its transfers, an overflow of one of
 its CQs, or a protection failure of a received packet. The cause is recorded and
 ``IRQ_STATUS.QP_ERROR`` set. Every outstanding WQE of the QP then completes exactly
 once with status FLUSH, in post order, after the QP's DMA reads have returned and
-its writes have completed. The QP then shows drained.
+its writes have completed. The QP then shows drained. A FLUSH CQE carries the
+opcode and byte length of its own WQE. WQEs that were not yet fetched when the QP
+entered ERROR, and WQEs posted while it is in ERROR, are still read from the SQ
+ring for that reason, so the ring must stay readable until the QP shows drained.
 
 Memory regions
 ~~~~~~~~~~~~~~

@@ -245,6 +245,35 @@ cleared when its QP enters ERROR or its SQ is set up again, and one cursor every
 64 cycles ages out, because a WQE index and first PSN can come back after 2^24
 PSNs.
 
+Send completions and flushes
+----------------------------
+
+Send CQEs come from the message table in ``vdl_sq_cmpl``. Each QP has 16 slots,
+one per WQE index modulo 16, and the first packet of a message writes the slot
+with the WQE's opcode, length and PSN range. A QP whose UNA, READ fence or error
+state may have moved is marked dirty, and one pass over it completes at most its
+oldest message. The pass returns the freed slot to the state loop, which opens a
+new message only while fewer than 16 are open.
+
+A QP in ERROR completes every outstanding WQE with FLUSH, and each CQE still
+carries its WQE's own opcode and length. Many of those WQEs never sent a packet,
+so they have no slot, and some were not even fetched when the error came. We
+therefore keep fetching WQEs of an errored QP, and the state loop walks its
+segmentation index over them. A WQE that has sent packets already has its slot and
+is stepped over. Every other WQE goes through the preparation queue as a flush
+request, which reads the WQE store and, instead of translating, queues a flush
+entry (opcode and length, marked as a flush) for the message table. The entry
+takes the table's write port in a cycle without a message start or a row clear.
+The completion side flushes the WQE at its completion index only once that slot
+holds the WQE's entry, and only after the state loop has asked for the flush,
+which it does once none of the QP's grants, retransmission steps, WQE reads or
+translations is outstanding. For example, a QP with WQEs 10 to 14 posted, 10
+partly sent, 11 prepared and 12 to 14 still in host memory flushes 10 from its
+own slot, then 11 to 14 as their flush entries arrive, in that order. The walk
+needs a free slot like any message, so at most 16 flush entries of a QP wait at
+once and a long SQ is flushed as its slots come back. Other QPs keep using the preparation queue and the table between the flush
+requests.
+
 Transmit scheduler
 ------------------
 

@@ -27,6 +27,10 @@ module vdl_sq_queues_sva (
     input logic cqe_room,
     input logic credit_push,
     input logic credit_room,
+    input logic entry_push,
+    input logic entry_room,
+    input logic cmpl_complete,
+    input logic cmpl_started,
     input logic [3:0] ops_out
 );
 
@@ -66,6 +70,13 @@ module vdl_sq_queues_sva (
   a_credit_queue :
   assert property (@(posedge clk) disable iff (!rst_n) credit_push |-> credit_room);
 
+  a_entry_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_push |-> entry_room);
+
+  // Completions come from table entries only
+  a_complete_started :
+  assert property (@(posedge clk) disable iff (!rst_n) cmpl_complete |-> cmpl_started);
+
   a_ops_bound :
   assert property (@(posedge clk) disable iff (!rst_n) ops_out <= 4'd8);
 
@@ -96,7 +107,11 @@ bind vdl_sq vdl_sq_queues_sva u_vdl_sq_queues_sva (
     .flush_room(u_cmpl.flush_in_ready),
     .cqe_push(u_cmpl.cqe_push),
     .cqe_room(u_cmpl.cqe_in_ready),
-    .credit_push(u_cmpl.complete && !u_cmpl.in_error),
+    .credit_push(u_cmpl.complete),
     .credit_room(u_cmpl.credit_in_ready),
+    .entry_push(u_cmpl.entry_valid),
+    .entry_room(u_cmpl.entry_in_ready),
+    .cmpl_complete(u_cmpl.complete),
+    .cmpl_started(u_cmpl.started),
     .ops_out(u_issue.ops_out)
 );
