@@ -191,6 +191,9 @@ here after its fix, with its status, so that the test that found it is known.
   tests passes: no late write, each WQE once, both sides drained with no pool
   block in their snapshots, and the QPs reused after RESET.
 - Suspect: vdl_sq, the flush path for WQEs that were fetched but never started.
+- Status: fixed. An errored QP keeps reading its WQEs, and each WQE that never
+  sent a packet gets a flush entry with its opcode and length in the message
+  table before it completes. All five tests pass.
 
 ## P2: duplicate requests are not counted as DUPLICATE drops (vdl_rxp or vdl_obs)
 
