@@ -1608,6 +1608,16 @@ int main(int argc, char** argv) {
     cfg.wqes = 60;
     cfg.error_at = 6000;
     cfg.seed = 7;
+  } else if (test == "error_flush_deep") {
+    // slow ACKs and an early error leave far more than 16 WQEs outstanding, most never fetched
+    cfg.qps = 2;
+    cfg.ops = 4;
+    cfg.wqes = 90;
+    cfg.ring_log = 6;
+    cfg.ack_delay = 8000;
+    cfg.busy = 0.2;
+    cfg.error_at = 1500;
+    cfg.seed = 31;
   } else if (test == "window") {
     // slow ACKs close the window, and the stand-in sometimes grants anyway
     cfg.qps = 2;
