@@ -161,6 +161,9 @@ Buffer write_region(Bench& b, int side, const RegionSpec& r, bool allow_writes,
     if (list_address) *list_address = address;
     for (size_t i = 0; i < buf.pages.size(); i++) b.endpoint[side]->memory().write64(address + 8 * i, buf.pages[i]);
   }
+  // The new pages may take writes as soon as the command is issued, before it completes
+  if (allow_writes)
+    for (const vdl::Segment& s : buf.translate(buf.va, buf.length)) b.board.allow_writes(side, s.phys, s.phys + s.length);
   uint32_t mode = (r.valid ? VDL_REGION_VALID : 0) | (buf.page_2m ? VDL_REGION_PAGE_2M : 0) |
                   (buf.contiguous ? VDL_REGION_CONTIGUOUS : 0);
   vdl::CommandResult result = b.host[side]->command(VDL_CMD_WRITE_REGION,
@@ -178,8 +181,6 @@ Buffer write_region(Bench& b, int side, const RegionSpec& r, bool allow_writes,
   if (result.status != VDL_CST_OK)
     VDL_ERROR("side %d WRITE_REGION %u returned status %u", side, r.index, result.status);
   cover("region_" + r.kind);
-  if (allow_writes)
-    for (const vdl::Segment& s : buf.translate(buf.va, buf.length)) b.board.allow_writes(side, s.phys, s.phys + s.length);
   return buf;
 }
 
