@@ -84,8 +84,9 @@ AXI interconnect, host memory and the MAC must be reset with the core, because a
 transfer in flight is abandoned.
 
 After ``rst_n`` rises, the block clears every per-QP table and the region table
-with an init sweep of about 4,096 cycles, because SRAM contents are not reset.
-During the sweep the AXI-Lite port works, ``REG_STATUS.INIT_DONE`` reads 0,
+with an init sweep of 4,096 cycles, one region table entry per cycle, because SRAM
+contents are not reset. During the sweep the AXI-Lite port works,
+``REG_STATUS.INIT_DONE`` reads 0,
 commands and doorbells are held (their write responses wait), frames that arrive
 are dropped and counted with reason NOT_READY, and nothing is sent. Every QP then
 is in RESET, every region is invalid and every CQ is disabled. Registers return

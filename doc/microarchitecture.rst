@@ -82,8 +82,13 @@ The bitmap pool (256 blocks of 128 bits, even and odd banks) and its free list a
 class reservations are part of ``vdl_ctx``, because every allocation and free is
 done by a context op.
 
-After the init sweep has cleared every entry, the pool and the free list,
-``ctx_init_done`` rises and stays high until the next core reset.
+The init sweep steps once per cycle through the 4,096 entries of the region table
+in ``vdl_mpt``, the longest table, and clears a context entry in each of its first
+1,024 steps. ``vdl_sq`` and ``vdl_rxo`` sweep their own per-QP tables in 1,024
+cycles and ``vdl_mpt`` its region table in 4,096, all from the same reset, and the
+pool's free list is kept in reset flops. So every swept table is clear when
+``ctx_init_done`` rises, and it stays high until the next core reset. A unit that
+adds a table deeper than 4,096 entries must lengthen the sweep.
 
 DMA clients
 -----------

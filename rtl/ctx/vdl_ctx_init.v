@@ -1,4 +1,4 @@
-// Init sweep: clears every context entry after reset
+// Init sweep: clears every context entry, then waits out the region table sweep
 module vdl_ctx_init (
     clk,
     rst_n,
@@ -19,20 +19,27 @@ module vdl_ctx_init (
   input wire clk;
   input wire rst_n;
   output wire wr_en;
-  output reg [VDL_QPN_W-1:0] wr_addr;
+  output wire [VDL_QPN_W-1:0] wr_addr;
   output reg done;
 
-  localparam [VDL_QPN_W-1:0] LAST_QPN = {VDL_QPN_W{1'b1}};
+  // The sweep counts one step per cycle over the 4,096 entries of the region table, the longest
+  // table, and writes a context entry in each of the first 1,024 steps. The region table and the
+  // other units' per-QP tables are cleared from the same reset at one entry per cycle, so every
+  // table is clear when done rises.
+  localparam [VDL_REGION_W-1:0] LAST_STEP = {VDL_REGION_W{1'b1}};
 
-  assign wr_en = !done;
+  reg [VDL_REGION_W-1:0] step;
+
+  assign wr_en = !done && step[VDL_REGION_W-1:VDL_QPN_W] == {(VDL_REGION_W - VDL_QPN_W) {1'b0}};
+  assign wr_addr = step[VDL_QPN_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_addr <= {VDL_QPN_W{1'b0}};
+      step <= {VDL_REGION_W{1'b0}};
       done <= 1'b0;
     end else if (!done) begin
-      wr_addr <= wr_addr + 1'b1;
-      if (wr_addr == LAST_QPN) begin
+      step <= step + 1'b1;
+      if (step == LAST_STEP) begin
         done <= 1'b1;
       end
     end

@@ -1452,8 +1452,9 @@ int main(int argc, char** argv) {
         {"random_3", 3, 40000, 0, false, 0},
         {"pool_exhaustion", 4, 40000, 0, true, 1},
         {"pool_exhaustion_2", 5, 40000, 0, true, 3},
-        {"reset_mid_traffic", 6, 40000, 3, false, 2},
-        {"reset_tight_pool", 7, 40000, 2, true, 2},
+        // Each reset costs a 4,096-cycle sweep, so these run longer for the same traffic
+        {"reset_mid_traffic", 6, 52000, 3, false, 2},
+        {"reset_tight_pool", 7, 52000, 2, true, 2},
     };
 
     int passed = 0, failed = 0;
