@@ -53,7 +53,13 @@ asserted, and its design must guarantee room for them.
      - One charge per grant, in grant order, with zero bytes when the grant
        produced no packet.
    * - ``*_obs_evt_*``
-     - One count event per source per cycle.
+     - One count event per source per cycle. ``vdl_sq`` sends event 2 for every
+       retransmission it hands to ``vdl_txb``, and ``vdl_obs`` moves it to the
+       cause of the QP's last mark.
+   * - ``loss_obs_mark_*``
+     - One per ACK, NAK or READ-response result that marked PSNs for
+       retransmission or was an RNR NAK, with the cause from the result. An RTO
+       expiry marks through the timeouts event of ``vdl_tmr``.
    * - ``*_tmr_*``, ``*_loss_ackq_*``
      - Timer commands and ACK queue pushes. The receivers keep one flag per QP, so
        a repeated command only updates that flag.

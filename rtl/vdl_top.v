@@ -589,6 +589,9 @@ module vdl_top #(
   wire [VDL_QPN_W-1:0] loss_tmr_qpn;
   wire [VDL_TMR_CMD_W-1:0] loss_tmr_cmd;
   wire [VDL_TICK_W-1:0] loss_tmr_ticks;
+  wire loss_obs_mark_valid;
+  wire [VDL_QPN_W-1:0] loss_obs_mark_qpn;
+  wire [VDL_RETX_CAUSE_W-1:0] loss_obs_mark_cause;
   wire rxo_tmr_arm_valid;
   wire [VDL_QPN_W-1:0] rxo_tmr_arm_qpn;
   wire [VDL_TICK_W-1:0] rxo_tmr_arm_ticks;
@@ -1569,7 +1572,10 @@ module vdl_top #(
       .loss_tmr_valid(loss_tmr_valid),
       .loss_tmr_qpn(loss_tmr_qpn),
       .loss_tmr_cmd(loss_tmr_cmd),
-      .loss_tmr_ticks(loss_tmr_ticks)
+      .loss_tmr_ticks(loss_tmr_ticks),
+      .loss_obs_mark_valid(loss_obs_mark_valid),
+      .loss_obs_mark_qpn(loss_obs_mark_qpn),
+      .loss_obs_mark_cause(loss_obs_mark_cause)
   );
 
   vdl_tmr u_tmr (
@@ -1683,6 +1689,9 @@ module vdl_top #(
       .ctx_obs_evt_id(ctx_obs_evt_id),
       .ctx_obs_evt_qpn(ctx_obs_evt_qpn),
       .ctx_obs_evt_bytes(ctx_obs_evt_bytes),
+      .loss_obs_mark_valid(loss_obs_mark_valid),
+      .loss_obs_mark_qpn(loss_obs_mark_qpn),
+      .loss_obs_mark_cause(loss_obs_mark_cause),
       .host_obs_rd_valid(host_obs_rd_valid),
       .host_obs_rd_index(host_obs_rd_index),
       .obs_host_rd_done(obs_host_rd_done),

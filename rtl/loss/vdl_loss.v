@@ -70,7 +70,10 @@ module vdl_loss (
     loss_tmr_valid,
     loss_tmr_qpn,
     loss_tmr_cmd,
-    loss_tmr_ticks
+    loss_tmr_ticks,
+    loss_obs_mark_valid,
+    loss_obs_mark_qpn,
+    loss_obs_mark_cause
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -183,6 +186,11 @@ module vdl_loss (
   output wire [VDL_QPN_W-1:0] loss_tmr_qpn;
   output wire [VDL_TMR_CMD_W-1:0] loss_tmr_cmd;
   output wire [VDL_TICK_W-1:0] loss_tmr_ticks;
+
+  // Retransmission marks
+  output reg loss_obs_mark_valid;
+  output reg [VDL_QPN_W-1:0] loss_obs_mark_qpn;
+  output reg [VDL_RETX_CAUSE_W-1:0] loss_obs_mark_cause;
 
   localparam FRAME_DEPTH = 8;
   localparam FRAME_ADDR_W = 3;
@@ -388,6 +396,23 @@ module vdl_loss (
   wire frame_push = rsp_build && build_kind != VDL_ACKK_NONE;
 
   assign build_done = rsp_build;
+
+  // Marks and their cause, for the retransmission counters
+  // An RNR NAK marks nothing itself, but the resend its delay ends with is counted under RNR.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loss_obs_mark_valid <= 1'b0;
+      loss_obs_mark_qpn   <= {VDL_QPN_W{1'b0}};
+      loss_obs_mark_cause <= {VDL_RETX_CAUSE_W{1'b0}};
+    end else begin
+      loss_obs_mark_valid <= rsp_ack &&
+          (ctx_loss_rsp_res[VDL_R_ACK_RETX_SET] || ctx_loss_rsp_res[VDL_R_ACK_RNR]);
+      if (rsp_ack) begin
+        loss_obs_mark_qpn   <= ctx_loss_rsp_qpn;
+        loss_obs_mark_cause <= ctx_loss_rsp_res[VDL_R_ACK_RETX_CAUSE_LSB+:VDL_RETX_CAUSE_W];
+      end
+    end
+  end
 
   // Frames to vdl_txb
   wire [FRAME_W-1:0] frame_in = {

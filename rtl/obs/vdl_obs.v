@@ -58,6 +58,9 @@ module vdl_obs #(
     ctx_obs_evt_id,
     ctx_obs_evt_qpn,
     ctx_obs_evt_bytes,
+    loss_obs_mark_valid,
+    loss_obs_mark_qpn,
+    loss_obs_mark_cause,
     host_obs_rd_valid,
     host_obs_rd_index,
     obs_host_rd_done,
@@ -142,6 +145,11 @@ module vdl_obs #(
   input wire [VDL_QPN_W-1:0] ctx_obs_evt_qpn;
   input wire [VDL_CHARGE_W-1:0] ctx_obs_evt_bytes;
 
+  // Retransmission marks
+  input wire loss_obs_mark_valid;
+  input wire [VDL_QPN_W-1:0] loss_obs_mark_qpn;
+  input wire [VDL_RETX_CAUSE_W-1:0] loss_obs_mark_cause;
+
   // Counter readout
   input wire host_obs_rd_valid;
   input wire [VDL_CNT_INDEX_W-1:0] host_obs_rd_index;
@@ -160,6 +168,8 @@ module vdl_obs #(
   localparam [1:0] KIND_SLOT = 2'd1;
   localparam [VDL_EVT_W-1:0] EVT_TX_BYTES = 6'd32;
   localparam [VDL_EVT_W-1:0] EVT_RX_BYTES = 6'd33;
+  localparam [VDL_EVT_W-1:0] EVT_DUPLICATE = VDL_EVT_DUPLICATE;
+  localparam [VDL_EVT_W-1:0] EVT_DROP_DUPLICATE = VDL_EVT_DROP_BASE + {2'b00, VDL_DROP_DUPLICATE};
 
   // Counter banks, cleared by a sweep after reset
   reg [SWEEP_W-1:0] sweep;
@@ -169,6 +179,72 @@ module vdl_obs #(
     if (!rst_n) sweep <= {SWEEP_W{1'b0}};
     else if (clearing) sweep <= sweep + 1'b1;
   end
+
+  // The tables indexed by QPN are cleared in the first 1,024 cycles of the sweep.
+  wire qp_clear = clearing && sweep[ADDR_W-1:VDL_QPN_W] == {(ADDR_W - VDL_QPN_W) {1'b0}};
+
+  // Retransmission causes
+  // vdl_sq raises event 2 for every retransmission it hands to vdl_txb, and it is counted under
+  // the cause of the QP's last marking. An ACK or NAK result brings its cause, and an RTO
+  // expiry, which is also the timeouts event, marks with RTO.
+  wire rto_mark = tmr_obs_evt_valid && tmr_obs_evt_id == VDL_EVT_TIMEOUT;
+  reg [VDL_NUM_QP-1:0] rto_last;
+  wire [VDL_RETX_CAUSE_W-1:0] cause_stored;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rto_last <= {VDL_NUM_QP{1'b0}};
+    end else begin
+      if (loss_obs_mark_valid) rto_last[loss_obs_mark_qpn] <= 1'b0;
+      if (rto_mark) rto_last[tmr_obs_evt_qpn] <= 1'b1;
+    end
+  end
+
+  vdl_ram_1r1w #(
+      .WIDTH (VDL_RETX_CAUSE_W),
+      .DEPTH (VDL_NUM_QP),
+      .ADDR_W(VDL_QPN_W)
+  ) u_cause (
+      .clk    (clk),
+      .wr_en  (qp_clear || loss_obs_mark_valid),
+      .wr_addr(qp_clear ? sweep[VDL_QPN_W-1:0] : loss_obs_mark_qpn),
+      .wr_data(qp_clear ? {VDL_RETX_CAUSE_W{1'b0}} : loss_obs_mark_cause),
+      .rd_en  (sq_obs_evt_valid),
+      .rd_addr(sq_obs_evt_qpn),
+      .rd_data(cause_stored)
+  );
+
+  // A mark in the cycle of the lookup is forwarded.
+  wire mark_hit = loss_obs_mark_valid && loss_obs_mark_qpn == sq_obs_evt_qpn;
+  wire rto_hit = rto_mark && tmr_obs_evt_qpn == sq_obs_evt_qpn;
+
+  reg retx_rto;
+  reg retx_forward;
+  reg [VDL_RETX_CAUSE_W-1:0] retx_forward_cause;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retx_rto <= 1'b0;
+      retx_forward <= 1'b0;
+      retx_forward_cause <= {VDL_RETX_CAUSE_W{1'b0}};
+    end else if (sq_obs_evt_valid) begin
+      retx_rto <= rto_hit || (!mark_hit && rto_last[sq_obs_evt_qpn]);
+      retx_forward <= mark_hit;
+      retx_forward_cause <= loss_obs_mark_cause;
+    end
+  end
+
+  // The cause reaches the bank with its event's first stage.
+  wire [VDL_RETX_CAUSE_W-1:0] retx_cause = retx_rto ? VDL_RETX_RTO :
+      retx_forward ? retx_forward_cause : cause_stored;
+  wire [VDL_RETX_CAUSE_W-1:0] evt_cause[0:NUM_SOURCE-1];
+
+  assign evt_cause[0] = {VDL_RETX_CAUSE_W{1'b0}};
+  assign evt_cause[1] = {VDL_RETX_CAUSE_W{1'b0}};
+  assign evt_cause[2] = {VDL_RETX_CAUSE_W{1'b0}};
+  assign evt_cause[3] = retx_cause;
+  assign evt_cause[4] = {VDL_RETX_CAUSE_W{1'b0}};
+  assign evt_cause[5] = {VDL_RETX_CAUSE_W{1'b0}};
 
   // Host read decode
   wire [1:0] rd_kind = host_obs_rd_index[KIND_LSB+:2];
@@ -191,6 +267,10 @@ module vdl_obs #(
   wire [NUM_SOURCE-1:0] rd_ack;
   wire [VDL_CNT_W-1:0] rd_part[0:NUM_SOURCE-1];
   reg rd_empty;
+  reg rd_again;
+  reg [VDL_CNT_W-1:0] rd_carry;
+  reg sum_valid_b;
+  wire [VDL_CNT_W-1:0] sum_total;
 
   // Events per source
   wire [NUM_SOURCE-1:0] evt_valid = {
@@ -236,6 +316,7 @@ module vdl_obs #(
           .evt_id    (evt_id[source]),
           .evt_qpn   (evt_qpn[source]),
           .evt_bytes (evt_bytes[source]),
+          .evt_cause (evt_cause[source]),
           .cnt_qp_sel(host_cfg_cnt_qp_sel),
           .upd_valid (ctx_upd_valid),
           .upd_qpn   (ctx_upd_qpn),
@@ -252,6 +333,8 @@ module vdl_obs #(
   // Host read, one at a time
   // A read waits for each bank to leave its port free for a cycle. The sources send at most one
   // event per frame or per context op, so the wait is a few cycles.
+  // A duplicate request is sent by vdl_rxo as the duplicates event alone, so a read of the
+  // DUPLICATE drops runs a second pass over the duplicates counter and adds it on.
   wire rd_all = &(rd_served | rd_ack);
 
   always @(posedge clk or negedge rst_n) begin
@@ -262,15 +345,24 @@ module vdl_obs #(
       rd_addr <= {ADDR_W{1'b0}};
       rd_served <= {NUM_SOURCE{1'b0}};
       rd_empty <= 1'b0;
+      rd_again <= 1'b0;
+      rd_carry <= {VDL_CNT_W{1'b0}};
     end else begin
       rd_empty <= host_obs_rd_valid && (!rd_known || clearing);
       if (host_obs_rd_valid && rd_known && !clearing) begin
-        rd_req  <= 1'b1;
-        rd_max  <= rd_event == VDL_EVT_POOL_HIGH;
-        rd_ram  <= rd_ram_next;
-        rd_addr <= rd_addr_next;
+        rd_req   <= 1'b1;
+        rd_max   <= rd_event == VDL_EVT_POOL_HIGH;
+        rd_ram   <= rd_ram_next;
+        rd_addr  <= rd_addr_next;
+        rd_again <= rd_event == EVT_DROP_DUPLICATE;
+        rd_carry <= {VDL_CNT_W{1'b0}};
       end else if (rd_req && rd_all) begin
         rd_req <= 1'b0;
+      end else if (sum_valid_b && rd_again) begin
+        rd_req <= 1'b1;
+        rd_addr <= {rd_addr[ADDR_W-1:CODE_W], EVT_DUPLICATE[CODE_W-1:0]};
+        rd_again <= 1'b0;
+        rd_carry <= sum_total;
       end
 
       if (rd_req && !rd_all) rd_served <= rd_served | rd_ack;
@@ -293,7 +385,6 @@ module vdl_obs #(
   reg sum_valid_a;
   reg max_a;
   reg max_b;
-  reg sum_valid_b;
   reg [VDL_CNT_W-1:0] sum_a[0:2];
   reg [VDL_CNT_W-1:0] sum_b[0:1];
   reg done;
@@ -321,11 +412,13 @@ module vdl_obs #(
       sum_valid_b <= sum_valid_a;
       max_b <= max_a;
       sum_b[0] <= combine(max_a, sum_a[0], sum_a[1]);
-      sum_b[1] <= sum_a[2];
-      done <= sum_valid_b || rd_empty;
-      total <= rd_empty ? {VDL_CNT_W{1'b0}} : combine(max_b, sum_b[0], sum_b[1]);
+      sum_b[1] <= sum_a[2] + rd_carry;
+      done <= (sum_valid_b && !rd_again) || rd_empty;
+      total <= rd_empty ? {VDL_CNT_W{1'b0}} : sum_total;
     end
   end
+
+  assign sum_total = combine(max_b, sum_b[0], sum_b[1]);
 
   assign obs_host_rd_done = done;
   assign obs_host_rd_data = total;

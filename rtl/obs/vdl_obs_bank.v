@@ -12,6 +12,7 @@ module vdl_obs_bank (
     evt_id,
     evt_qpn,
     evt_bytes,
+    evt_cause,
     cnt_qp_sel,
     upd_valid,
     upd_qpn,
@@ -26,6 +27,7 @@ module vdl_obs_bank (
   // The shared include files hold every project constant, and a module uses few of them.
   /* verilator lint_off UNUSEDPARAM */
   `include "vdl_params.vh"
+  `include "vdl_ctx.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam CODE_W = 5;
@@ -54,6 +56,7 @@ module vdl_obs_bank (
   input wire [VDL_EVT_W-1:0] evt_id;
   input wire [VDL_QPN_W-1:0] evt_qpn;
   input wire [VDL_CHARGE_W-1:0] evt_bytes;
+  input wire [VDL_RETX_CAUSE_W-1:0] evt_cause;
   input wire [VDL_NUM_CNT_QP*VDL_QPN_W-1:0] cnt_qp_sel;
 
   // QP class changes
@@ -132,6 +135,9 @@ module vdl_obs_bank (
   );
 
   // Event decode
+  // A retransmission's cause comes a cycle after the event and moves it to its own counter.
+  wire [CODE_W-1:0] e0_code = e0_id == VDL_EVT_RETX_DUPACK ?
+      e0_id[CODE_W-1:0] + {{(CODE_W - VDL_RETX_CAUSE_W) {1'b0}}, evt_cause} : e0_id[CODE_W-1:0];
   wire e0_counted = e0_id <= VDL_EVT_NAK_SENT || (e0_id >= VDL_EVT_DROP_BASE && e0_id < VDL_NUM_EVT);
   wire e0_packet = e0_id == VDL_EVT_TX_PACKET || e0_id == VDL_EVT_RX_PACKET;
 
@@ -164,7 +170,7 @@ module vdl_obs_bank (
       e1_max <= e0_id == VDL_EVT_POOL_HIGH;
       e1_class <= e0_class;
       e1_slot <= slot_index;
-      e1_code <= e0_id[CODE_W-1:0];
+      e1_code <= e0_code;
       e1_dir <= e0_id == VDL_EVT_RX_PACKET;
       e1_bytes <= e0_bytes;
     end

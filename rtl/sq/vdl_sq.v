@@ -895,10 +895,12 @@ module vdl_sq (
   );
 
   // Counter events
-  // The retransmit op does not report why a PSN was marked, so no cause can be counted here.
-  assign sq_obs_evt_valid = 1'b0;
-  assign sq_obs_evt_id = {VDL_EVT_W{1'b0}};
-  assign sq_obs_evt_qpn = {VDL_QPN_W{1'b0}};
+  // Every retransmission handed to vdl_txb is sent as event 2, and vdl_obs moves it to the
+  // cause of the QP's last marking.
+  assign sq_obs_evt_valid = sq_txb_desc_valid && txb_sq_desc_ready &&
+      sq_txb_desc_flags[VDL_FLAG_RETX];
+  assign sq_obs_evt_id = VDL_EVT_RETX_DUPACK;
+  assign sq_obs_evt_qpn = sq_txb_desc_qpn;
   assign sq_obs_evt_bytes = {VDL_CHARGE_W{1'b0}};
 
   // READ responder jobs are not built yet, so no job slot is ever offered.

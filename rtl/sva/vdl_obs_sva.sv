@@ -8,7 +8,10 @@ module vdl_obs_sva (
     input logic       ctx_obs_snap_ready,
     input logic       ctx_obs_snap_done,
     input logic       host_obs_rd_valid,
-    input logic       obs_host_rd_done
+    input logic       obs_host_rd_done,
+    input logic       loss_obs_mark_valid,
+    input logic       ctx_upd_valid,
+    input logic       qp_clear
 );
 
   // Reset
@@ -54,6 +57,13 @@ module vdl_obs_sva (
   a_read_answered :
   assert property (@(posedge clk) disable iff (!rst_n) obs_host_rd_done |-> read_out);
 
+  // The sweep's writes to the class and cause tables win, so nothing may write them meanwhile
+  a_mark_after_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) loss_obs_mark_valid |-> !qp_clear);
+
+  a_class_after_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_upd_valid |-> !qp_clear);
+
 endmodule
 
 bind vdl_obs vdl_obs_sva u_vdl_obs_sva (
@@ -64,5 +74,8 @@ bind vdl_obs vdl_obs_sva u_vdl_obs_sva (
     .ctx_obs_snap_ready(ctx_obs_snap_ready),
     .ctx_obs_snap_done(ctx_obs_snap_done),
     .host_obs_rd_valid(host_obs_rd_valid),
-    .obs_host_rd_done(obs_host_rd_done)
+    .obs_host_rd_done(obs_host_rd_done),
+    .loss_obs_mark_valid(loss_obs_mark_valid),
+    .ctx_upd_valid(ctx_upd_valid),
+    .qp_clear(qp_clear)
 );

@@ -84,6 +84,11 @@ struct Pending {    // an op inside the stand-in context
     uint32_t echo;
 };
 
+struct Mark {       // a retransmission mark for the counters, with its cause
+    uint64_t at;
+    int qpn, cause;
+};
+
 struct Command {
     int qpn, cmd, ticks;
 };
@@ -119,6 +124,7 @@ class Bench {
     std::deque<Received> sent;     // requests of received frames, in the order taken
     std::deque<Pending> pipe;
     std::deque<Command> expect_cmds;
+    std::deque<Mark> expect_marks;
     std::vector<Estimate> est;
     std::vector<uint64_t> busy_until;
     int builds_open = 0;
@@ -168,6 +174,7 @@ void Bench::reset_model() {
     sent.clear();
     pipe.clear();
     expect_cmds.clear();
+    expect_marks.clear();
     for (Estimate& e : est) e = Estimate();
     builds_open = 0;
 }
@@ -317,6 +324,8 @@ void Bench::respond() {
     put(top->ctx_loss_rsp_res, VDL_R_ACK_ALL_ACKED, 1, all_acked);
     put(top->ctx_loss_rsp_res, VDL_R_ACK_RTT_VALID, 1, rtt_valid);
     put(top->ctx_loss_rsp_res, VDL_R_ACK_RNR_DELAY_LSB, 16, rnr_delay);
+    if (get(top->ctx_loss_rsp_res, VDL_R_ACK_RETX_SET, 1) || rnr)
+        expect_marks.push_back({cycle + 1, p.qpn, int(get(top->ctx_loss_rsp_res, VDL_R_ACK_RETX_CAUSE_LSB, 2))});
 
     // Reference: RFC 6298 in integer form on whole ticks
     Estimate& e = est[n];
@@ -421,6 +430,22 @@ void Bench::sample() {
         offered_rdresp.pop_front();
     }
     if (top->sched_loss_ack_grant) builds_open++;
+
+    // Marks for the retransmission counters, the cycle after their result
+    if (top->loss_obs_mark_valid) {
+        checks++;
+        if (expect_marks.empty() || expect_marks.front().at != cycle) {
+            fail("unexpected retransmission mark", top->loss_obs_mark_qpn, top->loss_obs_mark_cause);
+        } else {
+            const Mark& m = expect_marks.front();
+            if (int(top->loss_obs_mark_qpn) != m.qpn || int(top->loss_obs_mark_cause) != m.cause)
+                fail("retransmission mark qpn or cause", top->loss_obs_mark_qpn, top->loss_obs_mark_cause);
+            expect_marks.pop_front();
+        }
+    } else if (top->rst_n && !expect_marks.empty() && expect_marks.front().at <= cycle) {
+        fail("missing retransmission mark", expect_marks.front().qpn, expect_marks.front().cause);
+        expect_marks.pop_front();
+    }
 
     // Timer commands
     if (top->loss_tmr_valid) {

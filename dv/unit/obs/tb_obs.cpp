@@ -23,7 +23,10 @@ constexpr int kNumSlot = 64;
 constexpr int kNumQp = 1024;
 constexpr int kSnapBits = 1032;
 constexpr uint64_t kCounterMask = (1ull << 48) - 1;
-constexpr int kEvtTxPacket = 0, kEvtRxPacket = 1, kEvtPoolHigh = 9;
+constexpr int kEvtTxPacket = 0, kEvtRxPacket = 1, kEvtRetx = 2, kEvtTimeout = 6, kEvtDuplicate = 7, kEvtPoolHigh = 9;
+constexpr int kEvtDropDuplicate = 16 + 12;
+constexpr int kSourceSq = 3, kSourceTmr = 4;
+constexpr int kCauseRto = 2;
 constexpr uint32_t kIdcode = 0x0564C001;
 constexpr uint32_t kIrIdcode = 0x1, kIrSnapQpn = 0x8, kIrSnapData = 0x9, kIrBypass = 0xF;
 
@@ -39,6 +42,9 @@ struct Reference {
   uint64_t slot[kNumSlot][64] = {};
   int qp_class[kNumQp] = {};
   uint32_t select[kNumSlot] = {};
+  // Cause of each QP's last retransmission mark, RTO apart
+  int cause[kNumQp] = {};
+  bool rto_last[kNumQp] = {};
 
   void clear() {
     for (auto& row : cls)
@@ -46,7 +52,12 @@ struct Reference {
     for (auto& row : slot)
       for (auto& c : row) c = 0;
     for (int& c : qp_class) c = 0;
+    for (int& c : cause) c = 0;
+    for (bool& r : rto_last) r = false;
   }
+
+  // A retransmission from vdl_sq counts under its QP's last mark
+  int retx_event(uint32_t qpn) const { return kEvtRetx + (rto_last[qpn] ? kCauseRto : cause[qpn]); }
 
   static void apply(uint64_t* row, int id, uint32_t bytes) {
     if (counted(id)) {
@@ -75,9 +86,11 @@ struct Reference {
     int entity = (index >> 8) & 63;
     int id = index & 63;
     if (!(counted(id) || id == 32 || id == 33)) return 0;
-    if (kind == 0) return entity < kNumClass ? cls[entity][id] : 0;
-    if (kind == 1) return slot[entity][id];
-    return 0;
+    const uint64_t* row = kind == 0 && entity < kNumClass ? cls[entity] : kind == 1 ? slot[entity] : nullptr;
+    if (!row) return 0;
+    // A duplicate request is also a DUPLICATE drop
+    if (id == kEvtDropDuplicate) return (row[id] + row[kEvtDuplicate]) & kCounterMask;
+    return row[id];
   }
 };
 
@@ -131,6 +144,7 @@ class Bench {
   std::vector<Snapshot> snap_issued;
   uint32_t snap_serial = 1;
   uint64_t events_sent = 0;
+  uint64_t retx_counted = 0;
 
   void error(const char* fmt, ...) __attribute__((format(printf, 2, 3))) {
     errors++;
@@ -338,10 +352,24 @@ class Bench {
     bool snap_done_now = d.ctx_obs_snap_done;
     if (snap_done_now && !ctx_pending_.empty()) ctx_pending_.pop_front();
 
+    // Reference: marks presented this cycle apply to a retransmission presented with them, the
+    // RTO before the cause of an ACK
+    if (!core_in_reset_) {
+      if (d.loss_obs_mark_valid) {
+        ref.cause[d.loss_obs_mark_qpn] = d.loss_obs_mark_cause;
+        ref.rto_last[d.loss_obs_mark_qpn] = false;
+      }
+      if (sent_valid_[kSourceTmr] && sent_id_[kSourceTmr] == kEvtTimeout) ref.rto_last[sent_qpn_[kSourceTmr]] = true;
+    }
+
     // Reference: events presented this cycle count with the class before this cycle's update
     if (!core_in_reset_ && swept_) {
-      for (int s = 0; s < kNumSource; s++)
-        if (sent_valid_[s]) ref.event(sent_id_[s], sent_qpn_[s], sent_bytes_[s]);
+      for (int s = 0; s < kNumSource; s++) {
+        if (!sent_valid_[s]) continue;
+        int id = s == kSourceSq && sent_id_[s] == kEvtRetx ? ref.retx_event(sent_qpn_[s]) : sent_id_[s];
+        ref.event(id, sent_qpn_[s], sent_bytes_[s]);
+        if (id != sent_id_[s]) retx_counted++;
+      }
     }
     if (!core_in_reset_ && d.ctx_upd_valid) ref.qp_class[d.ctx_upd_qpn] = d.ctx_upd_class;
 
@@ -374,6 +402,8 @@ class Bench {
       int id = below(36);
       if (chance(0.3)) id = below(2);
       if (chance(0.05)) id = kEvtPoolHigh;
+      if (s == kSourceSq && chance(0.5)) id = kEvtRetx;
+      if (s == kSourceTmr && chance(0.2)) id = kEvtTimeout;
       uint32_t qpn = chance(0.8) ? below(qp_spread) : below(kNumQp);
       uint32_t bytes = chance(0.5) ? below(65536) : below(300);
       sent_valid_[s] = valid;
@@ -406,6 +436,11 @@ class Bench {
     d.ctx_obs_evt_id = sent_id_[5];
     d.ctx_obs_evt_qpn = sent_qpn_[5];
     d.ctx_obs_evt_bytes = sent_bytes_[5];
+
+    // Retransmission marks, sent only once the context sweep is over as vdl_loss does
+    d.loss_obs_mark_valid = events_on && !core_in_reset_ && core_cycles_ > 4096 && chance(0.2);
+    d.loss_obs_mark_qpn = below(qp_spread);
+    d.loss_obs_mark_cause = below(4);
 
     // Class changes on a few QPs
     // The context sends updates only once its own sweep is over
@@ -527,6 +562,7 @@ bool test_counters(Bench& b, double rate, int spread) {
   }
   check_all(b, "after traffic");
   if (b.events_sent < 1000) b.error("only %llu events sent", static_cast<unsigned long long>(b.events_sent));
+  if (b.retx_counted < 100) b.error("only %llu retransmissions counted", static_cast<unsigned long long>(b.retx_counted));
   return b.errors == 0;
 }
 
