@@ -163,15 +163,10 @@ Each line is a missing feature, a missed target or a failing test, with its reas
   those of other QPs included (`send_blocking_other_qp`).
 - Flushed send WQEs that never started report opcode SEND and length 0 in their CQEs
   (`prot_local_key`, `prot_local_bounds`, `qperr_*`).
-- Duplicate requests are counted as duplicates but not as DUPLICATE drops
-  (`prot_duplicate_invalid`), and retransmissions are not counted under any cause
-  (`counters_compare`).
 - MODIFY_QP refuses an out-of-range SQ or RQ size in RTR, RTS or ERROR with BAD_ARG, where the
   group rule comes first and gives BAD_FIELD (`modify_qp_states`).
 - The CQ assertion `a_pi_behind_alloc` fails when a QP flushes into a CQ that another QP
   completes on (`prot_region_rewrite`).
-- The init sweep ends about 1,030 cycles after reset, before counting starts at 2,048 cycles,
-  so the sweep's NOT_READY drops are never counted (`core_reset_tap_doorbell`).
 - Layout (`make pnr`) closes only for `vdl_crc32_64`. Blocks with RAM macros end with router
   DRC violations at the macro pins of the platform's fakeram and fakeregfile views.
 - Equivalence of the synthesized and routed netlists, and a gate-level run of the netlist, have

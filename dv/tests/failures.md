@@ -198,6 +198,9 @@ here after its fix, with its status, so that the test that found it is known.
   and sends an ACK, but neither the QP's slot nor its class counts a DUPLICATE
   drop. Drop counts for other reasons are right (`counters_compare`).
 - Suspect: vdl_rxp (drop event for duplicates) or vdl_obs.
+- Status: fixed in vdl_obs. A read of the DUPLICATE drops adds the duplicates
+  counter, because vdl_rxo sends a duplicate request as the duplicates event
+  alone. `prot_duplicate_invalid` passes.
 
 ## P3: a page-list read error also moves QP 0 to ERROR (vdl_mpt)
 
@@ -245,6 +248,10 @@ here after its fix, with its status, so that the test that found it is known.
   counter reads 0. ACKs sent per class and per QP, slot reselection and drops by
   reason all match.
 - Suspect: the retransmission count events of vdl_sq or vdl_loss, or vdl_obs.
+- Status: fixed. vdl_sq raised no event at all. It now sends one for every
+  retransmission handed to vdl_txb, and vdl_obs counts it under the cause of the
+  QP's last mark, which vdl_loss reports from ACK and NAK results and vdl_tmr
+  through its timeouts event. `counters_compare` passes.
 
 ## P7: the init sweep is shorter than the counter start (vdl_ctx, vdl_obs or the specification)
 
@@ -257,6 +264,10 @@ here after its fix, with its status, so that the test that found it is known.
   drop of the sweep can be counted. Either the sweep or the two sentences of the
   specification must change.
 - Suspect: vdl_ctx (sweep length) against vdl_obs (counter start).
+- Status: fixed in vdl_ctx. `ctx_init_done` rose when the context entries were
+  clear, while vdl_mpt still had 3,072 region table entries to clear. The sweep
+  now lasts the 4,096 cycles of the region table, and INIT_DONE reads 1 about
+  4,100 cycles after reset. `core_reset_tap_doorbell` passes.
 
 ## P8: a SEND waiting for its receive WQE holds back another QP (vdl_rxo or vdl_dma)
 
