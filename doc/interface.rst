@@ -990,8 +990,9 @@ Counters
 
 Counters are 48 bits. Reset clears them, and they count every event from 2,048
 cycles after reset, half way through the init sweep, so frames dropped NOT_READY
-in the second half of the sweep are counted. ``CNT_INDEX`` selects one: bits 15:14 kind (0 per class, 1 per selected QP), bits 13:8 class
-(0..7) or slot (0..63), bits 5:0 event. Events: 0 packets sent, 1 packets
+in the second half of the sweep are counted. ``CNT_INDEX`` selects one: bits
+15:14 kind (0 per class, 1 per selected QP), bits 13:8 class (0..7) or slot
+(0..63), bits 5:0 event. Events: 0 packets sent, 1 packets
 received, 2-5 retransmissions by cause (duplicate ACK, bitmap round, RTO, RNR), 6
 timeouts, 7 duplicates, 8 ECN CE marks, 9 pool high-water, 10 ACKs sent, 11 NAKs
 sent, 16 + reason drops by reason. Bytes sent and received are events 32 and 33.
@@ -1000,10 +1001,11 @@ A retransmission is counted once, when it is handed to the transmit path, under 
 cause of the last mark of its QP. An ACK or a sequence NAK marks with the QP's loss
 mode (bitmap round in bitmap mode, duplicate ACK in the other two), an RTO expiry
 marks with RTO, and an RNR NAK makes the resend at the end of its delay count under
-RNR. For example, a QP in bitmap mode whose RTO fires and whose next ACK then marks
-two holes counts the resends of the RTO under RTO until that ACK, and the two holes
-under bitmap round. A request classed duplicate is counted both under duplicates
-(7) and as a drop with reason DUPLICATE.
+RNR. For example, when the RTO of a QP in bitmap mode fires and an ACK then marks
+two more holes, the resends handed on before that ACK count under RTO and every
+later one under bitmap round, those left from the RTO included. A request classed
+duplicate is counted both under duplicates (7) and as a drop with reason
+DUPLICATE.
 
 .. list-table:: Drop reasons
    :header-rows: 1
