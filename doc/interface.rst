@@ -84,8 +84,9 @@ AXI interconnect, host memory and the MAC must be reset with the core, because a
 transfer in flight is abandoned.
 
 After ``rst_n`` rises, the block clears every per-QP table and the region table
-with an init sweep of about 4,096 cycles, because SRAM contents are not reset.
-During the sweep the AXI-Lite port works, ``REG_STATUS.INIT_DONE`` reads 0,
+with an init sweep of 4,096 cycles, one region table entry per cycle, because SRAM
+contents are not reset. During the sweep the AXI-Lite port works,
+``REG_STATUS.INIT_DONE`` reads 0,
 commands and doorbells are held (their write responses wait), frames that arrive
 are dropped and counted with reason NOT_READY, and nothing is sent. Every QP then
 is in RESET, every region is invalid and every CQ is disabled. Registers return
@@ -1012,13 +1013,23 @@ Counters
 --------
 
 Counters are 48 bits. Reset clears them, and they count every event from 2,048
-cycles after reset, so the NOT_READY drops of the rest of the init sweep are
-counted. ``CNT_INDEX``
-selects one: bits 15:14 kind (0 per class, 1 per selected QP), bits 13:8 class
-(0..7) or slot (0..63), bits 5:0 event. Events: 0 packets sent, 1 packets
+cycles after reset, half way through the init sweep, so frames dropped NOT_READY
+in the second half of the sweep are counted. ``CNT_INDEX`` selects one: bits
+15:14 kind (0 per class, 1 per selected QP), bits 13:8 class (0..7) or slot
+(0..63), bits 5:0 event. Events: 0 packets sent, 1 packets
 received, 2-5 retransmissions by cause (duplicate ACK, bitmap round, RTO, RNR), 6
 timeouts, 7 duplicates, 8 ECN CE marks, 9 pool high-water, 10 ACKs sent, 11 NAKs
 sent, 16 + reason drops by reason. Bytes sent and received are events 32 and 33.
+
+A retransmission is counted once, when it is handed to the transmit path, under the
+cause of the last mark of its QP. An ACK or a sequence NAK marks with the QP's loss
+mode (bitmap round in bitmap mode, duplicate ACK in the other two), an RTO expiry
+marks with RTO, and an RNR NAK makes the resend at the end of its delay count under
+RNR. For example, when the RTO of a QP in bitmap mode fires and an ACK then marks
+two more holes, the resends handed on before that ACK count under RTO and every
+later one under bitmap round, those left from the RTO included. A request classed
+duplicate is counted both under duplicates (7) and as a drop with reason
+DUPLICATE.
 
 .. list-table:: Drop reasons
    :header-rows: 1
