@@ -359,7 +359,7 @@ module vdl_rxo (
   output wire [VDL_CHARGE_W-1:0] rxo_obs_evt_bytes;
 
 
-  localparam JOB_W = VDL_BUF_HANDLE_W + 2 * VDL_DMA_LEN_W + 1;
+  localparam JOB_W = VDL_BUF_HANDLE_W + 2 * VDL_DMA_LEN_W + 3;
   localparam RJ_W = VDL_QPN_W + VDL_PSN_W + VDL_COUNT_W + 2 * VDL_ADDR_W + 2 * VDL_KEY_W +
       2 * VDL_LEN_W + VDL_WSEQ_W;
 
@@ -380,6 +380,7 @@ module vdl_rxo (
   wire [VDL_QPN_W-1:0] flush_rd_qpn;
   wire [VDL_WQE_IDX_W-1:0] flush_pi;
   wire [VDL_CQ_W-1:0] flush_cq;
+  wire [VDL_RING_LOG_W-1:0] flush_rq_log;
   wire flush_found;
   wire [VDL_QPN_W-1:0] flush_qpn;
   wire flush_take;
@@ -389,6 +390,12 @@ module vdl_rxo (
   wire report_due;
   wire report_take;
   wire enable;
+  wire [VDL_QPN_W-1:0] place_qpn;
+  wire place_halt;
+  wire window_rd_en;
+  wire [VDL_QPN_W-1:0] window_rd_qpn;
+  wire [VDL_PSN_W-1:0] window_una;
+  wire [VDL_PSN_W-1:0] window_span;
 
   // Records
   wire rec_free;
@@ -498,6 +505,8 @@ module vdl_rxo (
       .upd_valid       (ctx_upd_valid),
       .upd_qpn         (ctx_upd_qpn),
       .upd_to_error    (ctx_upd_to_error),
+      .upd_una         (ctx_upd_una),
+      .upd_next_psn    (ctx_upd_next_psn),
       .lookup_valid    (lookup_valid),
       .lookup_qpn      (lookup_qpn),
       .lookup_qpn_i1   (qpn_i1),
@@ -512,6 +521,7 @@ module vdl_rxo (
       .flush_rd_qpn    (flush_rd_qpn),
       .flush_pi        (flush_pi),
       .flush_cq        (flush_cq),
+      .flush_rq_log    (flush_rq_log),
       .flush_found     (flush_found),
       .flush_qpn       (flush_qpn),
       .flush_take      (flush_take),
@@ -521,6 +531,12 @@ module vdl_rxo (
       .fetch_err       (fetch_err),
       .read_qpn        (read_qpn),
       .read_err        (read_err),
+      .place_qpn       (place_qpn),
+      .place_halt      (place_halt),
+      .window_rd_en    (window_rd_en),
+      .window_rd_qpn   (window_rd_qpn),
+      .window_una      (window_una),
+      .window_span     (window_span),
       .report_qpn      (report_qpn),
       .report_due      (report_due),
       .report_take     (report_take)
@@ -703,6 +719,12 @@ module vdl_rxo (
       .pq_valid       (pq_valid),
       .pq_data        (pq_data),
       .pq_ready       (pq_ready),
+      .item_qpn       (place_qpn),
+      .halt           (place_halt),
+      .window_rd_en   (window_rd_en),
+      .window_rd_qpn  (window_rd_qpn),
+      .window_una     (window_una),
+      .window_span    (window_span),
       .place_rd_en    (place_rd_en),
       .place_rd_slot  (place_rd_slot),
       .place_fields   (place_fields),
@@ -846,6 +868,7 @@ module vdl_rxo (
       .flush_rd_qpn    (flush_rd_qpn),
       .flush_pi        (flush_pi),
       .flush_cq        (flush_cq),
+      .flush_rq_log    (flush_rq_log),
       .cqe_valid       (rxo_host_cqe_valid),
       .cqe_cq          (rxo_host_cqe_cq),
       .cqe_qpn         (rxo_host_cqe_qpn),
@@ -889,8 +912,8 @@ module vdl_rxo (
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs;
   assign unused_inputs = ^{tmr_now_ts, tmr_tick, ctx_rxo_rsp_op, ctx_upd_state, ctx_upd_class,
-                           ctx_upd_window_open, ctx_upd_retx_pending, ctx_upd_una,
-                           ctx_upd_next_psn, ctx_upd_epsn, ctx_upd_err_cause,
+                           ctx_upd_window_open, ctx_upd_retx_pending, ctx_upd_epsn,
+                           ctx_upd_err_cause,
                            dma_rxo_rwqe_rd_first, dma_rxo_rwqe_rd_last, dma_rxo_rwqe_rd_tag,
                            job_count, engine_idle};
   /* verilator lint_on UNUSEDSIGNAL */

@@ -46,6 +46,7 @@ module vdl_rxo_cmpl (
     flush_rd_qpn,
     flush_pi,
     flush_cq,
+    flush_rq_log,
     cqe_valid,
     cqe_cq,
     cqe_qpn,
@@ -138,6 +139,7 @@ module vdl_rxo_cmpl (
   output wire [VDL_QPN_W-1:0] flush_rd_qpn;
   input wire [VDL_WQE_IDX_W-1:0] flush_pi;
   input wire [VDL_CQ_W-1:0] flush_cq;
+  input wire [VDL_RING_LOG_W-1:0] flush_rq_log;
 
   // Completions
   output reg cqe_valid;
@@ -179,6 +181,7 @@ module vdl_rxo_cmpl (
   reg [VDL_WQE_IDX_W-1:0] scan_ci;
   reg [VDL_WQE_IDX_W-1:0] scan_pi;
   reg [VDL_CQ_W-1:0] scan_cq;
+  reg [VDL_WQE_IDX_W-1:0] scan_mask;
 
   wire [RXO_NUM_REC-1:0] ev_has_rec;
   wire [RXO_NUM_REC-1:0] scan_match;
@@ -381,6 +384,7 @@ module vdl_rxo_cmpl (
       scan_ci <= {VDL_WQE_IDX_W{1'b0}};
       scan_pi <= {VDL_WQE_IDX_W{1'b0}};
       scan_cq <= {VDL_CQ_W{1'b0}};
+      scan_mask <= {VDL_WQE_IDX_W{1'b0}};
     end else begin
       case (state)
         SC_IDLE: begin
@@ -396,7 +400,8 @@ module vdl_rxo_cmpl (
           scan_ci <= ci_rd_data;
           scan_pi <= flush_pi;
           scan_cq <= flush_cq;
-          state   <= scan_flush ? SC_FLUSH : SC_SCAN;
+          scan_mask <= ~({VDL_WQE_IDX_W{1'b1}} << flush_rq_log);
+          state <= scan_flush ? SC_FLUSH : SC_SCAN;
         end
         SC_SCAN: begin
           if (cqe_load_scan) scan_ci <= scan_ci + 1'b1;
@@ -442,7 +447,7 @@ module vdl_rxo_cmpl (
         cqe_qpn <= scan_qpn;
         cqe_opcode <= VDL_COP_RECV;
         cqe_status <= VDL_ST_FLUSH;
-        cqe_wqe_index <= scan_ci;
+        cqe_wqe_index <= scan_ci & scan_mask;
         cqe_byte_len <= {VDL_LEN_W{1'b0}};
         cqe_imm <= {VDL_IMM_W{1'b0}};
         cqe_fence <= scan_fence;

@@ -1,6 +1,7 @@
 // Payload mover: receive-buffer beats to placement-write beats, split into two segments.
 // The first segment is passed through beat for beat. The second starts len0 bytes into the
 // packed payload, so each of its beats is funnel-shifted from the held beat and the next one.
+// A job whose writes were cut short by a QP error drains the beats it has no write for.
 module vdl_rxo_data (
     clk,
     rst_n,
@@ -29,7 +30,7 @@ module vdl_rxo_data (
   `include "vdl_ctx.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam JOB_W = VDL_BUF_HANDLE_W + 2 * VDL_DMA_LEN_W + 1;
+  localparam JOB_W = VDL_BUF_HANDLE_W + 2 * VDL_DMA_LEN_W + 3;
   localparam BEAT_CNT_W = VDL_DMA_LEN_W - 5;
   localparam SHIFT_W = 6;
 
@@ -64,6 +65,8 @@ module vdl_rxo_data (
   reg busy;
   reg second;
   reg two;
+  reg emit_second;
+  reg drain;
   reg [SHIFT_W-1:0] shift;
   reg [BEAT_CNT_W-1:0] in_left;
   reg [BEAT_CNT_W-1:0] out_left;
@@ -75,6 +78,9 @@ module vdl_rxo_data (
   wire [VDL_DMA_LEN_W-1:0] job_pay_len;
   wire [VDL_DMA_LEN_W-1:0] job_len0;
   wire job_two;
+  wire job_emit_first;
+  wire job_emit_second;
+  wire drain_step;
   wire [VDL_DMA_LEN_W-1:0] job_len1;
   // Only the beat counts of these sums and the low half of the funnel are used.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -96,7 +102,9 @@ module vdl_rxo_data (
   assign job_handle = job_data[0+:VDL_BUF_HANDLE_W];
   assign job_pay_len = job_data[VDL_BUF_HANDLE_W+:VDL_DMA_LEN_W];
   assign job_len0 = job_data[VDL_BUF_HANDLE_W+VDL_DMA_LEN_W+:VDL_DMA_LEN_W];
-  assign job_two = job_data[JOB_W-1];
+  assign job_two = job_data[JOB_W-3];
+  assign job_emit_first = job_data[JOB_W-2];
+  assign job_emit_second = job_data[JOB_W-1];
   assign job_len1 = job_pay_len - job_len0;
 
   // Beat counts, rounded up to whole beats
@@ -113,9 +121,10 @@ module vdl_rxo_data (
   assign can_out = !out_valid || out_ready;
   assign merge = second && shift != 0;
   assign need_in = !second || shift == 0 || in_left != 0;
-  assign step = busy && can_out && (!need_in || in_valid);
-  assign take_in = step && need_in;
-  assign in_ready = busy && can_out && need_in;
+  assign step = busy && !drain && can_out && (!need_in || in_valid);
+  assign drain_step = busy && drain && in_valid;
+  assign take_in = step && need_in || drain_step;
+  assign in_ready = busy && (drain || can_out && need_in);
 
   assign funnel_in = {(in_left != 0 ? in_data : {VDL_DATA_W{1'b0}}), hold};
   assign funnel_out = funnel_in >> {shift, 3'b000};
@@ -127,6 +136,8 @@ module vdl_rxo_data (
       busy <= 1'b0;
       second <= 1'b0;
       two <= 1'b0;
+      emit_second <= 1'b0;
+      drain <= 1'b0;
       shift <= {SHIFT_W{1'b0}};
       in_left <= {BEAT_CNT_W{1'b0}};
       out_left <= {BEAT_CNT_W{1'b0}};
@@ -141,6 +152,8 @@ module vdl_rxo_data (
         busy <= 1'b1;
         second <= 1'b0;
         two <= job_two;
+        emit_second <= job_emit_second;
+        drain <= !job_emit_first;
         shift <= job_len0[SHIFT_W-1:0];
         in_left <= job_in_sum[VDL_DMA_LEN_W:6];
         out_left <= job_two ? job_first_sum[VDL_DMA_LEN_W:6] : job_in_sum[VDL_DMA_LEN_W:6];
@@ -153,11 +166,20 @@ module vdl_rxo_data (
         out_last  <= seg_end;
         if (take_in) in_left <= in_left - 1'b1;
         if (seg_end) begin
-          if (two && !second) begin
+          if (two && !second && emit_second) begin
             second   <= 1'b1;
             out_left <= second_beats;
-          end else busy <= 1'b0;
+          end else if (in_left > 1) drain <= 1'b1;
+          else busy <= 1'b0;
         end else out_left <= out_left - 1'b1;
+      end
+
+      if (drain_step) begin
+        in_left <= in_left - 1'b1;
+        if (in_left == 1) begin
+          busy  <= 1'b0;
+          drain <= 1'b0;
+        end
       end
     end
   end

@@ -59,7 +59,8 @@ localparam RXO_PQ_MOVED = 13;
 localparam RXO_PQ_EPSN_LSB = 14;
 localparam RXO_PQ_RESERVED = 38;
 localparam RXO_PQ_QP_ERROR = 39;
-localparam RXO_PQ_W = 40;
+localparam RXO_PQ_QPN_LSB = 40;
+localparam RXO_PQ_W = 50;
 
 function [RXO_KIND_W-1:0] rxo_kind;
   input [7:0] opcode;

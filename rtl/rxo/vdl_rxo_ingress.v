@@ -262,6 +262,7 @@ module vdl_rxo_ingress (
   reg [VDL_DROP_W-1:0] drop_i2;
   reg [VDL_PSN_W-1:0] psn_i2;
   reg [VDL_WQE_IDX_W-1:0] msn_i2;
+  reg [VDL_WQE_IDX_W-1:0] rq_index_i2;
   reg [VDL_LEN_W-1:0] offset_i2;
   reg [VDL_LEN_W-1:0] msg_len_i2;
   reg [VDL_ADDR_W-1:0] raddr_i2;
@@ -398,6 +399,7 @@ module vdl_rxo_ingress (
       drop_i2 <= err_i1 ? VDL_DROP_QP_STATE : VDL_DROP_OPCODE;
       psn_i2 <= psn_i1;
       msn_i2 <= msn_i1;
+      rq_index_i2 <= msn_i1 & rq_mask_i1;
       offset_i2 <= offset_i1;
       msg_len_i2 <= msg_len_i1;
       raddr_i2 <= raddr_i1;
@@ -487,7 +489,7 @@ module vdl_rxo_ingress (
   assign rec_imm = imm_i2;
   assign rec_opcode = kind_i2 == RXO_KIND_SEND ? VDL_COP_RECV : VDL_COP_RECV_IMM;
   assign rec_cq = cq_i2;
-  assign rec_wqe_index = msn_i2;
+  assign rec_wqe_index = rq_index_i2;
 
   // Translation request
   always @(posedge clk or negedge rst_n) begin

@@ -173,6 +173,7 @@ module vdl_rxo_op (
   assign epsn_new = ctx_rsp_res[VDL_R_RX_EPSN_NEW_LSB+:VDL_PSN_W];
 
   assign rsp_item = {
+    ctx_rsp_qpn,
     1'b0,
     reserved[rsp_slot],
     epsn_new,
@@ -187,6 +188,7 @@ module vdl_rxo_op (
 
   // A READ response has no op to find its QP in error, so the flag goes with it to placement.
   assign skip_item = {
+    op_fields[RXO_OPF_QPN_LSB+:VDL_QPN_W],
     qp_error,
     1'b0,
     {VDL_PSN_W{1'b0}},

@@ -2,6 +2,8 @@
 // An item first issues its receive-buffer read, its one or two placement writes and its data
 // job. Only then does it push its completion event or READ job, so the fence it carries is the
 // newest placement write, its own or an earlier one. Dropped packets just return their handle.
+// Once its QP is reported in error an item raises no further write, and its data job discards
+// the beats of the writes it never raised.
 module vdl_rxo_place (
     clk,
     rst_n,
@@ -11,6 +13,12 @@ module vdl_rxo_place (
     pq_valid,
     pq_data,
     pq_ready,
+    item_qpn,
+    halt,
+    window_rd_en,
+    window_rd_qpn,
+    window_una,
+    window_span,
     place_rd_en,
     place_rd_slot,
     place_fields,
@@ -74,7 +82,7 @@ module vdl_rxo_place (
   `include "vdl_rxo_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam JOB_W = VDL_BUF_HANDLE_W + 2 * VDL_DMA_LEN_W + 1;
+  localparam JOB_W = VDL_BUF_HANDLE_W + 2 * VDL_DMA_LEN_W + 3;
   localparam RJ_W = VDL_QPN_W + VDL_PSN_W + VDL_COUNT_W + 2 * VDL_ADDR_W + 2 * VDL_KEY_W +
       2 * VDL_LEN_W + VDL_WSEQ_W;
 
@@ -90,6 +98,16 @@ module vdl_rxo_place (
   input wire pq_valid;
   input wire [RXO_PQ_W-1:0] pq_data;
   output wire pq_ready;
+
+  // Error flag of the item's QP
+  output wire [VDL_QPN_W-1:0] item_qpn;
+  input wire halt;
+
+  // Requester window of the next item's QP
+  output wire window_rd_en;
+  output wire [VDL_QPN_W-1:0] window_rd_qpn;
+  input wire [VDL_PSN_W-1:0] window_una;
+  input wire [VDL_PSN_W-1:0] window_span;
 
   // Slot contents
   output wire place_rd_en;
@@ -174,6 +192,10 @@ module vdl_rxo_place (
   reg rdresp_done;
   reg [VDL_WSEQ_W-1:0] last_wseq;
   reg settled;
+  reg cut;
+  reg rd_raised;
+  reg pw_raised;
+  reg awaited;
 
   wire [RXO_SLOT_W-1:0] slot_p1;
   wire has_op;
@@ -201,6 +223,10 @@ module vdl_rxo_place (
   wire job_release;
   wire event_needed;
   wire data_done;
+  wire writes_left;
+  wire abandon;
+  wire sink_error;
+  wire [VDL_PSN_W-1:0] window_offset;
   wire pw_fire;
   wire ev_fire;
   wire rj_fire;
@@ -218,7 +244,8 @@ module vdl_rxo_place (
   assign qp_error = item_p1[RXO_PQ_QP_ERROR];
   assign rx_class = item_p1[RXO_PQ_CLASS_LSB+:VDL_RXC_W];
   assign op_drop = item_p1[RXO_PQ_DROP_LSB+:VDL_DROP_W];
-  assign qpn = place_fields[RXO_PLF_QPN_LSB+:VDL_QPN_W];
+  assign qpn = item_p1[RXO_PQ_QPN_LSB+:VDL_QPN_W];
+  assign item_qpn = qpn;
   assign kind = place_fields[RXO_PLF_KIND_LSB+:RXO_KIND_W];
   assign local_drop = place_fields[RXO_PLF_DROP_LSB+:VDL_DROP_W];
   assign psn = place_fields[RXO_PLF_PSN_LSB+:VDL_PSN_W];
@@ -235,13 +262,16 @@ module vdl_rxo_place (
   assign exec_read = has_op && kind == RXO_KIND_READ_REQ && execute;
   assign job_release = has_op && kind == RXO_KIND_READ_REQ && !execute && reserved;
   assign event_needed = has_op && moved;
-  assign drop_reason = has_op ? op_drop : kind == RXO_KIND_DROP ? local_drop : op_drop;
+  assign drop_reason = has_op ? op_drop : kind == RXO_KIND_DROP ? local_drop :
+      rdresp_bad ? VDL_DROP_DUPLICATE : op_drop;
 
   // Intake
   assign pq_ready = !v_p1 || retire;
   assign place_rd_en = pq_valid && pq_ready;
   assign place_rd_slot = pq_data[RXO_PQ_SLOT_LSB+:RXO_SLOT_W];
   assign seg_slot = slot_p1;
+  assign window_rd_en = place_rd_en;
+  assign window_rd_qpn = pq_data[RXO_PQ_QPN_LSB+:VDL_QPN_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -258,20 +288,27 @@ module vdl_rxo_place (
   end
 
   // Data phase
-  assign rd_valid = v_p1 && place && !rd_done;
+  // A write request already raised stays up until taken, as the write port requires, but no
+  // new one is raised once the QP's error is reported. An item cut before its first write and
+  // its buffer read just returns the handle. Otherwise its job says which writes to feed.
+  assign writes_left = !pw0_done || (two && !pw1_done);
+  assign abandon = cut && !rd_done && !pw0_done && !rd_raised && !pw_raised;
+  assign rd_valid = v_p1 && place && !rd_done && (rd_raised || pw0_done || !(cut || halt));
   assign rd_handle = handle;
-  assign pw_valid = v_p1 && place && (!pw0_done || (two && !pw1_done));
+  assign pw_valid = v_p1 && place && writes_left && (pw_raised || !(cut || halt));
   assign pw_addr = !pw0_done ? seg_pa0 : seg_pa1;
   assign pw_len = !pw0_done ? len0 : pay_len - seg_len0;
   assign pw_qpn = qpn;
   // The data job waits for its write requests, so no beat ever goes ahead of its request.
-  assign job_valid = v_p1 && place && !job_done && pw0_done && (!two || pw1_done);
-  assign job_data = {two, len0, pay_len, handle};
+  assign job_valid = v_p1 && place && !job_done &&
+      (cut ? (rd_done || pw0_done) && !pw_raised : !writes_left);
+  assign job_data = {pw1_done, pw0_done, two, len0, pay_len, handle};
   assign pw_fire = pw_valid && pw_ready;
-  assign data_done = !place || (rd_done && pw0_done && (!two || pw1_done) && job_done);
+  assign data_done = !place || abandon || (rd_done && job_done);
 
   // Completion phase
-  assign ev_valid = v_p1 && data_done && event_needed && !ev_done;
+  // Once the QP is in error its messages are left to the flush, whose CQEs say FLUSH.
+  assign ev_valid = v_p1 && data_done && event_needed && !ev_done && !cut && !halt;
   assign ev_qpn = qpn;
   assign ev_epsn = item_p1[RXO_PQ_EPSN_LSB+:VDL_PSN_W];
   assign ev_fence = fence;
@@ -288,7 +325,7 @@ module vdl_rxo_place (
     psn,
     qpn
   };
-  assign rdresp_valid = v_p1 && data_done && is_rdresp && !rdresp_done;
+  assign rdresp_valid = v_p1 && data_done && is_rdresp && !rdresp_done && !cut;
   assign rdresp_qpn = qpn;
   assign rdresp_psn = psn;
 
@@ -297,9 +334,10 @@ module vdl_rxo_place (
   assign rdresp_fire = rdresp_valid && rdresp_ready;
 
   // A dropped packet returns its handle here, in a cycle the data engine leaves free.
-  assign retire = v_p1 && !first_p1 && data_done && (!event_needed || ev_done || ev_fire) &&
-      (!exec_read || rj_done || rj_fire) && (!is_rdresp || rdresp_done || rdresp_fire) &&
-      (place || !engine_free);
+  assign retire = v_p1 && !first_p1 && data_done &&
+      (!event_needed || ev_done || ev_fire || cut || halt) &&
+      (!exec_read || rj_done || rj_fire) && (!is_rdresp || rdresp_done || rdresp_fire || cut) &&
+      ((place && !abandon) || !engine_free);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -310,8 +348,14 @@ module vdl_rxo_place (
       ev_done <= 1'b0;
       rj_done <= 1'b0;
       rdresp_done <= 1'b0;
+      cut <= 1'b0;
+      rd_raised <= 1'b0;
+      pw_raised <= 1'b0;
     end else begin
       if (retire || !v_p1) begin
+        cut <= 1'b0;
+        rd_raised <= 1'b0;
+        pw_raised <= 1'b0;
         rd_done <= 1'b0;
         pw0_done <= 1'b0;
         pw1_done <= 1'b0;
@@ -327,9 +371,25 @@ module vdl_rxo_place (
         if (ev_fire) ev_done <= 1'b1;
         if (rj_fire) rj_done <= 1'b1;
         if (rdresp_fire) rdresp_done <= 1'b1;
+        if (place && halt && writes_left && !job_done) cut <= 1'b1;
+        rd_raised <= rd_valid && !rd_ready;
+        pw_raised <= pw_valid && !pw_ready;
       end
     end
   end
+
+  // Requester window check
+  // Only a READ response for a PSN still awaited may turn a failed sink check into an error. A
+  // response at or beyond UNA and short of the next PSN counts as awaited, read on the first
+  // cycle with the QP's window as of intake.
+  assign window_offset = psn - window_una;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) awaited <= 1'b0;
+    else if (first_p1) awaited <= window_offset < window_span;
+  end
+
+  assign sink_error = rdresp_bad && awaited;
 
   // Fence
   // Once our newest write is complete, the fence follows the completed count instead. Sequence
@@ -354,7 +414,7 @@ module vdl_rxo_place (
   assign rec_done_arm = accept;
 
   // Retire pulses
-  assign free_valid = retire && !place;
+  assign free_valid = retire && (!place || abandon);
   assign free_handle = handle;
   assign rj_release = retire && job_release;
   // The fence goes out with the report to the ACK path, so it always reaches vdl_sq before the
@@ -364,14 +424,15 @@ module vdl_rxo_place (
   assign rdfence_psn = psn;
   assign rdfence_seq = fence;
 
-  // A READ response that fails its sink check is never placed and moves its QP to error.
-  assign rderr_valid = retire && rdresp_bad;
+  // A READ response that fails its sink check is never placed. It moves its QP to error only
+  // while awaited, and is otherwise dropped as a duplicate.
+  assign rderr_valid = retire && sink_error && !halt;
   assign rderr_qpn = qpn;
   assign slot_free_valid = retire;
   assign slot_free = slot_p1;
 
   // Duplicates and drops
-  assign obs_valid = retire && !place && !is_rdresp && !(has_op && accept);
+  assign obs_valid = retire && !place && !is_rdresp && !(has_op && accept) && !sink_error;
   assign obs_id = has_op && rx_class == VDL_RXC_DUPLICATE ? VDL_EVT_DUPLICATE :
       VDL_EVT_DROP_BASE + {2'b00, drop_reason};
   assign obs_qpn = qpn;

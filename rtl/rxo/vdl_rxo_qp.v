@@ -15,6 +15,8 @@ module vdl_rxo_qp (
     upd_valid,
     upd_qpn,
     upd_to_error,
+    upd_una,
+    upd_next_psn,
     lookup_valid,
     lookup_qpn,
     lookup_qpn_i1,
@@ -29,6 +31,7 @@ module vdl_rxo_qp (
     flush_rd_qpn,
     flush_pi,
     flush_cq,
+    flush_rq_log,
     flush_found,
     flush_qpn,
     flush_take,
@@ -38,6 +41,12 @@ module vdl_rxo_qp (
     fetch_err,
     read_qpn,
     read_err,
+    place_qpn,
+    place_halt,
+    window_rd_en,
+    window_rd_qpn,
+    window_una,
+    window_span,
     report_qpn,
     report_due,
     report_take
@@ -79,6 +88,8 @@ module vdl_rxo_qp (
   input wire upd_valid;
   input wire [VDL_QPN_W-1:0] upd_qpn;
   input wire upd_to_error;
+  input wire [VDL_PSN_W-1:0] upd_una;
+  input wire [VDL_PSN_W-1:0] upd_next_psn;
 
   // Packet lookup
   input wire lookup_valid;
@@ -97,6 +108,7 @@ module vdl_rxo_qp (
   input wire [VDL_QPN_W-1:0] flush_rd_qpn;
   output wire [VDL_WQE_IDX_W-1:0] flush_pi;
   output wire [VDL_CQ_W-1:0] flush_cq;
+  output wire [VDL_RING_LOG_W-1:0] flush_rq_log;
   output wire flush_found;
   output wire [VDL_QPN_W-1:0] flush_qpn;
   input wire flush_take;
@@ -108,6 +120,16 @@ module vdl_rxo_qp (
   output wire fetch_err;
   input wire [VDL_QPN_W-1:0] read_qpn;
   output wire read_err;
+
+  // Error check for placement writes, which also sees an error reported in this cycle
+  input wire [VDL_QPN_W-1:0] place_qpn;
+  output wire place_halt;
+
+  // Requester window, UNA and the PSNs sent beyond it, for READ responses
+  input wire window_rd_en;
+  input wire [VDL_QPN_W-1:0] window_rd_qpn;
+  output wire [VDL_PSN_W-1:0] window_una;
+  output wire [VDL_PSN_W-1:0] window_span;
 
   // Drain reports
   input wire [VDL_QPN_W-1:0] report_qpn;
@@ -138,6 +160,9 @@ module vdl_rxo_qp (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [RQ_W-1:0] rq_i1;
   wire db_fire;
+  wire window_wr_en;
+  wire [2*VDL_PSN_W-1:0] window_wr_data;
+  wire [2*VDL_PSN_W-1:0] window_rd_data;
 
   // Init sweep
   always @(posedge clk or negedge rst_n) begin
@@ -226,6 +251,22 @@ module vdl_rxo_qp (
       .rd_data(rq_i1)
   );
 
+  // RQ size for flush completions
+  vdl_ram_1r1w #(
+      .WIDTH (VDL_RING_LOG_W),
+      .DEPTH (VDL_NUM_QP),
+      .ADDR_W(VDL_QPN_W)
+  ) u_flush_rq_log (
+      .clk(clk),
+      .wr_en(wr_rq),
+      .wr_addr(wr_qpn),
+      .wr_data(sweep_done ? host_qp_wr_arg[VDL_MQ_ARG_RQ_LOG*VDL_AXIL_DATA_W+:VDL_RING_LOG_W] :
+                            {VDL_RING_LOG_W{1'b0}}),
+      .rd_en(flush_rd_valid),
+      .rd_addr(flush_rd_qpn),
+      .rd_data(flush_rq_log)
+  );
+
   assign mtu_i1 = basic_i1[VDL_MTU_W-1:0];
   assign cq_i1 = basic_i1[VDL_MTU_W+:VDL_CQ_W];
   assign rq_base_i1 = rq_i1[VDL_ADDR_W-1:0];
@@ -297,6 +338,29 @@ module vdl_rxo_qp (
   assign fetch_err = err_flag[fetch_qpn];
   assign read_err = err_flag[read_qpn];
   assign report_due = drain_due[report_qpn];
+  assign place_halt = err_flag[place_qpn] || (upd_valid && upd_to_error && upd_qpn == place_qpn);
+
+  // Requester window copy
+  // Every context update carries UNA and the next PSN, so the copy follows each change of them.
+  assign window_wr_en = !sweep_done || upd_valid;
+  assign window_wr_data = sweep_done ? {upd_next_psn - upd_una, upd_una} : {(2 * VDL_PSN_W) {1'b0}};
+
+  vdl_ram_1r1w #(
+      .WIDTH (2 * VDL_PSN_W),
+      .DEPTH (VDL_NUM_QP),
+      .ADDR_W(VDL_QPN_W)
+  ) u_window (
+      .clk    (clk),
+      .wr_en  (window_wr_en),
+      .wr_addr(sweep_done ? upd_qpn : sweep_qpn),
+      .wr_data(window_wr_data),
+      .rd_en  (window_rd_en),
+      .rd_addr(window_rd_qpn),
+      .rd_data(window_rd_data)
+  );
+
+  assign window_una  = window_rd_data[VDL_PSN_W-1:0];
+  assign window_span = window_rd_data[VDL_PSN_W+:VDL_PSN_W];
 
   vdl_pri_enc #(
       .N(VDL_NUM_QP),

@@ -51,7 +51,10 @@ module vdl_rxo_sva (
     input logic          host_qp_wr_valid,
     input logic [   9:0] host_qp_wr_qpn,
     input logic [   7:0] host_qp_wr_mask,
-    input logic [1023:0] host_qp_wr_arg
+    input logic [1023:0] host_qp_wr_arg,
+    input logic          ctx_upd_valid,
+    input logic [   9:0] ctx_upd_qpn,
+    input logic          ctx_upd_to_error
 );
 
   // Modify QP to RESET (state group in mask bit 0, new state in bits 2:0 of argument word 2)
@@ -68,6 +71,21 @@ module vdl_rxo_sva (
     else begin
       if (to_reset) reported[host_qp_wr_qpn] <= 1'b0;
       if (rxo_ctx_drained_valid) reported[rxo_ctx_drained_qpn] <= 1'b1;
+    end
+  end
+
+  // QPs whose move to ERROR has been announced, and a write request still waiting for ready
+  logic [1023:0] in_error;
+  logic pw_waiting;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_error   <= '0;
+      pw_waiting <= 1'b0;
+    end else begin
+      if (to_reset) in_error[host_qp_wr_qpn] <= 1'b0;
+      if (ctx_upd_valid && ctx_upd_to_error) in_error[ctx_upd_qpn] <= 1'b1;
+      pw_waiting <= rxo_dma_pw_valid && !dma_rxo_pw_ready;
     end
   end
 
@@ -159,6 +177,12 @@ module vdl_rxo_sva (
   a_no_write_after_drain :
   assert property (@(posedge clk) disable iff (!rst_n)
       rxo_dma_pw_valid |-> !reported[rxo_dma_pw_qpn]);
+
+  // No new write request for a QP once its error is announced, in that cycle or later
+  a_no_write_after_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxo_dma_pw_valid && !pw_waiting |-> !in_error[rxo_dma_pw_qpn] &&
+      !(ctx_upd_valid && ctx_upd_to_error && ctx_upd_qpn == rxo_dma_pw_qpn));
 
   // A READ job slot is only reserved while one is offered
   a_reserve_avail :

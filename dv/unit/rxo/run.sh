@@ -12,10 +12,13 @@ tests=(
   "send_rnr 4"
   "read 5"
   "read_bad_sink 11"
+  "read_late_sink 12"
   "backpressure 6"
   "ready_after_valid 10"
   "records 9"
   "error_flush 7"
+  "error_late 13"
+  "ring_wrap 14"
   "reset 8"
 )
 

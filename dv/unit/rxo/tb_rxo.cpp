@@ -139,6 +139,9 @@ struct QpModel {
   uint32_t epsn = 0;
   std::set<uint32_t> ahead;
   bool error = false;
+  // Requester window, as the context announces it: UNA and the next PSN
+  uint32_t una = 0;
+  uint32_t sent = 0;
   // Requester side
   uint32_t next_psn = 0;
   uint32_t sr_msn = 0;
@@ -154,6 +157,7 @@ struct Segment {
   uint32_t data_offset;
   uint32_t len;
   long order;
+  bool optional;  // its QP went to error before the write was raised
 };
 
 struct Write {
@@ -202,6 +206,13 @@ struct Bench {
   // Context stand-in
   struct CtxRsp { uint64_t due; int qpn; int tag; bool accept; uint64_t res[4]; bool to_error; };
   std::deque<CtxRsp> ctx_pending;
+  // Context updates of the window or state with no op of ours behind them
+  struct Update { int qpn; bool to_error; };
+  std::deque<Update> upd_queue;
+  std::map<int, uint64_t> error_at;  // cycle each QP's error was announced
+  bool pw_pending = false;
+  uint64_t pw_raised_at = 0;
+  bool pw_hold = false;
   long accept_order = 0;
   std::vector<long> packet_order;  // acceptance order per placed packet, -1 when not placed
   long last_order_written = -1;
@@ -224,7 +235,7 @@ struct Bench {
   int jobs_free = 4;
   std::map<std::pair<int, uint32_t>, std::deque<long>> job_expect;
   long ackq_count = 0, ackq_expect = 0, tmr_count = 0, tmr_expect = 0;
-  long dup_events = 0, drop_events = 0;
+  long dup_events = 0, drop_events = 0, late_writes = 0, late_bad = 0;
   std::map<int, long> drop_by_id;
   long rdresp_count = 0, rdfence_count = 0, jobs_done = 0, jobs_released = 0;
   std::set<std::pair<int, uint32_t>> rdresp_expect;
@@ -465,11 +476,12 @@ struct Bench {
     return id;
   }
 
-  int add_read_response(int q, uint64_t sink, uint32_t key, uint32_t offset, uint32_t len) {
+  int add_read_response(int q, uint64_t sink, uint32_t key, uint32_t offset, uint32_t len,
+                        int64_t psn = -1) {
     Packet p{};
     p.qpn = q;
     p.opcode = OPC_READ_RESP_ONLY;
-    p.psn = (uint32_t)pick(0, PSN_MASK);
+    p.psn = psn < 0 ? (uint32_t)pick(0, PSN_MASK) : (uint32_t)psn & PSN_MASK;
     // A response carries the requester's sink in its remote address and key
     p.raddr = sink;
     p.rkey = key;
@@ -514,8 +526,8 @@ struct Bench {
     long order = index >= 0 ? accept_order++ : -1;
     uint32_t room = 4096 - (uint32_t)(va & 0xFFF);
     uint32_t len0 = len < room ? len : room;
-    expect_seg[translate(va)] = {index, 0, len0, order};
-    if (len0 < len) expect_seg[translate(va + len0)] = {index, len0, len - len0, order};
+    expect_seg[translate(va)] = {index, 0, len0, order, false};
+    if (len0 < len) expect_seg[translate(va + len0)] = {index, len0, len - len0, order, false};
     for (uint32_t i = 0; i < len; i++) expect_mem[translate(va + i)] = p.payload[i];
     if (index >= 0) {
       const Message& msg = messages[p.message];
@@ -609,15 +621,15 @@ struct Bench {
       dut->ctx_rxo_rsp_tag = r.tag;
       for (int w = 0; w < 8; w++) dut->ctx_rxo_rsp_res[w] = 0;
       for (int w = 0; w < 4; w++) put(dut->ctx_rxo_rsp_res, 64 * w, 64, r.res[w]);
-      if (r.to_error) {
-        dut->ctx_upd_valid = 1;
-        dut->ctx_upd_qpn = r.qpn;
-        dut->ctx_upd_to_error = 1;
-      }
+      if (r.to_error) drive_update(r.qpn, true);
+    }
+    if (!dut->ctx_upd_valid && !upd_queue.empty()) {
+      drive_update(upd_queue.front().qpn, upd_queue.front().to_error);
+      upd_queue.pop_front();
     }
 
     // DMA stand-in
-    dut->dma_rxo_pw_ready = chance(p_ready);
+    dut->dma_rxo_pw_ready = !pw_hold && chance(p_ready);
     dut->dma_rxo_pw_seq = next_seq & 0xFFFF;
     dut->dma_rxo_pw_data_ready = chance(p_ready);
     dut->dma_wr_done_seq = done_seq & 0xFFFF;
@@ -667,6 +679,23 @@ struct Bench {
     }
     sample();
     tick();
+  }
+
+  // A context update carries the QP's window with it. Every expected write of a QP in error
+  // that has not been raised yet may now be left out.
+  void drive_update(int q, bool to_error) {
+    dut->ctx_upd_valid = 1;
+    dut->ctx_upd_qpn = q;
+    dut->ctx_upd_to_error = to_error;
+    dut->ctx_upd_una = qp[q].una;
+    dut->ctx_upd_next_psn = qp[q].sent;
+    if (!to_error) return;
+    error_at[q] = cycle;
+    for (auto& s : expect_seg) {
+      int owner = s.second.packet >= 0 ? all_packets[s.second.packet].qpn
+                                        : read_responses[-1 - s.second.packet].qpn;
+      if (owner == q) s.second.optional = true;
+    }
   }
 
   // Handshakes and pulses seen in this cycle
@@ -756,7 +785,16 @@ struct Bench {
     }
 
     // Placement writes
+    if (dut->rxo_dma_pw_valid && !pw_pending) pw_raised_at = cycle;
+    pw_pending = dut->rxo_dma_pw_valid && !dut->dma_rxo_pw_ready;
     if (dut->rxo_dma_pw_valid && dut->dma_rxo_pw_ready) {
+      auto err = error_at.find((int)dut->rxo_dma_pw_qpn);
+      if (err != error_at.end() && pw_raised_at >= err->second) {
+        CHECK(false, "write of qp %d raised at cycle %llu, after its error at %llu",
+              (int)dut->rxo_dma_pw_qpn, (unsigned long long)pw_raised_at,
+              (unsigned long long)err->second);
+        late_writes++;
+      }
       uint64_t addr = dut->rxo_dma_pw_addr;
       uint32_t len = dut->rxo_dma_pw_len;
       auto it = expect_seg.find(addr);
@@ -963,8 +1001,8 @@ struct Bench {
     QpModel& m = qp[q];
     cqe_count++;
     uint32_t index = dut->rxo_host_cqe_wqe_index;
-    CHECK(index == (m.next_cqe & 0xFFFF), "qp %d CQE index %u, expected %u", q, index,
-          m.next_cqe);
+    uint32_t ring_index = m.next_cqe & ((1u << m.rq_log) - 1);
+    CHECK(index == ring_index, "qp %d CQE index %u, expected %u", q, index, ring_index);
     CHECK(dut->rxo_host_cqe_cq == (uint32_t)m.cq, "CQE for qp %d on CQ %d", q,
           dut->rxo_host_cqe_cq);
     if (dut->rxo_host_cqe_status == ST_FLUSH) {
@@ -1028,6 +1066,14 @@ struct Bench {
     CHECK(all_done, "traffic did not complete");
     for (int i = 0; i < 3000 && (!quiet() || dut->rxo_host_cqe_valid); i++) step();
     for (int i = 0; i < 2000; i++) step();
+    for (auto it = expect_seg.begin(); it != expect_seg.end();) {
+      if (!it->second.optional) {
+        ++it;
+        continue;
+      }
+      for (uint32_t i = 0; i < it->second.len; i++) expect_mem.erase(it->first + i);
+      it = expect_seg.erase(it);
+    }
     CHECK(expect_seg.empty(), "%zu expected writes never issued", expect_seg.size());
     CHECK(dut_mem == expect_mem, "memory differs (%zu bytes written, %zu expected)",
           dut_mem.size(), expect_mem.size());
@@ -1046,6 +1092,9 @@ struct Bench {
     CHECK(rdresp_expect.empty(), "%zu READ response reports missing", rdresp_expect.size());
     for (auto& e : rderr_expect)
       CHECK(e.second == 0, "QP %d: %d sink check failures not reported", e.first, e.second);
+    CHECK(drop_by_id[EVT_DROP_BASE + DROP_DUPLICATE] >= late_bad,
+          "%ld late READ responses failing their sink check, %ld DUPLICATE drops", late_bad,
+          drop_by_id[EVT_DROP_BASE + DROP_DUPLICATE]);
     CHECK(rdfence_count == (long)read_responses.size() - rderr_total,
           "%ld READ fences for %zu responses, %ld of them failing their sink check", rdfence_count,
           read_responses.size(), rderr_total);
@@ -1141,9 +1190,17 @@ static void read_responses(Bench& b, int count) {
   }
 }
 
-// READ responses of which every third carries a wrong sink key: those are never placed, never
-// reported to the ACK path, and each is reported as a sink check failure
-static void read_bad_sink(Bench& b, int count) {
+// READ responses of which every third carries a wrong sink key: those are never placed and
+// never reported to the ACK path. One inside the requester's window (UNA up to the next PSN)
+// is reported as a sink check failure, and a late one, below UNA or past the PSNs sent, is
+// dropped as a duplicate.
+static void read_bad_sink(Bench& b, int count, bool late) {
+  for (int q = 0; q < b.num_qp; q++) {
+    b.qp[q].una = (uint32_t)pick(0, PSN_MASK);
+    b.qp[q].sent = (b.qp[q].una + 100) & PSN_MASK;
+    b.upd_queue.push_back({q, false});
+  }
+  for (int i = 0; i < 40; i++) b.step();
   for (int q = 0; q < b.num_qp; q++) {
     uint64_t sink = dest_base(q) + 0xC00000;
     int r = b.add_region(b.qp[q].pd, sink, 0x200000, RIGHT_LOCAL_WRITE);
@@ -1151,9 +1208,17 @@ static void read_bad_sink(Bench& b, int count) {
     for (int i = 0; i < count; i++) {
       uint32_t len = (uint32_t)pick(1, 1024);
       bool bad = i % 3 == 2;
-      int id = b.add_read_response(q, sink, b.regions[r].key ^ (bad ? 0x10000 : 0), offset, len);
+      bool below = late && i % 2 == 0;
+      int64_t psn = !late ? b.qp[q].una + pick(0, 99)
+                    : below ? (int64_t)b.qp[q].una + PSN_MASK + 1 - (int64_t)pick(1, 5000)
+                            : b.qp[q].sent + pick(0, 5000);
+      int id = b.add_read_response(q, sink, b.regions[r].key ^ (bad ? 0x10000 : 0), offset, len,
+                                   psn);
       const Packet& p = b.read_responses[id];
-      if (bad) {
+      if (bad && late) {
+        b.late_bad++;
+        b.rderr_total++;
+      } else if (bad) {
         b.rderr_expect[q]++;
         b.rderr_total++;
       } else {
@@ -1207,9 +1272,76 @@ static int run(const std::string& name) {
     setup_qps(b, 3, 2);
     start(b);
     traffic(b, 10, false, true, true, 4000);
-    read_bad_sink(b, 9);
+    read_bad_sink(b, 9, false);
     b.schedule(4, 0, 0);
     b.final_checks(b.run_to_completion(30));
+  } else if (name == "read_late_sink") {
+    // Late READ responses whose sink region is gone are dropped, never an error
+    setup_qps(b, 3, 2);
+    start(b);
+    traffic(b, 10, false, true, true, 4000);
+    read_bad_sink(b, 9, true);
+    b.schedule(4, 0, 0);
+    b.final_checks(b.run_to_completion(30));
+  } else if (name == "error_late") {
+    // QP 1 goes to error while its packets wait for placement behind held write requests
+    setup_qps(b, 3, 2);
+    start(b);
+    traffic(b, 24, true, true, false, 6000);
+    b.schedule(2, 0, 0);
+    for (int i = 0; i < 1500; i++) b.step();
+    b.pw_hold = true;
+    for (int i = 0; i < 300; i++) b.step();
+    b.qp[1].error = true;
+    b.upd_queue.push_back({1, true});
+    b.step();
+    size_t cut = 0;
+    for (auto& s : b.expect_seg) cut += s.second.optional;
+    CHECK(cut > 0, "no write of qp 1 waiting when its error was announced");
+    for (int i = 0; i < 200; i++) b.step();
+    b.pw_hold = false;
+    b.run_to_completion(6);
+    b.qp[1].next_psn = b.qp[1].epsn;
+    b.final_checks(true);
+    std::printf("  %zu writes of qp 1 waiting at its error\n", cut);
+  } else if (name == "ring_wrap") {
+    // Receive CQEs of 4-entry RQs carry the index in the ring, also after the ring wraps and
+    // in the flush that ends the run
+    setup_qps(b, 2, 1);
+    for (int q = 0; q < 2; q++) b.qp[q].rq_log = 2;
+    start(b);
+    int region[2];
+    for (int q = 0; q < 2; q++)
+      region[q] = b.add_region(b.qp[q].pd, dest_base(q), 0x800000,
+                               RIGHT_REMOTE_WRITE | RIGHT_LOCAL_WRITE);
+    uint64_t cursor[2] = {dest_base(0), dest_base(1)};
+    for (int round = 0; round < 7; round++) {
+      size_t first = b.all_packets.size();
+      for (int q = 0; q < 2; q++) {
+        for (int i = 0; i < 3; i++) {
+          uint32_t len = (uint32_t)pick(1, 1500);
+          if (chance(0.5)) {
+            b.post_wqe(q, cursor[q], len, b.regions[region[q]].key);
+            b.add_message(q, 2, 0, 0, len);
+          } else {
+            b.post_wqe(q, 0, 0, 0);
+            b.add_message(q, 1, cursor[q], b.regions[region[q]].key, len);
+          }
+          cursor[q] += len + pick(1, 200);
+        }
+        b.ring(q);
+      }
+      for (size_t i = first; i < b.all_packets.size(); i++) b.to_send.push_back((int)i);
+      CHECK(b.run_to_completion(10), "round %d did not complete", round);
+      for (int i = 0; i < 500; i++) b.step();
+    }
+    // Three WQEs left posted on QP 0 complete with FLUSH
+    for (int i = 0; i < 3; i++) b.post_wqe(0, cursor[0], 64, b.regions[region[0]].key);
+    b.ring(0);
+    for (int i = 0; i < 50; i++) b.step();
+    b.qp[0].error = true;
+    b.upd_queue.push_back({0, true});
+    b.final_checks(true);
   } else if (name == "backpressure") {
     b.p_ready = 0.25;
     setup_qps(b, 4, 3);
