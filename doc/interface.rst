@@ -588,6 +588,12 @@ its CQs, or a protection failure of a received packet. The cause is recorded and
 once with status FLUSH, in post order, after the QP's DMA reads have returned and
 its writes have completed. The QP then shows drained.
 
+Once the block has recorded a QP's move to ERROR, no new placement write of the
+QP is requested, so a write lands after ``QUERY_QP`` shows ERROR only if it was
+requested of the AXI write path before the move. A packet that was
+accepted but not yet fully placed when the QP moved to ERROR completes no
+message: its messages complete with FLUSH.
+
 Memory regions
 ~~~~~~~~~~~~~~
 
@@ -835,6 +841,13 @@ then past every PSN already received. A READ request is executed only in order,
 and only after every placement write issued before it has completed, so it reads
 the data of an earlier WRITE on the same QP. An ahead READ request is dropped
 (OUTSIDE), records a sequence NAK and is recovered as a loss.
+
+A READ response whose sink check (key, PD, local write, bounds) fails is never
+placed. If its PSN lies from UNA up to the last PSN sent, the QP moves to ERROR
+with LOCAL_PROTECTION. Otherwise it is a late duplicate and is only dropped
+(DUPLICATE). For example, a second copy of a response that arrives after its READ
+has completed, when software has already invalidated the sink region, leaves the
+QP in RTS.
 
 A request that fails its protection check (key, PD, rights, bounds) is handled by
 class. Expected or ahead: the QP records a NAK (remote access or invalid request),

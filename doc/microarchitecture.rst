@@ -360,8 +360,22 @@ offset. A request is not clipped below 8 responses, because a full window would
 otherwise be refilled one response per request, and a single QP would then need
 up to 128 jobs at the responder. ``vdl_rxo`` places each READ response through ``vdl_mpt`` with the key
 the response carries (local write). A response that fails that check is never
-placed, and ``vdl_rxo`` reports it (``rxo_sq_rderr_*``) so that ``vdl_sq`` moves
-the QP to error with LOCAL_PROTECTION.
+placed. It is reported (``rxo_sq_rderr_*``), so that ``vdl_sq`` moves the QP to
+error with LOCAL_PROTECTION, only while its PSN is still awaited, and is otherwise
+dropped and counted as a DUPLICATE drop. A late copy of a response whose READ has
+completed, and whose sink software has since invalidated, therefore leaves a
+healthy QP alone.
+
+``vdl_rxo`` cannot see the awaited-response mask, so it keeps its own copy of each
+QP's window from the context updates, which carry UNA and the next PSN on every
+change. A response counts as awaited when ``PSN - UNA < next PSN - UNA``, read for
+the response's QP as the response enters placement. The copy is a RAM of 1,024
+words of 48 bits (UNA and the span to the next PSN), cleared by the init sweep.
+The test is looser than the mask in one case. A second copy of a response that
+has already arrived, for a READ that is still open, falls inside the window. Its
+sink can only have failed if software invalidated the region of a READ in
+progress, and the QP then moves to error as it would on the READ's other
+responses.
 
 Receive path
 ------------
@@ -380,6 +394,24 @@ its own. Each QP's parked SENDs form a chain in arrival order and leave in that
 order, so a slow WQE read holds up the later SENDs of its own QP only. An entry
 whose QP has gone to error reads nothing and leaves as a failed lookup, and a
 QP's flush waits until none of its WQE reads is outstanding.
+
+Placement takes the resolved packets in op order, one at a time, and for each
+raises the receive-buffer read, one or two placement writes (two when the
+destination crosses a page) and a job for the payload mover. A packet can wait
+there well after its op accepted it, behind a busy write port. We therefore check
+the QP's error flag again before raising each write request, together with an
+error announced by the context in that very cycle, so no placement write of a QP
+is requested once its move to ERROR has been announced. A request that is already
+raised stays up until it is taken, as the write port requires, so at most that
+one write of the QP is taken after the announcement. A packet cut this way raises
+no further write and pushes no EPSN event, so its message completes with FLUSH in
+the QP's flush. Its payload-mover job names the writes that were raised (none, the
+first or both), and the mover reads and discards the beats of the rest. A packet
+cut before its buffer read and its first write just returns its handle.
+
+Receive CQEs carry the RQ index of the WQE, the message number masked to the RQ
+size, and flush CQEs the consumer count masked the same way, so the fifth WQE of a
+4-entry RQ completes as index 0.
 
 Timers and time
 ---------------
