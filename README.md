@@ -155,9 +155,6 @@ Each line is a missing feature, a missed target or a failing test, with its reas
   that fails (a request running past its region, or a region rewritten meanwhile) moves the
   responder's QP to error with LOCAL_PROTECTION, but no NAK is sent, so the requester ends
   with retry exceeded.
-- A READ response that arrives after its READ has completed, for a sink region that software
-  has already invalidated, fails its sink check and moves the requester's QP to error, where
-  the specification drops it as a duplicate.
 - Targets 2, 3 and 4 are not measured through the whole block: the 256-QP fair-sharing,
   isolation and recovery-ratio runs are not written yet. Target 2 is met by the scheduler alone.
 - Within a class the scheduler serves QPs one packet per turn instead of by deficit round robin,

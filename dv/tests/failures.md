@@ -115,6 +115,10 @@ here after its fix, with its status, so that the test that found it is known.
 - Suspect: the WQE index that vdl_sq and vdl_rxo pass with each completion (the
   16-bit producer count rather than the masked ring index), or the CQE writer in
   vdl_host.
+- Status: receive side fixed. vdl_rxo now passes the RQ index masked to the ring
+  size with RECV, RECV_IMM and flush CQEs (unit scenario `ring_wrap`, 4-entry RQs
+  wrapping five times). The send side is open, and `qps_ring_wrap` has not been
+  run again with the receive fix.
 
 ## F8: with host read latency up to 1,000 cycles, 256 QPs fill 45 % of the line and most QPs starve (vdl_mpt, vdl_sq)
 
@@ -276,6 +280,14 @@ here after its fix, with its status, so that the test that found it is known.
 - Suspect: vdl_rxo, which holds later SENDs behind one whose receive WQE is not
   on chip. If QP 10's WQEs are not fetched at its doorbell, the in-order return of
   the receive WQE reads in vdl_dma would hold them back as well.
+- Status: open, found by reading after the receive WQE rewrite (the test was not
+  run again). vdl_rxo now parks a SEND that misses and holds only its own QP's
+  later SENDs, but it reads receive WQEs on demand and not at the doorbell. QP 10's
+  SENDs arrive 1,000 cycles after QP 9's, miss, and issue their WQE reads behind
+  QP 9's read on the same read client, and vdl_dma returns a client's reads in
+  request order, so QP 10's WQEs still come back only after the 20,000-cycle read.
+  Either the receive WQE client returns by tag (the reads already carry the park
+  entry as their tag) or vdl_rxo reads WQEs ahead at the doorbell.
 
 ## P9: writes land in a region's old pages after WRITE_REGION completed (vdl_mpt, vdl_rxo)
 
@@ -343,7 +355,8 @@ here after its fix, with its status, so that the test that found it is known.
 - Suspect: the WQE index carried from the SQ fetch in vdl_sq, and the RQ index
   taken from the MSN in vdl_rxo, to the CQE writer in vdl_host, kept to 16
   bits instead of masked to the ring size.
-- Status: open.
+- Status: receive side fixed in vdl_rxo, as for F7. The send side is open, and
+  `sq_wrap` has not been run again with the receive fix.
 
 ## L4: target 4 missed, 1.40 retransmissions per dropped packet in bitmap mode (vdl_loss, vdl_sq)
 
