@@ -411,7 +411,8 @@ cut before its buffer read and its first write just returns its handle.
 
 Receive CQEs carry the RQ index of the WQE, the message number masked to the RQ
 size, and flush CQEs the consumer count masked the same way, so the fifth WQE of a
-4-entry RQ completes as index 0.
+4-entry RQ completes as index 0. The scanner keeps the RQ size next to each QP's
+consumer count, in spare bits of the same RAM words, so a flush reads both at once.
 
 Timers and time
 ---------------

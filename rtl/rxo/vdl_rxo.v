@@ -380,7 +380,6 @@ module vdl_rxo (
   wire [VDL_QPN_W-1:0] flush_rd_qpn;
   wire [VDL_WQE_IDX_W-1:0] flush_pi;
   wire [VDL_CQ_W-1:0] flush_cq;
-  wire [VDL_RING_LOG_W-1:0] flush_rq_log;
   wire flush_found;
   wire [VDL_QPN_W-1:0] flush_qpn;
   wire flush_take;
@@ -521,7 +520,6 @@ module vdl_rxo (
       .flush_rd_qpn    (flush_rd_qpn),
       .flush_pi        (flush_pi),
       .flush_cq        (flush_cq),
-      .flush_rq_log    (flush_rq_log),
       .flush_found     (flush_found),
       .flush_qpn       (flush_qpn),
       .flush_take      (flush_take),
@@ -834,6 +832,7 @@ module vdl_rxo (
       .host_qp_wr_valid(host_qp_wr_valid),
       .host_qp_wr_qpn  (host_qp_wr_qpn),
       .host_qp_wr_mask (host_qp_wr_mask),
+      .host_rq_log     (host_qp_wr_arg[VDL_MQ_ARG_RQ_LOG*VDL_AXIL_DATA_W+:VDL_RING_LOG_W]),
       .rec_free        (rec_free),
       .rec_spare       (rec_spare),
       .head_rd_valid   (lookup_valid),
@@ -868,7 +867,6 @@ module vdl_rxo (
       .flush_rd_qpn    (flush_rd_qpn),
       .flush_pi        (flush_pi),
       .flush_cq        (flush_cq),
-      .flush_rq_log    (flush_rq_log),
       .cqe_valid       (rxo_host_cqe_valid),
       .cqe_cq          (rxo_host_cqe_cq),
       .cqe_qpn         (rxo_host_cqe_qpn),

@@ -12,6 +12,7 @@ module vdl_rxo_cmpl (
     host_qp_wr_valid,
     host_qp_wr_qpn,
     host_qp_wr_mask,
+    host_rq_log,
     rec_free,
     rec_spare,
     rec_index,
@@ -46,7 +47,6 @@ module vdl_rxo_cmpl (
     flush_rd_qpn,
     flush_pi,
     flush_cq,
-    flush_rq_log,
     cqe_valid,
     cqe_cq,
     cqe_qpn,
@@ -75,6 +75,7 @@ module vdl_rxo_cmpl (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam EV_W = 1 + VDL_QPN_W + VDL_PSN_W + VDL_WSEQ_W;
+  localparam CI_W = VDL_RING_LOG_W + VDL_WQE_IDX_W;
   localparam EV_DEPTH = 8;
   localparam EV_ADDR_W = 3;
 
@@ -97,6 +98,7 @@ module vdl_rxo_cmpl (
   input wire host_qp_wr_valid;
   input wire [VDL_QPN_W-1:0] host_qp_wr_qpn;
   input wire [VDL_MQ_MASK_W-1:0] host_qp_wr_mask;
+  input wire [VDL_RING_LOG_W-1:0] host_rq_log;
 
   // Record reservation
   output wire rec_free;
@@ -139,7 +141,6 @@ module vdl_rxo_cmpl (
   output wire [VDL_QPN_W-1:0] flush_rd_qpn;
   input wire [VDL_WQE_IDX_W-1:0] flush_pi;
   input wire [VDL_CQ_W-1:0] flush_cq;
-  input wire [VDL_RING_LOG_W-1:0] flush_rq_log;
 
   // Completions
   output reg cqe_valid;
@@ -181,7 +182,7 @@ module vdl_rxo_cmpl (
   reg [VDL_WQE_IDX_W-1:0] scan_ci;
   reg [VDL_WQE_IDX_W-1:0] scan_pi;
   reg [VDL_CQ_W-1:0] scan_cq;
-  reg [VDL_WQE_IDX_W-1:0] scan_mask;
+  reg [VDL_RING_LOG_W-1:0] scan_log;
 
   wire [RXO_NUM_REC-1:0] ev_has_rec;
   wire [RXO_NUM_REC-1:0] scan_match;
@@ -203,11 +204,12 @@ module vdl_rxo_cmpl (
   wire [EV_ADDR_W:0] ev_count;
   wire flush_push;
   wire ci_rd_en;
-  wire [VDL_WQE_IDX_W-1:0] ci_rd_data;
+  wire [CI_W-1:0] ci_rd_data;
   wire ci_host_wr;
   wire ci_wr_en;
   wire [VDL_QPN_W-1:0] ci_wr_addr;
-  wire [VDL_WQE_IDX_W-1:0] ci_wr_data;
+  wire [CI_W-1:0] ci_wr_data;
+  wire [VDL_WQE_IDX_W-1:0] scan_mask;
   wire scan_write;
   wire [VDL_WSEQ_W-1:0] fence_gap;
   wire drain_ready;
@@ -343,10 +345,13 @@ module vdl_rxo_cmpl (
   assign scan_write = state == SC_WRITE && !ci_host_wr;
   assign ci_wr_en = ci_host_wr || scan_write;
   assign ci_wr_addr = !sweep_done ? sweep_qpn : ci_host_wr ? host_qp_wr_qpn : scan_qpn;
-  assign ci_wr_data = ci_host_wr ? {VDL_WQE_IDX_W{1'b0}} : scan_ci;
+  // The RQ size rides with the consumer index, for the ring index of flush CQEs.
+  assign ci_wr_data = !sweep_done ? {CI_W{1'b0}} :
+      ci_host_wr ? {host_rq_log, {VDL_WQE_IDX_W{1'b0}}} : {scan_log, scan_ci};
+  assign scan_mask = ~({VDL_WQE_IDX_W{1'b1}} << scan_log);
 
   vdl_ram_1r1w #(
-      .WIDTH (VDL_WQE_IDX_W),
+      .WIDTH (CI_W),
       .DEPTH (VDL_NUM_QP),
       .ADDR_W(VDL_QPN_W)
   ) u_ci (
@@ -367,7 +372,7 @@ module vdl_rxo_cmpl (
       .clk    (clk),
       .wr_en  (ci_wr_en),
       .wr_addr(ci_wr_addr),
-      .wr_data(ci_wr_data),
+      .wr_data(ci_wr_data[VDL_WQE_IDX_W-1:0]),
       .rd_en  (head_rd_valid),
       .rd_addr(head_rd_qpn),
       .rd_data(head_ci)
@@ -384,7 +389,7 @@ module vdl_rxo_cmpl (
       scan_ci <= {VDL_WQE_IDX_W{1'b0}};
       scan_pi <= {VDL_WQE_IDX_W{1'b0}};
       scan_cq <= {VDL_CQ_W{1'b0}};
-      scan_mask <= {VDL_WQE_IDX_W{1'b0}};
+      scan_log <= {VDL_RING_LOG_W{1'b0}};
     end else begin
       case (state)
         SC_IDLE: begin
@@ -397,10 +402,10 @@ module vdl_rxo_cmpl (
           end
         end
         SC_READ: begin
-          scan_ci <= ci_rd_data;
+          scan_ci <= ci_rd_data[VDL_WQE_IDX_W-1:0];
           scan_pi <= flush_pi;
           scan_cq <= flush_cq;
-          scan_mask <= ~({VDL_WQE_IDX_W{1'b1}} << flush_rq_log);
+          scan_log <= ci_rd_data[VDL_WQE_IDX_W+:VDL_RING_LOG_W];
           state <= scan_flush ? SC_FLUSH : SC_SCAN;
         end
         SC_SCAN: begin

@@ -380,8 +380,8 @@ module vdl_rxo_place (
 
   // Requester window check
   // Only a READ response for a PSN still awaited may turn a failed sink check into an error. A
-  // response at or beyond UNA and short of the next PSN counts as awaited, read on the first
-  // cycle with the QP's window as of intake.
+  // response from UNA up to the last PSN sent counts as awaited, by the QP's window as it was
+  // when the item entered placement.
   assign window_offset = psn - window_una;
 
   always @(posedge clk or negedge rst_n) begin

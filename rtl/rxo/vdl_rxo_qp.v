@@ -31,7 +31,6 @@ module vdl_rxo_qp (
     flush_rd_qpn,
     flush_pi,
     flush_cq,
-    flush_rq_log,
     flush_found,
     flush_qpn,
     flush_take,
@@ -108,7 +107,6 @@ module vdl_rxo_qp (
   input wire [VDL_QPN_W-1:0] flush_rd_qpn;
   output wire [VDL_WQE_IDX_W-1:0] flush_pi;
   output wire [VDL_CQ_W-1:0] flush_cq;
-  output wire [VDL_RING_LOG_W-1:0] flush_rq_log;
   output wire flush_found;
   output wire [VDL_QPN_W-1:0] flush_qpn;
   input wire flush_take;
@@ -249,22 +247,6 @@ module vdl_rxo_qp (
       .rd_en(lookup_valid),
       .rd_addr(lookup_qpn),
       .rd_data(rq_i1)
-  );
-
-  // RQ size for flush completions
-  vdl_ram_1r1w #(
-      .WIDTH (VDL_RING_LOG_W),
-      .DEPTH (VDL_NUM_QP),
-      .ADDR_W(VDL_QPN_W)
-  ) u_flush_rq_log (
-      .clk(clk),
-      .wr_en(wr_rq),
-      .wr_addr(wr_qpn),
-      .wr_data(sweep_done ? host_qp_wr_arg[VDL_MQ_ARG_RQ_LOG*VDL_AXIL_DATA_W+:VDL_RING_LOG_W] :
-                            {VDL_RING_LOG_W{1'b0}}),
-      .rd_en(flush_rd_valid),
-      .rd_addr(flush_rd_qpn),
-      .rd_data(flush_rq_log)
   );
 
   assign mtu_i1 = basic_i1[VDL_MTU_W-1:0];
