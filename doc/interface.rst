@@ -590,9 +590,10 @@ its writes have completed. The QP then shows drained.
 
 Once the block has recorded a QP's move to ERROR, no new placement write of the
 QP is requested, so a write lands after ``QUERY_QP`` shows ERROR only if it was
-requested of the AXI write path before the move. A packet that was
-accepted but not yet fully placed when the QP moved to ERROR completes no
-message: its messages complete with FLUSH.
+requested of the AXI write path before the move. A receive message that has not
+completed when the QP moves to ERROR completes with OK only if all of its data
+was requested before the move, and otherwise with FLUSH. Either status can come
+for a message whose packets had all arrived.
 
 Memory regions
 ~~~~~~~~~~~~~~
