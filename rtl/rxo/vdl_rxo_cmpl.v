@@ -272,6 +272,12 @@ module vdl_rxo_cmpl (
       rec_busy  <= {RXO_NUM_REC{1'b0}};
       rec_armed <= {RXO_NUM_REC{1'b0}};
     end else begin
+      // The flush clears whole vectors, so it comes first and an arm of another QP's record in
+      // the same cycle still lands.
+      if (state == SC_FREE) begin
+        rec_busy  <= rec_busy & ~qpn_armed;
+        rec_armed <= rec_armed & ~qpn_armed;
+      end
       if (rec_done_valid) begin
         if (rec_done_arm) rec_armed[rec_done_index] <= 1'b1;
         else rec_busy[rec_done_index] <= 1'b0;
@@ -279,10 +285,6 @@ module vdl_rxo_cmpl (
       if (cqe_load_scan) begin
         rec_busy[scan_index]  <= 1'b0;
         rec_armed[scan_index] <= 1'b0;
-      end
-      if (state == SC_FREE) begin
-        rec_busy  <= rec_busy & ~qpn_armed;
-        rec_armed <= rec_armed & ~qpn_armed;
       end
       if (rec_alloc) begin
         rec_busy[rec_index]  <= 1'b1;

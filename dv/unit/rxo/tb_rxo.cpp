@@ -1209,9 +1209,11 @@ static void read_bad_sink(Bench& b, int count, bool late) {
       uint32_t len = (uint32_t)pick(1, 1024);
       bool bad = i % 3 == 2;
       bool below = late && i % 2 == 0;
-      int64_t psn = !late ? b.qp[q].una + pick(0, 99)
-                    : below ? (int64_t)b.qp[q].una + PSN_MASK + 1 - (int64_t)pick(1, 5000)
-                            : b.qp[q].sent + pick(0, 5000);
+      // PSNs stay distinct, so each report and fence names one response
+      int64_t step = (int64_t)i * 11;
+      int64_t psn = !late ? b.qp[q].una + step
+                    : below ? (int64_t)b.qp[q].una + PSN_MASK - step * 40 - (int64_t)pick(0, 400)
+                            : b.qp[q].sent + step * 40 + pick(0, 400);
       int id = b.add_read_response(q, sink, b.regions[r].key ^ (bad ? 0x10000 : 0), offset, len,
                                    psn);
       const Packet& p = b.read_responses[id];
