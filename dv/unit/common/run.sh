@@ -4,9 +4,12 @@ set -u
 
 out=build/common
 mkdir -p "$out"
+coverage=()
+[ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc)
 
 # The models are small, so the C++ is compiled without optimization to keep builds short
 flags=(--cc --exe --assert --x-assign unique --x-initial unique --prefix Vdut -Wno-fatal
+  "${coverage[@]}"
   -f rtl/common.f -f rtl/sva/common_sva.f
   -CFLAGS "-O0 -I$PWD/dv/unit/common" -LDFLAGS -lz)
 make_flags=(OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)

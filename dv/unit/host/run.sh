@@ -4,10 +4,13 @@ set -u
 
 out=build/host
 mkdir -p "$out"
+coverage=()
+[ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc)
 rm -rf "$out/obj"
 
 if ! verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
-  -Wno-fatal -Irtl/include -f rtl/common.f -f rtl/host/host.f -f rtl/sva/host_sva.f \
+  -Wno-fatal "${coverage[@]}" -Irtl/include -f rtl/common.f -f rtl/host/host.f \
+  -f rtl/sva/host_sva.f \
   --top-module vdl_host --Mdir "$out/obj" -o tb_host -CFLAGS -O1 \
   dv/unit/host/tb_host.cpp >"$out/build.log" 2>&1; then
   tail -n 30 "$out/build.log"

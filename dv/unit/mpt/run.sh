@@ -4,6 +4,8 @@ set -u
 
 out=build/mpt
 mkdir -p "$out"
+coverage=()
+[ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc)
 
 tests=(
   "contig 1"
@@ -17,7 +19,7 @@ tests=(
 )
 
 if ! verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
-  -Wno-fatal --prefix Vdut --top-module vdl_mpt -Irtl/include \
+  -Wno-fatal "${coverage[@]}" --prefix Vdut --top-module vdl_mpt -Irtl/include \
   -f rtl/common.f -f rtl/mpt/mpt.f -f rtl/sva/common_sva.f -f rtl/sva/mpt_sva.f \
   -CFLAGS -O1 --Mdir "$out/obj" -o tb_mpt dv/unit/mpt/tb_mpt.cpp >"$out/build.log" 2>&1; then
   echo "FAIL build (see $out/build.log)"

@@ -4,6 +4,8 @@ set -u
 
 out=build/rxo
 mkdir -p "$out"
+coverage=()
+[ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc)
 
 tests=(
   "write_one_qp 1"
@@ -19,7 +21,7 @@ tests=(
 )
 
 if ! verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
-  -Wno-fatal --prefix Vdut --top-module vdl_rxo -Irtl/include \
+  -Wno-fatal "${coverage[@]}" --prefix Vdut --top-module vdl_rxo -Irtl/include \
   -f rtl/common.f -f rtl/rxo/rxo.f -f rtl/sva/common_sva.f -f rtl/sva/rxo_sva.f \
   -CFLAGS -O1 --Mdir "$out/obj" -o tb_rxo dv/unit/rxo/tb_rxo.cpp >"$out/build.log" 2>&1; then
   echo "FAIL build (see $out/build.log)"
@@ -43,7 +45,7 @@ done
 # Receive WQE lookup alone, with fetches held up for one QP
 rm -f "$out/rwqe.log"
 if verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
-  -Wno-fatal --prefix Vrwqe --top-module vdl_rxo_rwqe -Irtl/include -Irtl/rxo \
+  -Wno-fatal "${coverage[@]}" --prefix Vrwqe --top-module vdl_rxo_rwqe -Irtl/include -Irtl/rxo \
   -f rtl/common.f rtl/rxo/vdl_rxo_rwqe.v rtl/sva/vdl_rxo_rwqe_sva.sv \
   -CFLAGS -O1 --Mdir "$out/rwqe" -o tb_rwqe dv/unit/rxo/tb_rwqe.cpp >"$out/rwqe_build.log" 2>&1; then
   "$out/rwqe/tb_rwqe" +verilator+rand+reset+2 +verilator+seed+5 >"$out/rwqe.log" 2>&1

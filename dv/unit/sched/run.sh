@@ -4,6 +4,8 @@ set -u
 
 out=build/sched
 mkdir -p "$out"
+coverage=()
+[ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc)
 
 tests=(fair fair_mixed fair_read exact best_effort best_effort_only pacer ack_slots disable_reset)
 
@@ -11,7 +13,8 @@ rm -rf "$out/obj"
 sva=()
 [ -f rtl/sva/sched_sva.f ] && sva=(-f rtl/sva/sched_sva.f)
 if ! verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
-  --prefix Vdut -Wno-fatal -Irtl/include -f rtl/common.f -f rtl/sched/sched.f "${sva[@]}" \
+  --prefix Vdut -Wno-fatal "${coverage[@]}" -Irtl/include -f rtl/common.f -f rtl/sched/sched.f \
+  "${sva[@]}" \
   --top-module vdl_sched --Mdir "$out/obj" -o tb_sched -CFLAGS "-O1" \
   dv/unit/sched/tb_sched.cpp >"$out/build.log" 2>&1; then
   tail -n 20 "$out/build.log"

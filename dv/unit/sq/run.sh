@@ -4,6 +4,8 @@ set -u
 
 out=build/sq
 mkdir -p "$out"
+coverage=()
+[ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc)
 root=$PWD
 
 tests=(one_qp mtu0 mtu1 mtu2 mtu3 mtu4 many_qps ring_wrap backpressure window retransmit error_flush protection read reset rate go_back go_back_ack go_back_qps go_back_remark)
@@ -12,7 +14,8 @@ rm -rf "$out/obj"
 sva=()
 [ -f rtl/sva/sq_sva.f ] && sva=(-f rtl/sva/sq_sva.f)
 if ! verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
-  --prefix Vdut -Wno-fatal -Irtl/include -f rtl/common.f -f rtl/sq/sq.f "${sva[@]}" \
+  --prefix Vdut -Wno-fatal "${coverage[@]}" -Irtl/include -f rtl/common.f -f rtl/sq/sq.f \
+  "${sva[@]}" \
   --top-module vdl_sq --Mdir "$out/obj" -o tb_sq -CFLAGS "-O1" \
   dv/unit/sq/tb_sq.cpp >"$out/build.log" 2>&1; then
   tail -n 20 "$out/build.log"

@@ -5,6 +5,8 @@ set -euo pipefail
 cd "$(dirname "$0")/../../.."
 build=build/tmr
 mkdir -p "$build"
+coverage=()
+[ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc)
 
 # Shared constants for the C++ side, taken from the include files
 sed -n -E \
@@ -17,7 +19,7 @@ sed -n -E \
 sva=()
 if [[ -f rtl/sva/tmr_sva.f ]]; then sva=(-f rtl/sva/common_sva.f -f rtl/sva/tmr_sva.f); fi
 
-verilator --cc --exe --build -j 4 --assert -Wno-fatal -Wno-lint -Wno-style \
+verilator --cc --exe --build -j 4 --assert -Wno-fatal "${coverage[@]}" -Wno-lint -Wno-style \
   -O2 -CFLAGS "-O1 -std=c++17" \
   -Irtl/include -f rtl/common.f -f rtl/tmr/tmr.f "${sva[@]}" \
   --top-module vdl_tmr -CFLAGS "-I$(pwd)/$build" \

@@ -4,6 +4,8 @@ set -u
 
 out=build/txb
 mkdir -p "$out"
+coverage=()
+[ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc)
 root=$PWD
 
 tests=(write_ack opcodes segments backpressure read_error tx_enable path_update reset throughput)
@@ -12,7 +14,7 @@ sweep_parts=8
 # Build once
 rm -rf "$out/obj"
 if ! verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
-  --prefix Vdut -Wno-fatal -Irtl/include -f rtl/common.f -f rtl/txb/txb.f \
+  --prefix Vdut -Wno-fatal "${coverage[@]}" -Irtl/include -f rtl/common.f -f rtl/txb/txb.f \
   -f rtl/sva/common_sva.f -f rtl/sva/txb_sva.f --top-module vdl_txb \
   --Mdir "$out/obj" -o tb_txb -CFLAGS "-O1 -I$root/dv/unit/txb" -LDFLAGS -lz \
   dv/unit/txb/tb_txb.cpp >"$out/build.log" 2>&1; then
