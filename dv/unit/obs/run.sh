@@ -4,10 +4,12 @@ set -u
 
 out=build/obs
 mkdir -p "$out"
-rm -rf "$out/obj" "$out/bitbang"
+coverage=()
+[ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc)
+rm -rf "$out/obj" "$out/bitbang" "$out/cover" "$out/cover.log"
 
 if ! verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
-  -Wno-fatal -Irtl/include -f rtl/common.f -f rtl/obs/obs.f -f rtl/sva/obs_sva.f \
+  -Wno-fatal "${coverage[@]}" -Irtl/include -f rtl/common.f -f rtl/obs/obs.f -f rtl/sva/obs_sva.f \
   --top-module vdl_obs --Mdir "$out/obj" -o tb_obs -CFLAGS -O1 \
   dv/unit/obs/tb_obs.cpp >"$out/build.log" 2>&1; then
   tail -n 30 "$out/build.log"
@@ -26,10 +28,29 @@ passed=${summary%% passed*}
 failed=${summary#*passed, }
 failed=${failed%% failed}
 
+# TAP controller paths through Pause, Exit2 and the Capture exits
+if verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+  -Wno-fatal "${coverage[@]}" -Irtl/include -f rtl/common.f -f rtl/obs/obs.f -f rtl/sva/obs_sva.f \
+  --top-module vdl_obs --Mdir "$out/cover" -o tb_obs_cover -CFLAGS -O1 \
+  dv/unit/obs/tb_obs_cover.cpp >"$out/cover_build.log" 2>&1; then
+  "$out/cover/tb_obs_cover" +verilator+rand+reset+2 +verilator+seed+7 | tee "$out/cover.log"
+else
+  tail -n 30 "$out/cover_build.log"
+fi
+cover_summary=$(tail -n 1 "$out/cover.log" 2>/dev/null)
+if [[ $cover_summary =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$ ]]; then
+  passed=$((passed + BASH_REMATCH[1]))
+  failed=$((failed + BASH_REMATCH[2]))
+else
+  echo "FAIL tap cases (no result line)"
+  failed=$((failed + 1))
+fi
+
 # OpenOCD shifts a snapshot out through the remote_bitbang server
 bitbang_ok=0
 if command -v openocd >/dev/null &&
-  verilator --cc --exe --build -j 0 -Wno-fatal -Irtl/include -f rtl/common.f -f rtl/obs/obs.f \
+  verilator --cc --exe --build -j 0 -Wno-fatal "${coverage[@]}" -Irtl/include -f rtl/common.f \
+    -f rtl/obs/obs.f \
     --top-module vdl_obs --Mdir "$out/bitbang" -o tb_obs_bitbang -CFLAGS -O1 \
     dv/unit/obs/tb_obs_bitbang.cpp >"$out/bitbang_build.log" 2>&1; then
   rm -f "$out/port"
