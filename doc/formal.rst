@@ -13,10 +13,14 @@ assumptions, and states every property as an immediate assertion or a clocked
 concurrent form of each property (``|->``, ``|=>``, ``##N``) in a bound checker,
 and a random driver runs it in the simulator.
 
-``formal/run.sh`` runs every proof into ``build/formal`` and prints one line per
-proof with its result, engine, depth and wall time, then ``N passed, N failed``.
-It exits non-zero if any proof fails, is undecided, times out or cannot run.
-``make formal-sim`` runs the concurrent forms on seeds 1, 2 and 3.
+``make formal`` runs ``formal/run.sh`` and is part of ``make ci``. The script
+runs the proofs into ``build/formal``, ``FORMAL_JOBS`` at a time (every core
+unless set), and prints one line per proof with its result, engine, depth and
+wall time. It then runs the concurrent forms in the simulator on seeds 1, 2 and
+3, one line per run, and ends with ``N passed, N failed`` over proofs and runs
+together. It exits non-zero if a proof fails, is undecided, runs past its
+15-minute limit or cannot start, and if a simulator run fails or raises an
+assertion. ``make formal-sim`` runs the simulator part alone.
 
 Tracked tokens
 --------------
@@ -38,70 +42,89 @@ that down, so a property proved this way also holds for the RAM.
 Results
 -------
 
-These figures come from one run of ``formal/run.sh`` with all ten proofs in
-parallel on eight cores shared with other work. The whole run took 3 min 16 s.
-The two snapshot proofs were run again on their own after the handshake change,
-on a busier machine, and their times are from that run.
+These figures come from one run of ``make formal`` with ``FORMAL_JOBS=2`` on the
+eight-core machine while other builds kept it fully loaded, so the wall times
+run two to three times the CPU times. The whole run took 12 min 31 s, of which
+the 27 simulator runs took under a minute, and ended with 37 passed, 0 failed.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 30 16 18 10
+   :widths: 18 30 16 18 9 9
 
    * - Proof
      - Unit and size
      - Engine
      - Result
-     - Time
+     - Wall
+     - CPU
    * - ``fifo``
      - ``vdl_fifo``, 4 words of 4 bits
      - abc pdr
      - pass, unbounded
-     - 7 s
+     - 8 s
+     - 2 s
    * - ``fifo_ram``
      - ``vdl_fifo_ram``, 8 words of 4 bits
      - abc pdr
      - pass, unbounded
-     - 183 s
+     - 335 s
+     - 98 s
    * - ``skid``
      - ``vdl_skid``, 4 bits
      - abc pdr
      - pass, unbounded
-     - 3 s
+     - 2 s
+     - 0 s
    * - ``ctx_hazard``
      - ``vdl_ctx``, full size
      - smtbmc bitwuzla
      - pass, unbounded (k-induction, 12)
-     - 175 s
+     - 257 s
+     - 109 s
    * - ``ctx_pool``
      - ``vdl_ctx``, full size, ops on 4 QPs
      - smtbmc bitwuzla
      - pass, unbounded (k-induction, 12)
-     - 149 s
+     - 121 s
+     - 102 s
    * - ``dma_read``
      - ``vdl_dma_rd`` and ``vdl_dma_rob``, 2 ARIDs and 8 beats per client
      - smtbmc bitwuzla
      - pass, depth 12
-     - 142 s
+     - 93 s
+     - 55 s
    * - ``dma_write``
      - ``vdl_dma_wr``, full size
      - smtbmc bitwuzla
      - pass, depth 16
-     - 59 s
+     - 38 s
+     - 19 s
    * - ``rxp_buf``
      - ``vdl_rxp_buf``, full size (256 chunks)
      - smtbmc bitwuzla
      - pass, depth 11
-     - 184 s
+     - 213 s
+     - 100 s
    * - ``obs_snap_steady``
      - ``vdl_obs_tap`` and ``vdl_obs_snap``, core reset at the start only
      - smtbmc bitwuzla
      - pass, depth 45 steps
-     - 197 s
+     - 293 s
+     - 128 s
    * - ``obs_snap_resets``
      - ``vdl_obs_tap`` and ``vdl_obs_snap``, core reset at any time
      - smtbmc bitwuzla
      - pass, depth 30 steps
-     - 109 s
+     - 91 s
+     - 33 s
+
+The proofs need about 11 minutes of CPU time together and no single one more
+than about two, so on the eight cores of a CI run ``make formal`` should be
+bounded by its longest proof at about three minutes. That figure is an estimate
+from the CPU times, not a measured CI run. We therefore kept every depth as it
+was. Each step of a bounded proof costs more than the one before it (the
+eleventh step of ``rxp_buf`` takes more than half of its time), so a deeper
+bound is not cheap, and the depths in the table are the limit of what the proofs say.
 
 Depth is in clock cycles, except for the two snapshot proofs, which run in
 multiclock mode and count formal steps (one ``clk`` edge per step).

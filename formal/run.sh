@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Runs every formal proof into build/formal and prints one line per proof.
+# Runs every formal proof and the simulator runs of its concurrent form, one line each.
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -95,6 +95,19 @@ for proof in "${proofs[@]}"; do
     failed=$((failed + 1))
   fi
 done
+
+# Concurrent forms of the same properties in the simulator
+sim_log=$out/sim.txt
+(cd "$root" && FORMAL_SIM_JOBS=$jobs BUILD=build bash tools/formal_sim.sh) > "$sim_log" 2>&1
+sim_summary=$(tail -n 1 "$sim_log")
+grep -v -E '^[0-9]+ passed, [0-9]+ failed$' "$sim_log"
+if [[ $sim_summary =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$ ]]; then
+  passed=$((passed + BASH_REMATCH[1]))
+  failed=$((failed + BASH_REMATCH[2]))
+else
+  echo "simulator runs gave no result line, see $sim_log"
+  failed=$((failed + 1))
+fi
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
