@@ -12,7 +12,7 @@ SLANG ?= slang
 
 all: lint test
 
-ci: lint elab test mutants
+ci: lint elab test mutants coverage formal
 
 # Lint the shipped build with both open front ends
 lint:
@@ -23,12 +23,11 @@ lint:
 test:
 	bash dv/run_all.sh
 
-# Line and branch coverage of the top-level tests
+# Line, branch and cover point coverage of the unit and top-level tests
 coverage:
-	COVERAGE=1 bash dv/tests/run.sh
 	bash dv/coverage.sh
 
-# Formal proofs, not in CI yet
+# Formal proofs and the simulator runs of their concurrent forms
 formal:
 	bash formal/run.sh
 

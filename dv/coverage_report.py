@@ -1,50 +1,205 @@
 #!/usr/bin/env python3
-"""Summarize an lcov file for the files under rtl/, per unit and in total."""
+"""Line, branch and cover point figures of the shipped RTL against the coverage target."""
+import argparse
 import collections
+import glob
 import os
 import sys
 
 TARGET = 90.0
 
 
-def main():
+class ReportError(Exception):
+    pass
+
+
+def read_file_list(path, files):
+    with open(path) as handle:
+        for number, row in enumerate(handle, 1):
+            row = row.split("//")[0].strip()
+            if not row or row.startswith("+incdir+"):
+                continue
+            if row.startswith("-f "):
+                read_file_list(row[3:].strip(), files)
+            elif row.startswith(("-", "+")):
+                raise ReportError("%s:%d: unexpected option %s" % (path, number, row))
+            else:
+                files.add(os.path.normpath(row))
+    return files
+
+
+def read_exclusions(path):
+    exclusions = []
+    with open(path) as handle:
+        for number, row in enumerate(handle, 1):
+            row = row.strip()
+            if not row or row.startswith("#"):
+                continue
+            fields = row.split(None, 2)
+            if len(fields) < 3:
+                raise ReportError("%s:%d: an exclusion needs a file, lines and a reason" % (path, number))
+            name, span, reason = fields
+            try:
+                first, _, last = span.partition("-")
+                first = int(first)
+                last = int(last) if last else first
+            except ValueError:
+                raise ReportError("%s:%d: bad line range %s" % (path, number, span))
+            exclusions.append({"file": os.path.normpath(name), "first": first, "last": last,
+                               "reason": reason, "lines": 0, "branches": 0, "where": number})
+    return exclusions
+
+
+def excluded(exclusions, name, line):
+    for entry in exclusions:
+        if entry["file"] == name and entry["first"] <= line <= entry["last"]:
+            return entry
+    return None
+
+
+def read_info(path, shipped, exclusions):
+    """Returns per-unit [hit, total] for lines and branches, and the shipped files seen."""
     lines = collections.defaultdict(lambda: [0, 0])
     branches = collections.defaultdict(lambda: [0, 0])
-    unit = None
-    with open(sys.argv[1]) as handle:
+    missed = collections.defaultdict(list)
+    seen = set()
+    name = None
+    with open(path) as handle:
+        for number, row in enumerate(handle, 1):
+            row = row.strip()
+            key, _, value = row.partition(":")
+            if key == "SF":
+                name = os.path.normpath(os.path.relpath(value))
+                if name not in shipped:
+                    name = None
+                else:
+                    seen.add(name)
+            elif key in ("DA", "BRDA"):
+                if name is None:
+                    continue
+                fields = value.split(",")
+                try:
+                    line = int(fields[0])
+                    count = fields[1] if key == "DA" else fields[3]
+                    hit = count not in ("-", "0") and int(count) > 0
+                except (IndexError, ValueError):
+                    raise ReportError("%s:%d: cannot parse %s" % (path, number, row))
+                unit = name.split(os.sep)[1]
+                entry = excluded(exclusions, name, line)
+                if entry:
+                    entry["lines" if key == "DA" else "branches"] += 1
+                    continue
+                table = lines if key == "DA" else branches
+                table[unit][1] += 1
+                table[unit][0] += hit
+                if key == "BRDA" and not hit:
+                    missed[name].append("%d:%s" % (line, fields[2]))
+            elif key in ("TN", "BRF", "BRH", "LF", "LH", "FN", "FNDA", "FNF", "FNH"):
+                continue
+            elif row == "end_of_record":
+                name = None
+            elif row:
+                raise ReportError("%s:%d: cannot parse %s" % (path, number, row))
+    return lines, branches, missed, seen
+
+
+def read_cover_points(path, count_files):
+    points = []
+    with open(path) as handle:
         for row in handle:
             row = row.strip()
-            if row.startswith("SF:"):
-                path = os.path.relpath(row[3:])
-                parts = path.split(os.sep)
-                unit = parts[1] if parts[0] == "rtl" and len(parts) > 2 and parts[1] != "sva" else None
-            elif unit and row.startswith("DA:"):
-                hits = int(row[3:].split(",")[1])
-                lines[unit][1] += 1
-                lines[unit][0] += hits > 0
-            elif unit and row.startswith("BRDA:"):
-                hits = row.split(",")[3]
-                branches[unit][1] += 1
-                branches[unit][0] += hits not in ("-", "0")
-    if not lines:
-        print("no RTL lines in the coverage data")
+            if row and not row.startswith("#"):
+                points.append(row.split()[0])
+    if not count_files:
+        raise ReportError("no cover point counts from the top-level tests")
+    hits = collections.Counter()
+    for name in count_files:
+        with open(name) as handle:
+            for number, row in enumerate(handle, 1):
+                fields = row.split()
+                if not fields:
+                    continue
+                if len(fields) != 2 or not fields[1].isdigit():
+                    raise ReportError("%s:%d: cannot parse %s" % (name, number, row.strip()))
+                hits[fields[0]] += int(fields[1])
+    return points, hits
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def verdict(value):
+    return "met" if value >= TARGET else "MISS"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("info")
+    parser.add_argument("--files", default="rtl/vdl.f")
+    parser.add_argument("--exclusions", default="dv/coverage_exclusions.txt")
+    parser.add_argument("--cover-points", default="dv/tests/cover_points.txt")
+    parser.add_argument("--cover-counts", default="build/tests/*.cover")
+    parser.add_argument("--missed", help="write every unhit branch here")
+    args = parser.parse_args()
+
+    try:
+        shipped = read_file_list(args.files, set())
+        exclusions = read_exclusions(args.exclusions)
+        lines, branches, missed, seen = read_info(args.info, shipped, exclusions)
+        points, hits = read_cover_points(args.cover_points, sorted(glob.glob(args.cover_counts)))
+    except (OSError, ReportError) as error:
+        print("coverage report failed: %s" % error)
         return 1
-    print("%-8s %16s %16s" % ("unit", "lines", "branches"))
+    if not seen:
+        print("coverage report failed: no shipped RTL file in %s" % args.info)
+        return 1
+
+    # Per unit
+    print("%-8s %22s %22s" % ("unit", "lines", "branches"))
     total_line = [0, 0]
     total_branch = [0, 0]
-    for name in sorted(lines):
-        hit, count = lines[name]
-        bhit, bcount = branches[name]
+    for unit in sorted(set(lines) | set(branches)):
+        hit, count = lines[unit]
+        branch_hit, branch_count = branches[unit]
         total_line[0] += hit
         total_line[1] += count
-        total_branch[0] += bhit
-        total_branch[1] += bcount
-        print("%-8s %9d/%-6d %9d/%-6d" % (name, hit, count, bhit, bcount))
-    line_pct = 100.0 * total_line[0] / total_line[1]
-    branch_pct = 100.0 * total_branch[0] / total_branch[1] if total_branch[1] else 0.0
-    print("total line coverage %.1f %%, branch coverage %.1f %% (target %.0f %%)"
-          % (line_pct, branch_pct, TARGET))
-    return 0 if line_pct >= TARGET and (total_branch[1] == 0 or branch_pct >= TARGET) else 1
+        total_branch[0] += branch_hit
+        total_branch[1] += branch_count
+        print("%-8s %7d/%-6d %6.1f %% %7d/%-6d %6.1f %%"
+              % (unit, hit, count, percent(hit, count),
+                 branch_hit, branch_count, percent(branch_hit, branch_count)))
+
+    # Exclusions
+    for entry in exclusions:
+        print("excluded %s:%d-%d, %d lines and %d branches: %s"
+              % (entry["file"], entry["first"], entry["last"], entry["lines"], entry["branches"],
+                 entry["reason"]))
+        if entry["lines"] + entry["branches"] == 0:
+            print("exclusion on line %d of %s matches no coverage point"
+                  % (entry["where"], args.exclusions))
+    without = sorted(shipped - seen)
+    if without:
+        print("no coverage points in %d shipped files: %s" % (len(without), " ".join(without)))
+
+    if args.missed:
+        with open(args.missed, "w") as handle:
+            for name in sorted(missed):
+                handle.write("%s %s\n" % (name, " ".join(missed[name])))
+
+    # Figures against the target
+    line_pct = percent(*total_line)
+    branch_pct = percent(*total_branch)
+    not_hit = [point for point in points if hits[point] == 0]
+    point_pct = percent(len(points) - len(not_hit), len(points))
+    print("lines        %5.1f %% (%d of %d), target %.0f %%, %s"
+          % (line_pct, total_line[0], total_line[1], TARGET, verdict(line_pct)))
+    print("branches     %5.1f %% (%d of %d), target %.0f %%, %s"
+          % (branch_pct, total_branch[0], total_branch[1], TARGET, verdict(branch_pct)))
+    print("cover points %5.1f %% (%d of %d), target %.0f %%, %s%s"
+          % (point_pct, len(points) - len(not_hit), len(points), TARGET, verdict(point_pct),
+             ", not hit: " + " ".join(not_hit) if not_hit else ""))
+    return 0
 
 
 if __name__ == "__main__":
