@@ -61,12 +61,11 @@ fi
 
 # Merge and report
 if [ "$status" = 0 ]; then
-  verilator_coverage --write "$out/coverage.dat" build/tests/coverage.dat "$out"/unit/*/*.dat &&
-    verilator_coverage --write-info "$out/coverage.info" "$out/coverage.dat" ||
+  verilator_coverage --write "$out/coverage.dat" build/tests/coverage.dat "$out"/unit/*/*.dat ||
     status=1
 fi
 if [ "$status" = 0 ]; then
-  python3 dv/coverage_report.py "$out/coverage.info" --missed "$out/missed_branches.txt" ||
+  python3 dv/coverage_report.py "$out/coverage.dat" --missed "$out/missed_branches.txt" ||
     status=1
 fi
 

@@ -57,49 +57,64 @@ def excluded(exclusions, name, line):
     return None
 
 
-def read_info(path, shipped, exclusions):
-    """Returns per-unit [hit, total] for lines and branches, and the shipped files seen."""
+def expand(span, line):
+    """Lines named by a span such as 33-34,40, or the point's own line."""
+    lines = set()
+    for part in span.split(",") if span else [str(line)]:
+        first, _, last = part.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def read_data(path, shipped, exclusions):
+    """Returns per-unit [hit, total] for lines and branches, the unhit branches and the
+    shipped files seen. A line or branch counts once, whatever the instance or parameter set,
+    and is hit when any instance hit it."""
+    line_hits = {}
+    branch_hits = {}
+    with open(path, encoding="latin-1") as handle:
+        for number, row in enumerate(handle, 1):
+            row = row.rstrip("\n")
+            if not row or row.startswith("#"):
+                continue
+            try:
+                body, count = row[3:].rsplit("' ", 1)
+                fields = dict(pair.split("\x02", 1) for pair in body.split("\x01") if pair)
+                name = os.path.normpath(fields["f"])
+                line = int(fields["l"])
+                hit = int(count) > 0
+                kind = fields["t"]
+            except (KeyError, ValueError):
+                raise ReportError("%s:%d: cannot parse a coverage point" % (path, number))
+            if not row.startswith("C '"):
+                raise ReportError("%s:%d: cannot parse a coverage point" % (path, number))
+            if name not in shipped or kind == "user":
+                continue
+            if kind not in ("line", "branch"):
+                raise ReportError("%s:%d: unknown point type %s" % (path, number, kind))
+            for covered in expand(fields.get("S", ""), line):
+                line_hits[(name, covered)] = line_hits.get((name, covered), False) or hit
+            if kind == "branch":
+                key = (name, line, fields.get("n", ""), fields.get("o", ""))
+                branch_hits[key] = branch_hits.get(key, False) or hit
+
     lines = collections.defaultdict(lambda: [0, 0])
     branches = collections.defaultdict(lambda: [0, 0])
     missed = collections.defaultdict(list)
     seen = set()
-    name = None
-    with open(path) as handle:
-        for number, row in enumerate(handle, 1):
-            row = row.strip()
-            key, _, value = row.partition(":")
-            if key == "SF":
-                name = os.path.normpath(os.path.relpath(value))
-                if name not in shipped:
-                    name = None
-                else:
-                    seen.add(name)
-            elif key in ("DA", "BRDA"):
-                if name is None:
-                    continue
-                fields = value.split(",")
-                try:
-                    line = int(fields[0])
-                    count = fields[1] if key == "DA" else fields[3]
-                    hit = count not in ("-", "0") and int(count) > 0
-                except (IndexError, ValueError):
-                    raise ReportError("%s:%d: cannot parse %s" % (path, number, row))
-                unit = name.split(os.sep)[1]
-                entry = excluded(exclusions, name, line)
-                if entry:
-                    entry["lines" if key == "DA" else "branches"] += 1
-                    continue
-                table = lines if key == "DA" else branches
-                table[unit][1] += 1
-                table[unit][0] += hit
-                if key == "BRDA" and not hit:
-                    missed[name].append("%d:%s" % (line, fields[2]))
-            elif key in ("TN", "BRF", "BRH", "LF", "LH", "FN", "FNDA", "FNF", "FNH"):
+    for table, hits, label in ((lines, line_hits, "lines"), (branches, branch_hits, "branches")):
+        for key, hit in hits.items():
+            name, line = key[0], key[1]
+            seen.add(name)
+            entry = excluded(exclusions, name, line)
+            if entry:
+                entry[label] += 1
                 continue
-            elif row == "end_of_record":
-                name = None
-            elif row:
-                raise ReportError("%s:%d: cannot parse %s" % (path, number, row))
+            unit = name.split(os.sep)[1]
+            table[unit][1] += 1
+            table[unit][0] += hit
+            if label == "branches" and not hit:
+                missed[name].append("%d:%s" % (line, key[3]))
     return lines, branches, missed, seen
 
 
@@ -135,7 +150,7 @@ def verdict(value):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("info")
+    parser.add_argument("data", help="merged coverage data")
     parser.add_argument("--files", default="rtl/vdl.f")
     parser.add_argument("--exclusions", default="dv/coverage_exclusions.txt")
     parser.add_argument("--cover-points", default="dv/tests/cover_points.txt")
@@ -146,13 +161,13 @@ def main():
     try:
         shipped = read_file_list(args.files, set())
         exclusions = read_exclusions(args.exclusions)
-        lines, branches, missed, seen = read_info(args.info, shipped, exclusions)
+        lines, branches, missed, seen = read_data(args.data, shipped, exclusions)
         points, hits = read_cover_points(args.cover_points, sorted(glob.glob(args.cover_counts)))
     except (OSError, ReportError) as error:
         print("coverage report failed: %s" % error)
         return 1
     if not seen:
-        print("coverage report failed: no shipped RTL file in %s" % args.info)
+        print("coverage report failed: no shipped RTL file in %s" % args.data)
         return 1
 
     # Per unit
