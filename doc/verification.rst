@@ -348,6 +348,95 @@ one that no test hit. The same names are listed, for the runner, in
      - A frame and a register access were presented in the first cycle after a
        core reset
 
+Coverage
+--------
+
+``make coverage`` runs ``dv/coverage.sh`` and is part of ``make ci``. Every unit
+testbench is built again with Verilator's line coverage (``COVERAGE=1`` in its
+``run.sh``) and run as in ``make test``. The model writes its counts when it is
+deleted or when the program ends, through ``dv/unit/cover_write.cpp``, which is
+linked only into coverage builds, so the testbenches need no change for it. At
+the same time fifteen top-level tests run under the coverage build of the
+two-instance testbench. The counts are merged and reported for the files of
+``rtl/vdl.f``, per unit and in total. The cover points of
+``dv/tests/cover_points.txt`` are counted over the same fifteen tests.
+
+The top-level tests are write_basic, write_small, write_sizes, write_aligned,
+mtu_2048, pages_mix, psn_wrap, backpressure_all, latency_long, receive_fence,
+read_error, core_reset, link_faults, send_basic and live_peer_b. Between them
+they hit all 41 cover points and reach every MTU, page size, link fault, AXI
+error and reset of the suite. The loss-mode tests are left out, because the
+testbenches of ``vdl_ctx``, ``vdl_loss`` and ``vdl_tmr`` reach those paths. We
+did not run the whole suite under coverage. With fifteen tests the top-level
+part takes about as long as the unit part that runs beside it.
+
+The test build passes ``-O2`` after the optimization level that Verilator
+chooses for its run-once code, and with coverage that code registers about
+88,000 coverage points. Compiling it at ``-O2`` had not finished after half an
+hour on a loaded machine. The coverage run therefore compiles through a small
+launcher that appends ``-O0`` for that code and ``-O1`` for the rest.
+
+The report reads the merged Verilator data itself. A line counts when a line
+or branch point spans it, and a branch is one arm of an ``if``, a ``case`` or a
+conditional operator, told apart by its line, column and arm. Each counts once,
+however many instances and parameter sets of its module there are, and is hit
+when any test hit it in any of them. Verilator's lcov output lists every
+instance of a point apart, so a branch that only the unit testbench reaches
+shows there as missed in the top-level instances. We therefore do not use it.
+
+Exclusions are listed in ``dv/coverage_exclusions.txt``, one per line, as a
+file, a line or line range, and the reason. The report prints every exclusion
+with the number of lines and branches it removed, and names one that removes
+nothing. The two entries are the constant functions in the RAM wrappers that
+choose the macro tiling (78 lines and 4 branches). They run only at elaboration, so simulation never
+counts them.
+
+A figure below 90 % is printed as a miss and listed in the README's known
+issues, and it does not fail the run. The run fails when a unit or the
+top-level tests write no coverage data, when the merge fails, and when the
+report meets a line it cannot parse, no cover point counts or no shipped RTL
+file.
+
+The last run of ``make coverage`` gave these figures, with ``JOBS=3`` on the
+eight-core machine while other builds kept it loaded. Every unit testbench
+passed, and so did the fifteen top-level tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 35 20
+
+   * - Figure
+     - Target
+     - Result
+     - Verdict
+   * - Lines of ``rtl/vdl.f``
+     - 90 %
+     - 99.2 % (4,473 of 4,508)
+     - met
+   * - Branches of ``rtl/vdl.f``
+     - 90 %
+     - 98.3 % (1,926 of 1,960)
+     - met
+   * - Cover points
+     - 90 %
+     - 100 % (41 of 41)
+     - met
+
+``vdl_top.v`` and ``vdl_rxo_rdjob.v`` hold no coverage points, because they
+contain only instances and continuous assignments. The lowest unit is
+``vdl_sq`` (94.9 % of branches, 96.4 % of lines), where 15 of the 18 missed
+branches are in the retransmission cursor of ``vdl_sq_retx``: a lookup that
+finds its message gone, and the ends of the release, re-read and drop steps.
+Next comes ``vdl_sched`` (97.3 %), where a READ response never takes an idle
+data slot, and no class deficit reaches its floor nor a class token bucket its
+cap. ``make coverage`` writes every
+missed branch to ``build/coverage/missed_branches.txt``.
+
+The whole run took 25 min 8 s. The top-level part, which runs beside the unit
+testbenches, took 25 min 5 s, of which the fifteen tests took about five minutes
+and the coverage build of the two-instance testbench the rest. The unit part
+took about 25 minutes, a third of it in the 22 common-library models.
+
 Not covered yet
 ---------------
 

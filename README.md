@@ -67,11 +67,11 @@ make elab     # synthesis front end: no latch, loop, undriven or multiply driven
 make test     # unit testbenches and top-level tests, ending with "N passed, N failed"
 make mutants  # planted faults, each applied to a copy of the RTL
 make model    # Murphi models of the transport and of the context pipeline (outside CI)
-make coverage # line and branch coverage of the RTL from the top-level tests (outside CI)
-make formal   # SymbiYosys proofs (outside CI)
+make coverage # line, branch and cover point coverage of the unit and top-level tests
+make formal   # SymbiYosys proofs and the simulator runs of their properties
 make synth    # synthesis of every unit and the full-size design at the slow corner
 make pnr      # layout of one block under the OpenROAD flow scripts
-make ci       # lint, elab, test and mutants, as run by .ci/run
+make ci       # lint, elab, test, mutants, coverage and formal, as run by .ci/run
 ```
 
 `.ci/run` installs the Debian packages the tests use (tshark, zlib and libpcap headers) and
@@ -88,12 +88,15 @@ runs `make ci`. The tool versions and which tool runs each step are in `tools/RE
 | Retransmitted / dropped packets in bitmap mode at 1 % drop (target 4) | <= 1.05 | not measured | see Known issues |
 | Top-level tests | | 52 passed, 0 failed, 16 known issues | `make test` |
 | Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +92 ps estimated before layout, 942,123 cells, 538,468 um2 | `make synth` |
-| Line and branch coverage of the RTL from the top-level tests | 90 % each | lines 96.5 %, branches 68.5 % | `make coverage` |
+| Line and branch coverage of `rtl/vdl.f`, unit testbenches and 15 top-level tests merged | 90 % each | lines 99.2 %, branches 98.3 % | `make coverage` |
+| Cover points of the test plan, same 15 top-level tests | 90 % | 41 of 41 hit | `make coverage` |
+| Formal proofs and the simulator runs of their properties | every one passes | 10 proofs and 27 runs pass | `make formal` |
 | Mutants (30 drawn, deliberate test bugs) | every one killed, proved equivalent or waived (at most two) | 20 killed, 3 proved equivalent, 2 waived, 5 listed as known issues | `make mutants` |
 | Murphi models | under 5 minutes each | message model 148 s (6.2 M states), pipeline model 84 s (1.07 M states) | `make model` |
 
-Per-unit synthesis figures are in `syn/README.rst`, the test plan and cover points in
-`doc/verification.rst`, and the model results in `doc/models.rst`.
+Per-unit synthesis figures are in `syn/README.rst`, the test plan, cover points and coverage
+in `doc/verification.rst`, the proofs and their depths in `doc/formal.rst`, and the model
+results in `doc/models.rst`.
 
 ## Known issues
 
@@ -130,15 +133,9 @@ Each line is a missing feature, a missed target or a failing test, with its reas
   DRC violations at the macro pins of the platform's fakeram and fakeregfile views.
 - Equivalence of the synthesized and routed netlists, and a gate-level run of the netlist, have
   not been done.
-- Branch coverage from the top-level tests is 68.5 % against the 90 % target (lines 96.5 %).
-  Most uncovered branches are in the common library's generated search trees, and the unit
-  testbenches' coverage is not merged in yet. `make coverage` is not run in CI yet.
 - Five mutants (M08, M14, M15, M17, M30) survive with neither a killing test nor a finished
   equivalence proof; they are listed in `dv/mutants/known_issues.tsv` with the argument still
   to be proved. Two more (M21, M27) are waived with reasons in `dv/mutants/waivers.tsv`.
-- `make formal` is not in CI yet. Both snapshot proofs pass since the handshake change of
-  `vdl_obs`, and the other eight passed in the last full run. The proofs and their depths are
-  in `doc/formal.rst`.
 
 ## Layout
 
@@ -149,9 +146,7 @@ Each line is a missing feature, a missed target or a failing test, with its reas
 | `rtl/sva/` | bound SystemVerilog checkers, `rtl/sva/sva.f` |
 | `dv/` | unit testbenches, the two-instance C++ testbench, reference model, mutants |
 | `doc/` | specification, microarchitecture, design review, verification plan |
-| `model/` | Line and branch coverage of the RTL from the top-level tests | 90 % each | lines 96.5 %, branches 68.5 % | `make coverage` |
-| Mutants (30 drawn, deliberate test bugs) | every one killed, proved equivalent or waived (at most two) | 20 killed, 3 proved equivalent, 2 waived, 5 listed as known issues | `make mutants` |
-| Murphi models |
+| `model/` | Murphi models of the transport and of the context pipeline |
 | `syn/` | constraints and layout settings |
 | `sw/include/` | register header for software |
 | `tools/` | make include and scripts for the team's synthesis and simulation tools |
