@@ -435,7 +435,9 @@ missed branch to ``build/coverage/missed_branches.txt``.
 The whole run took 25 min 8 s. The top-level part, which runs beside the unit
 testbenches, took 25 min 5 s, of which the fifteen tests took about five minutes
 and the coverage build of the two-instance testbench the rest. The unit part
-took about 25 minutes, a third of it in the 22 common-library models.
+took about 25 minutes, a third of it in the 22 common-library models. A second
+run with the same figures, with the unit builds of the first left in place, took
+16 min 20 s.
 
 Not covered yet
 ---------------
