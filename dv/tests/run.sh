@@ -41,7 +41,7 @@ if [ -f rtl/vdl.f ] && [ -f rtl/sva/sva.f ]; then
     --assert --no-timing --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
     "${cover_flags[@]}" --output-split 4000 --output-split-cfuncs 4000 --Mdir "$mdir" -o vdl_tb \
     -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
-    -CFLAGS "-O2 -std=c++17 ${includes[*]}" -LDFLAGS -lz \
+    -CFLAGS "-std=c++17 ${includes[*]}" -LDFLAGS -lz \
     "${sources[@]/#/$root/}" "$root/dv/tb/tb_rtl.cpp" >"$tb/rtl_build.log" 2>&1 ||
     echo "RTL testbench build failed, see $tb/rtl_build.log"
 else
