@@ -25,8 +25,8 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - high
      - An awaited READ-response mask in the context. UNA never passes a READ PSN
        whose response has not arrived, and only responses clear those bits.
-     - Message model CE-1 (``make model``); top-level ``ce1_response_overtakes``
-       and ``ce1_wrap``
+     - Message model CE-1 (``make model``); top-level ``ce1_response_overtakes``,
+       ``ce1_wrap`` and the lost-response tests ``read_loss_*``
    * - DR-2
      - QP A frees pool block 17 with bits set, QP B allocates it within the
        pipeline depth, reads the stale bits, and jumps EPSN over PSNs it never
@@ -51,9 +51,9 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - high
      - MTU, class, PD and CQs change only in RESET or INIT. Loss mode and limits
        may change in RTS and clear the recovery state. Anything else is refused.
-     - ``vdl_ctx`` unit test (modify rules); top-level ``modify_qp_states``
-       (every group in every state against the model, and loss-mode changes
-       under lossy traffic)
+     - ``vdl_ctx`` unit test (modify rules); top-level ``modify_qp_states`` (every
+       group in every state) and ``loss_mode_change`` (loss mode changed in RTS
+       under traffic)
    * - DR-5
      - Frames arrive in the first cycles after a core reset and run receive ops
        on entries the init sweep has not cleared.
@@ -78,7 +78,8 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - high
      - A QP is ready when a retransmission or READ response is prepared, or a new
        packet is prepared and its window is open.
-     - ``vdl_sched`` unit test; top-level tail-drop tests, *planned*
+     - ``vdl_sched`` unit test; top-level ``tail_drop_bitmap``,
+       ``tail_drop_dupack`` and ``tail_drop_timeout``
    * - DR-8
      - In bitmap mode a hole's retransmission leaves later than one SRTT after
        the round began, so the next ACKs still show the hole and it is sent
@@ -87,14 +88,17 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - A new round opens only on an ACK whose echo timestamp is not older than
        the previous round's last retransmission. Packets are stamped at the
        transmit op.
-     - Target 4 run, *planned*
+     - ``vdl_ctx`` unit test; top-level ``bitmap_round`` (no hole resent twice
+       within one measured round trip under reordering) and the target 4 run
+       ``loss_target_bitmap``, which still misses the target (known issue, case L4)
    * - DR-9
      - A 10 % class answering large READs takes every reserved slot and about
        half the line.
      - high
      - A READ response takes the reserved slot only while its class has deficit,
        and is charged to its class.
-     - ``vdl_sched`` unit test; target 2 run with READs, *planned*
+     - ``vdl_sched`` unit tests ``fair`` and ``read_deficit``; the target 2 run
+       with READs ``qps_target2_reads``, a known issue
    * - DR-10
      - A 1 MB WRITE with 4 KB pages misses the translation cache on every packet
        at both ends, so goodput falls far below 95 Gb/s.
@@ -108,7 +112,8 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - high
      - Weighted DRR over classes on the bytes actually sent. A time-based bucket
        only for exact classes.
-     - ``vdl_sched`` unit test (class shares); target 2 run, *planned*
+     - ``vdl_sched`` unit test (class shares); target 2 runs ``qps_target2_short``
+       and ``qps_target2_reverse`` (reverse traffic on the link)
    * - DR-12
      - A 32 KB read reorder buffer covers only about 650 cycles of host latency
        at line rate.
@@ -121,14 +126,16 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
        in the one ordered transmit stream and idle the line for every class.
      - high
      - Retransmissions are prepared before the QP is offered.
-     - Target 3 run, *planned*
+     - ``vdl_sq`` unit tests ``go_back`` and ``go_back_qps``; target 3 run
+       ``qps_target3_short``. ``qps_target3`` at 1,000 cycles of host read latency
+       is a known issue (case F8)
    * - DR-14
      - An ACK queue that drops when full also drops NAKs, and a lost
        remote-access NAK ends as retry exceeded.
      - medium
      - A per-QP ACK-pending flag and a FIFO that holds each QP once. ACKs and NAKs
        are built from the context when sent.
-     - Top-level many-QP ACK test, *planned*
+     - Top-level ``qps_many_acks`` (1,024 QPs owing ACKs and NAKs at once)
    * - DR-15
      - A toggle handshake for the snapshot makes a phantom request after a TAP
        reset, and a core reset returns reset data as a snapshot.
@@ -154,7 +161,8 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
        until a healthy QP fails.
      - medium
      - An ACK that advances UNA clears the retry count and backoff.
-     - ``vdl_ctx`` unit test; long lossy run, *planned*
+     - ``vdl_ctx`` unit test; top-level ``long_loss_bitmap``, ``long_loss_dupack``
+       and ``long_loss_timeout`` (2 % drop for 2 million cycles)
    * - DR-18
      - A protection failure on a duplicate packet moved a healthy QP to error.
      - medium
@@ -188,21 +196,21 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - Two page-list lines per QP and direction in RAM beside the cache, the
        next line prefetched for the QP, all dropped by a region rewrite.
      - ``vdl_mpt`` unit tests ``lines_256`` (warm miss rate printed) and
-       ``prefetch_lines``. The target 2 run is *planned*.
+       ``prefetch_lines``; target 2 run ``qps_target2_short``. ``qps_target2`` at
+       1,000 cycles of host read latency is a known issue (case F8)
    * - R-4
      - Class reservations ignored the two pool banks, so a lossy class can take
        every even block and another class's reserved packet is dropped.
      - medium
      - Reservations, limits and free counts are kept per bank.
-     - ``vdl_ctx`` unit test (pool per bank)
+     - ``vdl_ctx`` unit test (pool per bank); top-level ``qps_pool_exhaustion``
    * - R-5
      - READ responses in the reserved slot ignore DRR between QPs, so one QP takes
        most of its class's share.
      - medium
-     - A READ response takes the reserved slot only while its QP also has deficit
-       in the current round. Not built: QPs of a class are served one packet per
-       turn, so the slot is gated by class deficit only. Listed as a known issue.
-     - ``vdl_sched`` unit test ``fair_read`` (class share only), *planned*
+     - A READ response takes the reserved slot only while its class and its QP
+       both have positive deficit, and otherwise waits for its class's data turn.
+     - ``vdl_sched`` unit test ``read_deficit``
    * - M-1
      - Found by the message model. An ACK's cumulative PSN lies beyond a READ PSN
        still awaiting its response. UNA stops at the READ PSN, the rest of the
@@ -212,8 +220,8 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - The PSNs between UNA and the cumulative PSN are recorded as SACKed, and the
        READ response moves UNA past them.
      - Message model CE-2 (``make model``); top-level ``ce2_cumulative_held`` and
-       ``ce2_wrap``, known issues because the test reads UNA before the
-       response has been applied (F7)
+       ``ce2_wrap``, known issues because the test reads UNA before the response
+       has been applied (F11)
    * - M-2
      - Found by the message model. The final ACK is lost while the PSN at UNA is
        already SACKed. The RTO marks only PSNs not SACKed, so it resends nothing
@@ -221,8 +229,8 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - high
      - Every RTO resends the PSN at UNA.
      - Message model CE-4 (``make model``); ``vdl_ctx`` unit test; top-level
-       ``ce4_*``. ``ce4_last_ack_*`` and ``ce4_wrap`` are known issues, because
-       a READ response moves UNA over the SACKed SEND (F8)
+       ``ce4_*``. ``ce4_last_ack_*`` and ``ce4_wrap`` are known issues, because a
+       READ response moves UNA over the SACKed SEND (F12)
    * - M-3
      - Found by the pipeline model. Without the one-cycle wait, two back-to-back
        ops of one QP with no block both allocate and the QP holds two blocks of
