@@ -912,11 +912,14 @@ Each QP has one loss mode (modify QP, LOSS).
 
 A NAK acknowledges no PSN. It names one PSN, and UNA moves only on ACKs and READ
 responses. A READ response for PSN p acknowledges every PSN up to and including p.
-When an ACK's cumulative PSN lies beyond a READ PSN still awaiting its response,
-UNA stops at that READ PSN and the PSNs between it and the cumulative PSN are
-recorded as SACKed, so they are not lost: the response that arrives later moves
-UNA past all of them. A READ PSN whose response has arrived counts as acknowledged
-and is never resent. ACKs and NAKs are processed only while the QP is in RTS.
+The requester keeps the highest cumulative PSN it has received, from ACKs and READ
+responses, apart from UNA. Each ACK or READ response sets UNA to the lower of that
+PSN and the first READ PSN still awaiting its response. A SACK bit never moves UNA.
+For example, with READ requests at p and p+1 and a SEND at p+2, an ACK for p that
+SACKs the SEND and then both READ responses leave UNA at p+2. The SEND completes
+on the next ACK for p+3, or the RTO resends it. A READ PSN whose response has
+arrived counts as acknowledged and is never resent. ACKs and NAKs are processed
+only while the QP is in RTS.
 
 In every mode the RTO resends the PSN at UNA, even when it is SACKed, and every
 other unacknowledged PSN not covered by the SACK bitmap (all of them in timeout
@@ -1098,11 +1101,13 @@ TAP
 The instruction register is 4 bits. IDCODE (0001) selects a 32-bit register and
 is the instruction after a TAP reset. BYPASS is 1111. SNAP_QPN (1000) selects a
 10-bit register holding the QPN to snapshot. SNAP_DATA (1001) selects the
-1,032-bit snapshot register. Passing Update-DR with SNAP_QPN starts a snapshot of
+1,040-bit snapshot register. Passing Update-DR with SNAP_QPN starts a snapshot of
 that QP, and Capture-DR with SNAP_DATA loads the finished snapshot, bit 0
 shifting out first. The snapshot is the whole context entry and the QP's two
 bitmap blocks, taken in one update slot. The snapshot layout is the context
-layout in ``rtl/include/vdl_ctx.vh``.
+layout in ``rtl/include/vdl_ctx.vh`` (784 bits), followed by the even and then the
+odd block. The highest cumulative PSN is held as its offset above UNA (8 bits at
+bit 776).
 
 The IDCODE value is the ``IDCODE`` parameter of ``vdl_top``. Its default,
 0x0564C001, has version 0, part number 0x564C, manufacturer identity 0 and bit 0

@@ -1,6 +1,6 @@
 // ACK, NAK and READ response ops of the context pipeline.
-// Modify 1 works out how far UNA moves (the cumulative PSN, held at the first awaited READ
-// response) and where the highest SACKed PSN lands. Modify 2 shifts the three bitmaps by that
+// Modify 1 works out how far UNA moves (the highest cumulative PSN, held at the first awaited
+// READ response) and where the highest SACKed PSN lands. Modify 2 shifts the three bitmaps by that
 // advance, merges the ACK's SACK and applies the loss mode's marking rule.
 module vdl_ctx_upd_ack (
     clk,
@@ -26,7 +26,6 @@ module vdl_ctx_upd_ack (
 
   localparam WINDOW_INDEX_W = VDL_WINDOW_W;
   localparam OFFSET_W = VDL_WINDOW_W + 1;
-  localparam [OFFSET_W:0] WINDOW_END = VDL_WINDOW;
   localparam [VDL_CX_DUPACK_CNT_W-1:0] DUPACK_MAX = {VDL_CX_DUPACK_CNT_W{1'b1}};
 
   input wire clk;
@@ -50,6 +49,7 @@ module vdl_ctx_upd_ack (
   wire [VDL_TS_W-1:0] round_ts_s3 = entry_s3[VDL_CX_ROUND_TS_LSB+:VDL_TS_W];
   wire [VDL_WINDOW-1:0] sack_s3 = entry_s3[VDL_CX_SACK_LSB+:VDL_WINDOW];
   wire [VDL_WINDOW-1:0] rdresp_s3 = entry_s3[VDL_CX_RDRESP_LSB+:VDL_WINDOW];
+  wire [OFFSET_W-1:0] cum_kept_s3 = entry_s3[VDL_CX_CUM_OFFSET_LSB+:VDL_CX_CUM_OFFSET_W];
   wire [VDL_PSN_W-1:0] psn_s3 = arg_s3[VDL_A_ACK_PSN_LSB+:VDL_PSN_W];
   wire [VDL_TS_W-1:0] echo_s3 = arg_s3[VDL_A_ACK_ECHO_TS_LSB+:VDL_TS_W];
   wire [VDL_WINDOW-1:0] ack_sack_s3 = arg_s3[VDL_A_ACK_SACK_LSB+:VDL_WINDOW];
@@ -76,20 +76,17 @@ module vdl_ctx_upd_ack (
       .index(await_index_s3)
   );
 
-  // A READ response acknowledges its own PSN, and UNA then moves over every PSN that is
-  // acknowledged and no longer awaits a response.
-  wire [VDL_WINDOW-1:0] response_done_s3 = (sack_s3 | response_bit_s3) &
-      ~(rdresp_s3 & ~response_bit_s3);
-  wire open_found_s3;
-  wire [WINDOW_INDEX_W-1:0] open_index_s3;
+  // First READ response still awaited once this one is in
+  wire next_await_found_s3;
+  wire [WINDOW_INDEX_W-1:0] next_await_index_s3;
 
   vdl_pri_enc #(
       .N    (VDL_WINDOW),
       .IDX_W(WINDOW_INDEX_W)
-  ) u_open (
-      .vec  (~response_done_s3),
-      .found(open_found_s3),
-      .index(open_index_s3)
+  ) u_next_await (
+      .vec  (rdresp_s3 & ~response_bit_s3),
+      .found(next_await_found_s3),
+      .index(next_await_index_s3)
   );
 
   // Highest SACKed PSN, from the ACK and from the entry
@@ -131,11 +128,19 @@ module vdl_ctx_upd_ack (
   // not have arrived.
   wire in_range_s3 = rdresp_op_s3 ? advance_s3 < in_flight_s3 &&
       rdresp_s3[advance_s3[WINDOW_INDEX_W-1:0]] : advance_s3 <= in_flight_s3;
+  // A READ response acknowledges every PSN up to its own. The highest cumulative PSN is kept
+  // apart from the SACK bits, because UNA may only reach a SACKed PSN through it.
   wire [OFFSET_W-1:0] advance_short_s3 = advance_s3[OFFSET_W-1:0];
+  wire [OFFSET_W-1:0] response_end_s3 = advance_short_s3 + 1'b1;
+  wire [OFFSET_W-1:0] named_cum_s3 = nak_op_s3 ? {OFFSET_W{1'b0}} : rdresp_op_s3 ?
+      response_end_s3 : advance_short_s3;
+  wire [OFFSET_W-1:0] cum_high_s3 = named_cum_s3 > cum_kept_s3 ? named_cum_s3 : cum_kept_s3;
   wire [OFFSET_W-1:0] move_s3 = nak_op_s3 ? {OFFSET_W{1'b0}} : rdresp_op_s3 ?
-      (open_found_s3 ? {1'b0, open_index_s3} : WINDOW_END[OFFSET_W-1:0]) :
+      (next_await_found_s3 && {1'b0, next_await_index_s3} < cum_high_s3 ?
+      {1'b0, next_await_index_s3} : cum_high_s3) :
       (await_found_s3 && {1'b0, await_index_s3} < advance_short_s3 ?
       {1'b0, await_index_s3} : advance_short_s3);
+  wire [OFFSET_W-1:0] cum_left_s3 = cum_high_s3 - move_s3;
   wire [OFFSET_W-1:0] cum_offset_s3 = rdresp_op_s3 || nak_op_s3 ? {OFFSET_W{1'b0}} :
       advance_short_s3 - move_s3;
   wire named_in_flight_s3 = advance_s3 < in_flight_s3;
@@ -154,6 +159,7 @@ module vdl_ctx_upd_ack (
   reg applies_s4;
   reg [OFFSET_W-1:0] move_s4;
   reg [OFFSET_W-1:0] cum_offset_s4;
+  reg [OFFSET_W-1:0] cum_left_s4;
   reg [VDL_WINDOW-1:0] left_mask_s4;
   reg [VDL_WINDOW-1:0] below_high_s4;
   reg [VDL_WINDOW-1:0] response_bit_s4;
@@ -167,6 +173,7 @@ module vdl_ctx_upd_ack (
     applies_s4 <= state_s3 == VDL_QPS_RTS && in_range_s3;
     move_s4 <= move_s3;
     cum_offset_s4 <= cum_offset_s3;
+    cum_left_s4 <= cum_left_s3;
     left_mask_s4 <= ~({VDL_WINDOW{1'b1}} << left_s3);
     below_high_s4 <= ~({VDL_WINDOW{1'b1}} << high_offset_s3);
     response_bit_s4 <= response_bit_s3;
@@ -206,7 +213,7 @@ module vdl_ctx_upd_ack (
   wire [VDL_WINDOW-1:0] rdresp_moved = rdresp_source >> move_s4;
   wire [VDL_WINDOW-1:0] ack_sack_moved = rdresp_op || nak_op ? {VDL_WINDOW{1'b0}} :
       ack_sack << cum_offset_s4 << 1;
-  wire [VDL_WINDOW-1:0] cum_mask = ~({VDL_WINDOW{1'b1}} << cum_offset_s4);
+  wire [VDL_WINDOW-1:0] cum_mask = ~({VDL_WINDOW{1'b1}} << cum_left_s4);
   wire [VDL_WINDOW-1:0] sack_new = (sack_moved | ack_sack_moved | cum_mask) & left_mask_s4;
   wire [VDL_WINDOW-1:0] done = sack_new & ~rdresp_moved;
   wire [VDL_WINDOW-1:0] retx_kept = retx_moved & ~done;
@@ -238,6 +245,7 @@ module vdl_ctx_upd_ack (
     ack_entry[VDL_CX_UNA_LSB+:VDL_PSN_W] = una_new;
     ack_entry[VDL_CX_SACK_LSB+:VDL_WINDOW] = sack_new;
     ack_entry[VDL_CX_RDRESP_LSB+:VDL_WINDOW] = rdresp_moved;
+    ack_entry[VDL_CX_CUM_OFFSET_LSB+:VDL_CX_CUM_OFFSET_W] = cum_left_s4;
 
     if (progress) begin
       ack_entry[VDL_CX_RETRY_CNT_LSB+:VDL_CX_RETRY_CNT_W] = {VDL_CX_RETRY_CNT_W{1'b0}};

@@ -147,6 +147,7 @@ module vdl_ctx_upd_mt (
     if (mask[VDL_MQ_PSN]) begin
       modified[VDL_CX_NEXT_PSN_LSB+:VDL_PSN_W] = send_psn;
       modified[VDL_CX_UNA_LSB+:VDL_PSN_W] = send_psn;
+      modified[VDL_CX_CUM_OFFSET_LSB+:VDL_CX_CUM_OFFSET_W] = {VDL_CX_CUM_OFFSET_W{1'b0}};
       modified[VDL_CX_EPSN_LSB+:VDL_PSN_W] = recv_psn;
     end
   end

@@ -63,7 +63,11 @@ localparam VDL_CX_NAK_PSN_LSB = 734;
 localparam VDL_CX_BLOCK_VALID_LSB = 758;
 localparam VDL_CX_BLOCK_EVEN_LSB = 760;
 localparam VDL_CX_BLOCK_ODD_LSB = 768;
-localparam VDL_CX_W = 776;
+
+// Highest cumulative PSN, as its offset above UNA
+localparam VDL_CX_CUM_OFFSET_LSB = 776;
+localparam VDL_CX_CUM_OFFSET_W = 8;
+localparam VDL_CX_W = 784;
 
 // Clients
 localparam VDL_CLIENT_RX = 0;

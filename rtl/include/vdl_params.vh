@@ -88,7 +88,7 @@ localparam VDL_GRANT_RETX = 2'd1;
 localparam VDL_GRANT_RDRESP = 2'd2;
 
 // Snapshot width: context entry, then even and odd pool blocks
-localparam VDL_SNAP_W = 1032;
+localparam VDL_SNAP_W = 1040;
 
 // Field widths between units
 localparam VDL_TAG_W = 8;

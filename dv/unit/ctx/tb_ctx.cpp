@@ -71,7 +71,7 @@ struct Entry {
     u128 sack = 0, retx = 0, rdresp = 0;
     uint32_t epsn = 0, rx_msn = 0, pkt_since_ack = 0, echo_ts = 0, ack_pending = 0;
     uint32_t nak_pending = 0, nak_syn = 0, nak_psn = 0, block_valid = 0, block_even = 0;
-    uint32_t block_odd = 0;
+    uint32_t block_odd = 0, cum_offset = 0;
 
     Bits pack() const {
         Bits b(ENTRY_WORDS);
@@ -116,6 +116,7 @@ struct Entry {
         b.set(VDL_CX_BLOCK_VALID_LSB, 2, block_valid);
         b.set(VDL_CX_BLOCK_EVEN_LSB, VDL_POOL_BLOCK_W, block_even);
         b.set(VDL_CX_BLOCK_ODD_LSB, VDL_POOL_BLOCK_W, block_odd);
+        b.set(VDL_CX_CUM_OFFSET_LSB, VDL_CX_CUM_OFFSET_W, cum_offset);
         return b;
     }
 };
@@ -525,25 +526,33 @@ struct Model {
 
         bool ok;
         u128 sack = e.sack, rdresp = e.rdresp;
-        uint32_t move, cum;
+        // UNA is the lower of the highest cumulative PSN and the first awaited READ PSN
+        uint32_t move, cum, cum_high;
         if (is_rdresp) {
             ok = e.state == VDL_QPS_RTS && adv < in_flight && bit_of(e.rdresp, adv);
             sack |= one_at(adv);
             rdresp &= ~one_at(adv);
-            move = 0;
-            while (move < 128 && bit_of(sack, move) && !bit_of(rdresp, move)) move++;
+            cum_high = std::max(e.cum_offset, adv + 1);
             cum = 0;
         } else if (op.op == VDL_OP_ACK_NAK) {
             ok = e.state == VDL_QPS_RTS && adv <= in_flight;
-            move = 0;
+            cum_high = e.cum_offset;
             cum = 0;
         } else {
             ok = e.state == VDL_QPS_RTS && adv <= in_flight;
-            uint32_t first = 0;
-            while (first < 128 && !bit_of(rdresp, first)) first++;
-            move = first < adv ? first : adv;
+            cum_high = std::max(e.cum_offset, adv);
+        }
+        uint32_t first = 0;
+        while (first < 128 && !bit_of(rdresp, first)) first++;
+        if (is_rdresp) {
+            move = std::min(first, cum_high);
+        } else if (op.op == VDL_OP_ACK_NAK) {
+            move = 0;
+        } else {
+            move = std::min(first, adv);
             cum = adv - move;
         }
+        uint32_t cum_left = cum_high - move;
 
         u128 marks = 0;
         uint32_t cause = e.loss_mode == VDL_LOSS_BITMAP ? VDL_RETX_BITMAP : VDL_RETX_DUPACK;
@@ -555,7 +564,7 @@ struct Model {
             u128 sack_new = 0, rdresp_new = 0, retx_new = 0;
             for (uint32_t i = 0; i < 128; i++) {
                 uint32_t src = i + move;
-                bool s = bit_of(sack, src) || i < cum ||
+                bool s = bit_of(sack, src) || i < cum_left ||
                          (op.op == VDL_OP_ACK_ACK && i >= cum + 1 && bit_of(ack_sack, i - cum - 1));
                 if (s && i < left) sack_new |= one_at(i);
                 if (bit_of(rdresp, src)) rdresp_new |= one_at(i);
@@ -566,6 +575,7 @@ struct Model {
             n.una = psn_add(e.una, move);
             n.sack = sack_new;
             n.rdresp = rdresp_new;
+            n.cum_offset = cum_left;
             bool progress = move > 0;
             if (progress) n.retry_cnt = n.rnr_cnt = n.backoff = 0;
 
@@ -733,6 +743,7 @@ struct Model {
                 }
                 if (mask & (1 << VDL_MQ_PSN)) {
                     e.next_psn = e.una = a.get(VDL_A_MQ_SEND_PSN_LSB, 24);
+                    e.cum_offset = 0;
                     e.epsn = a.get(VDL_A_MQ_RECV_PSN_LSB, 24);
                 }
             }
