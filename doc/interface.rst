@@ -901,7 +901,8 @@ Each QP has one loss mode (modify QP, LOSS).
    * - Duplicate ACK
      - The Nth ACK (N = threshold) that repeats UNA while data is outstanding
        marks UNA. Recovery lasts until UNA passes the PSN that was last sent when
-       it began, and each ACK that advances UNA during it marks the new UNA.
+       it began, whether an ACK or a READ response moves it, or until an RTO.
+       Each ACK that advances UNA during recovery marks the new UNA.
    * - Bitmap
      - An ACK marks every PSN from UNA to the highest SACKed PSN that is not SACKed
        (READ PSNs without their response included), if its echo timestamp is not

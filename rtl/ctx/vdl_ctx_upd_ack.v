@@ -167,6 +167,7 @@ module vdl_ctx_upd_ack (
   reg advance_zero_s4;
   reg in_flight_zero_s4;
   reg recovery_over_s4;
+  reg recovery_behind_s4;
   reg echo_current_s4;
 
   always @(posedge clk) begin
@@ -181,6 +182,7 @@ module vdl_ctx_upd_ack (
     advance_zero_s4 <= advance_s3 == {VDL_PSN_W{1'b0}};
     in_flight_zero_s4 <= in_flight_s3 == {VDL_PSN_W{1'b0}};
     recovery_over_s4 <= recovery_offset_s3 < {{(VDL_PSN_W - OFFSET_W) {1'b0}}, move_s3};
+    recovery_behind_s4 <= recovery_offset_s3 >= in_flight_s3;
     echo_current_s4 <= !echo_age_s3[VDL_TS_W-1];
   end
 
@@ -221,6 +223,11 @@ module vdl_ctx_upd_ack (
   wire [VDL_WINDOW-1:0] nak_bit = named_in_flight_s4 ? response_bit_s4 & ~done : {VDL_WINDOW{1'b0}};
 
   wire progress = move_s4 != {OFFSET_W{1'b0}};
+
+  // READ responses can carry UNA past the recovery point, and recovery must then end too, or
+  // it would ignore every later duplicate ACK.
+  wire recovering = in_recovery && !recovery_behind_s4;
+  wire recovery_ends = in_recovery && (!recovering || progress && recovery_over_s4);
   wire [VDL_PSN_W-1:0] una_new = una + {{(VDL_PSN_W - OFFSET_W) {1'b0}}, move_s4};
   wire [VDL_CX_DUPACK_CNT_W-1:0] dupack_next = dupack_cnt == DUPACK_MAX ?
       dupack_cnt : dupack_cnt + 1'b1;
@@ -254,15 +261,16 @@ module vdl_ctx_upd_ack (
     end
 
     // Duplicate ACKs and recovery
+    if (loss_mode == VDL_LOSS_DUPACK && (ack_op || rdresp_op) && recovery_ends) begin
+      ack_entry[VDL_CX_IN_RECOVERY_LSB] = 1'b0;
+    end
     if (loss_mode == VDL_LOSS_DUPACK && ack_op) begin
       if (progress) begin
         ack_entry[VDL_CX_DUPACK_CNT_LSB+:VDL_CX_DUPACK_CNT_W] = {VDL_CX_DUPACK_CNT_W{1'b0}};
-        if (in_recovery && recovery_over_s4) begin
-          ack_entry[VDL_CX_IN_RECOVERY_LSB] = 1'b0;
-        end else if (in_recovery) begin
+        if (recovering && !recovery_over_s4) begin
           mark = una_bit;
         end
-      end else if (advance_zero_s4 && !in_flight_zero_s4 && !in_recovery) begin
+      end else if (advance_zero_s4 && !in_flight_zero_s4 && !recovering) begin
         if (dupack_next >= dupack_thr) begin
           mark = una_bit;
           ack_entry[VDL_CX_DUPACK_CNT_LSB+:VDL_CX_DUPACK_CNT_W] = {VDL_CX_DUPACK_CNT_W{1'b0}};

@@ -203,6 +203,8 @@ module vdl_ctx_upd_tx (
           entry_out_s4[VDL_CX_RETRY_CNT_LSB+:VDL_CX_RETRY_CNT_W] = retry_cnt + 1'b1;
           entry_out_s4[VDL_CX_RETX_LSB+:VDL_WINDOW] = retx | rto_mark;
           entry_out_s4[VDL_CX_BACKOFF_LSB+:VDL_CX_BACKOFF_W] = backoff_next;
+          entry_out_s4[VDL_CX_DUPACK_CNT_LSB+:VDL_CX_DUPACK_CNT_W] = {VDL_CX_DUPACK_CNT_W{1'b0}};
+          entry_out_s4[VDL_CX_IN_RECOVERY_LSB] = 1'b0;
         end
       end
 

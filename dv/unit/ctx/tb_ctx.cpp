@@ -315,6 +315,8 @@ struct Model {
                     to_error(e, VDL_ST_RETRY_EXCEEDED);
                 } else if (fired) {
                     e.retry_cnt++;
+                    e.dupack_cnt = 0;
+                    e.in_recovery = 0;
                     for (uint32_t i = 0; i < in_flight && i < 128; i++) {
                         bool acked = bit_of(e.sack, i) && !bit_of(e.rdresp, i);
                         if (e.loss_mode == VDL_LOSS_TIMEOUT || !acked || i == 0) e.retx |= one_at(i);
@@ -581,14 +583,16 @@ struct Model {
 
             bool ack = op.op == VDL_OP_ACK_ACK;
             u128 una_mark = (!bit_of(done, 0) && left > 0) ? 1 : 0;
+            bool recovering = e.in_recovery && psn_sub(e.recovery_psn, e.una) < in_flight;
+            bool over = psn_sub(e.recovery_psn, e.una) < move;
+            if (e.loss_mode == VDL_LOSS_DUPACK && (ack || is_rdresp) && e.in_recovery &&
+                (!recovering || (progress && over)))
+                n.in_recovery = 0;
             if (e.loss_mode == VDL_LOSS_DUPACK && ack) {
                 if (progress) {
                     n.dupack_cnt = 0;
-                    if (e.in_recovery && psn_sub(e.recovery_psn, e.una) < move)
-                        n.in_recovery = 0;
-                    else if (e.in_recovery)
-                        marks = una_mark;
-                } else if (adv == 0 && in_flight != 0 && !e.in_recovery) {
+                    if (recovering && !over) marks = una_mark;
+                } else if (adv == 0 && in_flight != 0 && !recovering) {
                     uint32_t next = e.dupack_cnt < 15 ? e.dupack_cnt + 1 : 15;
                     if (next >= e.dupack_thr) {
                         marks = una_mark;
