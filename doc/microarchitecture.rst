@@ -78,6 +78,13 @@ one QP take effect in grant order, so a client may issue back-to-back ops on one
 and see each result reflect the one before. Each op's operand and result fields
 are listed in ``vdl_ctx.vh``.
 
+The ACK, NAK and READ-response ops keep the highest cumulative PSN in the entry
+as an offset above UNA, 8 bits rather than a 24-bit PSN. The op raises it, moves
+UNA to the lower of it and the first awaited READ PSN, and takes the move off the
+offset, just as the SACK, retransmit and READ masks are shifted by the move. For
+example, an ACK for p + 3 while the READ at p still waits leaves UNA at p and the
+offset at 3, and the response for p then moves UNA to p + 3 at once.
+
 The bitmap pool (256 blocks of 128 bits, even and odd banks) and its free list and
 class reservations are part of ``vdl_ctx``, because every allocation and free is
 done by a context op.

@@ -307,8 +307,8 @@ jobs were running, so the times vary from run to run.
      - Wall time
    * - Message
      - duplicate ACK
-     - 2,999,220
-     -
+     - 2,867,709
+     - 291 s alone, one thread
    * - Message
      - bitmap
      - 1,285,238
@@ -323,8 +323,8 @@ jobs were running, so the times vary from run to run.
      -
    * - Message
      - all four, in parallel
-     - 6,198,149
-     - 148 s
+     - 6,066,638
+     - 148 s before recovery ended on READ responses
    * - Pipeline
      - one run
      - 1,073,708
@@ -388,6 +388,8 @@ Message rules:
 9. A duplicate ACK is an ACK, not a NAK or READ response, whose cumulative PSN
    equals UNA while data is outstanding and no recovery is running.
 10. An RTO ends duplicate-ACK recovery and clears the duplicate-ACK count.
+    Recovery also ends when UNA reaches the recovery point, whether an ACK or a
+    READ response moved it, so that later duplicate ACKs are counted again.
 11. Every move of UNA, by an ACK or by a READ response, clears the retry count and
     backoff.
 12. A bitmap round ends when its last marked PSN has left or been acknowledged.

@@ -297,6 +297,14 @@ begin
   endif;
 end;
 
+-- Whether UNA has reached the recovery point, whichever packet moved it
+function RecoveryReached(): boolean;
+var d: Psn;
+begin
+  d := Diff(recoverPsn, PsnOf(una));
+  return d = 0 | d > Outstanding();
+end;
+
 procedure GoToError();
 begin
   qState := ERR;
@@ -350,7 +358,7 @@ begin
     if una > before then
       dupCount := 0;
       if recovering then
-        if Diff(recoverPsn, PsnOf(una)) != 0 then
+        if !RecoveryReached() then
           Mark(una);
         else
           recovering := false;
@@ -429,6 +437,16 @@ begin
   fresh := AcceptCumulative((p.psn + 1) % N);
   SettleUna();
   EndRoundIfDone();
+
+  -- READ responses can carry UNA through the recovery point without an ACK.
+  if mode = DUP_ACK then
+    if recovering then
+      if RecoveryReached() then
+        recovering := false;
+        undefine recoverPsn;
+      endif;
+    endif;
+  endif;
 end;
 
 -- Responder
