@@ -324,7 +324,7 @@ jobs were running, so the times vary from run to run.
    * - Message
      - all four, in parallel
      - 6,066,638
-     - 148 s before recovery ended on READ responses
+     - not rerun
    * - Pipeline
      - one run
      - 1,073,708
