@@ -395,3 +395,6 @@ here after its fix, with its status, so that the test that found it is known.
   cumulative PSN apart from UNA, and a response moves UNA only up to the lower
   of that PSN and the first READ PSN still awaited. The context would need that
   PSN, where it now uses the SACK bits.
+- Status: fixed. The context keeps the highest cumulative PSN apart from UNA,
+  as an offset above it, and a READ response moves UNA only up to the lower of
+  that PSN and the first READ PSN still awaited. The three tests pass.
