@@ -209,8 +209,8 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
        cumulative PSN is forgotten, the later PSNs are already SACKed and nothing
        repeats them, so the QP stalls until retry exceeded.
      - high
-     - The PSNs between UNA and the cumulative PSN are recorded as SACKed, and the
-       READ response moves UNA past them.
+     - The context keeps the highest cumulative PSN apart from UNA, and UNA is the
+       lower of it and the first awaited READ PSN. SACK bits never move UNA.
      - Message model CE-2 (``make model``); top-level ``ce2_cumulative_held`` and
        ``ce2_wrap``, known issues because the test reads UNA before the
        response has been applied (F7)
@@ -221,8 +221,7 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - high
      - Every RTO resends the PSN at UNA.
      - Message model CE-4 (``make model``); ``vdl_ctx`` unit test; top-level
-       ``ce4_*``. ``ce4_last_ack_*`` and ``ce4_wrap`` are known issues, because
-       a READ response moves UNA over the SACKed SEND (F8)
+       ``ce4_*``
    * - M-3
      - Found by the pipeline model. Without the one-cycle wait, two back-to-back
        ops of one QP with no block both allocate and the QP holds two blocks of
