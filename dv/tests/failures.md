@@ -359,7 +359,8 @@ here after its fix, with its status, so that the test that found it is known.
   enough for the RTO to fire and resend PSNs that are still in flight, or the
   round rule in vdl_loss. The timeout-mode figure also differs from the model
   (13.8), because the model's RTO in timeout mode resends SACKed PSNs as well.
-- Status: fixed with the retransmission cursor. `loss_target_bitmap` now gives
+- Status: fixed by the retransmission work that landed before the cumulative
+  PSN change, which already gives the same figure. `loss_target_bitmap` gives
   1.000 (196 retransmitted for 196 dropped, 24.47 Gb/s), and `loss_target_dupack`
   1.014. In the run's pcap no retransmitted PSN had been covered by an ACK
   echoing an earlier packet, so none of the retransmissions was spurious.
