@@ -50,7 +50,10 @@ module vdl_ctx_sva #(
     input logic [QPN_W-1:0] qpn_s1,
     input logic [QPN_W-1:0] qpn_s2,
     input logic [QPN_W-1:0] qpn_s3,
-    input logic [QPN_W-1:0] qpn_s4
+    input logic [QPN_W-1:0] qpn_s4,
+    input logic [      7:0] cum_offset_s5,
+    input logic [     23:0] in_flight_s5,
+    input logic             await_una_s5
 );
 
   // Reset
@@ -170,6 +173,13 @@ module vdl_ctx_sva #(
   a_error_announced :
   assert property (@(posedge clk) disable iff (!rst_n) upd_to_error |-> upd_valid);
 
+  // The highest cumulative PSN lies in the window, and above UNA only while the READ at UNA
+  // still awaits its response.
+  a_cumulative_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s5 |->
+                   {16'd0, cum_offset_s5} <= in_flight_s5 &&
+                   (cum_offset_s5 == '0 || await_una_s5));
+
 endmodule
 
 bind vdl_ctx vdl_ctx_sva #(
@@ -251,5 +261,8 @@ bind vdl_ctx vdl_ctx_sva #(
     .qpn_s1(qpn_s1),
     .qpn_s2(qpn_s2),
     .qpn_s3(qpn_s3),
-    .qpn_s4(qpn_s4)
+    .qpn_s4(qpn_s4),
+    .cum_offset_s5(entry_s5[VDL_CX_CUM_OFFSET_LSB+:VDL_CX_CUM_OFFSET_W]),
+    .in_flight_s5(in_flight_s5),
+    .await_una_s5(entry_s5[VDL_CX_RDRESP_LSB])
 );
