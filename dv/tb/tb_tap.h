@@ -14,7 +14,7 @@ constexpr int kTapIrIdcode = 0x1;
 constexpr int kTapIrBypass = 0xF;
 constexpr int kTapIrSnapQpn = 0x8;
 constexpr int kTapIrSnapData = 0x9;
-constexpr int kSnapBits = 1032;
+constexpr int kSnapBits = 1040;
 constexpr int kCoreCyclesPerHalfTck = 8;  // 384 MHz against 25 MHz, rounded
 
 using Bits = std::vector<uint8_t>;  // one bit per entry, bit 0 first

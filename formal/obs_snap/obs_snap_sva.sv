@@ -1,6 +1,6 @@
 // Concurrent forms of the snapshot handshake properties, bound into obs_snap_check
 module obs_snap_sva #(
-    parameter SNAP_W = 1032
+    parameter SNAP_W = 1040
 ) (
     input logic              clk,
     input logic              tck,

@@ -21,7 +21,7 @@ constexpr int kNumSource = 6;
 constexpr int kNumClass = 8;
 constexpr int kNumSlot = 64;
 constexpr int kNumQp = 1024;
-constexpr int kSnapBits = 1032;
+constexpr int kSnapBits = 1040;
 constexpr uint64_t kCounterMask = (1ull << 48) - 1;
 constexpr int kEvtTxPacket = 0, kEvtRxPacket = 1, kEvtRetx = 2, kEvtTimeout = 6, kEvtDuplicate = 7, kEvtPoolHigh = 9;
 constexpr int kEvtDropDuplicate = 16 + 12;
