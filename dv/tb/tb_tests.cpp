@@ -575,7 +575,14 @@ static bool test_counterexample(Bench& b) {
                        "the response for p+1 and the ACK for p+3 at a");
     backward.unpark(b.world->cycle);
     b.world->run_until([&] { return seen.response[0]; }, limit, "the response for p");
+    // Placement and the READ-response op take some cycles after the frame reaches the port,
+    // so UNA is polled for a bounded time
+    uint64_t deadline = b.world->cycle + 2000;
     vdl::CommandResult q = b.host[0]->query(qpn_a);
+    while (q.results[2] != vdl::psn_add(p, 3) && b.world->cycle < deadline) {
+      b.world->run(64);
+      q = b.host[0]->query(qpn_a);
+    }
     if (q.results[2] != vdl::psn_add(p, 3))
       VDL_ERROR("CE-2: UNA is %u once the response for p arrived, expected p+3 = %u", q.results[2],
                 vdl::psn_add(p, 3));
