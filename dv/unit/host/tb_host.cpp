@@ -823,8 +823,8 @@ bool test_registers(Bench& b) {
   b.expect_read(kRegIrqEnable, 7, "IRQ_ENABLE");
 
   // Unmapped and read-only addresses
-  b.write(0x0050, 0x12345678);
-  b.expect_read(0x0050, 0, "unmapped 0x0050");
+  b.write(0x0054, 0x12345678);
+  b.expect_read(0x0054, 0, "unmapped 0x0054");
   b.write(0x2000, 0x12345678);
   b.expect_read(0x2000, 0, "unmapped 0x2000");
   b.expect_read(0x020C, 0, "class hole");
