@@ -59,8 +59,8 @@ module vdl_sq_fetch (
   localparam CFG_W = VDL_ADDR_W + VDL_RING_LOG_W;
   localparam REQ_W = VDL_QPN_W + IDX_W + FETCH_COUNT_W;
   localparam OUT_W = 1 + REQ_W;
-  localparam OUT_DEPTH = 16;
-  localparam OUT_ADDR_W = 4;
+  localparam OUT_DEPTH = 32;
+  localparam OUT_ADDR_W = 5;
 
   input wire clk;
   input wire rst_n;
