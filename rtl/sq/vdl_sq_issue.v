@@ -109,6 +109,8 @@ module vdl_sq_issue (
   localparam ISSUED_W = VDL_QPN_W + 3;
   localparam QUEUE_DEPTH = 8;
   localparam QUEUE_ADDR_W = 3;
+  localparam DESC_DEPTH = 32;
+  localparam DESC_ADDR_W = 5;
   localparam [VDL_TAG_W-1:0] TAG_RETX_PATH = 8'h80;
   localparam [VDL_CHARGE_W-1:0] FRAME_EXTRA = VDL_HDR_LEN + VDL_CRC_LEN + VDL_WIRE_EXTRA;
 
@@ -266,14 +268,15 @@ module vdl_sq_issue (
   // always find room.
   reg [QUEUE_ADDR_W:0] ops_out;
   wire [QUEUE_ADDR_W:0] pl_fill;
-  wire [QUEUE_ADDR_W:0] desc_fill;
+  wire [DESC_ADDR_W:0] desc_fill;
   wire [QUEUE_ADDR_W:0] issued_fill;
   reg op_valid_s1;
   wire ctx_free = !sq_ctx_req_valid || ctx_sq_req_ready;
   wire [QUEUE_ADDR_W+1:0] claimed_pl = {1'b0, ops_out} + {1'b0, pl_fill};
-  wire [QUEUE_ADDR_W+1:0] claimed_desc = {1'b0, ops_out} + {1'b0, desc_fill};
+  wire [DESC_ADDR_W+1:0] claimed_desc = {{(DESC_ADDR_W - QUEUE_ADDR_W + 1) {1'b0}}, ops_out} +
+      {1'b0, desc_fill};
   wire [QUEUE_ADDR_W+1:0] claimed_issued = {1'b0, ops_out} + {1'b0, issued_fill};
-  wire room = claimed_pl < QUEUE_DEPTH - 2 && claimed_desc < QUEUE_DEPTH - 2 &&
+  wire room = claimed_pl < QUEUE_DEPTH - 2 && claimed_desc < DESC_DEPTH - 2 &&
       claimed_issued < QUEUE_DEPTH - 2;
   wire retx_pick = retx_req_valid && !op_valid_s1 && ctx_free;
   wire grant_pick = grant_out_valid && !retx_req_valid && !op_valid_s1 && ctx_free && room;
@@ -521,16 +524,18 @@ module vdl_sq_issue (
   end
 
   // Descriptor queue
+  // Its depth sets how many packets wait for payload between grant and vdl_txb. At 1,000
+  // cycles of host latency a 1 KB packet leaves every 35 cycles, so about 30 must wait.
   /* verilator lint_off UNUSEDSIGNAL */  // room is reserved before the op, see the credits
   wire desc_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [DESC_W-1:0] desc_out_data;
   wire [VDL_FLAGS_W-1:0] desc_flags = row_flags;
 
-  vdl_fifo #(
+  vdl_fifo_ram #(
       .WIDTH (DESC_W),
-      .DEPTH (QUEUE_DEPTH),
-      .ADDR_W(QUEUE_ADDR_W)
+      .DEPTH (DESC_DEPTH),
+      .ADDR_W(DESC_ADDR_W)
   ) u_desc_fifo (
       .clk(clk),
       .rst_n(rst_n),
