@@ -262,9 +262,12 @@ module vdl_dma (
   // Read clients: WQE fetch, transmit payload, receive WQE fetch, page-list reads. Each client
   // owns a range of ARIDs and a ring of reorder-buffer beats, and the ranges rise with the
   // client number. Payload gets 48 KB, and every other ring holds at least one 65-beat request.
+  // An ARID is freed only when its read is returned in order, about 700 to 850 cycles after
+  // issue at 1,000 cycles of host latency. A 1 KB packet every 35 cycles then needs 24 ARIDs
+  // for single-WQE fetches and 28 for payload, so receive WQE fetches keep 4.
   localparam NUM_RD_CLIENT = 4;
-  localparam [4*6-1:0] VDL_DMA_TAG_BASE = {6'd56, 6'd48, 6'd8, 6'd0};
-  localparam [4*7-1:0] VDL_DMA_TAG_COUNT = {7'd8, 7'd8, 7'd40, 7'd8};
+  localparam [4*6-1:0] VDL_DMA_TAG_BASE = {6'd56, 6'd52, 6'd24, 6'd0};
+  localparam [4*7-1:0] VDL_DMA_TAG_COUNT = {7'd8, 7'd4, 7'd28, 7'd24};
   localparam [4*10-1:0] VDL_DMA_ROB_BASE = {10'd944, 10'd864, 10'd96, 10'd0};
   localparam [4*11-1:0] VDL_DMA_ROB_SIZE = {11'd80, 11'd80, 11'd768, 11'd96};
 

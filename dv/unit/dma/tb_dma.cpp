@@ -24,8 +24,8 @@ constexpr int kPageBytes = 4096;
 constexpr int kMaxBurst = 64;
 constexpr int kAxiErrorCause = 7;
 const char* const kRdName[kNumRd] = {"wqe", "payload", "rwqe", "pgl"};
-const int kIdBase[kNumRd] = {0, 8, 48, 56};
-const int kIdCount[kNumRd] = {8, 40, 8, 8};
+const int kIdBase[kNumRd] = {0, 24, 52, 56};
+const int kIdCount[kNumRd] = {24, 28, 4, 8};
 const int kBeatQuota[kNumRd] = {96, 768, 80, 80};
 
 uint64_t mix(uint64_t x) {
