@@ -358,6 +358,7 @@ module vdl_mpt (
   wire free_fetch_one_s4;
   wire free_fetch_two_s4;
   wire free_fetch_three_s4;
+  wire prefetch_open_s4;
   wire page_list_s4;
   wire need_b_s4;
   wire miss_a_s4;
@@ -752,7 +753,7 @@ module vdl_mpt (
 
   // Next-line prefetch for the QP's other line, keeping one fetch free for demand
   assign prefetch_s4 = page_list_s4 && !replay_s4 && !race_s4 && !line_hit_b_s4 &&
-      !hit_b_s4 && !pend_b_s4 && !miss_b_s4 && next_in_region_s4 &&
+      !hit_b_s4 && !pend_b_s4 && !miss_b_s4 && next_in_region_s4 && prefetch_open_s4 &&
       (new_a_s4 ? free_fetch_three_s4 : free_fetch_two_s4);
 
   assign alloc_fetch_a_s4 = alloc_wait_s4 && new_a_s4;
@@ -864,6 +865,7 @@ module vdl_mpt (
       .free_fetch_one_s4  (free_fetch_one_s4),
       .free_fetch_two_s4  (free_fetch_two_s4),
       .free_fetch_three_s4(free_fetch_three_s4),
+      .prefetch_open_s4   (prefetch_open_s4),
       .alloc_wait_s4      (alloc_wait_s4),
       .alloc_port_s4      (req_s4[RQ_PORT]),
       .alloc_tag_s4       (req_s4[RQ_TAG_LSB+:VDL_TAG_W]),

@@ -13,6 +13,7 @@ module vdl_mpt_miss (
     free_fetch_one_s4,
     free_fetch_two_s4,
     free_fetch_three_s4,
+    prefetch_open_s4,
     alloc_wait_s4,
     alloc_port_s4,
     alloc_tag_s4,
@@ -75,6 +76,7 @@ module vdl_mpt_miss (
   localparam WAIT_W = 4;
   localparam NUM_FETCH = 8;
   localparam FETCH_W = 3;
+  localparam [FETCH_W:0] PREFETCH_BUSY_MAX = 4;
   localparam NUM_PORT = 2;
   localparam WORD_W = 3;
   localparam INPAGE_W = 21;
@@ -94,6 +96,7 @@ module vdl_mpt_miss (
   output wire free_fetch_one_s4;
   output wire free_fetch_two_s4;
   output wire free_fetch_three_s4;
+  output reg prefetch_open_s4;
 
   // Allocation, stage 4
   input wire alloc_wait_s4;
@@ -322,7 +325,30 @@ module vdl_mpt_miss (
 
   assign issue_load = issue_found && (!pgl_valid || pgl_ready);
 
+  // Prefetch gate
+  // Next-line reads stop while more than half of the line fetches are busy, so that a burst of
+  // streams entering new lines at once gets every page-list read for its demand misses. The
+  // gate is a cycle late, which is harmless because allocation still checks the free fetches.
+  integer busy_index;
+  reg [FETCH_W:0] busy_count;
+
+  always @(*) begin
+    busy_count = {(FETCH_W + 1) {1'b0}};
+    for (busy_index = 0; busy_index < NUM_FETCH; busy_index = busy_index + 1) begin
+      busy_count = busy_count + {{FETCH_W{1'b0}}, fetch_busy[busy_index]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefetch_open_s4 <= 1'b0;
+    end else begin
+      prefetch_open_s4 <= busy_count <= PREFETCH_BUSY_MAX;
+    end
+  end
+
   integer index;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_busy <= {NUM_FETCH{1'b0}};
