@@ -155,6 +155,12 @@ needed. With 256 QPs interleaved, each QP keeps its own pair of lines and the
 cache no longer has to hold every stream, and a stream misses only on its first
 line.
 
+Next-line reads are only started while at most four of the eight line reads are
+busy. Many streams can enter new lines at nearly the same time, for example 256
+QPs that each write into their own 32 KB chunk and reach the end of it together.
+Their demand misses then get every page-list read, because a prefetch made in such
+a burst mostly fetches the line that another QP is about to read for itself.
+
 A packet that misses waits in the miss table without holding up later packets. A
 line read is made for the QPN of the packet that started it, so an AXI error on it
 reaches the right QP. A line returning in the cycle a packet reads the QP lines is
@@ -182,7 +188,12 @@ Transmit path
 ``vdl_sq`` offers a QP to ``vdl_sched`` only once its next packet is prepared. On a
 grant it issues the context op, then the payload read (one DMA request per
 physical segment) and then the descriptor to ``vdl_txb``, so descriptors and
-payload data reach ``vdl_txb`` in the same order. The descriptor gives the payload
+payload data reach ``vdl_txb`` in the same order.
+Because every read client gets its data in request order, a read holds its ARID
+for 700 to 850 cycles on average at a host latency of 1 to 1,000 cycles. A 1 KB
+packet leaves every 35 cycles at 100 Gb/s and usually needs one WQE fetch and one
+payload read, so ``vdl_sq`` keeps up to 30 WQE fetches and 30 descriptors
+outstanding, and ``vdl_dma`` gives WQE fetches 24 ARIDs and payload 28. The descriptor gives the payload
 length, the number of segments (0, 1 or 2) and the length of the first segment.
 The start offset of each segment is its physical address modulo 64, which
 ``vdl_sq`` puts in bits 5:0 of the payload read tag. ``vdl_dma`` returns the tag
