@@ -37,5 +37,25 @@ for i in "${!tests[@]}"; do
   tail -n 14 "$out/${tests[$i]}.log"
 done
 
+# WQE fetch alone, against a DMA model with host latency up to 1,000 cycles
+fetch_tests=(fetch_deep fetch_mixed)
+if verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+  --prefix Vfetch -Wno-fatal -Irtl/include -f rtl/common.f rtl/sq/vdl_sq_fetch.v \
+  --top-module vdl_sq_fetch --Mdir "$out/fetch_obj" -o tb_sq_fetch -CFLAGS "-O1" \
+  dv/unit/sq/tb_sq_fetch.cpp >"$out/fetch_build.log" 2>&1; then
+  for test in "${fetch_tests[@]}"; do
+    if "$out/fetch_obj/tb_sq_fetch" +test="$test" +verilator+rand+reset+2 +verilator+seed+5 \
+      >"$out/$test.log" 2>&1; then
+      passed=$((passed + 1))
+    else
+      failed=$((failed + 1))
+    fi
+    tail -n 4 "$out/$test.log"
+  done
+else
+  tail -n 20 "$out/fetch_build.log"
+  failed=$((failed + ${#fetch_tests[@]}))
+fi
+
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
