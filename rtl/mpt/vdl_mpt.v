@@ -199,6 +199,8 @@ module vdl_mpt (
   localparam CMD_WRITE = 4'd6;
   localparam CMD_SLOTS = 4'd7;
   localparam CMD_FENCE = 4'd8;
+  localparam CMD_CARRY = 4'd9;
+  localparam HALF_ADDR_W = VDL_ADDR_W / 2;
 
   // Init sweep
   reg sweep_done;
@@ -207,6 +209,7 @@ module vdl_mpt (
   // Command
   reg [CMD_W-1:0] cmd_state;
   reg [VDL_ADDR_W:0] cmd_sum;
+  reg cmd_borrow;
   // The upper bits of the PD and rights words are reserved, and the stored last line drops
   // the word index.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -515,6 +518,7 @@ module vdl_mpt (
       cmd_status <= VDL_CST_OK;
       cmd_fence  <= {VDL_WSEQ_W{1'b0}};
       cmd_last <= {VDL_ADDR_W{1'b0}};
+      cmd_borrow <= 1'b0;
       cmd_last_page <= {VDL_ADDR_W{1'b0}};
     end else begin
       cmd_done <= 1'b0;
@@ -525,8 +529,16 @@ module vdl_mpt (
           cmd_sum   <= {1'b0, cmd_va} + {1'b0, cmd_len};
           cmd_state <= CMD_LAST;
         end
+        // The last byte address is taken one half at a time, because a 64-bit decrement
+        // does not fit in one cycle.
         CMD_LAST: begin
-          cmd_last  <= cmd_sum[VDL_ADDR_W-1:0] - 1'b1;
+          cmd_last[HALF_ADDR_W-1:0] <= cmd_sum[HALF_ADDR_W-1:0] - 1'b1;
+          cmd_borrow <= cmd_sum[HALF_ADDR_W-1:0] == {HALF_ADDR_W{1'b0}};
+          cmd_state <= CMD_CARRY;
+        end
+        CMD_CARRY: begin
+          cmd_last[VDL_ADDR_W-1:HALF_ADDR_W] <= cmd_sum[VDL_ADDR_W-1:HALF_ADDR_W] -
+              {{(HALF_ADDR_W - 1) {1'b0}}, cmd_borrow};
           cmd_state <= CMD_SHIFT;
         end
         CMD_SHIFT: begin
