@@ -89,12 +89,12 @@ runs `make ci`. The tool versions and which tool runs each step are in `tools/RE
 | Goodput, one QP, 4 KB MTU, 1 MB WRITEs, no loss, host read latency up to 1,000 cycles, 4 KB pages | 95 Gb/s | 96.17 Gb/s | `make test` (top-level `goodput`) |
 | Class shares, four minimum classes 40/30/20/10 %, 200,000 cycles, scheduler alone | within 2 points, Jain >= 0.98 | 39.83/30.11/19.92/10.14 %, Jain 0.999 to 1.000 | `make test` (`vdl_sched` unit test `fair`) |
 | Class shares through the whole block, 256 QPs, 1 KB MTU, host read latency 20 to 200 cycles (target 2) | as above | 39.81/30.08/19.94/10.17 %, Jain 0.9992 to 1.0000 | `make test` (`qps_target2_short`) |
-| The same with host read latency 1 to 1,000 cycles (target 2) | as above | 39.87/30.08/19.90/10.15 %, Jain 0.9906 or more, 83.7 % of the line used, no BUFFER_FULL drop | `make test` (`qps_target2`) |
+| The same with host read latency 1 to 1,000 cycles (target 2) | as above | 39.86/30.07/19.91/10.17 %, Jain 0.9906 or more, 84.0 % of the line used; missed, 11 BUFFER_FULL drops at the receiver | `make test` (`qps_target2`) |
 | The same at 20 to 200 cycles with messages of 64 to 6,000 bytes | as above | 39.81/30.09/19.91/10.20 %, Jain 0.9783 in class 3 (missed), 0.9936 or more in the others | `make test` (`qps_target2_mixed`) |
 | The same at 20 to 200 cycles with reverse traffic | as above | 39.91/30.07/19.87/10.16 %, Jain 0.9971 or more | `make test` (`qps_target2_reverse`) |
 | Exact (20 %), paced minimum (16 QPs at 1/64 of the line each) and best-effort classes together | 20/25/55 % within 2 points, paced QP within 2 % of its rate | 19.96/24.97/55.07 %, worst paced QP -0.96 % | `make test` (`qps_kinds`) |
 | Isolation, 5 % drop in class 0 and a QP whose ACKs never arrive, host read latency 20 to 200 cycles (target 3) | classes 1 to 3 as above, class 0 within its pool cap of 4 blocks | 30.08/19.89/10.17 %, Jain 0.9992 or more, no POOL or BUFFER_FULL drop outside class 0; class 0 high-water 4 blocks | `make test` (`qps_target3_short`) |
-| The same with host read latency 1 to 1,000 cycles (target 3) | as above | 30.08/19.91/10.17 %, Jain 0.9928 or more, one BUFFER_FULL drop at the receiver; class 0 high-water 4 blocks | `make test` (`qps_target3`) |
+| The same with host read latency 1 to 1,000 cycles (target 3) | as above | 30.07/19.93/10.17 %, Jain 0.9928 or more; missed, 5 BUFFER_FULL drops at the receiver, 3 outside class 0; class 0 high-water 4 blocks | `make test` (`qps_target3`) |
 | Pool driven empty by one class (corner case) | reserved class never refused, every block returns | hog refused 32 times at 240 blocks, reserved class 0 drops, later class gets all 240 blocks | `make test` (`qps_pool_exhaustion`) |
 | Retransmitted / dropped packets in bitmap mode at 1 % drop (target 4) | <= 1.05 | 1.40, missed (duplicate ACK 1.00, timeout 1.03) | `make test` (top-level `loss_target_bitmap`, `_dupack`, `_timeout`) |
 | Top-level tests | | 52 passed, 0 failed, 16 known issues | `make test` |
@@ -119,7 +119,9 @@ Each line is a missing feature, a missed target or a failing test, with its reas
 - Target 4 is not measured through the whole block yet. With host read latency of 1 to
   1,000 cycles, 256 QPs of 1 KB WRITEs fill only about 84 % of the line (`qps_target2`),
   because every read holds its ARID until it is returned in request order and WQE fetches
-  and payload reads then use up their ARIDs. Targets 2 and 3 are met all the same.
+  and payload reads then use up their ARIDs. The shares and Jain's index of targets 2 and 3
+  are met, but the receiver still drops a few frames with BUFFER_FULL (`qps_target2`,
+  `qps_target3`).
 - CQEs of a wrapped SQ or RQ ring carry the unmasked WQE index (`qps_ring_wrap`).
 - An assertion on the CQ counters in `vdl_host` fails when many QPs complete on one CQ at
   once (`qps_many_acks`, `qps_target2_reverse`). Completions and data are right.

@@ -138,17 +138,20 @@ here after its fix, with its status, so that the test that found it is known.
   translated. On the receiving side, waiting translation misses or placement
   writes hold the receive buffer in vdl_rxp until it overflows. The per-QP
   translations planned for vdl_mpt should be checked against both.
-- Status: fixed. Each read client gets its data in request order, so a read holds
-  its ARID for 700 to 850 cycles at 1 to 1,000 cycles of latency, and the 8 ARIDs
-  of WQE fetches allowed one single-WQE fetch per 95 cycles. The 8-entry transmit
-  descriptor queue held payload reads to about 12 packets as well. WQE fetches
-  now have 24 ARIDs and 30 reads outstanding, payload has 28 ARIDs and 32
-  descriptors, and receive WQE fetches keep 4. On the receiving side, the QPs
-  reach the ends of their 32 KB chunks together, and next-line reads for the
-  following chunk doubled the page-list reads, so vdl_mpt now stops them while
-  more than four line reads are busy. `qps_target2` gives 39.87/30.08/19.90/10.15 %,
-  Jain 0.9906 or more and no receive-buffer drop, with 83.7 % of the line sent.
-  `qps_target3` passes with one BUFFER_FULL drop at b.
+- Status: the sending side is fixed, the receiving side is not. Each read client
+  gets its data in request order, so a read holds its ARID for 700 to 850 cycles
+  at 1 to 1,000 cycles of latency, and the 8 ARIDs of WQE fetches allowed one
+  single-WQE fetch per 95 cycles. The 8-entry transmit descriptor queue held
+  payload reads to about 12 packets as well. WQE fetches now have 24 ARIDs and 30
+  reads outstanding, payload has 28 ARIDs and 32 descriptors, and receive WQE
+  fetches keep 4. `qps_target2` now gives 39.86/30.07/19.91/10.17 %, Jain 0.9906
+  or more, with 84.0 % of the line sent, and `qps_target3` keeps its bounds. On
+  the receiving side the QPs reach the ends of their 32 KB chunks together, and
+  next-line reads for the following chunk doubled the page-list reads, so vdl_mpt
+  now stops them while more than four line reads are busy. That took the drops of
+  `qps_target2` from 35 to between 0 and 11 (one run of each design state), and
+  `qps_target3` still drops up to 5 frames with BUFFER_FULL. The 8 page-list
+  ARIDs, held in request order, are the suspect that is left.
 
 ## F9: CQ assertion when 1,024 QPs complete on one CQ at once (vdl_host)
 
