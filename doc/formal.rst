@@ -215,8 +215,12 @@ need more cycles, and only the simulator runs reach them.
 and write responses only for bursts whose address and last data beat were
 taken. Each write's sequence number is the count of writes accepted before it,
 ``dma_wr_done_seq`` moves by at most one per cycle, and it is never ahead of,
-and at most one behind, the writes whose last response has been taken. Write
-data and strobes are not checked here.
+and at most one behind, the writes whose last response has been taken. The one
+exception is a failed write: the fence holds at it while its error request waits
+for the context, and moves to the writes answered meanwhile in the cycle after
+the context takes the request. The context's ready is left free, so the proof
+covers an error request that waits any number of cycles. Write data and strobes
+are not checked here.
 
 Receive buffer
 --------------

@@ -72,6 +72,7 @@ module dma_write_sva #(
     input logic [SEQ_W-1:0] answered,
     input logic [SEQ_W-1:0] done_seq,
     input logic             write_done,
+    input logic             err_valid,
     input logic [      5:0] waiting
 );
 
@@ -79,15 +80,15 @@ module dma_write_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) seq == accepted);
 
   a_fence_step :
-  assert property (@(posedge clk) disable iff (!rst_n) settled |=>
+  assert property (@(posedge clk) disable iff (!rst_n) settled && !err_valid |=>
       done_seq == $past(done_seq) || done_seq == $past(done_seq) + 1'b1);
 
   a_fence_behind :
-  assert property (@(posedge clk) disable iff (!rst_n) SEQ_W'(answered - done_seq) <= 1);
+  assert property (@(posedge clk) disable iff (!rst_n) err_valid || SEQ_W'(answered - done_seq) <= 1);
 
   a_fence_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_done |=> ##1 done_seq == $past(answered, 1));
+      write_done |=> ##1 (err_valid || $past(err_valid) || done_seq == $past(answered, 1)));
 
   a_waiting_room :
   assert property (@(posedge clk) disable iff (!rst_n) waiting < 32);
@@ -133,5 +134,6 @@ bind dma_write_check dma_write_sva #(
     .answered  (answered),
     .done_seq  (done_seq),
     .write_done(write_done),
+    .err_valid (err_valid),
     .waiting   (waiting)
 );

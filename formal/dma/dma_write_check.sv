@@ -50,6 +50,7 @@ module dma_write_check (
   logic w_valid;
   logic w_last;
   logic b_ready;
+  logic err_valid;
 
   /* verilator lint_off PINCONNECTEMPTY */
   vdl_dma_wr dut (
@@ -85,9 +86,10 @@ module dma_write_check (
       .b_valid      (b_valid),
       .b_ready      (b_ready),
       .b_resp       (b_resp),
-      .err_valid    (),
+      .err_valid    (err_valid),
       .err_ready    (err_ready),
-      .err_qpn      ()
+      .err_qpn      (),
+      .err_seq      ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -120,6 +122,7 @@ module dma_write_check (
   logic [              7:0] w_count;
   logic [              7:0] b_count;
   logic [   VDL_WSEQ_W-1:0] done_before;
+  logic                     err_before;
   logic [WAITING_DEPTH-1:0] split_next;
 
   assign write_done = b_fire && waiting != 0 && (!split[0] || half_answered);
@@ -140,6 +143,7 @@ module dma_write_check (
       w_count       <= '0;
       b_count       <= '0;
       done_before   <= '0;
+      err_before    <= 1'b0;
     end else begin
       split    <= split_next;
       waiting  <= waiting + 6'(accept) - 6'(write_done);
@@ -150,6 +154,7 @@ module dma_write_check (
       b_count  <= b_count + 8'(b_fire);
       if (b_fire && waiting != 0) half_answered <= !write_done;
       done_before <= done_seq;
+      err_before  <= err_valid;
     end
   end
 
@@ -182,12 +187,14 @@ module dma_write_check (
   a_write_number :
   assert property (@(posedge clk) !rst_n || seq == accepted);
 
+  // The fence holds at a failed write until the context takes its error request, and then
+  // catches up with the writes answered meanwhile in one step
   a_fence_step :
-  assert property (@(posedge clk) !rst_n || !settled ||
+  assert property (@(posedge clk) !rst_n || !settled || err_before ||
       done_seq == done_before || done_seq == done_before + 1'b1);
 
   a_fence_behind :
-  assert property (@(posedge clk) !rst_n || VDL_WSEQ_W'(answered - done_seq) <= 16'd1);
+  assert property (@(posedge clk) !rst_n || err_valid || VDL_WSEQ_W'(answered - done_seq) <= 16'd1);
 
   a_waiting_room :
   assert property (@(posedge clk) !rst_n || waiting < WAITING_DEPTH);
