@@ -812,19 +812,11 @@ run with the same figures, with the unit builds of the first left in place, took
 Not covered yet
 ---------------
 
-The single-QP tests cover WRITE, WRITE with immediate, SEND and READ, with
-and without loss, and the protection, error, counter, TAP and reset tests above
+The single-QP tests cover WRITE, WRITE with immediate, SEND and READ, with and
+without loss, and the protection, error, counter, TAP and reset tests above run
 on two QP pairs. The many-QP tests cover targets 2 and 3, class kinds, pacers,
-pool exhaustion and a burst of ACKs and NAKs. CQ overflow and interrupts are not
-tested at the top level yet. The reference model keeps no class scheduler, pool
-reservations or class counters, so the many-QP tests need RTL on both sides. The
-loss tests check
-correctness only, and the retransmission ratio of target 4 is not measured
-yet. Failing cases, and the tests that found them, are kept in
-The suite covers one QP doing WRITE, WRITE with immediate, SEND and READ,
-with and without loss, and two QPs in the READ protection and retry tests.
-Target 4 is measured by loss_target_bitmap. Many QPs, the scheduler targets (2
-and 3), pool exhaustion, protection failures other than a READ key, CQ
-overflow, interrupts and the TAP snapshot are not tested at the top level yet.
-Failing cases, and the tests that found them, are kept in
-``dv/tests/failures.md``.
+pool exhaustion and a burst of ACKs and NAKs, and ``loss_target_bitmap``
+measures target 4. CQ overflow and interrupts are not tested at the top level
+yet. The reference model keeps no class scheduler, pool reservations or class
+counters, so the many-QP tests need RTL on both sides. Failing cases, and the
+tests that found them, are kept in ``dv/tests/failures.md``.
