@@ -1372,7 +1372,7 @@ OpenocdResult read_openocd_log(const std::string& path) {
       uint64_t word = std::strtoull(cursor, &next, 16);
       if (next == cursor) break;
       cursor = next;
-      Bits piece = bits_of(word, field < 32 ? 32 : 8);
+      Bits piece = bits_of(word, field < 32 ? 32 : kSnapBits - 32 * 32);
       bits.insert(bits.end(), piece.begin(), piece.end());
     }
     r.snapshots[qpn] = bits;

@@ -108,7 +108,7 @@ std::vector<uint32_t> snapshot_words(uint32_t qpn, uint32_t serial) {
     v = uint32_t(x >> 29);
   }
   w[0] = qpn | serial << 16;
-  w[32] &= 0xFF;
+  w[32] &= 0xFFFF;
   return w;
 }
 
