@@ -201,6 +201,8 @@ here after its fix, with its status, so that the test that found it is known.
   (0.9936 to 0.9950 in the others).
 - Suspect: vdl_sched serves the QPs of a class one packet per turn instead of
   keeping a deficit per QP.
+- Status: fixed. vdl_sched now runs deficit round robin among the QPs of a
+  class, charged at the grant, and `qps_target2_mixed` passes.
 ## P1: flushed send WQEs report opcode 0 and length 0 (vdl_sq)
 
 - Stimulus: `prot_local_key` (seed 309) posts a 3,000-byte WRITE with a wrong
@@ -243,7 +245,8 @@ here after its fix, with its status, so that the test that found it is known.
 - Seen: QP 9 is in ERROR with AXI_ERROR and `ERR_QP` names it, but `QUERY_QP` of
   QP 0, which was never set up, returns RES0 = 0x174 (ERROR, AXI_ERROR, drained).
 - Suspect: vdl_mpt, page-list read requests that do not carry their QPN.
-
+- Status: fixed. Translation requests carry their QPN, so a page-list read
+  error moves only the QP that needed it to ERROR.
 ## P4: CQ assertion while a QP flushes into a shared CQ (vdl_host)
 
 - Stimulus: `prot_region_rewrite` (seed 312). QP 5 of a fails with a remote
@@ -257,7 +260,7 @@ here after its fix, with its status, so that the test that found it is known.
 - Suspect: vdl_host, the CQ writer's producer index against its allocation
   when flush CQEs and ordinary CQEs meet.
 - Suspect: vdl_host, the CQ writer's producer index against its allocation.
-
+- Status: fixed with F9 (the checker's bound was wrong).
 ## P5: MODIFY_QP checks values before the group rule (vdl_host or vdl_ctx)
 
 - Stimulus: `modify_qp_states` (seed 331). MODIFY_QP of the SQ group with a log
@@ -268,7 +271,8 @@ here after its fix, with its status, so that the test that found it is known.
 - Seen: BAD_ARG (3). The other 118 cases agree with the model, BASIC, LOSS and
   ACK values out of range included.
 - Suspect: the MODIFY_QP checks in vdl_host or vdl_ctx.
-
+- Status: fixed. vdl_host passes a bad ring size to the context as an operand,
+  and the context reports it after its state and field checks.
 ## P6: retransmissions are not counted (vdl_obs or its event sources)
 
 - Stimulus: `counters_compare` (seed 341), two QP pairs in classes 0 and 1 with
@@ -338,6 +342,11 @@ here after its fix, with its status, so that the test that found it is known.
   is longer than that). With the same key every WRITE still completes.
 - Suspect: the WRITE_REGION completion in vdl_mpt, which does not wait for
   packets already translated and waiting in vdl_rxo or vdl_dma.
+- Status: the test gave the new pages writes only once the command had
+  returned, while the design may place into them as soon as the entry is written.
+  With that corrected, `prot_region_rewrite` and `prot_region_rewrite_same_key`
+  pass; the send side of the rewrite (packets prepared in vdl_sq) is still not
+  tracked, as the specification states.
 ## L1: ACKs sent more often than the coalescing count and time allow (vdl_loss or vdl_tmr)
 
 - Stimulus: `ack_by_count` (seed 356): 12 WRITEs of 8 KB from a to b at a 256-byte
@@ -357,7 +366,10 @@ here after its fix, with its status, so that the test that found it is known.
 - Suspect: the ACK timer in vdl_tmr or vdl_loss. It looks as if the timer is
   not restarted when an ACK goes out on the count, and as if a time of N ticks
   expires at the Nth tick boundary rather than N whole ticks after the packet.
-- Status: open.
+- Status: `ack_by_count` passes since the ACK timer restarts when it is armed
+  again. `ack_by_time` still fails: an ACK leaves 242 cycles after the first
+  uncovered packet, before the 256 cycles of a 2-tick time, so the time still
+  seems to run to the second tick boundary rather than two whole ticks.
 
 ## L2: READ requests name the whole message from every PSN (vdl_sq)
 
@@ -373,7 +385,10 @@ here after its fix, with its status, so that the test that found it is known.
   1 MB READ as one request for 256 responses at a 4 KB MTU. b answers none of
   them (F6), so these READs never complete.
 - Suspect: READ segmentation in vdl_sq. READ may simply not be built yet.
-- Status: open.
+- Status: fixed for the READ tests, which pass since READ requests are clipped
+  to the window and answered. `read_goodput` (four 1 MB READs at a 4 KB MTU)
+  still hangs with 2 WQEs outstanding, 324,549 cycles into the run; its cause
+  has not been found.
 
 ## L3: CQE WQE index not taken modulo the ring size after a ring wraps (vdl_sq, vdl_rxo or vdl_host)
 
@@ -391,7 +406,8 @@ here after its fix, with its status, so that the test that found it is known.
   bits instead of masked to the ring size.
 - Status: receive side fixed in vdl_rxo, as for F7. The send side is open, and
   `sq_wrap` has not been run again with the receive fix.
-
+- Status: fixed. The CQE writer in vdl_host masks the index by the ring size
+  for both sides, and `sq_wrap` passes.
 ## L4: target 4 missed, 1.40 retransmissions per dropped packet in bitmap mode (vdl_loss, vdl_sq)
 
 - Stimulus: `loss_target_bitmap` (seed 370): 80 WRITEs of 64 KB (20,480 data
@@ -428,7 +444,7 @@ here after its fix, with its status, so that the test that found it is known.
 - Suspect: the test, which reads UNA without allowing for the receive path's
   latency. Polling `QUERY_QP` until UNA moves, within a bound, would check the
   rule of the specification without assuming a latency.
-
+- Status: fixed in the test, which now polls UNA for up to 2,000 cycles.
 ## F12: a READ response moves UNA over a PSN that was only SACKed (vdl_ctx)
 
 - Stimulus: `ce4_last_ack_dupack` (seed 209), `ce4_last_ack_bitmap` (seed 210)
@@ -449,3 +465,34 @@ here after its fix, with its status, so that the test that found it is known.
 - Status: fixed. The context keeps the highest cumulative PSN apart from UNA,
   as an offset above it, and a READ response moves UNA only up to the lower of
   that PSN and the first READ PSN still awaited. The three tests pass.
+
+## L5: covered PSNs leave after an ACK that arrived during a go-back (vdl_sq)
+
+- Stimulus: `ack_mid_goback_bitmap` (seed 348) and `ack_mid_goback_timeout`
+  (seed 346). An RTO go-back of a full window, and an ACK covering the middle of
+  it released while the go-back is being sent.
+- Expected: at most four covered PSNs leave after the ACK has arrived (the
+  test's allowance for the pipeline, since the specification gives no bound).
+- Seen: five covered PSNs leave up to about 150 cycles after the ACK arrived
+  (PSN 281 at cycle 12,654 after the ACK for 319 at 12,501). These tests passed
+  before the retransmission cursor and the 32-deep transmit descriptor queue
+  landed.
+- Suspect: retransmissions are validated against the context before their
+  payload reads, and up to 32 validated packets wait in vdl_sq for their data,
+  so an ACK cannot cancel them. Either the specification states that depth and
+  the test allows it, or validation moves closer to the wire.
+- Status: open.
+
+## L6: the second RTO resend comes early in the retry test (vdl_ctx, vdl_tmr or vdl_sq)
+
+- Stimulus: `retry_exceeded` (seed 350), a peer that never answers.
+- Expected: each RTO doubles the interval, so the second resend of PSN 256 comes
+  3,200 cycles after the first (backoff 1).
+- Seen: it comes 2,708 cycles after the first. The test passed before the
+  changes to the context's recovery state, the init sweep and the transmit
+  descriptor queue landed.
+- Suspect: the first resend leaving later than its transmit op because of the
+  deeper transmit queue (the RTO runs from the op, the test measures on the
+  wire), or the timer interval itself. Not found yet.
+- Status: open.
+
