@@ -90,7 +90,7 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
        transmit op.
      - ``vdl_ctx`` unit test; top-level ``bitmap_round`` (no hole resent twice
        within one measured round trip under reordering) and the target 4 run
-       ``loss_target_bitmap``, which still misses the target (known issue, case L4)
+       ``loss_target_bitmap`` (1.000 retransmissions per dropped packet)
    * - DR-9
      - A 10 % class answering large READs takes every reserved slot and about
        half the line.
@@ -220,8 +220,7 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - The context keeps the highest cumulative PSN apart from UNA, and UNA is the
        lower of it and the first awaited READ PSN. SACK bits never move UNA.
      - Message model CE-2 (``make model``); top-level ``ce2_cumulative_held`` and
-       ``ce2_wrap``, known issues because the test reads UNA before the response
-       has been applied (F11)
+       ``ce2_wrap``
    * - M-2
      - Found by the message model. The final ACK is lost while the PSN at UNA is
        already SACKed. The RTO marks only PSNs not SACKed, so it resends nothing
