@@ -666,6 +666,7 @@ module vdl_rxo (
       .rwqe_rd_valid   (dma_rxo_rwqe_rd_valid),
       .rwqe_rd_data    (dma_rxo_rwqe_rd_data),
       .rwqe_rd_err     (dma_rxo_rwqe_rd_err),
+      .rwqe_rd_tag     (dma_rxo_rwqe_rd_tag),
       .rwqe_rd_ready   (rxo_dma_rwqe_rd_ready),
       .busy_qpn        (flush_qpn),
       .busy            (fetch_busy),
@@ -912,7 +913,7 @@ module vdl_rxo (
   assign unused_inputs = ^{tmr_now_ts, tmr_tick, ctx_rxo_rsp_op, ctx_upd_state, ctx_upd_class,
                            ctx_upd_window_open, ctx_upd_retx_pending, ctx_upd_epsn,
                            ctx_upd_err_cause,
-                           dma_rxo_rwqe_rd_first, dma_rxo_rwqe_rd_last, dma_rxo_rwqe_rd_tag,
+                           dma_rxo_rwqe_rd_first, dma_rxo_rwqe_rd_last,
                            job_count, engine_idle};
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -35,6 +35,7 @@ module vdl_rxo_rwqe (
     rwqe_rd_valid,
     rwqe_rd_data,
     rwqe_rd_err,
+    rwqe_rd_tag,
     rwqe_rd_ready,
     busy_qpn,
     busy,
@@ -107,6 +108,7 @@ module vdl_rxo_rwqe (
   input wire rwqe_rd_valid;
   input wire [VDL_DATA_W-1:0] rwqe_rd_data;
   input wire rwqe_rd_err;
+  input wire [VDL_TAG_W-1:0] rwqe_rd_tag;
   output wire rwqe_rd_ready;
 
   // WQE reads of one QP still to come back, for the drain check
@@ -289,28 +291,8 @@ module vdl_rxo_rwqe (
   assign skip_msn = park_msn[need_index];
   assign read_qpn = skip_qpn;
 
-  // Reads in flight, answered in request order
-  wire return_pending;
-  /* verilator lint_off UNUSEDSIGNAL */  // at most one read per entry is ever in flight
-  wire return_in_ready;
-  wire [PARK_W:0] return_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  vdl_fifo #(
-      .WIDTH (PARK_W),
-      .DEPTH (NUM_PARK),
-      .ADDR_W(PARK_W)
-  ) u_return (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (issue_take),
-      .in_ready (return_in_ready),
-      .in_data  (issue_index),
-      .out_valid(return_pending),
-      .out_ready(rwqe_rd_valid),
-      .out_data (return_index),
-      .count    (return_count)
-  );
+  // Reads come back in any order, each named by the entry that issued it.
+  assign return_index = rwqe_rd_tag[PARK_W-1:0];
 
   // A 32-byte WQE is one half of the beat, chosen by address bit 5.
   /* verilator lint_off UNUSEDSIGNAL */  // 16 bytes of fields in each 32-byte WQE
@@ -517,7 +499,7 @@ module vdl_rxo_rwqe (
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_count;
-  assign unused_count = |{count, return_pending};
+  assign unused_count = |{count, rwqe_rd_tag[VDL_TAG_W-1:PARK_W]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

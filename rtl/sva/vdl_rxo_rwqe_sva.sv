@@ -11,7 +11,9 @@ module vdl_rxo_rwqe_sva #(
     input logic                rwqe_valid,
     input logic                rwqe_ready,
     input logic [        63:0] rwqe_addr,
+    input logic [         7:0] rwqe_tag,
     input logic                rwqe_rd_valid,
+    input logic [         7:0] rwqe_rd_tag,
     input logic [NUM_PARK-1:0] park_valid,
     input logic [NUM_PARK-1:0] ready_vec,
     input logic                from_park
@@ -45,6 +47,27 @@ module vdl_rxo_rwqe_sva #(
   a_read_from_entry :
   assert property (@(posedge clk) disable iff (!rst_n) reads_open != 0 |-> park_valid != 0);
 
+  // Reads come back in any order, so each return must name an entry whose read is open.
+  logic [NUM_PARK-1:0] tag_open;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_open <= '0;
+    end else begin
+      if (rwqe_rd_valid) tag_open[rwqe_rd_tag[3:0]] <= 1'b0;
+      if (rwqe_valid && rwqe_ready) tag_open[rwqe_tag[3:0]] <= 1'b1;
+    end
+  end
+
+  a_read_tag_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rwqe_rd_valid |-> rwqe_rd_tag < NUM_PARK && tag_open[rwqe_rd_tag[3:0]]);
+
+  a_read_tag_unique :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rwqe_valid && rwqe_ready |-> !tag_open[rwqe_tag[3:0]] ||
+      (rwqe_rd_valid && rwqe_rd_tag == rwqe_tag));
+
   // An entry leaves only when it is finished and the oldest of its QP
   a_leave_ready :
   assert property (@(posedge clk) disable iff (!rst_n) from_park |-> ready_vec != 0);
@@ -62,7 +85,9 @@ bind vdl_rxo_rwqe vdl_rxo_rwqe_sva #(
     .rwqe_valid(rwqe_valid),
     .rwqe_ready(rwqe_ready),
     .rwqe_addr(rwqe_addr),
+    .rwqe_tag(rwqe_tag),
     .rwqe_rd_valid(rwqe_rd_valid),
+    .rwqe_rd_tag(rwqe_rd_tag),
     .park_valid(park_valid),
     .ready_vec(ready_vec),
     .from_park(from_park)

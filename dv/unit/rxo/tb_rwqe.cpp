@@ -1,4 +1,5 @@
 // vdl_rxo_rwqe testbench: receive WQE lookup with fetches in flight for several QPs
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <deque>
@@ -61,6 +62,7 @@ struct Fetch {
   uint64_t due;
   uint64_t addr;
   uint32_t qpn;
+  uint8_t tag;
 };
 
 class Bench {
@@ -129,7 +131,6 @@ class Bench {
   std::deque<int> free_slots_;
   std::deque<Fetch> fetches_;
   uint64_t serial_ = 0;
-  uint64_t last_due_ = 0;
 
   bool chance(double p) { return std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
   int pick(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
@@ -178,13 +179,16 @@ class Bench {
     d.busy_qpn = open.empty() ? 0 : std::next(open.begin(), pick(0, int(open.size()) - 1))->second.qpn;
     d.rwqe_ready = chance(fetch_ready_rate);
 
-    // Read data in request order
+    // Read data in any order, each read as soon as it is due, named by its tag
     d.rwqe_rd_valid = 0;
     d.rwqe_rd_err = 0;
-    if (!fetches_.empty() && fetches_.front().due <= cycle) {
-      Fetch f = fetches_.front();
-      fetches_.pop_front();
+    auto due_fetch = std::min_element(fetches_.begin(), fetches_.end(),
+                                      [](const Fetch& a, const Fetch& b) { return a.due < b.due; });
+    if (due_fetch != fetches_.end() && due_fetch->due <= cycle) {
+      Fetch f = *due_fetch;
+      fetches_.erase(due_fetch);
       d.rwqe_rd_valid = 1;
+      d.rwqe_rd_tag = f.tag;
       uint64_t line = f.addr & ~63ull;
       for (int w = 0; w < 16; w++) d.rwqe_rd_data[w] = 0xDEAD0000u + w;
       for (int half = 0; half < 2; half++) {
@@ -225,6 +229,7 @@ class Bench {
     uint32_t send_len = d.send_len;
     uint64_t fetch_addr = d.rwqe_addr;
     uint32_t fetch_qpn = d.rwqe_qpn;
+    uint8_t fetch_tag = uint8_t(d.rwqe_tag);
     CHECK(!d.rwqe_valid || d.rwqe_len == 32, "receive WQE read of %u bytes", d.rwqe_len);
 
     tick();
@@ -244,9 +249,7 @@ class Bench {
       CHECK(fetch_addr == wqe_address(fetch_qpn, uint32_t((fetch_addr >> 5) & 0xFF)),
             "read of %llx for QP %u", static_cast<unsigned long long>(fetch_addr), fetch_qpn);
       uint64_t due = cycle + pick(fetch_min, fetch_max);
-      if (due < last_due_) due = last_due_;
-      last_due_ = due;
-      fetches_.push_back({due, fetch_addr, fetch_qpn});
+      fetches_.push_back({due, fetch_addr, fetch_qpn, fetch_tag});
     }
     if (send_take) {
       auto it = open.find(send_slot);

@@ -228,7 +228,7 @@ struct Bench {
   std::map<uint64_t, uint8_t> host_mem;  // WQEs
   std::map<std::pair<int, uint32_t>, uint32_t> msg_last_seq;
   std::map<std::pair<int, uint32_t>, int> msg_writes_left;
-  struct RwqeRsp { uint64_t due; uint64_t addr; };
+  struct RwqeRsp { uint64_t due; uint64_t addr; uint8_t tag; };
   std::deque<RwqeRsp> rwqe_pending;
 
   // Host and neighbours
@@ -637,12 +637,13 @@ struct Bench {
     dut->dma_rxo_rwqe_rd_valid = 0;
     if (!rwqe_pending.empty() && rwqe_pending.front().due <= cycle) {
       uint64_t line = rwqe_pending.front().addr & ~63ull;
+      uint8_t tag = rwqe_pending.front().tag;
       rwqe_pending.pop_front();
       dut->dma_rxo_rwqe_rd_valid = 1;
       dut->dma_rxo_rwqe_rd_first = 1;
       dut->dma_rxo_rwqe_rd_last = 1;
       dut->dma_rxo_rwqe_rd_err = 0;
-      dut->dma_rxo_rwqe_rd_tag = 0;
+      dut->dma_rxo_rwqe_rd_tag = tag;
       for (int w = 0; w < 16; w++) {
         uint32_t word = 0;
         for (int k = 0; k < 4; k++) {
@@ -857,7 +858,7 @@ struct Bench {
     // Receive WQE reads
     if (dut->rxo_dma_rwqe_valid && dut->dma_rxo_rwqe_ready) {
       CHECK(dut->rxo_dma_rwqe_len == 32, "receive WQE read of %u bytes", dut->rxo_dma_rwqe_len);
-      rwqe_pending.push_back({cycle + pick(5, 40), dut->rxo_dma_rwqe_addr});
+      rwqe_pending.push_back({cycle + pick(5, 40), dut->rxo_dma_rwqe_addr, uint8_t(dut->rxo_dma_rwqe_tag)});
     }
 
     // ACK work
