@@ -1,8 +1,10 @@
 // DMA engine: the host memory AXI4 master shared by every unit.
-// Reads from four clients are tagged with ARIDs and land in a reorder buffer, from which each
-// client gets its data back in request order. Writes from two clients are aligned, strobed and
-// split at 4 KB on one AWID, and counted complete as their responses return in order. Every
-// read or write error is queued for the context, which moves the owning queue pair to error.
+// Reads from four clients are tagged with ARIDs and land in a reorder buffer. The WQE fetch and
+// payload clients get their data back in request order, while the receive-WQE and page-list
+// clients get each read back as soon as it is complete, named by its tag. Writes from two
+// clients are aligned, strobed and split at 4 KB on one AWID, and counted complete as their
+// responses return in order. Every read or write error is queued for the context, which moves
+// the owning queue pair to error.
 module vdl_dma (
     clk,
     rst_n,
@@ -259,29 +261,38 @@ module vdl_dma (
   output wire [VDL_WSEQ_W-1:0] dma_wr_done_seq;
 
 
-  // Read clients: WQE fetch, transmit payload, receive WQE fetch, page-list reads. Each client
-  // owns a range of ARIDs and a ring of reorder-buffer beats, and the ranges rise with the
-  // client number. Payload gets 48 KB, and every other ring holds at least one 65-beat request.
-  // An ARID is freed only when its read is returned in order, about 700 to 850 cycles after
-  // issue at 1,000 cycles of host latency. A 1 KB packet every 35 cycles then needs 24 ARIDs
-  // for single-WQE fetches and 28 for payload, so receive WQE fetches keep 4.
+  // Read clients: WQE fetch, transmit payload, receive WQE fetch, page-list reads. An ARID is
+  // held only from issue to its last beat, so the ARID ranges follow the host latency alone
+  // (about 500 cycles on average at 1 to 1,000 cycles). A read keeps a return entry from issue
+  // until it is returned. WQE fetch and payload take entries and buffer beats from their own
+  // rings in request order, and payload gets 48 KB of the buffer. Receive WQE and page-list
+  // reads are one line each, so each entry owns one beat, one entry per parked SEND and per
+  // line fetch of the clients.
   localparam NUM_RD_CLIENT = 4;
-  localparam [4*6-1:0] VDL_DMA_TAG_BASE = {6'd56, 6'd52, 6'd24, 6'd0};
-  localparam [4*7-1:0] VDL_DMA_TAG_COUNT = {7'd8, 7'd4, 7'd28, 7'd24};
-  localparam [4*10-1:0] VDL_DMA_ROB_BASE = {10'd944, 10'd864, 10'd96, 10'd0};
-  localparam [4*11-1:0] VDL_DMA_ROB_SIZE = {11'd80, 11'd80, 11'd768, 11'd96};
+  localparam ENTRY_W = 7;
+  localparam [4*6-1:0] VDL_DMA_ID_BASE = {6'd56, 6'd52, 6'd24, 6'd0};
+  localparam [4*7-1:0] VDL_DMA_ID_COUNT = {7'd8, 7'd4, 7'd28, 7'd24};
+  localparam [4*7-1:0] VDL_DMA_ENTRY_BASE = {7'd48, 7'd32, 7'd64, 7'd0};
+  localparam [4*7-1:0] VDL_DMA_ENTRY_COUNT = {7'd8, 7'd16, 7'd64, 7'd32};
+  localparam [3:0] VDL_DMA_BY_TAG = 4'b1100;
+  localparam [4*10-1:0] VDL_DMA_ROB_BASE = {10'd1016, 10'd1000, 10'd232, 10'd0};
+  localparam [4*11-1:0] VDL_DMA_ROB_SIZE = {11'd8, 11'd16, 11'd768, 11'd232};
 
   localparam [1:0] AXI_BURST_INCR = 2'b01;
   localparam [2:0] AXI_SIZE_64 = 3'd6;
 
   wire alloc_valid;
   wire [VDL_AXI_ID_W-1:0] alloc_id;
+  wire [ENTRY_W-1:0] alloc_entry;
   wire [9:0] alloc_wptr;
   wire [6:0] alloc_beats_m1;
   wire [VDL_QPN_W-1:0] alloc_qpn;
   wire [VDL_TAG_W-1:0] alloc_tag;
   wire [NUM_RD_CLIENT-1:0] free_beat;
-  wire [NUM_RD_CLIENT-1:0] free_id;
+  wire [NUM_RD_CLIENT-1:0] free_entry;
+  wire [NUM_RD_CLIENT*ENTRY_W-1:0] free_slot;
+  wire free_id_valid;
+  wire [VDL_AXI_ID_W-1:0] free_id;
 
   wire [NUM_RD_CLIENT-1:0] rd_valid;
   wire [NUM_RD_CLIENT-1:0] rd_ready;
@@ -313,10 +324,13 @@ module vdl_dma (
 
   // Read issue
   vdl_dma_rd #(
-      .TAG_BASE (VDL_DMA_TAG_BASE),
-      .TAG_COUNT(VDL_DMA_TAG_COUNT),
-      .ROB_BASE (VDL_DMA_ROB_BASE),
-      .ROB_SIZE (VDL_DMA_ROB_SIZE)
+      .ID_BASE    (VDL_DMA_ID_BASE),
+      .ID_COUNT   (VDL_DMA_ID_COUNT),
+      .ENTRY_BASE (VDL_DMA_ENTRY_BASE),
+      .ENTRY_COUNT(VDL_DMA_ENTRY_COUNT),
+      .BY_TAG     (VDL_DMA_BY_TAG),
+      .ROB_BASE   (VDL_DMA_ROB_BASE),
+      .ROB_SIZE   (VDL_DMA_ROB_SIZE)
   ) u_rd (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -328,11 +342,15 @@ module vdl_dma (
       .req_tag       ({mpt_dma_pgl_tag, rxo_dma_rwqe_tag, sq_dma_pl_tag, sq_dma_wqe_tag}),
       .alloc_valid   (alloc_valid),
       .alloc_id      (alloc_id),
+      .alloc_entry   (alloc_entry),
       .alloc_wptr    (alloc_wptr),
       .alloc_beats_m1(alloc_beats_m1),
       .alloc_qpn     (alloc_qpn),
       .alloc_tag     (alloc_tag),
       .free_beat     (free_beat),
+      .free_entry    (free_entry),
+      .free_slot     (free_slot),
+      .free_id_valid (free_id_valid),
       .free_id       (free_id),
       .ar_valid      (m_axi_arvalid),
       .ar_ready      (m_axi_arready),
@@ -347,20 +365,26 @@ module vdl_dma (
 
   // Reorder buffer and return
   vdl_dma_rob #(
-      .TAG_BASE (VDL_DMA_TAG_BASE),
-      .TAG_COUNT(VDL_DMA_TAG_COUNT),
-      .ROB_BASE (VDL_DMA_ROB_BASE),
-      .ROB_SIZE (VDL_DMA_ROB_SIZE)
+      .ID_BASE    (VDL_DMA_ID_BASE),
+      .ENTRY_BASE (VDL_DMA_ENTRY_BASE),
+      .ENTRY_COUNT(VDL_DMA_ENTRY_COUNT),
+      .BY_TAG     (VDL_DMA_BY_TAG),
+      .ROB_BASE   (VDL_DMA_ROB_BASE),
+      .ROB_SIZE   (VDL_DMA_ROB_SIZE)
   ) u_rob (
       .clk           (clk),
       .rst_n         (rst_n),
       .alloc_valid   (alloc_valid),
       .alloc_id      (alloc_id),
+      .alloc_entry   (alloc_entry),
       .alloc_wptr    (alloc_wptr),
       .alloc_beats_m1(alloc_beats_m1),
       .alloc_qpn     (alloc_qpn),
       .alloc_tag     (alloc_tag),
       .free_beat     (free_beat),
+      .free_entry    (free_entry),
+      .free_slot     (free_slot),
+      .free_id_valid (free_id_valid),
       .free_id       (free_id),
       .r_valid       (m_axi_rvalid),
       .r_ready       (m_axi_rready),

@@ -1,13 +1,17 @@
 // Read issue for the four DMA read clients.
-// Each client request is held in a register slice until its client has a free ARID and enough
-// reorder-buffer beats under its own quota, then one request per cycle is granted round robin.
-// A grant takes the client's next ARID and the next beats of its ring in the reorder buffer,
-// both in request order, so the return side frees them in the same order.
+// Each client request is held in a register slice until its client has a free ARID, a free
+// return entry and enough reorder-buffer beats under its own quota, then one request per cycle
+// is granted round robin. ARIDs come from each client's range in any order and go back at the
+// last beat of their read. An in-order client takes its entries and beats in ring order, and a
+// by-tag client takes any free entry, which owns one fixed beat of the buffer.
 module vdl_dma_rd #(
-    parameter [ 4*6-1:0] TAG_BASE  = 24'd0,
-    parameter [ 4*7-1:0] TAG_COUNT = 28'd0,
-    parameter [4*10-1:0] ROB_BASE  = 40'd0,
-    parameter [4*11-1:0] ROB_SIZE  = 44'd0
+    parameter [ 4*6-1:0] ID_BASE     = 24'd0,
+    parameter [ 4*7-1:0] ID_COUNT    = 28'd0,
+    parameter [ 4*7-1:0] ENTRY_BASE  = 28'd0,
+    parameter [ 4*7-1:0] ENTRY_COUNT = 28'd0,
+    parameter [     3:0] BY_TAG      = 4'd0,
+    parameter [4*10-1:0] ROB_BASE    = 40'd0,
+    parameter [4*11-1:0] ROB_SIZE    = 44'd0
 ) (
     clk,
     rst_n,
@@ -19,11 +23,15 @@ module vdl_dma_rd #(
     req_tag,
     alloc_valid,
     alloc_id,
+    alloc_entry,
     alloc_wptr,
     alloc_beats_m1,
     alloc_qpn,
     alloc_tag,
     free_beat,
+    free_entry,
+    free_slot,
+    free_id_valid,
     free_id,
     ar_valid,
     ar_ready,
@@ -48,8 +56,10 @@ module vdl_dma_rd #(
   localparam BURST_W = 6;
   localparam ROB_ADDR_W = 10;
   localparam FREE_BEATS_W = 11;
-  localparam FREE_TAGS_W = 7;
+  localparam COUNT_W = 7;
+  localparam ENTRY_W = 7;
   localparam ID_W = VDL_AXI_ID_W;
+  localparam NUM_ID = 1 << ID_W;
   localparam HOLD_W = LINE_W + BEATS_W + BURST_W + 1 + VDL_QPN_W + VDL_TAG_W;
   localparam ARQ_W = LINE_W + BEATS_W + BURST_W + 1 + ID_W;
 
@@ -65,13 +75,17 @@ module vdl_dma_rd #(
 
   output wire alloc_valid;
   output wire [ID_W-1:0] alloc_id;
+  output wire [ENTRY_W-1:0] alloc_entry;
   output wire [ROB_ADDR_W-1:0] alloc_wptr;
   output wire [BEATS_W-1:0] alloc_beats_m1;
   output wire [VDL_QPN_W-1:0] alloc_qpn;
   output wire [VDL_TAG_W-1:0] alloc_tag;
 
   input wire [NUM_CLIENT-1:0] free_beat;
-  input wire [NUM_CLIENT-1:0] free_id;
+  input wire [NUM_CLIENT-1:0] free_entry;
+  input wire [NUM_CLIENT*ENTRY_W-1:0] free_slot;
+  input wire free_id_valid;
+  input wire [ID_W-1:0] free_id;
 
   output wire ar_valid;
   input wire ar_ready;
@@ -85,8 +99,9 @@ module vdl_dma_rd #(
   wire [NUM_CLIENT-1:0] client_ok;
   wire [NUM_CLIENT-1:0] grant;
   wire [CLIENT_W-1:0] grant_index;
-  wire [NUM_CLIENT*ID_W-1:0] next_id_bus;
-  wire [NUM_CLIENT*ROB_ADDR_W-1:0] alloc_ptr_bus;
+  wire [NUM_CLIENT*ID_W-1:0] pick_id_bus;
+  wire [NUM_CLIENT*ENTRY_W-1:0] pick_entry_bus;
+  wire [NUM_CLIENT*ROB_ADDR_W-1:0] pick_wptr_bus;
   wire arq_in_ready;
   wire arq_out_valid;
   wire arq_out_ready;
@@ -100,15 +115,28 @@ module vdl_dma_rd #(
   wire [VDL_TAG_W-1:0] grant_tag;
   wire [ID_W-1:0] grant_id;
 
+  // Free ARIDs
+  reg [NUM_ID-1:0] id_free;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_free <= {NUM_ID{1'b1}};
+    end else begin
+      if (free_id_valid) id_free[free_id] <= 1'b1;
+      if (alloc_valid) id_free[grant_id] <= 1'b0;
+    end
+  end
+
   genvar client;
   generate
     for (client = 0; client < NUM_CLIENT; client = client + 1) begin : g_client
-      localparam [ID_W-1:0] FIRST_ID = TAG_BASE[client*ID_W+:ID_W];
-      localparam [FREE_TAGS_W-1:0] ID_COUNT = TAG_COUNT[client*FREE_TAGS_W+:FREE_TAGS_W];
-      localparam [ID_W-1:0] LAST_ID = FIRST_ID + ID_COUNT[ID_W-1:0] - 1'b1;
+      localparam [COUNT_W-1:0] IDS = ID_COUNT[client*COUNT_W+:COUNT_W];
+      localparam [NUM_ID-1:0] ID_MASK =
+          ((({{(NUM_ID - 1) {1'b0}}, 1'b1}) << IDS) - 1'b1) << ID_BASE[client*ID_W+:ID_W];
+      localparam [ENTRY_W-1:0] FIRST_ENTRY = ENTRY_BASE[client*ENTRY_W+:ENTRY_W];
+      localparam [COUNT_W-1:0] ENTRIES = ENTRY_COUNT[client*COUNT_W+:COUNT_W];
       localparam [ROB_ADDR_W-1:0] RING_BASE = ROB_BASE[client*ROB_ADDR_W+:ROB_ADDR_W];
       localparam [FREE_BEATS_W-1:0] RING_SIZE = ROB_SIZE[client*FREE_BEATS_W+:FREE_BEATS_W];
-      localparam [FREE_BEATS_W-1:0] RING_END = {1'b0, RING_BASE} + RING_SIZE;
 
       wire [VDL_ADDR_W-1:0] addr;
       wire [VDL_DMA_LEN_W-1:0] len;
@@ -120,15 +148,9 @@ module vdl_dma_rd #(
       wire page_cross;
       wire [BURST_W-1:0] first_m1;
       wire [BEATS_W-1:0] hold_beats_m1;
-      wire [FREE_BEATS_W-1:0] ptr_sum;
-      // The wrapped pointer always fits the buffer address.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [FREE_BEATS_W-1:0] ptr_wrapped;
-      /* verilator lint_on UNUSEDSIGNAL */
-      reg [ROB_ADDR_W-1:0] alloc_ptr;
-      reg [ID_W-1:0] next_id;
-      reg [FREE_TAGS_W-1:0] free_tags;
-      reg [FREE_BEATS_W-1:0] free_beats;
+      wire id_found;
+      wire [ID_W-1:0] id_index;
+      wire entry_ok;
 
       // Beat count and 4 KB split
       assign addr = req_addr[client*VDL_ADDR_W+:VDL_ADDR_W];
@@ -158,38 +180,115 @@ module vdl_dma_rd #(
           .out_data(hold_data[client*HOLD_W+:HOLD_W])
       );
 
-      // Quota check
       assign hold_beats_m1 = hold_data[client*HOLD_W+VDL_QPN_W+VDL_TAG_W+1+BURST_W+:BEATS_W];
-      assign client_ok[client] = hold_valid[client] && free_tags != {FREE_TAGS_W{1'b0}} &&
-          {{(FREE_BEATS_W - BEATS_W) {1'b0}}, hold_beats_m1} < free_beats;
       assign hold_ready[client] = grant[client];
 
-      // Ring pointers
-      assign ptr_sum = {1'b0, alloc_ptr} + {{(FREE_BEATS_W - BEATS_W) {1'b0}}, hold_beats_m1} +
-          1'b1;
-      assign ptr_wrapped = ptr_sum >= RING_END ? ptr_sum - RING_SIZE : ptr_sum;
+      // ARID pick
+      vdl_pri_enc #(
+          .N    (NUM_ID),
+          .IDX_W(ID_W)
+      ) u_id (
+          .vec  (id_free & ID_MASK),
+          .found(id_found),
+          .index(id_index)
+      );
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          alloc_ptr  <= RING_BASE;
-          next_id    <= FIRST_ID;
-          free_tags  <= ID_COUNT;
-          free_beats <= RING_SIZE;
-        end else begin
-          if (grant[client]) begin
-            alloc_ptr <= ptr_wrapped[ROB_ADDR_W-1:0];
-            next_id   <= next_id == LAST_ID ? FIRST_ID : next_id + 1'b1;
+      assign pick_id_bus[client*ID_W+:ID_W] = id_index;
+      assign client_ok[client] = hold_valid[client] && id_found && entry_ok;
+
+      if (BY_TAG[client]) begin : g_tag
+        // Entry pick
+        // A by-tag read is one beat, so the entry number also places its beat in the ring.
+        localparam SLOT_W = $clog2(ENTRIES);
+
+        reg [ENTRIES-1:0] entry_free;
+        wire slot_found;
+        wire [SLOT_W-1:0] slot_index;
+        wire [SLOT_W-1:0] slot_freed;
+        // Slots are numbered below the entry count, so the upper bits stay zero.
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [ENTRY_W-1:0] slot_bus;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        vdl_pri_enc #(
+            .N    (ENTRIES),
+            .IDX_W(SLOT_W)
+        ) u_slot (
+            .vec  (entry_free),
+            .found(slot_found),
+            .index(slot_index)
+        );
+
+        assign slot_bus   = free_slot[client*ENTRY_W+:ENTRY_W];
+        assign slot_freed = slot_bus[SLOT_W-1:0];
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            entry_free <= {ENTRIES{1'b1}};
+          end else begin
+            if (free_entry[client]) entry_free[slot_freed] <= 1'b1;
+            if (grant[client]) entry_free[slot_index] <= 1'b0;
           end
-          free_tags <= free_tags - {{(FREE_TAGS_W - 1) {1'b0}}, grant[client]} +
-              {{(FREE_TAGS_W - 1) {1'b0}}, free_id[client]};
-          free_beats <= free_beats -
-              (grant[client] ? {{(FREE_BEATS_W - BEATS_W) {1'b0}}, hold_beats_m1} + 1'b1 :
-               {FREE_BEATS_W{1'b0}}) + {{(FREE_BEATS_W - 1) {1'b0}}, free_beat[client]};
         end
-      end
 
-      assign next_id_bus[client*ID_W+:ID_W] = next_id;
-      assign alloc_ptr_bus[client*ROB_ADDR_W+:ROB_ADDR_W] = alloc_ptr;
+        assign entry_ok = slot_found;
+        assign pick_entry_bus[client*ENTRY_W+:ENTRY_W] =
+            FIRST_ENTRY + {{(ENTRY_W - SLOT_W) {1'b0}}, slot_index};
+        assign pick_wptr_bus[client*ROB_ADDR_W+:ROB_ADDR_W] =
+            RING_BASE + {{(ROB_ADDR_W - SLOT_W) {1'b0}}, slot_index};
+
+        // The one-beat rule leaves the beat count and ring quota unused here.
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire unused_beats;
+        assign unused_beats = |{hold_beats_m1, free_beat[client], RING_SIZE};
+        /* verilator lint_on UNUSEDSIGNAL */
+      end else begin : g_order
+        localparam [ENTRY_W-1:0] LAST_ENTRY = FIRST_ENTRY + ENTRIES[ENTRY_W-1:0] - 1'b1;
+        localparam [FREE_BEATS_W-1:0] RING_END = {1'b0, RING_BASE} + RING_SIZE;
+
+        wire [FREE_BEATS_W-1:0] ptr_sum;
+        // The wrapped pointer always fits the buffer address.
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [FREE_BEATS_W-1:0] ptr_wrapped;
+        wire [NUM_CLIENT*ENTRY_W-1:0] unused_slot;
+        /* verilator lint_on UNUSEDSIGNAL */
+        reg [ROB_ADDR_W-1:0] alloc_ptr;
+        reg [ENTRY_W-1:0] next_entry;
+        reg [COUNT_W-1:0] free_entries;
+        reg [FREE_BEATS_W-1:0] free_beats;
+
+        // Quota check
+        assign entry_ok = free_entries != {COUNT_W{1'b0}} &&
+            {{(FREE_BEATS_W - BEATS_W) {1'b0}}, hold_beats_m1} < free_beats;
+
+        // Ring pointers
+        assign ptr_sum = {1'b0, alloc_ptr} + {{(FREE_BEATS_W - BEATS_W) {1'b0}}, hold_beats_m1} +
+            1'b1;
+        assign ptr_wrapped = ptr_sum >= RING_END ? ptr_sum - RING_SIZE : ptr_sum;
+        assign unused_slot = free_slot;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            alloc_ptr    <= RING_BASE;
+            next_entry   <= FIRST_ENTRY;
+            free_entries <= ENTRIES;
+            free_beats   <= RING_SIZE;
+          end else begin
+            if (grant[client]) begin
+              alloc_ptr  <= ptr_wrapped[ROB_ADDR_W-1:0];
+              next_entry <= next_entry == LAST_ENTRY ? FIRST_ENTRY : next_entry + 1'b1;
+            end
+            free_entries <= free_entries - {{(COUNT_W - 1) {1'b0}}, grant[client]} +
+                {{(COUNT_W - 1) {1'b0}}, free_entry[client]};
+            free_beats <= free_beats -
+                (grant[client] ? {{(FREE_BEATS_W - BEATS_W) {1'b0}}, hold_beats_m1} + 1'b1 :
+                 {FREE_BEATS_W{1'b0}}) + {{(FREE_BEATS_W - 1) {1'b0}}, free_beat[client]};
+          end
+        end
+
+        assign pick_entry_bus[client*ENTRY_W+:ENTRY_W] = next_entry;
+        assign pick_wptr_bus[client*ROB_ADDR_W+:ROB_ADDR_W] = alloc_ptr;
+      end
     end
   endgenerate
 
@@ -209,10 +308,11 @@ module vdl_dma_rd #(
   assign grant_hold = hold_data[grant_index*HOLD_W+:HOLD_W];
   assign {grant_line, grant_beats_m1, grant_first_m1, grant_cross, grant_qpn, grant_tag} =
       grant_hold;
-  assign grant_id = next_id_bus[grant_index*ID_W+:ID_W];
+  assign grant_id = pick_id_bus[grant_index*ID_W+:ID_W];
 
   assign alloc_id = grant_id;
-  assign alloc_wptr = alloc_ptr_bus[grant_index*ROB_ADDR_W+:ROB_ADDR_W];
+  assign alloc_entry = pick_entry_bus[grant_index*ENTRY_W+:ENTRY_W];
+  assign alloc_wptr = pick_wptr_bus[grant_index*ROB_ADDR_W+:ROB_ADDR_W];
   assign alloc_beats_m1 = grant_beats_m1;
   assign alloc_qpn = grant_qpn;
   assign alloc_tag = grant_tag;

@@ -1,24 +1,30 @@
-// Read reorder buffer and in-order return to the four read clients.
+// Read reorder buffer and return to the four read clients.
 // R beats are written at the reorder-buffer address their ARID was given at issue, so data of
-// different ARIDs may arrive in any order. Each client returns its requests in issue order, a
-// request only once all its beats are in, so an error on any beat can be flagged on every beat.
-// One beat per cycle is read for the client chosen round robin among those with a complete
-// head request and room in their output queue.
+// different ARIDs may arrive in any order, and the ARID is freed by the last beat of its read.
+// Each read owns a return entry until the beat is read out again. An in-order client returns
+// its entries in ring order, a by-tag client returns any complete entry, and in both cases a
+// request goes out only once all its beats are in, so an error can be flagged on every beat.
 module vdl_dma_rob #(
-    parameter [ 4*6-1:0] TAG_BASE  = 24'd0,
-    parameter [ 4*7-1:0] TAG_COUNT = 28'd0,
-    parameter [4*10-1:0] ROB_BASE  = 40'd0,
-    parameter [4*11-1:0] ROB_SIZE  = 44'd0
+    parameter [ 4*6-1:0] ID_BASE     = 24'd0,
+    parameter [ 4*7-1:0] ENTRY_BASE  = 28'd0,
+    parameter [ 4*7-1:0] ENTRY_COUNT = 28'd0,
+    parameter [     3:0] BY_TAG      = 4'd0,
+    parameter [4*10-1:0] ROB_BASE    = 40'd0,
+    parameter [4*11-1:0] ROB_SIZE    = 44'd0
 ) (
     clk,
     rst_n,
     alloc_valid,
     alloc_id,
+    alloc_entry,
     alloc_wptr,
     alloc_beats_m1,
     alloc_qpn,
     alloc_tag,
     free_beat,
+    free_entry,
+    free_slot,
+    free_id_valid,
     free_id,
     r_valid,
     r_ready,
@@ -53,6 +59,9 @@ module vdl_dma_rob #(
   localparam ROB_ADDR_W = 10;
   localparam ROB_DEPTH = 1024;
   localparam SIZE_W = 11;
+  localparam COUNT_W = 7;
+  localparam ENTRY_W = 7;
+  localparam NUM_ENTRY = 1 << ENTRY_W;
   localparam ID_W = VDL_AXI_ID_W;
   localparam NUM_ID = 1 << ID_W;
   localparam OUT_W = VDL_DATA_W + 3 + VDL_TAG_W;
@@ -66,13 +75,17 @@ module vdl_dma_rob #(
 
   input wire alloc_valid;
   input wire [ID_W-1:0] alloc_id;
+  input wire [ENTRY_W-1:0] alloc_entry;
   input wire [ROB_ADDR_W-1:0] alloc_wptr;
   input wire [BEATS_W-1:0] alloc_beats_m1;
   input wire [VDL_QPN_W-1:0] alloc_qpn;
   input wire [VDL_TAG_W-1:0] alloc_tag;
 
   output wire [NUM_CLIENT-1:0] free_beat;
-  output wire [NUM_CLIENT-1:0] free_id;
+  output wire [NUM_CLIENT-1:0] free_entry;
+  output wire [NUM_CLIENT*ENTRY_W-1:0] free_slot;
+  output wire free_id_valid;
+  output wire [ID_W-1:0] free_id;
 
   input wire r_valid;
   output reg r_ready;
@@ -96,14 +109,18 @@ module vdl_dma_rob #(
   input wire err_ready;
   output wire [VDL_QPN_W-1:0] err_qpn;
 
-  // ARID table
+  // ARID table, held from issue to the last beat
   reg [ROB_ADDR_W-1:0] id_wptr[0:NUM_ID-1];
   reg [BEATS_W-1:0] id_left[0:NUM_ID-1];
-  reg [BEATS_W-1:0] id_beats_m1[0:NUM_ID-1];
   reg [VDL_QPN_W-1:0] id_qpn[0:NUM_ID-1];
-  reg [VDL_TAG_W-1:0] id_tag[0:NUM_ID-1];
-  reg [NUM_ID-1:0] id_done;
+  reg [ENTRY_W-1:0] id_entry[0:NUM_ID-1];
   reg [NUM_ID-1:0] id_err;
+
+  // Return entries, held from issue to the read of the last beat
+  reg [BEATS_W-1:0] entry_beats_m1[0:NUM_ENTRY-1];
+  reg [VDL_TAG_W-1:0] entry_tag[0:NUM_ENTRY-1];
+  reg [NUM_ENTRY-1:0] entry_done;
+  reg [NUM_ENTRY-1:0] entry_err;
 
   reg r_valid_s0;
   reg [ID_W-1:0] r_id_s0;
@@ -116,9 +133,10 @@ module vdl_dma_rob #(
   reg [ROB_ADDR_W-1:0] ring_last;
   wire write_final;
   wire write_err;
+  wire [ENTRY_W-1:0] write_entry;
 
   wire err_push;
-  wire [ID_W-1:0] err_id;
+  wire [ENTRY_W-1:0] err_entry;
   // Queue full flags are only checked by the bound checker, because the R flow control and the
   // output credits keep both queues from overflowing.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -130,11 +148,11 @@ module vdl_dma_rob #(
   wire [NUM_CLIENT-1:0] ret_grant;
   wire [CLIENT_W-1:0] ret_index;
   wire ret_valid;
-  wire [NUM_CLIENT*ID_W-1:0] head_bus;
+  wire [NUM_CLIENT*ENTRY_W-1:0] head_bus;
   wire [NUM_CLIENT*ROB_ADDR_W-1:0] rptr_bus;
   wire [NUM_CLIENT-1:0] head_first;
   wire [NUM_CLIENT-1:0] head_last;
-  wire [ID_W-1:0] ret_id;
+  wire [ENTRY_W-1:0] ret_entry;
   wire ret_last;
   wire [VDL_DATA_W-1:0] rob_rd_data;
 
@@ -146,6 +164,7 @@ module vdl_dma_rob #(
   reg [VDL_TAG_W-1:0] p1_tag;
 
   integer id;
+  integer entry;
   integer client_index;
 
   // R input
@@ -180,7 +199,7 @@ module vdl_dma_rob #(
     ring_last  = ROB_BASE[0+:ROB_ADDR_W] + ROB_SIZE[0+:ROB_ADDR_W] - 1'b1;
     // ARID ranges rise with the client number.
     for (client_index = 1; client_index < NUM_CLIENT; client_index = client_index + 1) begin
-      if (r_id_s0 >= TAG_BASE[client_index*ID_W+:ID_W]) begin
+      if (r_id_s0 >= ID_BASE[client_index*ID_W+:ID_W]) begin
         ring_first = ROB_BASE[client_index*ROB_ADDR_W+:ROB_ADDR_W];
         ring_last = ROB_BASE[client_index*ROB_ADDR_W+:ROB_ADDR_W] +
             ROB_SIZE[client_index*SIZE_W+:ROB_ADDR_W] - 1'b1;
@@ -192,6 +211,7 @@ module vdl_dma_rob #(
   assign write_addr_next = write_addr == ring_last ? ring_first : write_addr + 1'b1;
   assign write_final = id_left[r_id_s0] == {BEATS_W{1'b0}};
   assign write_err = id_err[r_id_s0] || r_err_s0;
+  assign write_entry = id_entry[r_id_s0];
 
   vdl_ram_1r1w #(
       .WIDTH (VDL_DATA_W),
@@ -207,44 +227,58 @@ module vdl_dma_rob #(
       .rd_data(rob_rd_data)
   );
 
+  // The last beat frees the ARID at once. Its entry keeps the request until the return.
+  assign free_id_valid = r_valid_s0 && write_final;
+  assign free_id = r_id_s0;
+
   // ARID table update
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (id = 0; id < NUM_ID; id = id + 1) begin
-        id_wptr[id]     <= {ROB_ADDR_W{1'b0}};
-        id_left[id]     <= {BEATS_W{1'b0}};
-        id_beats_m1[id] <= {BEATS_W{1'b0}};
-        id_qpn[id]      <= {VDL_QPN_W{1'b0}};
-        id_tag[id]      <= {VDL_TAG_W{1'b0}};
+        id_wptr[id]  <= {ROB_ADDR_W{1'b0}};
+        id_left[id]  <= {BEATS_W{1'b0}};
+        id_qpn[id]   <= {VDL_QPN_W{1'b0}};
+        id_entry[id] <= {ENTRY_W{1'b0}};
       end
+      id_err <= {NUM_ID{1'b0}};
     end else begin
       if (alloc_valid) begin
-        id_wptr[alloc_id]     <= alloc_wptr;
-        id_left[alloc_id]     <= alloc_beats_m1;
-        id_beats_m1[alloc_id] <= alloc_beats_m1;
-        id_qpn[alloc_id]      <= alloc_qpn;
-        id_tag[alloc_id]      <= alloc_tag;
+        id_wptr[alloc_id]  <= alloc_wptr;
+        id_left[alloc_id]  <= alloc_beats_m1;
+        id_qpn[alloc_id]   <= alloc_qpn;
+        id_entry[alloc_id] <= alloc_entry;
+        id_err[alloc_id]   <= 1'b0;
       end
       if (r_valid_s0) begin
         id_wptr[r_id_s0] <= write_addr_next;
         id_left[r_id_s0] <= id_left[r_id_s0] - 1'b1;
+        if (r_err_s0) id_err[r_id_s0] <= 1'b1;
       end
     end
   end
 
-  // An ARID is granted again only after its last beat was returned, so a new grant never
-  // meets a beat or a return of the same ARID. A failed request is returned only once its error
-  // request has left for the context, so a QP cannot drain with that request still queued here.
+  // Entry table update
+  // An entry is handed out again only after its last beat was read, so a new grant never
+  // meets a completion or a return of the same entry. A failed request is complete only once
+  // its error request has left for the context, so a QP cannot drain with it still queued here.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      id_done <= {NUM_ID{1'b0}};
-      id_err  <= {NUM_ID{1'b0}};
+      for (entry = 0; entry < NUM_ENTRY; entry = entry + 1) begin
+        entry_beats_m1[entry] <= {BEATS_W{1'b0}};
+        entry_tag[entry]      <= {VDL_TAG_W{1'b0}};
+      end
+      entry_done <= {NUM_ENTRY{1'b0}};
+      entry_err  <= {NUM_ENTRY{1'b0}};
     end else begin
-      if (alloc_valid) id_err[alloc_id] <= 1'b0;
-      if (r_valid_s0 && r_err_s0) id_err[r_id_s0] <= 1'b1;
-      if (r_valid_s0 && write_final && !write_err) id_done[r_id_s0] <= 1'b1;
-      if (err_valid && err_ready) id_done[err_id] <= 1'b1;
-      if (ret_valid && ret_last) id_done[ret_id] <= 1'b0;
+      if (alloc_valid) begin
+        entry_beats_m1[alloc_entry] <= alloc_beats_m1;
+        entry_tag[alloc_entry]      <= alloc_tag;
+        entry_err[alloc_entry]      <= 1'b0;
+      end
+      if (r_valid_s0 && write_final && write_err) entry_err[write_entry] <= 1'b1;
+      if (r_valid_s0 && write_final && !write_err) entry_done[write_entry] <= 1'b1;
+      if (err_valid && err_ready) entry_done[err_entry] <= 1'b1;
+      if (ret_valid && ret_last) entry_done[ret_entry] <= 1'b0;
     end
   end
 
@@ -252,7 +286,7 @@ module vdl_dma_rob #(
   assign err_push = r_valid_s0 && write_final && write_err;
 
   vdl_fifo #(
-      .WIDTH (ID_W + VDL_QPN_W),
+      .WIDTH (ENTRY_W + VDL_QPN_W),
       .DEPTH (ERR_DEPTH),
       .ADDR_W(ERR_ADDR_W)
   ) u_err (
@@ -260,10 +294,10 @@ module vdl_dma_rob #(
       .rst_n    (rst_n),
       .in_valid (err_push),
       .in_ready (err_in_ready),
-      .in_data  ({r_id_s0, id_qpn[r_id_s0]}),
+      .in_data  ({write_entry, id_qpn[r_id_s0]}),
       .out_valid(err_valid),
       .out_ready(err_ready),
-      .out_data ({err_id, err_qpn}),
+      .out_data ({err_entry, err_qpn}),
       .count    (err_count)
   );
 
@@ -271,15 +305,10 @@ module vdl_dma_rob #(
   genvar client;
   generate
     for (client = 0; client < NUM_CLIENT; client = client + 1) begin : g_client
-      localparam [ID_W-1:0] FIRST_ID = TAG_BASE[client*ID_W+:ID_W];
-      localparam [BEATS_W-1:0] ID_COUNT = TAG_COUNT[client*BEATS_W+:BEATS_W];
-      localparam [ID_W-1:0] LAST_ID = FIRST_ID + ID_COUNT[ID_W-1:0] - 1'b1;
+      localparam [ENTRY_W-1:0] FIRST_ENTRY = ENTRY_BASE[client*ENTRY_W+:ENTRY_W];
+      localparam [COUNT_W-1:0] ENTRIES = ENTRY_COUNT[client*COUNT_W+:COUNT_W];
       localparam [ROB_ADDR_W-1:0] RING_BASE = ROB_BASE[client*ROB_ADDR_W+:ROB_ADDR_W];
-      localparam [ROB_ADDR_W-1:0] RING_LAST = RING_BASE + ROB_SIZE[client*SIZE_W+:ROB_ADDR_W] - 1'b1;
 
-      reg [ID_W-1:0] head;
-      reg [BEATS_W-1:0] beat;
-      reg [ROB_ADDR_W-1:0] rptr;
       wire out_push;
       /* verilator lint_off UNUSEDSIGNAL */
       wire out_in_ready;
@@ -287,32 +316,80 @@ module vdl_dma_rob #(
       wire [OUT_ADDR_W:0] out_count;
       wire [OUT_W-1:0] out_data;
       wire in_flight;
+      wire out_room;
 
       // Output queue credit
       assign in_flight = p1_valid && p1_client == client;
-      assign ret_ok[client] = id_done[head] &&
-          out_count + {{OUT_ADDR_W{1'b0}}, in_flight} < OUT_DEPTH;
-      assign head_first[client] = beat == {BEATS_W{1'b0}};
-      assign head_last[client] = beat == id_beats_m1[head];
+      assign out_room  = out_count + {{OUT_ADDR_W{1'b0}}, in_flight} < OUT_DEPTH;
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          head <= FIRST_ID;
-          beat <= {BEATS_W{1'b0}};
-          rptr <= RING_BASE;
-        end else if (ret_grant[client]) begin
-          rptr <= rptr == RING_LAST ? RING_BASE : rptr + 1'b1;
-          if (head_last[client]) begin
-            head <= head == LAST_ID ? FIRST_ID : head + 1'b1;
+      if (BY_TAG[client]) begin : g_tag
+        // Any complete entry
+        localparam SLOT_W = $clog2(ENTRIES);
+
+        wire pick_found;
+        wire [SLOT_W-1:0] pick_index;
+
+        vdl_pri_enc #(
+            .N    (ENTRIES),
+            .IDX_W(SLOT_W)
+        ) u_pick (
+            .vec  (entry_done[FIRST_ENTRY+:ENTRIES]),
+            .found(pick_found),
+            .index(pick_index)
+        );
+
+        assign ret_ok[client] = pick_found && out_room;
+        assign head_first[client] = 1'b1;
+        assign head_last[client] = 1'b1;
+        assign head_bus[client*ENTRY_W+:ENTRY_W] =
+            FIRST_ENTRY + {{(ENTRY_W - SLOT_W) {1'b0}}, pick_index};
+        assign rptr_bus[client*ROB_ADDR_W+:ROB_ADDR_W] =
+            RING_BASE + {{(ROB_ADDR_W - SLOT_W) {1'b0}}, pick_index};
+
+        // The entry and its beat are free once read, and the output queue credit bounds what
+        // is held beyond the entries.
+        assign free_entry[client] = ret_grant[client];
+        assign free_slot[client*ENTRY_W+:ENTRY_W] = {{(ENTRY_W - SLOT_W) {1'b0}}, pick_index};
+        assign free_beat[client] = 1'b0;
+      end else begin : g_order
+        // Oldest entry, beat by beat
+        localparam [ENTRY_W-1:0] LAST_ENTRY = FIRST_ENTRY + ENTRIES[ENTRY_W-1:0] - 1'b1;
+        localparam [ROB_ADDR_W-1:0] RING_LAST =
+            RING_BASE + ROB_SIZE[client*SIZE_W+:ROB_ADDR_W] - 1'b1;
+
+        reg [ENTRY_W-1:0] head;
+        reg [BEATS_W-1:0] beat;
+        reg [ROB_ADDR_W-1:0] rptr;
+
+        assign ret_ok[client] = entry_done[head] && out_room;
+        assign head_first[client] = beat == {BEATS_W{1'b0}};
+        assign head_last[client] = beat == entry_beats_m1[head];
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            head <= FIRST_ENTRY;
             beat <= {BEATS_W{1'b0}};
-          end else begin
-            beat <= beat + 1'b1;
+            rptr <= RING_BASE;
+          end else if (ret_grant[client]) begin
+            rptr <= rptr == RING_LAST ? RING_BASE : rptr + 1'b1;
+            if (head_last[client]) begin
+              head <= head == LAST_ENTRY ? FIRST_ENTRY : head + 1'b1;
+              beat <= {BEATS_W{1'b0}};
+            end else begin
+              beat <= beat + 1'b1;
+            end
           end
         end
-      end
 
-      assign head_bus[client*ID_W+:ID_W] = head;
-      assign rptr_bus[client*ROB_ADDR_W+:ROB_ADDR_W] = rptr;
+        assign head_bus[client*ENTRY_W+:ENTRY_W] = head;
+        assign rptr_bus[client*ROB_ADDR_W+:ROB_ADDR_W] = rptr;
+
+        // Quota is given back as the client takes each beat, so a client never holds more
+        // than its quota between the AR channel and its own port.
+        assign free_beat[client] = rd_valid[client] && rd_ready[client];
+        assign free_entry[client] = free_beat[client] && rd_last[client];
+        assign free_slot[client*ENTRY_W+:ENTRY_W] = {ENTRY_W{1'b0}};
+      end
 
       // Output queue
       assign out_push = p1_valid && p1_client == client;
@@ -341,11 +418,6 @@ module vdl_dma_rob #(
       assign rd_err[client] = out_data[VDL_TAG_W] && rd_valid[client];
       assign rd_tag[client*VDL_TAG_W+:VDL_TAG_W] =
           out_data[VDL_TAG_W-1:0] & {VDL_TAG_W{rd_valid[client]}};
-
-      // Quota is given back as the client takes each beat, so a client never holds more than
-      // its quota between the AR channel and its own port.
-      assign free_beat[client] = rd_valid[client] && rd_ready[client];
-      assign free_id[client] = free_beat[client] && rd_last[client];
     end
   endgenerate
 
@@ -362,8 +434,8 @@ module vdl_dma_rob #(
   );
 
   assign ret_valid = |ret_ok;
-  assign ret_id = head_bus[ret_index*ID_W+:ID_W];
-  assign ret_last = head_last[ret_index];
+  assign ret_entry = head_bus[ret_index*ENTRY_W+:ENTRY_W];
+  assign ret_last  = head_last[ret_index];
 
   // Read stage
   always @(posedge clk or negedge rst_n) begin
@@ -380,8 +452,8 @@ module vdl_dma_rob #(
         p1_client <= ret_index;
         p1_first  <= head_first[ret_index];
         p1_last   <= ret_last;
-        p1_err    <= id_err[ret_id];
-        p1_tag    <= id_tag[ret_id];
+        p1_err    <= entry_err[ret_entry];
+        p1_tag    <= entry_tag[ret_entry];
       end
     end
   end

@@ -117,6 +117,17 @@ module vdl_dma_sva (
       assume property (@(posedge clk) disable iff (!rst_n)
           req_valid[client] |-> req_len[client*13+:13] >= 1 && req_len[client*13+:13] <= 4096);
 
+      // Receive WQE and page-list reads are returned by tag, one beat each
+      if (client >= 2) begin : g_by_tag
+        a_request_one_line :
+        assume property (@(posedge clk) disable iff (!rst_n)
+            req_valid[client] |-> {7'd0, req_addr[client*64+:6]} + req_len[client*13+:13] <= 13'd64);
+
+        a_return_one_beat :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            rd_valid[client] |-> rd_first[client] && rd_last[client]);
+      end
+
       a_return_stable :
       assert property (@(posedge clk) disable iff (!rst_n)
           rd_valid[client] && !rd_ready[client] |=> rd_valid[client] && $stable(

@@ -26,7 +26,11 @@ constexpr int kAxiErrorCause = 7;
 const char* const kRdName[kNumRd] = {"wqe", "payload", "rwqe", "pgl"};
 const int kIdBase[kNumRd] = {0, 24, 52, 56};
 const int kIdCount[kNumRd] = {24, 28, 4, 8};
-const int kBeatQuota[kNumRd] = {96, 768, 80, 80};
+// Receive WQE and page-list reads are one line each and come back by tag as soon as they are
+// complete. Their beats are bounded by the entries plus the four-beat output queue.
+const bool kByTag[kNumRd] = {false, false, true, true};
+const int kEntries[kNumRd] = {32, 64, 16, 8};
+const int kBeatQuota[kNumRd] = {232, 768, 16 + 4, 8 + 4};
 // Every line in this range answers with an error, as a region torn down under a QP would
 constexpr uint64_t kBadBase = 0x0000BAD000000000ull;
 constexpr uint64_t kBadSize = 1ull << 25;
@@ -74,6 +78,19 @@ struct Config {
   // QP sent to error: a third of the transfers are its own until half the run, those from a
   // quarter of the run fail, and none are issued after half the run. -1 for none.
   int error_qpn = -1;
+  // Reads of lines in [slow_low, slow_high) come back this many cycles late.
+  uint64_t slow_low = 0;
+  uint64_t slow_high = 0;
+  uint64_t slow_extra = 0;
+  // The first reads of each by-tag client that go to the slow range
+  int slow_count = 0;
+  // Turnaround bound for the by-tag reads outside the slow range, 0 for none
+  uint64_t max_tag_cycles = 0;
+  // Requests accepted and not yet returned that a client must reach, to show that ARIDs are
+  // freed at their last beat and not at the return
+  int min_pending[kNumRd] = {0, 0, 0, 0};
+  // Returns that must pass an older request of the same by-tag client
+  uint64_t min_passed = 0;
 };
 
 struct RdReq {
@@ -182,6 +199,9 @@ class Bench {
     if (permille == 0) return false;
     return static_cast<int>(mix(line ^ salt ^ cfg_.seed) % 1000) < permille;
   }
+  bool in_slow_range(uint64_t line) const {
+    return line * kLineBytes >= cfg_.slow_low && line * kLineBytes < cfg_.slow_high;
+  }
   static bool in_bad_region(uint64_t addr) { return addr >= kBadBase && addr < kBadBase + kBadSize; }
   bool rd_poisoned(uint64_t line) const {
     return line_poisoned(line, 0x1111, cfg_.rd_err_permille) || in_bad_region(line * kLineBytes);
@@ -261,6 +281,10 @@ class Bench {
   uint64_t r_stalls_ = 0;
   uint64_t max_outstanding_[kNumRd] = {};
   uint64_t max_turnaround_[kNumRd] = {};
+  uint64_t max_fast_turnaround_[kNumRd] = {};
+  uint64_t max_pending_[kNumRd] = {};
+  uint64_t passed_[kNumRd] = {};
+  int slow_issued_[kNumRd] = {};
 
   // Throughput
   uint64_t rd_beats_ = 0;
@@ -454,10 +478,24 @@ void Bench::rd_drive(int c) {
     if (c == 3 && cfg_.pgl_lines) {
       r.len = kLineBytes;
       r.addr &= ~static_cast<uint64_t>(kLineBytes - 1);
+    } else if (kByTag[c]) {
+      // One line, as the receive WQE and page-list reads are
+      uint32_t offset = static_cast<uint32_t>(range(0, kLineBytes - 1));
+      r.len = static_cast<uint32_t>(range(1, kLineBytes - offset));
+      r.addr = (r.addr & ~static_cast<uint64_t>(kLineBytes - 1)) + offset;
+      if (slow_issued_[c] < cfg_.slow_count) {
+        slow_issued_[c]++;
+        r.addr = cfg_.slow_low + (r.addr % (cfg_.slow_high - cfg_.slow_low));
+        r.addr = (r.addr & ~static_cast<uint64_t>(kLineBytes - 1)) + offset;
+      }
     }
     r.qpn = static_cast<uint16_t>(range(0, 1023));
     pick_error_qp(r.qpn, r.addr);
     r.tag = static_cast<uint8_t>(range(0, 255));
+    // A by-tag client names each read in flight by its own tag.
+    while (kByTag[c] && std::any_of(cl.expect.begin(), cl.expect.end(),
+                                    [&](const RdReq& e) { return e.tag == r.tag; }))
+      r.tag = static_cast<uint8_t>(r.tag + 1);
     uint64_t first = r.addr / kLineBytes;
     uint64_t last = (r.addr + r.len - 1) / kLineBytes;
     r.beats = static_cast<int>(last - first + 1);
@@ -479,6 +517,7 @@ void Bench::rd_sample(int c, bool req_ready, bool rd_valid) {
   if (cl.presenting && view.req_ready) {
     cl.cur.accepted_at = cycle_;
     cl.expect.push_back(cl.cur);
+    max_pending_[c] = std::max<uint64_t>(max_pending_[c], cl.expect.size());
     if (cl.cur.err) expect_err_[cl.cur.qpn]++;
     if (cl.cur.err && cl.cur.qpn == cfg_.error_qpn) error_qp_reads_++;
     rd_requests_++;
@@ -489,6 +528,21 @@ void Bench::rd_sample(int c, bool req_ready, bool rd_valid) {
     if (cl.expect.empty()) {
       fail("%s: data with no request outstanding", kRdName[c]);
       return;
+    }
+    size_t index = 0;
+    if (kByTag[c] && cl.beat == 0) {
+      while (index < cl.expect.size() && cl.expect[index].tag != view.tag) index++;
+      if (index == cl.expect.size()) {
+        fail("%s: returned tag names no read in flight", kRdName[c]);
+        return;
+      }
+      // The matched read moves to the front, where the beat checks below look.
+      if (index != 0) {
+        passed_[c]++;
+        RdReq moved = cl.expect[index];
+        cl.expect.erase(cl.expect.begin() + static_cast<long>(index));
+        cl.expect.push_front(moved);
+      }
     }
     const RdReq& r = cl.expect.front();
     uint64_t line_addr = (r.addr / kLineBytes + cl.beat) * kLineBytes;
@@ -508,6 +562,8 @@ void Bench::rd_sample(int c, bool req_ready, bool rd_valid) {
     rd_beats_++;
     if (++cl.beat == r.beats) {
       max_turnaround_[c] = std::max(max_turnaround_[c], cycle_ - r.accepted_at);
+      if (kByTag[c] && !in_slow_range(r.addr / kLineBytes))
+        max_fast_turnaround_[c] = std::max(max_fast_turnaround_[c], cycle_ - r.accepted_at);
       cl.beat = 0;
       cl.expect.pop_front();
     }
@@ -711,6 +767,7 @@ void Bench::sample() {
         fail("%s: read beats outstanding above quota", kRdName[client]);
     }
     uint64_t latency = range(cfg_.latency_min, cfg_.latency_max);
+    if (in_slow_range(addr / kLineBytes)) latency += cfg_.slow_extra;
     r_bursts_[id].push_back(RBurst{id, addr, len, 0, cycle_ + 1 + latency, r_order_++});
   }
 
@@ -902,9 +959,26 @@ bool Bench::run() {
   }
   if (cfg_.max_pgl_cycles && max_turnaround_[3] > cfg_.max_pgl_cycles)
     fail("page-list read waited behind other traffic");
+  std::printf("  peak requests pending %llu/%llu/%llu/%llu, by-tag returns passing an older "
+              "read %llu/%llu\n",
+              static_cast<unsigned long long>(max_pending_[0]),
+              static_cast<unsigned long long>(max_pending_[1]),
+              static_cast<unsigned long long>(max_pending_[2]),
+              static_cast<unsigned long long>(max_pending_[3]),
+              static_cast<unsigned long long>(passed_[2]),
+              static_cast<unsigned long long>(passed_[3]));
+  for (int c = 0; c < kNumRd; c++) {
+    if (max_pending_[c] < static_cast<uint64_t>(cfg_.min_pending[c]))
+      fail("%s: fewer requests pending than the ARIDs freed at the last beat allow", kRdName[c]);
+    if (kByTag[c] && cfg_.max_tag_cycles && max_fast_turnaround_[c] > cfg_.max_tag_cycles)
+      fail("%s: read waited behind a slow read of its client", kRdName[c]);
+  }
+  if (passed_[2] + passed_[3] < cfg_.min_passed) fail("by-tag reads returned in request order");
   top_->final();
   return errors_ == 0;
 }
+
+#include "tb_dma_order.h"
 
 std::vector<Config> make_tests() {
   std::vector<Config> tests;
@@ -1049,6 +1123,7 @@ std::vector<Config> make_tests() {
   c.min_wr_rate = 0.9;
   tests.push_back(c);
 
+  add_order_tests(tests);
   return tests;
 }
 
