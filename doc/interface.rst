@@ -75,6 +75,44 @@ Ports
      - IEEE 1149.1 TAP. ``tdo_en`` is high while a data or instruction register
        is shifting.
 
+Host memory reads
+~~~~~~~~~~~~~~~~~
+
+Every read in flight has an ARID of its own, and a read that crosses a 4 KB
+boundary leaves as two bursts with the same ARID. Host memory may return reads of
+different ARIDs in any order and may interleave their beats. Within one ARID the
+beats must come in order, as AXI4 requires. An ARID is issued again only after the
+last beat of its read has arrived, so it is busy only for the host latency and not
+while the data waits inside the block.
+
+The ARIDs are split among four kinds of read, and each kind has its own return
+order inside the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reads
+     - ARIDs
+     - Handed on
+   * - Send WQE fetches
+     - 0 to 23
+     - In request order
+   * - Transmit payload, READ responses included
+     - 24 to 51
+     - In request order
+   * - Receive WQE fetches
+     - 52 to 55
+     - Each as soon as its data is in
+   * - Page-list lines
+     - 56 to 63
+     - Each as soon as its data is in
+
+Because receive WQE fetches are not held in order, a slow fetch delays only the
+SENDs of its own QP. For example, if the fetch for QP 9 takes 20,000 cycles, the
+fetches that QP 10 issues after it come back at the normal latency, and QP 10's
+SENDs complete first. In the same way a slow page-list line holds up only the
+packets that need that line.
+
 Resets
 ------
 

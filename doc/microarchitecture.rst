@@ -107,12 +107,61 @@ DMA clients
 -----------
 
 Read requests carry a byte address and a length of 1 to 4,096 bytes. The data comes
-back as the 64-byte aligned beats that cover the range, in request order per
-client, with ``first`` on the first beat and ``last`` on the last. The client
+back as the 64-byte aligned beats that cover the range, with ``first`` on the first
+beat and ``last`` on the last, and with the request's tag on every beat. The client
 knows the start offset from its own address. A request whose AXI read returned an
 error has ``err`` set on every beat, and ``vdl_dma`` also asks the context to move
 the owning QP to error. Transmit payload requests come from ``vdl_sq`` and their
 data goes to ``vdl_txb``.
+
+The WQE fetch and payload clients get their reads back in request order. The
+receive WQE client (``vdl_rxo``) and the page-list client (``vdl_mpt``) get each
+read back as soon as all its data is in, and tell their reads apart by the tag
+(the parked entry and the line fetch number). Their requests must lie within one
+64-byte line, so each of their reads is a single beat. Both clients already keep at
+most one read per tag in flight.
+
+.. list-table:: Read clients
+   :header-rows: 1
+
+   * - Client
+     - Entries
+     - Buffer beats
+     - Return
+   * - WQE fetch
+     - 32
+     - 232
+     - Request order
+   * - Payload
+     - 64
+     - 768 (48 KB)
+     - Request order
+   * - Receive WQE
+     - 16
+     - One per entry
+     - By tag
+   * - Page list
+     - 8
+     - One per entry
+     - By tag
+
+Inside ``vdl_dma`` a read holds two things. The ARID is taken at issue and freed
+by the last beat of the read, so it is held only for the host latency, about 500
+cycles on average at 1 to 1,000 cycles. The return entry is taken at issue too and
+holds the tag, the beat count and the done and error flags until the read has left
+the reorder buffer. An in-order client takes its entries and its buffer beats from
+its own rings, in request order, which keeps its order however the ARIDs come
+back. It returns only the oldest entry, and gets its quota back as it takes each
+beat. A by-tag client takes any free entry, and the entry number also fixes its one
+beat in the buffer. It returns the lowest-numbered complete entry and frees it as
+the beat is read out, so the four-beat output queue is the only other place its
+data waits. The return stage reads one beat per cycle for one client, round robin
+among the clients that have a complete entry and room in their output queue.
+
+Take the receive WQE client with QP 9's fetch held 20,000 cycles by host memory.
+It keeps one ARID and one entry. QP 10's fetches behind it take the other three
+ARIDs and further entries and come back as their data arrives, so only QP 9's
+SENDs wait.
 
 A write request carries a byte address, a length of 1 to 4,096 bytes and the
 owning QP. Its data follows as a packed byte stream (byte 0 of the transfer in lane
@@ -125,8 +174,9 @@ up by one per request across both write clients and wrap at 2^16.
 writes share one AWID, writes complete in request order.
 
 An AXI error is reported to the context before any client can see the failed
-transfer end. The beats of a failed read are returned only once ``vdl_ctx`` has
-taken its error request, and ``dma_wr_done_seq`` stops at the number of a failed
+transfer end. The ARID of a failed read is freed at its last beat like any other,
+but its entry is marked complete, and so returned, only once ``vdl_ctx`` has taken
+its error request, and ``dma_wr_done_seq`` stops at the number of a failed
 write until its request has been taken. So when a client has seen every read of
 a QP return and its last write pass the fence, the context already holds every
 error of those transfers, and a QP never shows drained while an error request of

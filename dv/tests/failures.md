@@ -161,6 +161,15 @@ here after its fix, with its status, so that the test that found it is known.
   `qps_target2` from 35 to between 0 and 11 (one run of each design state), and
   `qps_target3` still drops up to 5 frames with BUFFER_FULL. The 8 page-list
   ARIDs, held in request order, are the suspect that is left.
+- Status: fixed. vdl_dma now returns page-list and receive WQE reads by tag as
+  soon as each is complete, and frees every ARID at the last beat of its read, so
+  an ARID is held for the host latency only. In one run of each, `qps_target2`
+  sends 100.0 % of the line with 39.86/30.08/19.90/10.16 % and Jain 0.9921 or more,
+  and `qps_target3` sends 100.0 % of the line and keeps its bounds. Neither drops a
+  frame with BUFFER_FULL. At a, the WQE fetch client reached all 24 of its ARIDs and
+  the payload client all 28 of its own, and a request waited for an ARID in 1,944
+  and 3,267 cycles of the 314,347 (2,030 and 1,882 in `qps_target3`), so the split of
+  the 64 reads was left as it was.
 
 ## F9: CQ assertion when 1,024 QPs complete on one CQ at once (vdl_host)
 
@@ -326,6 +335,9 @@ here after its fix, with its status, so that the test that found it is known.
   request order, so QP 10's WQEs still come back only after the 20,000-cycle read.
   Either the receive WQE client returns by tag (the reads already carry the park
   entry as their tag) or vdl_rxo reads WQEs ahead at the doorbell.
+- Status: fixed. vdl_dma returns the receive WQE client's reads by tag, and
+  vdl_rxo matches each to its parked entry by that tag. QP 10's last RECV now
+  completes at cycle 12,736 and QP 9's at 31,040.
 
 ## P9: writes land in a region's old pages after WRITE_REGION completed (vdl_mpt, vdl_rxo)
 
