@@ -5,7 +5,7 @@ We prove with SymbiYosys the properties that random simulation is most likely to
 miss: that queues keep order and lose or repeat nothing, that the context
 pipeline never lets an op see a stale entry, that a pool block or a receive
 buffer chunk has exactly one owner, that the DMA returns each client's reads in
-order within its quotas, and that the snapshot handshake never hands the TAP
+order, or by tag, within its quotas, and that the snapshot handshake never hands the TAP
 unfinished data. Each proof is a small check module in ``formal/`` that wraps
 the RTL, adds a reference model or a tracked token, constrains the inputs with
 assumptions, and states every property as an immediate assertion or a clocked
@@ -46,6 +46,8 @@ These figures come from one run of ``make formal`` with ``FORMAL_JOBS=2`` on the
 eight-core machine while other builds kept it fully loaded, so the wall times
 run two to three times the CPU times. The whole run took 12 min 31 s, of which
 the 27 simulator runs took under a minute, and ended with 37 passed, 0 failed.
+The ``dma_read`` row comes from a later run of that task alone, after the
+receive WQE and page-list clients moved to return by tag.
 
 .. list-table::
    :header-rows: 1
@@ -91,8 +93,8 @@ the 27 simulator runs took under a minute, and ended with 37 passed, 0 failed.
      - ``vdl_dma_rd`` and ``vdl_dma_rob``, 2 ARIDs and 8 beats per client
      - smtbmc bitwuzla
      - pass, depth 12
-     - 93 s
-     - 55 s
+     - 119 s
+     - 65 s
    * - ``dma_write``
      - ``vdl_dma_wr``, full size
      - smtbmc bitwuzla
@@ -192,20 +194,24 @@ DMA
 ---
 
 ``dma_read`` instantiates ``vdl_dma_rd`` and ``vdl_dma_rob``, connected as in
-``vdl_dma``, with two ARIDs and eight buffer beats per client instead of the
-unit's 8 to 40 ARIDs and 80 to 768 beats, so that quotas bind after a few
-requests. Requests are 1 to 256 bytes anywhere in the low 4 MB, some of them
-across a 4 KB boundary. The memory model returns a beat of any ARID that still
-has beats due, in any interleaving, with the line number as data, and it may
-return errors. We prove that:
+``vdl_dma``, with two ARIDs per client instead of the unit's 4 to 28. Clients 0
+and 1 return in request order with four entries and eight buffer beats each, and
+clients 2 and 3 return by tag with two one-beat entries each, so that quotas bind
+after a few requests. Requests are 1 to 256 bytes anywhere in the low 4 MB, some
+of them across a 4 KB boundary, and within one line for the by-tag clients, which
+tag each request with its number. The memory model returns a beat of any ARID
+that still has beats due, in any interleaving, with the line number as data, and
+it may return errors. We prove that:
 
-* the tracked request of the tracked client comes back as that client's request
-  of the same number, as its own lines in order, with ``first`` and ``last``
-  on the right beats and its own tag,
+* the tracked request of the tracked client comes back once, as that client's
+  request of the same number for an in-order client or as the return with its
+  tag for a by-tag client, as its own lines in order, with ``first`` and
+  ``last`` on the right beats and its own tag,
 * an ARID is issued again only after every beat of its previous request has
   arrived, except for the second burst of a split request, which follows the
   first at once,
-* no client holds more ARIDs or buffer beats than its quota,
+* no client holds more requests or buffer beats than its entries and quota allow
+  (for a by-tag client, its entries plus its four-beat output queue),
 * reorder-buffer addresses stay inside the client rings.
 
 At depth 12 each client gets its first requests back. ARID reuse and ring wrap

@@ -1,5 +1,6 @@
-// Read order, ARID and quota check around the read side of vdl_dma, at two tags and eight
-// buffer beats per client
+// Read order, ARID and quota check around the read side of vdl_dma, at two ARIDs and eight
+// buffer beats per client. Clients 0 and 1 return in request order with four entries each,
+// and clients 2 and 3 by tag with two one-beat entries each.
 module dma_read_check (
     clk,
     rst_n,
@@ -29,11 +30,17 @@ module dma_read_check (
   localparam ID_W = VDL_AXI_ID_W;
   localparam IDS = 8;
   localparam ROB_ADDR_W = 10;
-  localparam [CLIENTS*ID_W-1:0] TAG_BASE = {6'd6, 6'd4, 6'd2, 6'd0};
-  localparam [CLIENTS*7-1:0] TAG_COUNT = {7'd2, 7'd2, 7'd2, 7'd2};
+  localparam [CLIENTS*ID_W-1:0] ID_BASE = {6'd6, 6'd4, 6'd2, 6'd0};
+  localparam [CLIENTS*7-1:0] ID_COUNT = {7'd2, 7'd2, 7'd2, 7'd2};
+  localparam [CLIENTS*7-1:0] ENTRY_BASE = {7'd10, 7'd8, 7'd4, 7'd0};
+  localparam [CLIENTS*7-1:0] ENTRY_COUNT = {7'd2, 7'd2, 7'd4, 7'd4};
+  localparam [CLIENTS-1:0] BY_TAG = 4'b1100;
   localparam [CLIENTS*ROB_ADDR_W-1:0] ROB_BASE = {10'd24, 10'd16, 10'd8, 10'd0};
   localparam [CLIENTS*11-1:0] ROB_SIZE = {11'd8, 11'd8, 11'd8, 11'd8};
-  localparam TAGS = 2;
+  // Requests held from AR to the client port: the entries, and for a by-tag client also the
+  // four-beat output queue, because its entry is freed as the beat is read out
+  localparam ORDER_HELD = 4;
+  localparam TAG_HELD = 2 + 4;
   localparam RING = 8;
 
   input logic clk;
@@ -55,12 +62,16 @@ module dma_read_check (
   logic [CLIENTS-1:0] req_ready;
   logic alloc_valid;
   logic [ID_W-1:0] alloc_id;
+  logic [6:0] alloc_entry;
   logic [ROB_ADDR_W-1:0] alloc_wptr;
   logic [6:0] alloc_beats_m1;
   logic [VDL_QPN_W-1:0] alloc_qpn;
   logic [VDL_TAG_W-1:0] alloc_tag;
   logic [CLIENTS-1:0] free_beat;
-  logic [CLIENTS-1:0] free_id;
+  logic [CLIENTS-1:0] free_entry;
+  logic [CLIENTS*7-1:0] free_slot;
+  logic free_id_valid;
+  logic [ID_W-1:0] free_id;
   logic ar_valid;
   logic [VDL_ADDR_W-1:0] ar_addr;
   logic [VDL_AXI_LEN_W-1:0] ar_len;
@@ -85,10 +96,13 @@ module dma_read_check (
   // Connected as in vdl_dma
   /* verilator lint_off PINCONNECTEMPTY */
   vdl_dma_rd #(
-      .TAG_BASE (TAG_BASE),
-      .TAG_COUNT(TAG_COUNT),
-      .ROB_BASE (ROB_BASE),
-      .ROB_SIZE (ROB_SIZE)
+      .ID_BASE    (ID_BASE),
+      .ID_COUNT   (ID_COUNT),
+      .ENTRY_BASE (ENTRY_BASE),
+      .ENTRY_COUNT(ENTRY_COUNT),
+      .BY_TAG     (BY_TAG),
+      .ROB_BASE   (ROB_BASE),
+      .ROB_SIZE   (ROB_SIZE)
   ) u_rd (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -100,11 +114,15 @@ module dma_read_check (
       .req_tag       (req_tag),
       .alloc_valid   (alloc_valid),
       .alloc_id      (alloc_id),
+      .alloc_entry   (alloc_entry),
       .alloc_wptr    (alloc_wptr),
       .alloc_beats_m1(alloc_beats_m1),
       .alloc_qpn     (alloc_qpn),
       .alloc_tag     (alloc_tag),
       .free_beat     (free_beat),
+      .free_entry    (free_entry),
+      .free_slot     (free_slot),
+      .free_id_valid (free_id_valid),
       .free_id       (free_id),
       .ar_valid      (ar_valid),
       .ar_ready      (ar_ready),
@@ -114,20 +132,26 @@ module dma_read_check (
   );
 
   vdl_dma_rob #(
-      .TAG_BASE (TAG_BASE),
-      .TAG_COUNT(TAG_COUNT),
-      .ROB_BASE (ROB_BASE),
-      .ROB_SIZE (ROB_SIZE)
+      .ID_BASE    (ID_BASE),
+      .ENTRY_BASE (ENTRY_BASE),
+      .ENTRY_COUNT(ENTRY_COUNT),
+      .BY_TAG     (BY_TAG),
+      .ROB_BASE   (ROB_BASE),
+      .ROB_SIZE   (ROB_SIZE)
   ) u_rob (
       .clk           (clk),
       .rst_n         (rst_n),
       .alloc_valid   (alloc_valid),
       .alloc_id      (alloc_id),
+      .alloc_entry   (alloc_entry),
       .alloc_wptr    (alloc_wptr),
       .alloc_beats_m1(alloc_beats_m1),
       .alloc_qpn     (alloc_qpn),
       .alloc_tag     (alloc_tag),
       .free_beat     (free_beat),
+      .free_entry    (free_entry),
+      .free_slot     (free_slot),
+      .free_id_valid (free_id_valid),
       .free_id       (free_id),
       .r_valid       (r_valid),
       .r_ready       (r_ready),
@@ -159,7 +183,7 @@ module dma_read_check (
   function automatic logic [1:0] client_of(input logic [ID_W-1:0] id);
     client_of = 2'd0;
     for (int client = 1; client < CLIENTS; client++) begin
-      if (id >= TAG_BASE[client*ID_W+:ID_W]) client_of = client[1:0];
+      if (id >= ID_BASE[client*ID_W+:ID_W]) client_of = client[1:0];
     end
   endfunction
 
@@ -257,9 +281,11 @@ module dma_read_check (
   end
 
   // Tracked request
-  // One request of one client is chosen by number. It must be the same-numbered request that
-  // comes back to that client, with its own lines in order, its own tag and nothing more. The
-  // counts stop at 31, so a long run tracks one request only.
+  // One request of one client is chosen by number. For an in-order client it must be the
+  // same-numbered request that comes back to that client, and for a by-tag client, which tags
+  // each request with its number, the return with that tag. Either way it must come with its
+  // own lines in order, its own tag and nothing more, and only once. The counts stop at 31, so
+  // a long run tracks one request only.
   logic [              4:0] issued;
   logic [              4:0] returned;
   logic                     tracked_seen;
@@ -267,6 +293,8 @@ module dma_read_check (
   logic [              6:0] tracked_beats;
   logic [    VDL_TAG_W-1:0] tracked_tag;
   logic [              6:0] beat_index;
+  logic [              1:0] tracked_returns;
+  logic                     tracked_beat;
   logic                     track_fire;
   logic                     track_rd_fire;
   logic [       LINE_W-1:0] track_rd_line;
@@ -290,7 +318,10 @@ module dma_read_check (
       tracked_beats <= '0;
       tracked_tag   <= '0;
       beat_index    <= '0;
+      tracked_returns <= '0;
     end else begin
+      if (tracked_beat && rd_last[track_client] && tracked_returns != 2'd3)
+        tracked_returns <= tracked_returns + 1'b1;
       if (track_fire) begin
         if (issued != '1) issued <= issued + 1'b1;
         if (issued == 5'(track_request) && !tracked_seen) begin
@@ -311,9 +342,8 @@ module dma_read_check (
     end
   end
 
-  logic tracked_beat;
-
-  assign tracked_beat = track_rd_fire && returned == 5'(track_request);
+  assign tracked_beat = track_rd_fire && (BY_TAG[track_client] ?
+      track_rd_tag == VDL_TAG_W'(track_request) : returned == 5'(track_request));
 
 `ifdef FORMAL
   logic started;
@@ -368,6 +398,19 @@ module dma_read_check (
     end
   end
 
+  // By-tag clients read one line per request and tag it with its number.
+  always_comb begin
+    for (int client = 0; client < CLIENTS; client++) begin
+      if (BY_TAG[client]) begin
+        assume ({7'd0, req_addr[client*REACH_W+:6]} +
+                req_len[client*VDL_DMA_LEN_W+:VDL_DMA_LEN_W] <= 13'd64);
+      end
+    end
+    if (BY_TAG[track_client] && issued != '1) begin
+      assume (req_tag[track_client*VDL_TAG_W+:VDL_TAG_W] == VDL_TAG_W'(issued));
+    end
+  end
+
   // Memory: data only for ARIDs with beats due
   always_comb if (r_valid) assume (r_id < IDS && r_id_left != 0);
 
@@ -383,9 +426,12 @@ module dma_read_check (
 
   a_quota :
   assert property (@(posedge clk) !rst_n ||
-      (requests_out[0] <= TAGS && beats_out[0] <= RING && requests_out[1] <= TAGS &&
-       beats_out[1] <= RING && requests_out[2] <= TAGS && beats_out[2] <= RING &&
-       requests_out[3] <= TAGS && beats_out[3] <= RING));
+      (requests_out[0] <= ORDER_HELD && beats_out[0] <= RING && requests_out[1] <= ORDER_HELD &&
+       beats_out[1] <= RING && requests_out[2] <= TAG_HELD && beats_out[2] <= TAG_HELD &&
+       requests_out[3] <= TAG_HELD && beats_out[3] <= TAG_HELD));
+
+  a_tracked_once :
+  assert property (@(posedge clk) !rst_n || tracked_returns <= 2'd1);
 
   a_tracked_issued :
   assert property (@(posedge clk) !rst_n || !tracked_beat || tracked_seen);

@@ -47,6 +47,7 @@ module dma_read_tb #(
   // The memory answers any ARID with beats due, so data of different ARIDs interleave.
   initial begin
     int due[$];
+    int sent[CLIENTS];
 
     rst_n         = 1'b0;
     ar_ready      = 1'b0;
@@ -58,18 +59,26 @@ module dma_read_tb #(
     err_ready     = 1'b1;
     track_client  = 2'($urandom);
     track_request = 3'($urandom);
+    sent          = '{default: 0};
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
 
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
       for (int client = 0; client < CLIENTS; client++) begin
+        if (req_valid[client] && u_check.req_ready[client]) sent[client]++;
         if (!req_valid[client] || u_check.req_ready[client]) begin
           req_valid[client] = $urandom_range(2) == 0;
           req_addr[client*REACH_W+:REACH_W] = $urandom_range(1) ?
               REACH_W'($urandom) : REACH_W'(4096 * $urandom_range(8) - $urandom_range(100));
           req_len[client*VDL_DMA_LEN_W+:VDL_DMA_LEN_W] = VDL_DMA_LEN_W'($urandom_range(256, 1));
           req_tag[client*VDL_TAG_W+:VDL_TAG_W] = VDL_TAG_W'($urandom);
+          // By-tag clients read within one line and tag each request with its number.
+          if (u_check.BY_TAG[client]) begin
+            req_len[client*VDL_DMA_LEN_W+:VDL_DMA_LEN_W] = VDL_DMA_LEN_W'(
+                $urandom_range(64 - req_addr[client*REACH_W+:6], 1));
+            req_tag[client*VDL_TAG_W+:VDL_TAG_W] = VDL_TAG_W'(sent[client] < 31 ? sent[client] : 31);
+          end
         end
         rd_ready[client] = $urandom_range(3) != 0;
       end

@@ -1,6 +1,7 @@
 // Concurrent forms of the DMA properties, bound into dma_read_check and dma_write_check
 module dma_read_sva #(
-    parameter TAGS = 2,
+    parameter ORDER_HELD = 4,
+    parameter TAG_HELD = 6,
     parameter RING = 8,
     parameter IDS = 8,
     parameter LINE_W = 16,
@@ -24,7 +25,8 @@ module dma_read_sva #(
     input logic                   track_first,
     input logic                   track_last,
     input logic [      TAG_W-1:0] track_rd_tag,
-    input logic [      TAG_W-1:0] tracked_tag
+    input logic [      TAG_W-1:0] tracked_tag,
+    input logic [            1:0] tracked_returns
 );
 
   a_arid_range :
@@ -35,9 +37,15 @@ module dma_read_sva #(
 
   generate
     for (genvar client = 0; client < 4; client++) begin : g_quota
-      a_quota :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          requests_out[client] <= TAGS && beats_out[client] <= RING);
+      if (client < 2) begin : g_order
+        a_quota :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            requests_out[client] <= ORDER_HELD && beats_out[client] <= RING);
+      end else begin : g_by_tag
+        a_quota :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            requests_out[client] <= TAG_HELD && beats_out[client] <= TAG_HELD);
+      end
     end
   endgenerate
 
@@ -58,6 +66,9 @@ module dma_read_sva #(
 
   a_tracked_tag :
   assert property (@(posedge clk) disable iff (!rst_n) tracked_beat |-> track_rd_tag == tracked_tag);
+
+  a_tracked_once :
+  assert property (@(posedge clk) disable iff (!rst_n) tracked_returns <= 2'd1);
 
 endmodule
 
@@ -96,7 +107,8 @@ module dma_write_sva #(
 endmodule
 
 bind dma_read_check dma_read_sva #(
-    .TAGS  (TAGS),
+    .ORDER_HELD(ORDER_HELD),
+    .TAG_HELD  (TAG_HELD),
     .RING  (RING),
     .IDS   (IDS),
     .LINE_W(LINE_W),
@@ -120,7 +132,8 @@ bind dma_read_check dma_read_sva #(
     .track_first  (rd_first[track_client]),
     .track_last   (rd_last[track_client]),
     .track_rd_tag (track_rd_tag),
-    .tracked_tag  (tracked_tag)
+    .tracked_tag  (tracked_tag),
+    .tracked_returns(tracked_returns)
 );
 
 bind dma_write_check dma_write_sva #(
