@@ -118,8 +118,8 @@ The WQE fetch and payload clients get their reads back in request order. The
 receive WQE client (``vdl_rxo``) and the page-list client (``vdl_mpt``) get each
 read back as soon as all its data is in, and tell their reads apart by the tag
 (the parked entry and the line fetch number). Their requests must lie within one
-64-byte line, so each of their reads is a single beat. Both clients already keep at
-most one read per tag in flight.
+64-byte line, so each of their reads is a single beat. Both clients keep at most
+one read per tag in flight.
 
 .. list-table:: Read clients
    :header-rows: 1
@@ -153,8 +153,8 @@ the reorder buffer. An in-order client takes its entries and its buffer beats fr
 its own rings, in request order, which keeps its order however the ARIDs come
 back. It returns only the oldest entry, and gets its quota back as it takes each
 beat. A by-tag client takes any free entry, and the entry number also fixes its one
-beat in the buffer. It returns the lowest-numbered complete entry and frees it as
-the beat is read out, so the four-beat output queue is the only other place its
+beat in the buffer. It returns its complete entries round robin, starting the
+search just past the entry it returned last, and frees each as the beat is read out, so the four-beat output queue is the only other place its
 data waits. The return stage reads one beat per cycle for one client, round robin
 among the clients that have a complete entry and room in their output queue.
 

@@ -324,19 +324,28 @@ module vdl_dma_rob #(
 
       if (BY_TAG[client]) begin : g_tag
         // Any complete entry
+        // The search starts past the entry returned last, so a busy low entry cannot keep
+        // a complete higher one waiting.
         localparam SLOT_W = $clog2(ENTRIES);
 
+        reg [SLOT_W-1:0] pick_start;
         wire pick_found;
         wire [SLOT_W-1:0] pick_index;
 
-        vdl_pri_enc #(
+        vdl_find_next #(
             .N    (ENTRIES),
             .IDX_W(SLOT_W)
         ) u_pick (
             .vec  (entry_done[FIRST_ENTRY+:ENTRIES]),
+            .start(pick_start),
             .found(pick_found),
             .index(pick_index)
         );
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) pick_start <= {SLOT_W{1'b0}};
+          else if (ret_grant[client]) pick_start <= pick_index + 1'b1;
+        end
 
         assign ret_ok[client] = pick_found && out_room;
         assign head_first[client] = 1'b1;

@@ -48,6 +48,17 @@ void add_order_tests(std::vector<Config>& tests) {
   c.min_passed = 500;
   tests.push_back(c);
 
+  // Every client at full rate: complete by-tag reads must not wait long behind entries that
+  // keep completing, as they would if the lowest complete entry always went first.
+  c = Config();
+  c.name = "tag_fair_return";
+  c.seed = 97;
+  c.cycles = 20000;
+  c.rd_rate[0] = c.rd_rate[1] = c.rd_rate[2] = c.rd_rate[3] = 1.0;
+  c.wr_rate[0] = c.wr_rate[1] = 1.0;
+  c.max_tag_cycles = 500;
+  tests.push_back(c);
+
   // Clients that take their data slowly keep more requests pending than they have ARIDs,
   // which is only possible when an ARID is freed by its last beat.
   c = Config();
