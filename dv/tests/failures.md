@@ -168,8 +168,9 @@ here after its fix, with its status, so that the test that found it is known.
   and `qps_target3` sends 100.0 % of the line and keeps its bounds. Neither drops a
   frame with BUFFER_FULL. At a, the WQE fetch client reached all 24 of its ARIDs and
   the payload client all 28 of its own, and a request waited for an ARID in 1,944
-  and 3,267 cycles of the 314,347 (2,030 and 1,882 in `qps_target3`), so the split of
-  the 64 reads was left as it was.
+  and 3,267 cycles of the 314,347 (1,921 and 1,367 of 364,872 in `qps_target3`),
+  so the split of the 64 reads was left as it was. The ARID peaks and waits are
+  printed by the vdl_dma_rd checker at the end of every simulation.
 
 ## F9: CQ assertion when 1,024 QPs complete on one CQ at once (vdl_host)
 
