@@ -93,8 +93,8 @@ receive WQE and page-list clients moved to return by tag.
      - ``vdl_dma_rd`` and ``vdl_dma_rob``, 2 ARIDs and 8 beats per client
      - smtbmc bitwuzla
      - pass, depth 12
-     - 119 s
-     - 65 s
+     - 94 s
+     - 62 s
    * - ``dma_write``
      - ``vdl_dma_wr``, full size
      - smtbmc bitwuzla
