@@ -127,8 +127,8 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - high
      - Retransmissions are prepared before the QP is offered.
      - ``vdl_sq`` unit tests ``go_back`` and ``go_back_qps``; target 3 run
-       ``qps_target3_short``. ``qps_target3`` at 1,000 cycles of host read latency
-       is a known issue (case F8)
+       ``qps_target3_short`` and ``qps_target3`` (host read latency up to 1,000
+       cycles)
    * - DR-14
      - An ACK queue that drops when full also drops NAKs, and a lost
        remote-access NAK ends as retry exceeded.
@@ -196,8 +196,8 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - Two page-list lines per QP and direction in RAM beside the cache, the
        next line prefetched for the QP, all dropped by a region rewrite.
      - ``vdl_mpt`` unit tests ``lines_256`` (warm miss rate printed) and
-       ``prefetch_lines``; target 2 run ``qps_target2_short``. ``qps_target2`` at
-       1,000 cycles of host read latency is a known issue (case F8)
+       ``prefetch_lines``; target 2 runs ``qps_target2_short`` and ``qps_target2``
+       (host read latency up to 1,000 cycles)
    * - R-4
      - Class reservations ignored the two pool banks, so a lossy class can take
        every even block and another class's reserved packet is dropped.

@@ -267,8 +267,8 @@ Transmit path
 grant it issues the context op, then the payload read (one DMA request per
 physical segment) and then the descriptor to ``vdl_txb``, so descriptors and
 payload data reach ``vdl_txb`` in the same order.
-Because every read client gets its data in request order, a read holds its ARID
-for 700 to 850 cycles on average at a host latency of 1 to 1,000 cycles. A 1 KB
+WQE fetches and payload reads come back in request order, and at a host latency of
+1 to 1,000 cycles a read keeps its ARID for the latency of that read alone. A 1 KB
 packet leaves every 35 cycles at 100 Gb/s and usually needs one WQE fetch and one
 payload read, so ``vdl_sq`` keeps up to 30 WQE fetches and 30 descriptors
 outstanding, and ``vdl_dma`` gives WQE fetches 24 ARIDs and payload 28. The descriptor gives the payload
