@@ -210,18 +210,40 @@ module vdl_sq_main (
   output reg [VDL_QPN_W-1:0] drained_qpn;
 
   // Kick vector
+  // The next kick is picked one cycle ahead, round robin from the QP after the current pick,
+  // so the search stays off the path from the pick to the state RAM. The current pick is
+  // masked out of that search, so a pick that was taken never comes back stale.
   reg [VDL_NUM_QP-1:0] kick_vec;
-  wire kick_found;
-  wire [VDL_QPN_W-1:0] kick_qpn;
+  reg kick_found;
+  reg [VDL_QPN_W-1:0] kick_qpn;
+  reg [VDL_NUM_QP-1:0] kick_mask;
+  wire next_kick_found;
+  wire [VDL_QPN_W-1:0] next_kick_qpn;
 
-  vdl_pri_enc #(
+  always @(*) begin
+    kick_mask = {VDL_NUM_QP{1'b0}};
+    kick_mask[kick_qpn] = kick_found;
+  end
+
+  vdl_find_next #(
       .N    (VDL_NUM_QP),
       .IDX_W(VDL_QPN_W)
-  ) u_kick_enc (
-      .vec  (kick_vec),
-      .found(kick_found),
-      .index(kick_qpn)
+  ) u_kick_find (
+      .vec  (kick_vec & ~kick_mask),
+      .start(kick_qpn + 1'b1),
+      .found(next_kick_found),
+      .index(next_kick_qpn)
   );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kick_found <= 1'b0;
+      kick_qpn   <= {VDL_QPN_W{1'b0}};
+    end else begin
+      kick_found <= next_kick_found;
+      if (next_kick_found) kick_qpn <= next_kick_qpn;
+    end
+  end
 
   // Event selection
   reg event_valid_s0;
