@@ -474,6 +474,8 @@ module vdl_top #(
   wire [VDL_ADDR_W-1:0] mpt_sq_rsp_pa0;
   wire [VDL_DMA_LEN_W-1:0] mpt_sq_rsp_len0;
   wire [VDL_ADDR_W-1:0] mpt_sq_rsp_pa1;
+  wire mpt_sq_epoch;
+  wire sq_mpt_old_busy;
 
   // Translation for rxo
   wire rxo_mpt_req_valid;
@@ -1076,6 +1078,9 @@ module vdl_top #(
       .sq_dma_pl_qpn(sq_dma_pl_qpn),
       .sq_dma_pl_tag(sq_dma_pl_tag),
       .dma_sq_pl_ready(dma_sq_pl_ready),
+      .dma_txb_pl_rd_valid(dma_txb_pl_rd_valid),
+      .dma_txb_pl_rd_last(dma_txb_pl_rd_last),
+      .dma_txb_pl_rd_tag(dma_txb_pl_rd_tag),
       .dma_wr_done_seq(dma_wr_done_seq),
       .sq_mpt_req_valid(sq_mpt_req_valid),
       .sq_mpt_req_key(sq_mpt_req_key),
@@ -1093,6 +1098,8 @@ module vdl_top #(
       .mpt_sq_rsp_pa0(mpt_sq_rsp_pa0),
       .mpt_sq_rsp_len0(mpt_sq_rsp_len0),
       .mpt_sq_rsp_pa1(mpt_sq_rsp_pa1),
+      .mpt_sq_epoch(mpt_sq_epoch),
+      .sq_mpt_old_busy(sq_mpt_old_busy),
       .sq_txb_desc_valid(sq_txb_desc_valid),
       .sq_txb_desc_qpn(sq_txb_desc_qpn),
       .sq_txb_desc_opcode(sq_txb_desc_opcode),
@@ -1336,6 +1343,8 @@ module vdl_top #(
       .mpt_sq_rsp_pa0(mpt_sq_rsp_pa0),
       .mpt_sq_rsp_len0(mpt_sq_rsp_len0),
       .mpt_sq_rsp_pa1(mpt_sq_rsp_pa1),
+      .mpt_sq_epoch(mpt_sq_epoch),
+      .sq_mpt_old_busy(sq_mpt_old_busy),
       .rxo_mpt_req_valid(rxo_mpt_req_valid),
       .rxo_mpt_req_key(rxo_mpt_req_key),
       .rxo_mpt_req_pd(rxo_mpt_req_pd),

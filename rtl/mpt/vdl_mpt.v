@@ -5,7 +5,8 @@
 // waits in vdl_mpt_miss without holding up later requests, so responses can leave out of
 // request order. A region command first drains every request and fetch, then writes the
 // entry and drops the region's cached lines and every QP's lines. It completes once every
-// vdl_rxo slot answered before the write has been freed and its placement writes are done.
+// vdl_rxo slot answered before the write has been freed and its placement writes are done, and
+// vdl_sq has no payload read left that was translated before the write.
 module vdl_mpt (
     clk,
     rst_n,
@@ -44,6 +45,8 @@ module vdl_mpt (
     mpt_sq_rsp_pa0,
     mpt_sq_rsp_len0,
     mpt_sq_rsp_pa1,
+    mpt_sq_epoch,
+    sq_mpt_old_busy,
     rxo_mpt_req_valid,
     rxo_mpt_req_key,
     rxo_mpt_req_pd,
@@ -120,6 +123,10 @@ module vdl_mpt (
   output wire [VDL_ADDR_W-1:0] mpt_sq_rsp_pa0;
   output wire [VDL_DMA_LEN_W-1:0] mpt_sq_rsp_len0;
   output wire [VDL_ADDR_W-1:0] mpt_sq_rsp_pa1;
+
+  // Prepared packets of sq that may still read through an old entry
+  output wire mpt_sq_epoch;
+  input wire sq_mpt_old_busy;
 
   // Translation for rxo
   input wire rxo_mpt_req_valid;
@@ -228,6 +235,7 @@ module vdl_mpt (
   reg [NUM_RXO_TAG-1:0] slot_epoch;
   wire [NUM_RXO_TAG-1:0] epoch_vec;
   wire old_held;
+  reg [2:0] settle;
   wire [VDL_REGION_W-1:0] cmd_index;
   wire [VDL_KEY_W-1:0] cmd_key;
   wire [VDL_ADDR_W-1:0] cmd_va;
@@ -490,6 +498,19 @@ module vdl_mpt (
   // the last one that can use the old entry.
   assign epoch_vec = {NUM_RXO_TAG{epoch}};
   assign old_held = |(slot_held & (slot_epoch ^ epoch_vec));
+  assign mpt_sq_epoch = epoch;
+
+  // vdl_sq sees the flip and reports its old-epoch work through three registers, so we look at
+  // sq_mpt_old_busy only from the sixth cycle after the flip.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle <= 3'd0;
+    end else if (cmd_write) begin
+      settle <= 3'd5;
+    end else if (settle != 3'd0) begin
+      settle <= settle - 1'b1;
+    end
+  end
   assign fence_gap = dma_wr_done_seq - cmd_fence - 1'b1;
   assign fence_passed = !fence_gap[VDL_WSEQ_W-1];
 
@@ -559,7 +580,7 @@ module vdl_mpt (
           end
         end
         CMD_SLOTS: begin
-          if (!old_held) begin
+          if (!old_held && settle == 3'd0 && !sq_mpt_old_busy) begin
             cmd_fence <= rxo_mpt_fence;
             cmd_state <= CMD_FENCE;
           end

@@ -90,6 +90,9 @@ module vdl_sq (
     sq_dma_pl_qpn,
     sq_dma_pl_tag,
     dma_sq_pl_ready,
+    dma_txb_pl_rd_valid,
+    dma_txb_pl_rd_last,
+    dma_txb_pl_rd_tag,
     dma_wr_done_seq,
     sq_mpt_req_valid,
     sq_mpt_req_key,
@@ -107,6 +110,8 @@ module vdl_sq (
     mpt_sq_rsp_pa0,
     mpt_sq_rsp_len0,
     mpt_sq_rsp_pa1,
+    mpt_sq_epoch,
+    sq_mpt_old_busy,
     sq_txb_desc_valid,
     sq_txb_desc_qpn,
     sq_txb_desc_opcode,
@@ -287,6 +292,11 @@ module vdl_sq (
   output wire [VDL_TAG_W-1:0] sq_dma_pl_tag;
   input wire dma_sq_pl_ready;
 
+  // Payload beats on their way to vdl_txb, watched for region rewrites
+  input wire dma_txb_pl_rd_valid;
+  input wire dma_txb_pl_rd_last;
+  input wire [VDL_TAG_W-1:0] dma_txb_pl_rd_tag;
+
   // Write fence
   input wire [VDL_WSEQ_W-1:0] dma_wr_done_seq;
 
@@ -309,6 +319,8 @@ module vdl_sq (
   input wire [VDL_ADDR_W-1:0] mpt_sq_rsp_pa0;
   input wire [VDL_DMA_LEN_W-1:0] mpt_sq_rsp_len0;
   input wire [VDL_ADDR_W-1:0] mpt_sq_rsp_pa1;
+  input wire mpt_sq_epoch;
+  output wire sq_mpt_old_busy;
 
   // Transmit descriptors
   output wire sq_txb_desc_valid;
@@ -526,6 +538,22 @@ module vdl_sq (
   wire [VDL_QPN_W-1:0] err_qpn;
   wire err_ready;
   wire [VDL_COUNT_W-1:0] issued_count;
+  wire issued_stale;
+  wire row_wr_epoch;
+  wire refresh_valid;
+  wire refresh_ready;
+  wire [VDL_QPN_W-1:0] refresh_qpn;
+  wire [VDL_WQE_IDX_W-1:0] refresh_index;
+  wire [VDL_LEN_W-1:0] refresh_offset;
+  wire [VDL_MTU_W-1:0] refresh_mtu;
+  wire [VDL_PSN_W-1:0] refresh_psn;
+  wire [VDL_MSN_W-1:0] refresh_msn;
+  wire done_refresh;
+  wire prep_retx_ready;
+
+  // Stale retransmissions go ahead of new steps into preparation.
+  assign refresh_ready = prep_retx_ready && refresh_valid;
+  assign retx_prep_ready = prep_retx_ready && !refresh_valid;
   wire rdrow_wr_en;
   wire [SQ_RJ_W-1:0] rdrow_wr_job;
   wire [VDL_QPN_W-1:0] rdrow_wr_qpn;
@@ -559,6 +587,17 @@ module vdl_sq (
 
   assign sq_host_db_ready = unit_ready && main_db_ready;
   assign done_ready = done_retx || main_prepared_ready;
+
+  // Epoch of each READ-response translation, by job
+  reg [SQ_RJ_NUM-1:0] job_epoch;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_epoch <= {SQ_RJ_NUM{1'b0}};
+    end else if (mpt_sq_rsp_valid && mpt_sq_rsp_tag[VDL_TAG_W-1]) begin
+      job_epoch[mpt_sq_rsp_tag[SQ_RJ_W-1:0]] <= mpt_sq_epoch;
+    end
+  end
 
   // READ placement fences
   // Responses of one QP are placed in arrival order, which need not be PSN order, while the
@@ -656,6 +695,7 @@ module vdl_sq (
       .issued_ok(issued_ok),
       .issued_last(issued_last),
       .issued_count(issued_count),
+      .issued_stale(issued_stale),
       .prepared_valid(done_valid && !done_retx),
       .prepared_ready(main_prepared_ready),
       .prepared_qpn(done_qpn),
@@ -770,14 +810,16 @@ module vdl_sq (
       .new_mtu(prep_mtu),
       .new_flush(prep_flush),
       .new_room(prep_room),
-      .retx_valid(retx_prep_valid),
-      .retx_ready(retx_prep_ready),
-      .retx_qpn(retx_prep_qpn),
-      .retx_index(retx_prep_index),
-      .retx_offset(retx_prep_offset),
-      .retx_mtu(retx_prep_mtu),
-      .retx_psn(retx_prep_psn),
-      .retx_msn(retx_prep_msn),
+      .retx_valid(refresh_valid || retx_prep_valid),
+      .retx_ready(prep_retx_ready),
+      .retx_qpn(refresh_valid ? refresh_qpn : retx_prep_qpn),
+      .retx_index(refresh_valid ? refresh_index : retx_prep_index),
+      .retx_offset(refresh_valid ? refresh_offset : retx_prep_offset),
+      .retx_mtu(refresh_valid ? refresh_mtu : retx_prep_mtu),
+      .retx_psn(refresh_valid ? refresh_psn : retx_prep_psn),
+      .retx_msn(refresh_valid ? refresh_msn : retx_prep_msn),
+      .retx_refresh(refresh_valid),
+      .mpt_epoch(mpt_sq_epoch),
       .sq_mpt_req_valid(prep_mpt_valid),
       .sq_mpt_req_key(prep_mpt_key),
       .sq_mpt_req_pd(prep_mpt_pd),
@@ -796,9 +838,11 @@ module vdl_sq (
       .row_wr_en(row_wr_en),
       .row_wr_addr(row_wr_addr),
       .row_wr_data(row_wr_data),
+      .row_wr_epoch(row_wr_epoch),
       .done_valid(done_valid),
       .done_ready(done_ready),
       .done_retx(done_retx),
+      .done_refresh(done_refresh),
       .done_qpn(done_qpn),
       .done_ok(done_ok),
       .err_valid(err_valid),
@@ -969,10 +1013,26 @@ module vdl_sq (
       .row_wr_en(row_wr_en),
       .row_wr_addr(row_wr_addr),
       .row_wr_data(row_wr_data),
+      .row_wr_epoch(row_wr_epoch),
+      .mpt_epoch(mpt_sq_epoch),
+      .old_busy(sq_mpt_old_busy),
+      .pl_done_valid(dma_txb_pl_rd_valid && dma_txb_pl_rd_last),
+      .pl_done_tag(dma_txb_pl_rd_tag),
+      .refresh_valid(refresh_valid),
+      .refresh_ready(refresh_ready),
+      .refresh_qpn(refresh_qpn),
+      .refresh_index(refresh_index),
+      .refresh_offset(refresh_offset),
+      .refresh_mtu(refresh_mtu),
+      .refresh_psn(refresh_psn),
+      .refresh_msn(refresh_msn),
+      .refresh_offer_valid(done_valid && done_refresh && done_ok && !error_vec[done_qpn]),
+      .refresh_offer_qpn(done_qpn),
       .rdrow_wr_en(rdrow_wr_en),
       .rdrow_wr_job(rdrow_wr_job),
       .rdrow_wr_qpn(rdrow_wr_qpn),
       .rdrow_wr_data(rdrow_wr_data),
+      .rdrow_wr_epoch(job_epoch[rdrow_wr_job]),
       .rdsent_valid(rdsent_valid),
       .rdsent_job(rdsent_job),
       .rdsent_ok(rdsent_ok),
@@ -1058,6 +1118,7 @@ module vdl_sq (
       .issued_ok(issued_ok),
       .issued_last(issued_last),
       .issued_count(issued_count),
+      .issued_stale(issued_stale),
       .resent_valid(resent_valid),
       .resent_qpn(resent_qpn),
       .busy_vec(issue_busy_vec)
@@ -1173,7 +1234,7 @@ module vdl_sq (
       .prep_mtu(retx_prep_mtu),
       .prep_psn(retx_prep_psn),
       .prep_msn(retx_prep_msn),
-      .done_valid(done_valid && done_retx),
+      .done_valid(done_valid && done_retx && !done_refresh),
       .done_qpn(done_qpn),
       .done_ok(done_ok),
       .offer_valid(offer_retx_valid),

@@ -4,7 +4,9 @@
 // queue the payload reads and the descriptor, charge the wire length and arm the retransmission
 // timer. A refused op charges zero and leaves a request prepared. A READ request is clipped here
 // to the window room last reported for its QP. We also keep the prepared bits seen by the
-// scheduler.
+// scheduler. A row translated before the latest region rewrite is not sent: its grant charges
+// zero without an op and the packet is prepared again, and the payload reads that left with an
+// older translation are counted until their last beat, for the rewrite to wait on.
 module vdl_sq_issue (
     clk,
     rst_n,
@@ -12,10 +14,26 @@ module vdl_sq_issue (
     row_wr_en,
     row_wr_addr,
     row_wr_data,
+    row_wr_epoch,
+    mpt_epoch,
+    old_busy,
+    pl_done_valid,
+    pl_done_tag,
+    refresh_valid,
+    refresh_ready,
+    refresh_qpn,
+    refresh_index,
+    refresh_offset,
+    refresh_mtu,
+    refresh_psn,
+    refresh_msn,
+    refresh_offer_valid,
+    refresh_offer_qpn,
     rdrow_wr_en,
     rdrow_wr_job,
     rdrow_wr_qpn,
     rdrow_wr_data,
+    rdrow_wr_epoch,
     rdsent_valid,
     rdsent_job,
     rdsent_ok,
@@ -101,6 +119,7 @@ module vdl_sq_issue (
     issued_ok,
     issued_last,
     issued_count,
+    issued_stale,
     resent_valid,
     resent_qpn,
     busy_vec
@@ -116,13 +135,16 @@ module vdl_sq_issue (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam IDX_W = VDL_WQE_IDX_W;
-  localparam OP_W = VDL_COUNT_W + 3 + VDL_PSN_W;
+  localparam OP_W = VDL_COUNT_W + 4 + VDL_PSN_W;
   localparam GRANT_W = VDL_QPN_W + VDL_GRANT_W;
-  localparam PL_W = VDL_QPN_W + 2 * VDL_ADDR_W + 2 * VDL_DMA_LEN_W + VDL_SEG_COUNT_W;
+  localparam PL_W = 1 + VDL_QPN_W + 2 * VDL_ADDR_W + 2 * VDL_DMA_LEN_W + VDL_SEG_COUNT_W;
   localparam DESC_W = VDL_QPN_W + VDL_OPC_W + VDL_FLAGS_W + VDL_PSN_W + VDL_MSN_W +
       2 * VDL_LEN_W + 2 * VDL_ADDR_W + 2 * VDL_KEY_W + VDL_IMM_W + VDL_TS_W +
       2 * VDL_DMA_LEN_W + VDL_SEG_COUNT_W + VDL_CLASS_W;
-  localparam ISSUED_W = VDL_QPN_W + 2 + VDL_COUNT_W;
+  localparam ISSUED_W = VDL_QPN_W + 3 + VDL_COUNT_W;
+  localparam REFRESH_W = VDL_QPN_W + IDX_W + VDL_LEN_W + VDL_MTU_W + VDL_PSN_W + VDL_MSN_W;
+  localparam FLIGHT_W = 7;
+  localparam TAG_EPOCH = 6;
   localparam ROOM_W = 8;
   localparam [ROOM_W-1:0] WINDOW_ROOM = VDL_WINDOW;
   localparam [ROOM_W-1:0] CLIP_MIN = 8;
@@ -141,12 +163,32 @@ module vdl_sq_issue (
   input wire row_wr_en;
   input wire [VDL_QPN_W:0] row_wr_addr;
   input wire [SQ_PR_W-1:0] row_wr_data;
+  input wire row_wr_epoch;
+
+  // Region rewrites
+  input wire mpt_epoch;
+  output reg old_busy;
+  input wire pl_done_valid;
+  input wire [VDL_TAG_W-1:0] pl_done_tag;
+
+  // Stale retransmissions prepared again
+  output wire refresh_valid;
+  input wire refresh_ready;
+  output wire [VDL_QPN_W-1:0] refresh_qpn;
+  output wire [IDX_W-1:0] refresh_index;
+  output wire [VDL_LEN_W-1:0] refresh_offset;
+  output wire [VDL_MTU_W-1:0] refresh_mtu;
+  output wire [VDL_PSN_W-1:0] refresh_psn;
+  output wire [VDL_MSN_W-1:0] refresh_msn;
+  input wire refresh_offer_valid;
+  input wire [VDL_QPN_W-1:0] refresh_offer_qpn;
 
   // READ-response rows
   input wire rdrow_wr_en;
   input wire [SQ_RJ_W-1:0] rdrow_wr_job;
   input wire [VDL_QPN_W-1:0] rdrow_wr_qpn;
   input wire [SQ_PR_W-1:0] rdrow_wr_data;
+  input wire rdrow_wr_epoch;
   output reg rdsent_valid;
   output reg [SQ_RJ_W-1:0] rdsent_job;
   output reg rdsent_ok;
@@ -254,6 +296,7 @@ module vdl_sq_issue (
   output wire issued_ok;
   output wire issued_last;
   output wire [VDL_COUNT_W-1:0] issued_count;
+  output wire issued_stale;
   output reg resent_valid;
   output reg [VDL_QPN_W-1:0] resent_qpn;
 
@@ -261,7 +304,9 @@ module vdl_sq_issue (
   output reg [VDL_NUM_QP-1:0] busy_vec;
 
   // Op table, the few fields the transmit op needs
+  wire row_wr_xlated = row_wr_data[SQ_PR_SEGS_LSB+:VDL_SEG_COUNT_W] != {VDL_SEG_COUNT_W{1'b0}};
   wire [OP_W-1:0] op_row = {
+    row_wr_xlated,
     row_wr_data[SQ_PR_PSN_LSB+:VDL_PSN_W],
     row_wr_data[SQ_PR_START],
     row_wr_data[SQ_PR_SR],
@@ -315,8 +360,12 @@ module vdl_sq_issue (
   wire [QUEUE_ADDR_W+1:0] claimed_issued = {1'b0, ops_out} + {1'b0, issued_fill};
   wire room = claimed_pl < QUEUE_DEPTH - 2 && claimed_desc < DESC_DEPTH - 2 &&
       claimed_issued < QUEUE_DEPTH - 2;
+  reg stale_valid;
+  wire [2:0] refresh_fill;
+  wire refresh_room = refresh_fill < 3'd2;
   wire retx_pick = retx_req_valid && !op_valid_s1 && ctx_free;
-  wire grant_pick = grant_out_valid && !retx_req_valid && !op_valid_s1 && ctx_free && room;
+  wire grant_pick = grant_out_valid && !retx_req_valid && !op_valid_s1 && ctx_free && room &&
+      !stale_valid && refresh_room;
 
   assign retx_req_ready = retx_pick;
   assign grant_pop = grant_pick;
@@ -418,6 +467,48 @@ module vdl_sq_issue (
   wire op_sr = op_rd_data[VDL_COUNT_W+1];
   wire op_start = op_rd_data[VDL_COUNT_W+2];
   wire [VDL_PSN_W-1:0] op_psn = op_rd_data[VDL_COUNT_W+3+:VDL_PSN_W];
+  wire op_xlated = op_rd_data[VDL_COUNT_W+3+VDL_PSN_W];
+
+  // Rows translated in the current epoch
+  // A region rewrite flips the epoch of vdl_mpt and clears every fresh bit at once. A row is
+  // fresh when its translation was answered in the current epoch. Flip and clear are a cycle
+  // apart, so in the cycle of the flip no row counts as fresh.
+  reg [VDL_NUM_QP-1:0] new_fresh_vec;
+  reg [VDL_NUM_QP-1:0] retx_fresh_vec;
+  reg [VDL_NUM_QP-1:0] rdresp_fresh_vec;
+  reg epoch_seen;
+  wire flip_now = mpt_epoch != epoch_seen;
+  wire rdrow_xlated = rdrow_wr_data[SQ_PR_SEGS_LSB+:VDL_SEG_COUNT_W] != {VDL_SEG_COUNT_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_seen <= 1'b0;
+      new_fresh_vec <= {VDL_NUM_QP{1'b0}};
+      retx_fresh_vec <= {VDL_NUM_QP{1'b0}};
+      rdresp_fresh_vec <= {VDL_NUM_QP{1'b0}};
+    end else begin
+      epoch_seen <= mpt_epoch;
+      if (flip_now) begin
+        new_fresh_vec <= {VDL_NUM_QP{1'b0}};
+        retx_fresh_vec <= {VDL_NUM_QP{1'b0}};
+        rdresp_fresh_vec <= {VDL_NUM_QP{1'b0}};
+      end
+      if (row_wr_en) begin
+        if (row_wr_addr[VDL_QPN_W]) retx_fresh_vec[row_wr_addr[VDL_QPN_W-1:0]] <= row_wr_epoch == mpt_epoch;
+        else new_fresh_vec[row_wr_addr[VDL_QPN_W-1:0]] <= row_wr_epoch == mpt_epoch;
+      end
+      if (rdrow_wr_en) rdresp_fresh_vec[rdrow_wr_qpn] <= !rdrow_xlated || rdrow_wr_epoch == mpt_epoch;
+    end
+  end
+
+  // A stale new packet or retransmission takes no op. READ responses are never stale here,
+  // because a QP's response row is sent or retracted within a bounded time, so the rewrite
+  // waits for old ones instead.
+  wire op_rdresp = op_kind_s1 == VDL_GRANT_RDRESP;
+  wire op_fresh = op_kind_s1 == VDL_GRANT_RETX ? retx_fresh_vec[op_qpn_s1] : new_fresh_vec[op_qpn_s1];
+  wire op_stale = !op_retx_engine_s1 && !op_rdresp && op_xlated && (!op_fresh || flip_now);
+  wire op_counted = op_valid_s1 && !op_retx_engine_s1 && !op_stale;
+  wire op_epoch = op_rdresp && (!rdresp_fresh_vec[op_qpn_s1] || flip_now) ? !mpt_epoch : mpt_epoch;
 
   // A READ request asks for no more responses than the window has room for. It is clipped to
   // no fewer than CLIP_MIN responses, so one QP's window never holds more than 16 requests and
@@ -435,7 +526,7 @@ module vdl_sq_issue (
       sq_ctx_req_arg <= {VDL_CTX_ARG_W{1'b0}};
       sq_ctx_req_tag <= {VDL_TAG_W{1'b0}};
     end else begin
-      if (op_valid_s1) begin
+      if (op_valid_s1 && !op_stale) begin
         sq_ctx_req_valid <= 1'b1;
         sq_ctx_req_qpn   <= op_qpn_s1;
         sq_ctx_req_arg   <= {VDL_CTX_ARG_W{1'b0}};
@@ -466,7 +557,57 @@ module vdl_sq_issue (
   // Responses
   wire rsp_retx_engine = ctx_sq_rsp_tag[VDL_TAG_W-1];
   wire rsp_issue = ctx_sq_rsp_valid && !rsp_retx_engine;
+
+  // Stale grants
+  // A stale grant waits here for a cycle without an op response, which cannot wait, and then
+  // reads its row like a refused op. No new grant is taken meanwhile.
+  reg [VDL_QPN_W-1:0] stale_qpn;
+  reg stale_retx;
+  wire stale_read = stale_valid && !rsp_issue;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_valid <= 1'b0;
+      stale_qpn <= {VDL_QPN_W{1'b0}};
+      stale_retx <= 1'b0;
+    end else begin
+      if (op_valid_s1 && op_stale) begin
+        stale_valid <= 1'b1;
+        stale_qpn <= op_qpn_s1;
+        stale_retx <= op_kind_s1 == VDL_GRANT_RETX;
+      end else if (stale_read) begin
+        stale_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Epoch of every op in flight, in op order
+  wire epoch_head;
+  /* verilator lint_off UNUSEDSIGNAL */  // one entry per op in flight, see the credits
+  wire epoch_in_ready;
+  wire epoch_out_valid;
+  wire [QUEUE_ADDR_W:0] epoch_fill;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  vdl_fifo #(
+      .WIDTH (1),
+      .DEPTH (QUEUE_DEPTH),
+      .ADDR_W(QUEUE_ADDR_W)
+  ) u_epoch_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (op_counted),
+      .in_ready (epoch_in_ready),
+      .in_data  (op_epoch),
+      .out_valid(epoch_out_valid),
+      .out_ready(rsp_issue),
+      .out_data (epoch_head),
+      .count    (epoch_fill)
+  );
+
   reg rsp_valid_s1;
+  reg rsp_stale_s1;
+  reg rsp_epoch_s1;
   reg [VDL_QPN_W-1:0] rsp_qpn_s1;
   reg [VDL_GRANT_W-1:0] rsp_kind_s1;
   reg rsp_ok_s1;
@@ -488,8 +629,9 @@ module vdl_sq_issue (
       .wr_en  (row_wr_en),
       .wr_addr(row_wr_addr),
       .wr_data(row_wr_data),
-      .rd_en  (rsp_issue),
-      .rd_addr({ctx_sq_rsp_tag[VDL_GRANT_W-1:0] == VDL_GRANT_RETX, ctx_sq_rsp_qpn}),
+      .rd_en  (rsp_issue || stale_read),
+      .rd_addr(rsp_issue ? {ctx_sq_rsp_tag[VDL_GRANT_W-1:0] == VDL_GRANT_RETX, ctx_sq_rsp_qpn} :
+                           {stale_retx, stale_qpn}),
       .rd_data(data_row)
   );
 
@@ -511,6 +653,8 @@ module vdl_sq_issue (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_valid_s1 <= 1'b0;
+      rsp_stale_s1 <= 1'b0;
+      rsp_epoch_s1 <= 1'b0;
       rsp_qpn_s1 <= {VDL_QPN_W{1'b0}};
       rsp_kind_s1 <= VDL_GRANT_NEW;
       rsp_ok_s1 <= 1'b0;
@@ -522,10 +666,13 @@ module vdl_sq_issue (
       retx_rsp_ok <= 1'b0;
       retx_rsp_res <= {VDL_CTX_RES_W{1'b0}};
     end else begin
-      rsp_valid_s1 <= rsp_issue;
-      rsp_qpn_s1 <= ctx_sq_rsp_qpn;
-      rsp_kind_s1 <= ctx_sq_rsp_tag[VDL_GRANT_W-1:0];
-      rsp_ok_s1 <= ctx_sq_rsp_ok;
+      rsp_valid_s1 <= rsp_issue || stale_read;
+      rsp_stale_s1 <= !rsp_issue;
+      rsp_epoch_s1 <= epoch_head;
+      rsp_qpn_s1 <= rsp_issue ? ctx_sq_rsp_qpn : stale_qpn;
+      rsp_kind_s1 <= !rsp_issue ? (stale_retx ? VDL_GRANT_RETX : VDL_GRANT_NEW) :
+          ctx_sq_rsp_tag[VDL_GRANT_W-1:0];
+      rsp_ok_s1 <= rsp_issue && ctx_sq_rsp_ok;
       rsp_res_s1 <= ctx_sq_rsp_res;
       rsp_now_s1 <= tmr_now_ts;
       rsp_job_s1 <= rsp_job;
@@ -621,7 +768,9 @@ module vdl_sq_issue (
       .rst_n    (rst_n),
       .in_valid (pl_push),
       .in_ready (pl_in_ready),
-      .in_data  ({rsp_qpn_s1, row_pa1, row_pay_len - row_seg0, row_pa0, row_seg0, row_segs}),
+      .in_data  ({
+        rsp_epoch_s1, rsp_qpn_s1, row_pa1, row_pay_len - row_seg0, row_pa0, row_seg0, row_segs
+      }),
       .out_valid(pl_out_valid),
       .out_ready(pl_pop),
       .out_data (pl_out_data),
@@ -637,7 +786,8 @@ module vdl_sq_issue (
       pl_out_data[VDL_SEG_COUNT_W+VDL_DMA_LEN_W+VDL_ADDR_W+:VDL_DMA_LEN_W];
   wire [VDL_ADDR_W-1:0] pl_pa1 =
       pl_out_data[VDL_SEG_COUNT_W+2*VDL_DMA_LEN_W+VDL_ADDR_W+:VDL_ADDR_W];
-  wire [VDL_QPN_W-1:0] pl_qpn = pl_out_data[PL_W-1-:VDL_QPN_W];
+  wire [VDL_QPN_W-1:0] pl_qpn = pl_out_data[PL_W-2-:VDL_QPN_W];
+  wire pl_epoch = pl_out_data[PL_W-1];
   wire pl_take = pl_out_valid && dma_sq_pl_ready;
   wire pl_final = second_segment || pl_segs == 2'd1;
 
@@ -645,7 +795,7 @@ module vdl_sq_issue (
   assign sq_dma_pl_addr = second_segment ? pl_pa1 : pl_pa0;
   assign sq_dma_pl_len = second_segment ? pl_len1 : pl_len0;
   assign sq_dma_pl_qpn = pl_qpn;
-  assign sq_dma_pl_tag = {{(VDL_TAG_W - 6) {1'b0}}, sq_dma_pl_addr[5:0]};
+  assign sq_dma_pl_tag = {{(VDL_TAG_W - 7) {1'b0}}, pl_epoch, sq_dma_pl_addr[5:0]};
   assign pl_pop = pl_take && pl_final;
 
   always @(posedge clk or negedge rst_n) begin
@@ -723,7 +873,11 @@ module vdl_sq_issue (
       .in_valid (rsp_valid_s1 && rsp_new),
       .in_ready (issued_in_ready),
       .in_data  ({
-        rsp_qpn_s1, rsp_ok_s1, row_last && !request_clipped, row_read ? rsp_count : 5'd1
+        rsp_qpn_s1,
+        rsp_stale_s1,
+        rsp_ok_s1,
+        row_last && !request_clipped,
+        row_read ? rsp_count : 5'd1
       }),
       .out_valid(issued_valid),
       .out_ready(issued_ready),
@@ -731,7 +885,7 @@ module vdl_sq_issue (
       .count    (issued_fill)
   );
 
-  assign {issued_qpn, issued_ok, issued_last, issued_count} = issued_out_data;
+  assign {issued_qpn, issued_stale, issued_ok, issued_last, issued_count} = issued_out_data;
 
   // Charge, timer, message table and retransmission result
   always @(posedge clk or negedge rst_n) begin
@@ -772,7 +926,7 @@ module vdl_sq_issue (
       rdsent_valid <= rsp_valid_s1 && rsp_rdresp && rdresp_live;
       rdsent_job <= rsp_job_s1;
       rdsent_ok <= rsp_ok_s1;
-      resent_valid <= rsp_valid_s1 && rsp_resend;
+      resent_valid <= rsp_valid_s1 && rsp_resend && !rsp_stale_s1;
       resent_qpn <= rsp_qpn_s1;
     end
   end
@@ -785,7 +939,7 @@ module vdl_sq_issue (
   reg [VDL_NUM_QP-1:0] pending_vec;
   wire pending_found;
   wire [VDL_QPN_W-1:0] pending_qpn;
-  wire consume_new = rsp_valid_s1 && rsp_new && rsp_ok_s1;
+  wire consume_new = rsp_valid_s1 && rsp_new && (rsp_ok_s1 || rsp_stale_s1);
   wire consume_retx = rsp_valid_s1 && rsp_resend;
   wire consume_rdresp = rsp_valid_s1 && rsp_rdresp;
   wire pending_send = pending_found && !rsp_valid_s1;
@@ -846,6 +1000,10 @@ module vdl_sq_issue (
       if (offer_retx_valid) begin
         retx_vec[offer_retx_qpn] <= 1'b1;
         pending_vec[offer_retx_qpn] <= 1'b1;
+      end
+      if (refresh_offer_valid) begin
+        retx_vec[refresh_offer_qpn] <= 1'b1;
+        pending_vec[refresh_offer_qpn] <= 1'b1;
       end
       if (drop_valid) begin
         retx_vec[drop_qpn] <= 1'b0;
@@ -909,6 +1067,70 @@ module vdl_sq_issue (
   );
 
   assign sq_sched_prep_bytes = sq_sched_prep_retx ? retx_bytes : new_bytes;
+
+  // Stale retransmissions go back to preparation
+  wire [REFRESH_W-1:0] refresh_out_data;
+  /* verilator lint_off UNUSEDSIGNAL */  // room is reserved before the grant, see refresh_room
+  wire refresh_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  vdl_fifo #(
+      .WIDTH (REFRESH_W),
+      .DEPTH (4),
+      .ADDR_W(2)
+  ) u_refresh_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rsp_valid_s1 && rsp_stale_s1 && rsp_resend),
+      .in_ready (refresh_in_ready),
+      .in_data  ({rsp_qpn_s1, row_index, row_offset, row_mtu, row_psn, row_msn}),
+      .out_valid(refresh_valid),
+      .out_ready(refresh_ready),
+      .out_data (refresh_out_data),
+      .count    (refresh_fill)
+  );
+
+  assign {refresh_qpn, refresh_index, refresh_offset, refresh_mtu, refresh_psn, refresh_msn} =
+      refresh_out_data;
+
+  // Work in flight per epoch
+  // Each op counts from its transmit op to its result, and each payload read from the result
+  // to its last beat, which carries the epoch in its tag. Ops, results and beats can meet in
+  // one cycle, so the three changes are summed.
+  reg [FLIGHT_W-1:0] flight_0;
+  reg [FLIGHT_W-1:0] flight_1;
+  wire result_counted = rsp_valid_s1 && !rsp_stale_s1;
+  wire [FLIGHT_W-1:0] result_reads = pl_push ?
+      {{(FLIGHT_W - VDL_SEG_COUNT_W) {1'b0}}, row_segs} : {FLIGHT_W{1'b0}};
+  wire [FLIGHT_W-1:0] op_up_0 = {{(FLIGHT_W - 1) {1'b0}}, op_counted && !op_epoch};
+  wire [FLIGHT_W-1:0] op_up_1 = {{(FLIGHT_W - 1) {1'b0}}, op_counted && op_epoch};
+  wire [FLIGHT_W-1:0] result_up_0 = result_counted && !rsp_epoch_s1 ? result_reads : {FLIGHT_W{1'b0}};
+  wire [FLIGHT_W-1:0] result_up_1 = result_counted && rsp_epoch_s1 ? result_reads : {FLIGHT_W{1'b0}};
+  wire [FLIGHT_W-1:0] result_down_0 = {{(FLIGHT_W - 1) {1'b0}}, result_counted && !rsp_epoch_s1};
+  wire [FLIGHT_W-1:0] result_down_1 = {{(FLIGHT_W - 1) {1'b0}}, result_counted && rsp_epoch_s1};
+  wire [FLIGHT_W-1:0] beat_down_0 = {
+    {(FLIGHT_W - 1) {1'b0}}, pl_done_valid && !pl_done_tag[TAG_EPOCH]
+  };
+  wire [FLIGHT_W-1:0] beat_down_1 = {
+    {(FLIGHT_W - 1) {1'b0}}, pl_done_valid && pl_done_tag[TAG_EPOCH]
+  };
+
+  // READ-response rows answered before the flip that are neither sent nor retracted
+  reg rdresp_old;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_0 <= {FLIGHT_W{1'b0}};
+      flight_1 <= {FLIGHT_W{1'b0}};
+      rdresp_old <= 1'b0;
+      old_busy <= 1'b0;
+    end else begin
+      flight_0 <= flight_0 + op_up_0 + result_up_0 - result_down_0 - beat_down_0;
+      flight_1 <= flight_1 + op_up_1 + result_up_1 - result_down_1 - beat_down_1;
+      rdresp_old <= |(rdresp_vec & ~rdresp_fresh_vec);
+      old_busy <= rdresp_old || (mpt_epoch ? flight_0 : flight_1) != {FLIGHT_W{1'b0}};
+    end
+  end
 
   // Grants in flight
   always @(posedge clk or negedge rst_n) begin

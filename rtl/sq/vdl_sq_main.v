@@ -21,6 +21,7 @@ module vdl_sq_main (
     issued_ok,
     issued_last,
     issued_count,
+    issued_stale,
     prepared_valid,
     prepared_ready,
     prepared_qpn,
@@ -139,6 +140,7 @@ module vdl_sq_main (
   input wire issued_ok;
   input wire issued_last;
   input wire [VDL_COUNT_W-1:0] issued_count;
+  input wire issued_stale;
 
   // Finished translations
   input wire prepared_valid;
@@ -250,7 +252,7 @@ module vdl_sq_main (
   reg [EV_W-1:0] event_kind_s0;
   reg [VDL_QPN_W-1:0] event_qpn_s0;
   reg [ARG_W-1:0] event_arg_s0;
-  reg [1:0] event_flags_s0;
+  reg [2:0] event_flags_s0;
   wire take_issued;
   wire take_prepared;
   wire take_fetched;
@@ -287,7 +289,7 @@ module vdl_sq_main (
     event_kind_s0  = EV_KICK;
     event_qpn_s0   = kick_qpn;
     event_arg_s0   = {ARG_W{1'b0}};
-    event_flags_s0 = 2'b00;
+    event_flags_s0 = 3'b000;
     if (sweep_active) begin
       event_kind_s0 = EV_SWEEP;
       event_qpn_s0  = sweep_qpn;
@@ -296,21 +298,21 @@ module vdl_sq_main (
       event_qpn_s0 = cfg_qpn;
       event_arg_s0[VDL_RING_LOG_W-1:0] = cfg_log;
       event_arg_s0[ARG_MTU_LSB+:VDL_MTU_W] = cfg_mtu;
-      event_flags_s0 = {cfg_basic, cfg_sq};
+      event_flags_s0 = {1'b0, cfg_basic, cfg_sq};
     end else if (take_issued) begin
       event_kind_s0  = EV_ISSUED;
       event_qpn_s0   = issued_qpn;
       event_arg_s0[VDL_COUNT_W-1:0] = issued_count;
-      event_flags_s0 = {issued_last, issued_ok};
+      event_flags_s0 = {issued_stale, issued_last, issued_ok};
     end else if (take_prepared) begin
       event_kind_s0  = EV_PREPARED;
       event_qpn_s0   = prepared_qpn;
-      event_flags_s0 = {1'b0, prepared_ok};
+      event_flags_s0 = {2'b00, prepared_ok};
     end else if (take_fetched) begin
       event_kind_s0 = EV_FETCHED;
       event_qpn_s0 = fetched_qpn;
       event_arg_s0[FETCH_COUNT_W-1:0] = fetched_count;
-      event_flags_s0 = {1'b0, fetched_err};
+      event_flags_s0 = {2'b00, fetched_err};
     end else if (take_credit) begin
       event_kind_s0 = EV_CREDIT;
       event_qpn_s0 = credit_qpn;
@@ -353,12 +355,12 @@ module vdl_sq_main (
   reg [EV_W-1:0] event_kind_s1;
   reg [VDL_QPN_W-1:0] event_qpn_s1;
   reg [ARG_W-1:0] event_arg_s1;
-  reg [1:0] event_flags_s1;
+  reg [2:0] event_flags_s1;
   reg event_valid_s2;
   reg [EV_W-1:0] event_kind_s2;
   reg [VDL_QPN_W-1:0] event_qpn_s2;
   reg [ARG_W-1:0] event_arg_s2;
-  reg [1:0] event_flags_s2;
+  reg [2:0] event_flags_s2;
   reg [ST_W-1:0] state_s2;
   reg written_valid_s3;
   reg [VDL_QPN_W-1:0] written_qpn_s3;
@@ -372,12 +374,12 @@ module vdl_sq_main (
       event_kind_s1 <= EV_KICK;
       event_qpn_s1 <= {VDL_QPN_W{1'b0}};
       event_arg_s1 <= {ARG_W{1'b0}};
-      event_flags_s1 <= 2'b00;
+      event_flags_s1 <= 3'b000;
       event_valid_s2 <= 1'b0;
       event_kind_s2 <= EV_KICK;
       event_qpn_s2 <= {VDL_QPN_W{1'b0}};
       event_arg_s2 <= {ARG_W{1'b0}};
-      event_flags_s2 <= 2'b00;
+      event_flags_s2 <= 3'b000;
       state_s2 <= {ST_W{1'b0}};
       written_valid_s3 <= 1'b0;
       written_qpn_s3 <= {VDL_QPN_W{1'b0}};
@@ -465,6 +467,8 @@ module vdl_sq_main (
         if (event_flags_s2[1]) new_mtu = event_arg_s2[ARG_MTU_LSB+:VDL_MTU_W];
       end
       EV_ISSUED: begin
+        // A stale row was not sent, so the same packet is prepared again.
+        if (event_flags_s2[2] && entry_prep == PREP_READY) new_prep = PREP_IDLE;
         if (event_flags_s2[0]) begin
           new_prep = PREP_IDLE;
           if (event_flags_s2[1]) begin

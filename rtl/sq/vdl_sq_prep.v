@@ -33,6 +33,8 @@ module vdl_sq_prep (
     retx_mtu,
     retx_psn,
     retx_msn,
+    retx_refresh,
+    mpt_epoch,
     sq_mpt_req_valid,
     sq_mpt_req_key,
     sq_mpt_req_pd,
@@ -51,9 +53,11 @@ module vdl_sq_prep (
     row_wr_en,
     row_wr_addr,
     row_wr_data,
+    row_wr_epoch,
     done_valid,
     done_ready,
     done_retx,
+    done_refresh,
     done_qpn,
     done_ok,
     err_valid,
@@ -78,8 +82,8 @@ module vdl_sq_prep (
   localparam REQ_W = 1 + VDL_QPN_W + IDX_W + VDL_LEN_W + VDL_MTU_W;
   localparam NUM_TAG = 16;
   localparam TAG_IDX_W = 4;
-  localparam SAVED_W = 1 + VDL_QPN_W + SQ_PR_SAVED_W;
-  localparam DONE_W = 2 + VDL_QPN_W;
+  localparam SAVED_W = 2 + VDL_QPN_W + SQ_PR_SAVED_W;
+  localparam DONE_W = 3 + VDL_QPN_W;
   localparam [VDL_COUNT_W-1:0] READ_COUNT_MAX = 5'd16;
 
   input wire clk;
@@ -119,6 +123,8 @@ module vdl_sq_prep (
   input wire [VDL_MTU_W-1:0] retx_mtu;
   input wire [VDL_PSN_W-1:0] retx_psn;
   input wire [VDL_MSN_W-1:0] retx_msn;
+  // A retransmission whose translation went stale before its grant, prepared again
+  input wire retx_refresh;
 
   // Translation
   output reg sq_mpt_req_valid;
@@ -138,16 +144,19 @@ module vdl_sq_prep (
   input wire [VDL_ADDR_W-1:0] mpt_sq_rsp_pa0;
   input wire [VDL_DMA_LEN_W-1:0] mpt_sq_rsp_len0;
   input wire [VDL_ADDR_W-1:0] mpt_sq_rsp_pa1;
+  input wire mpt_epoch;
 
   // Prepared-packet table writes
   output reg row_wr_en;
   output reg [VDL_QPN_W:0] row_wr_addr;
   output reg [SQ_PR_W-1:0] row_wr_data;
+  output reg row_wr_epoch;
 
   // Prepared QPs
   output wire done_valid;
   input wire done_ready;
   output wire done_retx;
+  output wire done_refresh;
   output wire [VDL_QPN_W-1:0] done_qpn;
   output wire done_ok;
 
@@ -266,6 +275,7 @@ module vdl_sq_prep (
 
   // Request held while the tables are read
   reg retx_s1;
+  reg refresh_s1;
   reg flush_s1;
   reg [VDL_QPN_W-1:0] qpn_s1;
   reg [IDX_W-1:0] index_s1;
@@ -278,6 +288,7 @@ module vdl_sq_prep (
     if (!rst_n) begin
       valid_s1 <= 1'b0;
       retx_s1 <= 1'b0;
+      refresh_s1 <= 1'b0;
       flush_s1 <= 1'b0;
       qpn_s1 <= {VDL_QPN_W{1'b0}};
       index_s1 <= {IDX_W{1'b0}};
@@ -289,6 +300,7 @@ module vdl_sq_prep (
       if (pick) begin
         valid_s1 <= 1'b1;
         retx_s1 <= retx_valid;
+        refresh_s1 <= retx_valid && retx_refresh;
         flush_s1 <= !retx_valid && new_out_data[REQ_W-1];
         qpn_s1 <= pick_qpn;
         index_s1 <= pick_index;
@@ -415,7 +427,7 @@ module vdl_sq_prep (
     end else begin
       if (advance_s1) begin
         valid_s2 <= 1'b1;
-        saved_s2 <= {retx_s1, qpn_s1, saved};
+        saved_s2 <= {retx_s1, refresh_s1, qpn_s1, saved};
         flush_s2 <= flush_s1;
         laddr_s2 <= laddr;
         lkey_s2  <= lkey;
@@ -427,6 +439,7 @@ module vdl_sq_prep (
   end
 
   wire retx_s2 = saved_s2[SAVED_W-1];
+  wire refresh_s2 = saved_s2[SAVED_W-2];
   wire [VDL_QPN_W-1:0] qpn_s2 = saved_s2[SQ_PR_SAVED_W+:VDL_QPN_W];
   wire [VDL_DMA_LEN_W-1:0] pay_len_s2 = saved_s2[SQ_PR_PAY_LEN_LSB+:VDL_DMA_LEN_W];
   wire [VDL_LEN_W-1:0] offset_s2 = saved_s2[SQ_PR_OFFSET_LSB+:VDL_LEN_W];
@@ -529,6 +542,7 @@ module vdl_sq_prep (
   reg [VDL_ADDR_W-1:0] rsp_pa0_s1;
   reg [VDL_DMA_LEN_W-1:0] rsp_len0_s1;
   reg [VDL_ADDR_W-1:0] rsp_pa1_s1;
+  reg rsp_epoch_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -538,6 +552,7 @@ module vdl_sq_prep (
       rsp_pa0_s1 <= {VDL_ADDR_W{1'b0}};
       rsp_len0_s1 <= {VDL_DMA_LEN_W{1'b0}};
       rsp_pa1_s1 <= {VDL_ADDR_W{1'b0}};
+      rsp_epoch_s1 <= 1'b0;
     end else begin
       rsp_valid_s1 <= mpt_sq_rsp_valid;
       rsp_tag_s1 <= mpt_sq_rsp_tag[TAG_IDX_W-1:0];
@@ -545,6 +560,7 @@ module vdl_sq_prep (
       rsp_pa0_s1 <= mpt_sq_rsp_pa0;
       rsp_len0_s1 <= mpt_sq_rsp_len0;
       rsp_pa1_s1 <= mpt_sq_rsp_pa1;
+      rsp_epoch_s1 <= mpt_epoch;
     end
   end
 
@@ -567,7 +583,9 @@ module vdl_sq_prep (
     row_wr_en   = 1'b0;
     row_wr_addr = {retx_s2, qpn_s2};
     row_wr_data = {{(SQ_PR_W - SQ_PR_SAVED_W) {1'b0}}, saved_s2[SQ_PR_SAVED_W-1:0]};
+    row_wr_epoch = mpt_epoch;
     if (rsp_valid_s1) begin
+      row_wr_epoch = rsp_epoch_s1;
       row_wr_en = rsp_ok_s1;
       row_wr_addr = {parked_rd_data[SAVED_W-1], parked_rd_data[SQ_PR_SAVED_W+:VDL_QPN_W]};
       row_wr_data = {rsp_pa1_s1, rsp_pa0_s1, seg0_len, segments, parked_rd_data[SQ_PR_SAVED_W-1:0]};
@@ -590,8 +608,8 @@ module vdl_sq_prep (
   always @(*) begin
     done_push = rsp_valid_s1 || direct_go || flush_go;
     done_push_data = rsp_valid_s1 ?
-        {parked_rd_data[SAVED_W-1], parked_rd_data[SQ_PR_SAVED_W+:VDL_QPN_W], rsp_ok_s1} :
-        {retx_s2, qpn_s2, 1'b1};
+        {parked_rd_data[SAVED_W-1-:2], parked_rd_data[SQ_PR_SAVED_W+:VDL_QPN_W], rsp_ok_s1} :
+        {retx_s2, refresh_s2, qpn_s2, 1'b1};
   end
 
   assign done_room = done_fill < 6'd16;
@@ -613,6 +631,7 @@ module vdl_sq_prep (
   );
 
   assign done_retx = done_out_data[DONE_W-1];
+  assign done_refresh = done_out_data[DONE_W-2];
   assign done_qpn  = done_out_data[1+:VDL_QPN_W];
   assign done_ok   = done_out_data[0];
 

@@ -176,6 +176,8 @@ module vdl_mpt_rewrite_sva (
     input logic [7:0] rxo_mpt_free_tag,
     input logic       old_held,
     input logic       fence_passed,
+    input logic       sq_mpt_old_busy,
+    input logic [2:0] settle,
     input logic       mpt_host_wr_done,
     input logic [3:0] mpt_host_wr_status
 );
@@ -198,6 +200,14 @@ module vdl_mpt_rewrite_sva (
 
   c_rewrite_waits :
   cover property (@(posedge clk) old_held);
+
+  // Nor while sq still reads through the old entry
+  a_rewrite_sq_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mpt_host_wr_done && mpt_host_wr_status == 4'd0 |-> !sq_mpt_old_busy && settle == 3'd0);
+
+  c_rewrite_waits_sq :
+  cover property (@(posedge clk) settle == 3'd0 && sq_mpt_old_busy);
 
 endmodule
 

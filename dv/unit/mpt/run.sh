@@ -21,6 +21,7 @@ tests=(
   "prefetch_lines 11"
   "errors_qpn 12"
   "rewrite_in_use 13"
+  "rewrite_sq_busy 14"
 )
 
 if ! verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \

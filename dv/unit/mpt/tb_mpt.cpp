@@ -125,6 +125,13 @@ struct Bench {
   uint32_t last_seq = 0xFFFF, done_seq = 0, old_write = 0;
   bool old_write_valid = false;
   bool requests_in_command = false;
+  // vdl_sq stand-in: after each epoch flip it reports old-epoch reads for a while
+  int sq_hold_max = 0;
+  int sq_epoch_seen = 0;
+  uint64_t sq_flip = 0;
+  uint64_t sq_rise = 0;
+  uint64_t sq_until = 0;
+  long sq_flips = 0;
   long rewrites_checked = 0;
   uint64_t longest_rewrite = 0;
 
@@ -155,6 +162,7 @@ struct Bench {
     dut->rxo_mpt_free_tag = 0;
     dut->rxo_mpt_fence = 0xFFFF;
     dut->dma_wr_done_seq = 0;
+    dut->sq_mpt_old_busy = 0;
   }
 
   // Reset, with a request offered from the first cycle after it to check the sweep holds it
@@ -355,6 +363,15 @@ struct Bench {
   }
 
   void step() {
+    // The level may rise a few cycles after the flip, as vdl_sq sees the flip through registers
+    if ((int)dut->mpt_sq_epoch != sq_epoch_seen) {
+      sq_epoch_seen = dut->mpt_sq_epoch;
+      sq_flip = cycle;
+      sq_flips++;
+      sq_rise = cycle + pick(0, 4);
+      sq_until = sq_hold_max > 0 ? cycle + pick(0, sq_hold_max) : 0;
+    }
+    dut->sq_mpt_old_busy = cycle >= sq_rise && cycle < sq_until;
     // Request ports
     for (int p = 0; p < 2; p++) {
       Port& pt = port[p];
@@ -489,6 +506,9 @@ struct Bench {
               "rewrite done while slot %d holds an old translation", t);
       CHECK(!old_write_valid || ((done_seq - old_write - 1) & 0xFFFF) < 0x8000,
             "rewrite done before write %u completed (done %u)", old_write, done_seq);
+      CHECK(cycle > sq_flip + 5 && cycle >= sq_until, "rewrite done at cycle %llu while sq reads "
+            "through the old entry (flip %llu, level low from %llu)", (unsigned long long)cycle,
+            (unsigned long long)sq_flip, (unsigned long long)sq_until);
       rewrites_checked++;
       longest_rewrite = std::max(longest_rewrite, cycle - cmd_start);
     }
@@ -747,6 +767,32 @@ static int run(const std::string& name) {
     std::printf("  %ld rewrites checked, longest %llu cycles\n", b.rewrites_checked,
                 (unsigned long long)b.longest_rewrite);
     CHECK(b.rewrites_checked == 30, "rewrites not all checked");
+  } else if (name == "rewrite_sq_busy") {
+    // Region rewrites while vdl_sq still has payload reads of the old epoch, held for up to
+    // 3,000 cycles, and the level rising only after the flip
+    install_mix(b, 10, false, false, 0.3);
+    b.rewrites_checked = 0;
+    b.lat_lo = 20;
+    b.lat_hi = 300;
+    b.sq_hold_max = 3000;
+    b.requests_in_command = true;
+    b.sq_flips = 0;
+    long bad = 0;
+    for (int round = 0; round < 30; round++) {
+      for (int i = 0; i < (int)pick(50, 800); i++) b.step();
+      int index = b.used[(size_t)pick(0, b.used.size() - 1)];
+      Region r = b.make_region(index, chance(0.3), chance(0.3), pick(4096, 1ull << 18));
+      bool refused = chance(0.2);
+      uint32_t word = refused ? (uint32_t)index | 0x10000 : (uint32_t)index;
+      bad += refused;
+      b.command(index, r, word, refused ? CST_BAD_ARG : CST_OK);
+      b.wait_command();
+    }
+    std::printf("  %ld rewrites checked, %ld epoch flips, longest %llu cycles\n",
+                b.rewrites_checked, b.sq_flips, (unsigned long long)b.longest_rewrite);
+    CHECK(b.rewrites_checked == 30 - bad, "rewrites not all checked");
+    CHECK(b.sq_flips == 30 - bad, "the epoch flipped %ld times for %ld rewrites", b.sq_flips,
+          30 - bad);
   } else if (name == "reset") {
     install_mix(b, 10, false, false, 0.3);
     b.lat_lo = 100;

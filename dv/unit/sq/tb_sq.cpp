@@ -92,6 +92,8 @@ static bool psn_before(uint32_t a, uint32_t b) {
 }
 
 static const uint64_t kPhysOffset = 0x100000000000ull;
+// Translations of odd region epochs land this far above those of even ones
+static const uint64_t kEpochAlias = 0x010000000000ull;
 
 struct Wqe {
   int op;
@@ -231,6 +233,7 @@ struct Config {
   bool remark = false;         // mark each PSN again as soon as its first step takes it
   int read_jobs = 0;           // READ requests answered by the QPs
   double job_release = 0.0;    // chance a reservation is handed back unused
+  long rewrite_every = 0;      // cycles between region rewrites, 0 for none
 };
 
 class Bench {
@@ -329,6 +332,21 @@ class Bench {
   };
   std::deque<PlRead> pl_seen_;
   std::deque<PlRead> pl_expected_;
+  // payload beats back to the header builder, one last beat per read, in order
+  struct PlReturn {
+    long due;
+    int tag;
+    int epoch;
+  };
+  std::deque<PlReturn> pl_returns_;
+  // region rewrites: drain the translations, flip, then wait for the old reads
+  int region_epoch_ = 0;
+  bool rewrite_draining_ = false;
+  long rewrite_flip_ = -1;
+  long rewrites_done_ = 0;
+  long stale_reads_ = 0;
+  long grants_total_ = 0;
+  long grant_ops_ = 0;
   // scheduler stand-in
   int grants_out_ = 0;
   long last_grant_ = -10;
@@ -807,7 +825,18 @@ void Bench::drive() {
       break;
     }
   }
-  d->mpt_sq_req_ready = ready_now();
+  d->mpt_sq_req_ready = ready_now() && !rewrite_draining_;
+  d->mpt_sq_epoch = region_epoch_;
+
+  // Payload beats, only the last one of each read matters here
+  d->dma_txb_pl_rd_valid = 0;
+  d->dma_txb_pl_rd_last = 0;
+  d->dma_txb_pl_rd_tag = 0;
+  if (!pl_returns_.empty() && pl_returns_.front().due <= cycle_) {
+    d->dma_txb_pl_rd_valid = 1;
+    d->dma_txb_pl_rd_last = 1;
+    d->dma_txb_pl_rd_tag = pl_returns_.front().tag;
+  }
 
   // WQE read data, in order
   d->dma_sq_wqe_ready = ready_now();
@@ -849,6 +878,7 @@ void Bench::drive() {
         d->sched_sq_grant_kind = qp->prep_retx ? vdl::GRANT_RETX : vdl::GRANT_NEW;
       qp->held = true;
       grants_out_++;
+      grants_total_++;
       last_grant_ = cycle_;
     }
   }
@@ -881,6 +911,8 @@ void Bench::sample() {
     TRACE("%ld cqe qp %d index %d status %d", cycle_, d->sq_host_cqe_qpn, d->sq_host_cqe_wqe_index, d->sq_host_cqe_status);
 
   // Context requests
+  if (d->sq_ctx_req_valid && d->ctx_sq_req_ready && d->sq_ctx_req_op != vdl::OP_TX_RETX)
+    grant_ops_++;
   if (d->sq_ctx_req_valid && d->ctx_sq_req_ready) {
     Qp* qp = find_qp(qps_, d->sq_ctx_req_qpn);
     CHECK(qp != nullptr, "op for unknown QP %d", d->sq_ctx_req_qpn);
@@ -1001,9 +1033,10 @@ void Bench::sample() {
           "access %d", d->sq_mpt_req_access);
     CHECK(len >= 1 && len <= 4096, "translation length %u", len);
     uint32_t room = 4096 - (va & 4095);
-    r.pa0 = va + kPhysOffset;
+    uint64_t base = kPhysOffset + (region_epoch_ ? kEpochAlias : 0);
+    r.pa0 = va + base;
     r.len0 = len < room ? len : room;
-    r.pa1 = va + r.len0 + kPhysOffset;
+    r.pa1 = va + r.len0 + base;
     mpt_rsp_.push_back(r);
   }
 
@@ -1034,8 +1067,39 @@ void Bench::sample() {
 
   // Payload reads
   if (d->sq_dma_pl_valid && d->dma_sq_pl_ready) {
-    pl_seen_.push_back({d->sq_dma_pl_addr, d->sq_dma_pl_len, d->sq_dma_pl_qpn});
+    uint64_t addr = d->sq_dma_pl_addr;
+    int epoch = addr >= kPhysOffset + kEpochAlias ? 1 : 0;
+    if (epoch) addr -= kEpochAlias;
+    pl_seen_.push_back({addr, d->sq_dma_pl_len, d->sq_dma_pl_qpn});
     CHECK((d->sq_dma_pl_tag & 63) == (d->sq_dma_pl_addr & 63), "payload tag offset");
+    // After a rewrite has completed, no read may use the translation from before it
+    if (rewrite_flip_ < 0 && rewrites_done_ > 0 && epoch != region_epoch_) {
+      stale_reads_++;
+      CHECK(false, "payload read %llx at cycle %ld uses the translation of the old epoch",
+            (unsigned long long)d->sq_dma_pl_addr, cycle_);
+    }
+    long due = std::max(cycle_ + range(4, 80), pl_returns_.empty() ? 0 : pl_returns_.back().due + 1);
+    pl_returns_.push_back({due, int(d->sq_dma_pl_tag), epoch});
+  }
+  if (d->dma_txb_pl_rd_valid) pl_returns_.pop_front();
+
+  // Region rewrites
+  // The translation port drains first, as vdl_mpt does, then the epoch flips, and the rewrite
+  // completes once the old-epoch level has been low for a cycle, no sooner than the sixth cycle.
+  if (cfg_.rewrite_every > 0) {
+    if (!rewrite_draining_ && rewrite_flip_ < 0 && cycle_ % cfg_.rewrite_every == 0)
+      rewrite_draining_ = true;
+    if (rewrite_draining_ && mpt_rsp_.empty()) {
+      rewrite_draining_ = false;
+      region_epoch_ ^= 1;
+      rewrite_flip_ = cycle_;
+    } else if (rewrite_flip_ >= 0 && cycle_ >= rewrite_flip_ + 6 && !d->sq_mpt_old_busy) {
+      for (const PlReturn& r : pl_returns_)
+        CHECK(r.epoch == region_epoch_, "rewrite done at cycle %ld with an old read outstanding",
+              cycle_);
+      rewrite_flip_ = -1;
+      rewrites_done_++;
+    }
   }
 
   // Prepared bits
@@ -1316,6 +1380,9 @@ int Bench::run() {
       beat_ = 0;
       pl_seen_.clear();
       pl_expected_.clear();
+      pl_returns_.clear();
+      rewrite_draining_ = false;
+      rewrite_flip_ = -1;
       cfg_queue_.clear();
       grants_out_ = 0;
       db_taken_ = false;
@@ -1409,6 +1476,12 @@ int Bench::run() {
   }
   if (cfg_.bad_qp >= 0) CHECK(protection_errors_ == 1, "protection errors %ld", protection_errors_);
   if (cfg_.ignore_window > 0) CHECK(refused_ > 0, "the window never refused an op");
+  if (cfg_.rewrite_every > 0) {
+    std::printf("- %ld region rewrites, %ld grants of stale rows prepared again\n", rewrites_done_,
+                grants_total_ - grant_ops_);
+    CHECK(rewrites_done_ >= 10, "only %ld region rewrites completed", rewrites_done_);
+    CHECK(grants_total_ > grant_ops_, "no grant met a stale row");
+  }
   std::printf("- %s: %ld cycles, %ld packets, %ld retransmitted, %ld CQEs, %ld refused ops, "
               "%ld clipped READ requests, %ld READ jobs, %ld READ responses\n",
               cfg_.name.c_str(), cycle_, descriptors_, retx, cqes_, refused_, clipped_, jobs_made_,
@@ -1688,6 +1761,26 @@ int main(int argc, char** argv) {
     cfg.ring_log = 4;
     cfg.min_rate = 0.4;
     cfg.seed = 10;
+  } else if (test == "rewrite") {
+    // region rewrites every 700 cycles while packets and retransmissions wait for their grants
+    cfg.qps = 6;
+    cfg.ops = 3;
+    cfg.wqes = 40;
+    cfg.max_len = 6000;
+    cfg.loss = 0.05;
+    cfg.busy = 0.3;
+    cfg.rewrite_every = 700;
+    cfg.seed = 40;
+  } else if (test == "rewrite_responses") {
+    // the same with READ responses prepared as well
+    cfg.qps = 4;
+    cfg.ops = 3;
+    cfg.wqes = 20;
+    cfg.read_jobs = 80;
+    cfg.job_release = 0.1;
+    cfg.loss = 0.03;
+    cfg.rewrite_every = 500;
+    cfg.seed = 41;
   } else {
     std::printf("FAIL unknown test %s\n", test.c_str());
     return 1;

@@ -1,0 +1,115 @@
+// Checkers for stale grants and old-epoch reads in vdl_sq_issue, and the kick pick of vdl_sq_main
+/* verilator lint_off SYNCASYNCNET */  // rst_n is sampled here only to disable the assertions
+module vdl_sq_issue_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic op_valid_s1,
+    input logic op_stale,
+    input logic sq_ctx_req_valid,
+    input logic stale_valid,
+    input logic grant_pick,
+    input logic rsp_valid_s1,
+    input logic rsp_stale_s1,
+    input logic rsp_ok_s1,
+    input logic pl_push,
+    input logic refresh_in_ready,
+    input logic [6:0] flight_0,
+    input logic [6:0] flight_1,
+    input logic op_counted,
+    input logic result_counted,
+    input logic rsp_epoch_s1,
+    input logic pl_done_valid,
+    input logic [7:0] pl_done_tag,
+    input logic epoch_in_ready
+);
+
+  // One stale grant at a time, and no grant while it waits
+  a_stale_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) stale_valid |-> !grant_pick);
+
+  a_stale_no_op :
+  assert property (@(posedge clk) disable iff (!rst_n) op_valid_s1 && op_stale |=> !sq_ctx_req_valid);
+
+  // A stale row is never sent
+  a_stale_not_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid_s1 && rsp_stale_s1 |-> !rsp_ok_s1 && !pl_push);
+
+  // Queues without backpressure
+  a_refresh_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid_s1 && rsp_stale_s1 |-> refresh_in_ready);
+
+  a_epoch_room :
+  assert property (@(posedge clk) disable iff (!rst_n) op_counted |-> epoch_in_ready);
+
+  // The counts of work in flight never wrap
+  a_flight_0_floor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flight_0 == 7'd0 |-> !(result_counted && !rsp_epoch_s1) &&
+      !(pl_done_valid && !pl_done_tag[6]));
+
+  a_flight_1_floor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flight_1 == 7'd0 |-> !(result_counted && rsp_epoch_s1) && !(pl_done_valid && pl_done_tag[6]));
+
+  a_flight_ceiling :
+  assert property (@(posedge clk) disable iff (!rst_n) flight_0 < 7'd120 && flight_1 < 7'd120);
+
+  c_stale_grant :
+  cover property (@(posedge clk) op_valid_s1 && op_stale);
+
+  c_old_reads :
+  cover property (@(posedge clk) flight_0 != 7'd0 && flight_1 != 7'd0);
+
+endmodule
+
+bind vdl_sq_issue vdl_sq_issue_sva u_vdl_sq_issue_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .op_valid_s1(op_valid_s1),
+    .op_stale(op_stale),
+    .sq_ctx_req_valid(sq_ctx_req_valid),
+    .stale_valid(stale_valid),
+    .grant_pick(grant_pick),
+    .rsp_valid_s1(rsp_valid_s1),
+    .rsp_stale_s1(rsp_stale_s1),
+    .rsp_ok_s1(rsp_ok_s1),
+    .pl_push(pl_push),
+    .refresh_in_ready(refresh_in_ready),
+    .flight_0(flight_0),
+    .flight_1(flight_1),
+    .op_counted(op_counted),
+    .result_counted(result_counted),
+    .rsp_epoch_s1(rsp_epoch_s1),
+    .pl_done_valid(pl_done_valid),
+    .pl_done_tag(pl_done_tag),
+    .epoch_in_ready(epoch_in_ready)
+);
+
+module vdl_sq_main_sva #(
+    parameter NUM_QP = 1024,
+    parameter QPN_W  = 10
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_QP-1:0] kick_vec,
+    input logic kick_found,
+    input logic [QPN_W-1:0] kick_qpn
+);
+
+  // The registered pick always names a QP that still waits for its kick
+  a_kick_pick_live :
+  assert property (@(posedge clk) disable iff (!rst_n) kick_found |-> kick_vec[kick_qpn]);
+
+endmodule
+
+bind vdl_sq_main vdl_sq_main_sva #(
+    .NUM_QP(VDL_NUM_QP),
+    .QPN_W (VDL_QPN_W)
+) u_vdl_sq_main_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .kick_vec(kick_vec),
+    .kick_found(kick_found),
+    .kick_qpn(kick_qpn)
+);
