@@ -175,10 +175,13 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - high
      - WRITE_REGION discards the region's cached lines after its page-list reads
        finish, and completes only when every received packet checked against the
-       old entry is placed and its writes are complete. Packets prepared for
-       sending are not tracked yet, which the specification states.
-     - ``vdl_mpt`` unit tests ``rewrite`` (misses pending) and ``rewrite_in_use``
-       (slots held, late frees, traffic during the wait); top-level
+       old entry is placed and its writes are complete. On the send side a
+       prepared packet translated before the rewrite is translated again at its
+       grant, and the command waits for every payload read and READ response
+       translated before it.
+     - ``vdl_mpt`` unit tests ``rewrite`` (misses pending), ``rewrite_in_use``
+       (slots held, late frees, traffic during the wait) and ``rewrite_sq_busy``;
+       ``vdl_sq`` unit tests ``rewrite`` and ``rewrite_responses``; top-level
        ``prot_region_rewrite`` (no write into an old page once the command has
        completed)
    * - R-2

@@ -637,10 +637,23 @@ dropped as promptly as any other. For example, software that moves a region to
 new pages may hand the old pages to another region as soon as ``CMD_STATUS``
 shows the command done, because no write of the block lands in them afterwards.
 
-The send side is not covered yet. A packet prepared for sending before the entry
-changed may still read its payload through the old entry after the command
-completes, so before freeing memory that QPs send from, software must move those
-QPs to ERROR and wait for drained, or use a fresh key.
+The send side is covered in the same way, and software need not stop the QPs that
+send from a region before rewriting it. A new packet or a retransmission is
+translated before it is offered to the scheduler and may then wait any time for its
+grant (its pacer, its window or its QP's state can hold it). If any WRITE_REGION
+changed an entry after that translation, the grant is charged zero bytes, nothing
+is sent, and the packet is translated again and offered later, so its payload is
+read through the entry as it is now. This holds for prepared packets of every
+region, not only the rewritten one. If the new entry no longer allows the access,
+the packet fails its check as on its first translation and the QP moves to ERROR
+with a local protection failure. A READ response translated before the change is
+sent as it was prepared, and the command waits until it has been sent or dropped.
+Such a response is dropped when its QP enters ERROR, and one whose QP is still in
+RTR holds the command until the QP reaches RTS. The command also waits until every
+payload read translated before the change has returned its data. For example, a
+QP paced at a low rate has a WRITE prepared from page A of a region, and software
+moves the region to page B. When the command completes, page A may be handed to
+another region, and the packet's payload is read from page B.
 
 Work requests
 -------------
@@ -1117,8 +1130,10 @@ Requests that meet
        complete, before the command completes. Later packets use the new entry
        (see Memory regions).
    * - WRITE_REGION and packets prepared for sending
-     - A packet prepared before the entry changes may read its payload through
-       the old entry after the command completes (see Memory regions).
+     - A new packet or retransmission granted after the entry changes reads
+       through the new entry. A READ response prepared before the change is sent
+       or dropped, and every payload read through the old entry has returned its
+       data, before the command completes (see Memory regions).
    * - ``CQ_CI`` write and a CQE write to that CQ
      - The consumer index is applied first.
    * - Two QPs and one bitmap block (one frees it, the other takes it)

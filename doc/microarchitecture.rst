@@ -208,7 +208,32 @@ accepted or the packet was dropped. Once no slot of the old epoch is held, we ta
 ``dma_wr_done_seq`` has passed it. New requests are taken during both waits and
 answered in the new epoch. One bit is enough because the next command cannot
 start before this one has completed, and by then no slot of the older epoch is
-left. Prepared packets in ``vdl_sq`` are not tracked yet.
+left.
+
+The send side cannot simply be waited for, because a prepared packet can sit for
+any time behind a closed pacer or window, or in a QP in ERROR. ``vdl_sq`` therefore
+keeps, for each QP, a fresh bit for its new-packet row, its retransmission row and
+its READ-response row. A row is fresh when its translation was answered in the
+current epoch (``mpt_sq_epoch``), and one flip clears every bit. A grant of a stale
+new packet or retransmission takes no context op. It reads its row in a cycle
+without an op response, charges zero bytes and sends the packet back to
+preparation: a new packet through the state loop, which prepares the same segment
+again, and a retransmission through a refresh queue into ``vdl_sq_prep``, which
+translates it again from the re-read WQE without involving ``vdl_sq_retx``.
+READ-response rows are prepared by ``vdl_sq_rdjob``, which has no path to prepare a
+response again, so they are sent as they are and the rewrite waits for them
+instead. A response row is sent once its QP is granted and retracted when the QP
+enters ERROR, so the wait is bounded unless software keeps the QP in RTR.
+
+``vdl_sq`` also counts its work in flight per epoch. An op counts from its
+transmit op to its result, which goes through a one-bit FIFO beside the ops, and a
+payload read from its result to its last beat. The epoch travels in bit 6 of the
+payload read tag, so the last beat on its way to ``vdl_txb`` tells which count to
+lower. ``sq_mpt_old_busy`` is high while the count of the old epoch is not zero or
+a stale READ-response row is left. It comes from registers and sees the flip a
+cycle late, so ``vdl_mpt`` looks at it only from the sixth cycle after the flip.
+Any rewrite makes every prepared row stale, whatever its region, which costs one
+extra translation for each packet that was prepared at that moment.
 
 Transmit path
 -------------
@@ -217,6 +242,12 @@ Transmit path
 grant it issues the context op, then the payload read (one DMA request per
 physical segment) and then the descriptor to ``vdl_txb``, so descriptors and
 payload data reach ``vdl_txb`` in the same order.
+
+A QP whose WQE fetch or preparation finds its queue full is kicked and passes
+through the state loop again later. Kicked QPs are taken round robin, the next
+one found a cycle ahead, so while room is short every QP gets its turn rather
+than the lowest QPNs.
+
 Because every read client gets its data in request order, a read holds its ARID
 for 700 to 850 cycles on average at a host latency of 1 to 1,000 cycles. A 1 KB
 packet leaves every 35 cycles at 100 Gb/s and usually needs one WQE fetch and one

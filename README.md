@@ -154,10 +154,11 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   `ack_mid_goback_timeout`, case L5). The specification gives no bound for this yet.
 - In `retry_exceeded` the second RTO resend leaves 2,708 cycles after the first where 3,200
   are expected (case L6); the cause has not been found.
-- The send side of a region rewrite (second-review case R-1) is not built. A packet prepared
-  in `vdl_sq` (held by its pacer, or with its payload read in flight) can still read through
-  the old translation after WRITE_REGION completed. The specification states this, and it asks
-  software to quiesce the sending QPs of a region before rewriting it.
+- A READ response prepared before a WRITE_REGION is sent through the old translation, and the
+  command waits for it, so a responder QP held in RTR with such a response holds the command
+  until it reaches RTS. New packets and retransmissions are translated again instead.
+- No top-level test rewrites a region that QPs are sending from. The send side of a rewrite
+  is checked by the `vdl_sq` and `vdl_mpt` unit tests only.
 - A SEND whose receive WQE read is slow holds back another QP's SENDs
   (`send_blocking_other_qp`, case P8). Inside `vdl_rxo` only its own QP waits, but `vdl_dma`
   returns the receive-WQE client's reads in request order, so the other QP's WQE reads wait
@@ -165,8 +166,6 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 - `vdl_sq` keeps one prepared new packet per QP and prepares the next only after the charge,
   so in a class whose QPs have different MTUs the small-MTU QPs get fewer bytes than deficit
   round robin gives them (in a unit probe 254 to 267 KB against about 340 KB).
-- In `vdl_sq_main` the QP picked for a fetch or a preparation retry comes from a fixed-priority
-  encoder, so when room is short low QPNs win every retry.
 - A retransmitted READ request asks for the response of its own PSN only, so a READ that lost
   several responses resends one request per lost response.
 - A later READ response whose source range fails its check at the responder (a request running
