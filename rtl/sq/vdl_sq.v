@@ -552,7 +552,7 @@ module vdl_sq (
   wire prep_retx_ready;
 
   // Stale retransmissions go ahead of new steps into preparation.
-  assign refresh_ready = prep_retx_ready && refresh_valid;
+  assign refresh_ready   = prep_retx_ready && refresh_valid;
   assign retx_prep_ready = prep_retx_ready && !refresh_valid;
   wire rdrow_wr_en;
   wire [SQ_RJ_W-1:0] rdrow_wr_job;

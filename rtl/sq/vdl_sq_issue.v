@@ -494,10 +494,12 @@ module vdl_sq_issue (
         rdresp_fresh_vec <= {VDL_NUM_QP{1'b0}};
       end
       if (row_wr_en) begin
-        if (row_wr_addr[VDL_QPN_W]) retx_fresh_vec[row_wr_addr[VDL_QPN_W-1:0]] <= row_wr_epoch == mpt_epoch;
+        if (row_wr_addr[VDL_QPN_W])
+          retx_fresh_vec[row_wr_addr[VDL_QPN_W-1:0]] <= row_wr_epoch == mpt_epoch;
         else new_fresh_vec[row_wr_addr[VDL_QPN_W-1:0]] <= row_wr_epoch == mpt_epoch;
       end
-      if (rdrow_wr_en) rdresp_fresh_vec[rdrow_wr_qpn] <= !rdrow_xlated || rdrow_wr_epoch == mpt_epoch;
+      if (rdrow_wr_en)
+        rdresp_fresh_vec[rdrow_wr_qpn] <= !rdrow_xlated || rdrow_wr_epoch == mpt_epoch;
     end
   end
 
@@ -568,13 +570,13 @@ module vdl_sq_issue (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stale_valid <= 1'b0;
-      stale_qpn <= {VDL_QPN_W{1'b0}};
-      stale_retx <= 1'b0;
+      stale_qpn   <= {VDL_QPN_W{1'b0}};
+      stale_retx  <= 1'b0;
     end else begin
       if (op_valid_s1 && op_stale) begin
         stale_valid <= 1'b1;
-        stale_qpn <= op_qpn_s1;
-        stale_retx <= op_kind_s1 == VDL_GRANT_RETX;
+        stale_qpn   <= op_qpn_s1;
+        stale_retx  <= op_kind_s1 == VDL_GRANT_RETX;
       end else if (stale_read) begin
         stale_valid <= 1'b0;
       end
@@ -1120,15 +1122,15 @@ module vdl_sq_issue (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flight_0 <= {FLIGHT_W{1'b0}};
-      flight_1 <= {FLIGHT_W{1'b0}};
+      flight_0   <= {FLIGHT_W{1'b0}};
+      flight_1   <= {FLIGHT_W{1'b0}};
       rdresp_old <= 1'b0;
-      old_busy <= 1'b0;
+      old_busy   <= 1'b0;
     end else begin
-      flight_0 <= flight_0 + op_up_0 + result_up_0 - result_down_0 - beat_down_0;
-      flight_1 <= flight_1 + op_up_1 + result_up_1 - result_down_1 - beat_down_1;
+      flight_0   <= flight_0 + op_up_0 + result_up_0 - result_down_0 - beat_down_0;
+      flight_1   <= flight_1 + op_up_1 + result_up_1 - result_down_1 - beat_down_1;
       rdresp_old <= |(rdresp_vec & ~rdresp_fresh_vec);
-      old_busy <= rdresp_old || (mpt_epoch ? flight_0 : flight_1) != {FLIGHT_W{1'b0}};
+      old_busy   <= rdresp_old || (mpt_epoch ? flight_0 : flight_1) != {FLIGHT_W{1'b0}};
     end
   end
 

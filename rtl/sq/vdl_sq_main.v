@@ -300,8 +300,8 @@ module vdl_sq_main (
       event_arg_s0[ARG_MTU_LSB+:VDL_MTU_W] = cfg_mtu;
       event_flags_s0 = {1'b0, cfg_basic, cfg_sq};
     end else if (take_issued) begin
-      event_kind_s0  = EV_ISSUED;
-      event_qpn_s0   = issued_qpn;
+      event_kind_s0 = EV_ISSUED;
+      event_qpn_s0 = issued_qpn;
       event_arg_s0[VDL_COUNT_W-1:0] = issued_count;
       event_flags_s0 = {issued_stale, issued_last, issued_ok};
     end else if (take_prepared) begin

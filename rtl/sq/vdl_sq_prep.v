@@ -580,7 +580,7 @@ module vdl_sq_prep (
   wire [VDL_DMA_LEN_W-1:0] seg0_len = one_segment ? parked_pay_len : rsp_len0_s1;
 
   always @(*) begin
-    row_wr_en   = 1'b0;
+    row_wr_en = 1'b0;
     row_wr_addr = {retx_s2, qpn_s2};
     row_wr_data = {{(SQ_PR_W - SQ_PR_SAVED_W) {1'b0}}, saved_s2[SQ_PR_SAVED_W-1:0]};
     row_wr_epoch = mpt_epoch;
@@ -632,8 +632,8 @@ module vdl_sq_prep (
 
   assign done_retx = done_out_data[DONE_W-1];
   assign done_refresh = done_out_data[DONE_W-2];
-  assign done_qpn  = done_out_data[1+:VDL_QPN_W];
-  assign done_ok   = done_out_data[0];
+  assign done_qpn = done_out_data[1+:VDL_QPN_W];
+  assign done_ok = done_out_data[0];
 
   // Protection failures
   /* verilator lint_off UNUSEDSIGNAL */  // one entry per tag at most
