@@ -1081,6 +1081,7 @@ module vdl_top #(
       .dma_txb_pl_rd_valid(dma_txb_pl_rd_valid),
       .dma_txb_pl_rd_last(dma_txb_pl_rd_last),
       .dma_txb_pl_rd_tag(dma_txb_pl_rd_tag),
+      .txb_dma_pl_rd_ready(txb_dma_pl_rd_ready),
       .dma_wr_done_seq(dma_wr_done_seq),
       .sq_mpt_req_valid(sq_mpt_req_valid),
       .sq_mpt_req_key(sq_mpt_req_key),

@@ -93,6 +93,7 @@ module vdl_sq (
     dma_txb_pl_rd_valid,
     dma_txb_pl_rd_last,
     dma_txb_pl_rd_tag,
+    txb_dma_pl_rd_ready,
     dma_wr_done_seq,
     sq_mpt_req_valid,
     sq_mpt_req_key,
@@ -296,6 +297,7 @@ module vdl_sq (
   input wire dma_txb_pl_rd_valid;
   input wire dma_txb_pl_rd_last;
   input wire [VDL_TAG_W-1:0] dma_txb_pl_rd_tag;
+  input wire txb_dma_pl_rd_ready;
 
   // Write fence
   input wire [VDL_WSEQ_W-1:0] dma_wr_done_seq;
@@ -1016,7 +1018,7 @@ module vdl_sq (
       .row_wr_epoch(row_wr_epoch),
       .mpt_epoch(mpt_sq_epoch),
       .old_busy(sq_mpt_old_busy),
-      .pl_done_valid(dma_txb_pl_rd_valid && dma_txb_pl_rd_last),
+      .pl_done_valid(dma_txb_pl_rd_valid && dma_txb_pl_rd_last && txb_dma_pl_rd_ready),
       .pl_done_tag(dma_txb_pl_rd_tag),
       .refresh_valid(refresh_valid),
       .refresh_ready(refresh_ready),

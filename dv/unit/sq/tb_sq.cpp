@@ -832,6 +832,7 @@ void Bench::drive() {
   d->dma_txb_pl_rd_valid = 0;
   d->dma_txb_pl_rd_last = 0;
   d->dma_txb_pl_rd_tag = 0;
+  d->txb_dma_pl_rd_ready = ready_now();
   if (!pl_returns_.empty() && pl_returns_.front().due <= cycle_) {
     d->dma_txb_pl_rd_valid = 1;
     d->dma_txb_pl_rd_last = 1;
@@ -1081,7 +1082,7 @@ void Bench::sample() {
     long due = std::max(cycle_ + range(4, 80), pl_returns_.empty() ? 0 : pl_returns_.back().due + 1);
     pl_returns_.push_back({due, int(d->sq_dma_pl_tag), epoch});
   }
-  if (d->dma_txb_pl_rd_valid) pl_returns_.pop_front();
+  if (d->dma_txb_pl_rd_valid && d->txb_dma_pl_rd_ready) pl_returns_.pop_front();
 
   // Region rewrites
   // The translation port drains first, as vdl_mpt does, then the epoch flips, and the rewrite
