@@ -649,7 +649,7 @@ the packet fails its check as on its first translation and the QP moves to ERROR
 with a local protection failure. A READ response translated before the change is
 sent as it was prepared, and the command waits until it has been sent or dropped.
 Such a response is dropped when its QP enters ERROR, and one whose QP is still in
-RTR holds the command until the QP reaches RTS. The command also waits until every
+RTR holds the command until the QP reaches RTS or ERROR. The command also waits until every
 payload read translated before the change has returned its data. For example, a
 QP paced at a low rate has a WRITE prepared from page A of a region, and software
 moves the region to page B. When the command completes, page A may be handed to

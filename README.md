@@ -156,7 +156,7 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   are expected (case L6); the cause has not been found.
 - A READ response prepared before a WRITE_REGION is sent through the old translation, and the
   command waits for it, so a responder QP held in RTR with such a response holds the command
-  until it reaches RTS. New packets and retransmissions are translated again instead.
+  until it reaches RTS or ERROR. New packets and retransmissions are translated again instead.
 - No top-level test rewrites a region that QPs are sending from. The send side of a rewrite
   is checked by the `vdl_sq` and `vdl_mpt` unit tests only.
 - A SEND whose receive WQE read is slow holds back another QP's SENDs
