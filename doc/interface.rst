@@ -850,6 +850,28 @@ and only after every placement write issued before it has completed, so it reads
 the data of an earlier WRITE on the same QP. An ahead READ request is dropped
 (OUTSIDE), records a sequence NAK and is recovered as a loss.
 
+The responder holds 32 READ jobs, shared by all its QPs, and a request keeps its
+job until its last response has been handed to the transmit path. A READ request
+that is expected or straddles EPSN while every job is taken is not executed. It
+is dropped (NOT_READY), EPSN stays where it is, an ACK is requested and the QP
+records a sequence NAK, as for an ahead packet that finds no pool block. The
+requester then resends the PSN at EPSN at once, without waiting for its RTO and
+without counting a retry. The receive path never waits for a job to be freed.
+A duplicate READ request that finds every job taken is dropped (DUPLICATE) with
+an ACK requested and not executed, and is recovered as a loss. For example, with
+EPSN 300 and no job free, a READ request at 300 for one response leaves EPSN at
+300 and a NAK for 300 goes out, and the later requests at 301 and 302 of the same
+QP, which now arrive ahead, are dropped (OUTSIDE) behind it.
+
+Because one NAK brings back only the first of such a run of dropped READ requests,
+the responder remembers, per QP, that a READ request was dropped with a sequence
+NAK. Until a request without the RETX flag is accepted in order, every
+retransmitted READ request accepted in order also records a sequence NAK, which
+names the new EPSN when it is built. In the example, the resent request at 300 is
+executed, EPSN moves to 301 and a NAK for 301 goes out, then one for 302 once 301
+is back, and the first new request accepted in order ends it. A NAK that names a
+PSN the requester has not sent yet marks nothing there.
+
 A READ response whose sink check (key, PD, local write, bounds) fails is never
 placed. If its PSN lies from UNA up to the last PSN sent, the QP moves to ERROR
 with LOCAL_PROTECTION. Otherwise it is a late duplicate and is only dropped
@@ -1055,7 +1077,8 @@ DUPLICATE.
    * - Code
      - Reason
    * - 0
-     - NOT_READY (init sweep, RX_ENABLE low)
+     - NOT_READY (init sweep, RX_ENABLE low, no receive WQE for an ahead
+       SEND, no READ job free for an expected READ request)
    * - 1
      - FCS (``tuser``)
    * - 2

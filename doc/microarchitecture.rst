@@ -397,8 +397,17 @@ that every response echoes.
 
 ``vdl_sq`` holds 32 jobs. One QP has at most eight requests of 16 responses in
 its 128-PSN window, so 32 jobs let four QPs each keep a full window of READs
-queued, or 32 QPs one request each. A request that finds no slot is dropped and
-the requester recovers it as a loss. Jobs of one QP are linked in arrival order
+queued, or 32 QPs one request each. A request that finds no slot free when it
+leaves for its op still runs the op, with a flag (``VDL_A_RX_NO_JOB``) that makes
+an expected request record a sequence NAK instead of moving EPSN, and keeps a
+duplicate from being executed. The requester so resends it after one round trip,
+and the receive path never waits for ``vdl_sq`` to free a job. The READ requests
+of the same QP behind it arrive ahead and are dropped, and a NAK brings back only
+the first of them. ``vdl_rxo_op`` therefore keeps one bit per QP, set by a READ
+request dropped with a sequence NAK and cleared by any request accepted in order
+that is not a retransmission. While it is set, a retransmitted READ request
+carries ``VDL_A_RX_NEXT_NAK``, and once accepted in order it records a sequence
+NAK for the new EPSN as well. Jobs of one QP are linked in arrival order
 and only the oldest is served, so a QP's responses leave in PSN order while other
 QPs interleave with it.
 

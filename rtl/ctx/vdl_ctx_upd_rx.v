@@ -142,6 +142,8 @@ module vdl_ctx_upd_rx (
   wire [VDL_SYN_W-1:0] syn = arg_s4[VDL_A_RX_SYN_LSB+:VDL_SYN_W];
   wire [VDL_ST_W-1:0] cause = arg_s4[VDL_A_RX_CAUSE_LSB+:VDL_ST_W];
   wire rnr = arg_s4[VDL_A_RX_RNR];
+  wire no_job = arg_s4[VDL_A_RX_NO_JOB];
+  wire next_nak = arg_s4[VDL_A_RX_NEXT_NAK];
 
   // Window of both blocks, in PSN order
   wire [VDL_POOL_BITS-1:0] held_even = block_valid[0] ? block_even_s4 : {VDL_POOL_BITS{1'b0}};
@@ -247,6 +249,10 @@ module vdl_ctx_upd_rx (
           rx_entry[VDL_CX_NAK_SYN_LSB+:VDL_SYN_W] = VDL_SYN_RNR;
           rx_entry[VDL_CX_NAK_PSN_LSB+:VDL_PSN_W] = psn;
         end
+      end else if (read && no_job) begin
+        // No READ job free: a sequence NAK for EPSN, which stays, so the request comes back
+        ack_request = 1'b1;
+        sequence_nak = 1'b1;
       end else begin
         accept = 1'b1;
         execute = read;
@@ -260,6 +266,11 @@ module vdl_ctx_upd_rx (
           ack_request = 1'b1;
         end else begin
           ack_timer = pkt_since_ack == {VDL_CX_PKT_SINCE_ACK_W{1'b0}};
+        end
+        // A resent READ request whose followers were dropped asks for the next one
+        if (read && next_nak) begin
+          ack_request  = 1'b1;
+          sequence_nak = 1'b1;
         end
       end
     end else if (is_ahead) begin
@@ -293,7 +304,7 @@ module vdl_ctx_upd_rx (
       update_echo = 1'b1;
       ack_request = 1'b1;
       drop = VDL_DROP_DUPLICATE;
-      execute = read && check_ok && within_s4;
+      execute = read && check_ok && within_s4 && !no_job;
     end else begin
       drop = VDL_DROP_OUTSIDE;
     end

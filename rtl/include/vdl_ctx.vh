@@ -133,6 +133,8 @@ localparam VDL_A_RX_CHECK_OK = 65;
 localparam VDL_A_RX_SYN_LSB = 66;
 localparam VDL_A_RX_CAUSE_LSB = 69;
 localparam VDL_A_RX_RNR = 73;
+localparam VDL_A_RX_NO_JOB = 74;
+localparam VDL_A_RX_NEXT_NAK = 75;
 
 // RX_REQ results
 localparam VDL_RXC_W = 2;

@@ -28,7 +28,8 @@ localparam RXO_OPF_RNR = 76;
 localparam RXO_OPF_CHECK_OK = 77;
 localparam RXO_OPF_SYN_LSB = 78;
 localparam RXO_OPF_CAUSE_LSB = 81;
-localparam RXO_OPF_W = 85;
+localparam RXO_OPF_RETX = 85;
+localparam RXO_OPF_W = 86;
 
 // Placement fields of a slot
 localparam RXO_PLF_QPN_LSB = 0;
@@ -90,8 +91,9 @@ function [RXO_OPF_W-1:0] rxo_op_pack;
   input check_ok;
   input [2:0] syn;
   input [3:0] cause;
+  input retx;
   begin
-    rxo_op_pack = {cause, syn, check_ok, rnr, sr_end, msg_end, ack_req, read, needs_op, count,
+    rxo_op_pack = {retx, cause, syn, check_ok, rnr, sr_end, msg_end, ack_req, read, needs_op, count,
                    ts, psn, qpn};
   end
 endfunction

@@ -234,6 +234,7 @@ module vdl_rxo_ingress (
   reg [RXO_SLOT_W-1:0] slot_i1;
   reg [VDL_QPN_W-1:0] qpn_i1_r;
   reg ack_req_i1;
+  reg retx_i1;
   reg [VDL_PSN_W-1:0] psn_i1;
   reg [VDL_WQE_IDX_W-1:0] msn_i1;
   reg [VDL_LEN_W-1:0] offset_i1;
@@ -274,6 +275,7 @@ module vdl_rxo_ingress (
   reg [VDL_DMA_LEN_W-1:0] pay_len_i2;
   reg [VDL_BUF_HANDLE_W-1:0] handle_i2;
   reg ack_req_i2;
+  reg retx_i2;
   reg msg_end_i2;
   reg sr_end_i2;
   reg rnr_i2;
@@ -356,6 +358,7 @@ module vdl_rxo_ingress (
       slot_i1 <= slot_next;
       qpn_i1_r <= pkt_qpn;
       ack_req_i1 <= pkt_flags[VDL_FLAG_ACK_REQ];
+      retx_i1 <= pkt_flags[VDL_FLAG_RETX];
       psn_i1 <= pkt_psn;
       msn_i1 <= pkt_msn[VDL_WQE_IDX_W-1:0];
       offset_i1 <= pkt_offset;
@@ -411,6 +414,7 @@ module vdl_rxo_ingress (
       pay_len_i2 <= pay_len_i1;
       handle_i2 <= handle_i1;
       ack_req_i2 <= ack_req_i1;
+      retx_i2 <= retx_i1;
       msg_end_i2 <= msg_end_i1;
       sr_end_i2 <= sr_end_i1;
       rnr_i2 <= wants_rq_i1 && !posted_i1;
@@ -540,7 +544,8 @@ module vdl_rxo_ingress (
       rnr_i2,
       1'b1,
       VDL_SYN_NONE,
-      VDL_ST_OK
+      VDL_ST_OK,
+      retx_i2
   );
 
   assign place_new_i2 = rxo_place_pack(

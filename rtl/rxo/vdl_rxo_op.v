@@ -88,8 +88,14 @@ module vdl_rxo_op (
 
   reg [RXO_SLOT_W:0] outstanding;
   reg [RXO_NUM_SLOT-1:0] reserved;
+  reg [RXO_NUM_SLOT-1:0] slot_read;
+  reg [RXO_NUM_SLOT-1:0] slot_retx;
+  reg [VDL_NUM_QP-1:0] read_dropped;
   wire needs_op;
   wire is_read;
+  wire is_retx;
+  wire [VDL_QPN_W-1:0] op_qpn;
+  wire ask_next;
   wire no_job;
   wire load;
   wire skip;
@@ -108,20 +114,31 @@ module vdl_rxo_op (
 
   assign needs_op = op_fields[RXO_OPF_NEEDS_OP];
   assign is_read = op_fields[RXO_OPF_READ];
+  assign is_retx = op_fields[RXO_OPF_RETX];
+  assign op_qpn = op_fields[RXO_OPF_QPN_LSB+:VDL_QPN_W];
 
-  // A READ request that finds no job slot free is dropped and recovered by the requester.
+  // Once a READ request of a QP was dropped with a sequence NAK, the READ requests behind it
+  // were dropped too, and a single NAK brings back only the first. So every resent READ
+  // request accepted in order asks for a NAK at the new EPSN, until a new request arrives in
+  // order, and the requester does not have to wait for its RTO for the rest.
+  assign ask_next = is_read && is_retx && read_dropped[op_qpn];
+
+  // A READ request that finds no job slot free still runs its op, which leaves EPSN and sends
+  // a sequence NAK, so the requester resends it without waiting for its RTO.
   assign no_job = is_read && !rdjob_avail;
 
   // Issue
-  assign load = opq_valid && !hold && needs_op && !no_job && (!ctx_req_valid || ctx_req_ready);
-  assign skip = opq_valid && !hold && (!needs_op || no_job) && !ctx_rsp_valid;
+  assign load = opq_valid && !hold && needs_op && (!ctx_req_valid || ctx_req_ready);
+  assign skip = opq_valid && !hold && !needs_op && !ctx_rsp_valid;
   assign opq_ready = load || skip;
-  assign rdjob_reserve = load && is_read;
+  assign rdjob_reserve = load && is_read && !no_job;
   assign req_fire = ctx_req_valid && ctx_req_ready;
   assign ctx_req_op = VDL_OP_RX_REQ;
 
   assign arg_new = {
-    {(VDL_CTX_ARG_W - VDL_A_RX_RNR - 1) {1'b0}},
+    {(VDL_CTX_ARG_W - VDL_A_RX_NEXT_NAK - 1) {1'b0}},
+    ask_next,
+    no_job,
     op_fields[RXO_OPF_RNR],
     op_fields[RXO_OPF_CAUSE_LSB+:VDL_ST_W],
     op_fields[RXO_OPF_SYN_LSB+:VDL_SYN_W],
@@ -145,7 +162,7 @@ module vdl_rxo_op (
       if (req_fire) ctx_req_valid <= 1'b0;
       if (load) begin
         ctx_req_valid <= 1'b1;
-        ctx_req_qpn   <= op_fields[RXO_OPF_QPN_LSB+:VDL_QPN_W];
+        ctx_req_qpn   <= op_qpn;
         ctx_req_arg   <= arg_new;
         ctx_req_tag   <= {{(VDL_TAG_W - RXO_SLOT_W) {1'b0}}, opq_slot};
       end
@@ -156,11 +173,29 @@ module vdl_rxo_op (
     if (!rst_n) begin
       outstanding <= {(RXO_SLOT_W + 1) {1'b0}};
       reserved <= {RXO_NUM_SLOT{1'b0}};
+      slot_read <= {RXO_NUM_SLOT{1'b0}};
+      slot_retx <= {RXO_NUM_SLOT{1'b0}};
     end else begin
       outstanding <= outstanding + {{RXO_SLOT_W{1'b0}}, req_fire} -
           {{RXO_SLOT_W{1'b0}}, ctx_rsp_valid};
-      if (load) reserved[opq_slot] <= is_read;
+      if (load) begin
+        reserved[opq_slot]  <= is_read && !no_job;
+        slot_read[opq_slot] <= is_read;
+        slot_retx[opq_slot] <= is_retx;
+      end
     end
+  end
+
+  // READ requests dropped with a sequence NAK, per QP
+  wire rsp_expected = ctx_rsp_res[VDL_R_RX_CLASS_LSB+:VDL_RXC_W] == VDL_RXC_EXPECTED;
+  wire read_naked = ctx_rsp_valid && slot_read[rsp_slot] && !rsp_accept &&
+      ctx_rsp_res[VDL_R_RX_NAK] && !ctx_rsp_res[VDL_R_RX_TO_ERROR];
+  wire caught_up = ctx_rsp_valid && rsp_accept && rsp_expected && !slot_retx[rsp_slot];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) read_dropped <= {VDL_NUM_QP{1'b0}};
+    else if (read_naked) read_dropped[ctx_rsp_qpn] <= 1'b1;
+    else if (caught_up) read_dropped[ctx_rsp_qpn] <= 1'b0;
   end
 
   assign idle = outstanding == 0 && !ctx_req_valid;
@@ -193,7 +228,7 @@ module vdl_rxo_op (
     1'b0,
     {VDL_PSN_W{1'b0}},
     1'b0,
-    qp_error ? VDL_DROP_QP_STATE : VDL_DROP_BUFFER_FULL,
+    qp_error ? VDL_DROP_QP_STATE : VDL_DROP_NOT_READY,
     VDL_RXC_EXPECTED,
     1'b0,
     1'b0,

@@ -262,3 +262,24 @@ module vdl_rxo_data_sva (
 endmodule
 
 bind vdl_rxo_data vdl_rxo_data_sva u_vdl_rxo_data_sva (.*);
+
+// Checker for READ jobs in placement: only a request that reserved a job slot before its op
+// may deliver a job, because one that found none was NAKed by its op
+module vdl_rxo_place_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic exec_read,
+    input logic reserved,
+    input logic v_p1,
+    input logic rj_valid
+);
+
+  a_job_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) v_p1 && exec_read |-> reserved);
+
+  a_job_from_execute :
+  assert property (@(posedge clk) disable iff (!rst_n) rj_valid |-> exec_read);
+
+endmodule
+
+bind vdl_rxo_place vdl_rxo_place_sva u_vdl_rxo_place_sva (.*);

@@ -15,6 +15,7 @@ tests=(
   "read 5"
   "read_bad_sink 11"
   "read_late_sink 12"
+  "read_no_job 15"
   "backpressure 6"
   "ready_after_valid 10"
   "records 9"

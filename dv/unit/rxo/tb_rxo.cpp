@@ -33,7 +33,8 @@ enum { OP_RX_REQ = 4 };
 // RX_REQ operand and result positions
 enum {
   A_PSN = 0, A_TS = 24, A_COUNT = 56, A_READ = 61, A_ACK_REQ = 62, A_MSG_END = 63,
-  A_SR_END = 64, A_CHECK_OK = 65, A_SYN = 66, A_CAUSE = 69, A_RNR = 73
+  A_SR_END = 64, A_CHECK_OK = 65, A_SYN = 66, A_CAUSE = 69, A_RNR = 73,
+  A_NO_JOB = 74, A_NEXT_NAK = 75
 };
 enum {
   R_CLASS = 0, R_ACCEPT = 2, R_EXECUTE = 3, R_ACK_QUEUE = 4, R_ACK_TIMER = 5, R_NAK = 6,
@@ -238,6 +239,10 @@ struct Bench {
   long dup_events = 0, drop_events = 0, late_writes = 0, late_bad = 0;
   std::map<int, long> drop_by_id;
   long rdresp_count = 0, rdfence_count = 0, jobs_done = 0, jobs_released = 0;
+  bool job_hold = false;
+  int jobs_held = 0;
+  long no_job_naks = 0, next_naks = 0;
+  std::set<int> resent;  // packets sent again, which carry the retransmission flag
   std::set<std::pair<int, uint32_t>> rdresp_expect;
   std::map<int, int> rderr_expect;
   long rderr_total = 0;
@@ -554,7 +559,7 @@ struct Bench {
       const Packet& p = packet_of(pkt_index);
       dut->rxp_rxo_pkt_qpn = p.qpn;
       dut->rxp_rxo_pkt_opcode = p.opcode;
-      dut->rxp_rxo_pkt_flags = p.ack_req ? 1 : 0;
+      dut->rxp_rxo_pkt_flags = (p.ack_req ? 1 : 0) | (resent.count(pkt_index) ? 2 : 0);
       dut->rxp_rxo_pkt_psn = p.psn;
       dut->rxp_rxo_pkt_msn = p.msn;
       dut->rxp_rxo_pkt_offset = p.offset;
@@ -757,7 +762,8 @@ struct Bench {
       jobs_released++;
     }
     if (dut->rxo_sq_rdjob_valid) {
-      jobs_free++;
+      if (job_hold) jobs_held++;
+      else jobs_free++;
       jobs_done++;
       auto key = std::make_pair((int)dut->rxo_sq_rdjob_qpn, (uint32_t)dut->rxo_sq_rdjob_psn);
       auto it = job_expect.find(key);
@@ -913,11 +919,16 @@ struct Bench {
     bool ack_req = get(a, A_ACK_REQ, 1);
     bool check_ok = get(a, A_CHECK_OK, 1);
     bool rnr = get(a, A_RNR, 1);
+    bool no_job = get(a, A_NO_JOB, 1);
+    bool next_nak = get(a, A_NEXT_NAK, 1);
+    CHECK(!next_nak || read, "next-NAK mark on a request that is not a READ");
+    CHECK(!no_job || read, "no-job mark on a request that is not a READ");
     uint32_t epsn_old = m.epsn;
     uint32_t d = (psn - m.epsn) & PSN_MASK;
     int cls = d == 0 ? RXC_EXPECTED : d < 128 ? RXC_AHEAD : d >= 0x800000 ? RXC_DUPLICATE
                                                                           : RXC_OUTSIDE;
     bool accept = false, execute = false, ackq = false, timer = false, to_error = false;
+    bool nak = false;
     int drop = DROP_NOT_READY;
     auto found = m.packet_at.find(psn);
     CHECK(found != m.packet_at.end(), "op for unknown psn %u", psn);
@@ -927,10 +938,15 @@ struct Bench {
     } else if ((cls == RXC_EXPECTED || cls == RXC_AHEAD) && !check_ok) {
       to_error = true;
       ackq = true;
+      nak = true;
       m.error = true;
     } else if (cls == RXC_EXPECTED) {
       if (rnr) {
         ackq = true;
+      } else if (read && no_job) {
+        ackq = true;
+        nak = true;
+        no_job_naks++;
       } else {
         accept = true;
         execute = read;
@@ -941,11 +957,18 @@ struct Bench {
         }
         if (ack_req) ackq = true;
         else timer = true;
+        if (read && next_nak) {
+          ackq = true;
+          nak = true;
+          next_naks++;
+        }
       }
     } else if (cls == RXC_AHEAD) {
       ackq = true;
-      if (read) drop = DROP_OUTSIDE;
-      else if (rnr) drop = DROP_NOT_READY;
+      if (read) {
+        drop = DROP_OUTSIDE;
+        nak = true;
+      } else if (rnr) drop = DROP_NOT_READY;
       else if (m.ahead.count(psn)) drop = DROP_DUPLICATE;
       else {
         accept = true;
@@ -954,7 +977,7 @@ struct Bench {
     } else if (cls == RXC_DUPLICATE) {
       ackq = true;
       drop = DROP_DUPLICATE;
-      execute = read && check_ok;
+      execute = read && check_ok && !no_job;
     } else {
       drop = DROP_OUTSIDE;
     }
@@ -975,6 +998,7 @@ struct Bench {
     set(R_ACK_QUEUE, 1, ackq);
     set(R_ACK_TIMER, 1, timer);
     set(R_TO_ERROR, 1, to_error);
+    set(R_NAK, 1, nak);
     set(R_DROP, 4, drop);
     set(R_EPSN_OLD, 24, epsn_old);
     set(R_EPSN_NEW, 24, m.epsn);
@@ -1053,6 +1077,7 @@ struct Bench {
           while (psn != m.next_psn) {
             int index = m.packet_at[psn];
             to_send.push_back(index);
+            resent.insert(index);
             psn = (psn + all_packets[index].count) & PSN_MASK;
           }
         }
@@ -1232,6 +1257,8 @@ static void read_bad_sink(Bench& b, int count, bool late) {
   }
 }
 
+#include "tb_rxo_read.h"
+
 static int run(const std::string& name) {
   Bench b(name);
   if (name == "write_one_qp") {
@@ -1285,6 +1312,7 @@ static int run(const std::string& name) {
     read_bad_sink(b, 9, true);
     b.schedule(4, 0, 0);
     b.final_checks(b.run_to_completion(30));
+  } else if (read_case(b, name)) {
   } else if (name == "error_late") {
     // QP 1 goes to error while its packets wait for placement behind held write requests
     setup_qps(b, 3, 2);
