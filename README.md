@@ -115,7 +115,7 @@ runs `make ci`. The tool versions and which tool runs each step are in `tools/RE
 | Retransmitted per dropped data packet, bitmap mode, 1 % drop, 20,480 data packets, 256-byte MTU (target 4) | at most 1.05 | 1.000 (196 resent for 196 dropped), 24.48 Gb/s | `make test` (`loss_target_bitmap`) |
 | The same in duplicate-ACK and timeout modes | none | duplicate ACK 1.115, timeout 3.834 | `make test` (`loss_target_dupack`, `loss_target_timeout`) |
 | Go-back of 128 PSNs at 1 KB MTU, time over that of 128 new packets | about 1 | 1.04, with 11 WQE reads for 11 messages | `make test` (`vdl_sq` unit test `go_back`) |
-| READ goodput, one QP reading 4 x 1 MB, 4 KB MTU, no loss, host read latency up to 1,000 cycles | none | 96.45 Gb/s, counted by hand from the capture of one run (the WRITE run gives 96.35 Gb/s by the same count) | `vdl_tb` run by hand, see `doc/verification.rst` |
+| READ goodput, one QP reading 2 x 1 MB, 4 KB MTU, no loss, host read latency up to 1,000 cycles | none | 21.98 Gb/s (see Known issues) | `make test` (`read_goodput`) |
 | Top-level tests | all pass or listed | 174 passed, 0 failed, 9 listed as known issues; cover points 93 of 93 hit | `make test` |
 | Unit testbenches | all pass | 179 passed, 0 failed in 13 suites | `make test` |
 | Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +41 ps estimated before layout, 1,327,495 cells (245,301 registers), 702,587 um2 | `make synth-top` |
@@ -139,13 +139,16 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   drops a few frames with BUFFER_FULL, because page-list reads get 8 ARIDs and each ARID is
   held until its read returns in request order. The same hold keeps the sending side at about
   84 % of the line in these runs. At 20 to 200 cycles both targets are met.
-- READs answered in the target 2 mix hang (`qps_target2_reads`). An in-order READ request
-  that finds all 32 READ-response jobs of the responder taken is dropped without a context op,
-  so it gets no NAK or ACK and only the requester's RTO recovers it, and a retry that finds the
-  jobs taken again doubles the backoff. This is the suspected cause; it is not confirmed.
-- `read_goodput`, one QP reading four 1 MB messages at a 4 KB MTU, hangs with 2 WQEs
-  outstanding (case L2); its cause has not been found. The READ goodput below was counted by
-  hand from an earlier run of the same stimulus that completed.
+- READs answered in the target 2 mix hang (`qps_target2_reads`, case F6). The responder
+  drops some of the first READ requests of 17 class 3 QPs for a full receive buffer, and a
+  QP that only READs never takes an RTT sample, because READ responses carry no echo and
+  no ACK moves its UNA, so its RTO stays at RTO_INIT (1,000 ticks) and the test's hang
+  limit comes first. A READ request that finds all 32 READ jobs taken is NAKed and resent
+  at once.
+- READ goodput is 21.98 Gb/s in `read_goodput`. A READ request that misses in the
+  responder's translation cache lets the next one of its QP reach the context first, which
+  is then dropped as ahead, and the recovery costs a round trip per lost response, since a
+  retransmitted READ request asks for the response of its own PSN only.
 - ACK coalescing by time fires up to one tick early (`ack_by_time`, case L1): with a time of
   2 ticks of 128 cycles an ACK left 242 cycles after the first uncovered packet.
 - An ACK that arrives during a go-back cannot cancel retransmissions already validated

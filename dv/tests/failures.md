@@ -98,6 +98,18 @@ here after its fix, with its status, so that the test that found it is known.
   header carries (it had taken them from the sink fields, which only a READ
   request carries). `read_send_basic`, `read_live_peer` and the counterexample
   runs pass, apart from CE-2 (F11).
+- Status of `qps_target2_reads` (seed 303): the suspect is confirmed in part.
+  `vdl_rxo_op` dropped an in-order READ request that found all 32 jobs taken
+  without a context op, counted as BUFFER_FULL. It now runs the op, which leaves
+  EPSN and records a sequence NAK (17,105 such drops at a, counted NOT_READY),
+  and the READ requests of that QP dropped behind it are brought back by a NAK
+  after each resent one. The run still hangs, with 68 WQEs outstanding: 17 class 3
+  QPs of b never get an answer, because a drops 141 of their first requests with
+  BUFFER_FULL at start-up (receive buffer, as in F8). Those QPs only READ, so they
+  never take an RTT sample (READ responses carry no echo and no ACK moves their
+  UNA) and their RTO stays at RTO_INIT, 1,000 ticks or 384,000 cycles, past the
+  test's hang limit of 100,000 cycles. Every stuck QP shows retry count 0, so no
+  backoff doubled. Class 3's Jain index is 0.61.
 
 ## F7: CQEs of a wrapped ring carry the unmasked WQE index (vdl_sq, vdl_rxo or vdl_host)
 
@@ -389,6 +401,16 @@ here after its fix, with its status, so that the test that found it is known.
   to the window and answered. `read_goodput` (four 1 MB READs at a 4 KB MTU)
   still hangs with 2 WQEs outstanding, 324,549 cycles into the run; its cause
   has not been found.
+- Status of `read_goodput`: passes. At a, a READ request that misses in the
+  translation cache lets the next one of its QP reach the context first, which
+  is then dropped as ahead (PSN 368 behind 352 in seed 375). The sequence NAK
+  brings back one PSN only, every later request of the window was dropped too,
+  and the rest waited for an RTO that stays at RTO_INIT (384,000 cycles) on a QP
+  that only READs. `vdl_rxo` now records a sequence NAK behind every resent READ
+  request accepted in order while later ones of its QP were dropped, so the run
+  recovers without the RTO. It prints 21.98 Gb/s, far below the WRITE figure,
+  because a resent READ request asks for one response, so the recovery costs a
+  round trip per lost response.
 
 ## L3: CQE WQE index not taken modulo the ring size after a ring wraps (vdl_sq, vdl_rxo or vdl_host)
 
