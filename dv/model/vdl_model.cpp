@@ -522,6 +522,25 @@ bool Model::next_frame(uint64_t cycle, Bytes* frame) {
         ReadJob& job = qp.read_jobs.front();
         uint32_t mtu = qp.config.mtu();
         uint32_t bytes = std::min<uint32_t>(mtu, job.msg_len - std::min(job.msg_len, job.offset - job.first_offset));
+
+        // The source may have changed since the request was checked: NAK as for a failed request
+        uint64_t source = job.raddr + (job.offset - job.first_offset);
+        if (bytes && !regions_.check(job.rkey, qp.config.pd, RegionTable::kRemoteRead, source, bytes)) {
+          bool protection_recorded = qp.nak_pending && (qp.nak_syndrome == kSynRemoteAccess ||
+                                                        qp.nak_syndrome == kSynInvalidRequest);
+          if (!protection_recorded) {
+            qp.nak_pending = true;
+            qp.nak_syndrome = kSynRemoteAccess;
+            qp.nak_psn = job.psn;
+            qp.nak_at_epsn = false;
+          }
+          qp.read_jobs.clear();
+          to_error(qp, kStRemoteAccess);
+          if (!qp.ack_pending) ack_queue_.push_back(qp.config.qpn);
+          qp.ack_pending = true;
+          ++it;
+          continue;
+        }
         Packet p = base_packet(qp);
         bool first = job.offset == job.first_offset, last = job.left == 1;
         p.opcode = first && last ? kReadRespOnly : first ? kReadRespFirst : last ? kReadRespLast : kReadRespMiddle;
@@ -567,6 +586,7 @@ bool Model::next_frame(uint64_t cycle, Bytes* frame) {
         if (unacked && build_request(qp, psn, true, cycle, &p)) {
           have = true;
           retransmissions++;
+          count_event(qp.config.qpn, 2 + qp.mark_cause);
           qp.round_ts = p.ts;
         }
       }
@@ -618,6 +638,7 @@ void Model::tick(uint64_t cycle) {
         continue;
       }
       count_event(qpn, 6);
+      qp.mark_cause = kMarkRto;
       // A READ PSN whose response has arrived is acknowledged; UNA goes even when SACKed
       for (uint32_t psn = qp.una; psn != qp.next_psn; psn = psn_add(psn, 1)) {
         SendMessage* m = message_of(qp, psn);
@@ -817,6 +838,16 @@ void Model::handle_request(Qp& qp, const Packet& p, uint64_t cycle) {
     blocks.insert(p.psn >> 7);
     if (int(blocks.size()) > qp.config.pool_cap) {
       drops[kDropPool]++;
+      qp.echo_ts = p.ts;
+      bool protection_recorded = qp.nak_pending && (qp.nak_syndrome == kSynRemoteAccess ||
+                                                    qp.nak_syndrome == kSynInvalidRequest);
+      if (!protection_recorded) {
+        qp.nak_pending = true;
+        qp.nak_syndrome = kSynSequence;
+        qp.nak_at_epsn = true;
+      }
+      if (!qp.ack_pending) ack_queue_.push_back(qp.config.qpn);
+      qp.ack_pending = true;
       return;
     }
   }
@@ -931,6 +962,7 @@ Packet Model::ack_packet(Qp& qp, uint64_t cycle) {
 
 void Model::mark_retransmit(Qp& qp, uint32_t psn) {
   if (psn_diff(psn, qp.una) < psn_diff(qp.next_psn, qp.una)) qp.retransmit.insert(psn);
+  qp.mark_cause = qp.config.loss_mode == 1 ? kMarkBitmap : kMarkDupack;
 }
 
 void Model::advance_una(Qp& qp, uint32_t cumulative, const Packet& p, uint64_t cycle) {
@@ -993,6 +1025,7 @@ void Model::handle_ack(Qp& qp, const Packet& p, uint64_t cycle) {
       }
       qp.rnr_until = cycle + uint64_t(qp.config.rnr_delay) * tick_;
       for (uint32_t psn = p.psn; psn != qp.next_psn; psn = psn_add(psn, 1)) mark_retransmit(qp, psn);
+      qp.mark_cause = kMarkRnr;
     } else {
       mark_retransmit(qp, p.psn);
     }

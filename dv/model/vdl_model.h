@@ -21,6 +21,7 @@ constexpr uint32_t kWindow = 128;
 constexpr int kReadResponsesPerRequest = 16;
 
 enum QpState { kReset = 0, kInit = 1, kRtr = 2, kRts = 3, kError = 4 };
+enum MarkCause { kMarkDupack = 0, kMarkBitmap = 1, kMarkRto = 2, kMarkRnr = 3 };
 
 enum Status {
   kStOk = 0,
@@ -228,6 +229,7 @@ class Model {
     uint32_t nak_psn = 0;
     bool nak_at_epsn = false;  // a sequence NAK names EPSN as it is when the NAK is built
     std::deque<ReadJob> read_jobs;
+    int mark_cause = 0;  // of the last mark, as counter event 2 + cause
   };
   struct Cq {
     uint64_t base = 0;
