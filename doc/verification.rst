@@ -618,6 +618,74 @@ the time from the first response to the end of the last one:
 It gave 96.45 Gb/s, and the same method gives 96.35 Gb/s on the capture of the
 ``goodput`` test, which prints 96.27 Gb/s.
 
+Paths under repair
+------------------
+
+These tests live in ``dv/tb/tb_tests_more.cpp``. They were written from the
+specification for paths that designers are changing, and for cases no earlier
+test reached. As in the READ and loss tests, each runs first with the reference
+model at both ends, and then between the instances, with a 1 KB MTU and a
+16-cycle tick.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - read_source_past_end, read_source_rewrite
+     - QP 5 of a posts a WRITE, a READ whose source at b fails its check, a
+       WRITE and a short READ. In the first test the READ of 12 KB runs 3 KB
+       past the end of b's region. In the second, b's QP is paced at 16 cycles
+       per 64 bytes and the READ of 60 KB has its source region moved to new
+       pages under a fresh key once two responses have reached a. b must send a
+       remote access NAK and move its QP to ERROR. a's QP must end in ERROR with
+       cause REMOTE_ACCESS and every WQE still outstanding at the NAK must
+       complete with FLUSH. QPs 6 and 10 carry traffic both ways at the same
+       time and must finish exactly, in RTS.
+   * - read_response_run_bitmap, _dupack, _timeout
+     - A READ of 12 responses and a WRITE, with the first copies of responses
+       3 to 6 lost. A resent READ request asks for the one response of its PSN,
+       so exactly four requests must be resent, one per lost response, each
+       with the RETX flag, its own PSN, the offset and address of its response
+       and a length of one MTU.
+   * - receive_write_error
+     - Eight 6,000-byte SENDs. b's host port answers SLVERR to the placement
+       write that covers one 64-byte line in the middle of the fourth message.
+       b's QP must end in ERROR with cause AXI_ERROR, the three RECVs before it
+       must complete OK with their data exact, and the fourth RECV and every
+       later one must not complete OK. a's side may end either way.
+   * - send_region_rewrite
+     - a's QP sends eight 8 KB WRITEs of its whole source region, paced at 32
+       cycles per 64 bytes. After two have completed, the source region is moved
+       to new pages holding the same data (same key), and the old pages go to
+       another region and are filled with a marker as soon as the command
+       returns. Every data packet that leaves a after that must carry the
+       source data, and b's memory must hold it exactly (design review R-1).
+   * - retx_causes_bitmap, _dupack, _timeout
+     - b's pool cap is 0 and the link drops the first copy of the second
+       packet of each of six 3-packet WRITEs, sent one at a time. The third
+       packet finds no block, so b sends a sequence NAK that marks the second,
+       and the third is left to the RTO. a's per-QP counters must then show six
+       resends under the loss mode's cause (bitmap round in bitmap mode,
+       duplicate ACK in the others), six under RTO, none under RNR, and six
+       timeouts. The same counts are read from the model in the ``_model`` run.
+   * - read_jobs_full
+     - 33 QP pairs, each with one 16 KB READ (one request of 16 responses).
+       The link holds every READ request until all 33 have left a and then
+       lets them go together, so the last one meets a responder whose 32
+       READ-response jobs are taken. Every READ must complete with its data
+       exact and a must count no RTO expiry on any of the QPs.
+   * - read_wrap_2m_bitmap, _dupack, _timeout
+     - Twelve READs of 4 to 60 KB from 2 MB pages, with a's send PSN starting
+       64 below the wrap at 2^24 and 2 % drop both ways.
+   * - read_write_reorder32
+     - READs and WRITEs in both directions, with 5 % of the frames reordered up
+       to 32 frames deep.
+   * - ack_mid_goback_dupack
+     - The go-back test of the READ and loss section in duplicate-ACK mode,
+       with the same allowance of four covered resends after the ACK.
+
 Cover points
 ------------
 
@@ -717,6 +785,21 @@ one that no test hit. The same names are listed, for the runner, in
      - An ACK was sent on the coalescing count, and one on the time
    * - bitmap_second_resend
      - A PSN was resent a second time while the round rule applied
+   * - read_source_nak, read_source_rewritten_mid_stream
+     - b sent a remote access NAK for a READ whose source check failed, and a
+       READ source region was rewritten while its responses streamed
+   * - read_request_resent_for_run
+     - A READ request was resent after a run of lost responses
+   * - receive_write_error, axi_bresp_error
+     - A received SEND's placement write got SLVERR, and any write got a
+       BRESP error
+   * - send_region_rewrite, send_rewrite_packet_after_command
+     - A source region moved to new pages under paced traffic, and a data
+       packet left after that command
+   * - retransmission_causes_mixed
+     - One QP resent PSNs after a sequence NAK and after an RTO
+   * - read_jobs_oversubscribed
+     - More READ requests reached b at once than it has READ-response jobs
 
 Coverage
 --------

@@ -43,5 +43,7 @@ uint64_t qp_counter(Bench& b, int side, uint32_t slot, uint32_t event);
 // Tests of tb_tests_prot.cpp and tb_tests_readloss.cpp; false when the name is not one of them
 bool run_protection_test(const std::string& test, Bench& b, bool* ok);
 bool run_readloss_test(const std::string& test, Bench& b, bool* ok);
+// Tests of tb_tests_more.cpp
+bool run_more_test(const std::string& test, Bench& b, bool* ok);
 
 }  // namespace tb

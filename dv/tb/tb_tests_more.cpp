@@ -1,0 +1,660 @@
+// Top-level tests of READ source checks and response loss, receive write errors, send-side
+// region rewrites, retransmission causes and the responder's READ-response jobs
+#include <algorithm>
+#include <cstdio>
+#include <map>
+#include <set>
+
+#include "tb_cover.h"
+#include "tb_flow.h"
+#include "vdl_regs.h"
+
+namespace tb {
+
+namespace {
+
+using Verdict = Link::Verdict;
+using vdl::psn_add;
+using vdl::psn_before;
+using vdl::psn_diff;
+
+const char* const kModeNames[] = {"duplicate-ACK", "bitmap", "timeout"};
+
+struct Lane {
+  vdl::QpConfig qp[2];
+  Flow flow;
+  bool has_flow = false;
+};
+
+void use_lane(Bench& b, const Lane& lane) {
+  b.qp[0] = lane.qp[0];
+  b.qp[1] = lane.qp[1];
+}
+
+// The first lane comes from Bench::connect; later ones copy its settings onto new QPNs
+bool open_lane(Bench& b, Lane& lane, uint32_t qpn_a, uint32_t qpn_b, bool first) {
+  if (first) {
+    if (!b.connect(qpn_a, qpn_b)) return false;
+    lane.qp[0] = b.qp[0];
+    lane.qp[1] = b.qp[1];
+    return true;
+  }
+  uint32_t qpns[2] = {qpn_a, qpn_b};
+  for (int s = 0; s < 2; s++) {
+    vdl::QpConfig c = b.qp[s];
+    c.qpn = qpns[s];
+    c.remote_qpn = qpns[1 - s];
+    c.src_port = uint16_t(0xC000 + qpns[s]);
+    c.sq_base = c.rq_base = 0;
+    lane.qp[s] = c;
+  }
+  for (int s = 0; s < 2; s++)
+    if (b.host[s]->setup_qp(lane.qp[s]) != VDL_CST_OK) return false;
+  return true;
+}
+
+void post_lane(Bench& b, Lane& lane, size_t limit) {
+  if (!lane.has_flow) return;
+  vdl::QpConfig saved[2] = {b.qp[0], b.qp[1]};
+  use_lane(b, lane);
+  post_some(b, lane.flow, limit);
+  b.qp[0] = saved[0];
+  b.qp[1] = saved[1];
+}
+
+// Posting and polling over several lanes; step runs between slices
+bool drive_lanes(Bench& b, std::vector<Lane*> lanes, uint64_t limit, const std::function<void()>& step = {}) {
+  uint64_t stall_limit = uint64_t(b.opt.num("stall_limit", 300000));
+  size_t batch = size_t(b.opt.num("batch", 64));
+  uint64_t end = b.world->cycle + limit;
+  b.board.last_progress = b.world->cycle;
+  while (!b.world->stopped) {
+    bool all = true;
+    for (Lane* lane : lanes) {
+      post_lane(b, *lane, batch);
+      all &= !lane->has_flow || lane->flow.done();
+    }
+    if (step) step();
+    if (all && b.board.outstanding_total() == 0) return true;
+    b.world->run(64);
+    if (b.world->cycle - b.board.last_progress > stall_limit) {
+      VDL_ERROR("hang: no new data, ACK or completion for %llu cycles (%zu WQEs outstanding)",
+                (unsigned long long)stall_limit, b.board.outstanding_total());
+      return false;
+    }
+    if (b.world->cycle > end) {
+      VDL_ERROR("watchdog: traffic did not finish within %llu cycles", (unsigned long long)limit);
+      return false;
+    }
+  }
+  return false;
+}
+
+uint32_t query_word(Bench& b, int side, uint32_t qpn) { return b.host[side]->query(qpn).results[0]; }
+
+void expect_qp(Bench& b, int side, uint32_t qpn, uint32_t state, int cause) {
+  uint32_t word = query_word(b, side, qpn);
+  uint32_t seen_state = word & 7, seen_cause = (word >> 4) & 15;
+  if (seen_state != state || (cause >= 0 && seen_cause != uint32_t(cause)))
+    VDL_ERROR("side %d QP %u: state %u cause %u, expected state %u%s%d", side, qpn, seen_state, seen_cause, state,
+              cause >= 0 ? " cause " : "", cause);
+}
+
+void set_pacer(Bench& b, int side, uint32_t qpn, uint32_t rate, uint32_t burst) {
+  vdl::CommandResult r = b.host[side]->command(
+      VDL_CMD_SET_PACER, {{VDL_SP_ARG_QPN, qpn}, {VDL_SP_ARG_RATE, rate}, {VDL_SP_ARG_BURST, burst}});
+  if (r.status != VDL_CST_OK) VDL_ERROR("side %d SET_PACER of QP %u returned status %u", side, qpn, r.status);
+}
+
+// Pages the tests place themselves, away from the host driver's and the other tests' pages
+uint64_t g_pages = 0xC00000000ull;
+
+uint64_t fresh_page() {
+  uint64_t page = g_pages;
+  g_pages += 4096;
+  return page;
+}
+
+// WRITE_REGION of an existing region onto the given 4 KB pages, under the given key
+void move_region(Bench& b, int side, Buffer& buf, const std::vector<uint64_t>& pages, uint32_t key) {
+  uint64_t list = fresh_page();
+  for (size_t i = 0; i < pages.size(); i++) b.endpoint[side]->memory().write64(list + 8 * i, pages[i]);
+  vdl::CommandResult r = b.host[side]->command(VDL_CMD_WRITE_REGION,
+                                               {{VDL_WR_ARG_INDEX, buf.index},
+                                                {VDL_WR_ARG_KEY, key},
+                                                {VDL_WR_ARG_PD, buf.pd},
+                                                {VDL_WR_ARG_RIGHTS, buf.rights},
+                                                {VDL_WR_ARG_VA_LO, uint32_t(buf.va)},
+                                                {VDL_WR_ARG_VA_HI, uint32_t(buf.va >> 32)},
+                                                {VDL_WR_ARG_LEN_LO, uint32_t(buf.length)},
+                                                {VDL_WR_ARG_LEN_HI, uint32_t(buf.length >> 32)},
+                                                {VDL_WR_ARG_PHYS_LO, uint32_t(list)},
+                                                {VDL_WR_ARG_PHYS_HI, uint32_t(list >> 32)},
+                                                {VDL_WR_ARG_MODE, VDL_REGION_VALID}});
+  if (r.status != VDL_CST_OK) VDL_ERROR("side %d WRITE_REGION %u returned status %u", side, buf.index, r.status);
+  buf.pages = pages;
+  buf.key = key;
+}
+
+// A copy of the region's data on new pages, as software moving a region would make
+std::vector<uint64_t> copy_pages(Bench& b, int side, const Buffer& buf) {
+  std::vector<uint64_t> pages;
+  for (uint64_t old : buf.pages) {
+    uint64_t page = fresh_page();
+    b.endpoint[side]->memory().write(page, b.endpoint[side]->memory().read(old, 4096));
+    pages.push_back(page);
+  }
+  return pages;
+}
+
+uint32_t responses_of(uint32_t length, uint32_t mtu) { return std::max<uint32_t>(1, (length + mtu - 1) / mtu); }
+
+// READ source check at the responder
+
+// Lane 5-9 posts a WRITE, a READ that fails its source check, then a WRITE and a READ that are
+// flushed. Lane 6-10 carries traffic both ways and must not notice.
+bool test_read_source(Bench& b) {
+  if (!b.bring_up()) return false;
+  Lane victim, bystander, back;
+  if (!open_lane(b, victim, 5, 9, true) || !open_lane(b, bystander, 6, 10, false)) return false;
+  std::string fault = b.opt.str("case", "past_end");
+  vdl::Rng rng = b.world->rng.fork(7);
+  uint32_t mtu = victim.qp[0].mtu();
+  uint32_t pd = victim.qp[0].pd;
+
+  use_lane(b, bystander);
+  bystander.flow = make_flow(b, 0, size_t(b.opt.num("count", 8)), rng.fork(1));
+  bystander.has_flow = true;
+  back = bystander;
+  back.flow = make_flow(b, 1, size_t(b.opt.num("count", 8)), rng.fork(2));
+
+  // Victim regions: the READ source on b is the region under test
+  uint32_t read_length = uint32_t(b.opt.num("read_length", 12288));
+  uint32_t past = uint32_t(b.opt.num("past", 3072));
+  uint64_t source_length = fault == "past_end" ? read_length + 4096 : read_length;
+  Flow& f = victim.flow;
+  f.from = 0;
+  f.src = b.host[0]->create_region(8192, pd, VDL_RIGHT_LOCAL_READ, false, rng.below(4096), false);
+  f.dst = b.host[1]->create_region(16384, pd, VDL_RIGHT_REMOTE_WRITE | VDL_RIGHT_LOCAL_WRITE, false, 0, true);
+  f.rsrc = b.host[1]->create_region(source_length, pd, VDL_RIGHT_REMOTE_READ, false, 0, false);
+  f.sink = b.host[0]->create_region(read_length + 8192, pd, VDL_RIGHT_LOCAL_WRITE, false, 0, true);
+  for (const vdl::Segment& s : f.src.translate(f.src.va, f.src.length))
+    b.endpoint[0]->memory().fill_random(s.phys, s.length, rng.next());
+  for (const vdl::Segment& s : f.rsrc.translate(f.rsrc.va, f.rsrc.length))
+    b.endpoint[1]->memory().fill_random(s.phys, s.length, rng.next());
+
+  auto message = [&](uint8_t opcode, uint32_t length, uint64_t src, uint64_t dst) {
+    Message m;
+    m.opcode = opcode;
+    m.length = length;
+    m.src = src;
+    m.dst = dst;
+    f.messages.push_back(m);
+  };
+  message(VDL_WOP_WRITE, 3000, f.src.va, f.dst.va);
+  uint64_t read_source = fault == "past_end" ? f.rsrc.va + source_length + past - read_length : f.rsrc.va;
+  message(VDL_WOP_READ, read_length, read_source, f.sink.va);
+  message(VDL_WOP_WRITE, 3000, f.src.va + 100, f.dst.va + 8192);
+  message(VDL_WOP_READ, 2000, f.rsrc.va, f.sink.va + read_length + 64);
+  victim.has_flow = true;
+  b.board.allow_error(0, victim.qp[0].qpn);
+  b.board.allow_error(1, victim.qp[1].qpn);
+
+  // Responses leave b slowly, so the rewrite meets a stream
+  if (fault == "rewrite") set_pacer(b, 1, victim.qp[1].qpn, uint32_t(b.opt.num("pace_rate", 0x1000)), 2048);
+
+  uint32_t first_read_psn = psn_add(victim.qp[0].send_psn, 1);
+  uint32_t responses = responses_of(read_length, mtu);
+  int responses_seen = 0, naks = 0, wrong_naks = 0;
+  bool rewritten = false;
+  uint64_t rewrite_at = 0;
+  std::map<uint16_t, uint8_t> status;
+  b.board.cqe_hook = [&](int side, int, const Cqe& cqe) {
+    if (side == 0 && cqe.qpn == victim.qp[0].qpn && cqe.opcode < 4) status[cqe.wqe_index] = cqe.status;
+  };
+  b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t) {
+    if (side != 1 || k.qpn != victim.qp[0].qpn || k.opcode != vdl::kNak) return;
+    naks++;
+    if (k.syndrome != vdl::kSynRemoteAccess) wrong_naks++;
+    cover("read_source_nak");
+  };
+  b.board.rx_hook = [&](int side, const vdl::Packet& k, uint64_t) {
+    if (side == 0 && k.qpn == victim.qp[0].qpn && vdl::is_read_response(k.opcode) &&
+        psn_diff(k.psn, first_read_psn) < responses)
+      responses_seen++;
+  };
+
+  bool ok = drive_lanes(b, {&victim, &bystander, &back}, 4000000, [&] {
+    if (fault != "rewrite" || rewritten || responses_seen < int(b.opt.num("rewrite_after", 2))) return;
+    rewritten = true;
+    uint32_t key = f.rsrc.key ^ (1u << 12);
+    move_region(b, 1, f.rsrc, copy_pages(b, 1, f.rsrc), key);
+    rewrite_at = b.world->cycle;
+    cover("read_source_rewritten_mid_stream");
+  });
+  if (ok) b.quiesce(3000);
+
+  // The victim: every WQE outstanding at the NAK is flushed, the first WRITE only if no ACK covered
+  // it yet, and the cause is REMOTE_ACCESS on a and the QP on b is in ERROR
+  for (size_t i = 0; i < f.messages.size(); i++) {
+    auto it = status.find(f.messages[i].sq_index);
+    if (it == status.end())
+      VDL_ERROR("victim WQE %u (message %zu) has no CQE", f.messages[i].sq_index, i);
+    else if (it->second != VDL_ST_FLUSH && !(i == 0 && it->second == VDL_ST_OK))
+      VDL_ERROR("victim message %zu completed with status %u, expected FLUSH%s", i, it->second,
+                i == 0 ? " or OK" : "");
+  }
+  bool first_ok = status.count(f.messages[0].sq_index) && status[f.messages[0].sq_index] == VDL_ST_OK;
+  b.drops_expected |= 1u << vdl::kDropQpState;
+  expect_qp(b, 0, victim.qp[0].qpn, VDL_QPS_ERROR, VDL_ST_REMOTE_ACCESS);
+  uint32_t responder = query_word(b, 1, victim.qp[1].qpn);
+  if ((responder & 7) != VDL_QPS_ERROR)
+    VDL_ERROR("side 1 QP %u: state %u, expected ERROR after the failed source check", victim.qp[1].qpn,
+              responder & 7);
+  if (!naks) VDL_ERROR("b sent no NAK for the READ whose source check failed");
+  if (wrong_naks) VDL_ERROR("%d of b's NAKs on the victim QP carry a syndrome other than remote access", wrong_naks);
+  if (fault == "rewrite" && !rewritten) VDL_ERROR("the READ source region was never rewritten");
+  std::printf("%s: %d of %u responses delivered, %d NAKs, responder QP cause %u, rewrite at cycle %llu\n",
+              fault.c_str(), responses_seen, responses, naks, (responder >> 4) & 15, (unsigned long long)rewrite_at);
+
+  // Memory: the first WRITE exact, everything the failed READ or the flush may have left either way
+  Flow checked = f;
+  checked.messages[1].posted = false;
+  expect_memory(b, checked, [&](size_t i) { return i == 0 && first_ok; });
+  for (Lane* lane : {&bystander, &back}) expect_memory(b, lane->flow, [](size_t) { return true; });
+  expect_qp(b, 0, bystander.qp[0].qpn, VDL_QPS_RTS, -1);
+  expect_qp(b, 1, bystander.qp[1].qpn, VDL_QPS_RTS, -1);
+  return ok;
+}
+
+// Several consecutive READ responses lost
+
+// A retransmitted READ request asks for the one response of its PSN, so every lost response is
+// asked for again by exactly one request of one MTU at its own offset.
+bool test_read_response_run(Bench& b) {
+  if (!b.bring_up() || !b.connect(5, 9)) return false;
+  uint32_t mtu = b.qp[0].mtu();
+  Flow f = make_flow(b, 0, size_t(b.opt.num("count", 2)), b.world->rng.fork(7));
+  const Message& read = f.messages[0];
+  if (!read.read()) {
+    VDL_ERROR("this test needs a READ as the first message (--ops)");
+    return false;
+  }
+  uint32_t responses = responses_of(read.length, mtu);
+  uint32_t first = b.qp[0].send_psn;
+  uint32_t lose_from = uint32_t(b.opt.num("lose_from", 3)), lose_count = uint32_t(b.opt.num("lose_count", 4));
+  if (lose_from + lose_count > responses) {
+    VDL_ERROR("responses %u to %u do not exist in a READ of %u", lose_from, lose_from + lose_count - 1, responses);
+    return false;
+  }
+
+  std::set<uint32_t> lost;
+  std::map<uint32_t, int> asked_again;
+  std::set<uint32_t> asked;
+  int bad = 0;
+  b.world->link[1]->rule = [&](const vdl::Packet& k) {
+    uint32_t index = psn_diff(k.psn, first);
+    if (vdl::is_read_response(k.opcode) && index >= lose_from && index < lose_from + lose_count &&
+        !lost.count(index)) {
+      lost.insert(index);
+      return Verdict::kDrop;
+    }
+    return Verdict::kPass;
+  };
+  b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t) {
+    if (side != 0 || k.opcode != vdl::kReadRequest) return;
+    uint32_t index = psn_diff(k.psn, first);
+    if (index >= responses) return;
+    uint32_t count = responses_of(k.msg_len, mtu);
+    bool again = false;
+    for (uint32_t i = index; i < index + count; i++) again |= asked.count(i) > 0;
+    if (!again) {
+      for (uint32_t i = index; i < index + count; i++) asked.insert(i);
+      return;
+    }
+    asked_again[index]++;
+    cover("read_request_resent_for_run");
+    uint32_t offset = index * mtu;
+    uint32_t length = std::min(mtu, read.length - offset);
+    if (k.offset != offset || k.msg_len != length || k.raddr != read.src + offset || k.sink_addr != read.dst ||
+        !(k.flags & vdl::kFlagRetx)) {
+      if (bad++ < 4)
+        VDL_ERROR("resent READ request %s: expected PSN %u, offset %u, length %u, address %#llx and the RETX flag",
+                  k.describe().c_str(), psn_add(first, index), offset, length,
+                  (unsigned long long)(read.src + offset));
+    }
+  };
+
+  bool ok = drive_flows(b, {&f}, uint64_t(b.opt.num("cycles", 2000000)));
+  if (ok) b.quiesce(2000);
+  expect_memory(b, f, [](size_t) { return true; });
+  check_state(b, 0, VDL_QPS_RTS);
+  check_state(b, 1, VDL_QPS_RTS);
+
+  int resent = 0;
+  for (auto& [index, n] : asked_again) {
+    resent += n;
+    if (!lost.count(index)) VDL_ERROR("READ response %u arrived and was still asked for again", index);
+    if (n > 1) VDL_ERROR("READ response %u was asked for again by %d requests", index, n);
+  }
+  for (uint32_t index : lost)
+    if (!asked_again.count(index)) VDL_ERROR("READ response %u was lost and never asked for again", index);
+  if (lost.size() != lose_count) VDL_ERROR("%zu of %u responses were dropped", lost.size(), lose_count);
+  if (resent != int(lose_count))
+    VDL_ERROR("%d READ requests were resent for %u lost responses, expected %u", resent, lose_count, lose_count);
+  std::printf("READ of %u responses, responses %u to %u lost, %d READ requests resent (%s mode)\n", responses,
+              lose_from, lose_from + lose_count - 1, resent, kModeNames[b.qp[0].loss_mode]);
+  return ok;
+}
+
+// A placement write of a RECV answered with SLVERR
+
+bool test_receive_write_error(Bench& b) {
+  if (!b.bring_up() || !b.connect(5, 9)) return false;
+  RtlEndpointBase* target = b.rtl(1);
+  if (!target) {
+    VDL_ERROR("this test needs side b to be RTL");
+    return false;
+  }
+  Flow f = make_flow(b, 0, size_t(b.opt.num("count", 8)), b.world->rng.fork(7));
+  size_t victim = size_t(b.opt.num("victim", 3));
+  if (victim >= f.messages.size() || f.messages[victim].opcode != VDL_WOP_SEND) {
+    VDL_ERROR("message %zu must be a SEND (--ops, --count)", victim);
+    return false;
+  }
+
+  // One 64-byte line in the middle of the victim's destination
+  const Message& m = f.messages[victim];
+  std::vector<vdl::Segment> pieces = f.dst.translate(m.dst + m.length / 2, 64);
+  uint64_t line = pieces.front().phys & ~63ull;
+  target->inject_error(line, line + 64, false);
+  b.board.allow_error(0, b.qp[0].qpn);
+  b.board.allow_error(1, b.qp[1].qpn);
+
+  std::map<uint16_t, uint8_t> received;
+  std::map<uint16_t, size_t> message_of_index;
+  b.board.cqe_hook = [&](int side, int, const Cqe& cqe) {
+    if (side == 1 && cqe.qpn == b.qp[1].qpn && cqe.opcode >= 4) received[cqe.wqe_index] = cqe.status;
+  };
+  bool ok = drive_flows(b, {&f}, uint64_t(b.opt.num("cycles", 2000000)));
+  if (ok) b.quiesce(3000);
+
+  // The receive WQEs were posted in message order from index 0
+  for (size_t i = 0; i < f.messages.size(); i++) {
+    auto it = received.find(uint16_t(i));
+    if (it == received.end()) {
+      VDL_ERROR("b's RECV %zu has no CQE", i);
+      continue;
+    }
+    if (i < victim && it->second != VDL_ST_OK)
+      VDL_ERROR("b's RECV %zu, before the failed write, completed with status %u", i, it->second);
+    if (i >= victim && it->second == VDL_ST_OK)
+      VDL_ERROR("b's RECV %zu completed OK %s the message whose placement write failed", i,
+                i == victim ? "as" : "after");
+  }
+  if (received.count(uint16_t(victim)))
+    std::printf("RECV %zu, whose write failed, completed with status %u\n", victim, received[uint16_t(victim)]);
+  cover("receive_write_error");
+  expect_qp(b, 1, b.qp[1].qpn, VDL_QPS_ERROR, VDL_ST_AXI_ERROR);
+  expect_memory(b, f, [&](size_t i) { return i < victim; });
+  return ok;
+}
+
+// Send-side region rewrite (second-review case R-1)
+
+// a's QP sends WRITEs of its whole source region at a low pacer rate. The source region moves to
+// new pages with the same data, and its old pages go to another region and are filled with a
+// marker at once. No packet that leaves after the command may carry anything but the source data.
+bool test_send_region_rewrite(Bench& b) {
+  if (!b.bring_up() || !b.connect(5, 9)) return false;
+  vdl::Rng rng = b.world->rng.fork(7);
+  uint32_t pd = b.qp[0].pd, qpn = b.qp[0].qpn;
+  uint32_t size = uint32_t(b.opt.num("size", 8192));
+  size_t count = size_t(b.opt.num("count", 8));
+  Buffer source = b.host[0]->create_region(size, pd, VDL_RIGHT_LOCAL_READ, false, 0, false);
+  Buffer dst = b.host[1]->create_region(uint64_t(size) * count, pd, VDL_RIGHT_REMOTE_WRITE | VDL_RIGHT_LOCAL_WRITE,
+                                        false, 0, true);
+  for (const vdl::Segment& s : source.translate(source.va, source.length))
+    b.endpoint[0]->memory().fill_random(s.phys, s.length, rng.next());
+  vdl::Bytes data = source.read(b.endpoint[0]->memory(), source.va, size);
+  set_pacer(b, 0, qpn, uint32_t(b.opt.num("pace_rate", 0x2000)), uint32_t(b.opt.num("pace_burst", 1024)));
+
+  uint64_t done_at = 0;
+  int stale = 0;
+  b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t) {
+    if (side != 0 || !vdl::is_write(k.opcode) || !done_at) return;
+    bool same = k.offset + k.payload.size() <= data.size() &&
+                std::equal(k.payload.begin(), k.payload.end(), data.begin() + long(k.offset));
+    if (!same && stale++ < 4)
+      VDL_ERROR("PSN %u (offset %u) left %llu cycles after the rewrite completed with bytes that are not the "
+                "source data",
+                k.psn, k.offset, (unsigned long long)(b.world->cycle - done_at));
+    if (same) cover("send_rewrite_packet_after_command");
+  };
+
+  size_t sent = 0;
+  size_t rewrite_after = size_t(b.opt.num("rewrite_after", 2));
+  auto post = [&] {
+    while (sent < count && b.host[0]->sq_space(qpn) > 0) {
+      SendWqe w;
+      w.opcode = VDL_WOP_WRITE;
+      w.length = size;
+      w.laddr = source.va;
+      w.lkey = source.key;
+      w.raddr = dst.va + sent * size;
+      w.rkey = dst.key;
+      uint16_t index = b.host[0]->post_send(qpn, w);
+      ExpectedCqe e;
+      e.opcode = VDL_COP_WRITE;
+      e.wqe_index = index;
+      e.cq = b.qp[0].send_cq;
+      b.board.expect(0, qpn, false, e);
+      sent++;
+    }
+    b.host[0]->ring_sq(qpn);
+  };
+  post();
+
+  uint64_t stall_limit = uint64_t(b.opt.num("stall_limit", 300000));
+  uint64_t end = b.world->cycle + uint64_t(b.opt.num("cycles", 3000000));
+  b.board.last_progress = b.world->cycle;
+  bool ok = true;
+  while (ok && b.board.outstanding_total()) {
+    b.world->run(64);
+    if (!done_at && b.board.outstanding(0, qpn, false) <= count - rewrite_after) {
+      std::vector<uint64_t> old = source.pages;
+      move_region(b, 0, source, copy_pages(b, 0, source), source.key);
+      done_at = b.world->cycle;
+      Buffer other = source;
+      other.index = 3600;
+      other.key = (uint32_t(rng.below(1u << 20)) << 12) | other.index;
+      move_region(b, 0, other, old, other.key);
+      for (uint64_t page : old)
+        for (uint64_t at = 0; at < 4096; at += 8) b.endpoint[0]->memory().write64(page + at, 0x5A17C0DE5A17C0DEull);
+      cover("send_region_rewrite");
+    }
+    if (b.world->cycle - b.board.last_progress > stall_limit || b.world->cycle > end) {
+      VDL_ERROR("hang: %zu WQEs outstanding", b.board.outstanding_total());
+      ok = false;
+    }
+  }
+  if (ok) b.quiesce(2000);
+  if (!done_at) VDL_ERROR("the source region was never rewritten");
+  for (size_t i = 0; i < count; i++) {
+    uint64_t at = 0;
+    for (const vdl::Segment& s : dst.translate(dst.va + i * size, size)) {
+      b.board.expect_bytes(1, s.phys, vdl::Bytes(data.begin() + long(at), data.begin() + long(at + s.length)));
+      at += s.length;
+    }
+  }
+  std::printf("rewrite completed at cycle %llu, %d packets after it carried other bytes\n",
+              (unsigned long long)done_at, stale);
+  return ok;
+}
+
+// Retransmissions by cause
+
+// b keeps no bitmap block (pool cap 0), and the link drops the first copy of the second packet of
+// each 3-packet WRITE. The third packet then finds no block, so b records a sequence NAK that
+// marks the second, and the third waits for the RTO. Messages go one at a time, so each round
+// gives one resend under the loss mode's cause and one under RTO.
+bool test_retx_causes(Bench& b) {
+  if (!b.bring_up() || !b.connect(5, 9)) return false;
+  uint32_t qa = b.qp[0].qpn, qb = b.qp[1].qpn;
+  uint32_t mtu = b.qp[0].mtu();
+  int mode = b.qp[0].loss_mode;
+  Flow f = make_flow(b, 0, size_t(b.opt.num("count", 6)), b.world->rng.fork(7));
+  for (const Message& m : f.messages)
+    if (responses_of(m.length, mtu) != 3 || m.read()) {
+      VDL_ERROR("every message must be a WRITE of 3 packets (--sizes, --mtu, --ops)");
+      return false;
+    }
+
+  std::set<uint32_t> dropped;
+  b.world->link[0]->rule = [&](const vdl::Packet& k) {
+    if (vdl::is_request(k.opcode) && k.offset == mtu && !(k.flags & vdl::kFlagRetx) && !dropped.count(k.psn)) {
+      dropped.insert(k.psn);
+      return Verdict::kDrop;
+    }
+    return Verdict::kPass;
+  };
+  uint64_t by_nak = 0, by_rto = 0, naks = 0;
+  b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t) {
+    if (side == 1 && k.opcode == vdl::kNak && k.syndrome == vdl::kSynSequence) naks++;
+    if (side != 0 || !vdl::is_request(k.opcode) || !(k.flags & vdl::kFlagRetx)) return;
+    (dropped.count(k.psn) ? by_nak : by_rto)++;
+  };
+
+  uint64_t before[7];
+  for (uint32_t event = 2; event <= 6; event++) before[event] = qp_counter(b, 0, qa, event);
+  uint64_t naks_before = b.rtl(1) ? qp_counter(b, 1, qb, 11) : 0;
+
+  bool ok = true;
+  uint64_t limit = uint64_t(b.opt.num("step_limit", 200000));
+  while (ok && !f.done()) {
+    post_some(b, f, 1);
+    ok = b.world->run_until([&] { return b.board.outstanding_total() == 0; }, limit, "the message's completion");
+  }
+  if (ok) b.quiesce(2000);
+  expect_memory(b, f, [](size_t) { return true; });
+  check_state(b, 0, VDL_QPS_RTS);
+  check_state(b, 1, VDL_QPS_RTS);
+
+  // Expected from the wire: the second packet's resend follows the NAK's mark, the third's the RTO's
+  uint64_t rounds = f.messages.size();
+  uint64_t want[7] = {};
+  want[mode == 1 ? 3 : 2] = by_nak;
+  want[4] = by_rto;
+  want[6] = by_rto;
+  static const char* const names[] = {"", "", "duplicate-ACK", "bitmap round", "RTO", "RNR", "timeouts"};
+  for (uint32_t event = 2; event <= 6; event++) {
+    uint64_t seen = qp_counter(b, 0, qa, event) - before[event];
+    std::printf("QP %u %s: %llu counted, %llu expected\n", qa, names[event], (unsigned long long)seen,
+                (unsigned long long)want[event]);
+    if (seen != want[event])
+      VDL_ERROR("QP %u counted %llu for %s, expected %llu", qa, (unsigned long long)seen, names[event],
+                (unsigned long long)want[event]);
+  }
+  if (by_nak != rounds || by_rto != rounds)
+    VDL_ERROR("%llu resends after a sequence NAK and %llu after an RTO in %llu rounds, expected one of each per round",
+              (unsigned long long)by_nak, (unsigned long long)by_rto, (unsigned long long)rounds);
+  if (naks != rounds)
+    VDL_ERROR("b sent %llu sequence NAKs in %llu rounds, expected one per round", (unsigned long long)naks,
+              (unsigned long long)rounds);
+  if (b.rtl(1)) {
+    uint64_t counted = qp_counter(b, 1, qb, 11) - naks_before;
+    if (counted != naks)
+      VDL_ERROR("b counted %llu NAKs sent, %llu left its port", (unsigned long long)counted, (unsigned long long)naks);
+  }
+  b.drops_expected |= 1u << vdl::kDropPool;
+  cover("retransmission_causes_mixed");
+  return ok;
+}
+
+// READ requests beyond the responder's 32 READ-response jobs
+
+// Every a QP's READ request is held on the link until all have been sent, then they reach b
+// together, so the last one finds every job of b taken.
+bool test_read_jobs_full(Bench& b) {
+  if (!b.bring_up()) return false;
+  int qps = int(b.opt.num("qps", 33));
+  std::vector<Lane> lanes(static_cast<size_t>(qps));
+  vdl::Rng rng = b.world->rng.fork(7);
+  for (int i = 0; i < qps; i++) {
+    if (!open_lane(b, lanes[size_t(i)], uint32_t(10 + i), uint32_t(100 + i), i == 0)) return false;
+    use_lane(b, lanes[size_t(i)]);
+    lanes[size_t(i)].flow = make_flow(b, 0, size_t(b.opt.num("count", 1)), rng.fork(uint64_t(i)));
+    lanes[size_t(i)].has_flow = true;
+  }
+
+  Link& forward = *b.world->link[0];
+  bool released = false;
+  forward.rule = [&](const vdl::Packet& k) {
+    return !released && k.opcode == vdl::kReadRequest ? Verdict::kPark : Verdict::kPass;
+  };
+  std::map<uint32_t, uint64_t> first_response;
+  uint64_t released_at = 0, naks = 0, resent = 0;
+  uint32_t last_qpn = 0;
+  b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
+    if (side == 1 && vdl::is_read_response(k.opcode) && !first_response.count(k.qpn)) first_response[k.qpn] = cycle;
+    if (side == 1 && k.opcode == vdl::kNak) naks++;
+    if (side == 0 && vdl::is_request(k.opcode) && (k.flags & vdl::kFlagRetx)) resent++;
+  };
+  uint64_t timeouts_before = 0;
+  for (int i = 0; i < qps; i++) timeouts_before += qp_counter(b, 0, uint32_t(10 + i), 6);
+
+  std::vector<Lane*> all;
+  for (Lane& lane : lanes) all.push_back(&lane);
+  bool ok = drive_lanes(b, all, uint64_t(b.opt.num("cycles", 2000000)), [&] {
+    if (released || forward.parked.size() < size_t(qps)) return;
+    vdl::Packet k;
+    if (vdl::parse_frame(forward.parked.back().bytes, &k) == vdl::ParseStatus::kGood)
+      for (Lane& lane : lanes)
+        if (lane.qp[1].qpn == k.qpn) last_qpn = lane.qp[0].qpn;
+    released = true;
+    released_at = b.world->cycle;
+    forward.unpark(b.world->cycle);
+    cover("read_jobs_oversubscribed");
+  });
+  if (ok) b.quiesce(2000);
+  if (!released) VDL_ERROR("only %zu of %d READ requests were ever held together", forward.parked.size(), qps);
+
+  uint64_t timeouts = 0;
+  for (int i = 0; i < qps; i++) timeouts += qp_counter(b, 0, uint32_t(10 + i), 6);
+  timeouts -= timeouts_before;
+  if (timeouts) VDL_ERROR("a counted %llu RTO expiries, expected none", (unsigned long long)timeouts);
+  for (Lane& lane : lanes) {
+    expect_memory(b, lane.flow, [](size_t) { return true; });
+    expect_qp(b, 0, lane.qp[0].qpn, VDL_QPS_RTS, -1);
+    expect_qp(b, 1, lane.qp[1].qpn, VDL_QPS_RTS, -1);
+  }
+  auto last = first_response.find(last_qpn);
+  std::printf("%d READ requests released at cycle %llu; the last (to QP %u) was first answered %lld cycles later; "
+              "%llu NAKs, %llu resent requests, %llu RTO expiries\n",
+              qps, (unsigned long long)released_at, last_qpn,
+              last == first_response.end() ? -1LL : (long long)(last->second - released_at), (unsigned long long)naks,
+              (unsigned long long)resent, (unsigned long long)timeouts);
+  return ok;
+}
+
+}  // namespace
+
+bool run_more_test(const std::string& test, Bench& b, bool* ok) {
+  if (test == "read_source")
+    *ok = test_read_source(b);
+  else if (test == "read_response_run")
+    *ok = test_read_response_run(b);
+  else if (test == "receive_write_error")
+    *ok = test_receive_write_error(b);
+  else if (test == "send_region_rewrite")
+    *ok = test_send_region_rewrite(b);
+  else if (test == "retx_causes")
+    *ok = test_retx_causes(b);
+  else if (test == "read_jobs_full")
+    *ok = test_read_jobs_full(b);
+  else
+    return false;
+  return true;
+}
+
+}  // namespace tb
