@@ -205,7 +205,7 @@ bool test_read_source(Bench& b) {
 
   uint32_t first_read_psn = psn_add(victim.qp[0].send_psn, 1);
   uint32_t responses = responses_of(read_length, mtu);
-  int responses_seen = 0, naks = 0, wrong_naks = 0;
+  int responses_seen = 0, naks = 0, other_naks = 0;
   bool rewritten = false;
   uint64_t rewrite_at = 0;
   std::map<uint16_t, uint8_t> status;
@@ -214,8 +214,11 @@ bool test_read_source(Bench& b) {
   };
   b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t) {
     if (side != 1 || k.qpn != victim.qp[0].qpn || k.opcode != vdl::kNak) return;
+    if (k.syndrome != vdl::kSynRemoteAccess) {
+      other_naks++;
+      return;
+    }
     naks++;
-    if (k.syndrome != vdl::kSynRemoteAccess) wrong_naks++;
     cover("read_source_nak");
   };
   b.board.rx_hook = [&](int side, const vdl::Packet& k, uint64_t) {
@@ -251,11 +254,12 @@ bool test_read_source(Bench& b) {
   if ((responder & 7) != VDL_QPS_ERROR)
     VDL_ERROR("side 1 QP %u: state %u, expected ERROR after the failed source check", victim.qp[1].qpn,
               responder & 7);
-  if (!naks) VDL_ERROR("b sent no NAK for the READ whose source check failed");
-  if (wrong_naks) VDL_ERROR("%d of b's NAKs on the victim QP carry a syndrome other than remote access", wrong_naks);
+  if (!naks) VDL_ERROR("b sent no remote access NAK for the READ whose source check failed");
   if (fault == "rewrite" && !rewritten) VDL_ERROR("the READ source region was never rewritten");
-  std::printf("%s: %d of %u responses delivered, %d NAKs, responder QP cause %u, rewrite at cycle %llu\n",
-              fault.c_str(), responses_seen, responses, naks, (responder >> 4) & 15, (unsigned long long)rewrite_at);
+  std::printf("%s: %d of %u responses delivered, %d remote access NAKs and %d others, responder QP cause %u, "
+              "rewrite at cycle %llu\n",
+              fault.c_str(), responses_seen, responses, naks, other_naks, (responder >> 4) & 15,
+              (unsigned long long)rewrite_at);
 
   // Memory: the first WRITE exact, everything the failed READ or the flush may have left either way
   Flow checked = f;
@@ -523,6 +527,13 @@ bool test_retx_causes(Bench& b) {
     if (side == 1 && k.opcode == vdl::kNak && k.syndrome == vdl::kSynSequence) naks++;
     if (side != 0 || !vdl::is_request(k.opcode) || !(k.flags & vdl::kFlagRetx)) return;
     (dropped.count(k.psn) ? by_nak : by_rto)++;
+    std::printf("cycle %llu: PSN %u resent (%s)\n", (unsigned long long)b.world->cycle, k.psn,
+                dropped.count(k.psn) ? "dropped first copy" : "third packet");
+  };
+  b.board.rx_hook = [&](int side, const vdl::Packet& k, uint64_t) {
+    if (side == 0 && vdl::is_ack_or_nak(k.opcode))
+      std::printf("cycle %llu: a received %s for PSN %u\n", (unsigned long long)b.world->cycle,
+                  k.opcode == vdl::kNak ? "a NAK" : "an ACK", k.psn);
   };
 
   uint64_t before[7];

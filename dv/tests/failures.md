@@ -481,6 +481,9 @@ here after its fix, with its status, so that the test that found it is known.
   payload reads, and up to 32 validated packets wait in vdl_sq for their data,
   so an ACK cannot cancel them. Either the specification states that depth and
   the test allows it, or validation moves closer to the wire.
+- Also seen in `ack_mid_goback_dupack` (seed 432), the same test in duplicate-ACK
+  mode: 13 covered PSNs leave after the ACK for 320 arrived at cycle 12,730, the
+  last (PSN 289) at 13,168.
 - Status: open.
 
 ## L6: the second RTO resend comes early in the retry test (vdl_ctx, vdl_tmr or vdl_sq)
@@ -494,5 +497,84 @@ here after its fix, with its status, so that the test that found it is known.
 - Suspect: the first resend leaving later than its transmit op because of the
   deeper transmit queue (the RTO runs from the op, the test measures on the
   wire), or the timer interval itself. Not found yet.
+- Status: open.
+
+## T1: a READ whose source runs past the responder's region gets no NAK (vdl_rxo, vdl_sq)
+
+- Stimulus: `read_source_past_end` (seed 402). QP 5 of a posts a 3,000-byte
+  WRITE, a 12 KB READ at a 1 KB MTU whose source runs 3 KB past the end of b's
+  16 KB region, another WRITE and a short READ. QPs 6 and 10 carry traffic both
+  ways.
+- Expected: the READ request fails its protection check on bounds (Receiving),
+  so b sends a remote access NAK and moves its QP to ERROR. a's QP moves to
+  ERROR with cause REMOTE_ACCESS and its outstanding WQEs complete with FLUSH.
+  `read_source_past_end_model` does exactly that.
+- Seen: b accepts the request and sends 9 of the 12 responses, then moves its
+  QP to ERROR with cause LOCAL_PROTECTION and sends no NAK. a resends until its
+  retry limit and ends with RETRY_EXCEEDED. The other QP pair is unaffected.
+- Suspect: the READ request check in vdl_rxo, which seems to check less than
+  the request's whole range, and the per-response source check of the
+  READ-response job in vdl_sq, which errors the QP without a NAK.
+- Status: open.
+
+## T2: a READ whose source region is rewritten mid-stream gets no NAK (vdl_sq)
+
+- Stimulus: `read_source_rewrite` (seed 404). The same lanes, with a 60 KB READ
+  (four requests) and b's QP paced at 16 cycles per 64 bytes. Once two
+  responses have reached a, b moves the source region to new pages under a
+  fresh key.
+- Expected: the responses that follow fail their source check, and b answers
+  as for a failed READ request: a remote access NAK, b's QP in ERROR, a's QP
+  in ERROR with REMOTE_ACCESS and its WQEs flushed. The model does this.
+- Seen: 6 of 60 responses reach a. b moves its QP to ERROR with cause
+  LOCAL_PROTECTION and sends three sequence NAKs for PSN 275 but no remote
+  access NAK, and a ends with RETRY_EXCEEDED.
+- Suspect: the READ-response job in vdl_sq (source check failure after the
+  request was accepted).
+- Status: open.
+
+## T3: a RECV whose placement write got SLVERR completes OK (vdl_rxo, vdl_host)
+
+- Stimulus: `receive_write_error` (seed 411). Eight 6,000-byte SENDs at a 1 KB
+  MTU. b's host port answers SLVERR to the write that covers one 64-byte line
+  in the middle of the fourth message's buffer.
+- Expected: b's QP moves to ERROR with AXI_ERROR, and the fourth RECV does not
+  complete OK, because a receive completes only once every byte of its message
+  is in host memory. It and every later RECV complete with FLUSH.
+- Seen: b's QP is in ERROR with AXI_ERROR, but RECV 3 completes with status OK.
+  The three RECVs before it are exact.
+- Suspect: the receive completion in vdl_rxo, which waits for the write
+  responses but not for their status, or a CQE written by vdl_host before the
+  context has recorded the error.
+- Status: open.
+
+## T4: a packet reads a region's old pages after WRITE_REGION completed (vdl_sq, vdl_mpt)
+
+- Stimulus: `send_region_rewrite` (seed 414). a's QP is paced at 32 cycles per
+  64 bytes and sends eight 8 KB WRITEs of its whole source region. After two
+  have completed, the region is moved to new pages holding the same data and
+  the same key, and the old pages go to another region and are filled with a
+  marker as soon as the command returns.
+- Expected: second-review case R-1 on the send side. No packet that leaves
+  after the command may carry the marker. The specification still allows a
+  packet prepared before the change to read the old pages, and this test fails
+  until that sentence and the design change.
+- Seen: PSN 273 (offset 1,024) leaves 577 cycles after the command completed
+  with marker bytes, and 1,022 bytes of b's destination hold the marker.
+- Suspect: packets prepared in vdl_sq, whose payload is read through a
+  translation taken before the rewrite.
+- Status: open.
+
+## T5: a READ request beyond the responder's 32 jobs waits for the RTO (vdl_sq)
+
+- Stimulus: `read_jobs_full` (seed 422). 33 QP pairs with one 16 KB READ each
+  at a 1 KB MTU (one request of 16 responses). The link holds the 33 requests
+  and lets them go together.
+- Expected: the request that finds no job is answered or NAKed so that every
+  READ completes without an RTO. The specification does not say which yet.
+- Seen: every READ completes with its data exact, but a counts one RTO expiry
+  and resends 16 READ requests, one per PSN of the dropped request.
+- Suspect: vdl_sq drops a READ request that finds no free job without a
+  context op, so no NAK or ACK is sent for it.
 - Status: open.
 
