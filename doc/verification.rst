@@ -60,7 +60,8 @@ the handshakes that completed at that edge.
      - One endpoint at transaction level: registers and commands, QP state
        machine, segmentation, the window, the three loss modes, the responder's
        PSN classes, placement through regions, ACK coalescing, NAKs, READ
-       responses and CQE writes.
+       responses with a source check per response, CQE writes, and per-QP
+       counters of timeouts, duplicates and retransmissions by cause.
 
 Either side of the link can be an RTL instance or the reference model. With the
 model on one side it is the live peer of the RTL: it consumes the RTL's frames
@@ -685,6 +686,18 @@ model at both ends, and then between the instances, with a 1 KB MTU and a
    * - ack_mid_goback_dupack
      - The go-back test of the READ and loss section in duplicate-ACK mode,
        with the same allowance of four covered resends after the ACK.
+
+The ``retx_causes`` runs use RTO_MIN of 100 ticks and RTO_INIT of 400 ticks, so
+that no RTO fires in the first round before the sequence NAK's resend has been
+acknowledged. The READ runs across the PSN wrap do not all hit the ``psn_wrap``
+cover point, because a READ request can carry PSN 0 inside its range, but every
+run starts 64 PSNs below the wrap and sends well over 128 PSNs.
+
+Between the models every test of this section passes. Between the instances the
+``read_response_run``, ``retx_causes``, ``read_wrap_2m`` and
+``read_write_reorder32`` tests pass. The other six fail on the present RTL and
+are listed in ``dv/tests/known_issues.txt`` with cases T1 to T5 and L5 in
+``dv/tests/failures.md``.
 
 Cover points
 ------------
