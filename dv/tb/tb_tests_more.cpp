@@ -1,5 +1,4 @@
-// Top-level tests of READ source checks and response loss, receive write errors, send-side
-// region rewrites, retransmission causes and the responder's READ-response jobs
+// Top-level tests for the paths under repair and for cases not tested before
 #include <algorithm>
 #include <cstdio>
 #include <map>
