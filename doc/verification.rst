@@ -644,12 +644,14 @@ model at both ends, and then between the instances, with a 1 KB MTU and a
        cause REMOTE_ACCESS and every WQE still outstanding at the NAK must
        complete with FLUSH. QPs 6 and 10 carry traffic both ways at the same
        time and must finish exactly, in RTS.
-   * - read_response_run_bitmap, _dupack, _timeout
+   * - read_response_run_bitmap, _dupack, _timeout,
+       read_response_run_cross_bitmap, _dupack, _timeout
      - A READ of 12 responses and a WRITE, with the first copies of responses
        3 to 6 lost. A resent READ request asks for the one response of its PSN,
        so exactly four requests must be resent, one per lost response, each
        with the RETX flag, its own PSN, the offset and address of its response
-       and a length of one MTU.
+       and a length of one MTU. The ``cross`` runs read 24 responses, sent as
+       requests of 16 and 8, and lose responses 14 to 17 across the two.
    * - receive_write_error
      - Eight 6,000-byte SENDs. b's host port answers SLVERR to the placement
        write that covers one 64-byte line in the middle of the fourth message.
