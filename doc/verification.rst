@@ -678,7 +678,9 @@ model at both ends, and then between the instances, with a 1 KB MTU and a
        The link holds every READ request until all 33 have left a and then
        lets them go together, so the last one meets a responder whose 32
        READ-response jobs are taken. Every READ must complete with its data
-       exact and a must count no RTO expiry on any of the QPs.
+       exact and a must count no RTO expiry on any of the QPs. In
+       read_jobs_full_long, nine QPs each read 64 KB, four requests each and
+       36 in all.
    * - read_wrap_2m_bitmap, _dupack, _timeout
      - Twelve READs of 4 to 60 KB from 2 MB pages, with a's send PSN starting
        64 below the wrap at 2^24 and 2 % drop both ways.
@@ -697,7 +699,7 @@ run starts 64 PSNs below the wrap and sends well over 128 PSNs.
 
 Between the models every test of this section passes. Between the instances the
 ``read_response_run``, ``retx_causes``, ``read_wrap_2m`` and
-``read_write_reorder32`` tests pass. The other six fail on the present RTL and
+``read_write_reorder32`` tests pass. The other seven fail on the present RTL and
 are listed in ``dv/tests/known_issues.txt`` with cases T1 to T5 and L5 in
 ``dv/tests/failures.md``.
 

@@ -583,8 +583,8 @@ bool test_retx_causes(Bench& b) {
 
 // READ requests beyond the responder's 32 READ-response jobs
 
-// Every a QP's READ request is held on the link until all have been sent, then they reach b
-// together, so the last one finds every job of b taken.
+// Every READ request of a is held on the link until all have been sent, then they reach b
+// together, so the last ones find every job of b taken.
 bool test_read_jobs_full(Bench& b) {
   if (!b.bring_up()) return false;
   int qps = int(b.opt.num("qps", 33));
@@ -596,6 +596,11 @@ bool test_read_jobs_full(Bench& b) {
     lanes[size_t(i)].flow = make_flow(b, 0, size_t(b.opt.num("count", 1)), rng.fork(uint64_t(i)));
     lanes[size_t(i)].has_flow = true;
   }
+
+  // Requests of at most 16 responses each, all inside the window
+  size_t requests = 0;
+  for (Lane& lane : lanes)
+    for (const Message& m : lane.flow.messages) requests += (responses_of(m.length, lane.qp[0].mtu()) + 15) / 16;
 
   Link& forward = *b.world->link[0];
   bool released = false;
@@ -616,7 +621,7 @@ bool test_read_jobs_full(Bench& b) {
   std::vector<Lane*> all;
   for (Lane& lane : lanes) all.push_back(&lane);
   bool ok = drive_lanes(b, all, uint64_t(b.opt.num("cycles", 2000000)), [&] {
-    if (released || forward.parked.size() < size_t(qps)) return;
+    if (released || forward.parked.size() < requests) return;
     vdl::Packet k;
     if (vdl::parse_frame(forward.parked.back().bytes, &k) == vdl::ParseStatus::kGood)
       for (Lane& lane : lanes)
@@ -627,7 +632,7 @@ bool test_read_jobs_full(Bench& b) {
     cover("read_jobs_oversubscribed");
   });
   if (ok) b.quiesce(2000);
-  if (!released) VDL_ERROR("only %zu of %d READ requests were ever held together", forward.parked.size(), qps);
+  if (!released) VDL_ERROR("only %zu of %zu READ requests were ever held together", forward.parked.size(), requests);
 
   uint64_t timeouts = 0;
   for (int i = 0; i < qps; i++) timeouts += qp_counter(b, 0, uint32_t(10 + i), 6);
@@ -639,9 +644,9 @@ bool test_read_jobs_full(Bench& b) {
     expect_qp(b, 1, lane.qp[1].qpn, VDL_QPS_RTS, -1);
   }
   auto last = first_response.find(last_qpn);
-  std::printf("%d READ requests released at cycle %llu; the last (to QP %u) was first answered %lld cycles later; "
-              "%llu NAKs, %llu resent requests, %llu RTO expiries\n",
-              qps, (unsigned long long)released_at, last_qpn,
+  std::printf("%zu READ requests of %d QPs released at cycle %llu; the last (to QP %u) was first answered %lld "
+              "cycles later; %llu NAKs, %llu resent requests, %llu RTO expiries\n",
+              requests, qps, (unsigned long long)released_at, last_qpn,
               last == first_response.end() ? -1LL : (long long)(last->second - released_at), (unsigned long long)naks,
               (unsigned long long)resent, (unsigned long long)timeouts);
   return ok;

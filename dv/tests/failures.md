@@ -573,7 +573,10 @@ here after its fix, with its status, so that the test that found it is known.
 - Expected: the request that finds no job is answered or NAKed so that every
   READ completes without an RTO. The specification does not say which yet.
 - Seen: every READ completes with its data exact, but a counts one RTO expiry
-  and resends 16 READ requests, one per PSN of the dropped request.
+  and resends 16 READ requests, one per PSN of the dropped request. In
+  `read_jobs_full_long` (seed 440), nine QPs each read 64 KB (four requests,
+  36 in all), and a counts 4 RTO expiries, b sends 5 NAKs and a resends 99 READ
+  requests before every READ completes.
 - Suspect: vdl_sq drops a READ request that finds no free job without a
   context op, so no NAK or ACK is sent for it.
 - Status: open.
