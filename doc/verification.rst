@@ -656,8 +656,9 @@ model at both ends, and then between the instances, with a 1 KB MTU and a
      - Eight 6,000-byte SENDs. b's host port answers SLVERR to the placement
        write that covers one 64-byte line in the middle of the fourth message.
        b's QP must end in ERROR with cause AXI_ERROR, the three RECVs before it
-       must complete OK with their data exact, and the fourth RECV and every
-       later one must not complete OK. a's side may end either way.
+       must complete OK with their data exact or with FLUSH, and the fourth
+       RECV and every later one must not complete OK. a's side may end either
+       way.
    * - send_region_rewrite
      - a's QP sends eight 8 KB WRITEs of its whole source region, paced at 32
        cycles per 64 bytes. After two have completed, the source region is moved

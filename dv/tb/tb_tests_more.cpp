@@ -350,7 +350,8 @@ bool test_read_response_run(Bench& b) {
   return ok;
 }
 
-// A placement write of a RECV answered with SLVERR
+// A placement write of a RECV answered with SLVERR. The RECVs before it may still complete with
+// FLUSH, because the QP may enter ERROR before their CQEs are written.
 
 bool test_receive_write_error(Bench& b) {
   if (!b.bring_up() || !b.connect(5, 9)) return false;
@@ -389,7 +390,7 @@ bool test_receive_write_error(Bench& b) {
       VDL_ERROR("b's RECV %zu has no CQE", i);
       continue;
     }
-    if (i < victim && it->second != VDL_ST_OK)
+    if (i < victim && it->second != VDL_ST_OK && it->second != VDL_ST_FLUSH)
       VDL_ERROR("b's RECV %zu, before the failed write, completed with status %u", i, it->second);
     if (i >= victim && it->second == VDL_ST_OK)
       VDL_ERROR("b's RECV %zu completed OK %s the message whose placement write failed", i,
@@ -399,7 +400,7 @@ bool test_receive_write_error(Bench& b) {
     std::printf("RECV %zu, whose write failed, completed with status %u\n", victim, received[uint16_t(victim)]);
   cover("receive_write_error");
   expect_qp(b, 1, b.qp[1].qpn, VDL_QPS_ERROR, VDL_ST_AXI_ERROR);
-  expect_memory(b, f, [&](size_t i) { return i < victim; });
+  expect_memory(b, f, [&](size_t i) { return i < victim && received[uint16_t(i)] == VDL_ST_OK; });
   return ok;
 }
 
