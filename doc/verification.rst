@@ -666,6 +666,8 @@ model at both ends, and then between the instances, with a 1 KB MTU and a
        another region and are filled with a marker as soon as the command
        returns. Every data packet that leaves a after that must carry the
        source data, and b's memory must hold it exactly (design review R-1).
+       send_region_rewrite_loss drops 10 % of a's frames as well, so that
+       retransmissions leave after the command too.
    * - retx_causes_bitmap, _dupack, _timeout
      - b's pool cap is 0 and the link drops the first copy of the second
        packet of each of six 3-packet WRITEs, sent one at a time. The third
@@ -700,7 +702,7 @@ run starts 64 PSNs below the wrap and sends well over 128 PSNs.
 
 Between the models every test of this section passes. Between the instances the
 ``read_response_run``, ``retx_causes``, ``read_wrap_2m`` and
-``read_write_reorder32`` tests pass. The other seven fail on the present RTL and
+``read_write_reorder32`` tests pass. The other eight fail on the present RTL and
 are listed in ``dv/tests/known_issues.txt`` with cases T1 to T5 and L5 in
 ``dv/tests/failures.md``.
 
@@ -811,9 +813,10 @@ one that no test hit. The same names are listed, for the runner, in
    * - receive_write_error, axi_bresp_error
      - A received SEND's placement write got SLVERR, and any write got a
        BRESP error
-   * - send_region_rewrite, send_rewrite_packet_after_command
+   * - send_region_rewrite, send_rewrite_packet_after_command,
+       send_rewrite_resend_after_command
      - A source region moved to new pages under paced traffic, and a data
-       packet left after that command
+       packet and a retransmission left after that command
    * - retransmission_causes_mixed
      - One QP resent PSNs after a sequence NAK and after an RTO
    * - read_jobs_oversubscribed

@@ -424,7 +424,7 @@ bool test_send_region_rewrite(Bench& b) {
   set_pacer(b, 0, qpn, uint32_t(b.opt.num("pace_rate", 0x2000)), uint32_t(b.opt.num("pace_burst", 1024)));
 
   uint64_t done_at = 0;
-  int stale = 0;
+  int stale = 0, resent_after = 0;
   b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t) {
     if (side != 0 || !vdl::is_write(k.opcode) || !done_at) return;
     bool same = k.offset + k.payload.size() <= data.size() &&
@@ -434,6 +434,10 @@ bool test_send_region_rewrite(Bench& b) {
                 "source data",
                 k.psn, k.offset, (unsigned long long)(b.world->cycle - done_at));
     if (same) cover("send_rewrite_packet_after_command");
+    if (k.flags & vdl::kFlagRetx) {
+      resent_after++;
+      cover("send_rewrite_resend_after_command");
+    }
   };
 
   size_t sent = 0;
@@ -491,8 +495,8 @@ bool test_send_region_rewrite(Bench& b) {
       at += s.length;
     }
   }
-  std::printf("rewrite completed at cycle %llu, %d packets after it carried other bytes\n",
-              (unsigned long long)done_at, stale);
+  std::printf("rewrite completed at cycle %llu, %d packets after it carried other bytes, %d resends after it\n",
+              (unsigned long long)done_at, stale, resent_after);
   return ok;
 }
 

@@ -561,6 +561,8 @@ here after its fix, with its status, so that the test that found it is known.
   until that sentence and the design change.
 - Seen: PSN 273 (offset 1,024) leaves 577 cycles after the command completed
   with marker bytes, and 1,022 bytes of b's destination hold the marker.
+  `send_region_rewrite_loss` (seed 442, 10 % of a's frames dropped) shows the
+  same for PSN 273, 620 cycles after the command.
 - Suspect: packets prepared in vdl_sq, whose payload is read through a
   translation taken before the rewrite.
 - Status: open.
