@@ -703,7 +703,7 @@ run starts 64 PSNs below the wrap and sends well over 128 PSNs.
 Between the models every test of this section passes. Between the instances the
 ``read_response_run``, ``retx_causes``, ``read_wrap_2m`` and
 ``read_write_reorder32`` tests pass. The other eight fail on the present RTL and
-are listed in ``dv/tests/known_issues.txt`` with cases T1 to T5 and L5 in
+are listed in ``dv/tests/known_issues.txt`` with cases T1 to T6 in
 ``dv/tests/failures.md``.
 
 Cover points

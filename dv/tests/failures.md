@@ -481,9 +481,6 @@ here after its fix, with its status, so that the test that found it is known.
   payload reads, and up to 32 validated packets wait in vdl_sq for their data,
   so an ACK cannot cancel them. Either the specification states that depth and
   the test allows it, or validation moves closer to the wire.
-- Also seen in `ack_mid_goback_dupack` (seed 432), the same test in duplicate-ACK
-  mode: 13 covered PSNs leave after the ACK for 320 arrived at cycle 12,730, the
-  last (PSN 289) at 13,168.
 - Status: open.
 
 ## L6: the second RTO resend comes early in the retry test (vdl_ctx, vdl_tmr or vdl_sq)
@@ -581,5 +578,16 @@ here after its fix, with its status, so that the test that found it is known.
   requests before every READ completes.
 - Suspect: vdl_sq drops a READ request that finds no free job without a
   context op, so no NAK or ACK is sent for it.
+- Status: open.
+
+## T6: covered PSNs leave after an ACK during a go-back in duplicate-ACK mode (vdl_sq)
+
+- Stimulus: `ack_mid_goback_dupack` (seed 432), the go-back test of case L5 in
+  duplicate-ACK mode.
+- Expected: at most four covered PSNs leave after the ACK has arrived, the
+  allowance the go-back tests keep while the specification gives no bound.
+- Seen: 13 covered PSNs leave after the ACK for 320 arrived at cycle 12,730, the
+  last (PSN 289) at 13,168. The cause is that of case L5.
+- Suspect: vdl_sq, as in L5.
 - Status: open.
 
