@@ -129,16 +129,32 @@ These are checked in every run, whatever the test.
 Running the tests
 -----------------
 
-``dv/tests/run.sh`` builds the model-only testbench with g++ and the RTL
-testbench with Verilator into ``build/tb``, runs every line of
+``dv/tests/run.sh`` builds the testbenches into ``build/tb``, runs every line of
 ``dv/tests/tests.txt`` in parallel, and prints one line per test followed by
 ``N passed, N failed``. It exits non-zero on any failure. ``ONLY`` selects tests
-by a regular expression on their names. With ``COVERAGE=1`` the RTL is built with
-line coverage, which in Verilator also counts every branch, and with the
-design's own cover properties (``--coverage-line --coverage-user``), and the merged
-data is written to ``build/tests/coverage.dat``. Toggle coverage is left out
-because it multiplies the build time of the two-instance model.
-Each test leaves its log, capture and cover counts in ``build/tests``.
+by a regular expression on their names, ``JOBS`` sets the number of parallel
+compiles and tests (all cores by default), and ``OUT`` the folder for the logs
+(``build/tests`` by default). Each test leaves its log, capture and cover counts
+there, and its log ends with its wall time and its processor time.
+
+The harness and the reference model are compiled once, in parallel, into
+``build/tb/obj``, and the model-only testbench, the RTL testbench and the coverage
+build of the RTL testbench all link the same objects. An object is compiled again
+only when its source or a harness header has changed. Each testbench is built
+only when a selected test needs it, so a run of model-only tests never waits for
+Verilator. With ``COVERAGE=1`` the RTL is built with line coverage, which in
+Verilator also counts every branch, and with the design's own cover properties
+(``--coverage-line --coverage-user``), and the data of the run's tests are merged
+into ``coverage.dat`` in the output folder. Toggle coverage is left out because it
+multiplies the build time of the two-instance model.
+
+Tests start longest first, so that the slowest one never starts last. The runner
+takes each test's wall time from its log of the last run. On a clean clone there
+are no logs, and the tests start in the order of ``dv/tests/tests.txt``, which
+lists the long runs first. The cover point line counts the tests of this run that
+have RTL on at least one side. A run between two reference models exercises no
+RTL, so its counts are left out, and counts left over from earlier runs are never
+read.
 
 A test line is a name, a seed and ``--key=value`` arguments. An argument that the
 test does not read fails the run, so a misspelt option cannot pass silently.
@@ -725,26 +741,42 @@ Coverage
 testbench is built again with Verilator's line coverage (``COVERAGE=1`` in its
 ``run.sh``) and run as in ``make test``. The model writes its counts when it is
 deleted or when the program ends, through ``dv/unit/cover_write.cpp``, which is
-linked only into coverage builds, so the testbenches need no change for it. At
-the same time fifteen top-level tests run under the coverage build of the
-two-instance testbench. The counts are merged and reported for the files of
-``rtl/vdl.f``, per unit and in total. The cover points of
-``dv/tests/cover_points.txt`` are counted over the same fifteen tests.
+linked only into coverage builds, so the testbenches need no change for it. The
+unit suites run side by side with two jobs each, and at the same time 50
+top-level tests run under the coverage build of the two-instance testbench, with
+their logs, captures and cover counts in ``build/coverage/top``. The counts are
+merged and reported for the files of ``rtl/vdl.f``, per unit and in total. The
+cover points of ``dv/tests/cover_points.txt`` are counted over the same 50 tests,
+from their own counts only, so a ``make test`` run before it neither adds to nor
+removes from the figure.
 
-The top-level tests are write_basic, write_small, write_sizes, write_aligned,
-mtu_2048, pages_mix, psn_wrap, backpressure_all, latency_long, receive_fence,
-read_error, core_reset, link_faults, send_basic and live_peer_b. Between them
-they hit all 41 cover points and reach every MTU, page size, link fault, AXI
-error and reset of the suite. The loss-mode tests are left out, because the
-testbenches of ``vdl_ctx``, ``vdl_loss`` and ``vdl_tmr`` reach those paths. We
-did not run the whole suite under coverage. With fifteen tests the top-level
-part takes about as long as the unit part that runs beside it.
+The first fifteen top-level tests are write_basic, write_small, write_sizes,
+write_aligned, mtu_2048, pages_mix, psn_wrap, backpressure_all, latency_long,
+receive_fence, read_error, core_reset, link_faults, send_basic and live_peer_b.
+They reach every MTU, page size, link fault, AXI error and reset of the suite,
+and hit 41 of the 93 cover points. The next 34 were picked from the cover counts
+of a whole ``make test`` run. Each pick was the test with the most points not hit
+so far per second of its run time, until no test added a point. Most of them are
+short directed cases (protection, MODIFY_QP, the TAP, resets, READ loss, RNR, ACK
+coalescing), and the four longest are the many-QP runs that alone reach 1,024
+QPs, the class kinds and pacer, pool exhaustion and a class at its pool limit
+(``qps_many_acks``, ``qps_kinds``, ``qps_pool_exhaustion``,
+``qps_target3_short``). Three of the picks are listed as known issues
+(``retry_exceeded``, ``ack_by_time``, ``send_blocking_other_qp``). Each still
+reaches its case, and a cover point records that the case was reached, so its
+points count, while its failure is reported as in ``make test``. In that run
+only the model-only twin of ``bitmap_round`` hit ``bitmap_second_resend``. A later
+run of ``bitmap_round`` between the instances hit it, so it is the last of the
+50.
 
-The test build passes ``-O2`` after the optimization level that Verilator
-chooses for its run-once code, and with coverage that code registers about
-88,000 coverage points. Compiling it at ``-O2`` had not finished after half an
-hour on a loaded machine. The coverage run therefore compiles through a small
-launcher that appends ``-O0`` for that code and ``-O1`` for the rest.
+Together the 50 tests run about 870 s, one after another, and the longest about
+130 s, against the 20 minutes or so of the coverage build that comes before them.
+We did not run the whole suite under coverage.
+
+The test build compiles Verilator's run-once code at ``-O0`` and the rest at
+``-O2``. With coverage the run-once code registers about 88,000 coverage points
+and the rest grows as well, so the coverage run compiles through a small
+launcher that appends ``-O0`` for the run-once code and ``-O1`` for the rest.
 
 The report reads the merged Verilator data itself. A line counts when a line
 or branch point spans it, and a branch is one arm of an ``if``, a ``case`` or a

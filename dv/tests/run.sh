@@ -4,13 +4,13 @@ set -u
 cd "$(dirname "$0")/../.."
 root=$PWD
 tb=build/tb
-out=build/tests
+out=${OUT:-build/tests}
 jobs=${JOBS:-$(nproc)}
 coverage=${COVERAGE:-0}
 limit=${TEST_TIMEOUT:-900}
 mkdir -p "$tb" "$out"
 
-sources=(dv/tb/tb_main.cpp dv/tb/tb_tests.cpp dv/tb/tb_tests_qps.cpp dv/tb/tb_tests_prot.cpp
+shared=(dv/tb/tb_main.cpp dv/tb/tb_tests.cpp dv/tb/tb_tests_qps.cpp dv/tb/tb_tests_prot.cpp
   dv/tb/tb_tests_readloss.cpp dv/tb/tb_tap.cpp dv/tb/tb_bench.cpp dv/tb/tb_world.cpp dv/tb/tb_link.cpp
   dv/tb/tb_pcap.cpp dv/tb/tb_check.cpp dv/tb/tb_host.cpp dv/model/vdl_model.cpp dv/model/vdl_wire.cpp)
 includes=(-I"$root/dv/tb" -I"$root/dv/model" -I"$root/sw/include")
@@ -19,10 +19,46 @@ for tool in g++ verilator tshark; do
   command -v "$tool" >/dev/null || echo "missing tool: $tool (the tests that need it will fail)"
 done
 
+# Test list: name, seed, arguments
+# ONLY selects tests by a regular expression on their names
+mapfile -t lines < <(grep -v '^\s*#' dv/tests/tests.txt | grep -v '^\s*$' | grep -E "^(${ONLY:-.*})\s")
+model_only() { [[ " $* " == *" --a=model "* && " $* " == *" --b=model "* ]]; }
+need_model=0
+need_rtl=0
+for line in "${lines[@]}"; do
+  if model_only "$line"; then need_model=1; else need_rtl=1; fi
+done
+
+# Harness objects, compiled once for the model-only, RTL and coverage testbenches. An object is
+# rebuilt when its source or any harness header is newer.
+objects=$tb/obj
+mkdir -p "$objects"
+newest_header=$(ls -t dv/tb/*.h dv/model/*.h sw/include/*.h 2>/dev/null | head -n 1)
+harness_flags="-std=c++17 -O2 -Wall ${includes[*]}"
+compile_one() {
+  local source=$1 object
+  object=$objects/$(basename "${source%.cpp}").o
+  if [ -f "$object" ] && [ "$object" -nt "$source" ] && [ "$object" -nt "$newest_header" ]; then
+    return 0
+  fi
+  # shellcheck disable=SC2086
+  g++ $harness_flags -c "$source" -o "$object.part" && mv "$object.part" "$object"
+}
+export -f compile_one
+export objects newest_header harness_flags
+printf '%s\n' "${shared[@]}" dv/tb/tb_no_rtl.cpp |
+  xargs -P "$jobs" -I{} bash -c 'compile_one {}' >"$tb/harness_build.log" 2>&1 ||
+  echo "harness build failed, see $tb/harness_build.log"
+shared_objects=()
+for source in "${shared[@]}"; do shared_objects+=("$root/$objects/$(basename "${source%.cpp}").o"); done
+
 # Model-only testbench, for tests that run the reference model at both ends
 model_bin=$tb/vdl_model_tb
-g++ -std=c++17 -O2 -Wall "${includes[@]}" "${sources[@]}" dv/tb/tb_no_rtl.cpp -lz -o "$model_bin" \
-  >"$tb/model_build.log" 2>&1 || echo "model testbench build failed, see $tb/model_build.log"
+rm -f "$model_bin"
+if [ "$need_model" = 1 ]; then
+  g++ "${shared_objects[@]}" "$objects/tb_no_rtl.o" -lz -o "$model_bin" >"$tb/model_build.log" 2>&1 ||
+    echo "model testbench build failed, see $tb/model_build.log"
+fi
 
 # RTL testbench: both instances under Verilator with assertions on and random initial values
 if [ "$coverage" = 1 ]; then
@@ -35,22 +71,21 @@ else
 fi
 rtl_bin=$mdir/vdl_tb
 rm -f "$rtl_bin"
-if [ -f rtl/vdl.f ] && [ -f rtl/sva/sva.f ]; then
+if [ "$need_rtl" = 0 ]; then
+  :
+elif [ -f rtl/vdl.f ] && [ -f rtl/sva/sva.f ]; then
   verilator --cc --exe --build -j "$jobs" --top-module vdl_tb_top \
     -f rtl/vdl.f -f rtl/sva/sva.f -Irtl/include dv/tb/vdl_tb_top.sv \
     --assert --no-timing --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
     "${cover_flags[@]}" --output-split 4000 --output-split-cfuncs 4000 --Mdir "$mdir" -o vdl_tb \
     -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
-    -CFLAGS "-std=c++17 ${includes[*]}" -LDFLAGS -lz \
-    "${sources[@]/#/$root/}" "$root/dv/tb/tb_rtl.cpp" >"$tb/rtl_build.log" 2>&1 ||
+    -CFLAGS "-std=c++17 ${includes[*]}" \
+    "$root/dv/tb/tb_rtl.cpp" "${shared_objects[@]}" -LDFLAGS -lz >"$tb/rtl_build.log" 2>&1 ||
     echo "RTL testbench build failed, see $tb/rtl_build.log"
 else
   echo "rtl/vdl.f or rtl/sva/sva.f is missing, so the RTL testbench cannot be built"
 fi
 
-# Test list: name, seed, arguments
-# ONLY selects tests by a regular expression on their names
-mapfile -t lines < <(grep -v '^\s*#' dv/tests/tests.txt | grep -v '^\s*$' | grep -E "^(${ONLY:-.*})\s")
 declare -A known
 if [ -f dv/tests/known_issues.txt ]; then
   while read -r name reason; do
@@ -58,15 +93,18 @@ if [ -f dv/tests/known_issues.txt ]; then
   done <dv/tests/known_issues.txt
 fi
 
+# Only this run's own counts and coverage data are kept, so that a run with ONLY never
+# mixes in counts of an earlier, larger run
 mkdir -p "$out/cov"
-rm -f "$out"/*.cover "$out"/cov/*.dat
+for line in "${lines[@]}"; do
+  read -r name _ <<<"$line"
+  rm -f "$out/$name.cover" "$out/cov/$name.dat"
+done
 run_one() {
   local name=$1 seed=$2
   shift 2
   local bin=$rtl_bin
-  if [[ " $* " == *" --a=model "* && " $* " == *" --b=model "* ]]; then
-    bin=$model_bin
-  fi
+  model_only "$@" && bin=$model_bin
   local extra=()
   [ "$coverage" = 1 ] && [ "$bin" = "$rtl_bin" ] && extra=(--coverage="$out/cov/$name.dat")
   if [ ! -x "$bin" ]; then
@@ -79,12 +117,34 @@ run_one() {
   local rc=$?
   [ $rc = 124 ] && echo "FAIL $name (time-out after $limit s)" >>"$out/$name.log"
   [ $rc != 0 ] && ! grep -q "^FAIL $name" "$out/$name.log" && echo "FAIL $name (exit code $rc)" >>"$out/$name.log"
-  echo "time $((SECONDS - start)) s" >>"$out/$name.log"
+
+  # Wall time, and processor time, which a loaded machine does not stretch
+  local cpu
+  cpu=$(times | tail -n 1 | awk '{split($1, user, /[ms]/); split($2, kernel, /[ms]/);
+    printf "%d", user[1] * 60 + user[2] + kernel[1] * 60 + kernel[2]}')
+  echo "time $((SECONDS - start)) s, cpu $cpu s" >>"$out/$name.log"
 }
-export -f run_one
+export -f run_one model_only
 export rtl_bin model_bin out coverage limit
 
-printf '%s\n' "${lines[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}'
+# Longest first, so that the slowest test does not start last. A test's time is the one its
+# log gave in the last run; tests never timed keep their place in the list ahead of the rest.
+recorded_time() {
+  grep -o '^time [0-9]* s' "$out/$1.log" 2>/dev/null | tail -n 1 | cut -d' ' -f2
+}
+order=()
+for index in "${!lines[@]}"; do
+  read -r name _ <<<"${lines[$index]}"
+  time=$(recorded_time "$name")
+  if [ -n "$time" ]; then
+    order+=("1 $((1000000 - time)) $index")
+  else
+    order+=("0 0 $index")
+  fi
+done
+printf '%s\n' "${order[@]}" | sort -n -k1,1 -k2,2 -k3,3 | while read -r _ _ index; do
+  printf '%s\n' "${lines[$index]}"
+done | xargs -P "$jobs" -I{} bash -c 'run_one {}'
 
 passed=0
 failed=0
@@ -112,22 +172,34 @@ for line in "${lines[@]}"; do
   fi
 done
 
+# Coverage data and cover point counts of this run's tests. A run between two reference models
+# exercises no RTL, so its cover points are not counted.
+rtl_runs=()
+for line in "${lines[@]}"; do
+  model_only "$line" && continue
+  read -r name _ <<<"$line"
+  rtl_runs+=("$name")
+done
+
 if [ "$coverage" = 1 ]; then
-  if ls "$out"/cov/*.dat >/dev/null 2>&1; then
-    verilator_coverage -write "$out/coverage.dat" "$out"/cov/*.dat >/dev/null
-    echo "coverage data in $out/coverage.dat"
+  data=()
+  for name in "${rtl_runs[@]}"; do
+    [ -f "$out/cov/$name.dat" ] && data+=("$out/cov/$name.dat")
+  done
+  if [ "${#data[@]}" -gt 0 ]; then
+    verilator_coverage -write "$out/coverage.dat" "${data[@]}" >/dev/null
+    echo "coverage data of ${#data[@]} tests in $out/coverage.dat"
   else
     echo "no coverage data was written"
     failed=$((failed + 1))
   fi
 fi
 
-# Cover points hit by any test of this run
-if [ -f dv/tests/cover_points.txt ]; then
+if [ -f dv/tests/cover_points.txt ] && [ "${#rtl_runs[@]}" -gt 0 ]; then
   declare -A hits
-  for file in "$out"/*.cover; do
-    [ -f "$file" ] || continue
-    while read -r point count; do hits[$point]=$((${hits[$point]:-0} + count)); done <"$file"
+  for name in "${rtl_runs[@]}"; do
+    [ -f "$out/$name.cover" ] || continue
+    while read -r point count; do hits[$point]=$((${hits[$point]:-0} + count)); done <"$out/$name.cover"
   done
   total=0
   missing=()
@@ -136,7 +208,7 @@ if [ -f dv/tests/cover_points.txt ]; then
     total=$((total + 1))
     [ "${hits[$point]:-0}" = 0 ] && missing+=("$point")
   done <dv/tests/cover_points.txt
-  echo "cover points: $((total - ${#missing[@]})) of $total hit${missing[*]:+, not hit: ${missing[*]}}"
+  echo "cover points: $((total - ${#missing[@]})) of $total hit by ${#rtl_runs[@]} RTL runs${missing[*]:+, not hit: ${missing[*]}}"
 fi
 
 [ "$issues" -gt 0 ] && echo "$issues known issues"
