@@ -12,7 +12,10 @@ SLANG ?= slang
 
 all: lint test
 
-ci: lint elab test mutants coverage formal
+# Lint and elab take one core each, so they run beside the tests
+ci:
+	$(MAKE) --no-print-directory --output-sync=target -j 3 lint elab test
+	$(MAKE) --no-print-directory mutants coverage formal
 
 # Lint the shipped build with both open front ends
 lint:

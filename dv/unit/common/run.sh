@@ -14,7 +14,7 @@ flags=(--cc --exe --assert --x-assign unique --x-initial unique --prefix Vdut -W
   -CFLAGS "-O0 -I$PWD/dv/unit/common" -LDFLAGS -lz)
 make_flags=(OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
 runtime=(verilated.o verilated_threads.o)
-jobs=$(nproc)
+jobs=${JOBS:-$(nproc)}
 
 # name | top | testbench | parameters | testbench defines
 tests=(

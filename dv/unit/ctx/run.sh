@@ -16,7 +16,7 @@ sed -n -E \
   -e "s/^localparam ([A-Z0-9_]+) = [0-9]+'[bB]([01]+);.*/static const long \1 = 0b\2;/p" \
   rtl/include/*.vh > "$build/vdl_consts.h"
 
-verilator --cc --exe --build -j 4 --assert -Wno-fatal "${coverage[@]}" -Wno-lint -Wno-style \
+verilator --cc --exe --build -j "${JOBS:-$(nproc)}" --assert -Wno-fatal "${coverage[@]}" -Wno-lint -Wno-style \
   -O2 -CFLAGS "-O1 -std=c++17" \
   -Irtl/include -f rtl/common.f -f rtl/ctx/ctx.f -f rtl/sva/common_sva.f -f rtl/sva/ctx_sva.f \
   --top-module vdl_ctx -CFLAGS "-I$(pwd)/$build" \

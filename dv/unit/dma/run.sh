@@ -8,7 +8,7 @@ coverage=()
 [ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc)
 rm -rf "$out/obj"
 
-if ! verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+if ! verilator --cc --exe --build -j "${JOBS:-$(nproc)}" --assert --x-assign unique --x-initial unique \
   -Wno-fatal "${coverage[@]}" -Irtl/include -f rtl/common.f -f rtl/dma/dma.f -f rtl/sva/dma_sva.f \
   --top-module vdl_dma --Mdir "$out/obj" -o tb_dma -CFLAGS -O1 \
   dv/unit/dma/tb_dma.cpp >"$out/build.log" 2>&1; then

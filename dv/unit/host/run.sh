@@ -8,7 +8,7 @@ coverage=()
 [ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc)
 rm -rf "$out/obj"
 
-if ! verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+if ! verilator --cc --exe --build -j "${JOBS:-$(nproc)}" --assert --x-assign unique --x-initial unique \
   -Wno-fatal "${coverage[@]}" -Irtl/include -f rtl/common.f -f rtl/host/host.f \
   -f rtl/sva/host_sva.f \
   --top-module vdl_host --Mdir "$out/obj" -o tb_host -CFLAGS -O1 \

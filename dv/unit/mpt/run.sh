@@ -23,7 +23,7 @@ tests=(
   "rewrite_in_use 13"
 )
 
-if ! verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+if ! verilator --cc --exe --build -j "${JOBS:-$(nproc)}" --assert --x-assign unique --x-initial unique \
   -Wno-fatal "${coverage[@]}" --prefix Vdut --top-module vdl_mpt -Irtl/include \
   -f rtl/common.f -f rtl/mpt/mpt.f -f rtl/sva/common_sva.f -f rtl/sva/mpt_sva.f \
   -CFLAGS -O1 --Mdir "$out/obj" -o tb_mpt dv/unit/mpt/tb_mpt.cpp >"$out/build.log" 2>&1; then
@@ -32,12 +32,21 @@ if ! verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial un
   exit 1
 fi
 
+# Scenarios side by side, reported in list order
+run_case() {
+  "$out/obj/tb_mpt" "$1" "$2" +verilator+rand+reset+2 +verilator+seed+"$2" >"$out/$1.log" 2>&1
+  echo $? >"$out/$1.status"
+}
+export -f run_case
+export out
+rm -f "$out"/*.status
+printf '%s\n' "${tests[@]}" | xargs -P "${JOBS:-$(nproc)}" -L 1 bash -c 'run_case "$@"' _
+
 passed=0
 failed=0
 for entry in "${tests[@]}"; do
-  read -r name seed <<<"$entry"
-  if "$out/obj/tb_mpt" "$name" "$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-    >"$out/$name.log" 2>&1; then
+  read -r name _ <<<"$entry"
+  if [ "$(cat "$out/$name.status" 2>/dev/null)" = 0 ]; then
     passed=$((passed + 1))
   else
     failed=$((failed + 1))

@@ -8,7 +8,7 @@ coverage=()
 [ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc)
 rm -rf "$out/obj" "$out/bitbang" "$out/cover" "$out/cover.log"
 
-if ! verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+if ! verilator --cc --exe --build -j "${JOBS:-$(nproc)}" --assert --x-assign unique --x-initial unique \
   -Wno-fatal "${coverage[@]}" -Irtl/include -f rtl/common.f -f rtl/obs/obs.f -f rtl/sva/obs_sva.f \
   --top-module vdl_obs --Mdir "$out/obj" -o tb_obs -CFLAGS -O1 \
   dv/unit/obs/tb_obs.cpp >"$out/build.log" 2>&1; then
@@ -29,7 +29,7 @@ failed=${summary#*passed, }
 failed=${failed%% failed}
 
 # TAP controller paths through Pause, Exit2 and the Capture exits
-if verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+if verilator --cc --exe --build -j "${JOBS:-$(nproc)}" --assert --x-assign unique --x-initial unique \
   -Wno-fatal "${coverage[@]}" -Irtl/include -f rtl/common.f -f rtl/obs/obs.f -f rtl/sva/obs_sva.f \
   --top-module vdl_obs --Mdir "$out/cover" -o tb_obs_cover -CFLAGS -O1 \
   dv/unit/obs/tb_obs_cover.cpp >"$out/cover_build.log" 2>&1; then
@@ -49,7 +49,7 @@ fi
 # OpenOCD shifts a snapshot out through the remote_bitbang server
 bitbang_ok=0
 if command -v openocd >/dev/null &&
-  verilator --cc --exe --build -j 0 -Wno-fatal "${coverage[@]}" -Irtl/include -f rtl/common.f \
+  verilator --cc --exe --build -j "${JOBS:-$(nproc)}" -Wno-fatal "${coverage[@]}" -Irtl/include -f rtl/common.f \
     -f rtl/obs/obs.f \
     --top-module vdl_obs --Mdir "$out/bitbang" -o tb_obs_bitbang -CFLAGS -O1 \
     dv/unit/obs/tb_obs_bitbang.cpp >"$out/bitbang_build.log" 2>&1; then

@@ -24,7 +24,7 @@ tests=(
   "reset 8"
 )
 
-if ! verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+if ! verilator --cc --exe --build -j "${JOBS:-$(nproc)}" --assert --x-assign unique --x-initial unique \
   -Wno-fatal "${coverage[@]}" --prefix Vdut --top-module vdl_rxo -Irtl/include \
   -f rtl/common.f -f rtl/rxo/rxo.f -f rtl/sva/common_sva.f -f rtl/sva/rxo_sva.f \
   -CFLAGS -O1 --Mdir "$out/obj" -o tb_rxo dv/unit/rxo/tb_rxo.cpp >"$out/build.log" 2>&1; then
@@ -33,12 +33,21 @@ if ! verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial un
   exit 1
 fi
 
+# Scenarios side by side, reported in list order
+run_case() {
+  "$out/obj/tb_rxo" "$1" "$2" +verilator+rand+reset+2 +verilator+seed+"$2" >"$out/$1.log" 2>&1
+  echo $? >"$out/$1.status"
+}
+export -f run_case
+export out
+rm -f "$out"/*.status
+printf '%s\n' "${tests[@]}" | xargs -P "${JOBS:-$(nproc)}" -L 1 bash -c 'run_case "$@"' _
+
 passed=0
 failed=0
 for entry in "${tests[@]}"; do
-  read -r name seed <<<"$entry"
-  if "$out/obj/tb_rxo" "$name" "$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-    >"$out/$name.log" 2>&1; then
+  read -r name _ <<<"$entry"
+  if [ "$(cat "$out/$name.status" 2>/dev/null)" = 0 ]; then
     passed=$((passed + 1))
   else
     failed=$((failed + 1))
@@ -48,7 +57,7 @@ done
 
 # Receive WQE lookup alone, with fetches held up for one QP
 rm -f "$out/rwqe.log"
-if verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+if verilator --cc --exe --build -j "${JOBS:-$(nproc)}" --assert --x-assign unique --x-initial unique \
   -Wno-fatal "${coverage[@]}" --prefix Vrwqe --top-module vdl_rxo_rwqe -Irtl/include -Irtl/rxo \
   -f rtl/common.f rtl/rxo/vdl_rxo_rwqe.v rtl/sva/vdl_rxo_rwqe_sva.sv \
   -CFLAGS -O1 --Mdir "$out/rwqe" -o tb_rwqe dv/unit/rxo/tb_rwqe.cpp >"$out/rwqe_build.log" 2>&1; then

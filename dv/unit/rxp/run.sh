@@ -12,7 +12,7 @@ tests=(good sizes corrupt line_rate buffer_full queue_full frees not_ready reset
 
 # Build once
 rm -rf "$out/obj"
-if ! verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+if ! verilator --cc --exe --build -j "${JOBS:-$(nproc)}" --assert --x-assign unique --x-initial unique \
   --prefix Vdut -Wno-fatal "${coverage[@]}" -Irtl/include -f rtl/common.f -f rtl/rxp/rxp.f \
   -f rtl/sva/common_sva.f -f rtl/sva/rxp_sva.f --top-module vdl_rxp \
   --Mdir "$out/obj" -o tb_rxp -CFLAGS "-O1 -I$root/dv/unit/rxp" -LDFLAGS -lz \

@@ -3,7 +3,7 @@
 set -u
 
 out=build/sched
-jobs=${JOBS:-2}
+jobs=${JOBS:-$(nproc)}
 mkdir -p "$out"
 coverage=()
 [ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc)

@@ -13,7 +13,7 @@ tests=(one_qp mtu0 mtu1 mtu2 mtu3 mtu4 many_qps ring_wrap backpressure window re
 rm -rf "$out/obj"
 sva=()
 [ -f rtl/sva/sq_sva.f ] && sva=(-f rtl/sva/sq_sva.f)
-if ! verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+if ! verilator --cc --exe --build -j "${JOBS:-$(nproc)}" --assert --x-assign unique --x-initial unique \
   --prefix Vdut -Wno-fatal "${coverage[@]}" -Irtl/include -f rtl/common.f -f rtl/sq/sq.f \
   "${sva[@]}" \
   --top-module vdl_sq --Mdir "$out/obj" -o tb_sq -CFLAGS "-O1" \
@@ -42,7 +42,7 @@ done
 
 # WQE fetch alone, against a DMA model with host latency up to 1,000 cycles
 fetch_tests=(fetch_deep fetch_mixed)
-if verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+if verilator --cc --exe --build -j "${JOBS:-$(nproc)}" --assert --x-assign unique --x-initial unique \
   --prefix Vfetch -Wno-fatal -Irtl/include -f rtl/common.f rtl/sq/vdl_sq_fetch.v \
   --top-module vdl_sq_fetch --Mdir "$out/fetch_obj" -o tb_sq_fetch -CFLAGS "-O1" \
   dv/unit/sq/tb_sq_fetch.cpp >"$out/fetch_build.log" 2>&1; then

@@ -19,7 +19,7 @@ sed -n -E \
 sva=()
 if [[ -f rtl/sva/tmr_sva.f ]]; then sva=(-f rtl/sva/common_sva.f -f rtl/sva/tmr_sva.f); fi
 
-verilator --cc --exe --build -j 4 --assert -Wno-fatal "${coverage[@]}" -Wno-lint -Wno-style \
+verilator --cc --exe --build -j "${JOBS:-$(nproc)}" --assert -Wno-fatal "${coverage[@]}" -Wno-lint -Wno-style \
   -O2 -CFLAGS "-O1 -std=c++17" \
   -Irtl/include -f rtl/common.f -f rtl/tmr/tmr.f "${sva[@]}" \
   --top-module vdl_tmr -CFLAGS "-I$(pwd)/$build" \

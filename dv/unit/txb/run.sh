@@ -13,7 +13,7 @@ sweep_parts=8
 
 # Build once
 rm -rf "$out/obj"
-if ! verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+if ! verilator --cc --exe --build -j "${JOBS:-$(nproc)}" --assert --x-assign unique --x-initial unique \
   --prefix Vdut -Wno-fatal "${coverage[@]}" -Irtl/include -f rtl/common.f -f rtl/txb/txb.f \
   -f rtl/sva/common_sva.f -f rtl/sva/txb_sva.f --top-module vdl_txb \
   --Mdir "$out/obj" -o tb_txb -CFLAGS "-O1 -I$root/dv/unit/txb" -LDFLAGS -lz \
