@@ -7,19 +7,21 @@ out=$root/build/formal
 jobs=${FORMAL_JOBS:-$(nproc)}
 limit=${FORMAL_TIMEOUT:-900}
 
-# name, folder, sby file, task
+# name, folder, sby file, task, longest first so that no long proof starts last
 proofs=(
-  "fifo fifo fifo.sby flops"
   "fifo_ram fifo fifo.sby ram"
-  "skid skid skid.sby -"
+  "obs_snap_steady obs_snap obs_snap.sby steady"
   "ctx_hazard ctx ctx.sby hazard"
+  "rxp_buf rxp_buf rxp_buf.sby -"
   "ctx_pool ctx ctx.sby pool"
   "dma_read dma dma.sby read"
-  "dma_write dma dma.sby write"
-  "rxp_buf rxp_buf rxp_buf.sby -"
-  "obs_snap_steady obs_snap obs_snap.sby steady"
   "obs_snap_resets obs_snap obs_snap.sby resets"
+  "dma_write dma dma.sby write"
+  "fifo fifo fifo.sby flops"
+  "skid skid skid.sby -"
 )
+# Report order
+names=(fifo fifo_ram skid ctx_hazard ctx_pool dma_read dma_write rxp_buf obs_snap_steady obs_snap_resets)
 
 mkdir -p "$out"
 rm -f "$out"/*.result
@@ -75,14 +77,19 @@ run_one() {
 export -f run_one
 export root out limit
 
+# The simulator runs of the concurrent forms take one job beside the proofs
+sim_log=$out/sim.txt
+(cd "$root" && FORMAL_SIM_JOBS=1 BUILD=build bash tools/formal_sim.sh) > "$sim_log" 2>&1 &
+sim_pid=$!
+
 printf '%s\n' "${proofs[@]}" |
   xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
+wait "$sim_pid"
 
 # Report in list order
 passed=0
 failed=0
-for proof in "${proofs[@]}"; do
-  name=${proof%% *}
+for name in "${names[@]}"; do
   if [ -f "$out/$name.result" ]; then
     cat "$out/$name.result"
     if [ "$(awk '{print $2}' "$out/$name.result")" = PASS ]; then
@@ -97,8 +104,6 @@ for proof in "${proofs[@]}"; do
 done
 
 # Concurrent forms of the same properties in the simulator
-sim_log=$out/sim.txt
-(cd "$root" && FORMAL_SIM_JOBS=$jobs BUILD=build bash tools/formal_sim.sh) > "$sim_log" 2>&1
 sim_summary=$(tail -n 1 "$sim_log")
 grep -v -E '^[0-9]+ passed, [0-9]+ failed$' "$sim_log"
 if [[ $sim_summary =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$ ]]; then
