@@ -11,6 +11,8 @@ HERE = os.path.join(ROOT, "dv", "mutants")
 WORK = os.path.join(ROOT, "build", "mutants")
 TIME_LIMIT = 900
 PROOF_LIMIT = 900
+# Jobs of one mutant's unit build and cases. Mutants run side by side, one per job of JOBS.
+TEST_JOBS = 2
 
 
 def read_rows(name):
@@ -65,7 +67,7 @@ def run_one(row):
         return ident, "line gone", ""
     try:
         result = subprocess.run(["bash", test], cwd=folder, capture_output=True, text=True,
-                                timeout=TIME_LIMIT)
+                                timeout=TIME_LIMIT, env=dict(os.environ, JOBS=str(TEST_JOBS)))
     except subprocess.TimeoutExpired:
         return ident, "time-out", ""
     log = result.stdout + result.stderr
@@ -112,7 +114,7 @@ def main():
         print("0 passed, 1 failed")
         return 1
     os.makedirs(WORK, exist_ok=True)
-    jobs = max(1, min(8, os.cpu_count() or 1))
+    jobs = max(1, int(os.environ.get("JOBS", os.cpu_count() or 1)))
     passed = 0
     failed = 0
     known_count = 0
