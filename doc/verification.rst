@@ -611,8 +611,13 @@ specification does not say which class they count against.
    * - long_loss_bitmap, _dupack, _timeout
      - Rounds of WRITEs of 4 to 60 KB both ways at 2 % drop until at least
        2,000,000 cycles have passed. Both QPs must stay in RTS. The SQ has
-       4,096 entries and there are no receive completions, so no ring wraps. Each run takes about eight
-       minutes between the instances.
+       4,096 entries and there are no receive completions, so no ring wraps.
+       Each run takes about 520 s of processor time between the instances
+       (about 256 us a cycle). A profile of 164,000 cycles of
+       ``long_loss_bitmap`` put 93 % of it in the evaluation of the two
+       instances and 6 % in the harness and the libraries it calls. A lighter
+       load on the link would therefore save little, and the run already uses
+       a single QP pair, so these runs stay at their full length.
    * - sq_wrap
      - 40 short messages each way on a 16-entry SQ and RQ, so that the rings
        wrap and the CQE index must follow them.

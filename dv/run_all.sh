@@ -6,7 +6,7 @@ cd "$(dirname "$0")/.."
 jobs=${JOBS:-$(nproc)}
 logs=build/logs
 mkdir -p "$logs"
-rm -f "$logs"/*.status "$logs"/*.log
+rm -f "$logs"/*.status "$logs"/*.times "$logs"/*.log
 total_pass=0
 total_fail=0
 status=0
@@ -17,7 +17,8 @@ run_suite() {
   local start=$SECONDS
   JOBS=$suite_jobs nice -n "$niceness" bash "$script" > "$logs/$name.log" 2>&1
   local rc=$? cpu
-  cpu=$(times | tail -n 1 | awk '{split($1, user, /[ms]/); split($2, kernel, /[ms]/);
+  times > "$logs/$name.times"
+  cpu=$(tail -n 1 "$logs/$name.times" | awk '{split($1, user, /[ms]/); split($2, kernel, /[ms]/);
     printf "%d", user[1] * 60 + user[2] + kernel[1] * 60 + kernel[2]}')
   echo "$rc $((SECONDS - start)) $cpu" > "$logs/$name.status"
 }

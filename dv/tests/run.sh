@@ -80,8 +80,8 @@ elif [ -f rtl/vdl.f ] && [ -f rtl/sva/sva.f ]; then
     "${cover_flags[@]}" --output-split 4000 --output-split-cfuncs 4000 --Mdir "$mdir" -o vdl_tb \
     -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
     -CFLAGS "-std=c++17 ${includes[*]}" \
-    "$root/dv/tb/tb_rtl.cpp" "${shared_objects[@]}" -LDFLAGS -lz >"$tb/rtl_build.log" 2>&1 ||
-    echo "RTL testbench build failed, see $tb/rtl_build.log"
+    "$root/dv/tb/tb_rtl.cpp" "${shared_objects[@]}" -LDFLAGS -lz >"$mdir.log" 2>&1 ||
+    echo "RTL testbench build failed, see $mdir.log"
 else
   echo "rtl/vdl.f or rtl/sva/sva.f is missing, so the RTL testbench cannot be built"
 fi
@@ -118,10 +118,13 @@ run_one() {
   [ $rc = 124 ] && echo "FAIL $name (time-out after $limit s)" >>"$out/$name.log"
   [ $rc != 0 ] && ! grep -q "^FAIL $name" "$out/$name.log" && echo "FAIL $name (exit code $rc)" >>"$out/$name.log"
 
-  # Wall time, and processor time, which a loaded machine does not stretch
+  # Wall time, and processor time, which a loaded machine does not stretch. The builtin times
+  # must run in this shell, not in a command substitution, to see the test's time.
   local cpu
-  cpu=$(times | tail -n 1 | awk '{split($1, user, /[ms]/); split($2, kernel, /[ms]/);
+  times >"$out/$name.times"
+  cpu=$(tail -n 1 "$out/$name.times" | awk '{split($1, user, /[ms]/); split($2, kernel, /[ms]/);
     printf "%d", user[1] * 60 + user[2] + kernel[1] * 60 + kernel[2]}')
+  rm -f "$out/$name.times"
   echo "time $((SECONDS - start)) s, cpu $cpu s" >>"$out/$name.log"
 }
 export -f run_one model_only

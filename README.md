@@ -96,8 +96,11 @@ make pnr      # layout of one block under the OpenROAD flow scripts
 make ci       # lint, elab, test, mutants, coverage and formal, as run by .ci/run
 ```
 
+`make test`, `make coverage`, `make mutants` and `make formal` use every core unless `JOBS=N`
+(`FORMAL_JOBS=N` for the proofs) says otherwise, and `ONLY='regex'` picks top-level tests by name.
 `.ci/run` installs the Debian packages the tests use (tshark, OpenOCD, zlib and libpcap headers) and
-runs `make ci`. The tool versions and which tool runs each step are in `tools/README.rst`.
+runs `make ci`, which runs lint and elab beside the tests, then mutants, coverage and formal. The
+tool versions and which tool runs each step are in `tools/README.rst`.
 
 ## Measured results
 
