@@ -774,9 +774,9 @@ only the model-only twin of ``bitmap_round`` hit ``bitmap_second_resend``. A lat
 run of ``bitmap_round`` between the instances hit it, so it is the last of the
 50.
 
-Together the 50 tests run about 870 s, one after another, and the longest about
-130 s, against the 20 minutes or so of the coverage build that comes before them.
-We did not run the whole suite under coverage.
+Under the coverage build the 50 tests took 2,652 s together, one after another,
+and the longest (``qps_many_acks``) 269 s, with two jobs on a loaded machine. We
+did not run the whole suite under coverage.
 
 The test build compiles Verilator's run-once code at ``-O0`` and the rest at
 ``-O2``. With coverage the run-once code registers about 88,000 coverage points
@@ -804,9 +804,10 @@ top-level tests write no coverage data, when the merge fails, and when the
 report meets a line it cannot parse, no cover point counts or no shipped RTL
 file.
 
-The last run of ``make coverage`` gave these figures, with ``JOBS=3`` on the
-eight-core machine while other builds kept it loaded. Every unit testbench
-passed, and so did the fifteen top-level tests.
+The last full run of ``make coverage`` was made before the top-level tests grew
+from fifteen to 50. It gave these figures, with ``JOBS=3`` on the eight-core
+machine while other builds kept it loaded. Every unit testbench passed, and so
+did the fifteen top-level tests.
 
 .. list-table::
    :header-rows: 1
@@ -845,6 +846,15 @@ and the coverage build of the two-instance testbench the rest. The unit part
 took about 25 minutes, a third of it in the 22 common-library models. A second
 run with the same figures, with the unit builds of the first left in place, took
 16 min 20 s.
+
+The top-level part with the 50 tests was then run alone, as ``make coverage``
+runs it, with ``JOBS=2`` while the other builds kept the machine loaded. It took
+31 min 20 s, of which the coverage build took 8 min and the tests 23 min, and it
+ended with 47 passed, 0 failed and the three known issues above. Its tests hit
+93 of the 93 cover points. Its data alone, without the unit testbenches, give
+98.4 % of lines (5,106 of 5,187) and 96.5 % of branches (2,173 of 2,252) through
+the same report. The unit part and the merged report were not run again after
+the change, so the table above still gives the last merged figures.
 
 Not covered yet
 ---------------

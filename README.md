@@ -122,7 +122,7 @@ tool versions and which tool runs each step are in `tools/README.rst`.
 | Top-level tests | all pass or listed | 174 passed, 0 failed, 9 listed as known issues; cover points 93 of 93 hit | `make test` |
 | Unit testbenches | all pass | 179 passed, 0 failed in 13 suites | `make test` |
 | Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +41 ps estimated before layout, 1,327,495 cells (245,301 registers), 702,587 um2 | `make synth-top` |
-| Line, branch and cover point coverage of the unit and top-level tests | 90 % each | lines 98.9 %, branches 97.8 %; cover points 41 of 93 in the coverage run, which takes 15 of the top-level tests (missed, see Known issues) | `make coverage` |
+| Line, branch and cover point coverage of the unit and top-level tests | 90 % each | lines 98.9 %, branches 97.8 % in the last merged run, which took 15 top-level tests; cover points 93 of 93 in the coverage run, which now takes 50 (its top-level part run alone) | `make coverage` |
 | Mutants (30 in the table, deliberate test bugs) | every one killed, proved equivalent or waived (at most two) | 20 killed, 3 proved equivalent, 2 waived, 5 listed as known issues | `make mutants` |
 | Formal proofs and the simulator runs of their properties | all pass | 10 proofs and 27 simulator runs pass | `make formal` |
 | Murphi models | under 5 minutes each | message model duplicate-ACK run 291 s on one thread (2.87 M states) after its last change; the other message runs and the pipeline model were last run before it (148 s for 6.2 M states, 84 s for 1.07 M states) | `make model` |
@@ -182,9 +182,6 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   tested).
 - The retransmission counters count each resent packet under the cause of its QP's latest
   mark, not of its own PSN's mark, as the specification states.
-- The coverage run (`make coverage`) takes 15 of the top-level tests, chosen when the test plan
-  had 41 cover points. The plan now has 93, and that run hits 41 of them; `make test` reports
-  the cover points of the whole suite on its own.
 - CI runs longer than the half hour aimed at. On the 8-core machine, with the stages run side by
   side in separate clones, lint, elab and test took 38 minutes, mutants 13, coverage 27 and
   formal 12; `.ci/run` runs them one after another.
