@@ -156,6 +156,53 @@ have RTL on at least one side. A run between two reference models exercises no
 RTL, so its counts are left out, and counts left over from earlier runs are never
 read.
 
+Most of the time of ``make test`` is simulation of the two instances, at about
+250 us of processor time a cycle with one QP pair and up to about twice that
+with 256. The three long lossy runs (2,000,000 cycles each) take about 520 s of
+processor time each, and the many-QP target runs 130 to 200 s each. We measured the stages alone with
+``JOBS=2`` while the other builds kept the eight-core machine at a load of 12 to
+29, so wall times there run longer than processor times. The eight-core figures
+are estimates, the larger of the summed processor time over eight cores and the
+longest chain of steps (for ``make test``, the testbench build and then the
+longest test). The whole of ``.ci/run`` was not timed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - Step
+     - Measured with two jobs
+     - Estimate on eight cores
+   * - ``make lint``, ``make elab``
+     - 36 s and 6 s, one core each
+     - beside the tests
+   * - Top-level testbench build
+     - 10 min 21 s, 724 s of processor time (12 min 12 s and 769 s before the
+       harness was shared)
+     - about 3 min
+   * - Top-level tests
+     - about 4,900 s in all, the sum of the test times in the logs of the
+       last whole suite run
+     - about 10 min
+   * - Unit suites (``make test``)
+     - 12 min 52 s, 954 s of processor time, 179 passed
+     - beside the top-level suite
+   * - ``make test`` with lint and elab
+     - not run whole
+     - about 14 min
+   * - ``make coverage``, top-level part
+     - 31 min 20 s (build 8 min, 50 tests 23 min)
+     - about 10 min with the unit part
+   * - ``make formal``
+     - 7 min 26 s, 636 s of processor time, 37 passed
+     - about 4 min
+   * - ``make mutants``
+     - two mutants through the runner, 89 s
+     - about 6 min
+   * - ``.ci/run``
+     - not run
+     - about 35 min
+
 A test line is a name, a seed and ``--key=value`` arguments. An argument that the
 test does not read fails the run, so a misspelt option cannot pass silently.
 Tests named in ``dv/tests/known_issues.txt`` still run and are reported as known
@@ -615,9 +662,10 @@ specification does not say which class they count against.
        Each run takes about 520 s of processor time between the instances
        (about 256 us a cycle). A profile of 164,000 cycles of
        ``long_loss_bitmap`` put 93 % of it in the evaluation of the two
-       instances and 6 % in the harness and the libraries it calls. A lighter
-       load on the link would therefore save little, and the run already uses
-       a single QP pair, so these runs stay at their full length.
+       instances and 6 % in the harness and the libraries it calls. The same
+       150,000 cycles with two messages of at most 8 KB a round, a fifth of the
+       frames, cost only 2 % less a cycle. The run already uses a single QP
+       pair, so these runs stay at their full length and load.
    * - sq_wrap
      - 40 short messages each way on a 16-entry SQ and RQ, so that the rings
        wrap and the CQE index must follow them.
