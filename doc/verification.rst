@@ -690,8 +690,8 @@ It gave 96.45 Gb/s, and the same method gives 96.35 Gb/s on the capture of the
 Cover points
 ------------
 
-The runner counts the cover points below over the whole suite and names every
-one that no test hit. The same names are listed, for the runner, in
+The runner counts the cover points below over the tests of the suite that have
+RTL on at least one side, and names every one that no such test hit. The same names are listed, for the runner, in
 ``dv/tests/cover_points.txt``.
 
 .. list-table::

@@ -93,8 +93,8 @@ if [ -f dv/tests/known_issues.txt ]; then
   done <dv/tests/known_issues.txt
 fi
 
-# Only this run's own counts and coverage data are kept, so that a run with ONLY never
-# mixes in counts of an earlier, larger run
+# Counts and coverage data are cleared and read for this run's tests only, so that a run with
+# ONLY neither removes nor reads those of an earlier run
 mkdir -p "$out/cov"
 for line in "${lines[@]}"; do
   read -r name _ <<<"$line"
