@@ -177,8 +177,8 @@ longest test). The whole of ``.ci/run`` was not timed.
      - 36 s and 6 s, one core each
      - beside the tests
    * - Top-level testbench build
-     - 10 min 21 s, 724 s of processor time (12 min 12 s and 769 s before the
-       harness was shared)
+     - 10 min 21 s and, at a lighter load, 6 min 7 s, with 724 s of processor
+       time (12 min 12 s and 769 s before the harness was shared)
      - about 3 min
    * - Top-level tests
      - about 4,900 s in all, the sum of the test times in the logs of the
