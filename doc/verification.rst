@@ -156,10 +156,10 @@ have RTL on at least one side. A run between two reference models exercises no
 RTL, so its counts are left out, and counts left over from earlier runs are never
 read.
 
-Most of the time of ``make test`` is simulation of the two instances, at about
-250 us of processor time a cycle with one QP pair and up to about twice that
-with 256. The three long lossy runs (2,000,000 cycles each) take about 520 s of
-processor time each, and the many-QP target runs 130 to 200 s each. We measured the stages alone with
+Most of the time of ``make test`` is simulation of the two instances, at 220 to
+250 us of processor time a cycle in every test we timed, with one QP pair or
+with 256. ``long_loss_timeout`` took 497 s of processor time for 2,018,535
+cycles, ``loss_target_bitmap`` 147 s and ``qps_target2_short`` 72 s. We measured the stages alone with
 ``JOBS=2`` while the other builds kept the eight-core machine at a load of 12 to
 29, so wall times there run longer than processor times. The eight-core figures
 are estimates, the larger of the summed processor time over eight cores and the
@@ -181,15 +181,16 @@ longest test). The whole of ``.ci/run`` was not timed.
        time (12 min 12 s and 769 s before the harness was shared)
      - about 3 min
    * - Top-level tests
-     - about 4,900 s in all, the sum of the test times in the logs of the
-       last whole suite run
-     - about 10 min
+     - about 3,000 s of processor time in all, scaled from the 4,900 s of wall
+       time in the logs of the last whole suite run (the three tests above used
+       40 to 85 % of their logged time)
+     - about 9 min, bounded by the longest test
    * - Unit suites (``make test``)
      - 12 min 52 s, 954 s of processor time, 179 passed
      - beside the top-level suite
    * - ``make test`` with lint and elab
      - not run whole
-     - about 14 min
+     - about 12 min
    * - ``make coverage``, top-level part
      - 31 min 20 s (build 8 min, 50 tests 23 min)
      - about 10 min with the unit part
@@ -201,7 +202,7 @@ longest test). The whole of ``.ci/run`` was not timed.
      - about 6 min
    * - ``.ci/run``
      - not run
-     - about 35 min
+     - about 33 min
 
 A test line is a name, a seed and ``--key=value`` arguments. An argument that the
 test does not read fails the run, so a misspelt option cannot pass silently.
@@ -659,8 +660,8 @@ specification does not say which class they count against.
      - Rounds of WRITEs of 4 to 60 KB both ways at 2 % drop until at least
        2,000,000 cycles have passed. Both QPs must stay in RTS. The SQ has
        4,096 entries and there are no receive completions, so no ring wraps.
-       Each run takes about 520 s of processor time between the instances
-       (about 256 us a cycle). A profile of 164,000 cycles of
+       Each run takes about 500 s of processor time between the instances
+       (about 250 us a cycle). A profile of 164,000 cycles of
        ``long_loss_bitmap`` put 93 % of it in the evaluation of the two
        instances and 6 % in the harness and the libraries it calls. The same
        150,000 cycles with two messages of at most 8 KB a round, a fifth of the

@@ -182,11 +182,11 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   tested).
 - The retransmission counters count each resent packet under the cause of its QP's latest
   mark, not of its own PSN's mark, as the specification states.
-- CI is estimated to run longer than aimed at: about 14 minutes for lint, elab and test on the
-  eight cores against ten, and about 35 for all six stages against half an hour. The figures
+- CI is estimated to run longer than aimed at: about 12 minutes for lint, elab and test on the
+  eight cores against ten, and about 33 for all six stages against half an hour. The figures
   come from processor times of each stage run alone with two jobs on the loaded machine (see
   `doc/verification.rst`), and the whole `.ci/run` has not been timed. Most of the test time is
-  simulation, and the three 2,000,000-cycle lossy runs alone take about 520 s each.
+  simulation, and each of the three 2,000,000-cycle lossy runs takes about 500 s by itself.
 - Layout (`make pnr`) closes only for `vdl_crc32_64`. Blocks with RAM macros end with router
   DRC violations at the macro pins of the platform's fakeram and fakeregfile views.
 - Equivalence of the synthesized and routed netlists, and a gate-level run of the netlist, have
