@@ -181,9 +181,9 @@ longest test). The whole of ``.ci/run`` was not timed.
        time (12 min 12 s and 769 s before the harness was shared)
      - about 3 min
    * - Top-level tests
-     - about 3,000 s of processor time in all, scaled from the 4,900 s of wall
+     - about 3,300 s of processor time in all, scaled from the 4,900 s of wall
        time in the logs of the last whole suite run (the three tests above used
-       40 to 85 % of their logged time)
+       40 to 90 % of their logged time)
      - about 9 min, bounded by the longest test
    * - Unit suites (``make test``)
      - 12 min 52 s, 954 s of processor time, 179 passed
