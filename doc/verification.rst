@@ -130,16 +130,80 @@ These are checked in every run, whatever the test.
 Running the tests
 -----------------
 
-``dv/tests/run.sh`` builds the model-only testbench with g++ and the RTL
-testbench with Verilator into ``build/tb``, runs every line of
+``dv/tests/run.sh`` builds the testbenches into ``build/tb``, runs every line of
 ``dv/tests/tests.txt`` in parallel, and prints one line per test followed by
 ``N passed, N failed``. It exits non-zero on any failure. ``ONLY`` selects tests
-by a regular expression on their names. With ``COVERAGE=1`` the RTL is built with
-line coverage, which in Verilator also counts every branch, and with the
-design's own cover properties (``--coverage-line --coverage-user``), and the merged
-data is written to ``build/tests/coverage.dat``. Toggle coverage is left out
-because it multiplies the build time of the two-instance model.
-Each test leaves its log, capture and cover counts in ``build/tests``.
+by a regular expression on their names, ``JOBS`` sets the number of parallel
+compiles and tests (all cores by default), and ``OUT`` the folder for the logs
+(``build/tests`` by default). Each test leaves its log, capture and cover counts
+there, and its log ends with its wall time and its processor time.
+
+The harness and the reference model are compiled once, in parallel, into
+``build/tb/obj``, and the model-only testbench, the RTL testbench and the coverage
+build of the RTL testbench all link the same objects. An object is compiled again
+only when its source or a harness header has changed. Each testbench is built
+only when a selected test needs it, so a run of model-only tests never waits for
+Verilator. With ``COVERAGE=1`` the RTL is built with line coverage, which in
+Verilator also counts every branch, and with the design's own cover properties
+(``--coverage-line --coverage-user``), and the data of the run's tests are merged
+into ``coverage.dat`` in the output folder. Toggle coverage is left out because it
+multiplies the build time of the two-instance model.
+
+Tests start longest first, so that the slowest one never starts last. The runner
+takes each test's wall time from its log of the last run. On a clean clone there
+are no logs, and the tests start in the order of ``dv/tests/tests.txt``, which
+lists the long runs first. The cover point line counts the tests of this run that
+have RTL on at least one side. A run between two reference models exercises no
+RTL, so its counts are left out, and counts left over from earlier runs are never
+read.
+
+Most of the time of ``make test`` is simulation of the two instances, at 220 to
+250 us of processor time a cycle in every test we timed, with one QP pair or
+with 256. ``long_loss_timeout`` took 497 s of processor time for 2,018,535
+cycles, ``loss_target_bitmap`` 147 s and ``qps_target2_short`` 72 s. We measured the stages alone with
+``JOBS=2`` while the other builds kept the eight-core machine at a load of 12 to
+29, so wall times there run longer than processor times. The eight-core figures
+are estimates, the larger of the summed processor time over eight cores and the
+longest chain of steps (for ``make test``, the testbench build and then the
+longest test). The whole of ``.ci/run`` was not timed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - Step
+     - Measured with two jobs
+     - Estimate on eight cores
+   * - ``make lint``, ``make elab``
+     - 36 s and 6 s, one core each
+     - beside the tests
+   * - Top-level testbench build
+     - 10 min 21 s and, at a lighter load, 6 min 7 s, with 724 s of processor
+       time (12 min 12 s and 769 s before the harness was shared)
+     - about 3 min
+   * - Top-level tests
+     - about 3,300 s of processor time in all, scaled from the 4,900 s of wall
+       time in the logs of the last whole suite run (the three tests above used
+       40 to 90 % of their logged time)
+     - about 9 min, bounded by the longest test
+   * - Unit suites (``make test``)
+     - 12 min 52 s, 954 s of processor time, 179 passed
+     - beside the top-level suite
+   * - ``make test`` with lint and elab
+     - not run whole
+     - about 12 min
+   * - ``make coverage``, top-level part
+     - 31 min 20 s (build 8 min, 50 tests 23 min)
+     - about 10 min with the unit part
+   * - ``make formal``
+     - 7 min 26 s, 636 s of processor time, 37 passed
+     - about 4 min
+   * - ``make mutants``
+     - two mutants through the runner, 89 s
+     - about 6 min
+   * - ``.ci/run``
+     - not run
+     - about 33 min
 
 A test line is a name, a seed and ``--key=value`` arguments. An argument that the
 test does not read fails the run, so a misspelt option cannot pass silently.
@@ -596,8 +660,14 @@ specification does not say which class they count against.
    * - long_loss_bitmap, _dupack, _timeout
      - Rounds of WRITEs of 4 to 60 KB both ways at 2 % drop until at least
        2,000,000 cycles have passed. Both QPs must stay in RTS. The SQ has
-       4,096 entries and there are no receive completions, so no ring wraps. Each run takes about eight
-       minutes between the instances.
+       4,096 entries and there are no receive completions, so no ring wraps.
+       Each run takes about 500 s of processor time between the instances
+       (about 250 us a cycle). A profile of 164,000 cycles of
+       ``long_loss_bitmap`` put 93 % of it in the evaluation of the two
+       instances and 6 % in the harness and the libraries it calls. The same
+       150,000 cycles with two messages of at most 8 KB a round, a fifth of the
+       frames, cost only 2 % less a cycle. The run already uses a single QP
+       pair, so these runs stay at their full length and load.
    * - sq_wrap
      - 40 short messages each way on a 16-entry SQ and RQ, so that the rings
        wrap and the CQE index must follow them.
@@ -709,8 +779,8 @@ are listed in ``dv/tests/known_issues.txt`` with cases T1 to T6 in
 Cover points
 ------------
 
-The runner counts the cover points below over the whole suite and names every
-one that no test hit. The same names are listed, for the runner, in
+The runner counts the cover points below over the tests of the suite that have
+RTL on at least one side, and names every one that no such test hit. The same names are listed, for the runner, in
 ``dv/tests/cover_points.txt``.
 
 .. list-table::
@@ -829,26 +899,42 @@ Coverage
 testbench is built again with Verilator's line coverage (``COVERAGE=1`` in its
 ``run.sh``) and run as in ``make test``. The model writes its counts when it is
 deleted or when the program ends, through ``dv/unit/cover_write.cpp``, which is
-linked only into coverage builds, so the testbenches need no change for it. At
-the same time fifteen top-level tests run under the coverage build of the
-two-instance testbench. The counts are merged and reported for the files of
-``rtl/vdl.f``, per unit and in total. The cover points of
-``dv/tests/cover_points.txt`` are counted over the same fifteen tests.
+linked only into coverage builds, so the testbenches need no change for it. The
+unit suites run side by side with two jobs each, and at the same time 50
+top-level tests run under the coverage build of the two-instance testbench, with
+their logs, captures and cover counts in ``build/coverage/top``. The counts are
+merged and reported for the files of ``rtl/vdl.f``, per unit and in total. The
+cover points of ``dv/tests/cover_points.txt`` are counted over the same 50 tests,
+from their own counts only, so a ``make test`` run before it neither adds to nor
+removes from the figure.
 
-The top-level tests are write_basic, write_small, write_sizes, write_aligned,
-mtu_2048, pages_mix, psn_wrap, backpressure_all, latency_long, receive_fence,
-read_error, core_reset, link_faults, send_basic and live_peer_b. Between them
-they hit all 41 cover points and reach every MTU, page size, link fault, AXI
-error and reset of the suite. The loss-mode tests are left out, because the
-testbenches of ``vdl_ctx``, ``vdl_loss`` and ``vdl_tmr`` reach those paths. We
-did not run the whole suite under coverage. With fifteen tests the top-level
-part takes about as long as the unit part that runs beside it.
+The first fifteen top-level tests are write_basic, write_small, write_sizes,
+write_aligned, mtu_2048, pages_mix, psn_wrap, backpressure_all, latency_long,
+receive_fence, read_error, core_reset, link_faults, send_basic and live_peer_b.
+They reach every MTU, page size, link fault, AXI error and reset of the suite,
+and hit 41 of the 93 cover points. The next 34 were picked from the cover counts
+of a whole ``make test`` run. Each pick was the test with the most points not hit
+so far per second of its run time, until no test added a point. Most of them are
+short directed cases (protection, MODIFY_QP, the TAP, resets, READ loss, RNR, ACK
+coalescing), and the four longest are the many-QP runs that alone reach 1,024
+QPs, the class kinds and pacer, pool exhaustion and a class at its pool limit
+(``qps_many_acks``, ``qps_kinds``, ``qps_pool_exhaustion``,
+``qps_target3_short``). Three of the picks are listed as known issues
+(``retry_exceeded``, ``ack_by_time``, ``send_blocking_other_qp``). Each still
+reaches its case, and a cover point records that the case was reached, so its
+points count, while its failure is reported as in ``make test``. In that run
+only the model-only twin of ``bitmap_round`` hit ``bitmap_second_resend``. A later
+run of ``bitmap_round`` between the instances hit it, so it is the last of the
+50.
 
-The test build passes ``-O2`` after the optimization level that Verilator
-chooses for its run-once code, and with coverage that code registers about
-88,000 coverage points. Compiling it at ``-O2`` had not finished after half an
-hour on a loaded machine. The coverage run therefore compiles through a small
-launcher that appends ``-O0`` for that code and ``-O1`` for the rest.
+Under the coverage build the 50 tests took 2,652 s together, one after another,
+and the longest (``qps_many_acks``) 269 s, with two jobs on a loaded machine. We
+did not run the whole suite under coverage.
+
+The test build compiles Verilator's run-once code at ``-O0`` and the rest at
+``-O2``. With coverage the run-once code registers about 88,000 coverage points
+and the rest grows as well, so the coverage run compiles through a small
+launcher that appends ``-O0`` for the run-once code and ``-O1`` for the rest.
 
 The report reads the merged Verilator data itself. A line counts when a line
 or branch point spans it, and a branch is one arm of an ``if``, a ``case`` or a
@@ -871,9 +957,10 @@ top-level tests write no coverage data, when the merge fails, and when the
 report meets a line it cannot parse, no cover point counts or no shipped RTL
 file.
 
-The last run of ``make coverage`` gave these figures, with ``JOBS=3`` on the
-eight-core machine while other builds kept it loaded. Every unit testbench
-passed, and so did the fifteen top-level tests.
+The last full run of ``make coverage`` was made before the top-level tests grew
+from fifteen to 50. It gave these figures, with ``JOBS=3`` on the eight-core
+machine while other builds kept it loaded. Every unit testbench passed, and so
+did the fifteen top-level tests.
 
 .. list-table::
    :header-rows: 1
@@ -912,6 +999,15 @@ and the coverage build of the two-instance testbench the rest. The unit part
 took about 25 minutes, a third of it in the 22 common-library models. A second
 run with the same figures, with the unit builds of the first left in place, took
 16 min 20 s.
+
+The top-level part with the 50 tests was then run alone, as ``make coverage``
+runs it, with ``JOBS=2`` while the other builds kept the machine loaded. It took
+31 min 20 s, of which the coverage build took 8 min and the tests 23 min, and it
+ended with 47 passed, 0 failed and the three known issues above. Its tests hit
+93 of the 93 cover points. Its data alone, without the unit testbenches, give
+98.4 % of lines (5,106 of 5,187) and 96.5 % of branches (2,173 of 2,252) through
+the same report. The unit part and the merged report were not run again after
+the change, so the table above still gives the last merged figures.
 
 Not covered yet
 ---------------
