@@ -904,10 +904,18 @@ the next ACK and is never lost.
 Coalescing counts in-order packets only. The first in-order packet after an ACK
 or NAK was built starts the QP's ACK timer with the coalescing time, replacing any
 deadline left from packets that an earlier ACK covered, and later packets leave
-the timer alone. The ACK for that packet is therefore requested at most the
-coalescing time plus one tick after it arrived. Apart from the timer, ACK_REQ and
-the immediate cases above, in-order packets request an ACK only when their count
-since the last ACK or NAK reaches the coalescing count.
+the timer alone. Apart from the timer, ACK_REQ and the immediate cases above,
+in-order packets request an ACK only when their count since the last ACK or NAK
+reaches the coalescing count.
+
+The timer starts when the packet's receive op is done, shortly after the packet's
+last beat arrived, and follows the timer rule below. With a coalescing time of N
+ticks, the ACK for that packet is therefore requested no earlier than N x ``TICK``
+cycles after the packet arrived, and no later than N + 1 ticks plus the receive
+path's latency after it. The frame leaves when its ACK slot comes. For example,
+with N = 2 and ``TICK`` = 128 a packet that arrives alone is acknowledged between
+256 and about 500 cycles after its last beat, and never sooner unless the count is
+reached or an immediate case comes first.
 
 Loss recovery
 ~~~~~~~~~~~~~
@@ -968,9 +976,27 @@ resumes at its first missing response. Retransmissions are charged to the class
 and QP like new packets.
 
 RTT and timeout: each ACK that advances UNA with a non-zero echo timestamp gives
-an RTT sample, measured in whole ticks. A timer never expires before its deadline
-and at most one tick after it. SRTT and RTTVAR follow RFC 6298 with gains 1/8 and 1/4, and
-RTO = SRTT + 4 RTTVAR, clamped to [RTO_MIN, RTO_MAX] ticks, times 2^backoff.
+an RTT sample, measured in whole ticks. SRTT and RTTVAR follow RFC 6298 with gains
+1/8 and 1/4, and RTO = SRTT + 4 RTTVAR, clamped to [RTO_MIN, RTO_MAX] ticks, times
+2^backoff.
+
+Timers count tick boundaries. A timer started with N ticks expires at the first
+tick boundary more than N x ``TICK`` cycles after it was started, so it runs more
+than N and at most N + 1 ticks, and a time of 0 expires at the next boundary.
+This holds for the RTO, RNR and ACK timers alike. The expiry's timer op follows
+within a few cycles unless many timers expire in the same tick.
+
+The RTO timer of a QP runs while it has PSNs outstanding. The transmit op of a
+packet starts it when it is not running, an ACK that advances UNA starts it again
+with the new RTO, and an ACK that leaves nothing outstanding stops it. An expiry
+that leaves PSNs outstanding starts it again at once with the doubled timeout, so
+expiries of a QP that gets no ACK are RTO, 2 RTO, 4 RTO and so on apart, to within
+one tick. The resend each expiry causes is a transmit op that comes after the WQE
+re-read, and its frame then waits in the transmit queue behind up to 32 packets.
+Resends of one PSN on the wire are therefore 2^backoff RTO apart only to within the
+difference of those two waits. For example, with an RTO of 1,600 cycles a resend
+that waited 500 cycles longer behind another QP's packets than the next resend is
+followed by it about 2,700 cycles later, not 3,200.
 
 Scheduler
 ---------

@@ -492,3 +492,11 @@ The receive op asks for the ACK timer only for the first in-order packet after a
 ACK or NAK was built. The wheel restarts a running ACK timer on such a request,
 since its old deadline belonged to packets that an ACK has already covered. RTO
 timers keep their running deadline on an arm from ``vdl_sq``.
+
+Each command carries the tick count of the cycle it arrived in (``now_tick``), and
+the wheel places the timer in the slot of that tick plus N plus one. The tick it
+arrived in has already partly gone, so the extra slot is what keeps a timer of N
+ticks from expiring before N whole ticks. The expiry then comes between N and N + 1
+ticks after the command, plus the walk of the slot. An RTO expiry that leaves
+PSNs outstanding is re-armed from the tick of its result with the backoff the
+context returned, not from the resend, which leaves later.

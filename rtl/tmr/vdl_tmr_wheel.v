@@ -367,9 +367,9 @@ module vdl_tmr_wheel (
   wire [VDL_TICK_W-1:0] ticks_used_c1 = use_rto_c1 ? rto_ticks_c1 : ticks_c1;
 
   // Queued commands count from the tick they arrived in, arms from vdl_sq from the tick they
-  // are taken. A timer set for 0 ticks runs for 1, so it never expires before it was armed.
-  wire [NOW_W-1:0] deadline_c1 = stamp_c1 + {{(NOW_W - VDL_TICK_W) {1'b0}},
-      ticks_used_c1 == {VDL_TICK_W{1'b0}} ? {{(VDL_TICK_W - 1) {1'b0}}, 1'b1} : ticks_used_c1};
+  // are taken. That tick is already part gone, so the timer expires at the tick boundary after
+  // the one N ticks on, which keeps it from expiring before N whole ticks have passed.
+  wire [NOW_W-1:0] deadline_c1 = stamp_c1 + {{(NOW_W - VDL_TICK_W) {1'b0}}, ticks_used_c1} + 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

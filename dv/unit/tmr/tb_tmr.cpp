@@ -36,6 +36,8 @@ struct Timer {
     bool running = false;
     uint32_t deadline = 0;
     bool rnr = false;
+    uint64_t armed_at = 0;   // cycle of the command that started it
+    uint64_t min_wait = 0;   // whole ticks in cycles, 0 when the tick length changed since
 };
 
 struct Qp {
@@ -100,8 +102,10 @@ class Bench {
     }
     void start(Timer& t, uint32_t ticks, bool rnr) {
         t.running = true;
-        t.deadline = (now_tick + (ticks ? ticks : 1)) & NOW_MASK;
+        t.deadline = (now_tick + ticks + 1) & NOW_MASK;
         t.rnr = rnr;
+        t.armed_at = cycle;
+        t.min_wait = uint64_t(ticks) * uint64_t(tick_len);
     }
     bool quiet(int n) const {
         const Qp& q = qp[n];
@@ -281,6 +285,8 @@ void Bench::sample() {
                 // Queued before the error stopped the timer; the context ignores it.
             } else if (!t.running) fail("expiry of a stopped timer", qpn, op);
             else if (late < 0) fail("early expiry", qpn, t.deadline, now_tick);
+            else if (cycle - t.armed_at < t.min_wait)
+                fail("expiry before its whole ticks", qpn, uint32_t(cycle - t.armed_at), uint32_t(t.min_wait));
             else if (late > cfg.late_ticks) fail("late expiry", qpn, t.deadline, now_tick);
             else if (op != (op == VDL_OP_TMR_ACK ? VDL_OP_TMR_ACK
                                                  : t.rnr ? VDL_OP_TMR_RNR : VDL_OP_TMR_RTO))
@@ -393,6 +399,7 @@ int Bench::run() {
         top->host_cfg_tick = len;
         tick_len = len ? len : 1;
         skip_period_checks = 2;
+        for (Qp& q : qp) q.rto_timer.min_wait = q.ack_timer.min_wait = 0;
     };
     top->host_cfg_rto_min = 1;
     top->host_cfg_rto_max = cfg.rto_max;
