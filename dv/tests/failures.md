@@ -370,6 +370,18 @@ here after its fix, with its status, so that the test that found it is known.
   again. `ack_by_time` still fails: an ACK leaves 242 cycles after the first
   uncovered packet, before the 256 cycles of a 2-tick time, so the time still
   seems to run to the second tick boundary rather than two whole ticks.
+- Status: the timer is fixed, and the test now fails on its own bookkeeping.
+  The wheel placed a timer of N ticks in the slot of its start tick plus N, so
+  it expired at the Nth tick boundary, between N - 1 and N ticks after the
+  packet. It now takes the slot one further, and the specification states the
+  rule (Acknowledgements, Loss recovery). In the run every ACK sent on the time
+  leaves 322 to 470 cycles after the first packet it covers arrived (93 of
+  them, bound 256 to 512). The 4 errors left are ACKs that answer ACK_REQ. The
+  ACK for PSN 319 (ACK_REQ) leaves 48 cycles after 319 arrived, but a timed ACK
+  built just before 319's op (cumulative 319, so not covering it) left 6 cycles
+  after 319 arrived, and the test's request flag, set by 319's arrival, was
+  cleared by that ACK. The flag should be cleared only by an ACK whose
+  cumulative PSN passes the packet that asked for it.
 
 ## L2: READ requests name the whole message from every PSN (vdl_sq)
 
@@ -494,5 +506,19 @@ here after its fix, with its status, so that the test that found it is known.
 - Suspect: the first resend leaving later than its transmit op because of the
   deeper transmit queue (the RTO runs from the op, the test measures on the
   wire), or the timer interval itself. Not found yet.
-- Status: open.
+- Status: found, and the test measures a rule the specification does not
+  give. PSN 256 leaves at cycles 5,427, 7,773, 10,513 and 16,947 (gaps 2,346,
+  2,740 and 6,434 after the timer fix of L1). The expiries are RTO, 2 RTO and
+  4 RTO apart to within a tick, as the last gap shows. The first resend left
+  while QP 6 (to 10) was still sending, about 21 of its 1 KB frames left between
+  the first expiry and that resend, and QP 6's last frame left at 8,116. The
+  later resends found an idle line. The resend therefore waited about 500
+  cycles longer in the transmit queue than the next one, which the 32-deep
+  descriptor queue allows and the 8-deep one did not. The specification times
+  every packet at its transmit op (timestamps, rounds and RTT samples, so the
+  RTO includes the transmit queue), and it now states that the RTO timer
+  restarts at the expiry and that resends on the wire are 2^backoff RTO apart
+  only to within the difference of their waits in the transmit queue. The test
+  should either hold QP 6 back until the first resend of PSN 256, or allow for
+  the transmit queue of the first resend (up to 32 frames).
 
