@@ -107,6 +107,15 @@ def main():
     equivalent = {row[0] for row in read_rows("equivalent.tsv")}
     known = {row[0]: row[1] for row in read_rows("known_issues.tsv")}
     rows = [row for row in read_rows("mutants.tsv") if row[1] in admitted]
+    # Mutant ids on the command line run those rows alone
+    chosen = set(sys.argv[1:])
+    unknown = chosen - {row[0] for row in rows}
+    if unknown:
+        print("not admitted: %s" % " ".join(sorted(unknown)))
+        print("0 passed, 1 failed")
+        return 1
+    if chosen:
+        rows = [row for row in rows if row[0] in chosen]
     if not rows:
         print("no admitted mutants")
         print("0 passed, 1 failed")
