@@ -25,8 +25,6 @@ rename -hide w:* @keep %d
 gold-nomatch u_parse.beat_data
 gold-nomatch u_parse.beat_keep
 gold-nomatch u_parse.beat_valid
-gold-nomatch beat_valid
-gold-nomatch parse_data
 
 # Wide outputs in one partition each keep the run short
 [collect parse_beat]
