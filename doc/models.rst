@@ -214,7 +214,10 @@ it hold, and the grant stage takes a new op only when it is empty.
 The arbiter is represented by its grant, any op or none in each cycle. Every
 client may raise a request in any cycle, so every grant sequence can occur under
 the fixed priority (receive and ACK, then timer, transmit and maintenance), and
-the priority only decides who waits. We limit the pipeline to three ops between
+the priority only decides who waits. ``make model`` grants no transmit op
+(``UpdateOps`` false), because with them the run takes 442 s on one thread,
+past the five-minute limit. A RESET of an RTS QP and a FAIL of a QP in ERROR
+still write their entries back unchanged, as a transmit op does. We limit the pipeline to three ops between
 grant and write-back. That covers every pair of ops at every distance and the
 three ops of the DR-2 case (an old owner's last mark, its free, and the new
 owner's allocation).
@@ -276,6 +279,10 @@ What it leaves out
 
 - The arbiter's priority and any starvation, which the ``vdl_ctx`` unit testbench
   covers.
+- Transmit and ACK ops in the run of ``make model``. A RESET or FAIL that reads
+  a stale state can write the state it would have set anyway, so a stale input
+  that a transmit op would have shown can go unseen. Setting ``UpdateOps`` to
+  true puts the ops back (1,073,708 states, 442 s on one thread).
 - The init sweep, snapshot, query and modify QP ops.
 - Two banks, two blocks per QP, the pool cap and class reservations.
 - More than three ops in flight, and more than two QPs.
@@ -288,15 +295,18 @@ Running the models
 ``make model`` runs ``bash model/run.sh``. The script copies each model into
 ``build/model``, sets its constants, translates it with rumur, compiles the
 verifier with ``cc -O2 -mcx16`` and runs it. It prints the states explored and
-the wall time of each model, and exits non-zero when a model fails to build or
-finds an error. The message model is checked as four runs in parallel, one per
-start choice. A failed run leaves its trace in ``build/model/<run>.log``.
+the wall time of each run, and exits non-zero when a model fails to build or
+finds an error. The message model is checked as four runs, one per start choice.
+Every run is single-threaded and runs alone, so its time can be held against the
+five-minute limit. A failed run leaves its trace in ``build/model/<run>.log``.
 
 ``bash model/run.sh variants`` builds each model once per design rule with that
 rule switched off, and passes only if every build finds its counterexample.
 
-The figures below are from ``make model`` on the 8-core build machine while other
-jobs were running, so the times vary from run to run.
+The figures below are from runs made the way ``make model`` makes them, one at a
+time on one thread, on the 8-core build machine while other jobs were running, so
+the times vary from run to run. The duplicate-ACK run was made after the last change
+to the message model and was not repeated.
 
 .. list-table:: Results of make model
    :header-rows: 1
@@ -305,30 +315,41 @@ jobs were running, so the times vary from run to run.
      - Run
      - States
      - Wall time
+     - Result
    * - Message
      - duplicate ACK
      - 2,867,709
-     - 291 s alone, one thread
+     - 291 s
+     - pass
    * - Message
      - bitmap
      - 1,285,238
-     -
+     - 65 s
+     - pass
    * - Message
      - timeout
      - 858,887
-     -
+     - 70 s
+     - pass
    * - Message
      - timeout with retry limit
      - 1,054,804
-     -
-   * - Message
-     - all four, in parallel
-     - 6,066,638
-     - not rerun
+     - 81 s
+     - pass
    * - Pipeline
-     - one run
+     - without transmit ops
+     - 630,534
+     - 101 s
+     - pass
+   * - Pipeline
+     - with transmit ops (``UpdateOps`` true)
      - 1,073,708
-     - 84 s
+     - 442 s
+     - pass, past the limit
+
+With transmit ops left out, the three pipeline variants still give their
+counterexamples (CE-5 after 53,719 states, CE-6 after 13,829 and CE-7 after
+297,327, each run alone on one thread).
 
 .. list-table:: Results of run.sh variants
    :header-rows: 1

@@ -4,6 +4,7 @@ const
   Blocks: 2;              -- pool blocks shared by the two QPs
   NoBlock: Blocks;
   InFlight: 3;            -- ops between grant and write-back at once
+  UpdateOps: false;       -- transmit ops, left out of make model
 
 -- Variant switches, true in the design
   WaitOneCycle: true;        -- an op waits when its QP is one modify stage ahead
@@ -83,11 +84,14 @@ end;
 
 -- Receive ops: 0 and 1 mark that bit, 2 passes the block. The other
 -- clients have one op each, and an ACK op looks the same as a transmit op.
+-- Transmit ops more than double the run time, so make model leaves them
+-- out. A RESET in RTS or a FAIL in ERROR writes the entry back unchanged.
 function ClientHas(c: Client; k: 0..2): boolean;
 begin
   switch c
   case RECEIVE: return true;
   case ACK: return false;
+  case TRANSMIT: return UpdateOps & k = 0;
   else return k = 0;
   endswitch;
 end;

@@ -6,7 +6,6 @@ set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=$root/build/model
 mkdir -p "$out"
-cores=$(nproc)
 
 command -v rumur > /dev/null || {
   echo "rumur is not installed (Debian package rumur)"
@@ -99,19 +98,21 @@ run_group() {
       printf '  %-22s %12d states\n' "$name" "$(states "$name")"
     fi
   done
-  printf "%-12s %12d states %8.1f s\n" "$model" "$total" "$(awk "BEGIN { print $end - $start }")"
+  local label=$model
+  [ ${#names[@]} -eq 1 ] && label=${names[0]}
+  printf "%-16s %12d states %8.1f s\n" "$label" "$total" "$(awk "BEGIN { print $end - $start }")"
 }
 
 mode=${1:-design}
 case $mode in
   design)
-    # one run per start choice of the message model, in parallel
-    run_group msg.m \
-      msg_dup_ack:4:FirstRun=1,LastRun=1 \
-      msg_bitmap:2:FirstRun=2,LastRun=2 \
-      msg_timeout:1:FirstRun=3,LastRun=3 \
-      msg_retry_limit:1:FirstRun=4,LastRun=4
-    run_group ctx_pipe.m ctx_pipe:"$cores":
+    # One run per start choice of the message model. Each runs alone on one thread, so that
+    # its time is comparable with the five-minute limit.
+    run_group msg.m msg_dup_ack:1:FirstRun=1,LastRun=1
+    run_group msg.m msg_bitmap:1:FirstRun=2,LastRun=2
+    run_group msg.m msg_timeout:1:FirstRun=3,LastRun=3
+    run_group msg.m msg_retry_limit:1:FirstRun=4,LastRun=4
+    run_group ctx_pipe.m ctx_pipe:1:
     ;;
   variants)
     run_group msg.m \
