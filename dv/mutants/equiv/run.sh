@@ -18,20 +18,22 @@ prove() {
   fi
 
   # Reduced sizes
-  # A proof with a sizes file runs both designs on a copy of vdl_params.vh with those
-  # constants changed. Its eqy file puts that folder ahead of rtl/include.
+  # A proof with a sizes file reads both designs from copies with those constants changed,
+  # the RTL from base and the mutant from rtl. A source file takes an include file from its
+  # own folder first, so the copies are edited wherever the constant is defined.
   if [ -f "dv/mutants/equiv/$id/sizes" ]; then
-    mkdir -p "$work/include"
-    cp rtl/include/vdl_params.vh "$work/include/vdl_params.vh"
-    local name value
+    cp -r rtl "$work/base"
+    local name value files
     while IFS='=' read -r name value; do
       [ -z "$name" ] && continue
-      sed -E -i "s/^localparam $name = [^;]+;/localparam $name = $value;/" "$work/include/vdl_params.vh"
-      if ! grep -q "^localparam $name = $value;" "$work/include/vdl_params.vh"; then
-        echo "FAIL $id (no constant $name in vdl_params.vh)"
+      files=$(cd "$work/base" && grep -rl --include='*.vh' "^localparam $name = " .)
+      if [ "$(echo "$files" | grep -c .)" -ne 1 ]; then
+        echo "FAIL $id (constant $name not defined exactly once)"
         failed=$((failed + 1))
         return
       fi
+      sed -E -i "s/^localparam $name = [^;]+;/localparam $name = $value;/" \
+        "$work/base/$files" "$work/rtl/$files"
     done <"dv/mutants/equiv/$id/sizes"
   fi
 

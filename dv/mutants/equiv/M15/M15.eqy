@@ -1,13 +1,14 @@
-# read_left is loaded by every read request before the reader looks at it
+# read_left is loaded by every read request before the reader looks at it. The argument does not
+# depend on the number of buffer chunks, so the proof runs with 32 (the sizes file).
 
 [gold]
-read -sv -Irtl/include -Irtl/rxp rtl/rxp/vdl_rxp_buf.v
+read -sv -Ibuild/equiv/M15/base/include -Ibuild/equiv/M15/base/rxp build/equiv/M15/base/rxp/vdl_rxp_buf.v
 
 [gate]
-read -sv -Irtl/include -Irtl/rxp build/equiv/M15/rtl/rxp/vdl_rxp_buf.v
+read -sv -Ibuild/equiv/M15/base/include -Ibuild/equiv/M15/base/rxp build/equiv/M15/rtl/rxp/vdl_rxp_buf.v
 
 [script]
-read -sv -Irtl/include rtl/common/vdl_fifo.v dv/mutants/equiv/ram_1r1w.v
+read -sv -Ibuild/equiv/M15/base/include build/equiv/M15/base/common/vdl_fifo.v dv/mutants/equiv/ram_1r1w.v
 read_verilog -lib dv/mutants/equiv/ram_array.v
 prep -top vdl_rxp_buf
 flatten
@@ -18,6 +19,13 @@ rename -hide w:* @keep %d
 [match vdl_rxp_buf]
 gold-nomatch read_left
 gold-nomatch read_busy
+
+# Wide data in one partition each keep the run short
+[collect vdl_rxp_buf]
+group rxp_rxo_data
+group wr_data
+group flush_data
+
 
 # Induction settles the untouched registers quickly, and PDR finds the invariants of the rest
 [strategy induct]

@@ -3,14 +3,14 @@
 # while release_valid is high (its held_vec clear), so the wrapper passes it on only then.
 
 [gold]
-read -sv -Ibuild/equiv/M30/include -Irtl/include -Irtl/sched rtl/sched/vdl_sched_pacer.v
+read -sv -Ibuild/equiv/M30/base/include -Ibuild/equiv/M30/base/sched build/equiv/M30/base/sched/vdl_sched_pacer.v
 
 [gate]
-read -sv -Ibuild/equiv/M30/include -Irtl/include -Irtl/sched build/equiv/M30/rtl/sched/vdl_sched_pacer.v
+read -sv -Ibuild/equiv/M30/base/include -Ibuild/equiv/M30/base/sched build/equiv/M30/rtl/sched/vdl_sched_pacer.v
 
 [script]
-read -sv -Ibuild/equiv/M30/include -Irtl/include rtl/common/vdl_fifo.v dv/mutants/equiv/ram_1r1w.v
-read -sv -Ibuild/equiv/M30/include -Irtl/include dv/mutants/equiv/M30/pacer_release.v
+read -sv -Ibuild/equiv/M30/base/include build/equiv/M30/base/common/vdl_fifo.v dv/mutants/equiv/ram_1r1w.v
+read -sv -Ibuild/equiv/M30/base/include dv/mutants/equiv/M30/pacer_release.v
 read_verilog -lib dv/mutants/equiv/ram_array.v
 hierarchy -top pacer_release
 prep -top pacer_release
