@@ -809,6 +809,92 @@ took about 25 minutes, a third of it in the 22 common-library models. A second
 run with the same figures, with the unit builds of the first left in place, took
 16 min 20 s.
 
+Mutants
+-------
+
+``make mutants`` runs ``dv/mutants/run.py`` over the 30 planted faults in
+``dv/mutants/mutants.tsv``. A row gives the unit, the RTL line, its old and new
+text and the unit test that must catch the fault. The script copies ``rtl``,
+``dv`` and ``sw`` to ``build/mutants/<id>``, rewrites the line there and runs the
+test, and a failing test kills the mutant. Only units listed in
+``dv/mutants/admitted.txt`` take part. Mutant ids on the command line
+(``python3 dv/mutants/run.py M08 M15``) run those rows alone.
+
+A mutant that no input sequence from reset can tell apart from the RTL has no
+test that can fail. It is listed in ``dv/mutants/equivalent.tsv``, and its eqy
+proof in ``dv/mutants/equiv/<id>`` runs instead of the test
+(``dv/mutants/equiv/run.sh <id>``). RAMs are read through a stand-in of the
+wrapper whose array is a black box, so their contents stay uninterpreted. Up to
+two survivors may be waived with a reason in ``dv/mutants/waivers.tsv``. A
+survivor with neither a killing test nor a finished proof goes in
+``dv/mutants/known_issues.tsv`` and is reported, not passed.
+
+Most proofs would not finish on the whole unit, so they are cut down in one of
+three ways, and each proof file states which.
+
+- A ``sizes`` file next to the proof lists constants to change, and
+  ``run.sh`` reads both designs from copies with those values. The argument of
+  each such mutant does not depend on the constant.
+- Where the changed signal leaves its unit without its valid, a wrapper in the
+  proof's folder stands for the consumer and passes the signal on only with its
+  valid. That the consumer reads it only then is taken from its RTL, which the
+  proof does not read.
+- A module that the mutant does not touch is a black box, the same in both
+  designs, so only its inputs are proved equal.
+
+.. list-table:: Equivalence proofs
+   :header-rows: 1
+
+   * - Mutant
+     - Why it cannot be seen
+     - What the proof covers
+   * - M06
+     - ``burst_left_m1`` is reloaded by every command before a beat carries it
+     - ``vdl_dma_pack``
+   * - M08
+     - the extra consumer index reads happen while the scanner is not leaving
+       idle, and the scanner takes only the word read as it leaves idle
+     - ``vdl_rxo`` with the datapath units as black boxes, 16 QPs
+   * - M14
+     - a beat taken while ``tvalid`` is low keeps ``beat_valid`` low, and
+       ``vdl_rxp_buf`` reads the beat, its byte count and the chunk claim only
+       with ``beat_valid``
+     - ``vdl_rxp_parse`` behind such a wrapper, CRC unit as a black box
+   * - M15
+     - ``read_left`` is loaded by every read request before the reader uses it
+     - ``vdl_rxp_buf``, 32 buffer chunks
+   * - M17
+     - ``cfg_done`` is high only in the first cycle after reset, while the
+       command block is idle and no CQ setup is requested
+     - ``vdl_host`` with the AXI-Lite and register blocks as black boxes, 16 QPs
+       and 4 CQs
+   * - M19
+     - only bits 12:0 of ``first_len_s2`` are used, and the mutant changes bit
+       21 and up
+     - ``vdl_mpt`` with its cache, miss and line units as black boxes
+   * - M25
+     - ``e1_class`` is used only with a counted event, and none reaches stage 1
+       in the first cycle after reset
+     - ``vdl_obs_bank``
+   * - M30
+     - ``event_qpn_s1`` reaches the tables and the release only with its valid,
+       which is low after reset, and ``vdl_sched`` reads ``release_qpn`` only
+       with ``release_valid``
+     - ``vdl_sched_pacer`` behind such a wrapper, 16 QPs
+
+The last full ``make mutants`` gave 20 killed, 3 proved equivalent (M06, M19,
+M25), 2 waived (M21, M27) and 5 known issues. The four proofs added since were
+run row by row with ``python3 dv/mutants/run.py <id>``, one at a time, and all
+pass: M14 in 87 s, M15 in 221 s, M17 in 205 s and M30 in 85 s. The other 26
+rows were not run again. With them ``make mutants`` counts 20 killed, 7 proved
+equivalent, 2 waived and one known issue, M08.
+
+M08 is equivalent by the argument in the table, but its proof has not finished.
+A scanner state that differs between the two designs can stay unseen for any
+number of cycles (idle against drain with no event queued, for example), so
+induction cannot close the scanner partition and it falls to PDR. A run with the
+record stores in one partition was stopped after 441 s, before PDR began.
+
 Not covered yet
 ---------------
 
