@@ -829,7 +829,7 @@ two survivors may be waived with a reason in ``dv/mutants/waivers.tsv``. A
 survivor with neither a killing test nor a finished proof goes in
 ``dv/mutants/known_issues.tsv`` and is reported, not passed.
 
-Most proofs would not finish on the whole unit, so they are cut down in one of
+Several proofs do not finish on the whole unit, so they are cut down in one of
 three ways, and each proof file states which.
 
 - A ``sizes`` file next to the proof lists constants to change, and
@@ -854,7 +854,7 @@ three ways, and each proof file states which.
    * - M08
      - the extra consumer index reads happen while the scanner is not leaving
        idle, and the scanner takes only the word read as it leaves idle
-     - ``vdl_rxo`` with the datapath units as black boxes, 16 QPs
+     - ``vdl_rxo`` with the datapath units as black boxes, 16 QPs (not finished)
    * - M14
      - a beat taken while ``tvalid`` is low keeps ``beat_valid`` low, and
        ``vdl_rxp_buf`` reads the beat, its byte count and the chunk claim only
