@@ -892,8 +892,9 @@ equivalent, 2 waived and one known issue, M08.
 M08 is equivalent by the argument in the table, but its proof has not finished.
 A scanner state that differs between the two designs can stay unseen for any
 number of cycles (idle against drain with no event queued, for example), so
-induction cannot close the scanner partition and it falls to PDR. A run with the
-record stores in one partition was stopped after 441 s, before PDR began.
+induction cannot close the scanner partition and it falls to PDR. With 16 QPs
+every other partition is proved in about five minutes, and PDR on the scanner
+partition was still running when the 900 s limit of ``run.py`` stopped the run.
 
 Not covered yet
 ---------------
