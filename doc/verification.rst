@@ -854,7 +854,8 @@ three ways, and each proof file states which.
    * - M08
      - the extra consumer index reads happen while the scanner is not leaving
        idle, and the scanner takes only the word read as it leaves idle
-     - ``vdl_rxo`` with the datapath units as black boxes, 16 QPs (not finished)
+     - ``vdl_rxo`` with the datapath units as black boxes, 16 QPs and 8
+       completion records (not finished)
    * - M14
      - a beat taken while ``tvalid`` is low keeps ``beat_valid`` low, and
        ``vdl_rxp_buf`` reads the beat, its byte count and the chunk claim only
@@ -893,8 +894,9 @@ M08 is equivalent by the argument in the table, but its proof has not finished.
 A scanner state that differs between the two designs can stay unseen for any
 number of cycles (idle against drain with no event queued, for example), so
 induction cannot close the scanner partition and it falls to PDR. With 16 QPs
-every other partition is proved in about five minutes, and PDR on the scanner
-partition was still running when the 900 s limit of ``run.py`` stopped the run.
+and 8 completion records every other partition is proved in under four minutes,
+and PDR on the scanner partition was still running when the 900 s limit stopped
+the run, as it was with 32 records.
 
 Not covered yet
 ---------------

@@ -1,6 +1,7 @@
 # The extra reads happen only while the scanner is idle, and every word the scanner takes
 # comes from the read made in the cycle it left idle. The argument does not depend on the
-# number of QPs, so the proof runs with 16 (the sizes file).
+# number of QPs or completion records, so the proof runs with 16 QPs and 8 records (the
+# sizes file).
 
 [gold]
 read -sv -Ibuild/equiv/M08/base/include -Ibuild/equiv/M08/base/rxo build/equiv/M08/base/common/vdl_fifo.v build/equiv/M08/base/rxo/vdl_rxo_qp.v build/equiv/M08/base/rxo/vdl_rxo_cmpl.v build/equiv/M08/base/rxo/vdl_rxo.v
