@@ -689,12 +689,11 @@ the time from the first response to the end of the last one:
 It gave 96.45 Gb/s, and the same method gives 96.35 Gb/s on the capture of the
 ``goodput`` test, which prints 96.27 Gb/s.
 
-Paths under repair
-------------------
+READ errors, region rewrites and retransmission causes
+------------------------------------------------------
 
 These tests live in ``dv/tb/tb_tests_more.cpp``. They were written from the
-specification for paths that designers are changing, and for cases no earlier
-test reached. As in the READ and loss tests, each runs first with the reference
+specification for error and recovery paths that no earlier test reached. As in the READ and loss tests, each runs first with the reference
 model at both ends, and then between the instances, with a 1 KB MTU and a
 16-cycle tick.
 
