@@ -229,6 +229,29 @@ with every beat, so ``vdl_txb`` finds each segment's first byte. ``vdl_txb``
 takes its path fields (destination MAC and IP, UDP source port, remote QPN) from
 its own table, written from ``host_qp_wr_*``.
 
+The descriptor queue (``vdl_sq_txq``) makes the last check of a retransmission.
+Next to each of its 32 entries we keep the QPN, PSN, segment count and a
+retransmission bit in flops. Every context update is registered and then
+compared with all 32 entries at once, and an entry whose PSN the new UNA has
+passed is marked covered. Responses and updates leave the context pipeline from
+the same stage in op order, so an entry pushed from a response is always in the
+queue before any update of a later op is compared. A covered retransmission at
+the head is popped without being offered to ``vdl_txb``. Its payload read was
+issued long before, so we keep one verdict per descriptor that reads payload
+(passed or dropped, one or two segments) in a small queue, and the payload beats
+from ``vdl_dma`` go through ``vdl_sq``. Beats of a passed packet go straight on to
+``vdl_txb``, and beats of a dropped one are taken and thrown away. Only a UNA
+update drops an entry, because a PSN below UNA can never be marked again, while
+a SACKed PSN can be if the receiver drops it later.
+
+We also keep ``vdl_txb`` short of descriptors. A descriptor is offered only while
+fewer than two handed-over packets have not yet left the frame builder, which
+``vdl_sq`` learns from the frame builder's packet events. Two are enough to keep
+the header merger busy at every MTU, and everything behind them can still be
+cancelled. For example, with 1 KB packets and an ACK that covers the middle of a
+go-back, at most the packet on the wire and the two in the frame builder leave
+after the update, and the rest of the covered range is dropped in the queue.
+
 ACK and NAK frames come to ``vdl_txb`` on their own lane from ``vdl_loss``, which
 builds them from the context with an ACK build op once ``vdl_sched`` grants its
 slot.

@@ -392,13 +392,20 @@ module vdl_top #(
   wire [VDL_QPN_W-1:0] sq_dma_pl_qpn;
   wire [VDL_TAG_W-1:0] sq_dma_pl_tag;
   wire dma_sq_pl_ready;
-  wire dma_txb_pl_rd_valid;
-  wire [VDL_DATA_W-1:0] dma_txb_pl_rd_data;
-  wire dma_txb_pl_rd_first;
-  wire dma_txb_pl_rd_last;
-  wire dma_txb_pl_rd_err;
-  wire [VDL_TAG_W-1:0] dma_txb_pl_rd_tag;
-  wire txb_dma_pl_rd_ready;
+  wire dma_sq_pl_rd_valid;
+  wire [VDL_DATA_W-1:0] dma_sq_pl_rd_data;
+  wire dma_sq_pl_rd_first;
+  wire dma_sq_pl_rd_last;
+  wire dma_sq_pl_rd_err;
+  wire [VDL_TAG_W-1:0] dma_sq_pl_rd_tag;
+  wire sq_dma_pl_rd_ready;
+  wire sq_txb_pl_rd_valid;
+  wire [VDL_DATA_W-1:0] sq_txb_pl_rd_data;
+  wire sq_txb_pl_rd_first;
+  wire sq_txb_pl_rd_last;
+  wire sq_txb_pl_rd_err;
+  wire [VDL_TAG_W-1:0] sq_txb_pl_rd_tag;
+  wire txb_sq_pl_rd_ready;
 
   // Receive WQE fetch
   wire rxo_dma_rwqe_valid;
@@ -814,13 +821,13 @@ module vdl_top #(
       .sq_dma_pl_qpn(sq_dma_pl_qpn),
       .sq_dma_pl_tag(sq_dma_pl_tag),
       .dma_sq_pl_ready(dma_sq_pl_ready),
-      .dma_txb_pl_rd_valid(dma_txb_pl_rd_valid),
-      .dma_txb_pl_rd_data(dma_txb_pl_rd_data),
-      .dma_txb_pl_rd_first(dma_txb_pl_rd_first),
-      .dma_txb_pl_rd_last(dma_txb_pl_rd_last),
-      .dma_txb_pl_rd_err(dma_txb_pl_rd_err),
-      .dma_txb_pl_rd_tag(dma_txb_pl_rd_tag),
-      .txb_dma_pl_rd_ready(txb_dma_pl_rd_ready),
+      .dma_txb_pl_rd_valid(dma_sq_pl_rd_valid),
+      .dma_txb_pl_rd_data(dma_sq_pl_rd_data),
+      .dma_txb_pl_rd_first(dma_sq_pl_rd_first),
+      .dma_txb_pl_rd_last(dma_sq_pl_rd_last),
+      .dma_txb_pl_rd_err(dma_sq_pl_rd_err),
+      .dma_txb_pl_rd_tag(dma_sq_pl_rd_tag),
+      .txb_dma_pl_rd_ready(sq_dma_pl_rd_ready),
       .rxo_dma_rwqe_valid(rxo_dma_rwqe_valid),
       .rxo_dma_rwqe_addr(rxo_dma_rwqe_addr),
       .rxo_dma_rwqe_len(rxo_dma_rwqe_len),
@@ -1112,6 +1119,22 @@ module vdl_top #(
       .sq_txb_desc_seg0_len(sq_txb_desc_seg0_len),
       .sq_txb_desc_class(sq_txb_desc_class),
       .txb_sq_desc_ready(txb_sq_desc_ready),
+      .dma_sq_pl_rd_valid(dma_sq_pl_rd_valid),
+      .dma_sq_pl_rd_data(dma_sq_pl_rd_data),
+      .dma_sq_pl_rd_first(dma_sq_pl_rd_first),
+      .dma_sq_pl_rd_last(dma_sq_pl_rd_last),
+      .dma_sq_pl_rd_err(dma_sq_pl_rd_err),
+      .dma_sq_pl_rd_tag(dma_sq_pl_rd_tag),
+      .sq_dma_pl_rd_ready(sq_dma_pl_rd_ready),
+      .sq_txb_pl_rd_valid(sq_txb_pl_rd_valid),
+      .sq_txb_pl_rd_data(sq_txb_pl_rd_data),
+      .sq_txb_pl_rd_first(sq_txb_pl_rd_first),
+      .sq_txb_pl_rd_last(sq_txb_pl_rd_last),
+      .sq_txb_pl_rd_err(sq_txb_pl_rd_err),
+      .sq_txb_pl_rd_tag(sq_txb_pl_rd_tag),
+      .txb_sq_pl_rd_ready(txb_sq_pl_rd_ready),
+      .txb_obs_evt_valid(txb_obs_evt_valid),
+      .txb_obs_evt_id(txb_obs_evt_id),
       .sq_tmr_arm_valid(sq_tmr_arm_valid),
       .sq_tmr_arm_qpn(sq_tmr_arm_qpn),
       .sq_rxo_rdjob_avail(sq_rxo_rdjob_avail),
@@ -1201,13 +1224,13 @@ module vdl_top #(
       .host_qp_wr_qpn(host_qp_wr_qpn),
       .host_qp_wr_mask(host_qp_wr_mask),
       .host_qp_wr_arg(host_qp_wr_arg),
-      .dma_txb_pl_rd_valid(dma_txb_pl_rd_valid),
-      .dma_txb_pl_rd_data(dma_txb_pl_rd_data),
-      .dma_txb_pl_rd_first(dma_txb_pl_rd_first),
-      .dma_txb_pl_rd_last(dma_txb_pl_rd_last),
-      .dma_txb_pl_rd_err(dma_txb_pl_rd_err),
-      .dma_txb_pl_rd_tag(dma_txb_pl_rd_tag),
-      .txb_dma_pl_rd_ready(txb_dma_pl_rd_ready),
+      .dma_txb_pl_rd_valid(sq_txb_pl_rd_valid),
+      .dma_txb_pl_rd_data(sq_txb_pl_rd_data),
+      .dma_txb_pl_rd_first(sq_txb_pl_rd_first),
+      .dma_txb_pl_rd_last(sq_txb_pl_rd_last),
+      .dma_txb_pl_rd_err(sq_txb_pl_rd_err),
+      .dma_txb_pl_rd_tag(sq_txb_pl_rd_tag),
+      .txb_dma_pl_rd_ready(txb_sq_pl_rd_ready),
       .sq_txb_desc_valid(sq_txb_desc_valid),
       .sq_txb_desc_qpn(sq_txb_desc_qpn),
       .sq_txb_desc_opcode(sq_txb_desc_opcode),

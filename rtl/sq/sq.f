@@ -2,6 +2,7 @@
 rtl/sq/vdl_sq_main.v
 rtl/sq/vdl_sq_fetch.v
 rtl/sq/vdl_sq_prep.v
+rtl/sq/vdl_sq_txq.v
 rtl/sq/vdl_sq_issue.v
 rtl/sq/vdl_sq_rdjob.v
 rtl/sq/vdl_sq_cmpl.v

@@ -126,6 +126,22 @@ module vdl_sq (
     sq_txb_desc_seg0_len,
     sq_txb_desc_class,
     txb_sq_desc_ready,
+    dma_sq_pl_rd_valid,
+    dma_sq_pl_rd_data,
+    dma_sq_pl_rd_first,
+    dma_sq_pl_rd_last,
+    dma_sq_pl_rd_err,
+    dma_sq_pl_rd_tag,
+    sq_dma_pl_rd_ready,
+    sq_txb_pl_rd_valid,
+    sq_txb_pl_rd_data,
+    sq_txb_pl_rd_first,
+    sq_txb_pl_rd_last,
+    sq_txb_pl_rd_err,
+    sq_txb_pl_rd_tag,
+    txb_sq_pl_rd_ready,
+    txb_obs_evt_valid,
+    txb_obs_evt_id,
     sq_tmr_arm_valid,
     sq_tmr_arm_qpn,
     sq_rxo_rdjob_avail,
@@ -330,6 +346,26 @@ module vdl_sq (
   output wire [VDL_DMA_LEN_W-1:0] sq_txb_desc_seg0_len;
   output wire [VDL_CLASS_W-1:0] sq_txb_desc_class;
   input wire txb_sq_desc_ready;
+
+  // Payload beats, passed on to vdl_txb unless their packet was dropped
+  input wire dma_sq_pl_rd_valid;
+  input wire [VDL_DATA_W-1:0] dma_sq_pl_rd_data;
+  input wire dma_sq_pl_rd_first;
+  input wire dma_sq_pl_rd_last;
+  input wire dma_sq_pl_rd_err;
+  input wire [VDL_TAG_W-1:0] dma_sq_pl_rd_tag;
+  output wire sq_dma_pl_rd_ready;
+  output wire sq_txb_pl_rd_valid;
+  output wire [VDL_DATA_W-1:0] sq_txb_pl_rd_data;
+  output wire sq_txb_pl_rd_first;
+  output wire sq_txb_pl_rd_last;
+  output wire sq_txb_pl_rd_err;
+  output wire [VDL_TAG_W-1:0] sq_txb_pl_rd_tag;
+  input wire txb_sq_pl_rd_ready;
+
+  // Frames leaving the header builder
+  input wire txb_obs_evt_valid;
+  input wire [VDL_EVT_W-1:0] txb_obs_evt_id;
 
   // Timer commands
   output wire sq_tmr_arm_valid;
@@ -1047,6 +1083,21 @@ module vdl_sq (
       .sq_txb_desc_seg0_len(sq_txb_desc_seg0_len),
       .sq_txb_desc_class(sq_txb_desc_class),
       .txb_sq_desc_ready(txb_sq_desc_ready),
+      .txb_sq_frame_done(txb_obs_evt_valid && txb_obs_evt_id == VDL_EVT_TX_PACKET),
+      .dma_sq_pl_rd_valid(dma_sq_pl_rd_valid),
+      .dma_sq_pl_rd_data(dma_sq_pl_rd_data),
+      .dma_sq_pl_rd_first(dma_sq_pl_rd_first),
+      .dma_sq_pl_rd_last(dma_sq_pl_rd_last),
+      .dma_sq_pl_rd_err(dma_sq_pl_rd_err),
+      .dma_sq_pl_rd_tag(dma_sq_pl_rd_tag),
+      .sq_dma_pl_rd_ready(sq_dma_pl_rd_ready),
+      .sq_txb_pl_rd_valid(sq_txb_pl_rd_valid),
+      .sq_txb_pl_rd_data(sq_txb_pl_rd_data),
+      .sq_txb_pl_rd_first(sq_txb_pl_rd_first),
+      .sq_txb_pl_rd_last(sq_txb_pl_rd_last),
+      .sq_txb_pl_rd_err(sq_txb_pl_rd_err),
+      .sq_txb_pl_rd_tag(sq_txb_pl_rd_tag),
+      .txb_sq_pl_rd_ready(txb_sq_pl_rd_ready),
       .sq_tmr_arm_valid(sq_tmr_arm_valid),
       .sq_tmr_arm_qpn(sq_tmr_arm_qpn),
       .msg_wr_valid(msg_wr_valid),

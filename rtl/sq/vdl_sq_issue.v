@@ -3,8 +3,8 @@
 // of a prepared retransmission, or the state check of a READ response). When the op returns we
 // queue the payload reads and the descriptor, charge the wire length and arm the retransmission
 // timer. A refused op charges zero and leaves a request prepared. A READ request is clipped here
-// to the window room last reported for its QP. We also keep the prepared bits seen by the
-// scheduler.
+// to the window room last reported for its QP. The descriptor queue drops a retransmission that
+// a later ACK covers before it leaves. We also keep the prepared bits seen by the scheduler.
 module vdl_sq_issue (
     clk,
     rst_n,
@@ -90,6 +90,21 @@ module vdl_sq_issue (
     sq_txb_desc_seg0_len,
     sq_txb_desc_class,
     txb_sq_desc_ready,
+    txb_sq_frame_done,
+    dma_sq_pl_rd_valid,
+    dma_sq_pl_rd_data,
+    dma_sq_pl_rd_first,
+    dma_sq_pl_rd_last,
+    dma_sq_pl_rd_err,
+    dma_sq_pl_rd_tag,
+    sq_dma_pl_rd_ready,
+    sq_txb_pl_rd_valid,
+    sq_txb_pl_rd_data,
+    sq_txb_pl_rd_first,
+    sq_txb_pl_rd_last,
+    sq_txb_pl_rd_err,
+    sq_txb_pl_rd_tag,
+    txb_sq_pl_rd_ready,
     sq_tmr_arm_valid,
     sq_tmr_arm_qpn,
     msg_wr_valid,
@@ -237,6 +252,23 @@ module vdl_sq_issue (
   output wire [VDL_DMA_LEN_W-1:0] sq_txb_desc_seg0_len;
   output wire [VDL_CLASS_W-1:0] sq_txb_desc_class;
   input wire txb_sq_desc_ready;
+  input wire txb_sq_frame_done;
+
+  // Payload beats on their way to the header builder
+  input wire dma_sq_pl_rd_valid;
+  input wire [VDL_DATA_W-1:0] dma_sq_pl_rd_data;
+  input wire dma_sq_pl_rd_first;
+  input wire dma_sq_pl_rd_last;
+  input wire dma_sq_pl_rd_err;
+  input wire [VDL_TAG_W-1:0] dma_sq_pl_rd_tag;
+  output wire sq_dma_pl_rd_ready;
+  output wire sq_txb_pl_rd_valid;
+  output wire [VDL_DATA_W-1:0] sq_txb_pl_rd_data;
+  output wire sq_txb_pl_rd_first;
+  output wire sq_txb_pl_rd_last;
+  output wire sq_txb_pl_rd_err;
+  output wire [VDL_TAG_W-1:0] sq_txb_pl_rd_tag;
+  input wire txb_sq_pl_rd_ready;
 
   // Timer arming
   output reg sq_tmr_arm_valid;
@@ -659,23 +691,17 @@ module vdl_sq_issue (
   // Descriptor queue
   // Its depth sets how many packets wait for payload between grant and vdl_txb. At 1,000
   // cycles of host latency a 1 KB packet leaves every 35 cycles, so about 30 must wait.
-  /* verilator lint_off UNUSEDSIGNAL */  // room is reserved before the op, see the credits
-  wire desc_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [DESC_W-1:0] desc_out_data;
   // A clipped READ request is no longer the last of its message.
   wire [VDL_FLAGS_W-1:0] desc_flags = row_flags & ~({{(VDL_FLAGS_W - 1) {1'b0}}, request_clipped} <<
       VDL_FLAG_ACK_REQ);
 
-  vdl_fifo_ram #(
-      .WIDTH (DESC_W),
-      .DEPTH (DESC_DEPTH),
-      .ADDR_W(DESC_ADDR_W)
-  ) u_desc_fifo (
+  vdl_sq_txq #(
+      .WIDTH(DESC_W)
+  ) u_desc_queue (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(send_now),
-      .in_ready(desc_in_ready),
       .in_data({
         rsp_qpn_s1,
         row_opcode,
@@ -695,10 +721,32 @@ module vdl_sq_issue (
         row_seg0,
         row_class
       }),
+      .in_qpn(rsp_qpn_s1),
+      .in_psn(packet_psn),
+      .in_retx(rsp_resend),
+      .in_segs(row_segs),
+      .count(desc_fill),
+      .upd_valid(upd_valid),
+      .upd_qpn(upd_qpn),
+      .upd_una(upd_una),
       .out_valid(sq_txb_desc_valid),
       .out_ready(txb_sq_desc_ready),
       .out_data(desc_out_data),
-      .count(desc_fill)
+      .frame_done(txb_sq_frame_done),
+      .dma_sq_pl_rd_valid(dma_sq_pl_rd_valid),
+      .dma_sq_pl_rd_data(dma_sq_pl_rd_data),
+      .dma_sq_pl_rd_first(dma_sq_pl_rd_first),
+      .dma_sq_pl_rd_last(dma_sq_pl_rd_last),
+      .dma_sq_pl_rd_err(dma_sq_pl_rd_err),
+      .dma_sq_pl_rd_tag(dma_sq_pl_rd_tag),
+      .sq_dma_pl_rd_ready(sq_dma_pl_rd_ready),
+      .sq_txb_pl_rd_valid(sq_txb_pl_rd_valid),
+      .sq_txb_pl_rd_data(sq_txb_pl_rd_data),
+      .sq_txb_pl_rd_first(sq_txb_pl_rd_first),
+      .sq_txb_pl_rd_last(sq_txb_pl_rd_last),
+      .sq_txb_pl_rd_err(sq_txb_pl_rd_err),
+      .sq_txb_pl_rd_tag(sq_txb_pl_rd_tag),
+      .txb_sq_pl_rd_ready(txb_sq_pl_rd_ready)
   );
 
   assign {sq_txb_desc_qpn, sq_txb_desc_opcode, sq_txb_desc_flags, sq_txb_desc_psn,

@@ -2,3 +2,4 @@ rtl/sva/vdl_sq_sva.sv
 rtl/sva/vdl_sq_queues_sva.sv
 rtl/sva/vdl_sq_retx_sva.sv
 rtl/sva/vdl_sq_rdjob_sva.sv
+rtl/sva/vdl_sq_txq_sva.sv

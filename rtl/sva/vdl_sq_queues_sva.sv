@@ -90,7 +90,7 @@ bind vdl_sq vdl_sq_queues_sva u_vdl_sq_queues_sva (
     .pl_push(u_issue.pl_push),
     .pl_room(u_issue.pl_in_ready),
     .desc_push(u_issue.send_now),
-    .desc_room(u_issue.desc_in_ready),
+    .desc_room(u_issue.u_desc_queue.queue_in_ready),
     .issued_push(u_issue.rsp_valid_s1 && u_issue.rsp_new),
     .issued_room(u_issue.issued_in_ready),
     .done_push(u_prep.done_push),

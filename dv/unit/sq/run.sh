@@ -8,7 +8,7 @@ coverage=()
 [ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc)
 root=$PWD
 
-tests=(one_qp mtu0 mtu1 mtu2 mtu3 mtu4 many_qps ring_wrap backpressure window retransmit error_flush error_flush_deep protection read read_window responses responses_busy responses_error reset rate go_back go_back_ack go_back_qps go_back_remark)
+tests=(one_qp mtu0 mtu1 mtu2 mtu3 mtu4 many_qps ring_wrap backpressure window retransmit error_flush error_flush_deep protection read read_window responses responses_busy responses_error reset rate go_back go_back_ack go_back_qps go_back_remark go_back_una)
 
 rm -rf "$out/obj"
 sva=()

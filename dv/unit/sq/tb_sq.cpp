@@ -188,6 +188,7 @@ struct Qp {
   std::set<uint32_t> retx_marks;
   std::map<uint32_t, Sent> sent;
   std::map<uint32_t, uint32_t> stamp;
+  std::deque<long> response_ops;  // cycles of the passed READ-response ops not yet handed over
   std::set<uint32_t> lost;
   // responder
   uint32_t resp_psn = 0x800000;
@@ -227,11 +228,16 @@ struct Config {
   int go_back = 0;             // PSNs marked per QP, 0 for the ordinary cases
   uint32_t min_len = 0;        // shortest WQE, so the window spans few messages
   int middle_ack = 0;          // PSNs an ACK covers in the middle of the marked range
+  bool cumulative = false;     // that ACK moves UNA past them instead of SACKing them
+  int frame_cycles = 0;        // cycles each frame takes on the wire, 0 for a fast stand-in
+  int pl_latency = 0;          // longest payload read latency, 0 for 2 to 40 cycles
   double time_ratio = 1.25;    // go-back time over the time of as many new packets
   bool remark = false;         // mark each PSN again as soon as its first step takes it
   int read_jobs = 0;           // READ requests answered by the QPs
   double job_release = 0.0;    // chance a reservation is handed back unused
 };
+
+static const double kMinBeatRate = 0.8;  // payload beats per cycle when they set the pace
 
 class Bench {
  public:
@@ -329,6 +335,20 @@ class Bench {
   };
   std::deque<PlRead> pl_seen_;
   std::deque<PlRead> pl_expected_;
+  // payload beats, returned in read order, and frames leaving the stand-in header builder
+  struct PlReturn {
+    PlRead read;
+    long due;
+    int beats;
+    int taken;
+    int passed;
+  };
+  std::deque<PlReturn> pl_returns_;
+  std::deque<long> frames_due_;
+  long pl_discarded_ = 0;
+  long busy_beats_ = 0;
+  long last_frame_due_ = 0;
+  std::deque<int> frames_waiting_;  // payload segments each handed-over frame still waits for
   // scheduler stand-in
   int grants_out_ = 0;
   long last_grant_ = -10;
@@ -355,6 +375,7 @@ class Bench {
     long covered_late = 0;        // covered PSNs resent after the ACK was processed
     std::set<uint32_t> remarked;  // PSNs marked again while being prepared
     long takes = 0;               // PSNs taken by retransmit ops during the go-back
+    std::set<uint32_t> taken;     // and those PSNs
   };
   std::map<int, GoBack> go_;
   int go_phase_ = 0;  // 0 new packets, 1 go-back, 2 ACKs released
@@ -362,6 +383,9 @@ class Bench {
   long go_ack_at_ = -1;
   long go_quiet_ = 0;
   long go_rereads_ = 0;
+  uint32_t go_una_target_ = 0;  // UNA after a cumulative middle ACK
+  long go_una_at_ = -1;         // cycle its context update was driven
+  std::map<uint32_t, long> go_validated_;  // PSN and cycle its validation result was driven
   std::deque<Ack> held_acks_;
   long clipped_ = 0;
   // READ-response jobs
@@ -430,6 +454,15 @@ void Bench::clear_inputs() {
   d->mpt_sq_rsp_len0 = 0;
   d->mpt_sq_rsp_pa1 = 0;
   d->txb_sq_desc_ready = 0;
+  d->dma_sq_pl_rd_valid = 0;
+  clear_wide(d->dma_sq_pl_rd_data);
+  d->dma_sq_pl_rd_first = 0;
+  d->dma_sq_pl_rd_last = 0;
+  d->dma_sq_pl_rd_err = 0;
+  d->dma_sq_pl_rd_tag = 0;
+  d->txb_sq_pl_rd_ready = 0;
+  d->txb_obs_evt_valid = 0;
+  d->txb_obs_evt_id = 0;
   d->rxo_sq_rdjob_reserve = 0;
   d->rxo_sq_rdjob_release = 0;
   d->rxo_sq_rdjob_valid = 0;
@@ -768,6 +801,9 @@ void Bench::drive() {
     d->ctx_upd_next_psn = qp->next_psn;
     d->ctx_upd_to_error = u.to_error;
     d->ctx_upd_err_cause = u.to_error ? vdl::ST_LOCAL_PROTECTION : 0;
+    if (cfg_.cumulative && go_phase_ == 1 && go_una_at_ < 0 && go_ack_at_ >= 0 &&
+        !psn_before(qp->una, go_una_target_))
+      go_una_at_ = cycle_;
   }
 
   // Context responses
@@ -827,6 +863,26 @@ void Bench::drive() {
   }
   d->dma_sq_pl_ready = ready_now();
   d->txb_sq_desc_ready = ready_now();
+
+  // Payload beats in read order, and one frame event per descriptor a few cycles after it
+  d->dma_sq_pl_rd_valid = 0;
+  if (!pl_returns_.empty() && pl_returns_.front().due <= cycle_ && !chance(cfg_.busy)) {
+    const PlReturn& r = pl_returns_.front();
+    d->dma_sq_pl_rd_valid = 1;
+    d->dma_sq_pl_rd_first = r.taken == 0;
+    d->dma_sq_pl_rd_last = r.taken == r.beats - 1;
+    d->dma_sq_pl_rd_err = 0;
+    d->dma_sq_pl_rd_tag = r.read.addr & 63;
+    clear_wide(d->dma_sq_pl_rd_data);
+    put_bits(d->dma_sq_pl_rd_data, 0, 64, r.read.addr + 64ull * r.taken);
+  }
+  d->txb_sq_pl_rd_ready = ready_now();
+  d->txb_obs_evt_valid = 0;
+  if (!frames_due_.empty() && frames_due_.front() <= cycle_) {
+    frames_due_.pop_front();
+    d->txb_obs_evt_valid = 1;
+    d->txb_obs_evt_id = 0;
+  }
   d->host_sq_cqe_ready = ready_now();
 
   // Scheduler stand-in: one grant every second cycle, eight outstanding at most
@@ -965,7 +1021,10 @@ void Bench::sample() {
             if (psn_diff(p, qp->una) < psn_diff(best, qp->una)) best = p;
           qp->retx_marks.erase(best);
           r.psn = best;
-          if (go_phase_ == 1) go_[qp->qpn].takes++;
+          if (go_phase_ == 1) {
+            go_[qp->qpn].takes++;
+            go_[qp->qpn].taken.insert(best);
+          }
           // A new round marks the PSN again while its first step is still being prepared
           if (cfg_.remark && go_phase_ == 1 && go_[qp->qpn].remarked.insert(best).second)
             qp->retx_marks.insert(best);
@@ -973,10 +1032,15 @@ void Bench::sample() {
         }
       } else if (r.op == vdl::OP_TX_RDRESP) {
         r.ok = qp->state == vdl::QPS_RTS;
+        if (r.ok) qp->response_ops.push_back(r.due);
       } else if (r.op == vdl::OP_TX_VALIDATE) {
         uint32_t psn = get_bits(d->sq_ctx_req_arg, 0, 24);
         r.ok = qp->state == vdl::QPS_RTS && !psn_before(psn, qp->una) &&
                !qp->acked_ahead.count(psn);
+        if (r.ok && go_phase_ == 1) go_validated_[psn] = r.due;
+        // A validated retransmission is charged even if an ACK drops it before it leaves
+        auto sent = qp->sent.find(psn);
+        if (r.ok && sent != qp->sent.end()) qp->expected_charge += sent->second.packet.pay_len + vdl::FRAME_EXTRA;
         // The validated packet serves a mark its PSN got while it was prepared
         if (r.ok && qp->retx_marks.erase(psn)) update_ctx_queue(*qp, false);
       } else {
@@ -1034,8 +1098,42 @@ void Bench::sample() {
 
   // Payload reads
   if (d->sq_dma_pl_valid && d->dma_sq_pl_ready) {
-    pl_seen_.push_back({d->sq_dma_pl_addr, d->sq_dma_pl_len, d->sq_dma_pl_qpn});
+    PlRead read = {d->sq_dma_pl_addr, d->sq_dma_pl_len, d->sq_dma_pl_qpn};
+    int beats = int(((read.addr & 63) + read.len + 63) / 64);
+    long due = cycle_ + (cfg_.pl_latency ? range(cfg_.pl_latency / 2, cfg_.pl_latency) : range(2, 40));
+    pl_returns_.push_back({read, due, beats, 0, 0});
     CHECK((d->sq_dma_pl_tag & 63) == (d->sq_dma_pl_addr & 63), "payload tag offset");
+  }
+
+  // Payload beats either pass to the header builder unchanged or are all discarded
+  bool beat_taken = d->dma_sq_pl_rd_valid && d->sq_dma_pl_rd_ready;
+  bool beat_passed = d->sq_txb_pl_rd_valid && d->txb_sq_pl_rd_ready;
+  CHECK(!beat_passed || beat_taken, "payload beat passed on without being taken");
+  if (d->sq_txb_pl_rd_valid)
+    CHECK(d->sq_txb_pl_rd_first == d->dma_sq_pl_rd_first && d->sq_txb_pl_rd_last == d->dma_sq_pl_rd_last &&
+              d->sq_txb_pl_rd_tag == d->dma_sq_pl_rd_tag &&
+              get_bits(d->sq_txb_pl_rd_data, 0, 64) == get_bits(d->dma_sq_pl_rd_data, 0, 64),
+          "payload beat changed on its way");
+  if (beat_passed && cycle_ >= 3000 && cycle_ < 13000) busy_beats_++;
+  if (beat_passed && d->sq_txb_pl_rd_last) {
+    CHECK(!frames_waiting_.empty() && frames_waiting_.front() > 0, "payload beat for no descriptor");
+    if (!frames_waiting_.empty()) frames_waiting_.front()--;
+  }
+  if (beat_taken) {
+    PlReturn& r = pl_returns_.front();
+    r.taken++;
+    if (beat_passed) r.passed++;
+    if (r.taken == r.beats) {
+      CHECK(r.passed == 0 || r.passed == r.beats, "payload read %llx partly discarded",
+            (unsigned long long)r.read.addr);
+      if (r.passed) {
+        pl_seen_.push_back(r.read);
+      } else {
+        pl_discarded_++;
+        TRACE("%ld payload discarded qp %d addr %llx", cycle_, r.read.qpn, (unsigned long long)r.read.addr);
+      }
+      pl_returns_.pop_front();
+    }
   }
 
   // Prepared bits
@@ -1065,15 +1163,22 @@ void Bench::sample() {
   // Descriptors
   if (d->sq_txb_desc_valid && d->txb_sq_desc_ready) {
     descriptors_++;
+    frames_waiting_.push_back(d->sq_txb_desc_seg_count);
     if (cycle_ >= 3000 && cycle_ < 13000) busy_packets_++;
     Qp* qp = find_qp(qps_, d->sq_txb_desc_qpn);
     CHECK(qp != nullptr, "descriptor for unknown QP");
     int opcode = d->sq_txb_desc_opcode;
     bool response = opcode >= vdl::OPC_READ_RESP_FIRST && opcode <= vdl::OPC_READ_RESP_ONLY;
+    long response_op = -1;
+    if (qp && response && !qp->response_ops.empty()) {
+      response_op = qp->response_ops.front();
+      qp->response_ops.pop_front();
+    }
     if (qp && response && qp->errored) {
-      // Only responses already on their way may leave after the error
-      CHECK(cycle_ < cfg_.error_at + 60, "QP %d READ response PSN %u %ld cycles after its error",
-            qp->qpn, d->sq_txb_desc_psn, cycle_ - cfg_.error_at);
+      // Only responses already on their way may leave after the error. Those waiting in the
+      // descriptor queue leave at the pace of their payload, so the op time is what counts.
+      CHECK(response_op < cfg_.error_at + 60, "QP %d READ response PSN %u, op %ld cycles after its error",
+            qp->qpn, d->sq_txb_desc_psn, response_op - cfg_.error_at);
       if (!qp->responses.empty()) {
         const Response& r = qp->responses.front();
         if (r.pay_len) {
@@ -1125,7 +1230,6 @@ void Bench::sample() {
         CHECK(it != qp->sent.end(), "retransmission of PSN %u never sent", psn);
         if (it != qp->sent.end()) expect = &it->second.packet;
         qp->retransmitted++;
-        qp->expected_charge += expect ? expect->pay_len + vdl::FRAME_EXTRA : 0;
       } else {
         CHECK(qp->next_packet < qp->packets.size(), "extra packet on QP %d", qp->qpn);
         if (qp->next_packet < qp->packets.size()) {
@@ -1254,6 +1358,16 @@ void Bench::sample() {
     }
   }
 
+  // A frame leaves the stand-in header builder once its payload is in, one frame time after
+  // the one before it
+  while (!frames_waiting_.empty() && frames_waiting_.front() <= 0) {
+    frames_waiting_.pop_front();
+    long due = cycle_ + range(1, 3);
+    if (cfg_.frame_cycles) due = std::max(cycle_, last_frame_due_) + cfg_.frame_cycles;
+    last_frame_due_ = due;
+    frames_due_.push_back(due);
+  }
+
   // Payload reads match the descriptors in order
   while (!pl_seen_.empty() && !pl_expected_.empty()) {
     PlRead a = pl_seen_.front(), b = pl_expected_.front();
@@ -1267,7 +1381,8 @@ void Bench::sample() {
 
 bool Bench::done() {
   if (jobs_made_ < cfg_.read_jobs || !jobs_waiting_.empty() || !jobs_due_.empty()) return false;
-  if (!pl_seen_.empty() || !pl_expected_.empty() || grants_out_ > 0) return false;
+  if (!pl_seen_.empty() || !pl_expected_.empty() || !pl_returns_.empty() || grants_out_ > 0)
+    return false;
   for (auto& qp : qps_) {
     if (!qp.responses.empty() && !qp.errored) return false;
     if ((int)qp.posted.size() < cfg_.wqes && !qp.errored) return false;
@@ -1316,6 +1431,10 @@ int Bench::run() {
       beat_ = 0;
       pl_seen_.clear();
       pl_expected_.clear();
+      pl_returns_.clear();
+      frames_due_.clear();
+      frames_waiting_.clear();
+      last_frame_due_ = 0;
       cfg_queue_.clear();
       grants_out_ = 0;
       db_taken_ = false;
@@ -1403,9 +1522,14 @@ int Bench::run() {
   for (auto& qp : qps_) retx += qp.retransmitted;
   if (cfg_.go_back) go_back_report();
   if (cfg_.min_rate > 0) {
+    // Payload beats pass at one per cycle at most, so with short packets the beats, not the
+    // descriptors, set the pace.
     double rate = busy_packets_ / 10000.0;
-    std::printf("- %.3f packets per cycle between cycles 3,000 and 13,000\n", rate);
-    CHECK(rate >= cfg_.min_rate, "packet rate %.3f below %.3f", rate, cfg_.min_rate);
+    double beat_rate = busy_beats_ / 10000.0;
+    std::printf("- %.3f packets and %.3f payload beats per cycle between cycles 3,000 and 13,000\n", rate,
+                beat_rate);
+    CHECK(rate >= cfg_.min_rate || beat_rate >= kMinBeatRate, "packet rate %.3f below %.3f, beat rate %.3f below %.3f",
+          rate, cfg_.min_rate, beat_rate, kMinBeatRate);
   }
   if (cfg_.bad_qp >= 0) CHECK(protection_errors_ == 1, "protection errors %ld", protection_errors_);
   if (cfg_.ignore_window > 0) CHECK(refused_ > 0, "the window never refused an op");
@@ -1430,6 +1554,7 @@ int Bench::run() {
 // once, as an RTO in timeout mode would. We time the go-back against the new packets, count the
 // WQE re-reads, and optionally let an ACK cover the middle of the marked range while it is sent.
 static const long kAckDepth = 32;  // cycles a validated retransmission may still take to leave
+static const long kDropDepth = 1;  // cycles after a UNA update that a covered one may be handed over
 
 void Bench::go_back_drive() {
   if (go_phase_ == 0) {
@@ -1458,13 +1583,19 @@ void Bench::go_back_drive() {
     go_ack_at_ = cycle_;
     for (auto& qp : qps_) {
       GoBack& g = go_[qp.qpn];
-      for (int k = 0; k < cfg_.middle_ack; k++) {
-        uint32_t psn = psn_add(qp.una, g.retx_count + k);
+      int first = cfg_.cumulative ? 0 : int(g.retx_count);
+      for (int k = first; k < int(g.retx_count) + cfg_.middle_ack; k++) {
+        uint32_t psn = psn_add(qp.una, k);
         qp.acked_ahead.insert(psn);
         qp.retx_marks.erase(psn);
         g.covered.insert(psn);
       }
-      update_ctx_queue(qp, false);
+      if (cfg_.cumulative) {
+        go_una_target_ = psn_add(qp.una, g.retx_count + cfg_.middle_ack);
+        ack_advance(qp);
+      } else {
+        update_ctx_queue(qp, false);
+      }
     }
   }
 
@@ -1503,7 +1634,18 @@ void Bench::go_back_sample() {
   g.marked.erase(psn);
   auto it = qp->sent.find(psn);
   if (it != qp->sent.end()) g.messages.insert(it->second.packet.wqe);
-  if (g.covered.count(psn) && cycle_ > go_ack_at_ + kAckDepth) g.covered_late++;
+  if (!cfg_.cumulative) {
+    if (g.covered.count(psn) && cycle_ > go_ack_at_ + kAckDepth) g.covered_late++;
+    return;
+  }
+  // A retransmission whose validation result came before the UNA update must not be handed
+  // over later than the cycle after that update.
+  auto validated = go_validated_.find(psn);
+  if (g.covered.count(psn) && go_una_at_ >= 0 && cycle_ > go_una_at_ + kDropDepth &&
+      validated != go_validated_.end() && validated->second < go_una_at_) {
+    TRACE("%ld covered PSN %u handed over, UNA update at %ld", cycle_, psn, go_una_at_);
+    g.covered_late++;
+  }
 }
 
 void Bench::go_back_report() {
@@ -1511,6 +1653,13 @@ void Bench::go_back_report() {
   long messages = 0;
   for (auto& qp : qps_) {
     GoBack& g = go_[qp.qpn];
+    // Covered retransmissions dropped in the descriptor queue had their WQE re-read too
+    if (cfg_.cumulative) {
+      for (uint32_t psn : g.taken) {
+        auto it = qp.sent.find(psn);
+        if (it != qp.sent.end()) g.messages.insert(it->second.packet.wqe);
+      }
+    }
     long t_new = g.new_last - g.doorbell;
     long t_retx = g.retx_last - go_mark_;
     messages += g.messages.size();
@@ -1521,12 +1670,17 @@ void Bench::go_back_report() {
     for (uint32_t psn : g.marked)
       CHECK(g.covered.count(psn), "QP %d never resent PSN %u", qp.qpn, psn);
     CHECK(g.covered_late == 0, "QP %d resent %ld covered PSNs more than %ld cycles after the ACK",
-          qp.qpn, g.covered_late, kAckDepth);
+          qp.qpn, g.covered_late, cfg_.cumulative ? kDropDepth : kAckDepth);
     if (cfg_.middle_ack == 0 && !cfg_.remark)
       CHECK(t_retx <= cfg_.time_ratio * t_new, "QP %d go-back took %ld cycles, new packets %ld",
             qp.qpn, t_retx, t_new);
   }
   if (cfg_.middle_ack) CHECK(refused_ > 0, "no prepared retransmission was dropped at validation");
+  if (cfg_.cumulative) {
+    std::printf("- %ld payload reads discarded with their retransmissions\n", pl_discarded_);
+    CHECK(go_una_at_ >= 0, "the UNA update of the middle ACK was never driven");
+    CHECK(pl_discarded_ > 0, "no validated retransmission was dropped in the descriptor queue");
+  }
   if (cfg_.remark) {
     size_t remarked = 0;
     long served = 0;
@@ -1541,7 +1695,9 @@ void Bench::go_back_report() {
   }
   // The cursor enters each message once; aging may clear it once per QP during the go-back
   std::printf("- %ld WQE re-reads for %ld messages\n", go_rereads_, messages);
-  CHECK(go_rereads_ >= messages && go_rereads_ <= messages + (long)qps_.size(),
+  // A step refused at validation after a cumulative ACK may have moved the cursor back once
+  long slack = (long)qps_.size() + (cfg_.cumulative ? refused_ : 0);
+  CHECK(go_rereads_ >= messages && go_rereads_ <= messages + slack,
         "%ld WQE re-reads for %ld messages", go_rereads_, messages);
 }
 
@@ -1590,7 +1746,7 @@ int main(int argc, char** argv) {
     cfg.loss = 0.05;
     cfg.seed = 6;
   } else if (test == "go_back" || test == "go_back_ack" || test == "go_back_qps" ||
-             test == "go_back_remark") {
+             test == "go_back_remark" || test == "go_back_una") {
     cfg.qps = test == "go_back_qps" ? 4 : 1;
     cfg.mtu = 2;
     cfg.ops = 1;
@@ -1599,9 +1755,13 @@ int main(int argc, char** argv) {
     cfg.min_len = 9000;
     cfg.max_len = 14000;
     cfg.go_back = 128;
-    cfg.middle_ack = test == "go_back_ack" ? 40 : 0;
+    cfg.middle_ack = test == "go_back_ack" || test == "go_back_una" ? 40 : 0;
+    cfg.cumulative = test == "go_back_una";
+    cfg.frame_cycles = test == "go_back_una" ? 35 : 0;
+    cfg.pl_latency = test == "go_back_una" ? 1000 : 0;
     cfg.remark = test == "go_back_remark";
-    cfg.seed = test == "go_back" ? 20 : test == "go_back_ack" ? 21 : test == "go_back_qps" ? 22 : 23;
+    cfg.seed = test == "go_back" ? 20 : test == "go_back_ack" ? 21 : test == "go_back_qps" ? 22 :
+               test == "go_back_remark" ? 23 : 24;
   } else if (test == "error_flush") {
     cfg.qps = 3;
     cfg.ops = 3;
