@@ -955,10 +955,9 @@ comes and is dropped if an ACK has covered it. One that passed that check and
 waits for its payload is dropped when an ACK moves UNA past its PSN, up to the
 moment it is handed to the frame builder, and at most two packets are handed
 over and not yet through the frame builder at any time. So at most three
-retransmissions that an ACK covers leave after the ACK's UNA update, and that
-update comes at most 24 cycles after the ACK's last beat on the receive stream
-when no other frame is ahead of it. A SACK bit does not drop a validated
-retransmission. A dropped retransmission keeps the charge of its grant, since
+retransmissions that an ACK covers leave once the context has processed the ACK
+(its UNA update), the packet on the wire included. A SACK bit does not drop a
+validated retransmission. A dropped retransmission keeps the charge of its grant, since
 its class and QP were charged for it at the grant, and it is not counted as a
 retransmission. Its PSN is below UNA, so no later mark can ask for it again. A
 sequence error NAK marks its PSN. An RNR NAK resends from its PSN after the QP's RNR delay, counted against

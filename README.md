@@ -51,7 +51,9 @@ What runs in this build, as exercised by `make test`:
   window, SACK bitmaps, the highest cumulative PSN kept apart from UNA, RTT estimation and
   exponential backoff. Retransmissions are prepared two steps ahead per QP with a cursor over
   the message table, so a message's WQE is re-read once per go-back, and a sequence NAK is
-  sent for an ahead packet that found no pool block.
+  sent for an ahead packet that found no pool block. A retransmission that an ACK covers while
+  it waits for its payload is dropped in `vdl_sq`, so at most three covered PSNs leave after the
+  ACK is processed (`ack_mid_goback_*`).
 - 1,024 QP contexts in a read-modify-write pipeline with per-QPN hazard detection and forwarding,
   the bitmap pool with per-bank class reservations, the QP state machine with error flush and the
   drained flag. Flushed WQEs complete with their own opcode and length, and no placement write
@@ -148,10 +150,6 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   hand from an earlier run of the same stimulus that completed.
 - ACK coalescing by time fires up to one tick early (`ack_by_time`, case L1): with a time of
   2 ticks of 128 cycles an ACK left 242 cycles after the first uncovered packet.
-- An ACK that arrives during a go-back cannot cancel retransmissions already validated
-  against the context, and up to 32 of them wait in `vdl_sq` for their payload, so covered PSNs
-  still leave up to about 150 cycles after the ACK (`ack_mid_goback_bitmap`,
-  `ack_mid_goback_timeout`, case L5). The specification gives no bound for this yet.
 - In `retry_exceeded` the second RTO resend leaves 2,708 cycles after the first where 3,200
   are expected (case L6); the cause has not been found.
 - The send side of a region rewrite (second-review case R-1) is not built. A packet prepared
