@@ -481,7 +481,10 @@ here after its fix, with its status, so that the test that found it is known.
   payload reads, and up to 32 validated packets wait in vdl_sq for their data,
   so an ACK cannot cancel them. Either the specification states that depth and
   the test allows it, or validation moves closer to the wire.
-- Status: open.
+- Status: fixed. The descriptor queue of `vdl_sq` compares every UNA update with
+  each waiting retransmission and drops covered ones with their payload, and at
+  most two packets wait in `vdl_txb`. Both tests pass with 3 covered PSNs resent
+  after the ACK (seeds 346 and 348).
 
 ## L6: the second RTO resend comes early in the retry test (vdl_ctx, vdl_tmr or vdl_sq)
 
