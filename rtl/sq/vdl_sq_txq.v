@@ -129,12 +129,12 @@ module vdl_sq_txq #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       upd_valid_s1 <= 1'b0;
-      upd_qpn_s1 <= {VDL_QPN_W{1'b0}};
-      upd_una_s1 <= {VDL_PSN_W{1'b0}};
+      upd_qpn_s1   <= {VDL_QPN_W{1'b0}};
+      upd_una_s1   <= {VDL_PSN_W{1'b0}};
     end else begin
       upd_valid_s1 <= upd_valid;
-      upd_qpn_s1 <= upd_qpn;
-      upd_una_s1 <= upd_una;
+      upd_qpn_s1   <= upd_qpn;
+      upd_una_s1   <= upd_una;
     end
   end
 
@@ -172,8 +172,8 @@ module vdl_sq_txq #(
 
   always @(posedge clk) begin
     if (in_valid) begin
-      entry_qpn[write_ptr] <= in_qpn;
-      entry_psn[write_ptr] <= in_psn;
+      entry_qpn[write_ptr]  <= in_qpn;
+      entry_psn[write_ptr]  <= in_psn;
       entry_segs[write_ptr] <= in_segs;
     end
   end
@@ -188,7 +188,7 @@ module vdl_sq_txq #(
   wire dropped = head_drop && verdict_in_ready;
 
   assign out_valid = queue_valid && !head_drop && builder_room && verdict_in_ready;
-  assign out_data = queue_data;
+  assign out_data  = queue_data;
   assign queue_pop = handed || dropped;
 
   always @(posedge clk or negedge rst_n) begin
@@ -228,7 +228,7 @@ module vdl_sq_txq #(
   wire verdict_two = verdict[0];
 
   // Beats of a dropped packet are taken and thrown away; the others pass straight through.
-  reg second_segment;
+  reg  second_segment;
   wire beat_take = dma_sq_pl_rd_valid && sq_dma_pl_rd_ready;
 
   assign sq_dma_pl_rd_ready = verdict_valid && (verdict_drop || txb_sq_pl_rd_ready);
