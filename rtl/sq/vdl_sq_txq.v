@@ -179,8 +179,10 @@ module vdl_sq_txq #(
   end
 
   // Head
+  // A descriptor once offered stays offered until taken, even if an update covers it meanwhile.
+  reg offered;
   wire [VDL_SEG_COUNT_W-1:0] head_segs = entry_segs[read_ptr];
-  wire head_drop = queue_valid && entry_retx[read_ptr] && entry_covered[read_ptr];
+  wire head_drop = queue_valid && entry_retx[read_ptr] && entry_covered[read_ptr] && !offered;
   wire verdict_in_ready;
   reg [FRAMES_W-1:0] frames_open;
   wire builder_room = frames_open < FRAME_LIMIT;
@@ -194,9 +196,11 @@ module vdl_sq_txq #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frames_open <= {FRAMES_W{1'b0}};
+      offered <= 1'b0;
     end else begin
       frames_open <= frames_open + {{(FRAMES_W - 1) {1'b0}}, handed} -
           {{(FRAMES_W - 1) {1'b0}}, frame_done};
+      offered <= out_valid && !out_ready;
     end
   end
 

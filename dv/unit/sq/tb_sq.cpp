@@ -385,6 +385,7 @@ class Bench {
   long go_rereads_ = 0;
   uint32_t go_una_target_ = 0;  // UNA after a cumulative middle ACK
   long go_una_at_ = -1;         // cycle its context update was driven
+  long go_offer_start_ = -1;    // cycle the waiting descriptor was first offered
   std::map<uint32_t, long> go_validated_;  // PSN and cycle its validation result was driven
   std::deque<Ack> held_acks_;
   long clipped_ = 0;
@@ -1554,7 +1555,7 @@ int Bench::run() {
 // once, as an RTO in timeout mode would. We time the go-back against the new packets, count the
 // WQE re-reads, and optionally let an ACK cover the middle of the marked range while it is sent.
 static const long kAckDepth = 32;  // cycles a validated retransmission may still take to leave
-static const long kDropDepth = 1;  // cycles after a UNA update that a covered one may be handed over
+static const long kDropDepth = 1;  // cycles after a UNA update that a covered one may be offered
 
 void Bench::go_back_drive() {
   if (go_phase_ == 0) {
@@ -1617,6 +1618,9 @@ void Bench::go_back_sample() {
   if (d->host_sq_db_valid && d->sq_host_db_ready && go_[d->host_sq_db_qpn].doorbell < 0)
     go_[d->host_sq_db_qpn].doorbell = cycle_;
   if (go_phase_ == 1 && d->sq_dma_wqe_valid && d->dma_sq_wqe_ready) go_rereads_++;
+  // First cycle the descriptor now at the head was offered
+  long offered_at = go_offer_start_ >= 0 ? go_offer_start_ : cycle_;
+  go_offer_start_ = d->sq_txb_desc_valid && !d->txb_sq_desc_ready ? offered_at : -1;
   if (!(d->sq_txb_desc_valid && d->txb_sq_desc_ready)) return;
   Qp* qp = find_qp(qps_, d->sq_txb_desc_qpn);
   if (!qp) return;
@@ -1641,7 +1645,7 @@ void Bench::go_back_sample() {
   // A retransmission whose validation result came before the UNA update must not be handed
   // over later than the cycle after that update.
   auto validated = go_validated_.find(psn);
-  if (g.covered.count(psn) && go_una_at_ >= 0 && cycle_ > go_una_at_ + kDropDepth &&
+  if (g.covered.count(psn) && go_una_at_ >= 0 && offered_at > go_una_at_ + kDropDepth &&
       validated != go_validated_.end() && validated->second < go_una_at_) {
     TRACE("%ld covered PSN %u handed over, UNA update at %ld", cycle_, psn, go_una_at_);
     g.covered_late++;
@@ -1759,6 +1763,8 @@ int main(int argc, char** argv) {
     cfg.cumulative = test == "go_back_una";
     cfg.frame_cycles = test == "go_back_una" ? 35 : 0;
     cfg.pl_latency = test == "go_back_una" ? 1000 : 0;
+    // Ready held low at times, so that an ACK can cover a descriptor that is already offered
+    cfg.busy = test == "go_back_una" ? 0.2 : cfg.busy;
     cfg.remark = test == "go_back_remark";
     cfg.seed = test == "go_back" ? 20 : test == "go_back_ack" ? 21 : test == "go_back_qps" ? 22 :
                test == "go_back_remark" ? 23 : 24;
