@@ -953,8 +953,8 @@ that arrives during a retransmission cancels what has not been sent. A
 retransmission already prepared is checked against the context when its slot
 comes and is dropped if an ACK has covered it. One that passed that check and
 waits for its payload is dropped when an ACK moves UNA past its PSN, up to the
-moment it is handed to the frame builder, and at most two packets are handed
-over and not yet through the frame builder at any time. So at most three
+moment it is offered to the frame builder, and at most two packets are offered
+or handed over and not yet through the frame builder at any time. So at most three
 retransmissions that an ACK covers leave once the context has processed the ACK
 (its UNA update), the packet on the wire included. A SACK bit does not drop a
 validated retransmission. A dropped retransmission keeps the charge of its grant, since

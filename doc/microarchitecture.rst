@@ -236,7 +236,9 @@ compared with all 32 entries at once, and an entry whose PSN the new UNA has
 passed is marked covered. Responses and updates leave the context pipeline from
 the same stage in op order, so an entry pushed from a response is always in the
 queue before any update of a later op is compared. A covered retransmission at
-the head is popped without being offered to ``vdl_txb``. Its payload read was
+the head is popped without being offered to ``vdl_txb``. One that is already
+offered stays offered until taken, since a valid may not fall before its
+handshake. Its payload read was
 issued long before, so we keep one verdict per descriptor that reads payload
 (passed or dropped, one or two segments) in a small queue, and the payload beats
 from ``vdl_dma`` go through ``vdl_sq``. Beats of a passed packet go straight on to
