@@ -278,8 +278,8 @@ enters ERROR, so the wait is bounded unless software keeps the QP in RTR.
 ``vdl_sq`` also counts its work in flight per epoch. An op counts from its
 transmit op to its result, which goes through a one-bit FIFO beside the ops, and a
 payload read from its result to its last beat. The epoch travels in bit 6 of the
-payload read tag, so the last beat on its way to ``vdl_txb`` tells which count to
-lower. ``sq_mpt_old_busy`` is high while the count of the old epoch is not zero or
+payload read tag, so the last beat of a read, taken by ``vdl_sq`` on its way to
+``vdl_txb`` or dropped with a covered retransmission, tells which count to lower. ``sq_mpt_old_busy`` is high while the count of the old epoch is not zero or
 a stale READ-response row is left. It comes from registers and sees the flip a
 cycle late, so ``vdl_mpt`` looks at it only from the sixth cycle after the flip.
 Any rewrite makes every prepared row stale, whatever its region, which costs one
@@ -309,6 +309,31 @@ The start offset of each segment is its physical address modulo 64, which
 with every beat, so ``vdl_txb`` finds each segment's first byte. ``vdl_txb``
 takes its path fields (destination MAC and IP, UDP source port, remote QPN) from
 its own table, written from ``host_qp_wr_*``.
+
+The descriptor queue (``vdl_sq_txq``) makes the last check of a retransmission.
+Next to each of its 32 entries we keep the QPN, PSN, segment count and a
+retransmission bit in flops. Every context update is registered and then
+compared with all 32 entries at once, and an entry whose PSN the new UNA has
+passed is marked covered. Responses and updates leave the context pipeline from
+the same stage in op order, so an entry pushed from a response is always in the
+queue before any update of a later op is compared. A covered retransmission at
+the head is popped without being offered to ``vdl_txb``. One that is already
+offered stays offered until taken, since a valid may not fall before its
+handshake. Its payload read was
+issued long before, so we keep one verdict per descriptor that reads payload
+(passed or dropped, one or two segments) in a small queue, and the payload beats
+from ``vdl_dma`` go through ``vdl_sq``. Beats of a passed packet go straight on to
+``vdl_txb``, and beats of a dropped one are taken and thrown away. Only a UNA
+update drops an entry, because a PSN below UNA can never be marked again, while
+a SACKed PSN can be if the receiver drops it later.
+
+We also keep ``vdl_txb`` short of descriptors. A descriptor is offered only while
+fewer than two handed-over packets have not yet left the frame builder, which
+``vdl_sq`` learns from the frame builder's packet events. Two are enough to keep
+the header merger busy at every MTU, and everything behind them can still be
+cancelled. For example, with 1 KB packets and an ACK that covers the middle of a
+go-back, at most the packet on the wire and the two in the frame builder leave
+after the update, and the rest of the covered range is dropped in the queue.
 
 ACK and NAK frames come to ``vdl_txb`` on their own lane from ``vdl_loss``, which
 builds them from the context with an ACK build op once ``vdl_sched`` grants its
