@@ -425,6 +425,7 @@ module vdl_sq (
   reg [VDL_NUM_QP-1:0] rts_vec;
   reg [VDL_NUM_QP-1:0] error_vec;
   wire error_set = ctx_upd_valid && ctx_upd_to_error;
+  wire reset_set = ctx_upd_valid && ctx_upd_state == VDL_QPS_RESET;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -868,6 +869,8 @@ module vdl_sq (
       .error_vec(error_vec),
       .error_set_valid(error_set),
       .error_set_qpn(ctx_upd_qpn),
+      .reset_valid(reset_set),
+      .reset_qpn(ctx_upd_qpn),
       .avail(sq_rxo_rdjob_avail),
       .reserve(rxo_sq_rdjob_reserve),
       .release_slot(rxo_sq_rdjob_release),
@@ -1040,6 +1043,8 @@ module vdl_sq (
       .rdsent_ok(rdsent_ok),
       .retract_valid(retract_valid),
       .retract_qpn(retract_qpn),
+      .rdclear_valid(reset_set),
+      .rdclear_qpn(ctx_upd_qpn),
       .error_vec(error_vec),
       .upd_valid(ctx_upd_valid),
       .upd_qpn(ctx_upd_qpn),

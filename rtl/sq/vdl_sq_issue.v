@@ -39,6 +39,8 @@ module vdl_sq_issue (
     rdsent_ok,
     retract_valid,
     retract_qpn,
+    rdclear_valid,
+    rdclear_qpn,
     error_vec,
     upd_valid,
     upd_qpn,
@@ -194,6 +196,8 @@ module vdl_sq_issue (
   output reg rdsent_ok;
   output wire retract_valid;
   output wire [VDL_QPN_W-1:0] retract_qpn;
+  input wire rdclear_valid;
+  input wire [VDL_QPN_W-1:0] rdclear_qpn;
   input wire [VDL_NUM_QP-1:0] error_vec;
 
   // Window room
@@ -946,15 +950,29 @@ module vdl_sq_issue (
   wire consume_rdresp = rsp_valid_s1 && rsp_rdresp;
   wire pending_send = pending_found && !rsp_valid_s1;
 
-  // Rows of QPs in error are retracted one at a time, in cycles without a READ-response result,
-  // so a row is either sent or retracted, never both.
+  // Rows of QPs in error or reset are retracted one at a time, in cycles without a READ-response
+  // result, so a row is either sent or retracted, never both. The reset is seen a cycle late, so
+  // that a row written in its cycle is already in the prepared bits.
   wire retract_found;
+  reg [VDL_NUM_QP-1:0] rdclear_vec;
+  reg rdclear_valid_r;
+  reg [VDL_QPN_W-1:0] rdclear_qpn_r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdclear_valid_r <= 1'b0;
+      rdclear_qpn_r   <= {VDL_QPN_W{1'b0}};
+    end else begin
+      rdclear_valid_r <= rdclear_valid;
+      rdclear_qpn_r   <= rdclear_qpn;
+    end
+  end
 
   vdl_pri_enc #(
       .N    (VDL_NUM_QP),
       .IDX_W(VDL_QPN_W)
   ) u_retract_enc (
-      .vec  (rdresp_vec & error_vec),
+      .vec  (rdresp_vec & (error_vec | rdclear_vec)),
       .found(retract_found),
       .index(retract_qpn)
   );
@@ -975,6 +993,7 @@ module vdl_sq_issue (
       new_vec <= {VDL_NUM_QP{1'b0}};
       retx_vec <= {VDL_NUM_QP{1'b0}};
       rdresp_vec <= {VDL_NUM_QP{1'b0}};
+      rdclear_vec <= {VDL_NUM_QP{1'b0}};
       pending_vec <= {VDL_NUM_QP{1'b0}};
       sq_sched_prep_valid <= 1'b0;
       sq_sched_prep_qpn <= {VDL_QPN_W{1'b0}};
@@ -986,9 +1005,14 @@ module vdl_sq_issue (
       if (pending_send) pending_vec[pending_qpn] <= 1'b0;
       if (consume_new) new_vec[rsp_qpn_s1] <= 1'b0;
       if (consume_retx) retx_vec[rsp_qpn_s1] <= 1'b0;
-      if (consume_rdresp) rdresp_vec[rsp_qpn_s1] <= 1'b0;
+      if (rdclear_valid_r) rdclear_vec[rdclear_qpn_r] <= rdresp_vec[rdclear_qpn_r];
+      if (consume_rdresp) begin
+        rdresp_vec[rsp_qpn_s1]  <= 1'b0;
+        rdclear_vec[rsp_qpn_s1] <= 1'b0;
+      end
       if (retract_valid) begin
         rdresp_vec[retract_qpn]  <= 1'b0;
+        rdclear_vec[retract_qpn] <= 1'b0;
         pending_vec[retract_qpn] <= 1'b1;
       end
       if (rdrow_wr_en) begin

@@ -3,7 +3,9 @@
 // the older jobs of its QP, so responses of one QP leave in PSN order while other QPs interleave.
 // The oldest job of each QP keeps exactly one response prepared: we segment it at the QP's MTU,
 // translate its source range and hand the finished row to the transmit sequencer, and we start
-// the next response as soon as the previous one has taken its transmit op.
+// the next response as soon as the previous one has taken its transmit op. A QP moved to error
+// or reset stops all its jobs, and a job still on its way from the receive side when its QP was
+// reset is stopped as it arrives.
 module vdl_sq_rdjob (
     clk,
     rst_n,
@@ -15,6 +17,8 @@ module vdl_sq_rdjob (
     error_vec,
     error_set_valid,
     error_set_qpn,
+    reset_valid,
+    reset_qpn,
     avail,
     reserve,
     release_slot,
@@ -91,6 +95,10 @@ module vdl_sq_rdjob (
   input wire error_set_valid;
   input wire [VDL_QPN_W-1:0] error_set_qpn;
 
+  // QP resets
+  input wire reset_valid;
+  input wire [VDL_QPN_W-1:0] reset_qpn;
+
   // Job slots
   output wire avail;
   input wire reserve;
@@ -157,6 +165,30 @@ module vdl_sq_rdjob (
 
   assign avail = free_count > reserved;
 
+  // Jobs of reset QPs still on their way
+  // The receive side hands jobs over in the order of their context ops, so every job executed
+  // before a reset arrives among the next `reserved` jobs. Until that many have arrived, or no
+  // reservation is left open, a job of a QP reset meanwhile is stopped at intake.
+  reg [VDL_NUM_QP-1:0] stale_qp;
+  reg [JOB_W:0] stale_left;
+  wire [JOB_W:0] reserved_next;
+  wire in_stale = reset_valid && reset_qpn == job_qpn ||
+      stale_left != {(JOB_W + 1) {1'b0}} && stale_qp[job_qpn];
+  wire [JOB_W:0] stale_arrived = stale_left - {{JOB_W{1'b0}}, job_valid};
+  wire [JOB_W:0] stale_base = reset_valid ? reserved - {{JOB_W{1'b0}}, job_valid} :
+      stale_left == {(JOB_W + 1) {1'b0}} ? stale_left : stale_arrived;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_qp   <= {VDL_NUM_QP{1'b0}};
+      stale_left <= {(JOB_W + 1) {1'b0}};
+    end else begin
+      stale_left <= stale_base > reserved_next ? reserved_next : stale_base;
+      if (stale_left == {(JOB_W + 1) {1'b0}}) stale_qp <= {VDL_NUM_QP{1'b0}};
+      if (reset_valid) stale_qp[reset_qpn] <= 1'b1;
+    end
+  end
+
   // Configuration tables
   wire [CFG_W-1:0] cfg_rd_data;
 
@@ -190,6 +222,7 @@ module vdl_sq_rdjob (
   );
 
   reg in_valid_a1;
+  reg in_stale_a1;
   reg [JOB_W-1:0] in_slot_a1;
   reg [VDL_QPN_W-1:0] in_qpn_a1;
   reg [VDL_PSN_W-1:0] in_psn_a1;
@@ -204,6 +237,7 @@ module vdl_sq_rdjob (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_valid_a1 <= 1'b0;
+      in_stale_a1 <= 1'b0;
       in_slot_a1 <= {JOB_W{1'b0}};
       in_qpn_a1 <= {VDL_QPN_W{1'b0}};
       in_psn_a1 <= {VDL_PSN_W{1'b0}};
@@ -217,6 +251,7 @@ module vdl_sq_rdjob (
     end else begin
       in_valid_a1 <= job_valid;
       if (job_valid) begin
+        in_stale_a1 <= in_stale;
         in_slot_a1 <= slot_free;
         in_qpn_a1 <= job_qpn;
         in_psn_a1 <= job_psn;
@@ -236,7 +271,8 @@ module vdl_sq_rdjob (
   wire [VDL_PD_W-1:0] in_pd_a1 = cfg_rd_data[VDL_CLASS_W+:VDL_PD_W];
   wire [VDL_CLASS_W-1:0] in_class_a1 = cfg_rd_data[VDL_CLASS_W-1:0];
   wire [VDL_COUNT_W-1:0] in_left_a1 = in_count_a1 == {VDL_COUNT_W{1'b0}} ? 5'd1 : in_count_a1;
-  wire in_stop_a1 = error_vec[in_qpn_a1] || (error_set_valid && error_set_qpn == in_qpn_a1);
+  wire in_stop_a1 = error_vec[in_qpn_a1] || (error_set_valid && error_set_qpn == in_qpn_a1) ||
+      in_stale_a1 || (reset_valid && reset_qpn == in_qpn_a1);
   reg [NUM_JOB-1:0] tail_match;
   integer candidate;
 
@@ -520,8 +556,10 @@ module vdl_sq_rdjob (
   // Finished rows
   wire [VDL_DMA_LEN_W-1:0] parked_bytes = parked_rd_data[SQ_PR_PAY_LEN_LSB+:VDL_DMA_LEN_W];
   wire one_segment = len0_r1 >= parked_bytes;
-  wire offer_r1 = valid_r1 && ok_r1 && !stop[job_r1];
-  wire offer_p2 = direct_go && !stop[job_p2];
+  wire reset_r1 = reset_valid && owner[job_r1] == reset_qpn;
+  wire reset_p2 = reset_valid && owner[job_p2] == reset_qpn;
+  wire offer_r1 = valid_r1 && ok_r1 && !stop[job_r1] && !reset_r1;
+  wire offer_p2 = direct_go && !stop[job_p2] && !reset_p2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -600,7 +638,7 @@ module vdl_sq_rdjob (
       if (pick_go) busy[pick_job] <= 1'b1;
       if (advance_p2 && last_p2) done[job_p2] <= 1'b1;
       if (direct_go) begin
-        if (stop[job_p2]) busy[job_p2] <= 1'b0;
+        if (stop[job_p2] || reset_p2) busy[job_p2] <= 1'b0;
         else offered[job_p2] <= 1'b1;
       end
       if (valid_r1) begin
@@ -608,7 +646,7 @@ module vdl_sq_rdjob (
           offered[job_r1] <= 1'b1;
         end else begin
           busy[job_r1] <= 1'b0;
-          if (!ok_r1) begin
+          if (!ok_r1 && !stop[job_r1] && !reset_r1) begin
             stop[job_r1]  <= 1'b1;
             erred[job_r1] <= 1'b1;
           end
@@ -632,20 +670,30 @@ module vdl_sq_rdjob (
 
       // Error report
       if (err_valid && err_ready) erred[err_job] <= 1'b0;
+
+      // A reset QP has no error left to report, except one already offered to the context.
+      for (job = 0; job < NUM_JOB; job = job + 1) begin
+        if (reset_valid && live[job] && owner[job] == reset_qpn) begin
+          stop[job] <= 1'b1;
+          if (!(err_valid && err_job == job[JOB_W-1:0])) erred[job] <= 1'b0;
+        end
+      end
     end
   end
 
   // Slot counts
   // Every job was reserved by the receive side before its context op, so it always finds a
   // slot, and the reservation is handed back when the op did not execute the request.
+  assign reserved_next = reserved + {{JOB_W{1'b0}}, reserve} - {{JOB_W{1'b0}}, release_slot} -
+      {{JOB_W{1'b0}}, job_valid};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_count <= NUM_JOB[JOB_W:0];
       reserved   <= {(JOB_W + 1) {1'b0}};
     end else begin
       free_count <= free_count + {{JOB_W{1'b0}}, free_fire} - {{JOB_W{1'b0}}, job_valid};
-      reserved <= reserved + {{JOB_W{1'b0}}, reserve} - {{JOB_W{1'b0}}, release_slot} -
-          {{JOB_W{1'b0}}, job_valid};
+      reserved <= reserved_next;
     end
   end
 

@@ -3,3 +3,4 @@ rtl/sva/vdl_sq_queues_sva.sv
 rtl/sva/vdl_sq_retx_sva.sv
 rtl/sva/vdl_sq_rdjob_sva.sv
 rtl/sva/vdl_sq_issue_sva.sv
+rtl/sva/vdl_sq_rdrow_sva.sv

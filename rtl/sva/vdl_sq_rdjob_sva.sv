@@ -21,7 +21,11 @@ module vdl_sq_rdjob_sva (
     input logic        mpt_req_valid,
     input logic        mpt_req_ready,
     input logic [ 4:0] mpt_req_job,
-    input logic [12:0] mpt_req_len
+    input logic [12:0] mpt_req_len,
+    input logic        reset_valid,
+    input logic [ 9:0] reset_qpn,
+    input logic [ 9:0] row_wr_qpn,
+    input logic [ 5:0] stale_left
 );
 
   // Slots
@@ -64,6 +68,32 @@ module vdl_sq_rdjob_sva (
   assert property (@(posedge clk) disable iff (!rst_n) mpt_req_valid && !mpt_req_ready |=>
       mpt_req_valid && $stable(mpt_req_job));
 
+  // Resets
+  // A job of a reset QP offers no row from the cycle after the reset, and the jobs still to
+  // arrive from before a reset are a part of the open reservations.
+  logic reset_d;
+  logic [9:0] reset_qpn_d;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_d <= 1'b0;
+      reset_qpn_d <= '0;
+    end else begin
+      reset_d <= reset_valid;
+      reset_qpn_d <= reset_qpn;
+    end
+  end
+
+  a_no_offer_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) reset_d && row_wr_en |->
+      row_wr_qpn != reset_qpn_d);
+
+  a_stale_open :
+  assert property (@(posedge clk) disable iff (!rst_n) stale_left <= reserved);
+
+  c_stale_window :
+  cover property (@(posedge clk) stale_left != 6'd0 && job_valid);
+
 endmodule
 
 bind vdl_sq_rdjob vdl_sq_rdjob_sva u_vdl_sq_rdjob_sva (
@@ -87,5 +117,9 @@ bind vdl_sq_rdjob vdl_sq_rdjob_sva u_vdl_sq_rdjob_sva (
     .mpt_req_valid(mpt_req_valid),
     .mpt_req_ready(mpt_req_ready),
     .mpt_req_job(mpt_req_tag[4:0]),
-    .mpt_req_len(mpt_req_len)
+    .mpt_req_len(mpt_req_len),
+    .reset_valid(reset_valid),
+    .reset_qpn(reset_qpn),
+    .row_wr_qpn(row_wr_qpn),
+    .stale_left(stale_left)
 );

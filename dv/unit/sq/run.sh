@@ -60,5 +60,22 @@ else
   failed=$((failed + ${#fetch_tests[@]}))
 fi
 
+# READ-response jobs across a reset of their QP
+if verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+  --prefix Vrdreset -Wno-fatal -Irtl/include -f rtl/common.f -f rtl/sq/sq.f "${sva[@]}" \
+  --top-module vdl_sq --Mdir "$out/rdreset_obj" -o tb_sq_rdreset -CFLAGS "-O1" \
+  dv/unit/sq/tb_sq_rdreset.cpp >"$out/rdreset_build.log" 2>&1; then
+  if "$out/rdreset_obj/tb_sq_rdreset" +verilator+rand+reset+2 +verilator+seed+5 \
+    >"$out/rdreset.log" 2>&1; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+  fi
+  tail -n 14 "$out/rdreset.log"
+else
+  tail -n 20 "$out/rdreset_build.log"
+  failed=$((failed + 1))
+fi
+
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
