@@ -619,7 +619,8 @@ Queue pair state machine
      - RESET once drained
      - Nothing is placed or sent. Frames for the QP are dropped (QP_STATE).
 
-Any state may also move to ERROR by MODIFY_QP. A QP enters ERROR on its own on a
+A move from RTR to RESET drops the READ requests the QP has executed and not
+yet answered (see Receiving). Any state may also move to ERROR by MODIFY_QP. A QP enters ERROR on its own on a
 retry or RNR limit, a NAK for remote access or invalid request, a local
 protection failure, an AXI error on one of its transfers, an overflow of one of
 its CQs, or a protection failure of a received packet. The cause is recorded and
@@ -923,6 +924,15 @@ executed, EPSN moves to 301 and a NAK for 301 goes out, then one for 302 once 30
 is back, and the first new request accepted in order ends it. A NAK that names a
 PSN the requester has not sent yet marks nothing there.
 
+A READ request executed while its QP is in RTR keeps its job, and its responses
+wait until the QP reaches RTS. If the QP is moved to RESET instead, every READ
+request it has executed is dropped. None of their responses is sent, on this
+connection or on the one the QP is later set up for, and their jobs are free again
+within a bounded time, whether the request had a job yet or was still waiting for
+earlier placement writes. The same holds for a QP moved to ERROR, after which
+only responses already handed to the transmit path can leave. WRITE_REGION never
+waits for a response of a reset QP.
+
 A READ response whose sink check (key, PD, local write, bounds) fails is never
 placed. If its PSN lies from UNA up to the last PSN sent, the QP moves to ERROR
 with LOCAL_PROTECTION. Otherwise it is a late duplicate and is only dropped
@@ -1195,6 +1205,9 @@ Requests that meet
        through the new entry. A READ response prepared before the change is sent
        or dropped, and every payload read through the old entry has returned its
        data, before the command completes (see Memory regions).
+   * - MODIFY_QP from RTR to RESET and READ requests the QP has executed
+     - Every one of them is dropped, including a request still waiting for earlier
+       placement writes, and none of its responses is sent (see Receiving).
    * - ``CQ_CI`` write and a CQE write to that CQ
      - The consumer index is applied first.
    * - Two QPs and one bitmap block (one frees it, the other takes it)

@@ -511,6 +511,27 @@ whose source check fails after its request was accepted (the range ran past the
 region, or the region was rewritten) moves the QP to error with
 LOCAL_PROTECTION, because no NAK can be sent for a request already acknowledged.
 
+A QP moved from RTR to RESET loses its jobs in the same way. ``vdl_sq`` takes the
+reset from the context update that shows the QP in RESET, stops every job of the
+QP and retracts its prepared row, so WRITE_REGION never waits for a row of a
+connection that is gone. The retraction is seen a cycle after the update, and no
+row of the QP is offered in between, so a row written just before the reset is
+already in the prepared bits when the retraction looks for it. Rows are retracted
+one per cycle, in cycles without a READ-response result, and the bound checker
+allows 128 cycles. A response whose TX_RDRESP op was already granted is refused by
+the context, because the QP is no longer in RTS.
+
+A job can still be on its way when its QP is reset, held in ``vdl_rxo`` until the
+placement writes before it have completed. Jobs arrive in the order of their
+receive ops, so every such job is among the next jobs to arrive, as many as there
+were open reservations at the reset. ``vdl_sq`` keeps one bit per QP for resets in
+that window and a count of the jobs still to come. A job of a marked QP is stopped
+as it arrives and released without a response, and the marks are cleared once the
+count reaches zero or no reservation is open. A later connection of the same QP
+can therefore never answer a request of the earlier one. Reconfiguring the QP
+(SQ, BASIC or PSN) is allowed only in RESET or INIT, which the QP reaches through
+RESET, so it finds no job left to drop.
+
 At the requester, ``vdl_sq`` clips each READ request to the window room it last
 saw in the context updates, so a request never asks for a response at UNA + 128
 or beyond. The rest of the READ goes in the next request, at the next PSN and

@@ -235,7 +235,8 @@ void Bench::drive() {
   d->dma_sq_wqe_ready = 1;
   d->dma_sq_wqe_rd_valid = 0;
 
-  // Scheduler stand-in: one READ-response grant at a time, once granting is on
+  // Scheduler stand-in: one READ-response grant at a time, once granting is on. Jobs are taken
+  // in RTR, where nothing is granted, as their responses wait for RTS.
   d->sched_sq_grant_valid = 0;
   if (grants_on_ && prep_rdresp_ && !held_) {
     d->sched_sq_grant_valid = 1;
@@ -254,8 +255,8 @@ void Bench::sample() {
   if (d->sq_ctx_req_valid && d->ctx_sq_req_ready) {
     CHECK(d->sq_ctx_req_op == vdl::OP_TX_RDRESP, "op %d where only READ responses are prepared",
           d->sq_ctx_req_op);
-    bool open = state_ == vdl::QPS_RTR || state_ == vdl::QPS_RTS;
-    ctx_rsp_.push_back({cycle_ + range(3, 8), int(d->sq_ctx_req_tag), open, 0, 0});
+    bool rts = state_ == vdl::QPS_RTS;
+    ctx_rsp_.push_back({cycle_ + range(3, 8), int(d->sq_ctx_req_tag), rts, 0, 0});
   }
   if (d->sq_mpt_req_valid && d->mpt_sq_req_ready)
     mpt_rsp_.push_back(
@@ -328,7 +329,8 @@ int Bench::run() {
       configure();
       update(vdl::QPS_INIT);
       update(vdl::QPS_RTR);
-      reopen_at = cycle_ + 2;
+      update(vdl::QPS_RTS);
+      reopen_at = cycle_ + 3;
     }
 
     // The held job arrives on the new connection, then the new jobs follow
