@@ -61,8 +61,10 @@ else
 fi
 
 # READ-response jobs across a reset of their QP
+rm -rf "$out/rdreset_obj"
 if verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-  --prefix Vrdreset -Wno-fatal -Irtl/include -f rtl/common.f -f rtl/sq/sq.f "${sva[@]}" \
+  --prefix Vrdreset -Wno-fatal "${coverage[@]}" -Irtl/include -f rtl/common.f -f rtl/sq/sq.f \
+  "${sva[@]}" \
   --top-module vdl_sq --Mdir "$out/rdreset_obj" -o tb_sq_rdreset -CFLAGS "-O1" \
   dv/unit/sq/tb_sq_rdreset.cpp >"$out/rdreset_build.log" 2>&1; then
   if "$out/rdreset_obj/tb_sq_rdreset" +verilator+rand+reset+2 +verilator+seed+5 \
