@@ -321,11 +321,12 @@ int Bench::run() {
       reserve(before.back(), 1000000);
     }
 
-    // Reset once the first response is prepared and the rest are queued behind it
+    // Reset once the first response is prepared and the rest are queued behind it, and reopen
+    // the QP only after the row checker has had its bound
     if (cycle_ > 1300 && reset_at_ < 0 && upd_.empty() && prep_rdresp_ && deliveries_.size() == 1) {
       update(vdl::QPS_RESET);
     }
-    if (reset_at_ >= 0 && cycle_ == reset_at_ + 30) {
+    if (reset_at_ >= 0 && cycle_ == reset_at_ + 200) {
       configure();
       update(vdl::QPS_INIT);
       update(vdl::QPS_RTR);
