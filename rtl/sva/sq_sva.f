@@ -4,3 +4,4 @@ rtl/sva/vdl_sq_retx_sva.sv
 rtl/sva/vdl_sq_rdjob_sva.sv
 rtl/sva/vdl_sq_issue_sva.sv
 rtl/sva/vdl_sq_txq_sva.sv
+rtl/sva/vdl_sq_rdrow_sva.sv
