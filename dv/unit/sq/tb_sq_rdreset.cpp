@@ -108,6 +108,7 @@ class Bench {
   std::deque<Reply> ctx_rsp_;
   std::deque<Reply> mpt_rsp_;
   std::deque<Reply> pl_returns_;
+  std::deque<long> frames_due_;
 
   // Scheduler stand-in
   bool prep_rdresp_ = false;
@@ -221,13 +222,21 @@ void Bench::drive() {
   d->mpt_sq_req_ready = 1;
   d->mpt_sq_epoch = 0;
 
-  d->dma_txb_pl_rd_valid = 0;
-  d->dma_txb_pl_rd_last = 0;
-  d->txb_dma_pl_rd_ready = 1;
+  // Payload as one beat per read, and a frame event a few cycles after each descriptor
+  d->dma_sq_pl_rd_valid = 0;
+  d->dma_sq_pl_rd_first = 1;
+  d->dma_sq_pl_rd_last = 1;
+  d->dma_sq_pl_rd_err = 0;
   if (!pl_returns_.empty() && pl_returns_.front().due <= cycle_) {
-    d->dma_txb_pl_rd_valid = 1;
-    d->dma_txb_pl_rd_last = 1;
-    d->dma_txb_pl_rd_tag = pl_returns_.front().tag;
+    d->dma_sq_pl_rd_valid = 1;
+    d->dma_sq_pl_rd_tag = pl_returns_.front().tag;
+  }
+  d->txb_sq_pl_rd_ready = 1;
+  d->txb_obs_evt_valid = 0;
+  d->txb_obs_evt_id = 0;
+  if (!frames_due_.empty() && frames_due_.front() <= cycle_) {
+    frames_due_.pop_front();
+    d->txb_obs_evt_valid = 1;
   }
   d->dma_sq_pl_ready = 1;
   d->txb_sq_desc_ready = 1;
@@ -263,7 +272,8 @@ void Bench::sample() {
         {cycle_ + range(4, 40), int(d->sq_mpt_req_tag), true, d->sq_mpt_req_va, uint32_t(d->sq_mpt_req_len)});
   if (d->sq_dma_pl_valid && d->dma_sq_pl_ready)
     pl_returns_.push_back({cycle_ + range(4, 40), int(d->sq_dma_pl_tag), true, 0, 0});
-  if (d->dma_txb_pl_rd_valid && d->txb_dma_pl_rd_ready) pl_returns_.pop_front();
+  if (d->dma_sq_pl_rd_valid && d->sq_dma_pl_rd_ready) pl_returns_.pop_front();
+  if (d->sq_txb_desc_valid && d->txb_sq_desc_ready) frames_due_.push_back(cycle_ + 3);
 
   // Every response on the wire belongs to a job taken after the reset, in PSN order
   if (d->sq_txb_desc_valid && d->txb_sq_desc_ready) {
