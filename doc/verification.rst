@@ -564,13 +564,21 @@ specification does not say which class they count against.
    * - ack_mid_goback_timeout, _bitmap
      - One 200,000-byte WRITE with every ACK held, so that the RTO goes back
        over the full window. Once 16 resends have left, the held ACK nearest to
-       the middle of the window is delivered. After it reaches a, at most four
-       resends of a PSN it covers may still leave.
+       the middle of the window is delivered. After its last beat reaches a,
+       at most three resends of a PSN it covers may still leave, the bound
+       the specification gives from the context's UNA update. No port shows
+       that update, so the count starts at the ACK's arrival, which is
+       stricter by the receive path's latency.
    * - retry_exceeded
      - b never answers QP 5. PSN p must leave once and then once per retry,
        each wait twice the one before (within a tick and 300 cycles), and QP 5
        must end in ERROR with RETRY_EXCEEDED after every WQE completed once in
-       order. QP 6 carries traffic at the same time and is unaffected.
+       order. A resend can wait in the transmit queue behind other QPs'
+       frames, which moves it on the wire by that wait. QP 6 is therefore held
+       back until the second resend of p and then carries its traffic while
+       QP 5 backs off, and it must finish in RTS. Every resend that a gap is
+       measured at must come at least 1,000 cycles after any frame of another
+       QP, or the run fails as too busy to measure.
    * - rnr_recover, rnr_exceeded
      - A 512-byte SEND with no receive WQE at b. Every copy that reaches b must
        get its own RNR NAK, and no resend may leave before the RNR delay from
@@ -581,8 +589,11 @@ specification does not say which class they count against.
      - WRITEs at a 256-byte MTU. The testbench tracks b's expected PSN and fails
        an ACK that covers fewer in-order packets than the count, before the
        coalescing time, with no ACK_REQ, ahead or duplicate packet to ask for
-       it. It also fails any in-order packet left without an ACK for the
-       coalescing time plus one tick and 128 cycles. In ack_by_time, a's
+       it. A packet with ACK_REQ asks for an ACK until one passes its PSN,
+       because an ACK built just before it arrived may leave after it without
+       covering it. The test also fails any in-order packet left without an
+       ACK for the coalescing time plus one tick and 128 cycles, the
+       allowance for the receive path and the ACK slot. In ack_by_time, a's
        transmit is let through 12 cycles in every 120, so ACKs must come on the
        timer.
    * - loss_mode_change
@@ -680,8 +691,10 @@ model at both ends, and then between the instances, with a 1 KB MTU and a
      - 33 QP pairs, each with one 16 KB READ (one request of 16 responses).
        The link holds every READ request until all 33 have left a and then
        lets them go together, so the last one meets a responder whose 32
-       READ-response jobs are taken. Every READ must complete with its data
-       exact and a must count no RTO expiry on any of the QPs. In
+       READ-response jobs are taken. b must NAK it. Every NAK b sends must be
+       a sequence NAK, a must send at least one, every request a resends must
+       have a PSN that a NAK named, and a must count no RTO expiry on any of
+       the QPs. Every READ must complete with its data exact. In
        read_jobs_full_long, nine QPs each read 64 KB, four requests each and
        36 in all.
    * - read_wrap_2m_bitmap, _dupack, _timeout
@@ -692,7 +705,7 @@ model at both ends, and then between the instances, with a 1 KB MTU and a
        to 32 frames deep.
    * - ack_mid_goback_dupack
      - The go-back test of the READ and loss section in duplicate-ACK mode,
-       with the same allowance of four covered resends after the ACK.
+       with the same allowance of three covered resends after the ACK.
 
 The ``retx_causes`` runs use RTO_MIN of 100 ticks and RTO_INIT of 400 ticks, so
 that no RTO fires in the first round before the sequence NAK's resend has been
@@ -821,6 +834,9 @@ one that no test hit. The same names are listed, for the runner, in
      - One QP resent PSNs after a sequence NAK and after an RTO
    * - read_jobs_oversubscribed
      - More READ requests reached b at once than it has READ-response jobs
+   * - read_jobs_nak
+     - b sent a sequence NAK for a READ request that found no READ-response
+       job
 
 Coverage
 --------

@@ -356,6 +356,7 @@ void Model::flush(Qp& qp) {
   }
   qp.receives.clear();
   qp.read_jobs.clear();
+  qp.read_nak_run = false;
   qp.retransmit.clear();
   qp.received.clear();
   qp.drained = true;
@@ -798,7 +799,8 @@ void Model::handle_request(Qp& qp, const Packet& p, uint64_t cycle) {
     qp.echo_ts = p.ts;
     drops[kDropDuplicate]++;
     count_event(qp.config.qpn, 7);
-    if (read && regions_.check(p.rkey, qp.config.pd, RegionTable::kRemoteRead, p.raddr, p.msg_len)) {
+    if (read && read_jobs_taken() < kReadJobs &&
+        regions_.check(p.rkey, qp.config.pd, RegionTable::kRemoteRead, p.raddr, p.msg_len)) {
       ReadJob job{p.psn, count, p.msn, p.raddr, p.rkey, p.offset, p.msg_len, p.offset, p.sink_addr, p.sink_key};
       qp.read_jobs.push_back(job);
     }
@@ -813,15 +815,8 @@ void Model::handle_request(Qp& qp, const Packet& p, uint64_t cycle) {
     // An ahead READ request is dropped and recovered as a loss, with a sequence NAK
     drops[kDropOutside]++;
     qp.echo_ts = p.ts;
-    bool protection_recorded = qp.nak_pending && (qp.nak_syndrome == kSynRemoteAccess ||
-                                                  qp.nak_syndrome == kSynInvalidRequest);
-    if (!protection_recorded) {
-      qp.nak_pending = true;
-      qp.nak_syndrome = kSynSequence;
-      qp.nak_at_epsn = true;
-    }
-    if (!qp.ack_pending) ack_queue_.push_back(qp.config.qpn);
-    qp.ack_pending = true;
+    qp.read_nak_run = true;
+    record_sequence_nak(qp);
     return;
   }
   if (ahead && qp.received.count(p.psn)) {
@@ -866,6 +861,15 @@ void Model::handle_request(Qp& qp, const Packet& p, uint64_t cycle) {
     qp.echo_ts = p.ts;
     drops[kDropNotReady]++;
     request_ack(qp, true, cycle);
+    return;
+  }
+  if (ok && read && read_jobs_taken() >= kReadJobs) {
+    // No READ job free: EPSN stays and the requester resends at once on the NAK
+    qp.echo_ts = p.ts;
+    drops[kDropNotReady]++;
+    read_jobs_refused++;
+    qp.read_nak_run = true;
+    record_sequence_nak(qp);
     return;
   }
   if (!ok) {
@@ -919,9 +923,34 @@ void Model::handle_request(Qp& qp, const Packet& p, uint64_t cycle) {
   }
   complete_receives(qp);
   if (qp.state == kError) return;
+
+  // One NAK brings back one dropped READ request, so each resent one accepted in order asks for the next
+  if (!(p.flags & kFlagRetx))
+    qp.read_nak_run = false;
+  else if (read && qp.read_nak_run)
+    record_sequence_nak(qp);
   qp.since_ack++;
   bool now = filled || (p.flags & kFlagAckReq) || qp.since_ack >= qp.config.ack_count;
   request_ack(qp, now, cycle);
+}
+
+size_t Model::read_jobs_taken() const {
+  size_t taken = 0;
+  for (const Qp& qp : qps_) taken += qp.read_jobs.size();
+  return taken;
+}
+
+// A sequence NAK names EPSN when it is built, and never replaces a protection NAK
+void Model::record_sequence_nak(Qp& qp) {
+  bool protection_recorded =
+      qp.nak_pending && (qp.nak_syndrome == kSynRemoteAccess || qp.nak_syndrome == kSynInvalidRequest);
+  if (!protection_recorded) {
+    qp.nak_pending = true;
+    qp.nak_syndrome = kSynSequence;
+    qp.nak_at_epsn = true;
+  }
+  if (!qp.ack_pending) ack_queue_.push_back(qp.config.qpn);
+  qp.ack_pending = true;
 }
 
 void Model::request_ack(Qp& qp, bool now, uint64_t cycle) {

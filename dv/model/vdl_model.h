@@ -18,6 +18,7 @@ constexpr int kNumQp = 1024;
 constexpr int kNumCq = 64;
 constexpr int kNumRegion = 4096;
 constexpr uint32_t kWindow = 128;
+constexpr size_t kReadJobs = 32;  // READ-response jobs shared by every QP
 constexpr int kReadResponsesPerRequest = 16;
 
 enum QpState { kReset = 0, kInit = 1, kRtr = 2, kRts = 3, kError = 4 };
@@ -138,6 +139,7 @@ class Model {
 
   // Counters and observation
   std::array<uint64_t, kNumDropReasons> drops{};
+  uint64_t read_jobs_refused = 0;  // NOT_READY drops of READ requests that found no job
   uint64_t frames_sent = 0;
   uint64_t retransmissions = 0;
   uint64_t acks_sent = 0;
@@ -229,6 +231,7 @@ class Model {
     uint32_t nak_psn = 0;
     bool nak_at_epsn = false;  // a sequence NAK names EPSN as it is when the NAK is built
     std::deque<ReadJob> read_jobs;
+    bool read_nak_run = false;  // a READ request was dropped with a sequence NAK
     int mark_cause = 0;  // of the last mark, as counter event 2 + cause
   };
   struct Cq {
@@ -244,6 +247,8 @@ class Model {
   void fill_query(const Qp& qp);
   void fetch_wqes(Qp& qp);
   void to_error(Qp& qp, int cause);
+  size_t read_jobs_taken() const;
+  void record_sequence_nak(Qp& qp);
   void flush(Qp& qp);
   void write_cqe(int cq, uint8_t opcode, uint8_t status, uint16_t index, uint32_t qpn, uint32_t length, uint32_t imm,
                  Qp* owner);

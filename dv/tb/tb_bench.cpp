@@ -180,6 +180,7 @@ bool Bench::finish() {
     bool silent = world->link[1 - s]->config_.corrupt_silent > 0;
     for (int r = 0; r < vdl::kNumDropReasons; r++) {
       uint64_t n = model->model.drops[size_t(r)];
+      if (r == vdl::kDropNotReady) n -= model->model.read_jobs_refused;
       bool explained = r == vdl::kDropFcs || r == vdl::kDropDuplicate || r == vdl::kDropOutside ||
                        r == vdl::kDropPool || (r == vdl::kDropCrc && expected_inverted) || silent ||
                        (drops_expected >> r & 1);

@@ -613,12 +613,28 @@ bool test_read_jobs_full(Bench& b) {
     return !released && k.opcode == vdl::kReadRequest ? Verdict::kPark : Verdict::kPass;
   };
   std::map<uint32_t, uint64_t> first_response;
-  uint64_t released_at = 0, naks = 0, resent = 0;
+  std::map<uint32_t, std::set<uint32_t>> named;  // PSNs named by the NAKs that reached a, by QP of b
+  std::map<uint32_t, uint32_t> peer;
+  for (Lane& lane : lanes) peer[lane.qp[0].qpn] = lane.qp[1].qpn;
+  uint64_t released_at = 0, naks = 0, resent = 0, unasked = 0;
   uint32_t last_qpn = 0;
   b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
     if (side == 1 && vdl::is_read_response(k.opcode) && !first_response.count(k.qpn)) first_response[k.qpn] = cycle;
-    if (side == 1 && k.opcode == vdl::kNak) naks++;
-    if (side == 0 && vdl::is_request(k.opcode) && (k.flags & vdl::kFlagRetx)) resent++;
+    if (side == 1 && k.opcode == vdl::kNak) {
+      naks++;
+      if (k.syndrome != vdl::kSynSequence) VDL_ERROR("b sent NAK %s, expected a sequence NAK", k.describe().c_str());
+    }
+    if (side == 0 && vdl::is_request(k.opcode) && (k.flags & vdl::kFlagRetx)) {
+      resent++;
+      if (!named[k.qpn].count(k.psn) && unasked++ < 5) {
+        std::string psns;
+        for (uint32_t psn : named[k.qpn]) psns += " " + std::to_string(psn);
+        VDL_ERROR("a resent %s with no NAK naming its PSN (NAKs for%s)", k.describe().c_str(), psns.c_str());
+      }
+    }
+  };
+  b.board.rx_hook = [&](int side, const vdl::Packet& k, uint64_t) {
+    if (side == 0 && k.opcode == vdl::kNak) named[peer[k.qpn]].insert(k.psn);
   };
   uint64_t timeouts_before = 0;
   for (int i = 0; i < qps; i++) timeouts_before += qp_counter(b, 0, uint32_t(10 + i), 6);
@@ -643,6 +659,8 @@ bool test_read_jobs_full(Bench& b) {
   for (int i = 0; i < qps; i++) timeouts += qp_counter(b, 0, uint32_t(10 + i), 6);
   timeouts -= timeouts_before;
   if (timeouts) VDL_ERROR("a counted %llu RTO expiries, expected none", (unsigned long long)timeouts);
+  if (released && !naks) VDL_ERROR("b sent no NAK for the READ requests beyond its %zu jobs", vdl::kReadJobs);
+  if (naks) cover("read_jobs_nak");
   for (Lane& lane : lanes) {
     expect_memory(b, lane.flow, [](size_t) { return true; });
     expect_qp(b, 0, lane.qp[0].qpn, VDL_QPS_RTS, -1);

@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <map>
+#include <optional>
 #include <set>
 
 #include "tb_cover.h"
@@ -316,18 +317,30 @@ static bool test_retry_exceeded(Bench& b) {
   int retry = silent.qp[0].retry_limit;
   uint32_t tick = b.host_config[0].tick, rto = b.host_config[0].rto_init, rto_max = b.host_config[0].rto_max;
   uint64_t slack = uint64_t(b.opt.num("slack", 300));
+  size_t release = size_t(b.opt.num("clean_after_resends", 2));
+  uint64_t queue_cycles = uint64_t(b.opt.num("queue_cycles", 1000));
 
+  // A resend waits in the transmit queue behind the frames of other QPs, so the other QP is held back until
+  // the given resend, and every resend that a gap is measured from or to must find a quiet line.
   b.world->link[1]->rule = [&](const vdl::Packet& k) { return k.qpn == 5 ? Verdict::kDrop : Verdict::kPass; };
   std::vector<uint64_t> sends;
+  std::vector<bool> quiet;
+  uint64_t last_other = 0;
   uint32_t una = silent.qp[0].send_psn;
   b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
-    if (side == 0 && k.qpn == 9 && k.psn == una) sends.push_back(cycle);
+    if (side != 0) return;
+    if (k.qpn != 9) last_other = cycle;
+    if (k.qpn != 9 || k.psn != una) return;
+    sends.push_back(cycle);
+    quiet.push_back(!last_other || cycle > last_other + queue_cycles);
   };
 
   select_pair(b, silent);
   Flow lost = make_flow(b, 0, size_t(b.opt.num("silent_count", 6)), b.world->rng.fork(8));
   post_some(b, lost, lost.messages.size());
   b.board.allow_error(0, 5);
+  b.world->run_until([&] { return sends.size() > release; }, uint64_t(b.opt.num("cycles", 2000000)),
+                     "the resend of the silent QP that lets the other QP go");
 
   select_pair(b, clean);
   Flow f = make_flow(b, 0, size_t(b.opt.num("count", 12)), b.world->rng.fork(7));
@@ -346,6 +359,11 @@ static bool test_retry_exceeded(Bench& b) {
   for (size_t i = 2; i < sends.size(); i++) {
     uint64_t want = uint64_t(std::min<uint64_t>(rto_max, uint64_t(rto) << (i - 1))) * tick;
     uint64_t gap = sends[i] - sends[i - 1];
+    for (size_t end : {i - 1, i})
+      if (!quiet[end])
+        VDL_ERROR("send %zu of PSN %u came within %llu cycles of another QP's frame, so its transmit queue wait "
+                  "is not known and the other QP's flow is too long for this test",
+                  end, una, (unsigned long long)queue_cycles);
     if (gap + slack < want || gap > want + tick + slack)
       VDL_ERROR("resend %zu of PSN %u came %llu cycles after the one before, expected %llu (backoff %zu)", i, una,
                 (unsigned long long)gap, (unsigned long long)want, i - 1);
@@ -458,18 +476,21 @@ static bool test_ack_coalescing(Bench& b) {
   };
   std::deque<Arrival> waiting;  // in order and not yet covered by an ACK
   uint32_t expected = b.qp[1].recv_psn;
-  bool triggered = false;
+  bool out_of_order = false;
+  std::optional<uint32_t> asking;  // last packet with ACK_REQ that no ACK has passed yet
   int by_count = 0, by_time = 0, by_request = 0;
   b.board.rx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
     if (side != 1 || !vdl::is_request(k.opcode)) return;
     if (k.psn != expected) {
-      triggered = true;
+      out_of_order = true;
       return;
     }
     expected = psn_add(expected, 1);
     waiting.push_back({k.psn, cycle});
-    if (k.flags & vdl::kFlagAckReq) triggered = true;
+    if (k.flags & vdl::kFlagAckReq) asking = k.psn;
   };
+
+  // An ACK built just before a packet with ACK_REQ can leave after it arrived without answering it
   b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
     if (side != 1 || !vdl::is_ack_or_nak(k.opcode)) return;
     uint32_t covered = 0;
@@ -478,6 +499,10 @@ static bool test_ack_coalescing(Bench& b) {
       waiting.pop_front();
       covered++;
     }
+    bool answered = asking && psn_before(*asking, k.psn);
+    if (answered) asking.reset();
+    bool triggered = answered || out_of_order;
+    out_of_order = false;
     bool timed = cycle >= oldest + time_limit;
     if (k.opcode == vdl::kAck && !triggered && covered < count && !timed) {
       VDL_ERROR("ACK %s after %u in-order packets and %llu cycles, with no request for it (count %u, time %llu)",
@@ -490,7 +515,6 @@ static bool test_ack_coalescing(Bench& b) {
       by_count++;
     else
       by_time++;
-    triggered = false;
   };
 
   std::function<void()> poll = b.world->background;
@@ -553,7 +577,8 @@ static bool test_ack_mid_retransmission(Bench& b) {
   uint32_t una = b.qp[0].send_psn;
   uint32_t middle = psn_add(una, b.opt.num("covered", 64));  // moved to the nearest ACK that b sent
   int after = int(b.opt.num("after_resends", 16));
-  int allowance = int(b.opt.num("pipeline_packets", 4));
+  // The bound counts from the UNA update, which no port shows, so it is applied from the ACK's last beat at a
+  int allowance = int(b.opt.num("pipeline_packets", 3));
   Link& backward = *b.world->link[1];
 
   // Every ACK is held until the go-back is under way

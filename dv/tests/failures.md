@@ -395,6 +395,16 @@ here after its fix, with its status, so that the test that found it is known.
   again. `ack_by_time` still fails: an ACK leaves 242 cycles after the first
   uncovered packet, before the 256 cycles of a 2-tick time, so the time still
   seems to run to the second tick boundary rather than two whole ticks.
+- Status: the timer is fixed on the loss recovery branch, which also states the
+  rule (a time of N ticks runs more than N and at most N + 1 ticks, and the ACK
+  leaves no earlier than N x TICK cycles after the packet arrived). The test then
+  failed on its own bookkeeping: an ACK built just before a packet with ACK_REQ
+  left after that packet arrived and cleared the test's request flag without
+  covering it. The flag is now cleared only by an ACK whose cumulative PSN passes
+  the packet that asked. `ack_by_time` passes on that branch (93 ACKs on the
+  time, 12 asked for) and `ack_by_count` still passes. On main it still fails
+  with 20 ACKs 210 to 252 cycles after the first uncovered packet, until the
+  branch lands.
 
 ## L2: READ requests name the whole message from every PSN (vdl_sq)
 
@@ -529,7 +539,15 @@ here after its fix, with its status, so that the test that found it is known.
 - Suspect: the first resend leaving later than its transmit op because of the
   deeper transmit queue (the RTO runs from the op, the test measures on the
   wire), or the timer interval itself. Not found yet.
-- Status: open.
+- Status: the first resend waited in the transmit queue behind QP 6's frames,
+  which the specification now allows for (resends are 2^backoff RTO apart on
+  the wire only to within the difference of their waits in that queue). Fixed
+  in the test: QP 6 is held back until the second resend of PSN 256 and then
+  sends while QP 5 backs off, so every gap is measured between resends that
+  find a quiet line, and a run where another QP's frame left within 1,000
+  cycles before such a resend fails as unmeasurable. The backoff bounds (a
+  tick and 300 cycles) and the RETRY_EXCEEDED checks are unchanged.
+  `retry_exceeded` passes on main and on the loss recovery branch.
 
 ## T1: a READ whose source runs past the responder's region gets no NAK (vdl_rxo, vdl_sq)
 
@@ -605,7 +623,8 @@ here after its fix, with its status, so that the test that found it is known.
   at a 1 KB MTU (one request of 16 responses). The link holds the 33 requests
   and lets them go together.
 - Expected: the request that finds no job is answered or NAKed so that every
-  READ completes without an RTO. The specification does not say which yet.
+  READ completes without an RTO. The specification did not say which then. It
+  now gives the NAK (READ responses), and the tests check it.
 - Seen: every READ completes with its data exact, but a counts one RTO expiry
   and resends 16 READ requests, one per PSN of the dropped request. In
   `read_jobs_full_long` (seed 440), nine QPs each read 64 KB (four requests,
@@ -613,7 +632,18 @@ here after its fix, with its status, so that the test that found it is known.
   requests before every READ completes.
 - Suspect: vdl_sq drops a READ request that finds no free job without a
   context op, so no NAK or ACK is sent for it.
-- Status: open.
+- Status: `read_jobs_full` passes on main (38 sequence NAKs, 37 resent
+  requests, no RTO), so the NAK for a request that finds no job is in. The tests
+  now require every NAK to be a sequence NAK and every resent request to carry
+  a PSN that a NAK named, and the model follows the rule (32 jobs shared by
+  every QP). `read_jobs_full_long` still fails on main. For b's QP 100 the four
+  requests at 256, 272, 288 and 304 arrive together. b sends two sequence NAKs
+  for 256, then an ACK for 288 and the responses of the original requests at
+  256 and 272, so it executed those two. No NAK ever names 288, and a resends
+  288 to 319 only after its RTO, 43,000 cycles later (4 RTO expiries over the
+  nine QPs). Between two models the same run counts no RTO. Suspect: the
+  PSN of the NAK recorded for a READ request dropped for want of a job
+  (vdl_rxo), which seems to name an EPSN older than the one the drop left.
 
 ## T6: covered PSNs leave after an ACK during a go-back in duplicate-ACK mode (vdl_sq)
 
