@@ -615,7 +615,10 @@ here after its fix, with its status, so that the test that found it is known.
   same for PSN 273, 620 cycles after the command.
 - Suspect: packets prepared in vdl_sq, whose payload is read through a
   translation taken before the rewrite.
-- Status: open.
+- Status: fixed on main, where a packet translated before a WRITE_REGION that
+  changed an entry is charged zero bytes and translated again, as Memory regions
+  now states. Both `send_region_rewrite` and `send_region_rewrite_loss` pass on
+  main. T1, T2 and T3 still fail on main as described.
 
 ## T5: a READ request beyond the responder's 32 jobs waits for the RTO (vdl_sq)
 
