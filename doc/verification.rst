@@ -714,9 +714,11 @@ cover point, because a READ request can carry PSN 0 inside its range, but every
 run starts 64 PSNs below the wrap and sends well over 128 PSNs.
 
 Between the models every test of this section passes. Between the instances the
-``read_response_run``, ``retx_causes``, ``read_wrap_2m`` and
-``read_write_reorder32`` tests pass. The other eight fail on the present RTL and
-are listed in ``dv/tests/known_issues.txt`` with cases T1 to T6 in
+``read_response_run``, ``retx_causes``, ``read_wrap_2m``,
+``read_write_reorder32``, ``send_region_rewrite`` and ``read_jobs_full`` tests
+pass, and ``ack_mid_goback_dupack`` passes with the retransmission changes that
+state its bound. The other four fail on the present RTL and are listed in
+``dv/tests/known_issues.txt`` with cases T1, T2, T3 and T5 in
 ``dv/tests/failures.md``.
 
 Cover points

@@ -526,7 +526,13 @@ here after its fix, with its status, so that the test that found it is known.
   payload reads, and up to 32 validated packets wait in vdl_sq for their data,
   so an ACK cannot cancel them. Either the specification states that depth and
   the test allows it, or validation moves closer to the wire.
-- Status: open.
+- Status: fixed on the retransmission branch, which drops a validated
+  retransmission when an ACK moves UNA past it, up to the frame builder, and
+  states the bound: at most three covered retransmissions leave once the context
+  has processed the ACK. The tests now allow exactly three, counted from the
+  ACK's last beat at a's receive port, because no port shows the UNA update. On
+  that branch `ack_mid_goback_timeout` and `ack_mid_goback_bitmap` pass with 3
+  covered resends each. On main they still fail with 13.
 
 ## L6: the second RTO resend comes early in the retry test (vdl_ctx, vdl_tmr or vdl_sq)
 
@@ -657,5 +663,7 @@ here after its fix, with its status, so that the test that found it is known.
 - Seen: 13 covered PSNs leave after the ACK for 320 arrived at cycle 12,730, the
   last (PSN 289) at 13,168. The cause is that of case L5.
 - Suspect: vdl_sq, as in L5.
-- Status: open.
+- Status: fixed with L5. On the retransmission branch `ack_mid_goback_dupack`
+  passes with 3 covered resends against the allowance of three. On main it
+  still fails with 12.
 
