@@ -60,7 +60,10 @@ the handshakes that completed at that edge.
      - One endpoint at transaction level: registers and commands, QP state
        machine, segmentation, the window, the three loss modes, the responder's
        PSN classes, placement through regions, ACK coalescing, NAKs, READ
-       responses with a source check per response, CQE writes, and per-QP
+       responses with a source check per response from 32 READ jobs shared by
+       every QP (a READ request that finds none is NAKed, and until a new
+       request is accepted in order, each resent READ request accepted in
+       order is NAKed behind it), CQE writes, and per-QP
        counters of timeouts, duplicates and retransmissions by cause.
 
 Either side of the link can be an RTL instance or the reference model. With the
@@ -692,7 +695,7 @@ model at both ends, and then between the instances, with a 1 KB MTU and a
        The link holds every READ request until all 33 have left a and then
        lets them go together, so the last one meets a responder whose 32
        READ-response jobs are taken. b must NAK it. Every NAK b sends must be
-       a sequence NAK, a must send at least one, every request a resends must
+       a sequence NAK, b must send at least one, every request a resends must
        have a PSN that a NAK named, and a must count no RTO expiry on any of
        the QPs. Every READ must complete with its data exact. In
        read_jobs_full_long, nine QPs each read 64 KB, four requests each and
