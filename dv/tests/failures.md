@@ -403,8 +403,8 @@ here after its fix, with its status, so that the test that found it is known.
   covering it. The flag is now cleared only by an ACK whose cumulative PSN passes
   the packet that asked. `ack_by_time` passes on that branch (93 ACKs on the
   time, 12 asked for) and `ack_by_count` still passes. On main it still fails
-  with 20 ACKs 210 to 252 cycles after the first uncovered packet, until the
-  branch lands.
+  with 76 errors, and the 20 printed are ACKs 194 to 252 cycles after the first
+  uncovered packet, until the branch lands.
 
 ## L2: READ requests name the whole message from every PSN (vdl_sq)
 
