@@ -368,6 +368,9 @@ static bool test_retry_exceeded(Bench& b) {
       VDL_ERROR("resend %zu of PSN %u came %llu cycles after the one before, expected %llu (backoff %zu)", i, una,
                 (unsigned long long)gap, (unsigned long long)want, i - 1);
   }
+  std::string gaps;
+  for (size_t i = 1; i < sends.size(); i++) gaps += " " + std::to_string(sends[i] - sends[i - 1]);
+  std::printf("PSN %u resent %zu times, gaps in cycles:%s\n", una, sends.size() - 1, gaps.c_str());
   if (sends.size() > 1) cover("retry_exceeded");
   return ok;
 }
