@@ -395,18 +395,16 @@ here after its fix, with its status, so that the test that found it is known.
   again. `ack_by_time` still fails: an ACK leaves 242 cycles after the first
   uncovered packet, before the 256 cycles of a 2-tick time, so the time still
   seems to run to the second tick boundary rather than two whole ticks.
-- Status: the timer is fixed, and the test now fails on its own bookkeeping.
-  The wheel placed a timer of N ticks in the slot of its start tick plus N, so
-  it expired at the Nth tick boundary, between N - 1 and N ticks after the
-  packet. It now takes the slot one further, and the specification states the
-  rule (Acknowledgements, Loss recovery). In the run every ACK sent on the time
-  leaves 322 to 470 cycles after the first packet it covers arrived (93 of
-  them, bound 256 to 512). The 4 errors left are ACKs that answer ACK_REQ. The
-  ACK for PSN 319 (ACK_REQ) leaves 48 cycles after 319 arrived, but a timed ACK
-  built just before 319's op (cumulative 319, so not covering it) left 6 cycles
-  after 319 arrived, and the test's request flag, set by 319's arrival, was
-  cleared by that ACK. The flag should be cleared only by an ACK whose
-  cumulative PSN passes the packet that asked for it.
+- Status: fixed. The timer is fixed in the design and the test's bookkeeping
+  in the harness. The wheel placed a timer of N ticks in the slot of its start
+  tick plus N, so it expired at the Nth tick boundary, between N - 1 and N ticks
+  after the packet. It now takes the slot one further, and the specification
+  states the rule (Acknowledgements, Loss recovery). The test then failed on its
+  own bookkeeping: a timed ACK built just before a packet with ACK_REQ left
+  after that packet arrived and cleared the test's request flag without
+  covering it. The flag is now cleared only by an ACK whose cumulative PSN
+  passes the packet that asked. `ack_by_time` passes (93 ACKs on the time, 12
+  asked for) and `ack_by_count` still passes.
 
 ## L2: READ requests name the whole message from every PSN (vdl_sq)
 
@@ -530,8 +528,11 @@ here after its fix, with its status, so that the test that found it is known.
   the test allows it, or validation moves closer to the wire.
 - Status: fixed. The descriptor queue of `vdl_sq` compares every UNA update with
   each waiting retransmission and drops covered ones with their payload, and at
-  most two packets wait in `vdl_txb`. Both tests pass with 3 covered PSNs resent
-  after the ACK (seeds 346 and 348).
+  most two packets wait in `vdl_txb`. The specification states the bound: at
+  most three covered retransmissions leave once the context has processed the
+  ACK. The tests allow exactly three, counted from the ACK's last beat at a's
+  receive port, because no port shows the UNA update. Both tests pass with 3
+  covered PSNs resent after the ACK (seeds 346 and 348).
 
 ## L6: the second RTO resend comes early in the retry test (vdl_ctx, vdl_tmr or vdl_sq)
 
@@ -544,21 +545,17 @@ here after its fix, with its status, so that the test that found it is known.
 - Suspect: the first resend leaving later than its transmit op because of the
   deeper transmit queue (the RTO runs from the op, the test measures on the
   wire), or the timer interval itself. Not found yet.
-- Status: found, and the test measures a rule the specification does not
-  give. PSN 256 leaves at cycles 5,427, 7,773, 10,513 and 16,947 (gaps 2,346,
-  2,740 and 6,434 after the timer fix of L1). The expiries are RTO, 2 RTO and
-  4 RTO apart to within a tick, as the last gap shows. The first resend left
-  while QP 6 (to 10) was still sending, about 21 of its 1 KB frames left between
-  the first expiry and that resend, and QP 6's last frame left at 8,116. The
-  later resends found an idle line. The resend therefore waited about 500
-  cycles longer in the transmit queue than the next one, which the 32-deep
-  descriptor queue allows and the 8-deep one did not. The specification times
-  every packet at its transmit op (timestamps, rounds and RTT samples, so the
-  RTO includes the transmit queue), and it now states that the RTO timer
-  restarts at the expiry and that resends on the wire are 2^backoff RTO apart
-  only to within the difference of their waits in the transmit queue. The test
-  should either hold QP 6 back until the first resend of PSN 256, or allow for
-  the transmit queue of the first resend (up to 32 frames).
+- Status: fixed in the test. PSN 256 left at cycles 5,427, 7,773, 10,513 and
+  16,947, and the expiries were RTO, 2 RTO and 4 RTO apart to within a tick. The
+  first resend waited in the transmit queue behind about 21 of QP 6's 1 KB
+  frames. The specification times every packet at its transmit op, and it now
+  states that the RTO timer restarts at the expiry and that resends on the wire
+  are 2^backoff RTO apart only to within the difference of their waits in the
+  transmit queue. QP 6 is now held back until the second resend of PSN 256 and
+  then sends while QP 5 backs off, so every gap is measured between resends
+  that find a quiet line, and a run where another QP's frame left within 1,000
+  cycles before such a resend fails as unmeasurable. The backoff bounds (a tick
+  and 300 cycles) and the RETRY_EXCEEDED checks are unchanged.
 
 ## T1: a READ whose source runs past the responder's region gets no NAK (vdl_rxo, vdl_sq)
 
@@ -626,7 +623,10 @@ here after its fix, with its status, so that the test that found it is known.
   same for PSN 273, 620 cycles after the command.
 - Suspect: packets prepared in vdl_sq, whose payload is read through a
   translation taken before the rewrite.
-- Status: open.
+- Status: fixed on main, where a packet translated before a WRITE_REGION that
+  changed an entry is charged zero bytes and translated again, as Memory regions
+  now states. Both `send_region_rewrite` and `send_region_rewrite_loss` pass on
+  main. T1, T2 and T3 still fail on main as described.
 
 ## T5: a READ request beyond the responder's 32 jobs waits for the RTO (vdl_sq)
 
@@ -634,7 +634,8 @@ here after its fix, with its status, so that the test that found it is known.
   at a 1 KB MTU (one request of 16 responses). The link holds the 33 requests
   and lets them go together.
 - Expected: the request that finds no job is answered or NAKed so that every
-  READ completes without an RTO. The specification does not say which yet.
+  READ completes without an RTO. The specification did not say which then. It
+  now gives the NAK (READ responses), and the tests check it.
 - Seen: every READ completes with its data exact, but a counts one RTO expiry
   and resends 16 READ requests, one per PSN of the dropped request. In
   `read_jobs_full_long` (seed 440), nine QPs each read 64 KB (four requests,
@@ -642,7 +643,18 @@ here after its fix, with its status, so that the test that found it is known.
   requests before every READ completes.
 - Suspect: vdl_sq drops a READ request that finds no free job without a
   context op, so no NAK or ACK is sent for it.
-- Status: open.
+- Status: `read_jobs_full` passes on main (38 sequence NAKs, 37 resent
+  requests, no RTO), so the NAK for a request that finds no job is in. The tests
+  now require every NAK to be a sequence NAK and every resent request to carry
+  a PSN that a NAK named, and the model follows the rule (32 jobs shared by
+  every QP). `read_jobs_full_long` still fails on main. For b's QP 100 the four
+  requests at 256, 272, 288 and 304 arrive together. b sends two sequence NAKs
+  for 256, then an ACK for 288 and the responses of the original requests at
+  256 and 272, so it executed those two. No NAK ever names 288, and a resends
+  288 to 319 only after its RTO, 43,000 cycles later (4 RTO expiries over the
+  nine QPs). Between two models the same run counts no RTO. Suspect: the
+  PSN of the NAK recorded for a READ request dropped for want of a job
+  (vdl_rxo), which seems to name an EPSN older than the one the drop left.
 
 ## T6: covered PSNs leave after an ACK during a go-back in duplicate-ACK mode (vdl_sq)
 
@@ -653,5 +665,7 @@ here after its fix, with its status, so that the test that found it is known.
 - Seen: 13 covered PSNs leave after the ACK for 320 arrived at cycle 12,730, the
   last (PSN 289) at 13,168. The cause is that of case L5.
 - Suspect: vdl_sq, as in L5.
-- Status: open.
+- Status: fixed with L5. On the retransmission branch `ack_mid_goback_dupack`
+  passes with 3 covered resends against the allowance of three. On main it
+  still fails with 12.
 
