@@ -669,3 +669,21 @@ here after its fix, with its status, so that the test that found it is known.
   passes with 3 covered resends against the allowance of three. On main it
   still fails with 12.
 
+
+## Q1: placement beats land after a QP's error is visible (vdl_rxo, vdl_dma or the test)
+
+- Stimulus: `qperr_command_requester` (seed 322). MODIFY_QP to ERROR on a's QP 5
+  under READ and WRITE traffic with host latency 600 to 1,000 cycles and
+  reordering. Seeds 1322 and 2322 pass.
+- Expected: no write of the QP lands after its error is visible, except writes
+  requested of the AXI write path before the move (QP errors).
+- Seen: four 64-byte beats at 0x15cc460c0 to 0x15cc46180 are written 1 to 4
+  cycles after the command completed, which looks like one burst already under
+  way. The test passed with the same seed before the read return by tag landed
+  in vdl_dma, so the timing moved rather than the rule, but this is not
+  confirmed.
+- Suspect: the test checks each W beat against the cycle the command completed,
+  while the specification allows a write that was requested before the move;
+  the AW cycle of the burst would tell the two apart. Otherwise the placement
+  path in vdl_rxo or vdl_dma.
+- Status: open.
