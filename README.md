@@ -45,7 +45,9 @@ What runs in this build, as exercised by `make test`:
   (never below 8) and places responses out of order through the key the response carries. The
   responder holds 32 READ jobs of many QPs at once and streams each one's responses, preparing
   the next while the current one is sent (`read_send_basic`, `read_live_peer`, `read_loss_*`,
-  the counterexample runs `ce*`).
+  the counterexample runs `ce*`). An in-order READ request that finds every job taken gets a
+  sequence NAK and leaves EPSN where it is (`read_jobs_full`), and a QP reset from RTR drops
+  the jobs it had accepted.
 - Loss recovery in all three per-QP modes (duplicate ACK, receiver bitmap, timeout) under drop,
   duplication, reordering up to 32 deep, corruption and pauses on the link, with a 128-PSN
   window, SACK bitmaps, the highest cumulative PSN kept apart from UNA, RTT estimation and
@@ -60,11 +62,15 @@ What runs in this build, as exercised by `make test`:
   of a QP is raised once its move to ERROR has been reported.
 - Host side: AXI-Lite registers and commands, doorbell FIFOs, 64 completion queues with fenced
   CQE writes, ring indexes masked to each ring's size, overflow handling and interrupt
-  moderation; AXI4 master with 64 tagged reads, a 64 KB reorder buffer with client quotas, 4 KB
-  splitting and strobed write packing.
+  moderation; AXI4 master with 64 tagged reads, freed at their last beat, a 64 KB reorder
+  buffer with client quotas that returns WQE and payload reads in request order and receive
+  WQE and page-list reads as each completes (`send_blocking_other_qp`), 4 KB splitting and
+  strobed write packing.
 - Translation with a 64-entry cache and, per QP and direction, the current and next page-list
   lines, prefetched; WRITE_REGION completes only once every received packet checked against
-  the old entry has been placed. Hit and miss counts are registers.
+  the old entry has been placed and every payload read through it has returned, and a packet
+  prepared for sending before the rewrite is translated again (`prot_region_rewrite*`,
+  `send_region_rewrite*`). Hit and miss counts are registers.
 - Line side: header build, payload shift-merge, IPv4 checksum and CRC-32 at 64 bytes per cycle;
   a receive parser that never stalls the MAC and drops with a counted reason.
 - Scheduler with eight exact, minimum or best-effort classes, deficit round robin among the QPs
