@@ -634,8 +634,11 @@ Once the block has recorded a QP's move to ERROR, no new placement write of the
 QP is requested, so a write lands after ``QUERY_QP`` shows ERROR only if it was
 requested of the AXI write path before the move. A receive message that has not
 completed when the QP moves to ERROR completes with OK only if all of its data
-was requested before the move, and otherwise with FLUSH. Either status can come
-for a message whose packets had all arrived.
+was requested before the move and every placement write of it has completed
+without an error response, and otherwise with FLUSH. A message with a failed
+placement write therefore never completes with OK, and neither does any later
+receive WQE of the QP. Either status can come for a message whose packets had all
+arrived and whose writes all landed.
 
 Memory regions
 ~~~~~~~~~~~~~~

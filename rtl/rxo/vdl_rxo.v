@@ -77,6 +77,9 @@ module vdl_rxo (
     rxo_dma_pw_data_last,
     dma_rxo_pw_data_ready,
     dma_wr_done_seq,
+    dma_ctx_err_valid,
+    dma_ctx_err_qpn,
+    ctx_dma_err_ready,
     rxo_mpt_req_valid,
     rxo_mpt_req_key,
     rxo_mpt_req_pd,
@@ -260,6 +263,11 @@ module vdl_rxo (
 
   // Write fence
   input wire [VDL_WSEQ_W-1:0] dma_wr_done_seq;
+
+  // Transfer errors on their way to the context
+  input wire dma_ctx_err_valid;
+  input wire [VDL_QPN_W-1:0] dma_ctx_err_qpn;
+  input wire ctx_dma_err_ready;
 
   // Translation for rxo
   output wire rxo_mpt_req_valid;
@@ -878,6 +886,9 @@ module vdl_rxo (
       .cqe_imm         (rxo_host_cqe_imm),
       .cqe_fence       (rxo_host_cqe_fence),
       .cqe_ready       (host_rxo_cqe_ready),
+      .dma_err_valid   (dma_ctx_err_valid),
+      .dma_err_qpn     (dma_ctx_err_qpn),
+      .dma_err_ready   (ctx_dma_err_ready),
       .report_qpn      (report_qpn),
       .report_due      (report_due),
       .report_take     (report_take),

@@ -3,7 +3,8 @@
 // Each EPSN move of a QP with records is queued with its fence, and the scanner then completes
 // that QP's records in message order while their last PSN is below the new EPSN. A flush event
 // completes every posted receive WQE left on the QP with flush status, and the first flush after
-// an error then waits for its fence and reports the QP drained.
+// an error then waits for its fence and reports the QP drained. A receive CQE of a QP whose
+// transfer error the context has taken leaves with FLUSH, also from the CQE register.
 module vdl_rxo_cmpl (
     clk,
     rst_n,
@@ -57,6 +58,9 @@ module vdl_rxo_cmpl (
     cqe_imm,
     cqe_fence,
     cqe_ready,
+    dma_err_valid,
+    dma_err_qpn,
+    dma_err_ready,
     report_qpn,
     report_due,
     report_take,
@@ -154,6 +158,11 @@ module vdl_rxo_cmpl (
   output reg [VDL_WSEQ_W-1:0] cqe_fence;
   input wire cqe_ready;
 
+  // Transfer errors taken by the context
+  input wire dma_err_valid;
+  input wire [VDL_QPN_W-1:0] dma_err_qpn;
+  input wire dma_err_ready;
+
   // Drain reports
   output wire [VDL_QPN_W-1:0] report_qpn;
   input wire report_due;
@@ -183,6 +192,14 @@ module vdl_rxo_cmpl (
   reg [VDL_WQE_IDX_W-1:0] scan_pi;
   reg [VDL_CQ_W-1:0] scan_cq;
   reg [VDL_RING_LOG_W-1:0] scan_log;
+  reg scan_failed;
+
+  // QPs with a transfer error
+  reg [VDL_NUM_QP-1:0] failed;
+  wire err_take;
+  wire err_scan_hit;
+  wire err_cqe_hit;
+  wire scan_status_ok;
 
   wire [RXO_NUM_REC-1:0] ev_has_rec;
   wire [RXO_NUM_REC-1:0] scan_match;
@@ -380,6 +397,23 @@ module vdl_rxo_cmpl (
       .rd_data(head_ci)
   );
 
+  // Transfer errors
+  // The DMA holds its write count below a failed write until the context takes the error, so
+  // a CQE can pass its fence only after this take. Every receive CQE of the QP from then on,
+  // including one already waiting in the CQE register, leaves with FLUSH.
+  assign err_take = dma_err_valid && dma_err_ready;
+  assign err_scan_hit = err_take && dma_err_qpn == scan_qpn;
+  assign err_cqe_hit = err_take && dma_err_qpn == cqe_qpn;
+  assign scan_status_ok = !scan_failed && !err_scan_hit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) failed <= {VDL_NUM_QP{1'b0}};
+    else begin
+      if (ci_host_wr) failed[ci_wr_addr] <= 1'b0;
+      if (err_take) failed[dma_err_qpn] <= 1'b1;
+    end
+  end
+
   // Scanner
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -392,7 +426,10 @@ module vdl_rxo_cmpl (
       scan_pi <= {VDL_WQE_IDX_W{1'b0}};
       scan_cq <= {VDL_CQ_W{1'b0}};
       scan_log <= {VDL_RING_LOG_W{1'b0}};
+      scan_failed <= 1'b0;
     end else begin
+      if (err_scan_hit) scan_failed <= 1'b1;
+
       case (state)
         SC_IDLE: begin
           if (ev_out_valid) begin
@@ -408,6 +445,7 @@ module vdl_rxo_cmpl (
           scan_pi <= flush_pi;
           scan_cq <= flush_cq;
           scan_log <= ci_rd_data[VDL_WQE_IDX_W+:VDL_RING_LOG_W];
+          scan_failed <= failed[scan_qpn] || err_scan_hit;
           state <= scan_flush ? SC_FLUSH : SC_SCAN;
         end
         SC_SCAN: begin
@@ -444,7 +482,7 @@ module vdl_rxo_cmpl (
         cqe_cq <= rec_cq_store[scan_index];
         cqe_qpn <= scan_qpn;
         cqe_opcode <= rec_op_store[scan_index];
-        cqe_status <= VDL_ST_OK;
+        cqe_status <= scan_status_ok ? VDL_ST_OK : VDL_ST_FLUSH;
         cqe_wqe_index <= rec_index_store[scan_index];
         cqe_byte_len <= rec_len_store[scan_index];
         cqe_imm <= rec_imm_store[scan_index];
@@ -459,6 +497,8 @@ module vdl_rxo_cmpl (
         cqe_imm <= {VDL_IMM_W{1'b0}};
         cqe_fence <= scan_fence;
       end
+    end else if (err_cqe_hit) begin
+      cqe_status <= VDL_ST_FLUSH;
     end
   end
 

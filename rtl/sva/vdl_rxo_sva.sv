@@ -38,6 +38,10 @@ module vdl_rxo_sva (
     input logic [   9:0] rxo_host_cqe_qpn,
     input logic [  15:0] rxo_host_cqe_wqe_index,
     input logic [  15:0] rxo_host_cqe_fence,
+    input logic [   3:0] rxo_host_cqe_status,
+    input logic          dma_ctx_err_valid,
+    input logic          ctx_dma_err_ready,
+    input logic [   9:0] dma_ctx_err_qpn,
     input logic          rxo_loss_rdresp_valid,
     input logic          loss_rxo_rdresp_ready,
     input logic [  23:0] rxo_loss_rdresp_psn,
@@ -152,6 +156,18 @@ module vdl_rxo_sva (
       $stable(
       {rxo_host_cqe_qpn, rxo_host_cqe_wqe_index, rxo_host_cqe_fence}
   ));
+
+  // A waiting CQE can only turn from OK to FLUSH, when its QP's transfer error is taken
+  a_cqe_status_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxo_host_cqe_valid && !host_rxo_cqe_ready |=> $stable(
+      rxo_host_cqe_status
+  ) || rxo_host_cqe_status == 4'd1);
+
+  a_cqe_error_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxo_host_cqe_valid && !host_rxo_cqe_ready && dma_ctx_err_valid && ctx_dma_err_ready &&
+      dma_ctx_err_qpn == rxo_host_cqe_qpn |=> rxo_host_cqe_status != 4'd0);
 
   a_rdresp_held :
   assert property (@(posedge clk) disable iff (!rst_n)

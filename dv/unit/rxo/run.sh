@@ -21,6 +21,8 @@ tests=(
   "records 9"
   "error_flush 7"
   "error_late 13"
+  "write_error 16"
+  "write_error_slow 17"
   "ring_wrap 14"
   "reset 8"
 )

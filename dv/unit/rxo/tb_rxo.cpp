@@ -150,6 +150,7 @@ struct QpModel {
   std::vector<Wqe> wqes;
   // Completions
   uint32_t next_cqe = 0;
+  bool flushed = false;
   std::vector<int> sr_messages;  // SEND and WRITE_IMM messages by message number
 };
 
@@ -171,6 +172,7 @@ struct Write {
   uint32_t beats_left;
   uint32_t bytes_done;
   bool data_done;
+  bool fail;
 };
 
 struct Bench {
@@ -231,6 +233,18 @@ struct Bench {
   std::map<std::pair<int, uint32_t>, int> msg_writes_left;
   struct RwqeRsp { uint64_t due; uint64_t addr; uint8_t tag; };
   std::deque<RwqeRsp> rwqe_pending;
+
+  // Write error: the first write of one message gets SLVERR. The count of completed writes
+  // stops below it until the context takes the error, and the context announces the QP's
+  // move to ERROR some cycles after that.
+  bool host_fence = false;
+  std::pair<int, uint32_t> fail_msg{-1, 0};
+  bool fail_raised = false;
+  bool err_waiting = false;
+  int err_qpn = 0;
+  long err_taken = 0;
+  int err_update_delay = 40;
+  std::deque<std::pair<uint64_t, int>> err_updates;
 
   // Host and neighbours
   int jobs_free = 4;
@@ -308,6 +322,8 @@ struct Bench {
     rwqe_pending.clear();
     next_seq = done_seq = 0;
     jobs_free = 4;
+    err_waiting = false;
+    err_updates.clear();
   }
 
   void set_idle_inputs() {
@@ -326,6 +342,9 @@ struct Bench {
     dut->dma_rxo_pw_ready = 0;
     dut->dma_rxo_pw_data_ready = 0;
     dut->dma_wr_done_seq = 0;
+    dut->dma_ctx_err_valid = 0;
+    dut->dma_ctx_err_qpn = 0;
+    dut->ctx_dma_err_ready = 0;
     dut->dma_rxo_pw_seq = 0;
     dut->mpt_rxo_req_ready = 0;
     dut->mpt_rxo_rsp_valid = 0;
@@ -628,6 +647,10 @@ struct Bench {
       for (int w = 0; w < 4; w++) put(dut->ctx_rxo_rsp_res, 64 * w, 64, r.res[w]);
       if (r.to_error) drive_update(r.qpn, true);
     }
+    if (!err_updates.empty() && err_updates.front().first <= cycle) {
+      upd_queue.push_back({err_updates.front().second, true});
+      err_updates.pop_front();
+    }
     if (!dut->ctx_upd_valid && !upd_queue.empty()) {
       drive_update(upd_queue.front().qpn, upd_queue.front().to_error);
       upd_queue.pop_front();
@@ -638,6 +661,9 @@ struct Bench {
     dut->dma_rxo_pw_seq = next_seq & 0xFFFF;
     dut->dma_rxo_pw_data_ready = chance(p_ready);
     dut->dma_wr_done_seq = done_seq & 0xFFFF;
+    dut->dma_ctx_err_valid = err_waiting;
+    dut->dma_ctx_err_qpn = err_qpn;
+    dut->ctx_dma_err_ready = chance(0.3);
     dut->dma_rxo_rwqe_ready = chance(p_ready);
     dut->dma_rxo_rwqe_rd_valid = 0;
     if (!rwqe_pending.empty() && rwqe_pending.front().due <= cycle) {
@@ -681,6 +707,12 @@ struct Bench {
       dut->dma_rxo_rwqe_ready = dut->dma_rxo_rwqe_ready && dut->rxo_dma_rwqe_valid;
       dut->host_rxo_cqe_ready = dut->host_rxo_cqe_ready && dut->rxo_host_cqe_valid;
       dut->loss_rxo_rdresp_ready = dut->loss_rxo_rdresp_ready && dut->rxo_loss_rdresp_valid;
+      dut->eval();
+    }
+    // A host that writes a CQE only once its fence write has completed
+    if (host_fence && dut->host_rxo_cqe_ready) {
+      uint16_t gap = (uint16_t)(dut->dma_wr_done_seq - dut->rxo_host_cqe_fence - 1);
+      dut->host_rxo_cqe_ready = dut->rxo_host_cqe_valid && gap < 0x8000;
       dut->eval();
     }
     sample();
@@ -828,6 +860,10 @@ struct Bench {
           if (msg.kind == 1 || msg.kind == 2) {
             msg_last_seq[{p.qpn, msg.msn}] = next_seq;
             msg_writes_left[{p.qpn, msg.msn}]--;
+            if (!fail_raised && fail_msg == std::make_pair(p.qpn, msg.msn)) {
+              w.fail = true;
+              fail_raised = true;
+            }
           }
         }
         expect_seg.erase(it);
@@ -856,9 +892,21 @@ struct Bench {
       }
     }
     // Writes complete in order some time after their data
-    if (!writes.empty() && writes.front().data_done && chance(0.3)) {
+    if (err_waiting && dut->ctx_dma_err_ready) {
+      err_waiting = false;
+      err_taken++;
+      qp[err_qpn].error = true;
+      err_updates.push_back({cycle + err_update_delay, err_qpn});
       writes.pop_front();
       done_seq++;
+    } else if (!err_waiting && !writes.empty() && writes.front().data_done && chance(0.3)) {
+      if (writes.front().fail) {
+        err_waiting = true;
+        err_qpn = all_packets[writes.front().packet].qpn;
+      } else {
+        writes.pop_front();
+        done_seq++;
+      }
     }
 
     // Receive WQE reads
@@ -1032,10 +1080,12 @@ struct Bench {
           dut->rxo_host_cqe_cq);
     if (dut->rxo_host_cqe_status == ST_FLUSH) {
       flush_count++;
+      m.flushed = true;
       CHECK(m.error, "flush CQE for qp %d not in error", q);
       CHECK(m.next_cqe < m.wqes.size(), "flush CQE past the posted WQEs");
     } else {
       CHECK(dut->rxo_host_cqe_status == ST_OK, "CQE status %d", dut->rxo_host_cqe_status);
+      CHECK(!m.flushed, "qp %d CQE with OK after a FLUSH", q);
       CHECK(m.next_cqe < m.sr_messages.size(), "CQE for qp %d with no message", q);
       if (m.next_cqe < m.sr_messages.size()) {
         const Message& msg = messages[m.sr_messages[m.next_cqe]];
@@ -1047,6 +1097,7 @@ struct Bench {
         uint32_t d = (m.epsn - msg.last_psn - 1) & PSN_MASK;
         CHECK(d < 0x800000, "CQE before EPSN passed the message");
         auto key = std::make_pair(q, msg.msn);
+        CHECK(key != fail_msg, "qp %d CQE with OK for msn %u, whose write failed", q, msg.msn);
         CHECK(msg_writes_left[key] == 0, "CQE for msn %u before all its writes", msg.msn);
         if (msg_last_seq.count(key)) {
           uint16_t gap = (uint16_t)(dut->rxo_host_cqe_fence - msg_last_seq[key]);
@@ -1259,6 +1310,7 @@ static void read_bad_sink(Bench& b, int count, bool late) {
 }
 
 #include "tb_rxo_read.h"
+#include "tb_rxo_werr.h"
 
 static int run(const std::string& name) {
   Bench b(name);
@@ -1314,6 +1366,7 @@ static int run(const std::string& name) {
     b.schedule(4, 0, 0);
     b.final_checks(b.run_to_completion(30));
   } else if (read_case(b, name)) {
+  } else if (write_error_case(b, name)) {
   } else if (name == "error_late") {
     // QP 1 goes to error while its packets wait for placement behind held write requests
     setup_qps(b, 3, 2);
