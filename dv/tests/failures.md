@@ -578,7 +578,11 @@ here after its fix, with its status, so that the test that found it is known.
 - Suspect: the receive completion in vdl_rxo, which waits for the write
   responses but not for their status, or a CQE written by vdl_host before the
   context has recorded the error.
-- Status: open.
+- Status: fixed in vdl_rxo. The receive completion watches the transfer errors
+  that the context takes and gives FLUSH to every later receive CQE of the QP,
+  also to one already waiting for its fence. The specification now says that a
+  message with a failed placement write never completes with OK.
+  `receive_write_error` passes.
 
 ## T4: a packet reads a region's old pages after WRITE_REGION completed (vdl_sq, vdl_mpt)
 
