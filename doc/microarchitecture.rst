@@ -572,18 +572,18 @@ size, and flush CQEs the consumer count masked the same way, so the fifth WQE of
 4-entry RQ completes as index 0. The scanner keeps the RQ size next to each QP's
 consumer count, in spare bits of the same RAM words, so a flush reads both at once.
 
-The status of a receive CQE cannot be settled when the scanner loads it, because
-its fence write may still fail. ``vdl_dma`` keeps its count of completed writes
-below a failed write until the context has taken the error, so the host can only
-write a CQE whose message contains that write after the take. We watch that
-handshake in ``vdl_rxo_cmpl`` and mark the QP in a flag vector of 1,024 bits,
-cleared when software sets up a new RQ. A CQE loaded for a marked QP leaves with
-FLUSH, and so does one that is waiting in the CQE register when its QP's error is
-taken. The flag is set for a read error too, and it can turn a message whose writes
-all landed into FLUSH when the error is taken before its CQE is written. The
-specification allows both, since the QP is then in ERROR. The scanner never waits
-for a fence, so completions of other QPs are held only by the one CQE register,
-as before.
+The status of a receive CQE cannot be settled when the scanner loads it, because its
+fence write may still fail. ``vdl_dma`` keeps its count of completed writes below a
+failed write until the context has taken the error, so the host can only write a CQE
+whose message contains that write after the take. We watch that handshake in
+``vdl_rxo_cmpl`` and mark the QP in a flag vector of 1,024 bits, cleared when
+software sets up a new RQ or moves the QP to RESET. A CQE loaded for a marked QP
+leaves with FLUSH, and so does one that is waiting in the CQE register when its QP's
+error is taken. The flag is set for a read error too, and it can turn a message
+whose writes all landed into FLUSH when the error is taken before its CQE is
+written. The specification allows both, since the QP is then in ERROR. The scanner
+never waits for a fence, so completions of other QPs are held only by the one CQE
+register, as before.
 
 Timers and time
 ---------------

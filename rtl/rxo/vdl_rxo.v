@@ -396,6 +396,7 @@ module vdl_rxo (
   wire [VDL_QPN_W-1:0] report_qpn;
   wire report_due;
   wire report_take;
+  wire qp_reset;
   wire enable;
   wire [VDL_QPN_W-1:0] place_qpn;
   wire place_halt;
@@ -545,7 +546,8 @@ module vdl_rxo (
       .window_span     (window_span),
       .report_qpn      (report_qpn),
       .report_due      (report_due),
-      .report_take     (report_take)
+      .report_take     (report_take),
+      .qp_reset        (qp_reset)
   );
 
   vdl_rxo_ingress u_ingress (
@@ -889,6 +891,7 @@ module vdl_rxo (
       .dma_err_valid   (dma_ctx_err_valid),
       .dma_err_qpn     (dma_ctx_err_qpn),
       .dma_err_ready   (ctx_dma_err_ready),
+      .qp_reset        (qp_reset),
       .report_qpn      (report_qpn),
       .report_due      (report_due),
       .report_take     (report_take),

@@ -61,6 +61,7 @@ module vdl_rxo_cmpl (
     dma_err_valid,
     dma_err_qpn,
     dma_err_ready,
+    qp_reset,
     report_qpn,
     report_due,
     report_take,
@@ -162,6 +163,7 @@ module vdl_rxo_cmpl (
   input wire dma_err_valid;
   input wire [VDL_QPN_W-1:0] dma_err_qpn;
   input wire dma_err_ready;
+  input wire qp_reset;
 
   // Drain reports
   output wire [VDL_QPN_W-1:0] report_qpn;
@@ -410,6 +412,7 @@ module vdl_rxo_cmpl (
     if (!rst_n) failed <= {VDL_NUM_QP{1'b0}};
     else begin
       if (ci_host_wr) failed[ci_wr_addr] <= 1'b0;
+      if (qp_reset) failed[host_qp_wr_qpn] <= 1'b0;
       if (err_take) failed[dma_err_qpn] <= 1'b1;
     end
   end

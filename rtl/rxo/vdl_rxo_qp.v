@@ -48,7 +48,8 @@ module vdl_rxo_qp (
     window_span,
     report_qpn,
     report_due,
-    report_take
+    report_take,
+    qp_reset
 );
 
   // Shared definitions, of which each module uses a few
@@ -134,6 +135,9 @@ module vdl_rxo_qp (
   output wire report_due;
   input wire report_take;
 
+  // Modify QP to RESET
+  output wire qp_reset;
+
   reg [VDL_NUM_QP-1:0] err_flag;
   reg [VDL_NUM_QP-1:0] flush_pending;
   reg [VDL_NUM_QP-1:0] drain_due;
@@ -181,6 +185,7 @@ module vdl_rxo_qp (
   assign wr_rq = !sweep_done || (host_qp_wr_valid && host_qp_wr_mask[VDL_MQ_RQ]);
   assign to_reset = host_qp_wr_valid && host_qp_wr_mask[VDL_MQ_STATE] &&
       state_word[VDL_QPS_W-1:0] == VDL_QPS_RESET;
+  assign qp_reset = to_reset;
   assign wr_qpn = sweep_done ? host_qp_wr_qpn : sweep_qpn;
   assign basic_wr_data = sweep_done ? {basic_word[VDL_MQ_RECV_CQ_LSB+:VDL_CQ_W],
                                        basic_word[VDL_MQ_MTU_LSB+:VDL_MTU_W]} : {BASIC_W{1'b0}};

@@ -23,6 +23,7 @@ tests=(
   "error_late 13"
   "write_error 16"
   "write_error_slow 17"
+  "write_error_reset 18"
   "ring_wrap 14"
   "reset 8"
 )
