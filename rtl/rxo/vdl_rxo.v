@@ -77,6 +77,9 @@ module vdl_rxo (
     rxo_dma_pw_data_last,
     dma_rxo_pw_data_ready,
     dma_wr_done_seq,
+    dma_ctx_err_valid,
+    dma_ctx_err_qpn,
+    ctx_dma_err_ready,
     rxo_mpt_req_valid,
     rxo_mpt_req_key,
     rxo_mpt_req_pd,
@@ -261,6 +264,11 @@ module vdl_rxo (
   // Write fence
   input wire [VDL_WSEQ_W-1:0] dma_wr_done_seq;
 
+  // Transfer errors on their way to the context
+  input wire dma_ctx_err_valid;
+  input wire [VDL_QPN_W-1:0] dma_ctx_err_qpn;
+  input wire ctx_dma_err_ready;
+
   // Translation for rxo
   output wire rxo_mpt_req_valid;
   output wire [VDL_KEY_W-1:0] rxo_mpt_req_key;
@@ -388,6 +396,7 @@ module vdl_rxo (
   wire [VDL_QPN_W-1:0] report_qpn;
   wire report_due;
   wire report_take;
+  wire qp_reset;
   wire enable;
   wire [VDL_QPN_W-1:0] place_qpn;
   wire place_halt;
@@ -537,7 +546,8 @@ module vdl_rxo (
       .window_span     (window_span),
       .report_qpn      (report_qpn),
       .report_due      (report_due),
-      .report_take     (report_take)
+      .report_take     (report_take),
+      .qp_reset        (qp_reset)
   );
 
   vdl_rxo_ingress u_ingress (
@@ -878,6 +888,10 @@ module vdl_rxo (
       .cqe_imm         (rxo_host_cqe_imm),
       .cqe_fence       (rxo_host_cqe_fence),
       .cqe_ready       (host_rxo_cqe_ready),
+      .dma_err_valid   (dma_ctx_err_valid),
+      .dma_err_qpn     (dma_ctx_err_qpn),
+      .dma_err_ready   (ctx_dma_err_ready),
+      .qp_reset        (qp_reset),
       .report_qpn      (report_qpn),
       .report_due      (report_due),
       .report_take     (report_take),

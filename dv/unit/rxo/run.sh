@@ -21,6 +21,9 @@ tests=(
   "records 9"
   "error_flush 7"
   "error_late 13"
+  "write_error 16"
+  "write_error_slow 17"
+  "write_error_reset 18"
   "ring_wrap 14"
   "reset 8"
 )
