@@ -145,54 +145,55 @@ Each line is a missing feature, a missed target or a failing test, with its reas
 failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 `dv/tests/failures.md`.
 
-- Targets 2 and 3 are missed at host read latency up to 1,000 cycles (`qps_target2`,
-  `qps_target3`, case F8). Class shares and Jain's index are within bounds, but the receiver
-  drops a few frames with BUFFER_FULL, because page-list reads get 8 ARIDs and each ARID is
-  held until its read returns in request order. The same hold keeps the sending side at about
-  84 % of the line in these runs. At 20 to 200 cycles both targets are met.
 - READs answered in the target 2 mix hang (`qps_target2_reads`, case F6). The responder
-  drops some of the first READ requests of 17 class 3 QPs for a full receive buffer, and a
-  QP that only READs never takes an RTT sample, because READ responses carry no echo and
-  no ACK moves its UNA, so its RTO stays at RTO_INIT (1,000 ticks) and the test's hang
-  limit comes first. A READ request that finds all 32 READ jobs taken is NAKed and resent
-  at once.
+  drops some of the first READ requests of 17 class 3 QPs for a full receive buffer, and a QP
+  that only READs never takes an RTT sample, because READ responses carry no echo and no ACK
+  moves its UNA, so its RTO stays at RTO_INIT (1,000 ticks) and the test's hang limit comes
+  first.
 - READ goodput is 21.98 Gb/s in `read_goodput`. A READ request that misses in the
-  responder's translation cache lets the next one of its QP reach the context first, which
-  is then dropped as ahead, and the recovery costs a round trip per lost response, since a
+  responder's translation cache lets the next one of its QP reach the context first, which is
+  then dropped as ahead, and the recovery costs a round trip per lost response, because a
   retransmitted READ request asks for the response of its own PSN only.
-- ACK coalescing by time fires up to one tick early (`ack_by_time`, case L1): with a time of
-  2 ticks of 128 cycles an ACK left 242 cycles after the first uncovered packet.
-- In `retry_exceeded` the second RTO resend leaves 2,708 cycles after the first where 3,200
-  are expected (case L6); the cause has not been found.
+- A READ response whose source range fails its check at the responder after the first
+  response (a request running past its region, or a region rewritten meanwhile) moves the
+  responder's QP to error without a NAK, so the requester ends with RETRY_EXCEEDED instead of
+  a remote access error (`read_source_past_end`, `read_source_rewrite`, cases T1 and T2). The
+  fix needs a context op that records the NAK and a third source for the ACK queue of
+  `vdl_loss`.
+- When many READ requests of one QP arrive together and one finds every READ job taken, the
+  NAK names a PSN behind requests that were executed, so the dropped one waits for the RTO
+  (`read_jobs_full_long`, case T5). A READ request NAKed for a full job store is resent at
+  once and may be NAKed again, with no backoff and no retry count.
+- `qperr_command_requester` (case Q1) sees a 4-beat placement burst of the failed QP land 1
+  to 4 cycles after MODIFY_QP to ERROR completed. The specification allows a write requested
+  before the move to land later, and the test checks the W beats, not the request, so the
+  test or `vdl_rxo` is at fault. It passed before the read return by tag landed.
 - A READ response prepared before a WRITE_REGION is sent through the old translation, and the
   command waits for it, so a responder QP held in RTR with such a response holds the command
-  until it reaches RTS or ERROR. New packets and retransmissions are translated again instead.
-- No top-level test rewrites a region that QPs are sending from. The send side of a rewrite
-  is checked by the `vdl_sq` and `vdl_mpt` unit tests only.
-- A SEND whose receive WQE read is slow holds back another QP's SENDs
-  (`send_blocking_other_qp`, case P8). Inside `vdl_rxo` only its own QP waits, but `vdl_dma`
-  returns the receive-WQE client's reads in request order, so the other QP's WQE reads wait
-  behind it.
+  until it reaches RTS or ERROR. Any WRITE_REGION makes every prepared packet stale, whatever
+  its region, so each is translated once more.
+- After a QP reset from RTR, a READ job still waiting for its placement fence is recognised
+  by a count of open reservations, so the first READ of a QP that goes through RESET, INIT and
+  RTR while reservations are open can be taken for an old one and dropped (the requester
+  recovers it by its RTO). A translation failure reported in the cycles before a reset can
+  still move the reset QP to ERROR.
+- The bound on covered retransmissions after an ACK (three) is counted from the context's UNA
+  update, whose latency after the ACK's last beat is not specified; the tests count from the
+  ACK's last beat. A dropped retransmission has already stamped its bitmap round and armed the
+  RTO at validation.
 - `vdl_sq` keeps one prepared new packet per QP and prepares the next only after the charge,
   so in a class whose QPs have different MTUs the small-MTU QPs get fewer bytes than deficit
   round robin gives them (in a unit probe 254 to 267 KB against about 340 KB).
-- A retransmitted READ request asks for the response of its own PSN only, so a READ that lost
-  several responses resends one request per lost response.
-- A later READ response whose source range fails its check at the responder (a request running
-  past its region, or a region rewritten meanwhile) moves the responder's QP to error without
-  a NAK, so the requester ends with retry exceeded.
 - A retransmitted packet is translated again through the `vdl_mpt` cache; only the re-read WQE
   is reused across the PSNs of one message.
-- A RECV whose placement write gets a write-response error may still complete with status OK
-  if its CQE is written before the context has announced the QP's error (found by reading, not
-  tested).
-- The retransmission counters count each resent packet under the cause of its QP's latest
-  mark, not of its own PSN's mark, as the specification states.
+- A READ whose response placement write gets a write-response error may still complete with
+  OK at the requester, because `vdl_sq_cmpl` takes the READ fence when the write is requested
+  (found by reading, not tested). Receive messages complete with FLUSH in that case.
 - CI is estimated to run longer than aimed at: about 12 minutes for lint, elab and test on the
   eight cores against ten, and about 33 for all six stages against half an hour. The figures
   come from processor times of each stage run alone with two jobs on the loaded machine (see
-  `doc/verification.rst`), and the whole `.ci/run` has not been timed. Most of the test time is
-  simulation, and each of the three 2,000,000-cycle lossy runs takes about 500 s by itself.
+  `doc/verification.rst`). Most of the test time is simulation, and each of the three
+  2,000,000-cycle lossy runs takes about 500 s by itself.
 - Layout (`make pnr`) closes only for `vdl_crc32_64`. Blocks with RAM macros end with router
   DRC violations at the macro pins of the platform's fakeram and fakeregfile views.
 - Equivalence of the synthesized and routed netlists, and a gate-level run of the netlist, have
