@@ -690,4 +690,20 @@ here after its fix, with its status, so that the test that found it is known.
   while the specification allows a write that was requested before the move;
   the AW cycle of the burst would tell the two apart. Otherwise the placement
   path in vdl_rxo or vdl_dma.
+- Status: open. The test passed again once the drop of covered retransmissions
+  and the READ reset landed, which changed the timing, so it stays listed.
+
+## F13: class 3 of the mixed-size target 2 run falls just below Jain's bound (vdl_sq or vdl_sched)
+
+- Stimulus: `qps_target2_mixed` (seed 302), the target 2 mix of 256 QPs with
+  messages of 64 to 6,000 bytes and host read latency 20 to 200 cycles.
+- Expected: each class within 2 points of its share and Jain's index at least
+  0.98 in every class.
+- Seen: shares 39.86/30.07/19.91/10.16 %, Jain 0.9991, 0.9979, 0.9979 and
+  0.9791 in class 3. The run gave 0.9838 or more before the round-robin kicks,
+  the drop of covered retransmissions (which also lets a descriptor go to
+  vdl_txb only while fewer than two packets wait there) and the read return by
+  tag landed. Which of them moved it has not been found.
+- Suspect: one prepared new packet per QP, which leaves QPs with short last
+  packets behind in a class, as in the known issue of mixed MTUs.
 - Status: open.
