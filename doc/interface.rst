@@ -266,7 +266,9 @@ which is byte 42 of the second beat. A frame is 110 bytes plus the payload.
    * - 60-63
      - Echo timestamp
      - ACK and NAK: the timestamp of the newest request packet that arrived
-       expected, ahead or duplicate
+       expected, ahead or duplicate. READ response: the timestamp of the READ
+       request that the response answers, the same in every response of that
+       request
 
 .. list-table:: Opcodes
    :header-rows: 1
@@ -1048,8 +1050,9 @@ offset (PSN - first PSN of the message) x MTU, READ requests included, so a READ
 resumes at its first missing response. Retransmissions are charged to the class
 and QP like new packets.
 
-RTT and timeout: each ACK that advances UNA with a non-zero echo timestamp gives
-an RTT sample, measured in whole ticks. SRTT and RTTVAR follow RFC 6298 with gains
+RTT and timeout: each ACK or READ response that advances UNA with a non-zero echo
+timestamp gives an RTT sample, measured in whole ticks. A QP that only READs thus
+leaves RTO_INIT after its first response, as one that WRITEs does after its first ACK. SRTT and RTTVAR follow RFC 6298 with gains
 1/8 and 1/4, and RTO = SRTT + 4 RTTVAR, clamped to [RTO_MIN, RTO_MAX] ticks, times
 2^backoff.
 

@@ -473,8 +473,13 @@ job slot before the op (``rxo_sq_rdjob_reserve``, only while
 ``sq_rxo_rdjob_avail`` is high) and later either delivers the job or hands the
 slot back (``rxo_sq_rdjob_release``), so a delivered job is never refused. A job
 carries the address to read and its key, the request's PSN, response count and
-length, the message offset of its first response, and the sink address and key
-that every response echoes.
+length, the message offset of its first response, the sink address and key
+that every response echoes, and the request's timestamp. The timestamp travels
+in the immediate field of each response's row, because a response has no
+immediate, and ``vdl_txb`` places it in the echo timestamp of the header. At the
+requester ``vdl_rxp`` hands a response's echo on in place of its timestamp, and
+``vdl_rxo`` passes it with the response to ``vdl_loss``, whose READ-response op
+takes an RTT sample as an ACK does.
 
 ``vdl_sq`` holds 32 jobs. One QP has at most eight requests of 16 responses in
 its 128-PSN window, so 32 jobs let four QPs each keep a full window of READs

@@ -582,6 +582,7 @@ module vdl_top #(
   wire rxo_loss_rdresp_valid;
   wire [VDL_QPN_W-1:0] rxo_loss_rdresp_qpn;
   wire [VDL_PSN_W-1:0] rxo_loss_rdresp_psn;
+  wire [VDL_TS_W-1:0] rxo_loss_rdresp_echo_ts;
   wire loss_rxo_rdresp_ready;
 
   // Timer commands
@@ -612,6 +613,7 @@ module vdl_top #(
   wire [VDL_LEN_W-1:0] rxo_sq_rdjob_msg_len;
   wire [VDL_ADDR_W-1:0] rxo_sq_rdjob_sink_addr;
   wire [VDL_KEY_W-1:0] rxo_sq_rdjob_sink_key;
+  wire [VDL_TS_W-1:0] rxo_sq_rdjob_ts;
 
   // READ placement fences
   wire rxo_sq_rdfence_valid;
@@ -1135,6 +1137,7 @@ module vdl_top #(
       .rxo_sq_rdjob_msg_len(rxo_sq_rdjob_msg_len),
       .rxo_sq_rdjob_sink_addr(rxo_sq_rdjob_sink_addr),
       .rxo_sq_rdjob_sink_key(rxo_sq_rdjob_sink_key),
+      .rxo_sq_rdjob_ts(rxo_sq_rdjob_ts),
       .rxo_sq_rdfence_valid(rxo_sq_rdfence_valid),
       .rxo_sq_rdfence_qpn(rxo_sq_rdfence_qpn),
       .rxo_sq_rdfence_psn(rxo_sq_rdfence_psn),
@@ -1491,6 +1494,7 @@ module vdl_top #(
       .rxo_loss_rdresp_valid(rxo_loss_rdresp_valid),
       .rxo_loss_rdresp_qpn(rxo_loss_rdresp_qpn),
       .rxo_loss_rdresp_psn(rxo_loss_rdresp_psn),
+      .rxo_loss_rdresp_echo_ts(rxo_loss_rdresp_echo_ts),
       .loss_rxo_rdresp_ready(loss_rxo_rdresp_ready),
       .rxo_tmr_arm_valid(rxo_tmr_arm_valid),
       .rxo_tmr_arm_qpn(rxo_tmr_arm_qpn),
@@ -1508,6 +1512,7 @@ module vdl_top #(
       .rxo_sq_rdjob_msg_len(rxo_sq_rdjob_msg_len),
       .rxo_sq_rdjob_sink_addr(rxo_sq_rdjob_sink_addr),
       .rxo_sq_rdjob_sink_key(rxo_sq_rdjob_sink_key),
+      .rxo_sq_rdjob_ts(rxo_sq_rdjob_ts),
       .rxo_sq_rdfence_valid(rxo_sq_rdfence_valid),
       .rxo_sq_rdfence_qpn(rxo_sq_rdfence_qpn),
       .rxo_sq_rdfence_psn(rxo_sq_rdfence_psn),
@@ -1584,6 +1589,7 @@ module vdl_top #(
       .rxo_loss_rdresp_valid(rxo_loss_rdresp_valid),
       .rxo_loss_rdresp_qpn(rxo_loss_rdresp_qpn),
       .rxo_loss_rdresp_psn(rxo_loss_rdresp_psn),
+      .rxo_loss_rdresp_echo_ts(rxo_loss_rdresp_echo_ts),
       .loss_rxo_rdresp_ready(loss_rxo_rdresp_ready),
       .loss_tmr_valid(loss_tmr_valid),
       .loss_tmr_qpn(loss_tmr_qpn),

@@ -66,6 +66,7 @@ module vdl_loss (
     rxo_loss_rdresp_valid,
     rxo_loss_rdresp_qpn,
     rxo_loss_rdresp_psn,
+    rxo_loss_rdresp_echo_ts,
     loss_rxo_rdresp_ready,
     loss_tmr_valid,
     loss_tmr_qpn,
@@ -179,6 +180,7 @@ module vdl_loss (
   input wire rxo_loss_rdresp_valid;
   input wire [VDL_QPN_W-1:0] rxo_loss_rdresp_qpn;
   input wire [VDL_PSN_W-1:0] rxo_loss_rdresp_psn;
+  input wire [VDL_TS_W-1:0] rxo_loss_rdresp_echo_ts;
   output wire loss_rxo_rdresp_ready;
 
   // Timer commands
@@ -340,6 +342,7 @@ module vdl_loss (
     pkt_arg[VDL_A_ACK_SACK_LSB+:VDL_WINDOW] = pkt_nak ? {VDL_WINDOW{1'b0}} : rxp_loss_pkt_sack;
     rdresp_arg = {VDL_CTX_ARG_W{1'b0}};
     rdresp_arg[VDL_A_ACK_PSN_LSB+:VDL_PSN_W] = rxo_loss_rdresp_psn;
+    rdresp_arg[VDL_A_ACK_ECHO_TS_LSB+:VDL_TS_W] = rxo_loss_rdresp_echo_ts;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -372,6 +375,9 @@ module vdl_loss (
   assign loss_ctx_req_arg = req_arg;
   assign loss_ctx_req_tag = {VDL_TAG_W{1'b0}};
 
+  wire [VDL_TS_W-1:0] take_echo_ts = take_pkt ? rxp_loss_pkt_echo_ts :
+      take_rdresp ? rxo_loss_rdresp_echo_ts : {VDL_TS_W{1'b0}};
+
   vdl_fifo #(
       .WIDTH (VDL_TS_W),
       .DEPTH (FLIGHT_DEPTH),
@@ -381,7 +387,7 @@ module vdl_loss (
       .rst_n    (rst_n),
       .in_valid (take_pkt || take_rdresp || take_build),
       .in_ready (flight_in_ready),
-      .in_data  (take_pkt ? rxp_loss_pkt_echo_ts : {VDL_TS_W{1'b0}}),
+      .in_data  (take_echo_ts),
       .out_valid(flight_out_valid),
       .out_ready(ctx_loss_rsp_valid),
       .out_data (flight_echo_ts),

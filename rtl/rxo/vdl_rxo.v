@@ -127,6 +127,7 @@ module vdl_rxo (
     rxo_loss_rdresp_valid,
     rxo_loss_rdresp_qpn,
     rxo_loss_rdresp_psn,
+    rxo_loss_rdresp_echo_ts,
     loss_rxo_rdresp_ready,
     rxo_tmr_arm_valid,
     rxo_tmr_arm_qpn,
@@ -144,6 +145,7 @@ module vdl_rxo (
     rxo_sq_rdjob_msg_len,
     rxo_sq_rdjob_sink_addr,
     rxo_sq_rdjob_sink_key,
+    rxo_sq_rdjob_ts,
     rxo_sq_rdfence_valid,
     rxo_sq_rdfence_qpn,
     rxo_sq_rdfence_psn,
@@ -320,6 +322,7 @@ module vdl_rxo (
   output wire rxo_loss_rdresp_valid;
   output wire [VDL_QPN_W-1:0] rxo_loss_rdresp_qpn;
   output wire [VDL_PSN_W-1:0] rxo_loss_rdresp_psn;
+  output wire [VDL_TS_W-1:0] rxo_loss_rdresp_echo_ts;
   input wire loss_rxo_rdresp_ready;
 
   // Timer commands
@@ -341,6 +344,7 @@ module vdl_rxo (
   output wire [VDL_LEN_W-1:0] rxo_sq_rdjob_msg_len;
   output wire [VDL_ADDR_W-1:0] rxo_sq_rdjob_sink_addr;
   output wire [VDL_KEY_W-1:0] rxo_sq_rdjob_sink_key;
+  output wire [VDL_TS_W-1:0] rxo_sq_rdjob_ts;
 
   // READ placement fences
   output wire rxo_sq_rdfence_valid;
@@ -361,7 +365,7 @@ module vdl_rxo (
 
   localparam JOB_W = VDL_BUF_HANDLE_W + 2 * VDL_DMA_LEN_W + 3;
   localparam RJ_W = VDL_QPN_W + VDL_PSN_W + VDL_COUNT_W + 2 * VDL_ADDR_W + 2 * VDL_KEY_W +
-      2 * VDL_LEN_W + VDL_WSEQ_W;
+      2 * VDL_LEN_W + VDL_WSEQ_W + VDL_TS_W;
 
   // QP tables
   wire sweep_done;
@@ -762,6 +766,7 @@ module vdl_rxo (
       .rdresp_valid   (rxo_loss_rdresp_valid),
       .rdresp_qpn     (rxo_loss_rdresp_qpn),
       .rdresp_psn     (rxo_loss_rdresp_psn),
+      .rdresp_echo_ts (rxo_loss_rdresp_echo_ts),
       .rdresp_ready   (loss_rxo_rdresp_ready),
       .rdfence_valid  (rxo_sq_rdfence_valid),
       .rdfence_qpn    (rxo_sq_rdfence_qpn),
@@ -902,7 +907,8 @@ module vdl_rxo (
       .job_offset   (rxo_sq_rdjob_offset),
       .job_msg_len  (rxo_sq_rdjob_msg_len),
       .job_sink_addr(rxo_sq_rdjob_sink_addr),
-      .job_sink_key (rxo_sq_rdjob_sink_key)
+      .job_sink_key (rxo_sq_rdjob_sink_key),
+      .job_ts       (rxo_sq_rdjob_ts)
   );
 
   // Unused inputs

@@ -47,7 +47,8 @@ localparam RXO_PLF_SINK_KEY_LSB = 286;
 localparam RXO_PLF_COUNT_LSB = 318;
 localparam RXO_PLF_HAS_REC = 323;
 localparam RXO_PLF_REC_LSB = 324;
-localparam RXO_PLF_W = 329;
+localparam RXO_PLF_STAMP_LSB = 329;
+localparam RXO_PLF_W = 361;
 
 // Items on the placement queue
 localparam RXO_PQ_SLOT_LSB = 0;
@@ -114,8 +115,9 @@ function [RXO_PLF_W-1:0] rxo_place_pack;
   input [4:0] count;
   input has_rec;
   input [4:0] rec;
+  input [31:0] stamp;
   begin
-    rxo_place_pack = {rec, has_rec, count, sink_key, sink_addr, rkey, raddr, msg_len, offset,
+    rxo_place_pack = {stamp, rec, has_rec, count, sink_key, sink_addr, rkey, raddr, msg_len, offset,
                       handle, pay_len, psn, drop, kind, qpn};
   end
 endfunction

@@ -563,7 +563,8 @@ module vdl_rxo_ingress (
       sink_key_i2,
       kind_final_i2 == RXO_KIND_READ_REQ ? count_i2 : 5'd1,
       rec_alloc,
-      rec_index
+      rec_index,
+      ts_i2
   );
 
   // A translation result only fills in the check of the op fields written at dispatch.

@@ -57,6 +57,7 @@ module vdl_rxo_place (
     rdresp_valid,
     rdresp_qpn,
     rdresp_psn,
+    rdresp_echo_ts,
     rdresp_ready,
     rdfence_valid,
     rdfence_qpn,
@@ -84,7 +85,7 @@ module vdl_rxo_place (
 
   localparam JOB_W = VDL_BUF_HANDLE_W + 2 * VDL_DMA_LEN_W + 3;
   localparam RJ_W = VDL_QPN_W + VDL_PSN_W + VDL_COUNT_W + 2 * VDL_ADDR_W + 2 * VDL_KEY_W +
-      2 * VDL_LEN_W + VDL_WSEQ_W;
+      2 * VDL_LEN_W + VDL_WSEQ_W + VDL_TS_W;
 
   input wire clk;
   input wire rst_n;
@@ -162,6 +163,7 @@ module vdl_rxo_place (
   output wire rdresp_valid;
   output wire [VDL_QPN_W-1:0] rdresp_qpn;
   output wire [VDL_PSN_W-1:0] rdresp_psn;
+  output wire [VDL_TS_W-1:0] rdresp_echo_ts;
   input wire rdresp_ready;
   output wire rdfence_valid;
   output wire [VDL_QPN_W-1:0] rdfence_qpn;
@@ -315,6 +317,7 @@ module vdl_rxo_place (
   assign rj_valid = v_p1 && data_done && exec_read && !rj_done;
   assign rj_data = {
     fence,
+    place_fields[RXO_PLF_STAMP_LSB+:VDL_TS_W],
     place_fields[RXO_PLF_SINK_KEY_LSB+:VDL_KEY_W],
     place_fields[RXO_PLF_SINK_ADDR_LSB+:VDL_ADDR_W],
     place_fields[RXO_PLF_MSG_LEN_LSB+:VDL_LEN_W],
@@ -328,6 +331,7 @@ module vdl_rxo_place (
   assign rdresp_valid = v_p1 && data_done && is_rdresp && !rdresp_done && !cut;
   assign rdresp_qpn = qpn;
   assign rdresp_psn = psn;
+  assign rdresp_echo_ts = place_fields[RXO_PLF_STAMP_LSB+:VDL_TS_W];
 
   assign ev_fire = ev_valid && ev_ready;
   assign rj_fire = rj_valid && rj_ready;

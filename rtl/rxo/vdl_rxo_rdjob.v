@@ -15,7 +15,8 @@ module vdl_rxo_rdjob (
     job_offset,
     job_msg_len,
     job_sink_addr,
-    job_sink_key
+    job_sink_key,
+    job_ts
 );
 
   // Shared definitions, of which each module uses a few
@@ -28,7 +29,7 @@ module vdl_rxo_rdjob (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam RJ_W = VDL_QPN_W + VDL_PSN_W + VDL_COUNT_W + 2 * VDL_ADDR_W + 2 * VDL_KEY_W +
-      2 * VDL_LEN_W + VDL_WSEQ_W;
+      2 * VDL_LEN_W + VDL_WSEQ_W + VDL_TS_W;
   localparam DEPTH = 4;
   localparam ADDR_W = 2;
 
@@ -50,6 +51,7 @@ module vdl_rxo_rdjob (
   output wire [VDL_LEN_W-1:0] job_msg_len;
   output wire [VDL_ADDR_W-1:0] job_sink_addr;
   output wire [VDL_KEY_W-1:0] job_sink_key;
+  output wire [VDL_TS_W-1:0] job_ts;
 
   wire head_valid;
   wire [RJ_W-1:0] head;
@@ -80,7 +82,7 @@ module vdl_rxo_rdjob (
   assign passed = !fence_gap[VDL_WSEQ_W-1];
   assign job_valid = head_valid && passed;
 
-  assign {job_sink_key, job_sink_addr, job_msg_len, job_offset, job_key, job_addr, job_count,
+  assign {job_ts, job_sink_key, job_sink_addr, job_msg_len, job_offset, job_key, job_addr, job_count,
           job_psn, job_qpn} = head[RJ_W-VDL_WSEQ_W-1:0];
 
   /* verilator lint_off UNUSEDSIGNAL */

@@ -317,6 +317,10 @@ module vdl_rxp (
   assign v_chain_head = v_info[RXP_CHAIN_HEAD_LSB+:RXP_CHUNK_W];
   assign v_chain_count = v_info[RXP_CHAIN_COUNT_LSB+:RXP_CHUNK_COUNT_W];
 
+  // A READ response hands on its echo timestamp in place of its own.
+  wire v_rdresp = v_opcode >= VDL_OPC_READ_RESP_FIRST && v_opcode <= VDL_OPC_READ_RESP_ONLY;
+  wire [VDL_TS_W-1:0] v_ts = v_rdresp ? v_tail[VDL_TS_W-1:0] : v_info[RXP_TS_LSB+:VDL_TS_W];
+
   assign rxo_push = v_valid && !v_fail && !v_to_loss && rxo_in_ready;
   assign loss_push = v_valid && !v_fail && v_to_loss && loss_in_ready;
   assign v_drop = v_valid && !rxo_push && !loss_push;
@@ -349,7 +353,7 @@ module vdl_rxp (
         v_info[RXP_RADDR_LSB+:VDL_ADDR_W],
         v_info[RXP_RKEY_LSB+:VDL_KEY_W],
         v_info[RXP_IMM_LSB+:VDL_IMM_W],
-        v_info[RXP_TS_LSB+:VDL_TS_W],
+        v_ts,
         v_tail[RXP_TAIL_W-1-:VDL_ADDR_W+VDL_KEY_W],
         v_info[RXP_PAY_LEN_LSB+:VDL_DMA_LEN_W],
         v_chain_head

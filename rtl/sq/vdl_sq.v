@@ -147,6 +147,7 @@ module vdl_sq (
     rxo_sq_rdjob_msg_len,
     rxo_sq_rdjob_sink_addr,
     rxo_sq_rdjob_sink_key,
+    rxo_sq_rdjob_ts,
     rxo_sq_rdfence_valid,
     rxo_sq_rdfence_qpn,
     rxo_sq_rdfence_psn,
@@ -363,6 +364,7 @@ module vdl_sq (
   input wire [VDL_LEN_W-1:0] rxo_sq_rdjob_msg_len;
   input wire [VDL_ADDR_W-1:0] rxo_sq_rdjob_sink_addr;
   input wire [VDL_KEY_W-1:0] rxo_sq_rdjob_sink_key;
+  input wire [VDL_TS_W-1:0] rxo_sq_rdjob_ts;
 
   // READ placement fences
   input wire rxo_sq_rdfence_valid;
@@ -881,6 +883,7 @@ module vdl_sq (
       .job_msg_len(rxo_sq_rdjob_msg_len),
       .job_sink_addr(rxo_sq_rdjob_sink_addr),
       .job_sink_key(rxo_sq_rdjob_sink_key),
+      .job_ts(rxo_sq_rdjob_ts),
       .mpt_req_valid(job_mpt_valid),
       .mpt_req_ready(job_mpt_ready),
       .mpt_req_key(job_mpt_key),

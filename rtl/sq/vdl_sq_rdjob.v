@@ -28,6 +28,7 @@ module vdl_sq_rdjob (
     job_msg_len,
     job_sink_addr,
     job_sink_key,
+    job_ts,
     mpt_req_valid,
     mpt_req_ready,
     mpt_req_key,
@@ -105,6 +106,7 @@ module vdl_sq_rdjob (
   input wire [VDL_LEN_W-1:0] job_msg_len;
   input wire [VDL_ADDR_W-1:0] job_sink_addr;
   input wire [VDL_KEY_W-1:0] job_sink_key;
+  input wire [VDL_TS_W-1:0] job_ts;
 
   // Translation
   output reg mpt_req_valid;
@@ -301,6 +303,28 @@ module vdl_sq_rdjob (
       .rd_data(static_rd_data)
   );
 
+  // Request timestamp, echoed by every response of the job
+  reg  [VDL_TS_W-1:0] in_ts_a1;
+  wire [VDL_TS_W-1:0] stamp_rd_data;
+
+  always @(posedge clk) begin
+    if (job_valid) in_ts_a1 <= job_ts;
+  end
+
+  vdl_ram_1r1w #(
+      .WIDTH (VDL_TS_W),
+      .DEPTH (NUM_JOB),
+      .ADDR_W(JOB_W)
+  ) u_stamp (
+      .clk    (clk),
+      .wr_en  (in_valid_a1),
+      .wr_addr(in_slot_a1),
+      .wr_data(in_ts_a1),
+      .rd_en  (pick_go),
+      .rd_addr(pick_job),
+      .rd_data(stamp_rd_data)
+  );
+
   // The intake owns the write port in its cycle, so an update waits a cycle for it.
   vdl_ram_1r1w #(
       .WIDTH (DYN_W),
@@ -394,6 +418,8 @@ module vdl_sq_rdjob (
     saved_p1[SQ_PR_CLASS_LSB+:VDL_CLASS_W] = class_p1;
     saved_p1[SQ_PR_PSN_LSB+:VDL_PSN_W] = psn_p1;
     saved_p1[SQ_PR_MTU_LSB+:VDL_MTU_W] = mtu_p1;
+    // A response has no immediate, so its row carries the echo in that field.
+    saved_p1[SQ_PR_IMM_LSB+:VDL_IMM_W] = stamp_rd_data;
   end
 
   reg [JOB_W-1:0] job_p2;

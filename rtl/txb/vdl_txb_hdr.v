@@ -183,6 +183,7 @@ module vdl_txb_hdr (
   wire [VDL_CLASS_W-1:0] in_class;
   wire [VDL_DMA_LEN_W-1:0] in_pay_len;
   wire in_imm_opcode;
+  wire in_rdresp_opcode;
   wire [7:0] in_tos;
   wire [VDL_FRAME_LEN_W-1:0] in_ip_len;
   reg [TAIL_W-1:0] in_tail;
@@ -194,6 +195,8 @@ module vdl_txb_hdr (
   assign in_pay_len = take_ack ? {VDL_DMA_LEN_W{1'b0}} : sq_txb_desc_pay_len;
   assign in_imm_opcode = sq_txb_desc_opcode == VDL_OPC_WRITE_LAST_IMM ||
       sq_txb_desc_opcode == VDL_OPC_WRITE_ONLY_IMM;
+  assign in_rdresp_opcode = sq_txb_desc_opcode >= VDL_OPC_READ_RESP_FIRST &&
+      sq_txb_desc_opcode <= VDL_OPC_READ_RESP_ONLY;
   assign in_tos = {in_class, 3'b000, VDL_ECN_ECT0};
   assign in_ip_len = {1'b0, in_pay_len} + IP_OVERHEAD;
 
@@ -213,6 +216,9 @@ module vdl_txb_hdr (
       in_tail = {
         sq_txb_desc_sink_addr, sq_txb_desc_sink_key, {(TAIL_W - VDL_ADDR_W - VDL_KEY_W) {1'b0}}
       };
+    end else if (in_rdresp_opcode) begin
+      // The descriptor's immediate holds the READ request's timestamp.
+      in_tail = {{(TAIL_W - VDL_TS_W) {1'b0}}, sq_txb_desc_imm};
     end
   end
 

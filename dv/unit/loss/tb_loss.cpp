@@ -31,6 +31,7 @@ struct Case {
     double txb_ready;
     int resets;
     double qp_reset_rate;
+    bool reads_only = false;  // no ACKs arrive, so every RTT sample comes from a READ response
 };
 
 // Wide port helpers
@@ -215,7 +216,7 @@ void Bench::drive() {
     if (top->loss_sched_ack_req && chance(cfg.grant_rate)) top->sched_loss_ack_grant = 1;
 
     // Received frames, held until taken
-    if (offered_pkt.empty() && chance(cfg.frame_rate)) {
+    if (offered_pkt.empty() && !cfg.reads_only && chance(cfg.frame_rate)) {
         Received r;
         r.rdresp = false;
         r.qpn = pick_qpn();
@@ -233,6 +234,7 @@ void Bench::drive() {
         r.rdresp = true;
         r.qpn = pick_qpn();
         r.psn = rnd(1u << 24);
+        r.echo = chance(0.1) ? 0 : now - rnd(40000);
         offered_rdresp.push_back(r);
     }
     top->rxp_loss_pkt_valid = !offered_pkt.empty();
@@ -250,6 +252,7 @@ void Bench::drive() {
     if (!offered_rdresp.empty()) {
         top->rxo_loss_rdresp_qpn = offered_rdresp.front().qpn;
         top->rxo_loss_rdresp_psn = offered_rdresp.front().psn;
+        top->rxo_loss_rdresp_echo_ts = offered_rdresp.front().echo;
     }
 
     // QP resets, only on a QP with nothing in flight
@@ -405,13 +408,13 @@ void Bench::sample() {
             sent.pop_front();
             int want = r.rdresp ? VDL_OP_ACK_RDRESP : r.nak ? VDL_OP_ACK_NAK : VDL_OP_ACK_ACK;
             bool ok = qpn == r.qpn && op == want &&
-                      get(top->loss_ctx_req_arg, VDL_A_ACK_PSN_LSB, 24) == r.psn;
+                      get(top->loss_ctx_req_arg, VDL_A_ACK_PSN_LSB, 24) == r.psn &&
+                      get(top->loss_ctx_req_arg, VDL_A_ACK_ECHO_TS_LSB, 32) == r.echo;
+            echo = r.echo;
             if (!r.rdresp) {
-                ok = ok && get(top->loss_ctx_req_arg, VDL_A_ACK_ECHO_TS_LSB, 32) == r.echo;
                 if (r.nak) ok = ok && get(top->loss_ctx_req_arg, VDL_A_ACK_SYN_LSB, 3) == uint32_t(r.syndrome);
                 for (int w = 0; w < 4 && !r.nak; w++)
                     ok = ok && get(top->loss_ctx_req_arg, VDL_A_ACK_SACK_LSB + 32 * w, 32) == r.sack.w[w];
-                echo = r.echo;
             }
             if (!ok) fail("ACK op operands", qpn, op);
         }
@@ -558,6 +561,7 @@ int main(int argc, char** argv) {
         {"tight_clamp",     6, 100000, 16, 50,    0, 300, 900,  123, 0.05, 0.25, 0.5, 0.7, 0, 0.0},
         {"reset_mid_run",   7, 150000, 64, 128,   0, 20, 40000,  800, 0.08, 0.20, 0.5, 0.6, 3, 0.002},
         {"tick_one",        8, 60000,  16, 1,     0,  5, 65535, 1000, 0.05, 0.20, 0.5, 0.7, 0, 0.0},
+        {"reads_only",      9, 100000, 16, 128,   0, 10, 20000,  500, 0.05, 0.30, 0.5, 0.7, 0, 0.002, true},
     };
     int passed = 0, failed = 0;
     for (const Case& c : cases) {

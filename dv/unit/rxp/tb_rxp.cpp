@@ -418,6 +418,9 @@ class Bench {
       } else {
         const Expected& e = expect_rxo_.front();
         const auto& f = e.frame;
+        // A READ response hands on its echo timestamp (bytes 60-63) in place of its own
+        const bool response = f[42] >= 0x0D && f[42] <= 0x10;
+        const uint32_t ts = response ? be(f, 102, 4) : be(f, 82, 4);
         const bool same =
             dut_->rxp_rxo_pkt_qpn == e.qpn && dut_->rxp_rxo_pkt_opcode == f[42] &&
             dut_->rxp_rxo_pkt_flags == f[43] &&
@@ -425,7 +428,7 @@ class Bench {
             dut_->rxp_rxo_pkt_msn == (be(f, 54, 4) & 0xffffff) &&
             dut_->rxp_rxo_pkt_offset == be(f, 58, 4) && dut_->rxp_rxo_pkt_msg_len == be(f, 62, 4) &&
             dut_->rxp_rxo_pkt_raddr == be(f, 66, 8) && dut_->rxp_rxo_pkt_rkey == be(f, 74, 4) &&
-            dut_->rxp_rxo_pkt_imm == be(f, 78, 4) && dut_->rxp_rxo_pkt_ts == be(f, 82, 4) &&
+            dut_->rxp_rxo_pkt_imm == be(f, 78, 4) && dut_->rxp_rxo_pkt_ts == ts &&
             dut_->rxp_rxo_pkt_sink_addr == be(f, 86, 8) &&
             dut_->rxp_rxo_pkt_sink_key == be(f, 94, 4) &&
             dut_->rxp_rxo_pkt_pay_len == e.len - wire::kMinFrame;

@@ -136,6 +136,7 @@ struct Response {
   uint64_t source;
   uint64_t sink;
   uint32_t sink_key;
+  uint32_t echo_ts;
 };
 
 // A READ request as the receive side hands it over
@@ -149,6 +150,7 @@ struct ReadJob {
   uint32_t msg_len;
   uint64_t sink;
   uint32_t sink_key;
+  uint32_t ts;
 };
 
 struct Sent {
@@ -598,6 +600,7 @@ void Bench::make_read_job() {
   j.key = 0x5000 + jobs_made_;
   j.sink = 0x700000000ull + 0x100000ull * jobs_made_;
   j.sink_key = 0x9000 + jobs_made_;
+  j.ts = 0x80000001u + jobs_made_ * 0x9E3779B9u;
   qp.resp_psn = psn_add(qp.resp_psn, j.count);
   jobs_made_++;
   uint32_t left = j.msg_len;
@@ -615,6 +618,7 @@ void Bench::make_read_job() {
     r.source = j.addr + k * mtu;
     r.sink = j.sink;
     r.sink_key = j.sink_key;
+    r.echo_ts = j.ts;
     left -= r.pay_len;
     qp.responses.push_back(r);
     qp.expected_charge += r.pay_len + vdl::FRAME_EXTRA;
@@ -683,6 +687,7 @@ void Bench::drive() {
       d->rxo_sq_rdjob_msg_len = j.job.msg_len;
       d->rxo_sq_rdjob_sink_addr = j.job.sink;
       d->rxo_sq_rdjob_sink_key = j.job.sink_key;
+      d->rxo_sq_rdjob_ts = j.job.ts;
     }
   }
   if (cycle_ > epoch_ + 1300 && cfg_queue_.empty() && jobs_made_ < cfg_.read_jobs &&
@@ -1169,6 +1174,8 @@ void Bench::sample() {
         CHECK(d->sq_txb_desc_pay_len == r.pay_len, "response payload %u want %u",
               d->sq_txb_desc_pay_len, r.pay_len);
         CHECK(d->sq_txb_desc_flags == 0 && d->sq_txb_desc_class == qp->cls, "response flags");
+        CHECK(d->sq_txb_desc_imm == r.echo_ts, "QP %d response echo %x want %x", qp->qpn,
+              d->sq_txb_desc_imm, r.echo_ts);
         uint32_t segs = 0, len0 = 0;
         if (r.pay_len) {
           uint32_t room = 4096 - (r.source & 4095);

@@ -315,7 +315,9 @@ class Bench {
       dut_->sq_txb_desc_msg_len = d.pkt.msg_len;
       dut_->sq_txb_desc_raddr = d.pkt.raddr;
       dut_->sq_txb_desc_rkey = d.pkt.rkey;
-      dut_->sq_txb_desc_imm = d.pkt.imm;
+      // A READ response's descriptor carries its echo timestamp in the immediate
+      const bool response = d.pkt.opcode >= wire::kReadRespFirst && d.pkt.opcode <= wire::kReadRespOnly;
+      dut_->sq_txb_desc_imm = response ? d.pkt.echo_ts : d.pkt.imm;
       dut_->sq_txb_desc_ts = d.pkt.ts;
       dut_->sq_txb_desc_sink_addr = d.pkt.sink_addr;
       dut_->sq_txb_desc_sink_key = d.pkt.sink_key;

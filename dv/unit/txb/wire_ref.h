@@ -161,6 +161,7 @@ inline std::vector<uint8_t> build(const Config& cfg, const Path& path, const Pac
       put_be(frame, th + 44, pkt.sink_addr, 8);
       put_be(frame, th + 52, pkt.sink_key, 4);
     }
+    if (pkt.opcode >= kReadRespFirst && pkt.opcode <= kReadRespOnly) put_be(frame, th + 60, pkt.echo_ts, 4);
     if (pay) std::memcpy(&frame[kHeader], pkt.payload.data(), pay);
   }
 
