@@ -551,6 +551,7 @@ bool Model::next_frame(uint64_t cycle, Bytes* frame) {
         p.raddr = job.sink_addr;
         p.rkey = job.sink_key;
         p.ts = uint32_t(cycle);
+        p.echo_ts = job.echo_ts;
         p.payload.resize(bytes);
         uint64_t at = 0;
         for (const Segment& s : regions_.translate(job.rkey, job.raddr + (job.offset - job.first_offset), bytes,
@@ -799,7 +800,7 @@ void Model::handle_request(Qp& qp, const Packet& p, uint64_t cycle) {
     drops[kDropDuplicate]++;
     count_event(qp.config.qpn, 7);
     if (read && regions_.check(p.rkey, qp.config.pd, RegionTable::kRemoteRead, p.raddr, p.msg_len)) {
-      ReadJob job{p.psn, count, p.msn, p.raddr, p.rkey, p.offset, p.msg_len, p.offset, p.sink_addr, p.sink_key};
+      ReadJob job{p.psn, count, p.msn, p.raddr, p.rkey, p.offset, p.msg_len, p.offset, p.sink_addr, p.sink_key, p.ts};
       qp.read_jobs.push_back(job);
     }
     request_ack(qp, true, cycle);
@@ -899,7 +900,7 @@ void Model::handle_request(Qp& qp, const Packet& p, uint64_t cycle) {
     }
   }
   if (read) {
-    ReadJob job{p.psn, count, p.msn, p.raddr, p.rkey, p.offset, p.msg_len, p.offset, p.sink_addr, p.sink_key};
+    ReadJob job{p.psn, count, p.msn, p.raddr, p.rkey, p.offset, p.msg_len, p.offset, p.sink_addr, p.sink_key, p.ts};
     qp.read_jobs.push_back(job);
   }
 
@@ -1104,10 +1105,8 @@ void Model::handle_read_response(Qp& qp, const Packet& p, uint64_t cycle) {
   qp.awaited_read.erase(p.psn);
   qp.retransmit.erase(p.psn);
 
-  // A response acknowledges every earlier PSN as well
-  Packet ack = p;
-  ack.echo_ts = 0;
-  advance_una(qp, psn_add(p.psn, 1), ack, cycle);
+  // A response acknowledges every earlier PSN as well, and its echo gives an RTT sample
+  advance_una(qp, psn_add(p.psn, 1), p, cycle);
 }
 
 }  // namespace vdl

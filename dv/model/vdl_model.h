@@ -181,6 +181,7 @@ class Model {
     uint32_t first_offset = 0;
     uint64_t sink_addr = 0;
     uint32_t sink_key = 0;
+    uint32_t echo_ts = 0;  // timestamp of the request, echoed by each response
   };
   struct Qp {
     QpConfig config;

@@ -91,6 +91,7 @@ Bytes build_frame(const Packet& p, bool invert_crc) {
       put_be(t + 44, 8, p.sink_addr);
       put_be(t + 52, 4, p.sink_key);
     }
+    if (is_read_response(p.opcode)) put_be(t + 60, 4, p.echo_ts);
   }
 
   // Payload and trailer
@@ -143,6 +144,7 @@ ParseStatus parse_frame(const Bytes& f, Packet* p) {
       p->sink_addr = get_be(t + 44, 8);
       p->sink_key = uint32_t(get_be(t + 52, 4));
     }
+    if (is_read_response(p->opcode)) p->echo_ts = uint32_t(get_be(t + 60, 4));
   }
   p->payload.assign(f.begin() + kPayloadOffset, f.end() - kCrcBytes);
 
