@@ -110,6 +110,14 @@ here after its fix, with its status, so that the test that found it is known.
   UNA) and their RTO stays at RTO_INIT, 1,000 ticks or 384,000 cycles, past the
   test's hang limit of 100,000 cycles. Every stuck QP shows retry count 0, so no
   backoff doubled. Class 3's Jain index is 0.61.
+- Status of `qps_target2_reads` since READ responses carry the echo timestamp
+  and give RTT samples: still hangs (seed 303, cycle 414,189), now with 40 WQEs
+  outstanding on 10 class 3 QPs of b. Each of them has UNA at its initial PSN,
+  four READ requests sent once at start-up (QP 916: PSNs 1,047 to 1,050 to a's
+  QP 107) and no response, ACK or NAK back, with no drop on the link and retry
+  count 0. A QP with no response has no sample to take, so its RTO is still
+  RTO_INIT (384,000 cycles) and past the hang limit. What remains is why a drops
+  those first requests without a NAK. Class 3's Jain index is 0.57.
 
 ## F7: CQEs of a wrapped ring carry the unmasked WQE index (vdl_sq, vdl_rxo or vdl_host)
 
