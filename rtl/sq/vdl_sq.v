@@ -91,6 +91,9 @@ module vdl_sq (
     sq_dma_pl_tag,
     dma_sq_pl_ready,
     dma_wr_done_seq,
+    dma_err_valid,
+    dma_err_qpn,
+    dma_err_ready,
     sq_mpt_req_valid,
     sq_mpt_req_key,
     sq_mpt_req_pd,
@@ -307,6 +310,11 @@ module vdl_sq (
 
   // Write fence
   input wire [VDL_WSEQ_W-1:0] dma_wr_done_seq;
+
+  // Transfer errors taken by the context
+  input wire dma_err_valid;
+  input wire [VDL_QPN_W-1:0] dma_err_qpn;
+  input wire dma_err_ready;
 
   // Translation for sq
   output wire sq_mpt_req_valid;
@@ -1195,6 +1203,11 @@ module vdl_sq (
       .upd_qpn(ctx_upd_qpn),
       .upd_una(ctx_upd_una),
       .error_vec(error_vec),
+      .reset_valid(reset_set),
+      .reset_qpn(ctx_upd_qpn),
+      .dma_err_valid(dma_err_valid),
+      .dma_err_qpn(dma_err_qpn),
+      .dma_err_ready(dma_err_ready),
       .dma_wr_done_seq(dma_wr_done_seq),
       .rdfence_valid(fence_out_valid),
       .rdfence_qpn(fence_out_qpn),

@@ -3,6 +3,7 @@
 // UNA, error state or READ fence may have moved is marked dirty. A completion pass reads its
 // oldest slot and completes at most one message, in post order, and marks the QP dirty again
 // when it did. The same table answers PSN lookups for retransmissions, all 16 slots at once.
+// A READ CQE of a QP whose transfer error the context has taken leaves with FLUSH.
 module vdl_sq_cmpl (
     clk,
     rst_n,
@@ -25,6 +26,11 @@ module vdl_sq_cmpl (
     upd_qpn,
     upd_una,
     error_vec,
+    reset_valid,
+    reset_qpn,
+    dma_err_valid,
+    dma_err_qpn,
+    dma_err_ready,
     dma_wr_done_seq,
     rdfence_valid,
     rdfence_qpn,
@@ -123,6 +129,13 @@ module vdl_sq_cmpl (
   input wire [VDL_QPN_W-1:0] upd_qpn;
   input wire [VDL_PSN_W-1:0] upd_una;
   input wire [VDL_NUM_QP-1:0] error_vec;
+  input wire reset_valid;
+  input wire [VDL_QPN_W-1:0] reset_qpn;
+
+  // Transfer errors taken by the context
+  input wire dma_err_valid;
+  input wire [VDL_QPN_W-1:0] dma_err_qpn;
+  input wire dma_err_ready;
 
   // Write and READ placement fences
   input wire [VDL_WSEQ_W-1:0] dma_wr_done_seq;
@@ -614,6 +627,23 @@ module vdl_sq_cmpl (
     end
   end
 
+  // Transfer errors
+  // The READ fence is sent when the response's placement write is requested, and the DMA holds
+  // its write count below a failed write until the context takes the error. We therefore mark
+  // the QP at that take, and every READ CQE of it still queued or queued later leaves with FLUSH.
+  reg [VDL_NUM_QP-1:0] failed;
+  wire err_take = dma_err_valid && dma_err_ready;
+  wire read_failed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) failed <= {VDL_NUM_QP{1'b0}};
+    else begin
+      if (cfg_valid && cfg_sq) failed[cfg_qpn] <= 1'b0;
+      if (reset_valid) failed[reset_qpn] <= 1'b0;
+      if (err_take) failed[dma_err_qpn] <= 1'b1;
+    end
+  end
+
   // Completion queue
   /* verilator lint_off UNUSEDSIGNAL */  // a pass starts only with room for its CQE
   wire cqe_in_ready;
@@ -643,11 +673,16 @@ module vdl_sq_cmpl (
       .count(cqe_fill)
   );
 
-  assign {cqe_marker, sq_host_cqe_cq, sq_host_cqe_qpn, sq_host_cqe_opcode, sq_host_cqe_status,
+  wire [VDL_ST_W-1:0] queued_status;
+
+  assign {cqe_marker, sq_host_cqe_cq, sq_host_cqe_qpn, sq_host_cqe_opcode, queued_status,
           sq_host_cqe_wqe_index, sq_host_cqe_byte_len, sq_host_cqe_fence} = cqe_out_data;
+  assign sq_host_cqe_status = read_failed ? VDL_ST_FLUSH : queued_status;
   assign sq_host_cqe_valid = cqe_out_valid && !cqe_marker;
   assign sq_host_cqe_imm = {VDL_IMM_W{1'b0}};
   assign cqe_pop = cqe_out_valid && (cqe_marker ? flushed_ready : host_sq_cqe_ready);
+  assign read_failed = sq_host_cqe_opcode == VDL_COP_READ &&
+      (failed[sq_host_cqe_qpn] || (err_take && dma_err_qpn == sq_host_cqe_qpn));
   assign flushed_valid = cqe_out_valid && cqe_marker;
   assign flushed_qpn = sq_host_cqe_qpn;
   assign flushed_index = sq_host_cqe_wqe_index;

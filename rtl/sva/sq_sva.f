@@ -5,3 +5,4 @@ rtl/sva/vdl_sq_rdjob_sva.sv
 rtl/sva/vdl_sq_issue_sva.sv
 rtl/sva/vdl_sq_txq_sva.sv
 rtl/sva/vdl_sq_rdrow_sva.sv
+rtl/sva/vdl_sq_cmpl_sva.sv

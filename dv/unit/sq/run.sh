@@ -79,5 +79,24 @@ else
   failed=$((failed + 1))
 fi
 
+# READ completions after a failed response placement, against vdl_sq_cmpl alone
+rm -rf "$out/rderr_obj"
+if verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+  --prefix Vrderr -Wno-fatal "${coverage[@]}" -Irtl/include -Irtl/sq -f rtl/common.f \
+  rtl/sq/vdl_sq_cmpl.v rtl/sva/vdl_sq_cmpl_sva.sv \
+  --top-module vdl_sq_cmpl --Mdir "$out/rderr_obj" -o tb_sq_rderr -CFLAGS "-O1" \
+  dv/unit/sq/tb_sq_rderr.cpp >"$out/rderr_build.log" 2>&1; then
+  if "$out/rderr_obj/tb_sq_rderr" +verilator+rand+reset+2 +verilator+seed+5 \
+    >"$out/rderr.log" 2>&1; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+  fi
+  tail -n 14 "$out/rderr.log"
+else
+  tail -n 20 "$out/rderr_build.log"
+  failed=$((failed + 1))
+fi
+
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
