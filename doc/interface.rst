@@ -638,7 +638,9 @@ completed when the QP moves to ERROR completes with OK only if all of its data
 was requested before the move and every placement write of it has completed
 without an error response, and otherwise with FLUSH. A message with a failed
 placement write therefore never completes with OK, and neither does any later
-receive WQE of the QP. Either status can come for a message whose packets had all
+receive WQE of the QP. The same rule holds at the requester for READ: a READ
+whose response placement write gets an error response completes with FLUSH, and
+so does every later READ of the QP until it moves to RESET. Either status can come for a message whose packets had all
 arrived and whose writes all landed.
 
 Memory regions

@@ -419,6 +419,16 @@ needs a free slot like any message, so at most 16 flush entries of a QP wait at
 once and a long SQ is flushed as its slots come back. Other QPs keep using the preparation queue and the table between the flush
 requests.
 
+A READ can reach the completion queue before its data is in host memory, because
+``vdl_rxo`` sends the READ fence when the response's placement write is
+requested. The host holds the CQE until its fence write completes, and the DMA
+holds its write count below a failed write until the context takes the error. We
+therefore watch that take in ``vdl_sq_cmpl`` and keep one flag per QP, set at
+the take and cleared when the SQ is set up again or the QP moves to RESET. A READ
+CQE of a flagged QP leaves the queue with FLUSH, including one already waiting at
+its head. The status is changed at the queue output only, so post order and the
+CQE count are unchanged, and a CQE of another QP is never held for it.
+
 Transmit scheduler
 ------------------
 
