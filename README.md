@@ -146,10 +146,10 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 `dv/tests/failures.md`.
 
 - READs answered in the target 2 mix hang (`qps_target2_reads`, case F6). The responder
-  drops some of the first READ requests of 17 class 3 QPs for a full receive buffer, and a QP
-  that only READs never takes an RTT sample, because READ responses carry no echo and no ACK
-  moves its UNA, so its RTO stays at RTO_INIT (1,000 ticks) and the test's hang limit comes
-  first.
+  drops the first READ requests of some class 3 QPs for a full receive buffer before any
+  context op, so they get no NAK, and a QP whose READs were never answered has no RTT sample
+  and waits for RTO_INIT (1,000 ticks), which is longer than the test's hang limit. READ
+  responses now echo the request's timestamp, so a QP that gets any response takes samples.
 - READ goodput is 18.20 Gb/s in `read_goodput`. A READ request that misses in the
   responder's translation cache lets the next one of its QP reach the context first, which is
   then dropped as ahead, and the recovery costs a round trip per lost response, because a
@@ -186,9 +186,11 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   round robin gives them (in a unit probe 254 to 267 KB against about 340 KB).
 - A retransmitted packet is translated again through the `vdl_mpt` cache; only the re-read WQE
   is reused across the PSNs of one message.
-- A READ whose response placement write gets a write-response error may still complete with
-  OK at the requester, because `vdl_sq_cmpl` takes the READ fence when the write is requested
-  (found by reading, not tested). Receive messages complete with FLUSH in that case.
+- A READ whose response placement write fails completes with FLUSH, which the `vdl_sq` unit
+  test `rderr` checks. No top-level test fails a READ response's placement write yet.
+- The CQE queue in `vdl_sq_cmpl` is shared by all QPs, and the host takes its head only once
+  that CQE's fence write has completed, so a READ completion waiting for its placement writes
+  delays the send completions of other QPs queued behind it.
 - CI is estimated to run longer than aimed at: about 12 minutes for lint, elab and test on the
   eight cores against ten, and about 33 for all six stages against half an hour. The figures
   come from processor times of each stage run alone with two jobs on the loaded machine (see
