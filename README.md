@@ -47,7 +47,8 @@ What runs in this build, as exercised by `make test`:
   the next while the current one is sent (`read_send_basic`, `read_live_peer`, `read_loss_*`,
   the counterexample runs `ce*`). An in-order READ request that finds every job taken gets a
   sequence NAK and leaves EPSN where it is (`read_jobs_full`), and a QP reset from RTR drops
-  the jobs it had accepted.
+  the jobs it had accepted. READ responses echo their request's timestamp, so a QP that only
+  READs takes RTT samples.
 - Loss recovery in all three per-QP modes (duplicate ACK, receiver bitmap, timeout) under drop,
   duplication, reordering up to 32 deep, corruption and pauses on the link, with a 128-PSN
   window, SACK bitmaps, the highest cumulative PSN kept apart from UNA, RTT estimation and
@@ -58,8 +59,9 @@ What runs in this build, as exercised by `make test`:
   ACK is processed (`ack_mid_goback_*`).
 - 1,024 QP contexts in a read-modify-write pipeline with per-QPN hazard detection and forwarding,
   the bitmap pool with per-bank class reservations, the QP state machine with error flush and the
-  drained flag. Flushed WQEs complete with their own opcode and length, and no placement write
-  of a QP is raised once its move to ERROR has been reported.
+  drained flag. Flushed WQEs complete with their own opcode and length, no placement write
+  of a QP is raised once its move to ERROR has been reported, and a receive message or READ
+  whose placement write failed completes with FLUSH (`receive_write_error`).
 - Host side: AXI-Lite registers and commands, doorbell FIFOs, 64 completion queues with fenced
   CQE writes, ring indexes masked to each ring's size, overflow handling and interrupt
   moderation; AXI4 master with 64 tagged reads, freed at their last beat, a 64 KB reorder
