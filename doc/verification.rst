@@ -939,10 +939,11 @@ short directed cases (protection, MODIFY_QP, the TAP, resets, READ loss, RNR, AC
 coalescing), and the four longest are the many-QP runs that alone reach 1,024
 QPs, the class kinds and pacer, pool exhaustion and a class at its pool limit
 (``qps_many_acks``, ``qps_kinds``, ``qps_pool_exhaustion``,
-``qps_target3_short``). Three of the picks are listed as known issues
-(``retry_exceeded``, ``ack_by_time``, ``send_blocking_other_qp``). Each still
-reaches its case, and a cover point records that the case was reached, so its
-points count, while its failure is reported as in ``make test``. In that run
+``qps_target3_short``). Three of the picks (``retry_exceeded``,
+``ack_by_time``, ``send_blocking_other_qp``) were known issues when they were
+picked and pass now. A pick that fails still reaches its case, and a cover point
+records that the case was reached, so its points count, while its failure is
+reported as in ``make test``. In that run
 only the model-only twin of ``bitmap_round`` hit ``bitmap_second_resend``. A later
 run of ``bitmap_round`` between the instances hit it, so it is the last of the
 50.
@@ -1103,12 +1104,10 @@ three ways, and each proof file states which.
        with ``release_valid``
      - ``vdl_sched_pacer`` behind such a wrapper, 16 QPs
 
-The last full ``make mutants`` gave 20 killed, 3 proved equivalent (M06, M19,
-M25), 2 waived (M21, M27) and 5 known issues. The four proofs added since were
-run row by row with ``python3 dv/mutants/run.py <id>``, one at a time, and all
-pass: M14 in 87 s, M15 in 221 s, M17 in 205 s and M30 in 85 s. The other 26
-rows were not run again. With them ``make mutants`` counts 20 killed, 7 proved
-equivalent, 2 waived and one known issue, M08.
+The four proofs added last (M14, M15, M17 and M30) were first run row by row
+with ``python3 dv/mutants/run.py <id>``, one at a time: M14 in 87 s, M15 in
+221 s, M17 in 205 s and M30 in 85 s. A whole ``make mutants`` then gave 20
+killed, 7 proved equivalent, 2 waived and one known issue, M08.
 
 M08 is equivalent by the argument in the table, but its proof has not finished.
 A scanner state that differs between the two designs can stay unseen for any
