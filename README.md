@@ -198,6 +198,10 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   come from processor times of each stage run alone with two jobs on the loaded machine (see
   `doc/verification.rst`). Most of the test time is simulation, and each of the three
   2,000,000-cycle lossy runs takes about 500 s by itself.
+- `make elab` passes with three warnings that have not been cleared: two reads that can pass
+  the end of their vector for index values the logic may never produce (`head_valid` in
+  `vdl_tmr_wheel`, `last_two` in `vdl_rxp_parse`), and an always block in `vdl_txb_merge`
+  that reads no changing signal.
 - Layout (`make pnr`) closes only for `vdl_crc32_64`. Blocks with RAM macros end with router
   DRC violations at the macro pins of the platform's fakeram and fakeregfile views.
 - Equivalence of the synthesized and routed netlists, and a gate-level run of the netlist, have
