@@ -131,7 +131,7 @@ tool versions and which tool runs each step are in `tools/README.rst`.
 | READ goodput, one QP reading 4 x 1 MB, 4 KB MTU, no loss, host read latency up to 1,000 cycles | none | 18.20 Gb/s (see Known issues) | `make test` (`read_goodput`) |
 | Top-level tests | all pass or listed | 174 passed, 0 failed, 9 listed as known issues; cover points 93 of 93 hit | `make test` |
 | Unit testbenches | all pass | 179 passed, 0 failed in 13 suites | `make test` |
-| Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +41 ps estimated before layout, 1,327,495 cells (245,301 registers), 702,587 um2 | `make synth-top` |
+| Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +70 ps estimated before layout, 1,388,107 cells (258,241 registers), 711,949 um2 | `make synth-top` |
 | Line, branch and cover point coverage of the unit and top-level tests | 90 % each | lines 98.9 %, branches 97.8 % in the last merged run, which took 15 top-level tests; cover points 93 of 93 in the coverage run, which now takes 50 (its top-level part run alone) | `make coverage` |
 | Mutants (30 in the table, deliberate test bugs) | every one killed, proved equivalent or waived (at most two) | 20 killed, 7 proved equivalent, 2 waived, 1 listed as a known issue (M08). The four new proofs were run row by row, the other rows come from the last full run | `make mutants` |
 | Formal proofs and the simulator runs of their properties | all pass | 10 proofs and 27 simulator runs pass | `make formal` |
