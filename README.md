@@ -129,8 +129,8 @@ tool versions and which tool runs each step are in `tools/README.rst`.
 | The same in duplicate-ACK and timeout modes | none | duplicate ACK 1.005, timeout 3.626 | `make test` (`loss_target_dupack`, `loss_target_timeout`) |
 | Go-back of 128 PSNs at 1 KB MTU, time over that of 128 new packets | about 1 | 1.04, with 11 WQE reads for 11 messages | `make test` (`vdl_sq` unit test `go_back`) |
 | READ goodput, one QP reading 4 x 1 MB, 4 KB MTU, no loss, host read latency up to 1,000 cycles | none | 18.20 Gb/s (see Known issues) | `make test` (`read_goodput`) |
-| Top-level tests | all pass or listed | 174 passed, 0 failed, 9 listed as known issues; cover points 93 of 93 hit | `make test` |
-| Unit testbenches | all pass | 179 passed, 0 failed in 13 suites | `make test` |
+| Top-level tests | all pass or listed | 219 passed, 0 failed, 5 failing as listed known issues (a sixth listed test, `qperr_command_requester`, passed); cover points 103 of 104 hit, `read_source_nak` missed with its failing tests | `make test` |
+| Unit testbenches | all pass | 194 passed, 0 failed in 13 suites | `make test` |
 | Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +70 ps estimated before layout, 1,388,107 cells (258,241 registers), 711,949 um2 | `make synth-top` |
 | Line, branch and cover point coverage of the unit and top-level tests | 90 % each | lines 98.9 %, branches 97.8 % in the last merged run, which took 15 top-level tests; cover points 93 of 93 in the coverage run, which now takes 50 (its top-level part run alone) | `make coverage` |
 | Mutants (30 in the table, deliberate test bugs) | every one killed, proved equivalent or waived (at most two) | 20 killed, 7 proved equivalent, 2 waived, 1 listed as a known issue (M08). The four new proofs were run row by row, the other rows come from the last full run | `make mutants` |
