@@ -920,11 +920,11 @@ testbench is built again with Verilator's line coverage (``COVERAGE=1`` in its
 ``run.sh``) and run as in ``make test``. The model writes its counts when it is
 deleted or when the program ends, through ``dv/unit/cover_write.cpp``, which is
 linked only into coverage builds, so the testbenches need no change for it. The
-unit suites run side by side with two jobs each, and at the same time 50
+unit suites run side by side with two jobs each, and at the same time 59
 top-level tests run under the coverage build of the two-instance testbench, with
 their logs, captures and cover counts in ``build/coverage/top``. The counts are
 merged and reported for the files of ``rtl/vdl.f``, per unit and in total. The
-cover points of ``dv/tests/cover_points.txt`` are counted over the same 50 tests,
+cover points of ``dv/tests/cover_points.txt`` are counted over the same 59 tests,
 from their own counts only, so a ``make test`` run before it neither adds to nor
 removes from the figure.
 
@@ -945,8 +945,15 @@ picked and pass now. A pick that fails still reaches its case, and a cover point
 records that the case was reached, so its points count, while its failure is
 reported as in ``make test``. In that run
 only the model-only twin of ``bitmap_round`` hit ``bitmap_second_resend``. A later
-run of ``bitmap_round`` between the instances hit it, so it is the last of the
-50.
+run of ``bitmap_round`` between the instances hit it, so it is the last of those
+50. The last nine (``read_source_past_end``, ``read_source_rewrite``,
+``read_response_run_bitmap``, ``receive_write_error``, ``send_region_rewrite``,
+``send_region_rewrite_loss``, ``retx_causes_bitmap``, ``read_jobs_full`` and
+``read_jobs_full_long``) were added with the tests of the READ source checks, the
+send-side rewrite and retransmission causes, for their 11 cover points. With
+them ``make coverage`` gave lines 99.2 %, branches 98.3 % and 103 of the 104
+cover points in 12 min 51 s on the 8-core machine; ``read_source_nak`` is not hit
+because its tests fail.
 
 Under the coverage build the 50 tests took 2,652 s together, one after another,
 and the longest (``qps_many_acks``) 269 s, with two jobs on a loaded machine. We

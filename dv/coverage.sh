@@ -9,7 +9,9 @@ jobs=${JOBS:-$(nproc)}
 # Top-level tests run for coverage. The first fifteen reach every MTU, page size, link fault,
 # AXI error and reset of the suite. Each later one was added for cover points that no test
 # before it hit, taking the points per second of run time in turn, from the counts of a whole
-# suite run. A test listed as a known issue still reaches its case, so its points count.
+# suite run. The last nine reach the READ source checks, READ response runs, the receive write
+# error, the send-side rewrite, retransmission causes and full READ jobs. A test listed as a
+# known issue still reaches its case, so its points count.
 tests=(write_basic write_small write_sizes write_aligned mtu_2048 pages_mix psn_wrap
   backpressure_all latency_long receive_fence read_error core_reset link_faults send_basic
   live_peer_b
@@ -19,7 +21,10 @@ tests=(write_basic write_small write_sizes write_aligned mtu_2048 pages_mix psn_
   prot_page_list_error ack_by_count counters_compare core_reset_tap_write retry_exceeded
   qperr_command_requester prot_region_rewrite qps_ring_wrap core_reset_tap_shift
   send_blocking_other_qp ack_by_time tap_snapshot_openocd qperr_remote_nak tap_reset_trst
-  tap_reset_tms bitmap_round qps_kinds qps_many_acks qps_pool_exhaustion qps_target3_short)
+  tap_reset_tms bitmap_round qps_kinds qps_many_acks qps_pool_exhaustion qps_target3_short
+  read_source_past_end read_source_rewrite read_response_run_bitmap receive_write_error
+  send_region_rewrite send_region_rewrite_loss retx_causes_bitmap read_jobs_full
+  read_jobs_full_long)
 status=0
 rm -rf "$out"
 mkdir -p "$out/unit"

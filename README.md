@@ -132,7 +132,7 @@ tool versions and which tool runs each step are in `tools/README.rst`.
 | Top-level tests | all pass or listed | 219 passed, 0 failed, 5 failing as listed known issues (a sixth listed test, `qperr_command_requester`, passed); cover points 103 of 104 hit, `read_source_nak` missed with its failing tests | `make test` |
 | Unit testbenches | all pass | 194 passed, 0 failed in 13 suites | `make test` |
 | Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +70 ps estimated before layout, 1,388,107 cells (258,241 registers), 711,949 um2 | `make synth-top` |
-| Line, branch and cover point coverage of the unit and top-level tests | 90 % each | lines 99.1 %, branches 98.1 %; cover points 93 of 104 (89.4 %) in the coverage run, which takes 50 top-level tests chosen before the last 11 points were added (missed, see Known issues) | `make coverage` |
+| Line, branch and cover point coverage of the unit and top-level tests | 90 % each | lines 99.2 %, branches 98.3 %; cover points 103 of 104 in the coverage run of 59 top-level tests (`read_source_nak` is missed because its tests fail) | `make coverage` |
 | Mutants (30 in the table, deliberate test bugs) | every one killed, proved equivalent or waived (at most two) | 20 killed, 7 proved equivalent, 2 waived, 1 listed as a known issue (M08) | `make mutants` |
 | Formal proofs and the simulator runs of their properties | all pass | 10 proofs and 27 simulator runs pass | `make formal` |
 | Murphi models | under 5 minutes each | message model runs duplicate ACK 291 s (2.87 M states), bitmap 65 s (1.29 M), timeout 70 s (0.86 M) and retry limit 81 s (1.05 M), pipeline model without transmit ops 101 s (0.63 M), all on one thread and passing. With transmit ops the pipeline model takes 442 s and is left out | `make model` |
@@ -198,11 +198,6 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   for the package install, lint, elab and test (aim ten), then 11 for mutants, 11 for coverage
   and 2 for formal (aim half an hour for all). Most of the test time is simulation, and each of
   the three 2,000,000-cycle lossy runs takes 500 to 700 s by itself.
-- The coverage run (`make coverage`) takes 50 top-level tests chosen before the tests of READ
-  source checks, READ response runs, the receive write error, the send-side rewrite,
-  retransmission causes and full READ jobs were added, so it misses their 11 cover points and
-  ends at 93 of 104, below 90 %. `make test` hits 103 of 104; `read_source_nak` is missed
-  because its tests fail (T1, T2).
 - `make elab` passes with three warnings that have not been cleared: two reads that can pass
   the end of their vector for index values the logic may never produce (`head_valid` in
   `vdl_tmr_wheel`, `last_two` in `vdl_rxp_parse`), and an always block in `vdl_txb_merge`
