@@ -196,7 +196,8 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 - CI runs longer than aimed at. `.ci/run` on a clean clone took 39 minutes on the 8-core
   machine, with a full-size synthesis running beside it for its first ten: about 15 minutes
   for the package install, lint, elab and test (aim ten), then 11 for mutants, 11 for coverage
-  and 2 for formal (aim half an hour for all). Most of the test time is simulation, and each of
+  (13 when run alone after it took nine more tests) and 2 for formal (aim half an hour for
+  all). Most of the test time is simulation, and each of
   the three 2,000,000-cycle lossy runs takes 500 to 700 s by itself.
 - `make elab` passes with three warnings that have not been cleared: two reads that can pass
   the end of their vector for index values the logic may never produce (`head_valid` in
