@@ -28,6 +28,8 @@ module vdl_ctx (
     sq_ctx_err_valid,
     sq_ctx_err_qpn,
     sq_ctx_err_cause,
+    sq_ctx_err_syn,
+    sq_ctx_err_psn,
     ctx_sq_err_ready,
     host_ctx_err_valid,
     host_ctx_err_qpn,
@@ -69,6 +71,8 @@ module vdl_ctx (
     ctx_loss_rsp_ok,
     ctx_loss_rsp_res,
     ctx_loss_rsp_tag,
+    ctx_loss_ackq_valid,
+    ctx_loss_ackq_qpn,
     tmr_ctx_req_valid,
     tmr_ctx_req_qpn,
     tmr_ctx_req_op,
@@ -151,6 +155,8 @@ module vdl_ctx (
   input wire sq_ctx_err_valid;
   input wire [VDL_QPN_W-1:0] sq_ctx_err_qpn;
   input wire [VDL_ST_W-1:0] sq_ctx_err_cause;
+  input wire [VDL_SYN_W-1:0] sq_ctx_err_syn;
+  input wire [VDL_PSN_W-1:0] sq_ctx_err_psn;
   output wire ctx_sq_err_ready;
   input wire host_ctx_err_valid;
   input wire [VDL_QPN_W-1:0] host_ctx_err_qpn;
@@ -198,6 +204,8 @@ module vdl_ctx (
   output wire ctx_loss_rsp_ok;
   output wire [VDL_CTX_RES_W-1:0] ctx_loss_rsp_res;
   output wire [VDL_TAG_W-1:0] ctx_loss_rsp_tag;
+  output wire ctx_loss_ackq_valid;
+  output wire [VDL_QPN_W-1:0] ctx_loss_ackq_qpn;
 
   // Timer client
   input wire tmr_ctx_req_valid;
@@ -491,6 +499,10 @@ module vdl_ctx (
       grant_qpn = err_qpn;
       grant_op = VDL_OP_MT_ERROR;
       grant_arg[VDL_A_ERR_CAUSE_LSB+:VDL_ST_W] = err_cause;
+      if (sq_err_ready) begin
+        grant_arg[VDL_A_ERR_SYN_LSB+:VDL_SYN_W] = sq_ctx_err_syn;
+        grant_arg[VDL_A_ERR_PSN_LSB+:VDL_PSN_W] = sq_ctx_err_psn;
+      end
     end else if (drain_ready) begin
       grant_qpn = drain_qpn;
       grant_op  = VDL_OP_MT_DRAINED;
@@ -808,6 +820,11 @@ module vdl_ctx (
   assign ctx_loss_rsp_ok = ok_s5;
   assign ctx_loss_rsp_res = res_s5;
   assign ctx_loss_rsp_tag = tag_s5;
+
+  // An error op that recorded a NAK queues the QP for its ACK slot. Like the receive op's
+  // request from vdl_rxo, it comes from write-back, so the two never meet in one cycle.
+  assign ctx_loss_ackq_valid = valid_s5 && op_s5 == VDL_OP_MT_ERROR && res_s5[VDL_R_MQ_ACK_QUEUE];
+  assign ctx_loss_ackq_qpn = qpn_s5;
 
   assign ctx_tmr_rsp_valid = valid_s5 && client_s5 == CLIENT_TMR;
   assign ctx_tmr_rsp_qpn = qpn_s5;

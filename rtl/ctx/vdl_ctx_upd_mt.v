@@ -46,6 +46,15 @@ module vdl_ctx_upd_mt (
   wire [VDL_PSN_W-1:0] send_psn = arg_s4[VDL_A_MQ_SEND_PSN_LSB+:VDL_PSN_W];
   wire [VDL_PSN_W-1:0] recv_psn = arg_s4[VDL_A_MQ_RECV_PSN_LSB+:VDL_PSN_W];
   wire [VDL_ST_W-1:0] error_cause = arg_s4[VDL_A_ERR_CAUSE_LSB+:VDL_ST_W];
+  wire [VDL_SYN_W-1:0] error_syn = arg_s4[VDL_A_ERR_SYN_LSB+:VDL_SYN_W];
+  wire [VDL_PSN_W-1:0] error_psn = arg_s4[VDL_A_ERR_PSN_LSB+:VDL_PSN_W];
+
+  // NAK of an error report
+  // Only a QP that still answers requests records it. A protection NAK is always recorded
+  // with the move to ERROR, so in RTR or RTS there is none for this one to replace.
+  wire ack_pending = entry_s4[VDL_CX_ACK_PENDING_LSB];
+  wire error_nak = op_s4 == VDL_OP_MT_ERROR && error_syn != VDL_SYN_NONE &&
+      (state == VDL_QPS_RTR || state == VDL_QPS_RTS);
 
   // Transition check
   reg [VDL_CST_W-1:0] state_status;
@@ -171,6 +180,12 @@ module vdl_ctx_upd_mt (
           entry_out_s4[VDL_CX_ERR_CAUSE_LSB+:VDL_CX_ERR_CAUSE_W] = error_cause;
           entry_out_s4[VDL_CX_DRAINED_LSB] = 1'b0;
         end
+        if (error_nak) begin
+          entry_out_s4[VDL_CX_NAK_PENDING_LSB] = 1'b1;
+          entry_out_s4[VDL_CX_NAK_SYN_LSB+:VDL_SYN_W] = error_syn;
+          entry_out_s4[VDL_CX_NAK_PSN_LSB+:VDL_PSN_W] = error_psn;
+          entry_out_s4[VDL_CX_ACK_PENDING_LSB] = 1'b1;
+        end
       end
       VDL_OP_MT_DRAINED: begin
         ok_s4 = state == VDL_QPS_ERROR;
@@ -193,6 +208,7 @@ module vdl_ctx_upd_mt (
     res_s4[VDL_R_MQ_RETRY_CNT_LSB+:VDL_CX_RETRY_CNT_W] =
         entry_out_s4[VDL_CX_RETRY_CNT_LSB+:VDL_CX_RETRY_CNT_W];
     res_s4[VDL_R_MQ_CLASS_LSB+:VDL_CLASS_W] = entry_out_s4[VDL_CX_CLASS_LSB+:VDL_CX_CLASS_W];
+    res_s4[VDL_R_MQ_ACK_QUEUE] = error_nak && !ack_pending;
   end
 
 endmodule

@@ -228,6 +228,8 @@ localparam VDL_A_MQ_RING_BAD = 144;
 
 // MT_ERROR operands
 localparam VDL_A_ERR_CAUSE_LSB = 0;
+localparam VDL_A_ERR_SYN_LSB = 4;
+localparam VDL_A_ERR_PSN_LSB = 8;
 
 // MT_MODIFY and MT_QUERY results
 localparam VDL_R_MQ_STATUS_LSB = 0;
@@ -239,3 +241,6 @@ localparam VDL_R_MQ_UNA_LSB = 36;
 localparam VDL_R_MQ_EPSN_LSB = 60;
 localparam VDL_R_MQ_RETRY_CNT_LSB = 84;
 localparam VDL_R_MQ_CLASS_LSB = 88;
+
+// MT_ERROR result
+localparam VDL_R_MQ_ACK_QUEUE = 92;

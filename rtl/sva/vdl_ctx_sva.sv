@@ -36,6 +36,8 @@ module vdl_ctx_sva #(
     input logic [ ST_W-1:0] dma_err_cause,
     input logic [QPN_W-1:0] sq_err_qpn,
     input logic [ ST_W-1:0] sq_err_cause,
+    input logic [      2:0] sq_err_syn,
+    input logic [     23:0] sq_err_psn,
     input logic [QPN_W-1:0] host_err_qpn,
     input logic [ ST_W-1:0] host_err_cause,
     input logic [QPN_W-1:0] drain_qpn,
@@ -53,7 +55,11 @@ module vdl_ctx_sva #(
     input logic [QPN_W-1:0] qpn_s4,
     input logic [      7:0] cum_offset_s5,
     input logic [     23:0] in_flight_s5,
-    input logic             await_una_s5
+    input logic             await_una_s5,
+    input logic             ackq_valid,
+    input logic             to_error_s5,
+    input logic             nak_pending_s5,
+    input logic             ack_pending_s5
 );
 
   // Reset
@@ -134,7 +140,7 @@ module vdl_ctx_sva #(
   a_sq_err_held :
   assert property (@(posedge clk) disable iff (!rst_n) valid[7] && !ready[7] |=>
                    valid[7] && $stable(
-      {sq_err_qpn, sq_err_cause}
+      {sq_err_qpn, sq_err_cause, sq_err_syn, sq_err_psn}
   ));
 
   a_host_err_held :
@@ -172,6 +178,15 @@ module vdl_ctx_sva #(
 
   a_error_announced :
   assert property (@(posedge clk) disable iff (!rst_n) upd_to_error |-> upd_valid);
+
+  // An error op queues its QP for an ACK slot only with the NAK it recorded and its move to
+  // ERROR.
+  a_error_nak_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) ackq_valid |-> valid_s5 && to_error_s5 &&
+                   nak_pending_s5 && ack_pending_s5 && rsp_valid == '0);
+
+  c_error_nak :
+  cover property (@(posedge clk) ackq_valid);
 
   // The highest cumulative PSN lies in the window, and above UNA only while the READ at UNA
   // still awaits its response.
@@ -240,6 +255,8 @@ bind vdl_ctx vdl_ctx_sva #(
     .dma_err_cause(dma_ctx_err_cause),
     .sq_err_qpn(sq_ctx_err_qpn),
     .sq_err_cause(sq_ctx_err_cause),
+    .sq_err_syn(sq_ctx_err_syn),
+    .sq_err_psn(sq_ctx_err_psn),
     .host_err_qpn(host_ctx_err_qpn),
     .host_err_cause(host_ctx_err_cause),
     .drain_qpn(drain_qpn),
@@ -264,5 +281,9 @@ bind vdl_ctx vdl_ctx_sva #(
     .qpn_s4(qpn_s4),
     .cum_offset_s5(entry_s5[VDL_CX_CUM_OFFSET_LSB+:VDL_CX_CUM_OFFSET_W]),
     .in_flight_s5(in_flight_s5),
-    .await_una_s5(entry_s5[VDL_CX_RDRESP_LSB])
+    .await_una_s5(entry_s5[VDL_CX_RDRESP_LSB]),
+    .ackq_valid(ctx_loss_ackq_valid),
+    .to_error_s5(to_error_s5),
+    .nak_pending_s5(entry_s5[VDL_CX_NAK_PENDING_LSB]),
+    .ack_pending_s5(entry_s5[VDL_CX_ACK_PENDING_LSB])
 );

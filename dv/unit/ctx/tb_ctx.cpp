@@ -151,6 +151,8 @@ struct Model {
     int limit[VDL_NUM_CLASS];
     int owner[2][128];
     int handovers = 0;  // blocks allocated by a QP other than their last holder
+    bool error_nak = false;  // the last error op recorded a NAK
+    bool queue_nak = false;  // and asked for an ACK slot
 
     // Frees become visible to allocations two cycles after the freeing op's modify 2
     struct PendingFree {
@@ -656,6 +658,8 @@ struct Model {
     // Maintenance
     void mt_op(Entry& e, const Op& op, Rsp& r) {
         uint32_t status = VDL_CST_OK;
+        error_nak = false;
+        queue_nak = false;
         if (op.op == VDL_OP_MT_MODIFY) {
             const Bits& a = op.arg;
             uint32_t mask = a.get(VDL_A_MQ_MASK_LSB, 8);
@@ -753,7 +757,18 @@ struct Model {
             }
         } else if (op.op == VDL_OP_MT_ERROR) {
             r.ok = 1;
+            // A report with a syndrome NAKs the named PSN while the QP still answers requests
+            uint32_t syn = op.arg.get(VDL_A_ERR_SYN_LSB, VDL_SYN_W);
+            bool nak = syn != VDL_SYN_NONE && (e.state == VDL_QPS_RTR || e.state == VDL_QPS_RTS);
+            error_nak = nak;
+            queue_nak = nak && !e.ack_pending;
             to_error(e, op.arg.get(VDL_A_ERR_CAUSE_LSB, VDL_ST_W));
+            if (nak) {
+                e.nak_pending = 1;
+                e.nak_syn = syn;
+                e.nak_psn = op.arg.get(VDL_A_ERR_PSN_LSB, VDL_PSN_W);
+                e.ack_pending = 1;
+            }
         } else if (op.op == VDL_OP_MT_DRAINED) {
             r.ok = e.state == VDL_QPS_ERROR;
             if (r.ok) e.drained = 1;
@@ -769,6 +784,7 @@ struct Model {
         r.res.set(VDL_R_MQ_EPSN_LSB, 24, e.epsn);
         r.res.set(VDL_R_MQ_RETRY_CNT_LSB, 3, e.retry_cnt);
         r.res.set(VDL_R_MQ_CLASS_LSB, 3, e.cls);
+        r.res.set(VDL_R_MQ_ACK_QUEUE, 1, queue_nak);
     }
 
     Bits snapshot(uint32_t qpn) {
@@ -869,6 +885,7 @@ class Bench {
     std::deque<Bits> expect_snap;
     std::deque<Upd> expect_upd;
     std::deque<Evt> expect_evt;
+    std::deque<uint32_t> expect_ackq;
     uint32_t tag_next[9] = {};
 
     // Coverage of the model's outcomes
@@ -876,6 +893,8 @@ class Bench {
     int rx_class[4] = {};
     int rx_drop[16] = {};
     int sequence_naks = 0;
+    int error_naks = 0;
+    int error_nak_pushes = 0;
     int allocs = 0;
     int same_qp_back_to_back = 0;
 
@@ -1129,6 +1148,18 @@ class Bench {
                 o.qpn = pick_qpn();
                 o.op = VDL_OP_MT_ERROR;
                 o.arg.set(VDL_A_ERR_CAUSE_LSB, 4, 1 + rnd(11));
+                // READ-response source failures of vdl_sq carry a NAK
+                if (client == 7 && chance(60)) {
+                    o.arg.set(VDL_A_ERR_SYN_LSB, VDL_SYN_W, VDL_SYN_REMOTE_ACCESS);
+                    o.arg.set(VDL_A_ERR_PSN_LSB, VDL_PSN_W, rnd(1 << 24));
+                    // mostly a QP that answers requests and owes no ACK yet
+                    for (uint32_t candidate : qpns) {
+                        const Entry& e = model->entry[candidate];
+                        if ((e.state == VDL_QPS_RTR || e.state == VDL_QPS_RTS) && !e.ack_pending &&
+                            chance(70))
+                            o.qpn = candidate;
+                    }
+                }
                 break;
         }
         o.tag = tag_next[client]++ & 0xFF;
@@ -1148,6 +1179,7 @@ void Bench::clear_traffic() {
     expect_snap.clear();
     expect_upd.clear();
     expect_evt.clear();
+    expect_ackq.clear();
 }
 
 // Offer rates per client, in percent per idle cycle
@@ -1201,6 +1233,8 @@ void Bench::drive_requests() {
     top->sq_ctx_err_valid = busy[7];
     top->sq_ctx_err_qpn = pending[7].qpn;
     top->sq_ctx_err_cause = pending[7].arg.get(0, 4);
+    top->sq_ctx_err_syn = pending[7].arg.get(VDL_A_ERR_SYN_LSB, VDL_SYN_W);
+    top->sq_ctx_err_psn = pending[7].arg.get(VDL_A_ERR_PSN_LSB, VDL_PSN_W);
     top->host_ctx_err_valid = busy[8];
     top->host_ctx_err_qpn = pending[8].qpn;
     top->host_ctx_err_cause = pending[8].arg.get(0, 4);
@@ -1297,6 +1331,16 @@ void Bench::sample_outputs() {
         }
     }
 
+    if (top->ctx_loss_ackq_valid) {
+        checks++;
+        if (expect_ackq.empty()) {
+            fail("unexpected ACK queue request", top->ctx_loss_ackq_qpn);
+        } else {
+            if (expect_ackq.front() != top->ctx_loss_ackq_qpn) fail("ACK queue request", expect_ackq.front());
+            expect_ackq.pop_front();
+        }
+    }
+
     if (top->ctx_obs_evt_valid) {
         checks++;
         if (expect_evt.empty()) {
@@ -1340,6 +1384,11 @@ void Bench::accept_requests() {
         if (c < 5) expect_rsp[c].push_back(r);
         if (c == 5) expect_snap.push_back(model->snapshot(o.qpn));
         if (upd) expect_upd.push_back(u);
+        if (o.op == VDL_OP_MT_ERROR && model->error_nak) error_naks++;
+        if (o.op == VDL_OP_MT_ERROR && model->queue_nak) {
+            expect_ackq.push_back(o.qpn);
+            error_nak_pushes++;
+        }
     }
 }
 
@@ -1420,6 +1469,7 @@ int Bench::run() {
     if (!expect_snap.empty()) fail("snapshot missing", 0);
     if (!expect_upd.empty()) fail("update missing", 0);
     if (!expect_evt.empty()) fail("pool event missing", 0);
+    if (!expect_ackq.empty()) fail("ACK queue request missing", 0);
     top->final();
 
     // Every op must have run both ways, and the pool and hazard cases must have come up.
@@ -1446,12 +1496,14 @@ int Bench::run() {
         fail("coverage: receive drops", 0);
     if (cfg.tight_pool && rx_drop[VDL_DROP_POOL] < 10) fail("coverage: pool drops", 0);
     if (cfg.tight_pool && sequence_naks < 10) fail("coverage: sequence NAKs built", sequence_naks);
+    if (cfg.errors_per_10k >= 8 && (error_naks < 5 || error_nak_pushes < 1))
+        fail("coverage: NAKs of error reports", error_naks);
     if (getenv("CTX_TB_VERBOSE")) {
         for (int op = 0; op < 16; op++)
             printf("  %-12s refused %6d done %6d\n", op_names[op], op_count[op][0], op_count[op][1]);
-        printf("  rx classes %d %d %d %d, allocations %d (%d handed over), back to back %d, pool drops %d, sequence NAKs %d\n",
+        printf("  rx classes %d %d %d %d, allocations %d (%d handed over), back to back %d, pool drops %d, sequence NAKs %d, error NAKs %d (%d queued)\n",
                rx_class[0], rx_class[1], rx_class[2], rx_class[3], allocs, model->handovers, same_qp_back_to_back,
-               rx_drop[VDL_DROP_POOL], sequence_naks);
+               rx_drop[VDL_DROP_POOL], sequence_naks, error_naks, error_nak_pushes);
     }
     printf("%-24s %s (%d checks, %d mismatches)\n", cfg.name.c_str(), errors ? "FAIL" : "pass",
            checks, errors);
@@ -1472,6 +1524,7 @@ int main(int argc, char** argv) {
         // Each reset costs a 4,096-cycle sweep, so these run longer for the same traffic
         {"reset_mid_traffic", 6, 52000, 3, false, 2},
         {"reset_tight_pool", 7, 52000, 2, true, 2},
+        {"error_naks", 8, 40000, 0, false, 8},
     };
 
     int passed = 0, failed = 0;
