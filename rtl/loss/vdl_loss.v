@@ -63,6 +63,8 @@ module vdl_loss (
     rxo_loss_ackq_qpn,
     tmr_loss_ackq_valid,
     tmr_loss_ackq_qpn,
+    ctx_loss_ackq_valid,
+    ctx_loss_ackq_qpn,
     rxo_loss_rdresp_valid,
     rxo_loss_rdresp_qpn,
     rxo_loss_rdresp_psn,
@@ -175,6 +177,8 @@ module vdl_loss (
   input wire [VDL_QPN_W-1:0] rxo_loss_ackq_qpn;
   input wire tmr_loss_ackq_valid;
   input wire [VDL_QPN_W-1:0] tmr_loss_ackq_qpn;
+  input wire ctx_loss_ackq_valid;
+  input wire [VDL_QPN_W-1:0] ctx_loss_ackq_qpn;
 
   // READ responses
   input wire rxo_loss_rdresp_valid;
@@ -217,12 +221,16 @@ module vdl_loss (
   // ACK requests
   // Each QP is queued at most once, because the context only asks for a push when its
   // ACK-pending flag was clear, so 1,024 entries never fill. The FIFO is two banks taken in
-  // turn, so pushes from vdl_rxo and vdl_tmr in the same cycle each find a write port.
+  // turn, so pushes from vdl_rxo and vdl_tmr in the same cycle each find a write port. The
+  // context's own pushes (NAKs of failed READ responses) share vdl_rxo's port, because both
+  // come straight from the write-back of an op and only one op retires per cycle.
   reg push_bank;
   reg pop_bank;
-  wire both_push = rxo_loss_ackq_valid && tmr_loss_ackq_valid;
-  wire any_push = rxo_loss_ackq_valid || tmr_loss_ackq_valid;
-  wire [VDL_QPN_W-1:0] first_qpn = rxo_loss_ackq_valid ? rxo_loss_ackq_qpn : tmr_loss_ackq_qpn;
+  wire front_push = rxo_loss_ackq_valid || ctx_loss_ackq_valid;
+  wire [VDL_QPN_W-1:0] front_qpn = ctx_loss_ackq_valid ? ctx_loss_ackq_qpn : rxo_loss_ackq_qpn;
+  wire both_push = front_push && tmr_loss_ackq_valid;
+  wire any_push = front_push || tmr_loss_ackq_valid;
+  wire [VDL_QPN_W-1:0] first_qpn = front_push ? front_qpn : tmr_loss_ackq_qpn;
   wire [1:0] bank_push;
   wire [2*VDL_QPN_W-1:0] bank_qpn;
   wire [1:0] bank_out_valid;

@@ -34,7 +34,9 @@ module vdl_loss_sva #(
     input logic               frame_push,
     input logic               frame_in_ready,
     input logic               flight_out_valid,
-    input logic               rsp_valid
+    input logic               rsp_valid,
+    input logic               rxo_ackq_valid,
+    input logic               ctx_ackq_valid
 );
 
   // Reset
@@ -82,6 +84,11 @@ module vdl_loss_sva #(
   a_frame_room :
   assert property (@(posedge clk) disable iff (!rst_n) frame_push |-> frame_in_ready);
 
+  // The context's NAK requests and vdl_rxo's ACK requests come from the write-back of
+  // different ops, so they share one bank port.
+  a_front_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rxo_ackq_valid && ctx_ackq_valid));
+
   a_result_expected :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> flight_out_valid);
 
@@ -123,5 +130,7 @@ bind vdl_loss vdl_loss_sva u_vdl_loss_sva (
     .frame_push      (frame_push),
     .frame_in_ready  (frame_in_ready),
     .flight_out_valid(flight_out_valid),
-    .rsp_valid       (ctx_loss_rsp_valid)
+    .rsp_valid       (ctx_loss_rsp_valid),
+    .rxo_ackq_valid  (rxo_loss_ackq_valid),
+    .ctx_ackq_valid  (ctx_loss_ackq_valid)
 );

@@ -32,6 +32,7 @@ struct Case {
     int resets;
     double qp_reset_rate;
     bool reads_only = false;  // no ACKs arrive, so every RTT sample comes from a READ response
+    double ctx_share = 0.0;   // share of the first source's requests that come from the context
 };
 
 // Wide port helpers
@@ -129,6 +130,7 @@ class Bench {
     std::vector<Estimate> est;
     std::vector<uint64_t> busy_until;
     int builds_open = 0;
+    int ctx_pushes = 0;
     int errors = 0, checks = 0, frames = 0, commands = 0, samples = 0;
 
     uint32_t rnd(uint32_t n) { return n ? uint32_t(rng() % n) : 0; }
@@ -184,6 +186,7 @@ void Bench::reset_model() {
 void Bench::drive() {
     top->rxo_loss_ackq_valid = 0;
     top->tmr_loss_ackq_valid = 0;
+    top->ctx_loss_ackq_valid = 0;
     top->sched_loss_ack_grant = 0;
     top->host_qp_wr_valid = 0;
     top->ctx_loss_rsp_valid = 0;
@@ -201,7 +204,13 @@ void Bench::drive() {
         int qpn = pick_qpn();
         if (queued.count(qpn)) continue;
         queued.insert(qpn);
-        if (source == 0) {
+        if (source == 0 && cfg.ctx_share > 0 && chance(cfg.ctx_share)) {
+            // A NAK recorded by an error op shares vdl_rxo's place in the order
+            top->ctx_loss_ackq_valid = 1;
+            top->ctx_loss_ackq_qpn = qpn;
+            from_rxo.push_back(qpn);
+            ctx_pushes++;
+        } else if (source == 0) {
             top->rxo_loss_ackq_valid = 1;
             top->rxo_loss_ackq_qpn = qpn;
             from_rxo.push_back(qpn);
@@ -542,6 +551,7 @@ int Bench::run() {
     if (!expect_cmds.empty()) fail("timer commands never sent", expect_cmds.size());
     if (!queued.empty()) fail("ACK requests never built", queued.size());
     if (frames < 50 || commands < 50 || samples < 20) fail("too little traffic", frames, samples);
+    if (cfg.ctx_share > 0 && ctx_pushes < 50) fail("too few requests from the context", ctx_pushes);
 
     printf("%-16s %s (%d checks, %d frames, %d commands, %d samples, %d mismatches)\n",
            cfg.name.c_str(), errors ? "FAIL" : "pass", checks, frames, commands, samples, errors);
@@ -562,6 +572,7 @@ int main(int argc, char** argv) {
         {"reset_mid_run",   7, 150000, 64, 128,   0, 20, 40000,  800, 0.08, 0.20, 0.5, 0.6, 3, 0.002},
         {"tick_one",        8, 60000,  16, 1,     0,  5, 65535, 1000, 0.05, 0.20, 0.5, 0.7, 0, 0.0},
         {"reads_only",      9, 100000, 16, 128,   0, 10, 20000,  500, 0.05, 0.30, 0.5, 0.7, 0, 0.002, true},
+        {"error_naks",     10, 100000, 64, 384,   0, 50, 50000, 1000, 0.10, 0.20, 0.5, 0.7, 0, 0.002, false, 0.3},
     };
     int passed = 0, failed = 0;
     for (const Case& c : cases) {
