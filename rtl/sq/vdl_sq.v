@@ -34,6 +34,8 @@ module vdl_sq (
     sq_ctx_err_valid,
     sq_ctx_err_qpn,
     sq_ctx_err_cause,
+    sq_ctx_err_syn,
+    sq_ctx_err_psn,
     ctx_sq_err_ready,
     sq_ctx_req_valid,
     sq_ctx_req_qpn,
@@ -230,6 +232,8 @@ module vdl_sq (
   output wire sq_ctx_err_valid;
   output wire [VDL_QPN_W-1:0] sq_ctx_err_qpn;
   output wire [VDL_ST_W-1:0] sq_ctx_err_cause;
+  output wire [VDL_SYN_W-1:0] sq_ctx_err_syn;
+  output wire [VDL_PSN_W-1:0] sq_ctx_err_psn;
   input wire ctx_sq_err_ready;
 
   // Transmit client
@@ -330,9 +334,7 @@ module vdl_sq (
   input wire mpt_sq_rsp_valid;
   input wire [VDL_TAG_W-1:0] mpt_sq_rsp_tag;
   input wire mpt_sq_rsp_ok;
-  /* verilator lint_off UNUSEDSIGNAL */  // every failure is a local protection error
   input wire [VDL_ST_W-1:0] mpt_sq_rsp_status;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [VDL_ADDR_W-1:0] mpt_sq_rsp_pa0;
   input wire [VDL_DMA_LEN_W-1:0] mpt_sq_rsp_len0;
   input wire [VDL_ADDR_W-1:0] mpt_sq_rsp_pa1;
@@ -605,6 +607,8 @@ module vdl_sq (
   wire job_err_valid;
   wire job_err_ready;
   wire [VDL_QPN_W-1:0] job_err_qpn;
+  wire [VDL_ST_W-1:0] job_err_cause;
+  wire [VDL_PSN_W-1:0] job_err_psn;
   wire prep_mpt_valid;
   wire prep_mpt_ready;
   wire [VDL_KEY_W-1:0] prep_mpt_key;
@@ -933,6 +937,7 @@ module vdl_sq (
       .mpt_rsp_valid(mpt_sq_rsp_valid && mpt_sq_rsp_tag[VDL_TAG_W-1]),
       .mpt_rsp_job(mpt_sq_rsp_tag[SQ_RJ_W-1:0]),
       .mpt_rsp_ok(mpt_sq_rsp_ok),
+      .mpt_rsp_status(mpt_sq_rsp_status),
       .mpt_rsp_pa0(mpt_sq_rsp_pa0),
       .mpt_rsp_len0(mpt_sq_rsp_len0),
       .mpt_rsp_pa1(mpt_sq_rsp_pa1),
@@ -947,7 +952,9 @@ module vdl_sq (
       .retract_qpn(retract_qpn),
       .err_valid(job_err_valid),
       .err_ready(job_err_ready),
-      .err_qpn(job_err_qpn)
+      .err_qpn(job_err_qpn),
+      .err_cause(job_err_cause),
+      .err_psn(job_err_psn)
   );
 
   // Translation port
@@ -1018,8 +1025,9 @@ module vdl_sq (
   end
 
   // Error requests
-  // Every source is a local protection failure: a send WQE, a READ-response source range or a
-  // READ-response sink. The request stays with its source until taken.
+  // A send WQE and a READ-response sink fail as local protection. A READ-response source fails
+  // as the request would have at the receive side, and its report asks the context for a
+  // remote access NAK of the response's PSN. The request stays with its source until taken.
   localparam ERR_PREP = 2'd0;
   localparam ERR_JOB = 2'd1;
   localparam ERR_SINK = 2'd2;
@@ -1042,7 +1050,9 @@ module vdl_sq (
       err_pick == ERR_JOB ? job_err_valid : sink_err_valid;
   assign sq_ctx_err_qpn = err_pick == ERR_PREP ? err_qpn :
       err_pick == ERR_JOB ? job_err_qpn : sink_err_qpn;
-  assign sq_ctx_err_cause = VDL_ST_LOCAL_PROTECTION;
+  assign sq_ctx_err_cause = err_pick == ERR_JOB ? job_err_cause : VDL_ST_LOCAL_PROTECTION;
+  assign sq_ctx_err_syn = err_pick == ERR_JOB ? VDL_SYN_REMOTE_ACCESS : VDL_SYN_NONE;
+  assign sq_ctx_err_psn = job_err_psn;
   assign err_ready = err_pick == ERR_PREP && ctx_sq_err_ready;
   assign job_err_ready = err_pick == ERR_JOB && ctx_sq_err_ready;
   assign sink_err_ready = err_pick == ERR_SINK && ctx_sq_err_ready;

@@ -3,9 +3,10 @@
 // the older jobs of its QP, so responses of one QP leave in PSN order while other QPs interleave.
 // The oldest job of each QP keeps exactly one response prepared: we segment it at the QP's MTU,
 // translate its source range and hand the finished row to the transmit sequencer, and we start
-// the next response as soon as the previous one has taken its transmit op. A QP moved to error
-// or reset stops all its jobs, and a job still on its way from the receive side when its QP was
-// reset is stopped as it arrives.
+// the next response as soon as the previous one has taken its transmit op. A response whose
+// source check fails stops its job and reports the QP with the response's PSN, so the context
+// can NAK it. A QP moved to error or reset stops all its jobs, and a job still on its way from
+// the receive side when its QP was reset is stopped as it arrives.
 module vdl_sq_rdjob (
     clk,
     rst_n,
@@ -45,6 +46,7 @@ module vdl_sq_rdjob (
     mpt_rsp_valid,
     mpt_rsp_job,
     mpt_rsp_ok,
+    mpt_rsp_status,
     mpt_rsp_pa0,
     mpt_rsp_len0,
     mpt_rsp_pa1,
@@ -59,7 +61,9 @@ module vdl_sq_rdjob (
     retract_qpn,
     err_valid,
     err_ready,
-    err_qpn
+    err_qpn,
+    err_cause,
+    err_psn
 );
 
   /* verilator lint_off UNUSEDPARAM */  // the shared definitions cover every unit
@@ -129,6 +133,7 @@ module vdl_sq_rdjob (
   input wire mpt_rsp_valid;
   input wire [JOB_W-1:0] mpt_rsp_job;
   input wire mpt_rsp_ok;
+  input wire [VDL_ST_W-1:0] mpt_rsp_status;
   input wire [VDL_ADDR_W-1:0] mpt_rsp_pa0;
   input wire [VDL_DMA_LEN_W-1:0] mpt_rsp_len0;
   input wire [VDL_ADDR_W-1:0] mpt_rsp_pa1;
@@ -148,6 +153,8 @@ module vdl_sq_rdjob (
   output reg err_valid;
   input wire err_ready;
   output reg [VDL_QPN_W-1:0] err_qpn;
+  output reg [VDL_ST_W-1:0] err_cause;
+  output reg [VDL_PSN_W-1:0] err_psn;
 
   // Job control
   reg [NUM_JOB-1:0] used;
@@ -164,6 +171,8 @@ module vdl_sq_rdjob (
   reg [JOB_W:0] free_count;
   reg [JOB_W:0] reserved;
   reg [JOB_W-1:0] err_job;
+  reg [VDL_ST_W-1:0] fail_cause[0:NUM_JOB-1];
+  reg [VDL_PSN_W-1:0] fail_psn[0:NUM_JOB-1];
 
   assign avail = free_count > reserved;
 
@@ -557,6 +566,7 @@ module vdl_sq_rdjob (
 
   reg [JOB_W-1:0] job_r1;
   reg ok_r1;
+  reg [VDL_ST_W-1:0] status_r1;
   reg [VDL_ADDR_W-1:0] pa0_r1;
   reg [VDL_DMA_LEN_W-1:0] len0_r1;
   reg [VDL_ADDR_W-1:0] pa1_r1;
@@ -566,6 +576,7 @@ module vdl_sq_rdjob (
       valid_r1 <= 1'b0;
       job_r1 <= {JOB_W{1'b0}};
       ok_r1 <= 1'b0;
+      status_r1 <= {VDL_ST_W{1'b0}};
       pa0_r1 <= {VDL_ADDR_W{1'b0}};
       len0_r1 <= {VDL_DMA_LEN_W{1'b0}};
       pa1_r1 <= {VDL_ADDR_W{1'b0}};
@@ -573,6 +584,7 @@ module vdl_sq_rdjob (
       valid_r1 <= mpt_rsp_valid;
       job_r1 <= rsp_job;
       ok_r1 <= mpt_rsp_ok;
+      status_r1 <= mpt_rsp_status;
       pa0_r1 <= mpt_rsp_pa0;
       len0_r1 <= mpt_rsp_len0;
       pa1_r1 <= mpt_rsp_pa1;
@@ -581,11 +593,23 @@ module vdl_sq_rdjob (
 
   // Finished rows
   wire [VDL_DMA_LEN_W-1:0] parked_bytes = parked_rd_data[SQ_PR_PAY_LEN_LSB+:VDL_DMA_LEN_W];
+  wire [VDL_PSN_W-1:0] parked_psn = parked_rd_data[SQ_PR_PSN_LSB+:VDL_PSN_W];
   wire one_segment = len0_r1 >= parked_bytes;
   wire reset_r1 = reset_valid && owner[job_r1] == reset_qpn;
   wire reset_p2 = reset_valid && owner[job_p2] == reset_qpn;
   wire offer_r1 = valid_r1 && ok_r1 && !stop[job_r1] && !reset_r1;
   wire offer_p2 = direct_go && !stop[job_p2] && !reset_p2;
+  wire fail_r1 = valid_r1 && !ok_r1 && !stop[job_r1] && !reset_r1;
+
+  // Failed source checks, by job
+  // A QP has one response in preparation at a time and its job stops at the first failure,
+  // so the PSN kept here is that of the first response of the QP that was not sent.
+  always @(posedge clk) begin
+    if (fail_r1) begin
+      fail_cause[job_r1] <= status_r1;
+      fail_psn[job_r1]   <= parked_psn;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -672,7 +696,7 @@ module vdl_sq_rdjob (
           offered[job_r1] <= 1'b1;
         end else begin
           busy[job_r1] <= 1'b0;
-          if (!ok_r1 && !stop[job_r1] && !reset_r1) begin
+          if (fail_r1) begin
             stop[job_r1]  <= 1'b1;
             erred[job_r1] <= 1'b1;
           end
@@ -741,10 +765,14 @@ module vdl_sq_rdjob (
       err_valid <= 1'b0;
       err_qpn   <= {VDL_QPN_W{1'b0}};
       err_job   <= {JOB_W{1'b0}};
+      err_cause <= {VDL_ST_W{1'b0}};
+      err_psn   <= {VDL_PSN_W{1'b0}};
     end else if (!err_valid || err_ready) begin
       err_valid <= err_found && !(err_valid && err_job == err_next);
       err_qpn   <= owner[err_next];
       err_job   <= err_next;
+      err_cause <= fail_cause[err_next];
+      err_psn   <= fail_psn[err_next];
     end
   end
 

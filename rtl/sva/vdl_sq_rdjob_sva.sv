@@ -25,7 +25,16 @@ module vdl_sq_rdjob_sva (
     input logic        reset_valid,
     input logic [ 9:0] reset_qpn,
     input logic [ 9:0] row_wr_qpn,
-    input logic [ 5:0] stale_left
+    input logic [ 5:0] stale_left,
+    input logic [31:0] erred,
+    input logic        valid_r1,
+    input logic        ok_r1,
+    input logic [ 3:0] status_r1,
+    input logic        err_valid,
+    input logic        err_ready,
+    input logic [ 9:0] err_qpn,
+    input logic [ 3:0] err_cause,
+    input logic [23:0] err_psn
 );
 
   // Slots
@@ -94,6 +103,25 @@ module vdl_sq_rdjob_sva (
   c_stale_window :
   cover property (@(posedge clk) stale_left != 6'd0 && job_valid);
 
+  // Failed source checks
+  // A failure always names its cause, and a job that failed offers no further row.
+  a_fail_has_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_r1 && !ok_r1 |-> status_r1 != 4'd0);
+
+  a_no_row_after_fail :
+  assert property (@(posedge clk) disable iff (!rst_n) row_wr_en |-> !erred[row_wr_job]);
+
+  a_err_held :
+  assert property (@(posedge clk) disable iff (!rst_n) err_valid && !err_ready |=> err_valid &&
+      $stable({err_qpn, err_cause, err_psn}));
+
+  a_err_cause_known :
+  assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> err_cause != 4'd0 &&
+      !$isunknown({err_qpn, err_cause, err_psn}));
+
+  c_err_taken :
+  cover property (@(posedge clk) err_valid && err_ready);
+
 endmodule
 
 bind vdl_sq_rdjob vdl_sq_rdjob_sva u_vdl_sq_rdjob_sva (
@@ -121,5 +149,14 @@ bind vdl_sq_rdjob vdl_sq_rdjob_sva u_vdl_sq_rdjob_sva (
     .reset_valid(reset_valid),
     .reset_qpn(reset_qpn),
     .row_wr_qpn(row_wr_qpn),
-    .stale_left(stale_left)
+    .stale_left(stale_left),
+    .erred(erred),
+    .valid_r1(valid_r1),
+    .ok_r1(ok_r1),
+    .status_r1(status_r1),
+    .err_valid(err_valid),
+    .err_ready(err_ready),
+    .err_qpn(err_qpn),
+    .err_cause(err_cause),
+    .err_psn(err_psn)
 );

@@ -79,6 +79,27 @@ else
   failed=$((failed + 1))
 fi
 
+# READ responses whose source check fails after the request was accepted
+rm -rf "$out/rdnak_obj"
+if verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+  --prefix Vrdnak -Wno-fatal "${coverage[@]}" -Irtl/include -f rtl/common.f -f rtl/sq/sq.f \
+  "${sva[@]}" \
+  --top-module vdl_sq --Mdir "$out/rdnak_obj" -o tb_sq_rdnak -CFLAGS "-O1" \
+  dv/unit/sq/tb_sq_rdnak.cpp >"$out/rdnak_build.log" 2>&1; then
+  for test in past_end rewrite axi; do
+    if "$out/rdnak_obj/tb_sq_rdnak" +test="$test" +verilator+rand+reset+2 +verilator+seed+5 \
+      >"$out/rdnak_$test.log" 2>&1; then
+      passed=$((passed + 1))
+    else
+      failed=$((failed + 1))
+    fi
+    tail -n 14 "$out/rdnak_$test.log"
+  done
+else
+  tail -n 20 "$out/rdnak_build.log"
+  failed=$((failed + 3))
+fi
+
 # READ completions after a failed response placement, against vdl_sq_cmpl alone
 rm -rf "$out/rderr_obj"
 if verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
