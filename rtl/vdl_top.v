@@ -259,6 +259,8 @@ module vdl_top #(
   wire sq_ctx_err_valid;
   wire [VDL_QPN_W-1:0] sq_ctx_err_qpn;
   wire [VDL_ST_W-1:0] sq_ctx_err_cause;
+  wire [VDL_SYN_W-1:0] sq_ctx_err_syn;
+  wire [VDL_PSN_W-1:0] sq_ctx_err_psn;
   wire ctx_sq_err_ready;
   wire host_ctx_err_valid;
   wire [VDL_QPN_W-1:0] host_ctx_err_qpn;
@@ -312,6 +314,8 @@ module vdl_top #(
   wire ctx_loss_rsp_ok;
   wire [VDL_CTX_RES_W-1:0] ctx_loss_rsp_res;
   wire [VDL_TAG_W-1:0] ctx_loss_rsp_tag;
+  wire ctx_loss_ackq_valid;
+  wire [VDL_QPN_W-1:0] ctx_loss_ackq_qpn;
 
   // Timer client
   wire tmr_ctx_req_valid;
@@ -695,6 +699,8 @@ module vdl_top #(
       .sq_ctx_err_valid(sq_ctx_err_valid),
       .sq_ctx_err_qpn(sq_ctx_err_qpn),
       .sq_ctx_err_cause(sq_ctx_err_cause),
+      .sq_ctx_err_syn(sq_ctx_err_syn),
+      .sq_ctx_err_psn(sq_ctx_err_psn),
       .ctx_sq_err_ready(ctx_sq_err_ready),
       .host_ctx_err_valid(host_ctx_err_valid),
       .host_ctx_err_qpn(host_ctx_err_qpn),
@@ -736,6 +742,8 @@ module vdl_top #(
       .ctx_loss_rsp_ok(ctx_loss_rsp_ok),
       .ctx_loss_rsp_res(ctx_loss_rsp_res),
       .ctx_loss_rsp_tag(ctx_loss_rsp_tag),
+      .ctx_loss_ackq_valid(ctx_loss_ackq_valid),
+      .ctx_loss_ackq_qpn(ctx_loss_ackq_qpn),
       .tmr_ctx_req_valid(tmr_ctx_req_valid),
       .tmr_ctx_req_qpn(tmr_ctx_req_qpn),
       .tmr_ctx_req_op(tmr_ctx_req_op),
@@ -1031,6 +1039,8 @@ module vdl_top #(
       .sq_ctx_err_valid(sq_ctx_err_valid),
       .sq_ctx_err_qpn(sq_ctx_err_qpn),
       .sq_ctx_err_cause(sq_ctx_err_cause),
+      .sq_ctx_err_syn(sq_ctx_err_syn),
+      .sq_ctx_err_psn(sq_ctx_err_psn),
       .ctx_sq_err_ready(ctx_sq_err_ready),
       .sq_ctx_req_valid(sq_ctx_req_valid),
       .sq_ctx_req_qpn(sq_ctx_req_qpn),
@@ -1611,6 +1621,8 @@ module vdl_top #(
       .rxo_loss_ackq_qpn(rxo_loss_ackq_qpn),
       .tmr_loss_ackq_valid(tmr_loss_ackq_valid),
       .tmr_loss_ackq_qpn(tmr_loss_ackq_qpn),
+      .ctx_loss_ackq_valid(ctx_loss_ackq_valid),
+      .ctx_loss_ackq_qpn(ctx_loss_ackq_qpn),
       .rxo_loss_rdresp_valid(rxo_loss_rdresp_valid),
       .rxo_loss_rdresp_qpn(rxo_loss_rdresp_qpn),
       .rxo_loss_rdresp_psn(rxo_loss_rdresp_psn),
