@@ -625,7 +625,8 @@ A move from RTR to RESET drops the READ requests the QP has executed and not
 yet answered (see Receiving). Any state may also move to ERROR by MODIFY_QP. A QP enters ERROR on its own on a
 retry or RNR limit, a NAK for remote access or invalid request, a local
 protection failure, an AXI error on one of its transfers, an overflow of one of
-its CQs, or a protection failure of a received packet. The cause is recorded and
+its CQs, or a protection failure of a received packet or of a READ response's
+source (see Receiving). The cause is recorded and
 ``IRQ_STATUS.QP_ERROR`` set. Every outstanding WQE of the QP then completes exactly
 once with status FLUSH, in post order, after the QP's DMA reads have returned and
 its writes have completed. The QP then shows drained. A FLUSH CQE carries the
@@ -954,6 +955,19 @@ WRITE with immediate that finds no receive WQE posted records a receiver-not-rea
 NAK when it is expected, and is dropped (NOT_READY) with an ACK requested when it
 is ahead. A recorded NAK replaces an earlier receiver-not-ready or sequence NAK that
 has not been sent, and a protection NAK is never replaced.
+
+Each READ response's source range is checked again (key, PD, remote read, bounds)
+when the response is prepared, because the region can change after its request
+was accepted. A response that fails this check is handled as a failed READ
+request. It is not sent, and neither is any later response of the QP. The QP
+records a remote access NAK that names the response's PSN, sends it and moves to
+ERROR with cause REMOTE_ACCESS, or AXI_ERROR when a page-list read failed, as a
+failed request would. The NAK is meaningful to the requester, since UNA passes a
+READ PSN only on that PSN's own response. It moves its QP to ERROR with
+REMOTE_ACCESS and flushes, and the responses that arrived before the NAK are placed
+as usual. For example, software moves a region to new pages under a fresh key
+while a request at PSN 200 for 16 responses is being answered. If response 203
+has left and 204 is checked after the change, the responder sends a NAK for 204.
 
 A dropped ahead packet leaves a hole that no SACK bit shows, which is why it
 records a sequence NAK rather than an ACK. The NAK names the EPSN of the moment it

@@ -82,7 +82,9 @@ first, then timer, transmit and maintenance. The op reads the entry and the QP's
 pool blocks, applies the op's update, writes back and answers the client. Ops on
 one QP take effect in grant order, so a client may issue back-to-back ops on one QP
 and see each result reflect the one before. Each op's operand and result fields
-are listed in ``vdl_ctx.vh``.
+are listed in ``vdl_ctx.vh``. A request on an error port becomes an MT_ERROR op
+with the port's cause. The port of ``vdl_sq`` can also carry a NAK syndrome and
+PSN, which the op records for the responder (see READ responses).
 
 The ACK, NAK and READ-response ops keep the highest cumulative PSN in the entry
 as an offset above UNA, 8 bits rather than a 24-bit PSN. The op raises it, moves
@@ -546,10 +548,31 @@ PSN 500 for 5,000 bytes at a 2 KB MTU gives responses at PSNs 500, 501 and 502
 A QP that enters error stops its jobs. A prepared response that has not been
 granted is withdrawn, and a grant already under way finds it withdrawn and sends
 nothing, so after the error only packets already handed to ``vdl_txb`` can leave.
-The job slots come back once no response of theirs is in preparation. A response
-whose source check fails after its request was accepted (the range ran past the
-region, or the region was rewritten) moves the QP to error with
-LOCAL_PROTECTION, because no NAK can be sent for a request already acknowledged.
+The job slots come back once no response of theirs is in preparation.
+
+A response whose source check fails after its request was accepted (the range ran
+past the region, or the region was rewritten) must still be NAKed, because the
+requester has not acknowledged its PSN. UNA passes a READ PSN only on that PSN's
+own response. ``vdl_sq_rdjob`` stops the job at the failed translation and keeps
+the response's PSN and the translation status with it. Only one response of a QP
+is in preparation at a time, so that PSN is the first one the QP did not send. The
+report goes out on the error port with the remote access syndrome and the PSN
+(``sq_ctx_err_syn``, ``sq_ctx_err_psn``), and the cause is the translation status
+(REMOTE_ACCESS, or AXI_ERROR for a failed page-list read). Send WQE and sink
+failures keep the syndrome at zero and the cause at LOCAL_PROTECTION.
+
+In ``vdl_ctx`` the MT_ERROR op of such a report also records the NAK (NAK pending,
+syndrome and PSN) and sets ACK pending, but only when the QP is in RTR or RTS. A
+protection NAK is always recorded together with the move to ERROR, so there is
+none to replace. When ACK pending was clear, the op's write-back raises
+``ctx_loss_ackq_valid`` and ``vdl_loss`` queues the QP for an ACK slot, where the
+ACK build op sends the NAK as for a failed request. This request shares
+``vdl_rxo``'s write port into the ACK queue. Both come straight from the write-back
+of an op, and only one op retires per cycle, so they never meet, which the
+checker asserts. Once the report is taken, the QP's next job can become the head
+and prepare a response before the error update arrives. Its TX_RDRESP op reaches
+the context after the MT_ERROR op and is refused, and the update retracts its row
+and stops the job, so no response after the failed one leaves.
 
 A QP moved from RTR to RESET loses its jobs in the same way. ``vdl_sq`` takes the
 reset from the context update that shows the QP in RESET, stops every job of the
