@@ -581,7 +581,13 @@ here after its fix, with its status, so that the test that found it is known.
 - Suspect: the READ request check in vdl_rxo, which seems to check less than
   the request's whole range, and the per-response source check of the
   READ-response job in vdl_sq, which errors the QP without a NAK.
-- Status: open.
+- Status: fixed for the response check in vdl_sq, vdl_ctx and vdl_loss. A
+  response whose source check fails after its request was accepted now records
+  a remote access NAK for its own PSN, and b's QP moves to ERROR with
+  REMOTE_ACCESS, as Receiving now states. `read_source_past_end` passes: 9 of
+  12 responses reach a, b sends one remote access NAK and a's QP ends in ERROR
+  with REMOTE_ACCESS. The request is still accepted, so the NAK names the tenth
+  response rather than the request until vdl_rxo checks the whole range.
 
 ## T2: a READ whose source region is rewritten mid-stream gets no NAK (vdl_sq)
 
@@ -597,7 +603,9 @@ here after its fix, with its status, so that the test that found it is known.
   access NAK, and a ends with RETRY_EXCEEDED.
 - Suspect: the READ-response job in vdl_sq (source check failure after the
   request was accepted).
-- Status: open.
+- Status: fixed with T1. `read_source_rewrite` passes: 6 of 60 responses reach
+  a, b sends one remote access NAK besides the three sequence NAKs, records
+  cause REMOTE_ACCESS, and a's QP ends in ERROR with REMOTE_ACCESS.
 
 ## T3: a RECV whose placement write got SLVERR completes OK (vdl_rxo, vdl_host)
 
