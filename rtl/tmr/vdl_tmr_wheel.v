@@ -55,6 +55,7 @@ module vdl_tmr_wheel (
   localparam NUM_NODE = 4096;
   localparam SLOT_W = 10;
   localparam NUM_SLOT = 768;
+  localparam LEVEL0_SLOTS = 512;
   localparam BACKOFF_W = VDL_CX_BACKOFF_W;
   localparam ENTRY_W = 2 * NOW_W + NODE_W;
   localparam RTO_W = 1 + VDL_TICK_W + BACKOFF_W;
@@ -597,10 +598,16 @@ module vdl_tmr_wheel (
     end
   end
 
+  // Head flag of the stage 3 slot
+  // Slot numbers run to 767 in ten bits, so the flag is read by level to keep each select
+  // inside its own half. A level 1 slot never sets bit 8.
+  wire [LEVEL0_SLOTS-1:0] level0_head_valid = head_valid[LEVEL0_SLOTS-1:0];
+  wire [NUM_SLOT-LEVEL0_SLOTS-1:0] level1_head_valid = head_valid[NUM_SLOT-1:LEVEL0_SLOTS];
+  wire head_valid_c3 = slot_c3[SLOT_W-1] ? level1_head_valid[slot_c3[7:0]] :
+      level0_head_valid[slot_c3[8:0]];
+
   // Write
-  wire [LINK_W-1:0] link_data = {
-    timer_c3, head_valid[slot_c3], head_valid[slot_c3] ? head_c3 : {NODE_W{1'b0}}
-  };
+  wire [LINK_W-1:0] link_data = {timer_c3, head_valid_c3, head_valid_c3 ? head_c3 : {NODE_W{1'b0}}};
   // Slot walks
   wire walk0_active;
   wire walk1_active;
@@ -616,10 +623,11 @@ module vdl_tmr_wheel (
 
   // An empty slot needs no walk. A job past its decision may still be inserting into the
   // slot, so the walk is only skipped while no job is in the decide or write stage.
-  wire [SLOT_W-1:0] next_cascade_slot = {2'b10, vis_next[15:8] + 1'b1};
+  wire [7:0] next_cascade_block = vis_next[15:8] + 1'b1;
+  wire [SLOT_W-1:0] next_cascade_slot = {2'b10, next_cascade_block};
   wire inserts_settled = !valid_c2 && !insert_c3;
-  wire skip_walk0 = inserts_settled && !head_valid[{1'b0, vis_next[8:0]}];
-  wire skip_walk1 = inserts_settled && !head_valid[next_cascade_slot];
+  wire skip_walk0 = inserts_settled && !level0_head_valid[vis_next[8:0]];
+  wire skip_walk1 = inserts_settled && !level1_head_valid[next_cascade_block];
   wire walk0_start_c3 = valid_c3 && kind_c3 == KIND_WALK0;
   wire walk1_start_c3 = valid_c3 && kind_c3 == KIND_WALK1;
 
@@ -632,7 +640,7 @@ module vdl_tmr_wheel (
       .rst_n      (rst_n),
       .start0     (walk0_start_c3),
       .start1     (walk1_start_c3),
-      .start_valid(head_valid[slot_c3]),
+      .start_valid(head_valid_c3),
       .start_node (head_c3),
       .link_write (insert_c3),
       .link_node  (insert_node_c3),
