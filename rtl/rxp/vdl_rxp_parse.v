@@ -373,11 +373,17 @@ module vdl_rxp_parse (
   );
 
   // Frame end
-  wire [VDL_DATA_W+VDL_DATA_W-1:0] last_two;
-  wire [9:0] trailer_shift;
+  // The trailer ends with the last byte of the frame, so it starts at byte 60 of the previous
+  // beat plus the bytes of the last one. A full last beat holds it in its top four bytes, which
+  // leaves the select over the window below with 64 starts, one per value of the keep gap.
+  wire [8*(VDL_BEAT_BYTES+3)-1:0] trailer_window;
+  wire [31:0] trailer;
 
-  assign last_two = {beat_data, prev_data};
-  assign trailer_shift = {beat_bytes + 7'd60, 3'b000};
+  assign trailer_window = {
+    beat_data[8*(VDL_BEAT_BYTES-1)-1:0], prev_data[VDL_DATA_W-1:8*(VDL_BEAT_BYTES-4)]
+  };
+  assign trailer = keep_gap ? trailer_window[{1'b0, keep_gap_index, 3'b000}+:32] :
+      beat_data[VDL_DATA_W-1-:32];
 
   reg e_valid;
   reg e_single;
@@ -397,7 +403,7 @@ module vdl_rxp_parse (
       e_long      <= beat_index == LAST_INDEX;
       e_user      <= beat_user || (user_seen && in_frame);
       e_frame_len <= {1'b0, beat_index, 6'd0} + {7'd0, beat_bytes};
-      e_trailer   <= last_two[trailer_shift+:32];
+      e_trailer   <= trailer;
     end
   end
 
