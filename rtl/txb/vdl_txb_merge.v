@@ -157,15 +157,18 @@ module vdl_txb_merge (
   assign emit_flags[TXB_F_CRC_BYTES_LSB+:BYTES_W] = at_crc_end ? {1'b0, crc_lane} + 1'b1 : FULL_BEAT;
 
   // The header beat is always full and always starts the CRC at the transport header.
-  reg [TXB_FLAGS_W-1:0] header_flags;
+  wire [TXB_FLAGS_W-1:0] header_flags;
 
-  always @(*) begin
-    header_flags = {TXB_FLAGS_W{1'b0}};
-    header_flags[TXB_F_KEEP_LSB+:TXB_LANE_W] = {TXB_LANE_W{1'b1}};
-    header_flags[TXB_F_CRC] = 1'b1;
-    header_flags[TXB_F_CRC_FIRST] = 1'b1;
-    header_flags[TXB_F_CRC_BYTES_LSB+:BYTES_W] = FULL_BEAT;
-  end
+  assign header_flags[TXB_F_LAST] = 1'b0;
+  assign header_flags[TXB_F_KEEP_LSB+:TXB_LANE_W] = {TXB_LANE_W{1'b1}};
+  assign header_flags[TXB_F_TR_FIRST] = 1'b0;
+  assign header_flags[TXB_F_TR_NEXT] = 1'b0;
+  assign header_flags[TXB_F_TR_LANE_LSB+:TXB_LANE_W] = {TXB_LANE_W{1'b0}};
+  assign header_flags[TXB_F_ERR] = 1'b0;
+  assign header_flags[TXB_F_CRC] = 1'b1;
+  assign header_flags[TXB_F_CRC_FIRST] = 1'b1;
+  assign header_flags[TXB_F_CRC_LAST] = 1'b0;
+  assign header_flags[TXB_F_CRC_BYTES_LSB+:BYTES_W] = FULL_BEAT;
 
   // Plan stage
   always @(posedge clk or negedge rst_n) begin
