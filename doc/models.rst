@@ -155,8 +155,8 @@ What it leaves out
 Pipeline model
 --------------
 
-The model holds two QP entries (state and pool handle), two pool blocks of two
-marks each, the free list and the six pipeline stages. Each cycle the stages work
+The model holds two QP entries (state and pool handle), one pool block of two
+marks, the free list and the six pipeline stages. Each cycle the stages work
 in the order below, and at most one op is granted.
 
 .. list-table:: Pipeline stages
@@ -195,8 +195,8 @@ it hold, and the grant stage takes a new op only when it is empty.
      - Update
    * - UPDATE
      - transmit, ACK
-     - Writes the entry back unchanged. Their real fields are not kept, but a
-       stale input would still undo an older op.
+     - Writes the entry back unchanged and leaves the block alone. Their real
+       fields are not kept, but a stale input would still undo an older op.
    * - MARK b
      - receive
      - In RTS, sets mark b in the QP's block, first allocating a block if it has
@@ -214,11 +214,12 @@ it hold, and the grant stage takes a new op only when it is empty.
 The arbiter is represented by its grant, any op or none in each cycle. Every
 client may raise a request in any cycle, so every grant sequence can occur under
 the fixed priority (receive and ACK, then timer, transmit and maintenance), and
-the priority only decides who waits. ``make model`` grants no transmit op
-(``UpdateOps`` false), because with them the run takes 442 s on one thread,
-past the five-minute limit. A RESET of an RTS QP and a FAIL of a QP in ERROR
-still write their entries back unchanged, as a transmit op does. We limit the pipeline to three ops between
-grant and write-back. That covers every pair of ops at every distance and the
+the priority only decides who waits. A grant that the pipeline refuses gives
+the same cycle as no grant, so it is not explored as a rule of its own. A RESET
+of an RTS QP and a FAIL of a QP in ERROR write their entries back unchanged, as
+a transmit op does. Only a MARK writes the block, because in the design only a
+receive op's ahead mark raises the pool write. We limit the pipeline to three
+ops between grant and write-back. That covers every pair of ops at every distance and the
 three ops of the DR-2 case (an old owner's last mark, its free, and the new
 owner's allocation).
 
@@ -251,8 +252,11 @@ Findings
 ~~~~~~~~
 
 The one-cycle wait is needed. Without it (``WaitOneCycle``), two receive ops on a
-QP with no block, granted in consecutive cycles, both see no block, and the QP
-ends with two (CE-5). With a block, the second op loses the first one's mark.
+QP with no block, granted in consecutive cycles, both see no block (CE-5). With
+one block in the pool, the first takes it and the second finds the pool empty,
+drops its mark and writes the entry back without a block over the first one's
+result. With more blocks the QP would end with two. With a block, the second op
+loses the first one's mark.
 
 Writing zeros on allocation is the rule that fixes DR-2 (``ZeroOnAllocate``).
 Without it, QP B allocates the block QP A has just freed and inherits A's marks
@@ -261,28 +265,56 @@ marks are in the block by then.
 
 Returning a freed handle at write-back is stricter than the data needs. When the
 handle returns in modify 1 of the freeing op (``FreeAfterWriteBack``), no data is
-lost (1,078,180 states with the ownership checks removed), because writes land in
-grant order and the new owner writes zeros. The handle is, however, on the free
+lost (1,078,180 states with the ownership checks removed, in a run of the
+earlier two-block model), because writes land in grant order and the new owner
+writes zeros. The handle is, however, on the free
 list for two cycles while the stored entry still names it, and a new owner's
 allocation can be in flight in that time (CE-6). That breaks the ownership
 invariants that the snapshot and the bound assertions rely on, so we keep release
 at write-back.
 
-In the model the pool never runs dry at an allocation, because a handle freed at
-write-back can be taken by an allocation in modify 1 of the same cycle, and each
-QP holds one block. If the design adds a cycle there, a QP that frees and
-allocates back to back can find the pool empty and drop one packet, which costs
-only a retransmission.
+A handle freed at write-back can be taken by an allocation in modify 1 of the
+same cycle, so a QP that frees its block and allocates again back to back still
+finds it. If the design adds a cycle there, such a QP can find the pool empty
+and drop one packet, which costs only a retransmission. Otherwise the model's
+pool runs dry only while the other QP holds the block, and the mark is then
+dropped, as the design drops an ahead packet that finds no block.
+
+Cuts for the time limit
+~~~~~~~~~~~~~~~~~~~~~~~
+
+With transmit ops the first version of the model took 442 s on one thread
+(1,073,708 states), past the five-minute limit. We cut it in two ways and
+brought the block writes closer to the design, and every counterexample below
+is still found.
+
+- One pool block instead of two. One block is the smallest pool on which the
+  two QPs collide: the old owner's last mark, its free and the new owner's
+  allocation (DR-2), a handle freed early (CE-6) and two ops of one QP that
+  both find no block (CE-5) all need only the one block. We give up two blocks live at once, so a
+  write through a wrong handle into the other QP's live block, and the choice
+  of the lowest free block, are no longer explored. With two blocks the run
+  had passed 900,000 states with about 245,000 still queued when we stopped it.
+- Only a MARK carries and writes a block. Every other op leaves the block's
+  marks undefined, as its real counterpart neither uses nor writes them. This
+  gives up nothing that the design does today, but a change that let another
+  op write the block would not be covered. It is a correction rather than a
+  cut: with two blocks it did not lower the state count, and the 900,000 states
+  above include it.
+- A refused grant is not a rule of its own. It gave the same successor as no
+  grant, so this saves time only, and the model asserts in every cycle that a
+  grant is taken exactly when the rule's guard said so.
+
+The QPs were already a scalarset, so each state and its mirror image are
+stored once. The block is not, since the design hands out the lowest free
+block, and with one block there is nothing left to permute.
 
 What it leaves out
 ~~~~~~~~~~~~~~~~~~
 
 - The arbiter's priority and any starvation, which the ``vdl_ctx`` unit testbench
   covers.
-- Transmit and ACK ops in the run of ``make model``. A RESET or FAIL that reads
-  a stale state can write the state it would have set anyway, so a stale input
-  that a transmit op would have shown can go unseen. Setting ``UpdateOps`` to
-  true puts the ops back (1,073,708 states, 442 s on one thread).
+- Two pool blocks live at once, and the lowest-free choice between them.
 - The init sweep, snapshot, query and modify QP ops.
 - Two banks, two blocks per QP, the pool cap and class reservations.
 - More than three ops in flight, and more than two QPs.
@@ -337,19 +369,16 @@ to the message model and was not repeated.
      - 81 s
      - pass
    * - Pipeline
-     - without transmit ops
-     - 630,534
-     - 101 s
+     - with transmit ops
+     - 468,280
+     - 62 s
      - pass
-   * - Pipeline
-     - with transmit ops (``UpdateOps`` true)
-     - 1,073,708
-     - 442 s
-     - pass, past the limit
 
-With transmit ops left out, the three pipeline variants still give their
-counterexamples (CE-5 after 53,719 states, CE-6 after 13,829 and CE-7 after
-297,327, each run alone on one thread).
+The pipeline run was made after the cuts above, alone on one thread while the
+load average of the machine was about 16, and used 67 s of CPU time. Its three
+variants, each also run alone on one thread, still give their counterexamples
+(CE-5 after 91,126 states, CE-6 after 23,260 and CE-7 after 295,752). The
+message model runs were not repeated.
 
 .. list-table:: Results of run.sh variants
    :header-rows: 1
@@ -371,7 +400,7 @@ counterexamples (CE-5 after 53,719 states, CE-6 after 13,829 and CE-7 after
      - CE-4, liveness fails
    * - ``WaitOneCycle``
      - pipeline
-     - CE-5, a QP takes a second block
+     - CE-5, written entry differs from the reference
    * - ``FreeAfterWriteBack``
      - pipeline
      - CE-6, a free block is named

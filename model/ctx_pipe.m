@@ -1,10 +1,9 @@
 -- vdl_ctx read-modify-write pipeline, cycle by cycle, with the bitmap pool
 
 const
-  Blocks: 2;              -- pool blocks shared by the two QPs
+  Blocks: 1;              -- pool blocks, the fewest on which two QPs collide
   NoBlock: Blocks;
   InFlight: 3;            -- ops between grant and write-back at once
-  UpdateOps: false;       -- transmit ops, left out of make model
 
 -- Variant switches, true in the design
   WaitOneCycle: true;        -- an op waits when its QP is one modify stage ahead
@@ -39,7 +38,7 @@ type
     qpn: Qpn;
     bit: Bit;
     entry: Entry;           -- input up to modify 1, result after it
-    marks: Marks;           -- the named block, input then result
+    marks: Marks;           -- the named block, input then result, MARK only
     release: HandleOrNone;  -- handle freed by this op
     allocated: boolean;
   end;
@@ -84,14 +83,12 @@ end;
 
 -- Receive ops: 0 and 1 mark that bit, 2 passes the block. The other
 -- clients have one op each, and an ACK op looks the same as a transmit op.
--- Transmit ops more than double the run time, so make model leaves them
--- out. A RESET in RTS or a FAIL in ERROR writes the entry back unchanged.
+-- A RESET in RTS or a FAIL in ERROR writes the entry back unchanged.
 function ClientHas(c: Client; k: 0..2): boolean;
 begin
   switch c
   case RECEIVE: return true;
   case ACK: return false;
-  case TRANSMIT: return UpdateOps & k = 0;
   else return k = 0;
   endswitch;
 end;
@@ -230,16 +227,35 @@ begin
   return true;
 end;
 
+-- Whether a grant in this cycle enters the pipeline, from the state before
+-- the cycle: the grant stage must be empty after the advance and the ops
+-- left in flight below the limit.
+function GrantTaken(): boolean;
+var n: 0..6;
+begin
+  n := Occupied();
+  if Busy(WRITE_BACK) then
+    n := n - 1;
+  endif;
+  return (!(WaitOneCycle & SameQp(READ_DATA, MODIFY1)) | !Busy(GRANT)) & n < InFlight;
+end;
+
 -- One clock cycle
 procedure Cycle(granted: boolean; r: Request);
 var wb: Op;
     stall: boolean;
+    taken: boolean;
 begin
+  taken := granted & GrantTaken();
+
   -- write-back
   if Busy(WRITE_BACK) then
     wb := pipe[WRITE_BACK];
     ctx[wb.qpn] := wb.entry;
-    if wb.entry.handle != NoBlock then
+
+    -- Only a receive op's mark writes its block. The other ops write their
+    -- entry alone, as in the design.
+    if wb.kind = MARK & wb.entry.handle != NoBlock then
       pool[wb.entry.handle] := wb.marks;
     endif;
     if wb.release != NoBlock then
@@ -264,7 +280,7 @@ begin
     for s: Stage do
       if (s = READ | s = READ_DATA | s = MODIFY1) & SameQp(s, WRITE_BACK) then
         pipe[s].entry := pipe[WRITE_BACK].entry;
-        if s != READ then
+        if s != READ & pipe[s].kind = MARK & pipe[WRITE_BACK].kind = MARK then
           pipe[s].marks := pipe[WRITE_BACK].marks;
         endif;
       endif;
@@ -291,7 +307,7 @@ begin
     -- pool block read, with the handle from the entry
     pipe[READ_DATA] := pipe[READ];
     if Busy(READ_DATA) then
-      if pipe[READ_DATA].entry.handle != NoBlock then
+      if pipe[READ_DATA].kind = MARK & pipe[READ_DATA].entry.handle != NoBlock then
         pipe[READ_DATA].marks := pool[pipe[READ_DATA].entry.handle];
       else
         undefine pipe[READ_DATA].marks;
@@ -307,7 +323,9 @@ begin
   endif;
 
   -- grant, unless the pipeline holds its limit
-  if granted & !Busy(GRANT) & Occupied() < InFlight then
+  assert granted & !Busy(GRANT) & Occupied() < InFlight -> taken "grant refused by mistake";
+  if taken then
+    assert !Busy(GRANT) & Occupied() < InFlight "grant taken by mistake";
     undefine pipe[GRANT];
     pipe[GRANT].kind := r.kind;
     pipe[GRANT].qpn := r.qpn;
@@ -348,9 +366,11 @@ begin
   Cycle(false, r);
 endrule;
 
+-- A grant that the pipeline refuses gives the same cycle as no grant, so
+-- those rules are left out.
 ruleset c: Client; q: Qpn; k: 0..2 do
   rule "cycle, grant"
-    ClientHas(c, k)
+    ClientHas(c, k) & GrantTaken()
   ==>
   begin
     Cycle(true, MakeRequest(c, q, k));

@@ -136,7 +136,7 @@ tool versions and which tool runs each step are in `tools/README.rst`.
 | Mutants (30 in the table, deliberate test bugs) | every one killed, proved equivalent or waived (at most two) | 20 killed, 7 proved equivalent, 2 waived, 1 listed as a known issue (M08) | `make mutants` |
 | Synthesis front end on the shipped build | no latch, combinational loop, undriven or multiply driven net | clean, no warnings | `make elab` |
 | Formal proofs and the simulator runs of their properties | all pass | 10 proofs and 27 simulator runs pass | `make formal` |
-| Murphi models | under 5 minutes each | message model runs duplicate ACK 291 s (2.87 M states), bitmap 65 s (1.29 M), timeout 70 s (0.86 M) and retry limit 81 s (1.05 M), pipeline model without transmit ops 101 s (0.63 M), all on one thread and passing. With transmit ops the pipeline model takes 442 s and is left out | `make model` |
+| Murphi models | under 5 minutes each | message model runs duplicate ACK 291 s (2.87 M states), bitmap 65 s (1.29 M), timeout 70 s (0.86 M) and retry limit 81 s (1.05 M), pipeline model with transmit ops and one pool block 62 s (0.47 M), all on one thread and passing | `make model` |
 
 Per-unit synthesis figures are in `syn/README.rst`, the test plan and cover points in
 `doc/verification.rst`, the proofs in `doc/formal.rst` and the model results in
@@ -209,8 +209,8 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   M27) are waived with reasons in `dv/mutants/waivers.tsv`, and four proofs (M14, M15, M17,
   M30) hold only at reduced sizes or behind a consumer wrapper, as `doc/verification.rst`
   states.
-- The pipeline model runs past five minutes on one thread with transmit ops, so `make model`
-  leaves them out (`UpdateOps` in `model/ctx_pipe.m`). `doc/models.rst` says what that loses.
+- The pipeline model has one pool block, so two blocks live at once are not explored.
+  `doc/models.rst` says what that and its other limits leave out.
 
 ## Layout
 
