@@ -599,8 +599,8 @@ module vdl_tmr_wheel (
   end
 
   // Head flag of the stage 3 slot
-  // Slot numbers run to 767 in ten bits, so the flag is read by level to keep each select
-  // inside its own half. A level 1 slot never sets bit 8.
+  // Slot numbers run to 767 in ten bits, so we read the flag from its level's own vector to
+  // keep every select in range. A level 1 slot never sets bit 8.
   wire [LEVEL0_SLOTS-1:0] level0_head_valid = head_valid[LEVEL0_SLOTS-1:0];
   wire [NUM_SLOT-LEVEL0_SLOTS-1:0] level1_head_valid = head_valid[NUM_SLOT-1:LEVEL0_SLOTS];
   wire head_valid_c3 = slot_c3[SLOT_W-1] ? level1_head_valid[slot_c3[7:0]] :
