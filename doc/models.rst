@@ -374,10 +374,12 @@ to the message model and was not repeated.
      - 62 s
      - pass
 
-The pipeline run was made after the cuts above, alone on one thread while the
-load average of the machine was about 16, and used 67 s of CPU time. Its three
-variants, each also run alone on one thread, still give their counterexamples
-(CE-5 after 91,126 states, CE-6 after 23,260 and CE-7 after 295,752). The
+The pipeline run was made after the cuts above with the steps of ``make
+model``, alone on one thread while the load average of the machine was about
+16, and took 71 s with its build. Its three variants, built as ``run.sh
+variants`` builds them but on one thread and run one at a time, still give
+their counterexamples (CE-5 after 91,126 states, CE-6 after 23,260 and CE-7
+after 295,752). The
 message model runs were not repeated.
 
 .. list-table:: Results of run.sh variants
