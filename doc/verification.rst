@@ -1082,8 +1082,8 @@ three ways, and each proof file states which.
    * - M08
      - the extra consumer index reads happen while the scanner is not leaving
        idle, and the scanner takes only the word read as it leaves idle
-     - ``vdl_rxo`` with the datapath units as black boxes, 16 QPs and 8
-       completion records (not finished)
+     - ``vdl_rxo_cmpl`` with a wrapper in place of the two flush tables of
+       ``vdl_rxo_qp``, 16 QPs and 8 completion records (``formal/m08/run.sh``)
    * - M14
      - a beat taken while ``tvalid`` is low keeps ``beat_valid`` low, and
        ``vdl_rxp_buf`` reads the beat, its byte count and the chunk claim only
@@ -1116,13 +1116,13 @@ with ``python3 dv/mutants/run.py <id>``, one at a time: M14 in 87 s, M15 in
 221 s, M17 in 205 s and M30 in 85 s. A whole ``make mutants`` then gave 20
 killed, 7 proved equivalent, 2 waived and one known issue, M08.
 
-M08 is equivalent by the argument in the table, but its proof has not finished.
-A scanner state that differs between the two designs can stay unseen for any
-number of cycles (idle against drain with no event queued, for example), so
-induction cannot close the scanner partition and it falls to PDR. With 16 QPs
-and 8 completion records every other partition is proved in under four minutes,
-and PDR on the scanner partition was still running when the 900 s limit stopped
-the run, as it was with 32 records.
+M08 is proved by a Yosys equivalence run of its own (``formal/m08/run.sh``),
+because the partitioned proof could not close the scanner partition by induction. A
+wrapper stands in for the two flush tables of ``vdl_rxo_qp`` with their writes left
+free, and the three read enables and the words they read are left unmatched, so
+every other net is proved equal. It passes in 24 to 41 s at 16 QPs and 8 records,
+and the same script passed once on the full-size RTL in 450 s. A control mutant that
+really differs (no read for odd QPs) leaves 42 checks open.
 
 Not covered yet
 ---------------

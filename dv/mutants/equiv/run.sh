@@ -8,6 +8,19 @@ failed=0
 prove() {
   local id=$1
   local work=build/equiv/$id
+
+  # A proof with a script of its own builds its designs itself
+  if [ -f "dv/mutants/equiv/$id/prove.sh" ]; then
+    if bash "dv/mutants/equiv/$id/prove.sh"; then
+      echo "PASS $id"
+      passed=$((passed + 1))
+    else
+      echo "FAIL $id"
+      failed=$((failed + 1))
+    fi
+    return
+  fi
+
   rm -rf "$work"
   mkdir -p "$work"
   cp -r rtl "$work/rtl"

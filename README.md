@@ -133,7 +133,7 @@ tool versions and which tool runs each step are in `tools/README.rst`.
 | Unit testbenches | all pass | 194 passed, 0 failed in 13 suites | `make test` |
 | Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +70 ps estimated before layout, 1,388,107 cells (258,241 registers), 711,949 um2 | `make synth-top` |
 | Line, branch and cover point coverage of the unit and top-level tests | 90 % each | lines 99.2 %, branches 98.3 %; cover points 103 of 104 in the coverage run of 59 top-level tests (`read_source_nak` is missed because its tests fail) | `make coverage` |
-| Mutants (30 in the table, deliberate test bugs) | every one killed, proved equivalent or waived (at most two) | 20 killed, 7 proved equivalent, 2 waived, 1 listed as a known issue (M08) | `make mutants` |
+| Mutants (30 in the table, deliberate test bugs) | every one killed, proved equivalent or waived (at most two) | 20 killed, 8 proved equivalent, 2 waived (M08 proved by `python3 dv/mutants/run.py M08`; the whole run is from before its proof) | `make mutants` |
 | Synthesis front end on the shipped build | no latch, combinational loop, undriven or multiply driven net | clean, no warnings | `make elab` |
 | Formal proofs and the simulator runs of their properties | all pass | 10 proofs and 27 simulator runs pass | `make formal` |
 | Murphi models | under 5 minutes each | message model runs duplicate ACK 291 s (2.87 M states), bitmap 65 s (1.29 M), timeout 70 s (0.86 M) and retry limit 81 s (1.05 M), pipeline model with transmit ops and one pool block 62 s (0.47 M), all on one thread and passing | `make model` |
@@ -204,11 +204,9 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   DRC violations at the macro pins of the platform's fakeram and fakeregfile views.
 - Equivalence of the synthesized and routed netlists, and a gate-level run of the netlist, have
   not been done.
-- Mutant M08 survives with neither a killing test nor a finished equivalence proof. It is
-  listed in `dv/mutants/known_issues.tsv` with the argument still to be proved. Two more (M21,
-  M27) are waived with reasons in `dv/mutants/waivers.tsv`, and four proofs (M14, M15, M17,
-  M30) hold only at reduced sizes or behind a consumer wrapper, as `doc/verification.rst`
-  states.
+- Two mutants (M21, M27) are waived with reasons in `dv/mutants/waivers.tsv`, and five
+  proofs (M08, M14, M15, M17, M30) hold only at reduced sizes or behind a wrapper, as
+  `doc/verification.rst` states (M08 also passed once at full size).
 - The pipeline model has one pool block, so two blocks live at once are not explored.
   `doc/models.rst` says what that and its other limits leave out.
 
