@@ -1,7 +1,8 @@
 // Packet intake for vdl_rxo: slot allocation, QP lookup, target resolution and translation.
 // Each packet takes one of 16 slots, whose index is the tag of its translation and context op.
-// Translation responses come back in any order and push their slot onto the op queue, so a
-// miss never holds up a later packet. SEND packets first visit vdl_rxo_rwqe for their buffer.
+// Translation responses come back in any order. A slot goes to its op once it is resolved and
+// every earlier request of its QP has gone, so a miss holds up later requests of its own QP
+// only. SEND packets first visit vdl_rxo_rwqe for their buffer.
 module vdl_rxo_ingress (
     clk,
     rst_n,
@@ -285,12 +286,12 @@ module vdl_rxo_ingress (
   reg [VDL_CQ_W-1:0] cq_i2;
   reg [VDL_ADDR_W-1:0] wqe_addr_i2;
   reg [VDL_ADDR_W-1:0] va_i2;
+  reg [VDL_ADDR_W-1:0] end_i2;
   reg [VDL_LEN_W-1:0] remain_i2;
   wire [VDL_LEN_W-1:0] mtu_bytes_i2;
   wire [VDL_LEN_W:0] count_sum_i2;
   wire [VDL_LEN_W:0] count_full_i2;
   wire [VDL_COUNT_W-1:0] count_i2;
-  wire [VDL_DMA_LEN_W-1:0] read_len_i2;
   wire want_rec_i2;
   wire no_rec_i2;
   wire rec_ok_i2;
@@ -303,19 +304,38 @@ module vdl_rxo_ingress (
   wire adv_i1;
   wire accept_i0;
 
-  // Request and queue sources
+  // Translation requests and resolved slots
+  reg mreq_second;
+  reg [VDL_ADDR_W-1:0] second_va;
   wire mreq_load;
-  wire mreq_free;
+  wire mreq_open;
+  wire mreq_next;
   wire mreq_from_send;
   wire mreq_from_i2;
   wire direct_send;
   wire direct_i2;
-  wire opq_push;
-  wire [RXO_SLOT_W-1:0] opq_push_slot;
-  wire opq_in_ready;
-  wire [RXO_SLOT_W:0] opq_count;
   wire rsp_fire;
+  wire rsp_final;
   wire [RXO_SLOT_W-1:0] rsp_slot;
+  reg [RXO_NUM_SLOT-1:0] check_two;
+  reg [RXO_NUM_SLOT-1:0] check_first;
+
+  // Op order
+  reg [VDL_QPN_W-1:0] slot_qpn[0:RXO_NUM_SLOT-1];
+  reg [RXO_NUM_SLOT-1:0] behind[0:RXO_NUM_SLOT-1];
+  reg [RXO_NUM_SLOT-1:0] waiting;
+  reg [RXO_NUM_SLOT-1:0] resolved;
+  reg opq_valid_r;
+  reg [RXO_SLOT_W-1:0] opq_slot_r;
+  wire ordered_i0;
+  wire [RXO_NUM_SLOT-1:0] same_qp_i0;
+  wire [RXO_NUM_SLOT-1:0] blocked;
+  wire [RXO_NUM_SLOT-1:0] resolve_set;
+  wire [RXO_NUM_SLOT-1:0] eligible;
+  wire [RXO_NUM_SLOT-1:0] pick_grant;
+  wire [RXO_SLOT_W-1:0] pick_index;
+  wire issue;
+  wire [RXO_NUM_SLOT-1:0] issue_vec;
   wire [RXO_OPF_W-1:0] op_new_i2;
   wire [RXO_PLF_W-1:0] place_new_i2;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -428,20 +448,20 @@ module vdl_rxo_ingress (
       // the responses. A READ response carries the requester's sink as its remote address.
       va_i2 <= raddr_i1 + (kind_i1 == RXO_KIND_READ_REQ ? {VDL_ADDR_W{1'b0}} :
                                                           {{(VDL_ADDR_W - VDL_LEN_W) {1'b0}}, offset_i1});
+      end_i2 <= raddr_i1 + {{(VDL_ADDR_W - VDL_LEN_W) {1'b0}}, msg_len_i1};
       remain_i2 <= msg_len_i1;
     end
   end
 
   // Stage i2: dispatch
-  // A READ request asks for ceil(length / MTU) responses, at most 16, and its translation
-  // covers the first response only, since one check is limited to a packet.
+  // A READ request asks for ceil(length / MTU) responses, at most 16. Its source range is
+  // checked whole by two checks of zero length, at its first byte and just past its last, which
+  // need no page list and so never miss. vdl_sq translates each response again.
   assign mtu_bytes_i2 = 32'd256 << mtu_i2;
   assign count_sum_i2 = {1'b0, remain_i2} + {1'b0, mtu_bytes_i2} - 1'b1;
   assign count_full_i2 = count_sum_i2 >> ({1'b0, mtu_i2} + 4'd8);
   assign count_i2 = remain_i2 == 0 ? 5'd1 : count_full_i2 > 33'd16 ? 5'd16 :
       count_full_i2[VDL_COUNT_W-1:0];
-  assign read_len_i2 = remain_i2 > mtu_bytes_i2 ? mtu_bytes_i2[VDL_DMA_LEN_W-1:0] :
-      remain_i2[VDL_DMA_LEN_W-1:0];
 
   // The completion record is taken before the op, so an accepted last packet always has one.
   assign want_rec_i2 = sr_end_i2 && !rnr_i2 &&
@@ -455,25 +475,26 @@ module vdl_rxo_ingress (
   assign to_mpt_i2 = !rnr_i2 && (
       ((kind_final_i2 == RXO_KIND_WRITE || kind_final_i2 == RXO_KIND_WRITE_IMM ||
         kind_final_i2 == RXO_KIND_READ_RESP) && pay_len_i2 != 0) ||
-      (kind_final_i2 == RXO_KIND_READ_REQ && remain_i2 != 0));
+      kind_final_i2 == RXO_KIND_READ_REQ);
   assign to_direct_i2 = !to_wqe_i2 && !to_mpt_i2;
 
-  assign mreq_free = !mpt_req_valid || mpt_req_ready;
-  assign mreq_from_send = send_valid && send_ok && mreq_free;
-  assign mreq_from_i2 = v_i2 && to_mpt_i2 && mreq_free && !mreq_from_send;
+  // The upper check of a READ request follows its lower one from the request register itself.
+  assign mreq_next = mpt_req_valid && mpt_req_ready && mreq_second;
+  assign mreq_open = !mpt_req_valid || (mpt_req_ready && !mreq_second);
+  assign mreq_from_send = send_valid && send_ok && mreq_open;
+  assign mreq_from_i2 = v_i2 && to_mpt_i2 && mreq_open && !mreq_from_send;
   assign mreq_load = mreq_from_send || mreq_from_i2;
 
-  // Op queue pushes: translation responses first, they have no ready
+  // Resolved slots
   assign rsp_fire = mpt_rsp_valid;
   assign rsp_slot = mpt_rsp_tag[RXO_SLOT_W-1:0];
-  assign direct_i2 = v_i2 && to_direct_i2 && !rsp_fire;
-  assign direct_send = send_valid && !send_ok && !rsp_fire && !direct_i2;
-  assign opq_push = rsp_fire || direct_i2 || direct_send;
-  assign opq_push_slot = rsp_fire ? rsp_slot : direct_i2 ? slot_i2 : send_slot;
+  assign rsp_final = rsp_fire && (!check_two[rsp_slot] || check_first[rsp_slot]);
+  assign direct_i2 = v_i2 && to_direct_i2;
+  assign direct_send = send_valid && !send_ok;
 
   assign send_ready = send_ok ? mreq_from_send : direct_send;
   assign wqe_valid = v_i2 && to_wqe_i2;
-  assign done_i2 = v_i2 && (to_wqe_i2 ? wqe_ready : to_mpt_i2 ? mreq_from_i2 : direct_i2);
+  assign done_i2 = v_i2 && (to_wqe_i2 ? wqe_ready : to_mpt_i2 ? mreq_from_i2 : 1'b1);
   assign rec_alloc = done_i2 && want_rec_i2 && rec_ok_i2;
 
   // Receive WQE request
@@ -506,8 +527,14 @@ module vdl_rxo_ingress (
       mpt_req_access <= {VDL_ACCESS_W{1'b0}};
       mpt_req_tag <= {VDL_TAG_W{1'b0}};
       mpt_req_qpn <= {VDL_QPN_W{1'b0}};
-    end else if (mreq_free) begin
+      mreq_second <= 1'b0;
+      second_va <= {VDL_ADDR_W{1'b0}};
+    end else if (mreq_next) begin
+      mpt_req_va  <= second_va;
+      mreq_second <= 1'b0;
+    end else if (mreq_open) begin
       mpt_req_valid <= mreq_load;
+      mreq_second   <= mreq_from_i2 && kind_i2 == RXO_KIND_READ_REQ;
       if (mreq_from_send) begin
         mpt_req_key <= send_key;
         mpt_req_pd <= send_pd;
@@ -520,12 +547,13 @@ module vdl_rxo_ingress (
         mpt_req_key <= rkey_i2;
         mpt_req_pd <= pd_i2;
         mpt_req_va <= va_i2;
-        mpt_req_len <= kind_i2 == RXO_KIND_READ_REQ ? read_len_i2 : pay_len_i2;
+        mpt_req_len <= kind_i2 == RXO_KIND_READ_REQ ? {VDL_DMA_LEN_W{1'b0}} : pay_len_i2;
         mpt_req_access <= kind_i2 == RXO_KIND_READ_RESP ? 4'd1 << VDL_RIGHT_LOCAL_WRITE :
             kind_i2 == RXO_KIND_READ_REQ ? 4'd1 << VDL_RIGHT_REMOTE_READ :
             4'd1 << VDL_RIGHT_REMOTE_WRITE;
         mpt_req_tag <= {{(VDL_TAG_W - RXO_SLOT_W) {1'b0}}, slot_i2};
         mpt_req_qpn <= qpn_i2;
+        second_va <= end_i2;
       end
     end
   end
@@ -567,7 +595,8 @@ module vdl_rxo_ingress (
       ts_i2
   );
 
-  // A translation result only fills in the check of the op fields written at dispatch.
+  // A translation result only fills in the check of the op fields written at dispatch, and a
+  // failed one of the two checks of a READ request is kept whatever order they return in.
   integer index;
   always @(posedge clk) begin
     for (index = 0; index < RXO_NUM_SLOT; index = index + 1) begin
@@ -582,14 +611,15 @@ module vdl_rxo_ingress (
         op_store[index][RXO_OPF_SYN_LSB+:VDL_SYN_W] <= VDL_SYN_INVALID_REQ;
         op_store[index][RXO_OPF_CAUSE_LSB+:VDL_ST_W] <= VDL_ST_LOCAL_LENGTH;
       end
+      if (rsp_fire && !mpt_rsp_ok && {28'd0, rsp_slot} == index) begin
+        op_store[index][RXO_OPF_CHECK_OK] <= 1'b0;
+        op_store[index][RXO_OPF_SYN_LSB+:VDL_SYN_W] <= VDL_SYN_REMOTE_ACCESS;
+        op_store[index][RXO_OPF_CAUSE_LSB+:VDL_ST_W] <= mpt_rsp_status;
+      end
       if (rsp_fire && {28'd0, rsp_slot} == index) begin
-        op_store[index][RXO_OPF_CHECK_OK] <= mpt_rsp_ok;
-        op_store[index][RXO_OPF_SYN_LSB+:VDL_SYN_W] <=
-            mpt_rsp_ok ? VDL_SYN_NONE : VDL_SYN_REMOTE_ACCESS;
-        op_store[index][RXO_OPF_CAUSE_LSB+:VDL_ST_W] <= mpt_rsp_ok ? VDL_ST_OK : mpt_rsp_status;
-        pa0_store[index] <= mpt_rsp_pa0;
+        pa0_store[index]  <= mpt_rsp_pa0;
         len0_store[index] <= mpt_rsp_len0;
-        pa1_store[index] <= mpt_rsp_pa1;
+        pa1_store[index]  <= mpt_rsp_pa1;
       end
     end
   end
@@ -615,27 +645,90 @@ module vdl_rxo_ingress (
       .rd_data(place_fields)
   );
 
-  // Op queue
-  vdl_fifo #(
-      .WIDTH (RXO_SLOT_W),
-      .DEPTH (RXO_NUM_SLOT),
-      .ADDR_W(RXO_SLOT_W)
-  ) u_opq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (opq_push),
-      .in_ready (opq_in_ready),
-      .in_data  (opq_push_slot),
-      .out_valid(opq_valid),
-      .out_ready(opq_ready),
-      .out_data (opq_slot),
-      .count    (opq_count)
+  // Checks of READ requests
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_two   <= {RXO_NUM_SLOT{1'b0}};
+      check_first <= {RXO_NUM_SLOT{1'b0}};
+    end else begin
+      if (done_i2) begin
+        check_two[slot_i2]   <= to_mpt_i2 && kind_final_i2 == RXO_KIND_READ_REQ;
+        check_first[slot_i2] <= 1'b0;
+      end
+      if (rsp_fire) check_first[rsp_slot] <= !rsp_final;
+    end
+  end
+
+  // Op order
+  // A READ request that overtook an earlier request of its QP would find it missing and be
+  // dropped, so every slot of a QP waits for the slots of that QP that arrived before it. READ
+  // responses take no op and wait for nothing.
+  assign ordered_i0 = rxo_kind(pkt_opcode) != RXO_KIND_READ_RESP;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < RXO_NUM_SLOT; slot = slot + 1) begin : g_order
+      localparam [RXO_SLOT_W-1:0] SLOT = slot;
+
+      assign same_qp_i0[slot] = waiting[slot] && slot_qpn[slot] == pkt_qpn;
+      assign blocked[slot] = |behind[slot];
+      assign resolve_set[slot] = (rsp_final && rsp_slot == SLOT) ||
+          (direct_i2 && slot_i2 == SLOT) || (direct_send && send_slot == SLOT);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) behind[slot] <= {RXO_NUM_SLOT{1'b0}};
+        else if (accept_i0 && slot_next == SLOT)
+          behind[slot] <= ordered_i0 ? same_qp_i0 & ~issue_vec : {RXO_NUM_SLOT{1'b0}};
+        else behind[slot] <= behind[slot] & ~issue_vec;
+      end
+
+      always @(posedge clk) begin
+        if (accept_i0 && slot_next == SLOT) slot_qpn[slot] <= pkt_qpn;
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting  <= {RXO_NUM_SLOT{1'b0}};
+      resolved <= {RXO_NUM_SLOT{1'b0}};
+    end else begin
+      waiting <= (waiting & ~issue_vec) |
+          (accept_i0 && ordered_i0 ? {{(RXO_NUM_SLOT - 1) {1'b0}}, 1'b1} << slot_next :
+                                     {RXO_NUM_SLOT{1'b0}});
+      resolved <= (resolved | resolve_set) & ~issue_vec;
+    end
+  end
+
+  // Op issue
+  // Resolved slots that wait for nobody take turns, one a cycle, into a register in front of
+  // the op stage.
+  assign eligible = resolved & ~blocked;
+  assign issue = |eligible && (!opq_valid_r || opq_ready);
+  assign issue_vec = issue ? pick_grant : {RXO_NUM_SLOT{1'b0}};
+
+  vdl_rr_arb #(
+      .N(RXO_NUM_SLOT)
+  ) u_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (eligible),
+      .advance    (issue),
+      .grant      (pick_grant),
+      .grant_index(pick_index)
   );
 
-  // The queue holds one entry per slot at most, so opq_in_ready is never low for a push.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_opq;
-  assign unused_opq = opq_in_ready ^ (|opq_count);
-  /* verilator lint_on UNUSEDSIGNAL */
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      opq_valid_r <= 1'b0;
+      opq_slot_r  <= {RXO_SLOT_W{1'b0}};
+    end else if (!opq_valid_r || opq_ready) begin
+      opq_valid_r <= issue;
+      if (issue) opq_slot_r <= pick_index;
+    end
+  end
+
+  assign opq_valid = opq_valid_r;
+  assign opq_slot  = opq_slot_r;
 
 endmodule

@@ -232,13 +232,6 @@ module vdl_rxo_queue_sva (
 
 endmodule
 
-bind vdl_rxo_ingress vdl_rxo_queue_sva u_opq_sva (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .push (opq_push),
-    .room (opq_in_ready)
-);
-
 bind vdl_rxo_op vdl_rxo_queue_sva u_pq_sva (
     .clk  (clk),
     .rst_n(rst_n),

@@ -4,6 +4,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <random>
@@ -247,6 +248,7 @@ struct Bench {
   std::deque<std::pair<uint64_t, int>> err_updates;
 
   // Host and neighbours
+  int jobs_total = 4;
   int jobs_free = 4;
   std::map<std::pair<int, uint32_t>, std::deque<long>> job_expect;
   long ackq_count = 0, ackq_expect = 0, tmr_count = 0, tmr_expect = 0;
@@ -262,6 +264,19 @@ struct Bench {
   long rderr_total = 0;
   std::deque<std::pair<int, uint32_t>> db_queue;
   long cqe_count = 0, flush_count = 0;
+
+  // Order of ops against arrival: each request's arrival number, those without an op yet, and
+  // ops that passed an earlier request (of another QP) or overtook one of their own QP
+  long arrivals = 0, passes = 0, overtakes = 0;
+  std::map<int, std::deque<long>> arrival_of;
+  std::map<long, int> open_arrivals;  // arrival number to QP
+  // Translation requests of one QP held back by an extra delay, as many as mpt_slow_count
+  int mpt_slow_qpn = -1;
+  int mpt_slow_count = 0;
+  uint64_t mpt_slow_delay = 0;
+  std::function<void(int q, uint32_t psn, int cls, uint64_t arg_syn, uint64_t arg_cause,
+                     bool check_ok)> op_hook;
+  std::function<void(int q, int tag, uint64_t va, uint32_t len, uint32_t access)> mpt_hook;
 
   explicit Bench(const std::string& name) : dut(new Vdut), test(name) {
     for (int i = 0; i < 256; i++) free_handles.push_back(i);
@@ -321,7 +336,7 @@ struct Bench {
     data_queue.clear();
     rwqe_pending.clear();
     next_seq = done_seq = 0;
-    jobs_free = 4;
+    jobs_free = jobs_total;
     err_waiting = false;
     err_updates.clear();
   }
@@ -740,6 +755,11 @@ struct Bench {
   void sample() {
     // Packet intake
     if (dut->rxp_rxo_pkt_valid && dut->rxo_rxp_pkt_ready) {
+      if (pkt_index >= 0) {
+        arrival_of[pkt_index].push_back(arrivals);
+        open_arrivals[arrivals] = all_packets[pkt_index].qpn;
+        arrivals++;
+      }
       buffers[pkt_handle].busy = true;
       buffers[pkt_handle].packet = pkt_index;
       buffers[pkt_handle].read = false;
@@ -773,7 +793,14 @@ struct Bench {
     if (dut->rxo_mpt_req_valid && dut->mpt_rxo_req_ready) {
       MptRsp r{};
       r.due = cycle + pick(2, 30);
+      if ((int)dut->rxo_mpt_req_qpn == mpt_slow_qpn && mpt_slow_count > 0) {
+        r.due += mpt_slow_delay;
+        mpt_slow_count--;
+      }
       r.tag = dut->rxo_mpt_req_tag;
+      if (mpt_hook)
+        mpt_hook(dut->rxo_mpt_req_qpn, dut->rxo_mpt_req_tag, dut->rxo_mpt_req_va,
+                 dut->rxo_mpt_req_len, dut->rxo_mpt_req_access);
       mpt_check(dut->rxo_mpt_req_key, dut->rxo_mpt_req_pd, dut->rxo_mpt_req_va,
                 dut->rxo_mpt_req_len, dut->rxo_mpt_req_access, r);
       mpt_pending.push_back(r);
@@ -982,6 +1009,19 @@ struct Bench {
     auto found = m.packet_at.find(psn);
     CHECK(found != m.packet_at.end(), "op for unknown psn %u", psn);
     int index = found == m.packet_at.end() ? -1 : found->second;
+    auto arrival = arrival_of.find(index);
+    if (arrival != arrival_of.end() && !arrival->second.empty()) {
+      long number = arrival->second.front();
+      arrival->second.pop_front();
+      open_arrivals.erase(number);
+      for (auto& earlier : open_arrivals) {
+        if (earlier.first > number) break;
+        if (earlier.second == q) overtakes++;
+        else passes++;
+      }
+    }
+    if (op_hook)
+      op_hook(q, psn, cls, get(a, A_SYN, 3), get(a, A_CAUSE, 4), check_ok);
     if (m.error) {
       drop = DROP_QP_STATE;
     } else if ((cls == RXC_EXPECTED || cls == RXC_AHEAD) && !check_ok) {
@@ -1175,7 +1215,7 @@ struct Bench {
     CHECK(rdfence_count == (long)read_responses.size() - rderr_total,
           "%ld READ fences for %zu responses, %ld of them failing their sink check", rdfence_count,
           read_responses.size(), rderr_total);
-    CHECK(jobs_free == 4, "READ job slots leaked (%d free)", jobs_free);
+    CHECK(jobs_free == jobs_total, "READ job slots leaked (%d free)", jobs_free);
     for (int q = 0; q < num_qp; q++) {
       QpModel& m = qp[q];
       uint32_t expected = m.error ? (uint32_t)m.wqes.size() : (uint32_t)m.sr_messages.size();
@@ -1309,6 +1349,7 @@ static void read_bad_sink(Bench& b, int count, bool late) {
   }
 }
 
+#include "tb_rxo_order.h"
 #include "tb_rxo_read.h"
 #include "tb_rxo_werr.h"
 
@@ -1366,6 +1407,7 @@ static int run(const std::string& name) {
     b.schedule(4, 0, 0);
     b.final_checks(b.run_to_completion(30));
   } else if (read_case(b, name)) {
+  } else if (order_case(b, name)) {
   } else if (write_error_case(b, name)) {
   } else if (name == "error_late") {
     // QP 1 goes to error while its packets wait for placement behind held write requests
