@@ -19,6 +19,7 @@ tests=(
   "read_in_order 19"
   "read_held_miss 20"
   "read_past_end 21"
+  "read_nak_epsn 22"
   "backpressure 6"
   "ready_after_valid 10"
   "records 9"

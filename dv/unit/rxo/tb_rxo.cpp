@@ -139,6 +139,7 @@ struct QpModel {
   uint32_t pi = 0;
   // Context stand-in
   uint32_t epsn = 0;
+  int64_t nak_named = -1;  // EPSN after the last op that recorded a sequence NAK
   std::set<uint32_t> ahead;
   bool error = false;
   // Requester window, as the context announces it: UNA and the next PSN
@@ -277,6 +278,7 @@ struct Bench {
   std::function<void(int q, uint32_t psn, int cls, uint64_t arg_syn, uint64_t arg_cause,
                      bool check_ok)> op_hook;
   std::function<void(int q, int tag, uint64_t va, uint32_t len, uint32_t access)> mpt_hook;
+  std::function<void()> round_hook;  // once traffic has settled, before the resends
 
   explicit Bench(const std::string& name) : dut(new Vdut), test(name) {
     for (int i = 0; i < 256; i++) free_handles.push_back(i);
@@ -1095,6 +1097,7 @@ struct Bench {
     for (int w = 0; w < 4; w++) r.res[w] = res[w];
     ctx_pending.push_back(r);
     if (ackq) ackq_expect++;
+    if (nak && !to_error) m.nak_named = m.epsn;
     if (timer) tmr_expect++;
 
     if (index < 0) return;
@@ -1159,6 +1162,7 @@ struct Bench {
     for (int round = 0; round < max_rounds; round++) {
       for (int i = 0; i < 20000 && !quiet(); i++) step();
       for (int i = 0; i < 300; i++) step();
+      if (round_hook) round_hook();
       bool done = true;
       for (int q = 0; q < num_qp; q++) {
         QpModel& m = qp[q];

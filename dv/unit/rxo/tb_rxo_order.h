@@ -125,10 +125,53 @@ static void read_past_end(Bench& b) {
   std::printf("  %ld READ checks, QPs 1 and 2 in error\n", read_checks);
 }
 
+// QP 0 sends four READ requests of 16 responses back to back, with the translation of the first
+// held for 300 cycles, and QP 1 one request. Of the four job slots the last request of QP 0 finds
+// none. Whenever traffic settles with a QP short of its last PSN, the last sequence NAK it
+// recorded must name its EPSN, the PSN the requester has to resend. Requests that overtook the
+// first one would record their NAKs for the EPSN before it, and the requester would wait for its
+// RTO.
+static void read_nak_epsn(Bench& b) {
+  setup_qps(b, 2, 0);
+  start(b);
+  int region[2];
+  for (int q = 0; q < 2; q++)
+    region[q] = b.add_region(b.qp[q].pd, dest_base(q), 0x100000, RIGHT_REMOTE_READ);
+  for (int i = 0; i < 4; i++) {
+    b.add_message(0, 3, dest_base(0) + 4096u * i, b.regions[region[0]].key, 4096);
+    if (i == 0) b.add_message(1, 3, dest_base(1), b.regions[region[1]].key, 4096);
+  }
+  b.mpt_slow_qpn = 0;
+  b.mpt_slow_count = 1;
+  b.mpt_slow_delay = 300;
+  long stuck = 0;
+  b.round_hook = [&]() {
+    for (int q = 0; q < b.num_qp; q++) {
+      QpModel& m = b.qp[q];
+      if (m.error || m.epsn == m.next_psn) continue;
+      stuck++;
+      CHECK(m.nak_named == (int64_t)m.epsn, "qp %d settled at EPSN %u, last NAK named %lld", q,
+            m.epsn, (long long)m.nak_named);
+    }
+  };
+  b.schedule(0, 0, 0);
+  b.job_hold = true;
+  for (int i = 0; i < 1500; i++) b.step();
+  CHECK(b.no_job_naks > 0, "no READ request found the job slots taken");
+  b.job_hold = false;
+  b.jobs_free += b.jobs_held;
+  b.jobs_held = 0;
+  b.final_checks(b.run_to_completion(20));
+  CHECK(stuck > 0, "no QP waited for a resend");
+  std::printf("  %ld waits for a resend, %ld NAKs for want of a job, %ld for the next request\n",
+              stuck, b.no_job_naks, b.next_naks);
+}
+
 static bool order_case(Bench& b, const std::string& name) {
   if (name == "read_in_order") read_in_order(b);
   else if (name == "read_held_miss") read_held_miss(b);
   else if (name == "read_past_end") read_past_end(b);
+  else if (name == "read_nak_epsn") read_nak_epsn(b);
   else return false;
   return true;
 }
