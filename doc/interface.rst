@@ -879,7 +879,13 @@ acknowledged.
 Receiving
 ~~~~~~~~~
 
-The responder classifies each request by ``d = PSN - EPSN``:
+The responder classifies each request by ``d = PSN - EPSN``, and it takes the
+requests of one QP in the order they arrived, whatever time their protection
+checks, page-list reads and receive WQE reads take. A request is therefore never
+found ahead because a later request of its QP overtook it. Requests of different
+QPs may pass each other. For example, a WRITE at PSN 40 that waits for a
+page-list read holds back the READ request at PSN 41 of the same QP, which is
+then executed in order, while a WRITE of another QP whose page is cached goes on.
 
 .. list-table::
    :header-rows: 1
@@ -949,7 +955,14 @@ QP in RTS.
 
 A request that fails its protection check (key, PD, rights, bounds) is handled by
 class. Expected or ahead: the QP records a NAK (remote access or invalid request),
-sends it and moves to ERROR. Duplicate or outside: it is only dropped. A SEND or
+sends it and moves to ERROR. Duplicate or outside: it is only dropped.
+
+A READ request is checked on arrival over the whole source range it names, from
+its remote address up to the remote address plus its message length, against its
+key with the remote read right, a request of length 0 included. One that fails is
+handled as above and no response is sent for it. For example, a READ request for
+12 KB whose source runs 3 KB past the end of its region gets a remote access NAK
+for its PSN, and its QP moves to ERROR before any of its responses leaves. A SEND or
 WRITE with immediate that finds no receive WQE posted records a receiver-not-ready
 NAK when it is expected, and is dropped (NOT_READY) with an ACK requested when it
 is ahead. A recorded NAK replaces an earlier receiver-not-ready or sequence NAK that
@@ -1237,6 +1250,9 @@ Requests that meet
      - The snapshot sees the state between two updates, never half of one.
    * - Two messages of one QP in one window writing overlapping memory
      - Either order (see Receiving).
+   * - Two requests of one QP, the earlier waiting for a page-list or receive
+       WQE read
+     - The later one is classified after the earlier one (see Receiving).
    * - WRITE_REGION and received packets in flight
      - Packets checked before the entry changes are placed, with their writes
        complete, before the command completes. Later packets use the new entry

@@ -516,6 +516,17 @@ requester ``vdl_rxp`` hands a response's echo on in place of its timestamp, and
 ``vdl_rxo`` passes it with the response to ``vdl_loss``, whose READ-response op
 takes an RTT sample as an ACK does.
 
+``vdl_rxo`` checks each READ request over its whole source range before the op,
+with two checks of zero length in ``vdl_mpt``, one at the remote address and one
+just past the last byte (remote address plus length). Together they test the key,
+the PD, the remote read right and both bounds, and since they translate nothing
+they are answered from the ``vdl_mpt`` pipeline without a page-list read. The
+second check is issued from the translation request register right after the
+first, and the slot is resolved when both have returned, failed if either failed.
+A request that fails gets a remote access NAK from its op and its QP moves to
+error, so no job is made and no response leaves. ``vdl_sq`` still checks and
+translates the source of every response as it prepares it.
+
 ``vdl_sq`` holds 32 jobs. One QP has at most eight requests of 16 responses in
 its 128-PSN window, so 32 jobs let four QPs each keep a full window of READs
 queued, or 32 QPs one request each. A request that finds no slot free when it
@@ -531,6 +542,12 @@ carries ``VDL_A_RX_NEXT_NAK``, and once accepted in order it records a sequence
 NAK for the new EPSN as well. Jobs of one QP are linked in arrival order
 and only the oldest is served, so a QP's responses leave in PSN order while other
 QPs interleave with it.
+
+The per-QP bit of ``vdl_rxo_op`` needs the requests of a QP to reach their ops in
+arrival order. While a later request could overtake an earlier one whose
+translation was slow, it was dropped as ahead with a NAK for the EPSN in front of
+the slow one, and the slow one, accepted in order without the RETX flag, then
+cleared the bit. The requester heard of neither drop and waited for its RTO.
 
 The oldest job of each QP keeps one response prepared. We segment it at the
 QP's MTU, have ``vdl_mpt`` check and translate its source range (the request's
@@ -604,7 +621,24 @@ Receive path
 passed. The payload stays in the receive buffer under a handle until ``vdl_rxo``
 reads it (packed, byte 0 in lane 0) and frees the handle.
 
-Inside ``vdl_rxo`` a SEND first looks up its receive WQE in ``vdl_rxo_rwqe``,
+Inside ``vdl_rxo`` each packet takes one of 16 slots in ``vdl_rxo_ingress``, and
+the slot index tags its translation and its context op. Translations come back in
+any order, because a miss in ``vdl_mpt`` waits for its page-list read while later
+hits go on, and a SEND may wait for its receive WQE. A slot goes to its op only
+once it is resolved and every earlier slot of its QP has gone, so the requests of
+one QP reach the context in the order they arrived. Without this a READ request
+could overtake the WRITE in front of it, be classified ahead and be dropped. Each
+slot keeps a 16-bit row of the earlier slots of its QP that have not gone yet. The
+row is filled when the slot is taken, from a compare of the packet's QPN with the
+QPNs of the waiting slots, and a slot's column is cleared in every row when it
+goes. Resolved slots with an empty row take turns, round robin, into a register in
+front of the op stage, one a cycle. READ responses take no op and are left out of
+the order. A QP whose request waits for a page-list read holds back only its own
+later requests, but they keep their slots meanwhile, so a single stream arriving
+at line rate at a 1 KB MTU behind a read of 1,000 cycles can take all 16 slots
+until the read returns.
+
+A SEND first looks up its receive WQE in ``vdl_rxo_rwqe``,
 which caches eight WQEs. A SEND that misses, or whose QP already has a SEND
 waiting, is parked in one of 16 entries, one per packet slot, so parking never
 fills up. Parked entries read their WQEs with several reads in flight, and a
