@@ -118,6 +118,13 @@ here after its fix, with its status, so that the test that found it is known.
   count 0. A QP with no response has no sample to take, so its RTO is still
   RTO_INIT (384,000 cycles) and past the hang limit. What remains is why a drops
   those first requests without a NAK. Class 3's Jain index is 0.57.
+- Status of `qps_target2_reads` with the arrival order of each QP's requests in
+  vdl_rxo: no longer hangs, and it fails on class 3's Jain index, 0.7974 (3 of 64
+  QPs sent nothing in the window), and on the harness error that `--ops` is not
+  used by this test. a sends 39,093 NAKs, all sequence NAKs, for 39,697 READ
+  requests. With 64 READ QPs and 32 jobs most requests find every job taken and
+  are resent at once, so which QP gets a job is a matter of timing (QP 952 got 5
+  responses, QP 944 999 NAKs). The receive buffer of b dropped nothing.
 
 ## F7: CQEs of a wrapped ring carry the unmasked WQE index (vdl_sq, vdl_rxo or vdl_host)
 
@@ -581,7 +588,13 @@ here after its fix, with its status, so that the test that found it is known.
 - Suspect: the READ request check in vdl_rxo, which seems to check less than
   the request's whole range, and the per-response source check of the
   READ-response job in vdl_sq, which errors the QP without a NAK.
-- Status: open.
+- Status: fixed in vdl_rxo. The request's translation covered its first
+  response only. A READ request is now checked over its whole source range by
+  two zero-length checks, at its remote address and just past its last byte, so
+  the failure comes at its op, which records the remote access NAK and moves the
+  QP to ERROR. `read_source_past_end` passes (no response of the 12 leaves, one
+  remote access NAK, responder cause 4). A source that fails after acceptance is
+  case T2.
 
 ## T2: a READ whose source region is rewritten mid-stream gets no NAK (vdl_sq)
 
@@ -667,6 +680,17 @@ here after its fix, with its status, so that the test that found it is known.
   nine QPs). Between two models the same run counts no RTO. Suspect: the
   PSN of the NAK recorded for a READ request dropped for want of a job
   (vdl_rxo), which seems to name an EPSN older than the one the drop left.
+- Status: fixed in vdl_rxo. The NAK rules held, but the requests of one QP
+  reached their ops out of order, because a READ request whose translation
+  missed let the next ones pass it. For b's QP 101 the request at 304 overtook
+  the one at 288, was dropped as ahead and set the QP's NAK run, and the original
+  request at 288, accepted in order without the RETX flag, cleared it. The resent
+  304 then got an ACK for 305 instead of a NAK, and 305 to 319 waited for the
+  RTO. For QP 100 the requests at 288 and 304 overtook 256, so both NAKs named
+  256 while the executed requests left EPSN at 288. The requests of a QP now
+  reach their ops in arrival order, and `read_jobs_full_long` passes (144 NAKs,
+  140 resent requests, no RTO). The `vdl_rxo` unit case `read_nak_epsn` checks
+  that a QP settling short of its last PSN has a NAK naming its EPSN.
 
 ## T6: covered PSNs leave after an ACK during a go-back in duplicate-ACK mode (vdl_sq)
 
@@ -700,6 +724,9 @@ here after its fix, with its status, so that the test that found it is known.
   path in vdl_rxo or vdl_dma.
 - Status: open. The test passed again once the drop of covered retransmissions
   and the READ reset landed, which changed the timing, so it stays listed.
+- Status with the arrival order of each QP's requests in vdl_rxo: passes
+  (seed 322). Nothing in the placement path changed, so it stays listed until
+  the AW cycle of the late burst has been checked.
 
 ## F13: class 3 of the mixed-size target 2 run falls just below Jain's bound (vdl_sq or vdl_sched)
 
