@@ -22,6 +22,7 @@ tests=(
   "errors_qpn 12"
   "rewrite_in_use 13"
   "rewrite_sq_busy 14"
+  "zero_length 15"
 )
 
 if ! verilator --cc --exe --build -j "${JOBS:-$(nproc)}" --assert --x-assign unique --x-initial unique \

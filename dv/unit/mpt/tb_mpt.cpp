@@ -102,6 +102,7 @@ struct Bench {
   double p_request = 0.8;
   double p_stream = 0.0;
   uint32_t stream_len = 0;
+  bool zero_only = false;  // zero-length requests at and around both ends of a region
 
   // Page-list reads
   struct Read { uint64_t due; int tag; uint64_t addr; };
@@ -348,6 +349,18 @@ struct Bench {
     if (chance(0.05)) q.len = (uint32_t)pick(4097, 8191);
     uint64_t span = r.len > q.len ? r.len - q.len : 0;
     q.va = r.base + pick(0, span);
+    if (zero_only) {
+      q.len = 0;
+      switch (pick(0, 4)) {
+        case 0: q.va = r.base; break;
+        case 1: q.va = r.base + r.len; break;
+        case 2: q.va = r.base + r.len + pick(1, 64); break;
+        case 3: q.va = r.base - pick(1, 64); break;
+        default: q.va = r.base + pick(0, r.len); break;
+      }
+      if (chance(0.1)) q.key ^= 1u << pick(12, 31);
+      return q;
+    }
     switch (pick(0, 19)) {
       case 0: q.key ^= 1u << pick(12, 31); break;
       case 1: q.key = (uint32_t)pick(0, 0xFFFFFFFF); break;
@@ -692,6 +705,26 @@ static int run(const std::string& name) {
                 answered, b.misses(), b.streams.size());
     CHECK(b.misses() <= 2 * (long)b.streams.size(), "misses after the first line of a stream");
     CHECK(b.fast * 100 >= answered * 95, "prefetch hides too few page-list reads");
+  } else if (name == "zero_length") {
+    // vdl_rxo checks a READ source with a zero-length request at each end of it. Such requests
+    // must be checked against both bounds, read no page list, be answered from the pipeline
+    // and not be counted as hits or misses.
+    install_mix(b, 16, false, false, 0.2);
+    b.zero_only = true;
+    b.lat_lo = 300;
+    b.lat_hi = 600;
+    for (int i = 0; i < 20000; i++) b.step();
+    b.drain();
+    long answered = b.port[0].answered + b.port[1].answered;
+    long passed = b.by_status[0], failed = answered - passed;
+    std::printf("  %ld zero-length checks, %ld passed, %ld failed, %ld answered within 8 cycles\n",
+                answered, passed, failed, b.fast);
+    CHECK(b.line_reads == 0, "%ld page-list reads for zero-length requests", b.line_reads);
+    CHECK(b.hits() == 0 && b.misses() == 0, "zero-length requests counted (%ld hits, %ld misses)",
+          b.hits(), b.misses());
+    CHECK(b.fast == answered, "%ld of %ld zero-length requests answered late", answered - b.fast,
+          answered);
+    CHECK(passed > 100 && failed > 100, "too few passing or failing checks");
   } else if (name == "errors_qpn") {
     // Each page-list region is used by one QPN, and its page list has read errors. Every line
     // read must be charged to that QPN and every failing request answered with AXI_ERROR.
