@@ -567,8 +567,8 @@ granted is withdrawn, and a grant already under way finds it withdrawn and sends
 nothing, so after the error only packets already handed to ``vdl_txb`` can leave.
 The job slots come back once no response of theirs is in preparation.
 
-A response whose source check fails after its request was accepted (the range ran
-past the region, or the region was rewritten) must still be NAKed, because the
+A response whose source check fails after its request was accepted (the region was
+rewritten, or a page-list read failed) must still be NAKed, because the
 requester has not acknowledged its PSN. UNA passes a READ PSN only on that PSN's
 own response. ``vdl_sq_rdjob`` stops the job at the failed translation and keeps
 the response's PSN and the translation status with it. Only one response of a QP
