@@ -2,7 +2,8 @@
 // parsed on the way, and a verdict stage then joins each frame record with its CRC result.
 // Good ACK and NAK frames go to vdl_loss, every other good frame goes to vdl_rxo with the handle
 // of its buffered payload, and a dropped frame returns its chunks and counts its reason. The
-// MAC is never stalled: when a descriptor queue is full the frame is dropped as buffer full.
+// MAC is never stalled. A request frame is dropped as buffer full only when its chunks cannot
+// be had, and an ACK or NAK only when the queue to vdl_loss is full.
 module vdl_rxp (
     clk,
     rst_n,
@@ -138,8 +139,8 @@ module vdl_rxp (
   localparam FRAME_ADDR_W = 4;
   localparam CRC_DEPTH = 8;
   localparam CRC_ADDR_W = 3;
-  localparam RXO_DEPTH = 32;
-  localparam RXO_ADDR_W = 5;
+  localparam RXO_DEPTH = 1 << RXP_CHUNK_W;
+  localparam RXO_ADDR_W = RXP_CHUNK_W;
   localparam LOSS_DEPTH = 16;
   localparam LOSS_ADDR_W = 4;
   localparam EVT_DEPTH = 8;
@@ -304,6 +305,7 @@ module vdl_rxp (
   wire [RXP_CHUNK_COUNT_W-1:0] v_chain_count;
   wire rxo_in_ready;
   wire loss_in_ready;
+  wire rxo_offer;
   wire rxo_push;
   wire loss_push;
   wire v_drop;
@@ -321,7 +323,11 @@ module vdl_rxp (
   wire v_rdresp = v_opcode >= VDL_OPC_READ_RESP_FIRST && v_opcode <= VDL_OPC_READ_RESP_ONLY;
   wire [VDL_TS_W-1:0] v_ts = v_rdresp ? v_tail[VDL_TS_W-1:0] : v_info[RXP_TS_LSB+:VDL_TS_W];
 
-  assign rxo_push = v_valid && !v_fail && !v_to_loss && rxo_in_ready;
+  // Every frame queued for vdl_rxo holds at least one chunk until vdl_rxo frees it, so a queue
+  // with an entry per chunk always has room. A small request behind a translation miss then
+  // waits in the buffer instead of being dropped.
+  assign rxo_offer = v_valid && !v_fail && !v_to_loss;
+  assign rxo_push = rxo_offer && rxo_in_ready;
   assign loss_push = v_valid && !v_fail && v_to_loss && loss_in_ready;
   assign v_drop = v_valid && !rxo_push && !loss_push;
   assign v_drop_reason = v_fail ? v_reason : VDL_DROP_BUFFER_FULL;

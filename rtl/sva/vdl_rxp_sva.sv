@@ -35,6 +35,8 @@ module vdl_rxp_sva #(
     input logic                crc_valid,
     input logic                crc_in_ready,
     input logic                v_valid,
+    input logic                rxo_offer,
+    input logic                rxo_in_ready,
     input logic                main_in_ready,
     input logic                ecn_push,
     input logic                ecn_in_ready,
@@ -167,6 +169,9 @@ module vdl_rxp_sva #(
   a_crc_room :
   assert property (@(posedge clk) disable iff (!rst_n) crc_valid |-> crc_in_ready);
 
+  a_rxo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rxo_offer |-> rxo_in_ready);
+
   a_event_room :
   assert property (@(posedge clk) disable iff (!rst_n) v_valid |-> main_in_ready);
 
@@ -215,6 +220,8 @@ bind vdl_rxp vdl_rxp_sva u_vdl_rxp_sva (
     .crc_valid          (crc_valid),
     .crc_in_ready       (crc_in_ready),
     .v_valid            (v_valid),
+    .rxo_offer          (rxo_offer),
+    .rxo_in_ready       (rxo_in_ready),
     .main_in_ready      (main_in_ready),
     .ecn_push           (ecn_push),
     .ecn_in_ready       (ecn_in_ready),

@@ -45,7 +45,7 @@ constexpr int kEvtRxPacket = 1;
 constexpr int kEvtEcn = 8;
 constexpr int kEvtDropBase = 16;
 constexpr int kChunks = 256;
-constexpr int kRxoQueue = 32;
+constexpr int kRxoQueue = 256;
 
 template <size_t N>
 void put_bytes(VlWide<N>& wide, const uint8_t* bytes) {
@@ -719,19 +719,23 @@ bool test_buffer_full(Bench& bench) {
   return true;
 }
 
-// The request queue fills while vdl_rxo takes nothing; frames behind it drop as buffer full
+// vdl_rxo takes nothing: short requests wait, one chunk each, until the chunks run out, and
+// only the frames behind that are dropped as buffer full
 bool test_queue_full(Bench& bench) {
   bench.model_buffer = true;
   bench.model_queue = true;
   bench.pkt_ready_rate = 0.0;
-  for (int i = 0; i < 60; i++) {
-    bench.send(bench.good_frame(bench.random_packet(wire::kSendMiddle, int(bench.pick(1, 200))),
+  const int frames = kChunks + 40;
+  for (int i = 0; i < frames; i++) {
+    const bool read = i % 2 == 1;
+    const int len = read ? 0 : int(bench.pick(1, 200));
+    bench.send(bench.good_frame(bench.random_packet(read ? wire::kReadReq : wire::kSendMiddle, len),
                                 bench.pick(0, 1023)));
     if (i % 3 == 0) bench.send(bench.good_frame(bench.random_packet(wire::kAck, 0), 5));
   }
-  for (int i = 0; i < 2000; i++) bench.step();
-  CHECK(bench.drops(kDropBufferFull) == 60 - kRxoQueue, "%ld queue-full drops, expected %d",
-        bench.drops(kDropBufferFull), 60 - kRxoQueue);
+  for (int i = 0; i < 4000; i++) bench.step();
+  CHECK(bench.drops(kDropBufferFull) == frames - kChunks, "%ld buffer-full drops, expected %d",
+        bench.drops(kDropBufferFull), frames - kChunks);
   bench.pkt_ready_rate = 1.0;
   return bench.drain();
 }
