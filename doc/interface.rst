@@ -1218,6 +1218,13 @@ this table, except that payload length rules (LENGTH) are checked after OPCODE
 and before QPN. Every request frame handed on to placement holds a receive buffer
 slot until its payload has been read, whether or not it has payload.
 
+The receive buffer has 256 slots of 256 bytes. A request or READ response takes
+one slot per 256 bytes of payload, at least one, when its first beat arrives, and
+it is dropped (BUFFER_FULL) only if too few slots are free at that moment. So up
+to 256 short requests can wait for placement without a drop, for example a burst
+of READ requests whose translations all miss. An ACK or NAK takes no slot, and it
+is dropped (BUFFER_FULL) only while 16 others are waiting to be processed.
+
 Requests that meet
 ------------------
 

@@ -604,6 +604,15 @@ Receive path
 passed. The payload stays in the receive buffer under a handle until ``vdl_rxo``
 reads it (packed, byte 0 in lane 0) and frees the handle.
 
+The descriptor queue to ``vdl_rxo`` has an entry for each of the 256 buffer
+chunks. Every queued frame holds at least one chunk, so the queue cannot fill
+before the buffer does, and a short request that waits behind translation misses
+in ``vdl_rxo`` costs a chunk rather than a drop. A 32-entry queue would drop a
+start-up burst of READ requests, each missing in the translation cache, as
+BUFFER_FULL while most of the buffer is free. Such a drop makes no context op, so
+no NAK goes back, and a requester whose requests were all dropped waits for
+RTO_INIT. The queue is a RAM FIFO of 256 words of 415 bits.
+
 Inside ``vdl_rxo`` a SEND first looks up its receive WQE in ``vdl_rxo_rwqe``,
 which caches eight WQEs. A SEND that misses, or whose QP already has a SEND
 waiting, is parked in one of 16 entries, one per packet slot, so parking never
