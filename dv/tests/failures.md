@@ -118,6 +118,32 @@ here after its fix, with its status, so that the test that found it is known.
   count 0. A QP with no response has no sample to take, so its RTO is still
   RTO_INIT (384,000 cycles) and past the hang limit. What remains is why a drops
   those first requests without a NAK. Class 3's Jain index is 0.57.
+- Status of `qps_target2_reads`: the hang is found and fixed in `vdl_rxp`. On
+  the design of the last status, a's verdict stage dropped QP 107's four
+  requests (PSNs 1,047 to 1,050, cycles 45,458 to 45,544) as BUFFER_FULL before
+  any context op, so no NAK went back. The 32-entry descriptor queue to
+  `vdl_rxo` was full (`rxo_push` needs `rxo_in_ready`, and a frame that passed
+  every check gets BUFFER_FULL from `v_drop_reason`), because `vdl_rxo` was held
+  behind the translation misses of the start-up burst of READ requests, while
+  most of the 256 buffer chunks were free. 120 requests of 44 QPs were dropped
+  so between cycles 45,396 and 46,100, and 10 QPs, QP 107 among them, lost all
+  four, as many as were stuck. The queue now has an entry per chunk, so a
+  request is dropped as buffer full only when no chunk is free, and the bound
+  checker asserts that the queue never refuses one. On that design the fix
+  leaves no drop and the run ends at cycle 332,225. On the current design the
+  run no longer hung even before the fix (56 such drops at start-up, no QP
+  losing all four), and with it ends at cycle 355,154. It still fails, for two
+  other reasons. Class 3's Jain index is 0.8990, because a finds all 32 READ
+  jobs taken for most requests and NAKs each, and the requester resends at once.
+  In the measured window a sent 28,125 NAKs, 57.9 % of its line, beside 2,095
+  WRITEs and 236 READ responses, and b sent 28,453 READ requests. Before the fix
+  QP 107 was refused 616 times and executed 10 requests in the whole run. Each
+  class 3 QP gets 1 to 7 responses in the window and the index follows a few
+  frames. Suspect: the immediate resend after a job NAK (Receiving) with 256
+  requests against 32 jobs (`vdl_rxo_op`, `vdl_sq_rdjob`), and NAKs, which are
+  not charged, taking the line from classes 0 to 2. The test list also passes
+  `--ops=write`, which this test never reads when `--class_ops` names every
+  class, so the harness reports "option --ops is not used by this test".
 
 ## F7: CQEs of a wrapped ring carry the unmasked WQE index (vdl_sq, vdl_rxo or vdl_host)
 
