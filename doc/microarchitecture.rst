@@ -644,6 +644,15 @@ Receive path
 passed. The payload stays in the receive buffer under a handle until ``vdl_rxo``
 reads it (packed, byte 0 in lane 0) and frees the handle.
 
+The descriptor queue to ``vdl_rxo`` has an entry for each of the 256 buffer
+chunks. Every queued frame holds at least one chunk, so the queue cannot fill
+before the buffer does, and a short request that waits behind translation misses
+in ``vdl_rxo`` costs a chunk rather than a drop. A 32-entry queue would drop a
+start-up burst of READ requests, each missing in the translation cache, as
+BUFFER_FULL while most of the buffer is free. Such a drop makes no context op, so
+no NAK goes back, and a requester whose requests were all dropped waits for
+RTO_INIT. The queue is a RAM FIFO of 256 words of 415 bits.
+
 Inside ``vdl_rxo`` each packet takes one of 16 slots in ``vdl_rxo_ingress``, and
 the slot index tags its translation and its context op. Translations come back in
 any order, because a miss in ``vdl_mpt`` waits for its page-list read while later
