@@ -607,10 +607,12 @@ Queue pair state machine
      - Notes
    * - RESET (0)
      - INIT, RESET
-     - All protocol state is clear in RESET.
+     - All protocol state is clear in RESET. Frames for the QP are dropped
+       (QP_STATE) without an ACK or NAK.
    * - INIT (1)
      - RTR, RESET
-     - Doorbells are accepted and WQEs fetched, nothing is sent.
+     - Doorbells are accepted and WQEs fetched, nothing is sent. Frames for the
+       QP are dropped (QP_STATE) without an ACK or NAK.
    * - RTR (2)
      - RTS, RESET
      - Requests are received and acknowledged, nothing of the QP's own is sent.
