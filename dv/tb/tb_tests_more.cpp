@@ -5,7 +5,7 @@
 #include <set>
 
 #include "tb_cover.h"
-#include "tb_flow.h"
+#include "tb_lanes.h"
 #include "vdl_regs.h"
 
 namespace tb {
@@ -18,92 +18,6 @@ using vdl::psn_before;
 using vdl::psn_diff;
 
 const char* const kModeNames[] = {"duplicate-ACK", "bitmap", "timeout"};
-
-struct Lane {
-  vdl::QpConfig qp[2];
-  Flow flow;
-  bool has_flow = false;
-};
-
-void use_lane(Bench& b, const Lane& lane) {
-  b.qp[0] = lane.qp[0];
-  b.qp[1] = lane.qp[1];
-}
-
-// The first lane comes from Bench::connect; later ones copy its settings onto new QPNs
-bool open_lane(Bench& b, Lane& lane, uint32_t qpn_a, uint32_t qpn_b, bool first) {
-  if (first) {
-    if (!b.connect(qpn_a, qpn_b)) return false;
-    lane.qp[0] = b.qp[0];
-    lane.qp[1] = b.qp[1];
-    return true;
-  }
-  uint32_t qpns[2] = {qpn_a, qpn_b};
-  for (int s = 0; s < 2; s++) {
-    vdl::QpConfig c = b.qp[s];
-    c.qpn = qpns[s];
-    c.remote_qpn = qpns[1 - s];
-    c.src_port = uint16_t(0xC000 + qpns[s]);
-    c.sq_base = c.rq_base = 0;
-    lane.qp[s] = c;
-  }
-  for (int s = 0; s < 2; s++)
-    if (b.host[s]->setup_qp(lane.qp[s]) != VDL_CST_OK) return false;
-  return true;
-}
-
-void post_lane(Bench& b, Lane& lane, size_t limit) {
-  if (!lane.has_flow) return;
-  vdl::QpConfig saved[2] = {b.qp[0], b.qp[1]};
-  use_lane(b, lane);
-  post_some(b, lane.flow, limit);
-  b.qp[0] = saved[0];
-  b.qp[1] = saved[1];
-}
-
-// Posting and polling over several lanes; step runs between slices
-bool drive_lanes(Bench& b, std::vector<Lane*> lanes, uint64_t limit, const std::function<void()>& step = {}) {
-  uint64_t stall_limit = uint64_t(b.opt.num("stall_limit", 300000));
-  size_t batch = size_t(b.opt.num("batch", 64));
-  uint64_t end = b.world->cycle + limit;
-  b.board.last_progress = b.world->cycle;
-  while (!b.world->stopped) {
-    bool all = true;
-    for (Lane* lane : lanes) {
-      post_lane(b, *lane, batch);
-      all &= !lane->has_flow || lane->flow.done();
-    }
-    if (step) step();
-    if (all && b.board.outstanding_total() == 0) return true;
-    b.world->run(64);
-    if (b.world->cycle - b.board.last_progress > stall_limit) {
-      VDL_ERROR("hang: no new data, ACK or completion for %llu cycles (%zu WQEs outstanding)",
-                (unsigned long long)stall_limit, b.board.outstanding_total());
-      return false;
-    }
-    if (b.world->cycle > end) {
-      VDL_ERROR("watchdog: traffic did not finish within %llu cycles", (unsigned long long)limit);
-      return false;
-    }
-  }
-  return false;
-}
-
-uint32_t query_word(Bench& b, int side, uint32_t qpn) { return b.host[side]->query(qpn).results[0]; }
-
-void expect_qp(Bench& b, int side, uint32_t qpn, uint32_t state, int cause) {
-  uint32_t word = query_word(b, side, qpn);
-  uint32_t seen_state = word & 7, seen_cause = (word >> 4) & 15;
-  if (seen_state != state || (cause >= 0 && seen_cause != uint32_t(cause)))
-    VDL_ERROR("side %d QP %u: state %u cause %u, expected state %u%s%d", side, qpn, seen_state, seen_cause, state,
-              cause >= 0 ? " cause " : "", cause);
-}
-
-void set_pacer(Bench& b, int side, uint32_t qpn, uint32_t rate, uint32_t burst) {
-  vdl::CommandResult r = b.host[side]->command(
-      VDL_CMD_SET_PACER, {{VDL_SP_ARG_QPN, qpn}, {VDL_SP_ARG_RATE, rate}, {VDL_SP_ARG_BURST, burst}});
-  if (r.status != VDL_CST_OK) VDL_ERROR("side %d SET_PACER of QP %u returned status %u", side, qpn, r.status);
-}
 
 // Pages the tests place themselves, away from the host driver's and the other tests' pages
 uint64_t g_pages = 0xC00000000ull;
@@ -145,8 +59,6 @@ std::vector<uint64_t> copy_pages(Bench& b, int side, const Buffer& buf) {
   }
   return pages;
 }
-
-uint32_t responses_of(uint32_t length, uint32_t mtu) { return std::max<uint32_t>(1, (length + mtu - 1) / mtu); }
 
 // READ source check at the responder
 

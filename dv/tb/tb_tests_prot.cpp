@@ -4,7 +4,7 @@
 #include <map>
 
 #include "tb_cover.h"
-#include "tb_flow.h"
+#include "tb_lanes.h"
 #include "tb_model_endpoint.h"
 #include "tb_tap.h"
 #include "vdl_regs.h"
@@ -12,41 +12,6 @@
 namespace tb {
 
 namespace {
-
-// One QP pair and the messages that cross it
-struct Lane {
-  vdl::QpConfig qp[2];
-  Flow flow;
-  bool has_flow = false;
-};
-
-void use_lane(Bench& b, const Lane& lane) {
-  b.qp[0] = lane.qp[0];
-  b.qp[1] = lane.qp[1];
-}
-
-// The first lane comes from Bench::connect; later ones copy its settings onto new QPNs
-bool open_lane(Bench& b, Lane& lane, uint32_t qpn_a, uint32_t qpn_b, int cls) {
-  if (cls == 0) {
-    if (!b.connect(qpn_a, qpn_b)) return false;
-    lane.qp[0] = b.qp[0];
-    lane.qp[1] = b.qp[1];
-    return true;
-  }
-  uint32_t qpns[2] = {qpn_a, qpn_b};
-  for (int s = 0; s < 2; s++) {
-    vdl::QpConfig c = b.qp[s];
-    c.qpn = qpns[s];
-    c.remote_qpn = qpns[1 - s];
-    c.src_port = uint16_t(0xC000 + qpns[s]);
-    c.cls = cls;
-    c.sq_base = c.rq_base = 0;
-    lane.qp[s] = c;
-  }
-  for (int s = 0; s < 2; s++)
-    if (b.host[s]->setup_qp(lane.qp[s]) != VDL_CST_OK) return false;
-  return true;
-}
 
 // Reopen a lane's QPs on both sides after RESET, with fresh PSNs
 bool reopen_lane(Bench& b, Lane& lane, uint32_t psn_ab, uint32_t psn_ba) {
@@ -59,59 +24,9 @@ bool reopen_lane(Bench& b, Lane& lane, uint32_t psn_ab, uint32_t psn_ba) {
   return true;
 }
 
-void post_lane(Bench& b, Lane& lane, size_t limit) {
-  if (!lane.has_flow) return;
-  vdl::QpConfig saved[2] = {b.qp[0], b.qp[1]};
-  use_lane(b, lane);
-  post_some(b, lane.flow, limit);
-  b.qp[0] = saved[0];
-  b.qp[1] = saved[1];
-}
-
-// Posting and polling over several lanes; step runs between slices and may post on its own
-bool drive_lanes(Bench& b, std::vector<Lane*> lanes, uint64_t limit, const std::function<void()>& step = {}) {
-  uint64_t stall_limit = uint64_t(b.opt.num("stall_limit", 300000));
-  size_t batch = size_t(b.opt.num("batch", 64));
-  uint64_t end = b.world->cycle + limit;
-  b.board.last_progress = b.world->cycle;
-  while (!b.world->stopped) {
-    bool all = true;
-    for (Lane* lane : lanes) {
-      post_lane(b, *lane, batch);
-      all &= !lane->has_flow || lane->flow.done();
-    }
-    if (step) step();
-    if (all && b.board.outstanding_total() == 0) return true;
-    b.world->run(64);
-    if (b.world->cycle - b.board.last_progress > stall_limit) {
-      VDL_ERROR("hang: no new data, ACK or completion for %llu cycles (%zu WQEs outstanding)",
-                (unsigned long long)stall_limit, b.board.outstanding_total());
-      return false;
-    }
-    if (b.world->cycle > end) {
-      VDL_ERROR("watchdog: traffic did not finish within %llu cycles", (unsigned long long)limit);
-      return false;
-    }
-  }
-  return false;
-}
-
 void expect_lane_state(Bench& b, const Lane& lane, int side, uint32_t state) {
   use_lane(b, lane);
   check_state(b, side, state);
-}
-
-uint32_t query_word(Bench& b, int side, uint32_t qpn) { return b.host[side]->query(qpn).results[0]; }
-
-void expect_cause(Bench& b, int side, uint32_t qpn, uint32_t cause) {
-  uint32_t word = query_word(b, side, qpn);
-  if ((word & 7) != VDL_QPS_ERROR || ((word >> 4) & 15) != cause)
-    VDL_ERROR("side %d QP %u: state %u cause %u, expected ERROR with cause %u", side, qpn, word & 7,
-              (word >> 4) & 15, cause);
-}
-
-bool wait_drained(Bench& b, int side, uint32_t qpn) {
-  return b.world->run_until([&] { return (query_word(b, side, qpn) >> 8) & 1; }, 200000, "drained flag");
 }
 
 // Regions the tests build themselves, next to those of the host driver
@@ -186,20 +101,6 @@ Buffer write_region(Bench& b, int side, const RegionSpec& r, bool allow_writes,
 
 void revoke_region(Bench& b, int side, const Buffer& buf) {
   for (const vdl::Segment& s : buf.translate(buf.va, buf.length)) b.board.revoke_writes(side, s.phys, s.phys + s.length);
-}
-
-// A send WQE posted by hand, expected to complete on the sender's send CQ
-uint16_t post_one(Bench& b, const Lane& lane, int from, const SendWqe& w) {
-  uint32_t qpn = lane.qp[from].qpn;
-  uint16_t index = b.host[from]->post_send(qpn, w);
-  static const uint8_t completion[] = {VDL_COP_SEND, VDL_COP_WRITE, VDL_COP_WRITE_IMM, VDL_COP_READ};
-  ExpectedCqe e;
-  e.opcode = completion[w.opcode & 3];
-  e.wqe_index = index;
-  e.cq = lane.qp[from].send_cq;
-  b.board.expect(from, qpn, false, e);
-  b.host[from]->ring_sq(qpn);
-  return index;
 }
 
 void expect_untouched(Bench& b, int side, const std::vector<vdl::Segment>& segments) {
@@ -294,7 +195,7 @@ int check_snapshot(const Bits& bits, const SnapExpect& e, const std::string& wha
 bool test_protection(Bench& b) {
   if (!b.bring_up()) return false;
   Lane victim, bystander;
-  if (!open_lane(b, victim, 5, 9, 0) || !open_lane(b, bystander, 6, 10, 0)) return false;
+  if (!open_lane(b, victim, 5, 9, true) || !open_lane(b, bystander, 6, 10, true)) return false;
   std::string fault = b.opt.str("case", "key");
   std::string kind = b.opt.str("region", "4k");
   uint32_t bad_size = uint32_t(b.opt.num("bad_size", 3000));
@@ -384,12 +285,12 @@ bool test_protection(Bench& b) {
                 first.wqe_index, first.status, first.opcode, first.byte_len, bad_index, bad_size);
   }
   if (ok) {
-    expect_cause(b, 0, qa, local ? VDL_ST_LOCAL_PROTECTION : VDL_ST_REMOTE_ACCESS);
+    expect_qp(b, 0, qa, VDL_QPS_ERROR, local ? VDL_ST_LOCAL_PROTECTION : VDL_ST_REMOTE_ACCESS);
     if (local) {
       expect_lane_state(b, victim, 1, VDL_QPS_RTS);
       if (bad_frames) VDL_ERROR("a sent %d frames of a WQE whose local check fails", bad_frames);
     } else {
-      expect_cause(b, 1, qb, VDL_ST_REMOTE_ACCESS);
+      expect_qp(b, 1, qb, VDL_QPS_ERROR, VDL_ST_REMOTE_ACCESS);
       if (naks < 1) VDL_ERROR("b sent no remote access NAK");
     }
     expect_lane_state(b, bystander, 0, VDL_QPS_RTS);
@@ -414,7 +315,7 @@ uint64_t read_counter(Bench& b, int side, uint32_t index);
 bool test_duplicate_invalidated(Bench& b) {
   if (!b.bring_up()) return false;
   Lane lane;
-  if (!open_lane(b, lane, 5, 9, 0)) return false;
+  if (!open_lane(b, lane, 5, 9, true)) return false;
   vdl::Rng rng = b.world->rng.fork(7);
   use_lane(b, lane);
   lane.flow = make_flow(b, 0, size_t(b.opt.num("count", 4)), rng.fork(1));
@@ -505,7 +406,7 @@ bool test_duplicate_invalidated(Bench& b) {
 bool test_send_blocking(Bench& b) {
   if (!b.bring_up()) return false;
   Lane slow, other;
-  if (!open_lane(b, slow, 5, 9, 0) || !open_lane(b, other, 6, 10, 0)) return false;
+  if (!open_lane(b, slow, 5, 9, true) || !open_lane(b, other, 6, 10, true)) return false;
   RtlEndpointBase* responder = b.rtl(1);
   if (!responder) return false;
   vdl::Rng rng = b.world->rng.fork(7);
@@ -602,7 +503,7 @@ bool test_send_blocking(Bench& b) {
 bool test_page_list_error(Bench& b) {
   if (!b.bring_up()) return false;
   Lane victim, bystander;
-  if (!open_lane(b, victim, 5, 9, 0) || !open_lane(b, bystander, 6, 10, 0)) return false;
+  if (!open_lane(b, victim, 5, 9, true) || !open_lane(b, bystander, 6, 10, true)) return false;
   RtlEndpointBase* responder = b.rtl(1);
   if (!responder) return false;
   vdl::Rng rng = b.world->rng.fork(7);
@@ -641,7 +542,7 @@ bool test_page_list_error(Bench& b) {
   bool ok = drive_lanes(b, {&bystander}, 4000000);
   if (ok) b.quiesce(2000);
 
-  expect_cause(b, 1, qb, VDL_ST_AXI_ERROR);
+  expect_qp(b, 1, qb, VDL_QPS_ERROR, VDL_ST_AXI_ERROR);
   uint32_t err = b.endpoint[1]->reg_read(VDL_REG_ERR_QP);
   if ((err & 0x3FF) != qb) VDL_ERROR("side b ERR_QP %08x names QP %u, expected %u", err, err & 0x3FF, qb);
   uint32_t irq = b.endpoint[1]->reg_read(VDL_REG_IRQ_STATUS);
@@ -659,7 +560,7 @@ bool test_page_list_error(Bench& b) {
 bool test_region_rewrite(Bench& b) {
   if (!b.bring_up()) return false;
   Lane lane, bystander;
-  if (!open_lane(b, lane, 5, 9, 0) || !open_lane(b, bystander, 6, 10, 0)) return false;
+  if (!open_lane(b, lane, 5, 9, true) || !open_lane(b, bystander, 6, 10, true)) return false;
   vdl::Rng rng = b.world->rng.fork(7);
   size_t count = size_t(b.opt.num("count", 16));
   use_lane(b, bystander);
@@ -760,7 +661,7 @@ bool test_region_rewrite(Bench& b) {
 bool test_qp_error(Bench& b) {
   if (!b.bring_up()) return false;
   Lane victim, bystander;
-  if (!open_lane(b, victim, 5, 9, 0) || !open_lane(b, bystander, 6, 10, 0)) return false;
+  if (!open_lane(b, victim, 5, 9, true) || !open_lane(b, bystander, 6, 10, true)) return false;
   std::string via = b.opt.str("via", "command");
   int side = int(b.opt.num("side", 1));
   size_t count = size_t(b.opt.num("count", 16));
@@ -979,7 +880,7 @@ vdl::CommandResult rtl_command(Bench& b, uint32_t code, const std::map<int, uint
 bool test_modify_qp(Bench& b) {
   if (!b.bring_up()) return false;
   Lane lane;
-  if (!open_lane(b, lane, 5, 9, 0)) return false;
+  if (!open_lane(b, lane, 5, 9, true)) return false;
   vdl::Memory scratch(b.seed);
   vdl::Model model(scratch, b.seed);
   vdl::QpConfig base = lane.qp[0];
@@ -1140,7 +1041,7 @@ vdl::Bytes spoiled_frame(Bench& b, const Lane& lane, int reason, uint32_t psn) {
 bool test_counters(Bench& b) {
   if (!b.bring_up()) return false;
   Lane lanes[2];
-  if (!open_lane(b, lanes[0], 5, 9, 0) || !open_lane(b, lanes[1], 40, 50, 1)) return false;
+  if (!open_lane(b, lanes[0], 5, 9, true) || !open_lane(b, lanes[1], 40, 50, false, 1)) return false;
   vdl::Rng rng = b.world->rng.fork(7);
   size_t count = size_t(b.opt.num("count", 12));
   Lane backs[2];
@@ -1400,7 +1301,7 @@ struct EchoTracker {
 bool test_tap_snapshot(Bench& b) {
   if (!b.bring_up()) return false;
   Lane quiet, busy;
-  if (!open_lane(b, quiet, 5, 9, 0) || !open_lane(b, busy, 6, 10, 0)) return false;
+  if (!open_lane(b, quiet, 5, 9, true) || !open_lane(b, busy, 6, 10, true)) return false;
   vdl::Rng rng = b.world->rng.fork(7);
   size_t count = size_t(b.opt.num("count", 8));
   EchoTracker echo;
@@ -1539,7 +1440,7 @@ bool test_tap_snapshot(Bench& b) {
 bool test_tap_reset(Bench& b) {
   if (!b.bring_up()) return false;
   Lane lane;
-  if (!open_lane(b, lane, 5, 9, 0)) return false;
+  if (!open_lane(b, lane, 5, 9, true)) return false;
   vdl::Rng rng = b.world->rng.fork(7);
   size_t count = size_t(b.opt.num("count", 16));
   std::string how = b.opt.str("how", "trst");
@@ -1595,7 +1496,7 @@ bool test_tap_reset(Bench& b) {
 bool test_core_reset_tap(Bench& b) {
   if (!b.bring_up()) return false;
   Lane lane;
-  if (!open_lane(b, lane, 5, 9, 0)) return false;
+  if (!open_lane(b, lane, 5, 9, true)) return false;
   RtlEndpointBase* victim = b.rtl(1);
   if (!victim) return false;
   vdl::Rng rng = b.world->rng.fork(7);
@@ -1682,7 +1583,7 @@ bool test_core_reset_tap(Bench& b) {
   b.host[1]->create_cq(0, 10);
   b.host[1]->create_cq(1, 10);
   Lane fresh;
-  if (!ok || !open_lane(b, fresh, 6, 10, 0)) return false;
+  if (!ok || !open_lane(b, fresh, 6, 10, true)) return false;
   use_lane(b, fresh);
   fresh.flow = make_flow(b, 0, count, rng.fork(2));
   fresh.has_flow = true;
