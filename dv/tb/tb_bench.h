@@ -30,6 +30,8 @@ class RtlEndpointBase : public Endpoint {
   virtual void inject_error(uint64_t low, uint64_t high, bool read) = 0;
   // Extra latency for reads that touch [low, high)
   virtual void slow_reads(uint64_t low, uint64_t high, uint64_t extra) = 0;
+  // Extra write response latency for bursts that touch [low, high); later responses wait behind it
+  virtual void slow_writes(uint64_t low, uint64_t high, uint64_t extra) = 0;
   virtual uint32_t reg_read_first_cycle(uint32_t address) = 0;
   // TAP pins, applied at the next evaluation of the core clock
   virtual void set_tap(bool tck, bool tms, bool tdi) = 0;

@@ -252,8 +252,9 @@ void Scoreboard::check_memory(vdl::Memory* memory[2]) {
 
 // Host writes
 
-void Scoreboard::on_write(int side, uint64_t address, uint64_t length) {
+void Scoreboard::on_write(int side, uint64_t address, uint64_t length, uint64_t requested_at) {
   if (write_hook) write_hook(side, address, length);
+  if (requested_write_hook) requested_write_hook(side, address, length, requested_at);
   for (auto& [low, high] : windows_[side]) {
     if (address >= low && address + length <= high) return;
   }

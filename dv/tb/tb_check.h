@@ -76,7 +76,8 @@ class Scoreboard {
     windows_[side].clear();
     cq_rings_[side].clear();
   }
-  void on_write(int side, uint64_t address, uint64_t length);
+  // requested_at is the cycle of the burst's AW handshake
+  void on_write(int side, uint64_t address, uint64_t length, uint64_t requested_at = 0);
   // A window closes when its region is invalidated or rewritten
   void revoke_writes(int side, uint64_t low, uint64_t high) {
     auto& list = windows_[side];
@@ -110,6 +111,10 @@ class Scoreboard {
   // Test hooks: every parsed frame a side sends, and every good frame delivered to a side
   std::function<void(int, const vdl::Packet&, uint64_t)> tx_hook, rx_hook;
   std::function<void(int, uint64_t, uint64_t)> write_hook;  // side, address, length of every host write
+  // The same with the cycle its burst was requested on AW
+  std::function<void(int, uint64_t, uint64_t, uint64_t)> requested_write_hook;
+  // side, address, length of each write burst and the cycles of its AW handshake and its B response
+  std::function<void(int, uint64_t, uint64_t, uint64_t, uint64_t)> write_response_hook;
   std::function<void(int, int, const Cqe&)> cqe_hook;       // side, CQ and each CQE as polled
   uint64_t cqes_seen = 0;
   uint64_t last_progress = 0;

@@ -210,6 +210,7 @@ class AxiMemory {
     uint64_t low, high, extra;
   };
   std::vector<SlowRange> slow;
+  std::vector<SlowRange> slow_writes;  // extra B latency
   uint64_t reads = 0, writes = 0, read_errors = 0, write_errors = 0;
 
   void reset() {
@@ -299,6 +300,9 @@ class AxiMemory {
     if (aw_fire_) accept_write(cycle);
     if (w_fire_) w_.push_back(w_now_);
     if (b_fire_) {
+      const Response& done = b_.front();
+      if (board_.write_response_hook)
+        board_.write_response_hook(side_, done.address, done.length, done.requested_at, cycle);
       open_.erase(b_.front().serial);
       while (extent_.size() > 4096) extent_.erase(extent_.begin());
       b_.pop_front();
@@ -331,6 +335,7 @@ class AxiMemory {
     bool error;
     bool cq;
     std::vector<uint64_t> open_before;  // placement writes without a response when this one was issued
+    uint64_t requested_at;              // AW handshake
   };
   struct Beat {
     uint8_t data[64];
@@ -342,6 +347,9 @@ class AxiMemory {
     uint8_t resp;
     uint64_t ready_at;
     uint64_t serial;
+    uint64_t address;
+    uint64_t length;
+    uint64_t requested_at;
   };
 
   bool hits(uint64_t low, uint64_t high, bool read) const {
@@ -395,12 +403,11 @@ class AxiMemory {
   }
 
   void accept_write(uint64_t cycle) {
-    (void)cycle;
     writes++;
     check_burst(aw_now_, "AW");
     if (aw_now_.id != 0) VDL_ERROR("side %d AWID %u, every write must use AWID 0", side_, aw_now_.id);
     Write w{aw_now_.id, aw_now_.address, std::min(aw_now_.beats, 64), 0, ++serial_, false,
-            board_.in_cq_ring(side_, aw_now_.address), {}};
+            board_.in_cq_ring(side_, aw_now_.address), {}, cycle};
     w.open_before.assign(open_.begin(), open_.end());
     if (aw_now_.beats == 64) cover("axi_write_burst_64");
     if (!w.open_before.empty()) cover("axi_write_behind_open_response");
@@ -445,7 +452,7 @@ class AxiMemory {
           if (e.second == 0) e.first = base + uint64_t(i);
           e.second = base + uint64_t(j);
         }
-        board_.on_write(side_, base + uint64_t(i), uint64_t(j - i));
+        board_.on_write(side_, base + uint64_t(i), uint64_t(j - i), w.requested_at);
         i = j;
       }
 
@@ -454,13 +461,16 @@ class AxiMemory {
       w.next++;
       if (w.next == w.beats) {
         uint64_t latency = rng_.range(1, std::max<uint64_t>(1, config_.write_latency_max));
+        uint64_t end = (w.address & ~63ull) + 64ull * uint64_t(w.beats);
+        for (const SlowRange& r : slow_writes)
+          if (w.address < r.high && r.low < end) latency += r.extra;
         uint64_t ready = cycle + latency;
         if (!b_.empty()) ready = std::max(ready, b_.back().ready_at);
         if (w.error) {
           write_errors++;
           cover("axi_bresp_error");
         }
-        b_.push_back({w.id, uint8_t(w.error ? 2 : 0), ready, w.serial});
+        b_.push_back({w.id, uint8_t(w.error ? 2 : 0), ready, w.serial, w.address, end - w.address, w.requested_at});
         aw_.pop_front();
       }
     }
@@ -580,6 +590,9 @@ class RtlEndpoint : public RtlEndpointBase {
 
   void inject_error(uint64_t low, uint64_t high, bool read) override { axi_.errors.push_back({low, high, read}); }
   void slow_reads(uint64_t low, uint64_t high, uint64_t extra) override { axi_.slow.push_back({low, high, extra}); }
+  void slow_writes(uint64_t low, uint64_t high, uint64_t extra) override {
+    axi_.slow_writes.push_back({low, high, extra});
+  }
 
   void set_tap(bool tck, bool tms, bool tdi) override {
     *p_.tck = tck;

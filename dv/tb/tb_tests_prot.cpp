@@ -698,21 +698,30 @@ bool test_qp_error(Bench& b) {
     late_wqes.erase(it);
   };
 
-  // No write of the failed QP lands once its error is visible
+  // No placement write of the failed QP is requested once its error is visible. A burst whose AW
+  // came before that may still land later, so each beat is judged by its burst's AW cycle.
   uint64_t visible_at[2] = {UINT64_MAX, UINT64_MAX};
   std::vector<std::pair<uint64_t, uint64_t>> targets[2];
-  for (const vdl::Segment& s : victim.flow.dst.translate(victim.flow.dst.va, victim.flow.dst.length))
-    targets[1].push_back({s.phys, s.phys + s.length});
-  for (const vdl::Segment& s : victim_ba.flow.dst.translate(victim_ba.flow.dst.va, victim_ba.flow.dst.length))
-    targets[0].push_back({s.phys, s.phys + s.length});
-  int late = 0;
-  b.board.write_hook = [&](int s, uint64_t address, uint64_t length) {
-    if (b.world->cycle <= visible_at[s]) return;
-    for (auto& [low, high] : targets[s])
-      if (address < high && low < address + length && late++ < 4)
-        VDL_ERROR("side %d placed %llu bytes at %#llx for QP %u, %llu cycles after its error was visible", s,
-                  (unsigned long long)length, (unsigned long long)address, qpn[s],
-                  (unsigned long long)(b.world->cycle - visible_at[s]));
+  auto target = [&](int s, const Buffer& buf) {
+    for (const vdl::Segment& g : buf.translate(buf.va, buf.length)) targets[s].push_back({g.phys, g.phys + g.length});
+  };
+  target(1, victim.flow.dst);
+  target(0, victim.flow.sink);
+  target(0, victim_ba.flow.dst);
+  target(1, victim_ba.flow.sink);
+  int late = 0, landed_late = 0;
+  b.board.requested_write_hook = [&](int s, uint64_t address, uint64_t length, uint64_t requested_at) {
+    if (b.world->cycle < visible_at[s]) return;
+    for (auto& [low, high] : targets[s]) {
+      if (address >= high || low >= address + length) continue;
+      if (requested_at < visible_at[s]) {
+        if (!landed_late++) cover("qp_error_write_requested_before_lands_after");
+      } else if (late++ < 4) {
+        VDL_ERROR("side %d placed %llu bytes at %#llx for QP %u with AW %llu cycles after its error was visible",
+                  s, (unsigned long long)length, (unsigned long long)address, qpn[s],
+                  (unsigned long long)(requested_at - visible_at[s]));
+      }
+    }
   };
 
   // Error once a quarter of the victim's WQEs have completed
@@ -793,8 +802,10 @@ bool test_qp_error(Bench& b) {
   }
   expect_memory(b, victim.flow, [](size_t) { return false; });
   expect_memory(b, victim_ba.flow, [](size_t) { return false; });
+  if (landed_late)
+    std::printf("%d beats of the failed QP landed after its error was visible, requested before\n", landed_late);
   if (!ok) return false;
-  b.board.write_hook = nullptr;
+  b.board.requested_write_hook = nullptr;
   for (int s = 0; s < 2; s++) b.board.reopen(s, qpn[s]);
   if (!reopen_lane(b, victim, 0x5000, 0x7000)) return false;
   cover("qp_reused_after_error");
