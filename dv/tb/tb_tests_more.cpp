@@ -114,9 +114,11 @@ bool test_read_source(Bench& b) {
   // Responses leave b slowly, so the rewrite meets a stream
   if (fault == "rewrite") set_pacer(b, 1, victim.qp[1].qpn, uint32_t(b.opt.num("pace_rate", 0x1000)), 2048);
 
-  uint32_t first_read_psn = psn_add(victim.qp[0].send_psn, 1);
+  uint32_t first_read_psn = psn_add(victim.qp[0].send_psn, responses_of(f.messages[0].length, mtu));
   uint32_t responses = responses_of(read_length, mtu);
   int responses_seen = 0, naks = 0, other_naks = 0;
+  std::set<uint32_t> responses_sent;
+  std::vector<uint32_t> nak_psns;
   bool rewritten = false;
   uint64_t rewrite_at = 0;
   std::map<uint16_t, uint8_t> status;
@@ -124,12 +126,15 @@ bool test_read_source(Bench& b) {
     if (side == 0 && cqe.qpn == victim.qp[0].qpn && cqe.opcode < 4) status[cqe.wqe_index] = cqe.status;
   };
   b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t) {
-    if (side != 1 || k.qpn != victim.qp[0].qpn || k.opcode != vdl::kNak) return;
+    if (side != 1 || k.qpn != victim.qp[0].qpn) return;
+    if (vdl::is_read_response(k.opcode) && psn_diff(k.psn, first_read_psn) < responses) responses_sent.insert(k.psn);
+    if (k.opcode != vdl::kNak) return;
     if (k.syndrome != vdl::kSynRemoteAccess) {
       other_naks++;
       return;
     }
     naks++;
+    nak_psns.push_back(k.psn);
     cover("read_source_nak");
   };
   b.board.rx_hook = [&](int side, const vdl::Packet& k, uint64_t) {
@@ -166,11 +171,24 @@ bool test_read_source(Bench& b) {
     VDL_ERROR("side 1 QP %u: state %u, expected ERROR after the failed source check", victim.qp[1].qpn,
               responder & 7);
   if (!naks) VDL_ERROR("b sent no remote access NAK for the READ whose source check failed");
+
+  // A request whose source runs past the region is NAKed at its own PSN and never answered. A
+  // source that fails mid-stream is NAKed at the first response not sent.
+  uint32_t named = first_read_psn;
+  if (fault == "past_end") {
+    if (!responses_sent.empty())
+      VDL_ERROR("b sent %zu responses of the READ whose source runs past the region, expected none",
+                responses_sent.size());
+  } else {
+    while (responses_sent.count(named)) named = psn_add(named, 1);
+  }
+  for (uint32_t psn : nak_psns)
+    if (psn != named) VDL_ERROR("remote access NAK names PSN %u, expected %u", psn, named);
   if (fault == "rewrite" && !rewritten) VDL_ERROR("the READ source region was never rewritten");
-  std::printf("%s: %d of %u responses delivered, %d remote access NAKs and %d others, responder QP cause %u, "
-              "rewrite at cycle %llu\n",
-              fault.c_str(), responses_seen, responses, naks, other_naks, (responder >> 4) & 15,
-              (unsigned long long)rewrite_at);
+  std::printf("%s: %zu of %u responses sent and %d delivered, %d remote access NAKs (PSN %u expected) and %d "
+              "others, responder QP cause %u, rewrite at cycle %llu\n",
+              fault.c_str(), responses_sent.size(), responses, responses_seen, naks, named, other_naks,
+              (responder >> 4) & 15, (unsigned long long)rewrite_at);
 
   // Memory: the first WRITE exact, everything the failed READ or the flush may have left either way
   Flow checked = f;
