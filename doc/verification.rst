@@ -527,8 +527,11 @@ RTO_INIT of 100 ticks, so that timeouts come within a few thousand cycles.
        pool blocks (the test does not confirm it at the error). Once a quarter
        of the victim's WQEs have completed, one side's QP is sent to ERROR by
        MODIFY_QP, or a WRITE with a wrong key is posted. No placement write of
-       that QP may land after the error was visible (the command completed, or
-       ``QUERY_QP`` showed ERROR). WQEs posted after the error must flush with their own
+       that QP, into its destination or its READ sink, may be requested after
+       the error was visible (the command completed, or ``QUERY_QP`` showed
+       ERROR). The harness records the AW handshake of every burst, and a beat
+       is judged by its burst's AW cycle, because a burst requested before the
+       move may still land after it. WQEs posted after the error must flush with their own
        opcode and length. Both sides must drain, their snapshots must show no
        pool block held, and the pair goes back to RESET and RTS on the same
        QPNs and carries a clean second round.
@@ -723,7 +726,10 @@ model at both ends, and then between the instances, with a 1 KB MTU and a
        past the end of b's region. In the second, b's QP is paced at 16 cycles
        per 64 bytes and the READ of 60 KB has its source region moved to new
        pages under a fresh key once two responses have reached a. b must send a
-       remote access NAK and move its QP to ERROR. a's QP must end in ERROR with
+       remote access NAK and move its QP to ERROR. A READ that runs past the
+       region is NAKed at its own PSN and b sends none of its responses. A
+       rewritten source is NAKed at the first response b did not send, so with
+       responses up to PSN p sent the NAK names p + 1. a's QP must end in ERROR with
        cause REMOTE_ACCESS and every WQE still outstanding at the NAK must
        complete with FLUSH. QPs 6 and 10 carry traffic both ways at the same
        time and must finish exactly, in RTS.
@@ -791,6 +797,54 @@ Between the models every test of this section passes. Between the instances the
 pass, and ``ack_mid_goback_dupack`` passes with the retransmission changes that
 state its bound. The other four fail on the present RTL and are listed in
 ``dv/tests/known_issues.txt`` with cases T1, T2, T3 and T5 in
+``dv/tests/failures.md``.
+
+READ placement errors and completion isolation
+----------------------------------------------
+
+These tests live in ``dv/tb/tb_tests_err2.cpp``. a's host port makes the fault,
+so a is an instance in every run, and b is the other instance or the reference
+model (``_model_peer``). Three more QP pairs (20 to 22 on a, 40 to 42 on b) carry
+SENDs, WRITEs and WRITEs with immediate, two of them from a and one from b.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - read_sink_write_error, _model_peer
+     - QP 5 of a posts a WRITE, a READ of 12 responses, a WRITE, a short READ
+       and a WRITE. a's host port answers SLVERR to the placement write that
+       covers one 64-byte line in the middle of the first READ's sink. The
+       READ must complete with FLUSH, as must every later WQE, in post order,
+       and the WRITE before it with OK or FLUSH. a's QP must end in ERROR with
+       cause AXI_ERROR, b's QP stays in RTS, and the other pairs finish
+       exactly, in RTS.
+   * - completion_isolation, _model_peer
+     - QP 5 of a READs 4 KB into a sink whose write responses come 30,000
+       cycles late, and every later write response on a's port waits behind
+       them, as the single AWID requires. The READ must complete no earlier
+       than 30,000 cycles after its last response arrived. Meanwhile the other
+       pairs complete their messages. Each of their send CQEs at a must appear
+       within 2,000 cycles of the ACK that covers its last PSN reaching a, and
+       each receive CQE at a within 2,000 cycles of the later of its last
+       packet's arrival and its last placement write's response. At least one
+       such CQE must fall while the READ waits.
+
+The specification does not bound how long a completion may wait behind another
+QP's, so the 2,000-cycle allowance is ours. It covers ACK processing, the CQE
+write and the 16-cycle poll of the harness with room to spare, and it is well
+below the 30,000 cycles of the slowed writes. The receive CQEs at a are bounded
+by their own write responses, which the AXI ordering holds behind the slow ones.
+
+``qperr_command_requester_late_beats`` is ``qperr_command_requester`` on seed
+6322, where beats of the failed QP land after the error was visible from bursts
+requested before it, so the AW rule of the QP error tests is exercised.
+
+Both ``read_sink_write_error`` runs pass. Both ``completion_isolation`` runs fail
+on the present RTL, because the send CQEs of the other QPs wait until the READ
+has completed, and are listed in ``dv/tests/known_issues.txt`` with case I1 in
 ``dv/tests/failures.md``.
 
 Cover points
@@ -911,6 +965,14 @@ RTL on at least one side, and names every one that no such test hit. The same na
    * - read_jobs_nak
      - b sent a sequence NAK for a READ request that found no READ-response
        job
+   * - qp_error_write_requested_before_lands_after
+     - A placement beat of a failed QP landed after its error was visible,
+       from a burst whose AW came before
+   * - read_sink_write_error
+     - A READ response's placement write at the requester got SLVERR
+   * - completion_behind_slow_read
+     - Another QP's CQE appeared while a READ waited for its slowed placement
+       writes
 
 Coverage
 --------

@@ -45,5 +45,7 @@ bool run_protection_test(const std::string& test, Bench& b, bool* ok);
 bool run_readloss_test(const std::string& test, Bench& b, bool* ok);
 // Tests of tb_tests_more.cpp
 bool run_more_test(const std::string& test, Bench& b, bool* ok);
+// Tests of tb_tests_err2.cpp
+bool run_err2_test(const std::string& test, Bench& b, bool* ok);
 
 }  // namespace tb

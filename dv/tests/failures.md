@@ -572,9 +572,11 @@ here after its fix, with its status, so that the test that found it is known.
   16 KB region, another WRITE and a short READ. QPs 6 and 10 carry traffic both
   ways.
 - Expected: the READ request fails its protection check on bounds (Receiving),
-  so b sends a remote access NAK and moves its QP to ERROR. a's QP moves to
-  ERROR with cause REMOTE_ACCESS and its outstanding WQEs complete with FLUSH.
-  `read_source_past_end_model` does exactly that.
+  so b sends a remote access NAK that names the request's PSN, sends none of
+  its responses and moves its QP to ERROR. a's QP moves to ERROR with cause
+  REMOTE_ACCESS and its outstanding WQEs complete with FLUSH.
+  `read_source_past_end_model` does exactly that (no response, one NAK for
+  PSN 259).
 - Seen: b accepts the request and sends 9 of the 12 responses, then moves its
   QP to ERROR with cause LOCAL_PROTECTION and sends no NAK. a resends until its
   retry limit and ends with RETRY_EXCEEDED. The other QP pair is unaffected.
@@ -590,8 +592,9 @@ here after its fix, with its status, so that the test that found it is known.
   responses have reached a, b moves the source region to new pages under a
   fresh key.
 - Expected: the responses that follow fail their source check, and b answers
-  as for a failed READ request: a remote access NAK, b's QP in ERROR, a's QP
-  in ERROR with REMOTE_ACCESS and its WQEs flushed. The model does this.
+  as for a failed READ request: a remote access NAK naming the first response
+  it did not send, b's QP in ERROR, a's QP in ERROR with REMOTE_ACCESS and its
+  WQEs flushed. The model does this (10 responses sent, one NAK for PSN 269).
 - Seen: 6 of 60 responses reach a. b moves its QP to ERROR with cause
   LOCAL_PROTECTION and sends three sequence NAKs for PSN 275 but no remote
   access NAK, and a ends with RETRY_EXCEEDED.
@@ -698,8 +701,14 @@ here after its fix, with its status, so that the test that found it is known.
   while the specification allows a write that was requested before the move;
   the AW cycle of the burst would tell the two apart. Otherwise the placement
   path in vdl_rxo or vdl_dma.
-- Status: open. The test passed again once the drop of covered retransmissions
-  and the READ reset landed, which changed the timing, so it stays listed.
+- Status: closed as a fault of the test. The harness now records the AW
+  handshake of every burst, and each beat is judged by its burst's AW cycle
+  against the cycle the error was visible. The check also covers the QP's READ
+  sinks now. Seeds 322, 1322, 2322 and 3322 to 12322 in steps of 1,000 pass.
+  In seeds 6322, 7322 and 8322 between 12 and 18 beats of the failed QP land
+  after the error was visible, every one from a burst whose AW came before it,
+  which the old check counted as late. No seed shows a burst requested after
+  the move. `qperr_command_requester_late_beats` keeps seed 6322 in the suite.
 
 ## F13: class 3 of the mixed-size target 2 run falls just below Jain's bound (vdl_sq or vdl_sched)
 
@@ -714,4 +723,26 @@ here after its fix, with its status, so that the test that found it is known.
   tag landed. Which of them moved it has not been found.
 - Suspect: one prepared new packet per QP, which leaves QPs with short last
   packets behind in a class, as in the known issue of mixed MTUs.
+- Status: open.
+
+## I1: a READ waiting for its placement writes holds other QPs' send CQEs (vdl_sq)
+
+- Stimulus: `completion_isolation` (seed 453) and
+  `completion_isolation_model_peer` (seed 454, b is the reference model). a's
+  QP 5 READs 4 KB at a 1 KB MTU into a sink whose write responses come 30,000
+  cycles late, and every later write response on a's port waits behind them.
+  QPs 20 and 21 of a send SENDs, WRITEs and WRITEs with immediate to b, and QP
+  22 of a receives the same from b.
+- Expected: the specification gives no bound on how long a completion may
+  wait behind another QP's. We read it as no wait beyond its own: each send
+  CQE of QPs 20 and 21 within 2,000 cycles of the ACK that covers its last PSN
+  reaching a. The READ itself completes no earlier than its writes, and it
+  does (about 30,100 cycles after its last response).
+- Seen: the send CQEs of QPs 20 and 21 that fall due while the READ waits
+  appear only after the READ's CQE, about 30,000 cycles after their ACKs (QP
+  21 WQE 6 30,086 cycles late between the instances, QP 20 WQE 4 30,044 cycles
+  late against the model).
+- Suspect: the send completion stage of vdl_sq, which seems to hand out one
+  send completion at a time across QPs and to wait at the READ for its
+  placement fence.
 - Status: open.
