@@ -803,8 +803,10 @@ READ placement errors and completion isolation
 ----------------------------------------------
 
 These tests live in ``dv/tb/tb_tests_err2.cpp``. a's host port makes the fault,
-so a is an instance in every run, and b is the other instance or the reference
-model (``_model_peer``). Three more QP pairs (20 to 22 on a, 40 to 42 on b) carry
+so a is an instance, and b is the other instance or the reference model
+(``_model_peer``). The reference model can answer its own placement writes with
+an error, so ``read_sink_write_error_model`` runs the first test between two
+models as well. Three more QP pairs (20 to 22 on a, 40 to 42 on b) carry
 SENDs, WRITEs and WRITEs with immediate, two of them from a and one from b.
 
 .. list-table::
@@ -813,7 +815,7 @@ SENDs, WRITEs and WRITEs with immediate, two of them from a and one from b.
 
    * - Test
      - What it checks
-   * - read_sink_write_error, _model_peer
+   * - read_sink_write_error, _model, _model_peer
      - QP 5 of a posts a WRITE, a READ of 12 responses, a WRITE, a short READ
        and a WRITE. a's host port answers SLVERR to the placement write that
        covers one 64-byte line in the middle of the first READ's sink. The
@@ -842,7 +844,7 @@ by their own write responses, which the AXI ordering holds behind the slow ones.
 6322, where beats of the failed QP land after the error was visible from bursts
 requested before it, so the AW rule of the QP error tests is exercised.
 
-Both ``read_sink_write_error`` runs pass. Both ``completion_isolation`` runs fail
+The three ``read_sink_write_error`` runs pass. Both ``completion_isolation`` runs fail
 on the present RTL, because the send CQEs of the other QPs wait until the READ
 has completed, and are listed in ``dv/tests/known_issues.txt`` with case I1 in
 ``dv/tests/failures.md``.

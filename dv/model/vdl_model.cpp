@@ -1126,9 +1126,16 @@ void Model::handle_read_response(Qp& qp, const Packet& p, uint64_t cycle) {
       return;
     }
     uint64_t at = 0;
+    bool failed = false;
     for (const Segment& s : regions_.translate(p.rkey, va, p.payload.size(), memory_)) {
       memory_.write(s.phys, p.payload.data() + at, s.length);
       at += s.length;
+      for (auto& [low, high] : write_errors) failed |= s.phys < high && low < s.phys + s.length;
+    }
+    // A placement write with an error response fails the READ and the QP
+    if (failed) {
+      to_error(qp, kStAxiError);
+      return;
     }
   }
   qp.awaited_read.erase(p.psn);

@@ -144,6 +144,8 @@ class Model {
   uint64_t retransmissions = 0;
   uint64_t acks_sent = 0;
   uint32_t qp_state(uint32_t qpn) const { return qps_[qpn].state; }
+  // Host address ranges whose writes get an error response, as a test's host port would give
+  std::vector<std::pair<uint64_t, uint64_t>> write_errors;
 
  private:
   struct SendMessage {

@@ -6,6 +6,7 @@
 
 #include "tb_cover.h"
 #include "tb_lanes.h"
+#include "tb_model_endpoint.h"
 #include "vdl_regs.h"
 
 namespace tb {
@@ -54,13 +55,9 @@ void bystander_lanes(Bench& b, std::vector<Lane>& lanes, int count, vdl::Rng rng
 
 // a's QP 5 posts a WRITE, a READ of several responses whose sink has one line answered SLVERR,
 // then WQEs that must be flushed. Other lanes carry traffic both ways and must not notice.
+// With the model at a, the model's own host port gives the error.
 bool test_read_sink_write_error(Bench& b) {
   if (!b.bring_up()) return false;
-  RtlEndpointBase* requester = b.rtl(0);
-  if (!requester) {
-    VDL_ERROR("this test needs side a to be RTL");
-    return false;
-  }
   Lane victim;
   if (!open_lane(b, victim, 5, 9, true)) return false;
   vdl::Rng rng = b.world->rng.fork(7);
@@ -93,7 +90,10 @@ bool test_read_sink_write_error(Bench& b) {
   // One 64-byte line in the middle of the READ's sink
   const Message& read = f.messages[failed];
   uint64_t line = f.sink.translate(read.dst + read.length / 2, 64).front().phys & ~63ull;
-  requester->inject_error(line, line + 64, false);
+  if (RtlEndpointBase* requester = b.rtl(0))
+    requester->inject_error(line, line + 64, false);
+  else
+    static_cast<ModelEndpoint*>(b.endpoint[0].get())->model.write_errors.push_back({line, line + 64});
   uint32_t read_psn = psn_add(victim.qp[0].send_psn, responses_of(f.messages[0].length, mtu));
 
   std::vector<Cqe> completions;
@@ -229,6 +229,17 @@ bool test_completion_isolation(Bench& b) {
           if (address < s.phys + s.length && s.phys < address + length) t.due[i] = std::max(t.due[i], cycle);
   };
 
+  // CQE writes requested on a's port while the READ waited, to tell a held completion from a held write
+  int send_cqes_inside = 0, receive_cqes_inside = 0;
+  b.board.requested_write_hook = [&](int side, uint64_t address, uint64_t length, uint64_t requested_at) {
+    if (side != 0 || !b.board.in_cq_ring(0, address) || !read_first || requested_at < read_first || read_completed)
+      return;
+    for (uint64_t entry = (address + 31) & ~31ull; entry + 32 <= address + length; entry += 32) {
+      vdl::Bytes cqe = b.endpoint[0]->memory().read(entry, 8);
+      if (vdl::get_le(cqe.data() + 4, 4) != slow.qp[0].qpn) (cqe[0] < 4 ? send_cqes_inside : receive_cqes_inside)++;
+    }
+  };
+
   int checked = 0, inside = 0, late = 0;
   uint64_t worst = 0;
   auto judge = [&](const char* kind, uint32_t qpn, uint16_t index, uint64_t due) {
@@ -277,9 +288,10 @@ bool test_completion_isolation(Bench& b) {
   if (!inside) VDL_ERROR("no other CQE fell due while the READ waited for its writes, so the test shows nothing");
   if (inside) cover("completion_behind_slow_read");
   std::printf("READ completed %llu cycles after its last response; %d other CQEs checked, %d due while it waited, "
-              "worst delay %llu cycles against an allowance of %llu\n",
+              "%d send and %d receive CQEs written while it waited, worst delay %llu cycles against an allowance "
+              "of %llu\n",
               (unsigned long long)(read_completed - std::min(read_completed, read_arrived)), checked, inside,
-              (unsigned long long)worst, (unsigned long long)allowance);
+              send_cqes_inside, receive_cqes_inside, (unsigned long long)worst, (unsigned long long)allowance);
 
   expect_memory(b, f, [](size_t) { return true; });
   for (Lane& lane : others) {
