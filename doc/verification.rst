@@ -815,7 +815,7 @@ SENDs, WRITEs and WRITEs with immediate, two of them from a and one from b.
 
    * - Test
      - What it checks
-   * - read_sink_write_error, _model, _model_peer
+   * - read_sink_write_error, _462, _model, _model_peer
      - QP 5 of a posts a WRITE, a READ of 12 responses, a WRITE, a short READ
        and a WRITE. a's host port answers SLVERR to the placement write that
        covers one 64-byte line in the middle of the first READ's sink. The
@@ -844,7 +844,10 @@ by their own write responses, which the AXI ordering holds behind the slow ones.
 6322, where beats of the failed QP land after the error was visible from bursts
 requested before it, so the AW rule of the QP error tests is exercised.
 
-The three ``read_sink_write_error`` runs pass. Both ``completion_isolation`` runs fail
+The three ``read_sink_write_error`` runs on their first seeds pass.
+``read_sink_write_error_462`` runs the test between the instances on seed 462,
+where an assertion of a's retransmission unit fails while every check of the
+test passes (case E1). Both ``completion_isolation`` runs fail
 on the present RTL, because the send CQEs of the other QPs wait until the READ
 has completed, and are listed in ``dv/tests/known_issues.txt`` with case I1 in
 ``dv/tests/failures.md``.

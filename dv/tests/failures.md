@@ -741,8 +741,29 @@ here after its fix, with its status, so that the test that found it is known.
 - Seen: the send CQEs of QPs 20 and 21 that fall due while the READ waits
   appear only after the READ's CQE, about 30,000 cycles after their ACKs (QP
   21 WQE 6 30,086 cycles late between the instances, QP 20 WQE 4 30,044 cycles
-  late against the model).
+  late against the model). a did write other QPs' send CQEs while the READ
+  waited (6 between the instances, 4 against the model), so CQE writes are not
+  stopped by the slow write responses as such. The late ones came about as
+  long after they were due as the write responses were slowed.
 - Suspect: the send completion stage of vdl_sq, which seems to hand out one
   send completion at a time across QPs and to wait at the READ for its
   placement fence.
+- Status: open.
+
+## E1: retransmission assertion after a READ sink write error (vdl_sq)
+
+- Stimulus: `read_sink_write_error_462`, the `read_sink_write_error` run
+  between the instances on seed 462. a's host port answers SLVERR to one line
+  in the middle of QP 5's 12-response READ sink, with three other QP pairs
+  carrying SENDs, WRITEs and WRITEs with immediate.
+- Expected: a's QP moves to ERROR with AXI_ERROR and flushes its WQEs, and no
+  assertion fails.
+- Seen: every check of the test passes (the READ and the later WQEs complete
+  with FLUSH, the other pairs are exact), but the bound checker of a's
+  retransmission unit reports `a_resent_offered` failed at cycle 8,283
+  (`vdl_sq_retx_sva.sv` line 77). Seeds 451, 461, 463, 464 and 465 of the same
+  run, and seeds 452 and 461 to 465 with the reference model as b, pass.
+- Suspect: the retransmission path of vdl_sq when a QP with a retransmission
+  marked or prepared enters ERROR through a write error. The checker was not
+  read, so what it states is not known here.
 - Status: open.
