@@ -2,8 +2,9 @@
 // Each QP has 16 message slots, written when the first packet of a message leaves. A QP whose
 // UNA, error state or READ fence may have moved is marked dirty. A completion pass reads its
 // oldest slot and completes at most one message, in post order, and marks the QP dirty again
-// when it did. The same table answers PSN lookups for retransmissions, all 16 slots at once.
-// A READ CQE of a QP whose transfer error the context has taken leaves with FLUSH.
+// when it did. A READ stays in its slot until its fence write has completed, and a queue of
+// open fences in write order marks its QP dirty again then, so every CQE that enters the shared
+// queue is ready for the host. The same table answers PSN lookups for retransmissions.
 module vdl_sq_cmpl (
     clk,
     rst_n,
@@ -97,6 +98,22 @@ module vdl_sq_cmpl (
   localparam [PASS_W-1:0] PASS_RESET = 2'd1;
   localparam [PASS_W-1:0] PASS_FLUSH = 2'd2;
   localparam [PASS_W-1:0] PASS_LOOKUP = 2'd3;
+
+  // Open fences
+  localparam WAKE_W = VDL_QPN_W + VDL_WSEQ_W;
+  localparam WAKE_DEPTH = 1024;
+  localparam WAKE_ADDR_W = 10;
+
+  // A write numbered s is complete once (done - s - 1) mod 2^16 < 2^15
+  function automatic write_complete;
+    input [VDL_WSEQ_W-1:0] done;
+    input [VDL_WSEQ_W-1:0] seq;
+    reg [VDL_WSEQ_W-1:0] distance;
+    begin
+      distance = done - seq - 1'b1;
+      write_complete = !distance[VDL_WSEQ_W-1];
+    end
+  endfunction
 
   input wire clk;
   input wire rst_n;
@@ -371,19 +388,111 @@ module vdl_sq_cmpl (
   endgenerate
 
   // Dirty QPs
+  // The next QP to check is picked a cycle ahead, round robin from the one after the current
+  // pick, so the search stays off the path to the table address and a busy QP with a low
+  // number never holds the others back. A pick that could not be taken is kept.
   reg [VDL_NUM_QP-1:0] dirty_vec;
   reg [VDL_NUM_QP-1:0] in_flight_vec;
-  wire dirty_found;
-  wire [VDL_QPN_W-1:0] dirty_qpn;
+  reg dirty_found;
+  reg [VDL_QPN_W-1:0] dirty_qpn;
+  reg [VDL_NUM_QP-1:0] dirty_mask;
+  wire next_dirty_found;
+  wire [VDL_QPN_W-1:0] next_dirty_qpn;
+  wire take_check;
 
-  vdl_pri_enc #(
+  always @(*) begin
+    dirty_mask = {VDL_NUM_QP{1'b0}};
+    dirty_mask[dirty_qpn] = dirty_found;
+  end
+
+  vdl_find_next #(
       .N    (VDL_NUM_QP),
       .IDX_W(VDL_QPN_W)
-  ) u_dirty_enc (
-      .vec  (dirty_vec & ~in_flight_vec),
-      .found(dirty_found),
-      .index(dirty_qpn)
+  ) u_dirty_find (
+      .vec  (dirty_vec & ~in_flight_vec & ~dirty_mask),
+      .start(dirty_qpn + 1'b1),
+      .found(next_dirty_found),
+      .index(next_dirty_qpn)
   );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dirty_found <= 1'b0;
+      dirty_qpn   <= {VDL_QPN_W{1'b0}};
+    end else if (take_check || !dirty_found) begin
+      dirty_found <= next_dirty_found;
+      if (next_dirty_found) dirty_qpn <= next_dirty_qpn;
+    end
+  end
+
+  // Open READ fences
+  // Fences arrive in write order, so this queue is sorted by sequence number and only its head
+  // is compared with the write count. A fence that repeats the number queued last, or finds the
+  // queue full, marks its QP late instead. Late QPs are woken together once the newest late
+  // fence has completed.
+  reg wake_last_valid;
+  reg [VDL_WSEQ_W-1:0] wake_last_seq;
+  reg [VDL_NUM_QP-1:0] late_vec;
+  reg late_valid;
+  reg [VDL_WSEQ_W-1:0] late_seq;
+  reg late_done;
+  wire wake_in_ready;
+  wire wake_out_valid;
+  wire [WAKE_W-1:0] wake_out_data;
+  /* verilator lint_off UNUSEDSIGNAL */  // the checker reads the fill
+  wire [WAKE_ADDR_W:0] wake_fill;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [VDL_QPN_W-1:0] wake_out_qpn = wake_out_data[WAKE_W-1-:VDL_QPN_W];
+  wire [VDL_WSEQ_W-1:0] wake_out_seq = wake_out_data[VDL_WSEQ_W-1:0];
+  wire fence_open = rdfence_valid && !write_complete(dma_wr_done_seq, rdfence_seq);
+  wire fence_repeat = wake_last_valid && rdfence_seq == wake_last_seq;
+  wire wake_push = fence_open && !fence_repeat && wake_in_ready;
+  wire late_push = fence_open && !wake_push;
+  wire wake_pop = wake_out_valid && write_complete(dma_wr_done_seq, wake_out_seq);
+
+  vdl_fifo_ram #(
+      .WIDTH (WAKE_W),
+      .DEPTH (WAKE_DEPTH),
+      .ADDR_W(WAKE_ADDR_W)
+  ) u_wake_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (wake_push),
+      .in_ready (wake_in_ready),
+      .in_data  ({rdfence_qpn, rdfence_seq}),
+      .out_valid(wake_out_valid),
+      .out_ready(wake_pop),
+      .out_data (wake_out_data),
+      .count    (wake_fill)
+  );
+
+  // The release compares in one cycle and ORs the vector in the next, so a QP marked late in
+  // the compare cycle waits for the next release.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_last_valid <= 1'b0;
+      wake_last_seq <= {VDL_WSEQ_W{1'b0}};
+      late_vec <= {VDL_NUM_QP{1'b0}};
+      late_valid <= 1'b0;
+      late_seq <= {VDL_WSEQ_W{1'b0}};
+      late_done <= 1'b0;
+    end else begin
+      if (wake_push) begin
+        wake_last_valid <= 1'b1;
+        wake_last_seq   <= rdfence_seq;
+      end
+      late_done <= late_valid && !late_push && write_complete(dma_wr_done_seq, late_seq);
+      if (late_done) begin
+        late_vec   <= {VDL_NUM_QP{1'b0}};
+        late_valid <= 1'b0;
+      end
+      if (late_push) begin
+        late_vec[rdfence_qpn] <= 1'b1;
+        late_valid <= 1'b1;
+        late_seq <= rdfence_seq;
+      end
+    end
+  end
 
   // Flush queue
   wire flush_out_valid;
@@ -433,8 +542,8 @@ module vdl_sq_cmpl (
   wire take_reset = !sweep_active && cfg_valid && cfg_sq;
   wire take_flush = !sweep_active && !take_reset && flush_out_valid && flush_free;
   wire take_lookup = !sweep_active && !take_reset && !take_flush && lookup_valid && lookup_free;
-  wire take_check = !sweep_active && !take_reset && !take_flush && !take_lookup &&
-      dirty_found && out_room;
+  assign take_check = !sweep_active && !take_reset && !take_flush && !take_lookup &&
+      dirty_found && !in_flight_vec[dirty_qpn] && out_room;
 
   assign flush_pop = take_flush;
   assign lookup_ready = take_lookup;
@@ -526,6 +635,10 @@ module vdl_sq_cmpl (
   end
 
   // Decision stage registers
+  // The write count only moves forward, so a fence seen complete here is still complete in
+  // the decision stage.
+  wire fence_done_s1 = write_complete(dma_wr_done_seq, fence_rd_data[VDL_WSEQ_W-1:0]);
+  reg fence_done_s2;
   reg [ST_W-1:0] state_s2;
   reg [SQ_MT_W-1:0] oldest_s2;
   reg [VDL_PSN_W-1:0] una_s2;
@@ -542,6 +655,7 @@ module vdl_sq_cmpl (
       oldest_s2 <= {SQ_MT_W{1'b0}};
       una_s2 <= {VDL_PSN_W{1'b0}};
       fence_s2 <= {FENCE_W{1'b0}};
+      fence_done_s2 <= 1'b0;
       cq_s2 <= {VDL_CQ_W{1'b0}};
       pi_s2 <= {IDX_W{1'b0}};
     end else begin
@@ -552,6 +666,7 @@ module vdl_sq_cmpl (
       oldest_s2 <= oldest_s1;
       una_s2 <= una_rd_data;
       fence_s2 <= fence_rd_data;
+      fence_done_s2 <= fence_done_s1;
       cq_s2 <= cq_rd_data;
       pi_s2 <= pass_pi_s1;
     end
@@ -563,6 +678,7 @@ module vdl_sq_cmpl (
   wire [IDX_W-1:0] flush_limit = state_s2[IDX_W+1+:IDX_W];
   wire started = oldest_s2[SQ_MT_VALID] && oldest_s2[SQ_MT_INDEX_LSB+:IDX_W] == cmpl_index;
   wire flush_entry = oldest_s2[SQ_MT_FLUSH];
+  wire [VDL_PSN_W-1:0] first_psn = oldest_s2[SQ_MT_FIRST_LSB+:VDL_PSN_W];
   wire [VDL_PSN_W-1:0] last_psn = oldest_s2[SQ_MT_LAST_LSB+:VDL_PSN_W];
   wire [VDL_WOP_W-1:0] oldest_wop = oldest_s2[SQ_MT_WOP_LSB+:VDL_WOP_W];
   wire [VDL_PSN_W-1:0] una_past = una_s2 - last_psn;
@@ -571,16 +687,24 @@ module vdl_sq_cmpl (
   wire [VDL_PSN_W-1:0] fence_psn = fence_s2[VDL_WSEQ_W+:VDL_PSN_W];
   wire [VDL_WSEQ_W-1:0] fence_seq = fence_s2[VDL_WSEQ_W-1:0];
   wire [VDL_PSN_W-1:0] fence_past = fence_psn - last_psn;
+  wire [VDL_PSN_W-1:0] fence_into = fence_psn - first_psn;
   wire is_read = oldest_wop == VDL_WOP_READ;
   wire placed = !is_read || (fence_valid && fence_past < PSN_HALF);
   wire done_ok = started && !flush_entry && acked && placed;
   wire in_error = error_vec[pass_qpn_s2];
 
+  // A READ whose responses have reached the fence table, even in part, completes only once that
+  // fence write has completed. Its QP is woken by the fence queue then, and CQEs of other QPs
+  // go on meanwhile. A fence from before the READ is ignored, since its number can be old
+  // enough to read as open again.
+  wire read_fenced = is_read && started && !flush_entry && fence_valid && fence_into < PSN_HALF;
+  wire fence_hold = read_fenced && !fence_done_s2;
+
   // Every flushed WQE waits for its table entry, written by its first packet or by the flush
   // walk, so its CQE carries its own opcode and length.
   wire flushing = in_error && flush_armed && cmpl_index != flush_limit && started;
   wire check = pass_valid_s2 && pass_kind_s2 == PASS_CHECK;
-  wire complete = check && (in_error ? flushing : done_ok);
+  wire complete = check && !fence_hold && (in_error ? flushing : done_ok);
   wire marked = state_s2[ST_MARKED];
   wire flush_mark = check && in_error && flush_armed && cmpl_index == flush_limit && !marked;
   wire cqe_push = complete || flush_mark;
@@ -597,8 +721,7 @@ module vdl_sq_cmpl (
 
   wire [VDL_LEN_W-1:0] cqe_length = oldest_s2[SQ_MT_LEN_LSB+:VDL_LEN_W];
   wire [VDL_ST_W-1:0] cqe_status = done_ok ? VDL_ST_OK : VDL_ST_FLUSH;
-  wire [VDL_WSEQ_W-1:0] cqe_fence = is_read && started && !flush_entry ? fence_seq :
-      dma_wr_done_seq - 1'b1;
+  wire [VDL_WSEQ_W-1:0] cqe_fence = read_fenced ? fence_seq : dma_wr_done_seq - 1'b1;
 
   // A QP that has left the error state drops its flush limit, so a later error waits for its
   // own flush request.
@@ -720,6 +843,20 @@ module vdl_sq_cmpl (
   reg [VDL_QPN_W-1:0] mark_fence_qpn;
   reg mark_msg_valid;
   reg [VDL_QPN_W-1:0] mark_msg_qpn;
+  reg mark_wake_valid;
+  reg [VDL_QPN_W-1:0] mark_wake_qpn;
+  reg [VDL_NUM_QP-1:0] dirty_next;
+
+  always @(*) begin
+    dirty_next = dirty_vec;
+    if (take_check) dirty_next[dirty_qpn] = 1'b0;
+    if (mark_una_valid) dirty_next[mark_una_qpn] = 1'b1;
+    if (mark_fence_valid) dirty_next[mark_fence_qpn] = 1'b1;
+    if (mark_msg_valid) dirty_next[mark_msg_qpn] = 1'b1;
+    if (mark_wake_valid) dirty_next[mark_wake_qpn] = 1'b1;
+    if (pass_valid_s2 && (complete || pass_kind_s2 == PASS_FLUSH)) dirty_next[pass_qpn_s2] = 1'b1;
+    if (late_done) dirty_next = dirty_next | late_vec;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -731,6 +868,8 @@ module vdl_sq_cmpl (
       mark_fence_qpn <= {VDL_QPN_W{1'b0}};
       mark_msg_valid <= 1'b0;
       mark_msg_qpn <= {VDL_QPN_W{1'b0}};
+      mark_wake_valid <= 1'b0;
+      mark_wake_qpn <= {VDL_QPN_W{1'b0}};
     end else begin
       mark_una_valid <= una_wr_en && !sweep_active;
       mark_una_qpn <= una_wr_addr;
@@ -738,11 +877,9 @@ module vdl_sq_cmpl (
       mark_fence_qpn <= rdfence_qpn;
       mark_msg_valid <= msg_wr_valid || entry_take;
       mark_msg_qpn <= msg_wr_valid ? msg_wr_qpn : entry_out_qpn;
-      if (take_check) dirty_vec[dirty_qpn] <= 1'b0;
-      if (mark_una_valid) dirty_vec[mark_una_qpn] <= 1'b1;
-      if (mark_fence_valid) dirty_vec[mark_fence_qpn] <= 1'b1;
-      if (mark_msg_valid) dirty_vec[mark_msg_qpn] <= 1'b1;
-      if (pass_valid_s2 && (complete || pass_kind_s2 == PASS_FLUSH)) dirty_vec[pass_qpn_s2] <= 1'b1;
+      mark_wake_valid <= wake_pop;
+      mark_wake_qpn <= wake_out_qpn;
+      dirty_vec <= dirty_next;
       if (pass_valid_s2) in_flight_vec[pass_qpn_s2] <= 1'b0;
       if (pass_valid_s1 && pass_kind_s1 == PASS_LOOKUP) in_flight_vec[pass_qpn_s1] <= 1'b0;
       if (pass_valid_s0) in_flight_vec[pass_qpn_s0] <= 1'b1;

@@ -98,5 +98,24 @@ else
   failed=$((failed + 1))
 fi
 
+# Send completions of one QP passing a READ of another that waits for its fence
+rm -rf "$out/cmplq_obj"
+if verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+  --prefix Vcmplq -Wno-fatal "${coverage[@]}" -Irtl/include -Irtl/sq -f rtl/common.f \
+  rtl/sq/vdl_sq_cmpl.v rtl/sva/vdl_sq_cmpl_sva.sv \
+  --top-module vdl_sq_cmpl --Mdir "$out/cmplq_obj" -o tb_sq_cmplq -CFLAGS "-O1" \
+  dv/unit/sq/tb_sq_cmplq.cpp >"$out/cmplq_build.log" 2>&1; then
+  if "$out/cmplq_obj/tb_sq_cmplq" +verilator+rand+reset+2 +verilator+seed+5 \
+    >"$out/cmplq.log" 2>&1; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+  fi
+  tail -n 14 "$out/cmplq.log"
+else
+  tail -n 20 "$out/cmplq_build.log"
+  failed=$((failed + 1))
+fi
+
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
