@@ -827,6 +827,29 @@ in order, that covers every earlier message of the QP, and also a retransmitted
 packet that filled a hole below a later SEND. A
 plain WRITE produces no receive completion.
 
+Completions of different QPs are not ordered with respect to each other, and a
+send CQE never waits for a write of another QP's READ. Once a send WQE has met
+the rule above, and for a READ the write of its last placed response has
+completed, its CQE reaches the CQ write path after at most the following waits:
+
+.. list-table:: Waits of a ready send CQE
+   :header-rows: 1
+
+   * - Wait
+     - Bound
+   * - READ only: open READ fences queued ahead of its own, all complete too
+     - 1,024 cycles
+   * - Completion passes of other QPs with a completion pending, one each
+     - 1,023 passes
+   * - CQEs ahead of it in the send completion queue
+     - 8 CQEs
+
+A completion pass takes one cycle. Passes wait while an SQ is being set up, for
+flush requests and retransmission lookups, and while the send completion queue
+is full. The only exception is a READ response that places no payload, which
+carries the fence of the write before it. Its QP then waits until the newest such
+fence has completed, which can be a write of another QP.
+
 WRITE_CQ waits until no CQE is being written, then sets PI, CI and the overflow
 bit of the CQ to zero and arms its interrupt. A CQE for a CQ that is disabled is
 dropped.

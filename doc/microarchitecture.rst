@@ -397,8 +397,38 @@ Send CQEs come from the message table in ``vdl_sq_cmpl``. Each QP has 16 slots,
 one per WQE index modulo 16, and the first packet of a message writes the slot
 with the WQE's opcode, length and PSN range. A QP whose UNA, READ fence or error
 state may have moved is marked dirty, and one pass over it completes at most its
-oldest message. The pass returns the freed slot to the state loop, which opens a
-new message only while fewer than 16 are open.
+oldest message. Dirty QPs are taken round robin, the next one picked a cycle
+ahead, so a QP with many messages to complete gets one pass per turn like any
+other. The pass returns the freed slot to the state loop, which opens a new
+message only while fewer than 16 are open.
+
+Every CQE that a pass produces is ready for the host, so the eight-entry queue
+in front of ``vdl_host`` is shared by all QPs and no QP holds up another there.
+Only a READ has to wait for a write before its CQE, the placement of its
+responses by ``vdl_rxo``. ``vdl_rxo`` reports a READ fence (QP, response PSN and
+the write's sequence number) when the placement write is requested, and we keep
+the newest fence of each QP. A READ that is acknowledged and fenced stays in its
+slot until that write has completed. The later messages of its QP wait behind
+it, which keeps post order, and other QPs complete meanwhile.
+
+To know when to look at such a QP again, every fence that is still open when it
+arrives also enters a wake queue of 1,024 entries. Fences arrive in write order
+and writes complete in order, so the queue is sorted and only its head is
+compared with ``dma_wr_done_seq``. The head leaves in the cycle its write
+completes and marks its QP dirty. For example, QP 12's READ is fenced by write
+8 and QP 5's by write 10, and QP 5's READ is acknowledged first. QP 9's SENDs
+complete at once, QP 12 completes as soon as write 8 is done, and QP 5 and its
+later messages follow write 10, whenever the host finishes it. A spurious wake
+costs one pass, for example when a newer fence of the QP has arrived meanwhile.
+
+A fence that repeats the number queued last, which happens only for a response
+that placed nothing, or that finds the queue full marks its QP late instead. Late
+QPs are woken together two cycles after the newest late fence has completed.
+This is the only case in which a QP waits for a write of another QP. The queue
+is as deep as the 1,024 writes that ``vdl_dma`` keeps open, so it fills only
+when nearly all of them are READ placements. A fence from before the READ's
+first PSN is ignored, because a sequence number kept for more than 2^15 writes
+would read as open again.
 
 A QP in ERROR completes every outstanding WQE with FLUSH, and each CQE still
 carries its WQE's own opcode and length. Many of those WQEs never sent a packet,
@@ -416,18 +446,18 @@ translations is outstanding. For example, a QP with WQEs 10 to 14 posted, 10
 partly sent, 11 prepared and 12 to 14 still in host memory flushes 10 from its
 own slot, then 11 to 14 as their flush entries arrive, in that order. The walk
 needs a free slot like any message, so at most 16 flush entries of a QP wait at
-once and a long SQ is flushed as its slots come back. Other QPs keep using the preparation queue and the table between the flush
-requests.
+once and a long SQ is flushed as its slots come back. Other QPs keep using the
+preparation queue and the table between the flush requests. A flushed READ
+whose responses were placed in part waits for its fence like any READ, so no
+placement write lands after its CQE.
 
-A READ can reach the completion queue before its data is in host memory, because
-``vdl_rxo`` sends the READ fence when the response's placement write is
-requested. The host holds the CQE until its fence write completes, and the DMA
-holds its write count below a failed write until the context takes the error. We
-therefore watch that take in ``vdl_sq_cmpl`` and keep one flag per QP, set at
-the take and cleared when the SQ is set up again or the QP moves to RESET. A READ
-CQE of a flagged QP leaves the queue with FLUSH, including one already waiting at
-its head. The status is changed at the queue output only, so post order and the
-CQE count are unchanged, and a CQE of another QP is never held for it.
+The DMA holds its write count below a failed write until the context takes the
+error, so a READ whose placement write failed is still in its slot at that take.
+We watch the take in ``vdl_sq_cmpl`` and keep one flag per QP, set at the take
+and cleared when the SQ is set up again or the QP moves to RESET. A READ CQE of
+a flagged QP leaves the queue with FLUSH, including one already waiting at its
+head because its own fence had completed before the failed write. The status is
+changed at the queue output only, so post order and the CQE count are unchanged.
 
 Transmit scheduler
 ------------------

@@ -190,9 +190,9 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   is reused across the PSNs of one message.
 - A READ whose response placement write fails completes with FLUSH, which the `vdl_sq` unit
   test `rderr` checks. No top-level test fails a READ response's placement write yet.
-- The CQE queue in `vdl_sq_cmpl` is shared by all QPs, and the host takes its head only once
-  that CQE's fence write has completed, so a READ completion waiting for its placement writes
-  delays the send completions of other QPs queued behind it.
+- A READ response that places no payload carries the fence of the write before it, and its QP
+  is then woken only once the newest such fence has completed, which can be a write of another
+  QP. The `vdl_sq` unit test `cmplq` covers two READs that share one fence number.
 - CI runs longer than aimed at. `.ci/run` on a clean clone took 39 minutes on the 8-core
   machine, with a full-size synthesis running beside it for its first ten: about 15 minutes
   for the package install, lint, elab and test (aim ten), then 11 for mutants, 11 for coverage
