@@ -390,7 +390,8 @@ module vdl_sq_cmpl (
   // Dirty QPs
   // The next QP to check is picked a cycle ahead, round robin from the one after the current
   // pick, so the search stays off the path to the table address and a busy QP with a low
-  // number never holds the others back. A pick that could not be taken is kept.
+  // number never holds the others back. A pick that could not be taken is kept, and one still
+  // in a pass waits for it, so the search never skips a dirty QP.
   reg [VDL_NUM_QP-1:0] dirty_vec;
   reg [VDL_NUM_QP-1:0] in_flight_vec;
   reg dirty_found;
@@ -409,7 +410,7 @@ module vdl_sq_cmpl (
       .N    (VDL_NUM_QP),
       .IDX_W(VDL_QPN_W)
   ) u_dirty_find (
-      .vec  (dirty_vec & ~in_flight_vec & ~dirty_mask),
+      .vec  (dirty_vec & ~dirty_mask),
       .start(dirty_qpn + 1'b1),
       .found(next_dirty_found),
       .index(next_dirty_qpn)
