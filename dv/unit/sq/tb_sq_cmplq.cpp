@@ -3,7 +3,9 @@
 #include <cstdio>
 #include <deque>
 #include <memory>
+#include <random>
 #include <string>
+#include <vector>
 
 #include "Vcmplq.h"
 #include "verilated.h"
@@ -74,11 +76,13 @@ class Bench {
   bool fence_complete(uint16_t fence) const;
   bool take(int qpn, int index, int opcode);
   bool seen(int qpn) const;
+  void random_mix();
 
   std::unique_ptr<VerilatedContext> ctx_;
   std::unique_ptr<Vcmplq> dut_;
   long cycle_ = 0;
   uint32_t done_seq_ = 0;
+  bool host_stall_ = false;
   std::deque<Seen> seen_;
 };
 
@@ -107,14 +111,14 @@ void Bench::idle() {
   d->lookup_valid = 0;
   d->credit_ready = 1;
   d->flushed_ready = 1;
-  d->host_sq_cqe_ready = d->sq_host_cqe_valid && fence_complete(d->sq_host_cqe_fence);
+  d->host_sq_cqe_ready = d->sq_host_cqe_valid && fence_complete(d->sq_host_cqe_fence) && !host_stall_;
 }
 
 void Bench::step() {
   Vcmplq* d = dut_.get();
   d->clk = 0;
   d->eval();
-  d->host_sq_cqe_ready = d->sq_host_cqe_valid && fence_complete(d->sq_host_cqe_fence);
+  d->host_sq_cqe_ready = d->sq_host_cqe_valid && fence_complete(d->sq_host_cqe_fence) && !host_stall_;
   d->eval();
   if (d->sq_host_cqe_valid && d->host_sq_cqe_ready) {
     seen_.push_back({int(d->sq_host_cqe_qpn), int(d->sq_host_cqe_wqe_index), int(d->sq_host_cqe_opcode),
@@ -274,8 +278,131 @@ int Bench::run() {
   take(qp_e, 0, vdl::COP_READ);
 
   CHECK(seen_.empty(), "%zu CQEs more than expected", seen_.size());
+  random_mix();
   std::printf("%s cmplq\n", g_errors ? "FAIL" : "PASS");
   return g_errors ? 1 : 0;
+}
+
+// SENDs and READs on 32 QPs with placement writes held back at random, some responses without a
+// write of their own, and a host that stalls at random. Every message must complete once, in
+// post order per QP, and a READ only after its fence write.
+void Bench::random_mix() {
+  struct Message {
+    int index;
+    uint32_t first;
+    uint32_t last;
+    bool read;
+    bool fenced;
+    uint32_t fence;
+  };
+  struct Queue {
+    int next_index = 0;
+    uint32_t next_psn = 0;
+    uint32_t una = 0;
+    int acked = 0;
+    int taken = 0;
+    std::vector<Message> messages;
+  };
+  const int first_qpn = 100, num_qps = 32, per_qp = 60;
+  std::mt19937 rng(7);
+  std::vector<Queue> queues(num_qps);
+  uint32_t write_seq = done_seq_ - 1;
+  long reads = 0, repeats = 0;
+  for (int q = 0; q < num_qps; q++) {
+    configure(first_qpn + q);
+    queues[q].next_psn = queues[q].una = 0x1000 * (q + 1);
+  }
+  wait(4);
+
+  auto collect = [&]() {
+    while (!seen_.empty()) {
+      Seen cqe = seen_.front();
+      seen_.pop_front();
+      int q = cqe.qpn - first_qpn;
+      if (q < 0 || q >= num_qps) {
+        CHECK(false, "CQE of QP %d", cqe.qpn);
+        continue;
+      }
+      Queue& queue = queues[q];
+      if (queue.taken >= int(queue.messages.size())) {
+        CHECK(false, "QP %d CQE index %d beyond its messages", cqe.qpn, cqe.index);
+        continue;
+      }
+      const Message& message = queue.messages[queue.taken];
+      CHECK(cqe.index == message.index && cqe.status == vdl::ST_OK &&
+                cqe.opcode == (message.read ? vdl::COP_READ : vdl::COP_SEND),
+            "QP %d CQE index %d opcode %d, want index %d", cqe.qpn, cqe.index, cqe.opcode, message.index);
+      CHECK(!message.read || fence_complete(uint16_t(message.fence)), "QP %d READ %d taken before write %u",
+            cqe.qpn, message.index, message.fence);
+      queue.taken++;
+    }
+  };
+
+  long budget = 400000;
+  auto finished = [&]() {
+    for (const Queue& queue : queues)
+      if (queue.taken < per_qp) return false;
+    return true;
+  };
+  while (!finished() && budget-- > 0) {
+    Queue& queue = queues[rng() % num_qps];
+    int q = int(&queue - &queues[0]);
+    int qpn = first_qpn + q;
+    int action = rng() % 8;
+    bool room = queue.next_index - queue.taken < 16 && queue.next_index < per_qp;
+    Message* oldest = queue.acked < int(queue.messages.size()) ? &queue.messages[queue.acked] : nullptr;
+    Message* unfenced = nullptr;
+    for (Message& message : queue.messages)
+      if (message.read && !message.fenced) {
+        unfenced = &message;
+        break;
+      }
+
+    // Writes complete in bursts, with long holds between
+    host_stall_ = rng() % 4 == 0;
+    if (rng() % 64 == 0) {
+      uint32_t open = write_seq + 1 - done_seq_;
+      if (open) done_seq_ += 1 + rng() % open;
+    }
+
+    if (action <= 2 && room) {
+      Message message;
+      message.index = queue.next_index++;
+      message.first = queue.next_psn;
+      message.last = queue.next_psn + rng() % 3;
+      message.read = rng() % 5 < 2;
+      message.fenced = false;
+      message.fence = 0;
+      queue.next_psn = message.last + 1;
+      queue.messages.push_back(message);
+      reads += message.read;
+      start(qpn, message.index, message.first, message.last, message.read ? vdl::WOP_READ : vdl::WOP_SEND);
+    } else if (action <= 4 && unfenced) {
+      // One response write per READ, or none for a response that places nothing
+      bool repeat = rng() % 6 == 0;
+      if (!repeat) write_seq++;
+      repeats += repeat;
+      unfenced->fenced = true;
+      unfenced->fence = write_seq;
+      fence(qpn, unfenced->last, write_seq);
+    } else if (action <= 6 && oldest && (!oldest->read || oldest->fenced)) {
+      queue.acked++;
+      queue.una = oldest->last + 1;
+      acknowledge(qpn, queue.una);
+    } else {
+      step();
+    }
+    collect();
+  }
+
+  host_stall_ = false;
+  done_seq_ = write_seq + 1;
+  wait(3000);
+  collect();
+  for (int q = 0; q < num_qps; q++)
+    CHECK(queues[q].taken == per_qp, "QP %d completed %d of %d messages", first_qpn + q, queues[q].taken, per_qp);
+  std::printf("random mix: %d QPs, %d messages, %ld READs, %ld responses without a write, %ld cycles\n", num_qps,
+              num_qps * per_qp, reads, repeats, cycle_);
 }
 
 int main(int argc, char** argv) {
