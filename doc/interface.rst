@@ -837,7 +837,7 @@ completed, its CQE reaches the CQ write path after at most the following waits:
 
    * - Wait
      - Bound
-   * - READ only: open READ fences queued ahead of its own, all complete too
+   * - Wake-ups of READs whose fences were queued ahead of its own (a READ only)
      - 1,024 cycles
    * - Completion passes of other QPs with a completion pending, one each
      - 1,023 passes
