@@ -57,10 +57,13 @@ module vdl_sq_cmpl_sva #(
       dma_err_valid && dma_err_ready && dma_err_qpn == sq_host_cqe_qpn |=>
       sq_host_cqe_status != ST_OK);
 
+  wire cqe_fence_done = complete(dma_wr_done_seq, sq_host_cqe_fence);
+  wire head_done = complete(dma_wr_done_seq, wake_out_seq);
+  wire late_seq_done = complete(dma_wr_done_seq, late_seq);
+
   // Every CQE offered to the host already has its fence write complete
   a_cqe_fence_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sq_host_cqe_valid |-> complete(dma_wr_done_seq, sq_host_cqe_fence));
+  assert property (@(posedge clk) disable iff (!rst_n) sq_host_cqe_valid |-> cqe_fence_done);
 
   // Open fences arrive in write order, so the wake queue stays sorted
   logic open_seen;
@@ -87,18 +90,15 @@ module vdl_sq_cmpl_sva #(
 
   // The head leaves in the cycle its fence completes
   a_wake_head :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wake_out_valid && complete(dma_wr_done_seq, wake_out_seq) |-> wake_pop);
+  assert property (@(posedge clk) disable iff (!rst_n) wake_out_valid && head_done |-> wake_pop);
 
   a_wake_pop_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wake_pop |-> complete(dma_wr_done_seq, wake_out_seq));
+  assert property (@(posedge clk) disable iff (!rst_n) wake_pop |-> head_done);
 
   // Late QPs are released within two cycles of their fence
   a_late_release :
   assert property (@(posedge clk) disable iff (!rst_n)
-      late_valid && !late_push && complete(dma_wr_done_seq, late_seq) ##1 !late_push |=>
-      !late_valid);
+      late_valid && !late_push && late_seq_done ##1 !late_push |=> !late_valid);
 
   // CQEs of one QP leave in post order, each index once
   logic [NUM_QP-1:0] index_seen;
@@ -125,9 +125,11 @@ module vdl_sq_cmpl_sva #(
   cover property (@(posedge clk) sq_host_cqe_valid && host_sq_cqe_ready &&
       sq_host_cqe_opcode == COP_READ && sq_host_cqe_status == ST_FLUSH);
 
-  c_fence_late : cover property (@(posedge clk) late_push);
+  c_fence_late :
+  cover property (@(posedge clk) late_push);
 
-  c_wake_deep : cover property (@(posedge clk) wake_fill > 11'd4);
+  c_wake_deep :
+  cover property (@(posedge clk) wake_fill > 11'd4);
 
 endmodule
 
