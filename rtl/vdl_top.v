@@ -614,6 +614,8 @@ module vdl_top #(
   wire sq_rxo_rdjob_avail;
   wire rxo_sq_rdjob_reserve;
   wire rxo_sq_rdjob_release;
+  wire rxo_sq_rdjob_exec_valid;
+  wire [VDL_QPN_W-1:0] rxo_sq_rdjob_exec_qpn;
   wire rxo_sq_rdjob_valid;
   wire [VDL_QPN_W-1:0] rxo_sq_rdjob_qpn;
   wire [VDL_PSN_W-1:0] rxo_sq_rdjob_psn;
@@ -1159,6 +1161,8 @@ module vdl_top #(
       .sq_rxo_rdjob_avail(sq_rxo_rdjob_avail),
       .rxo_sq_rdjob_reserve(rxo_sq_rdjob_reserve),
       .rxo_sq_rdjob_release(rxo_sq_rdjob_release),
+      .rxo_sq_rdjob_exec_valid(rxo_sq_rdjob_exec_valid),
+      .rxo_sq_rdjob_exec_qpn(rxo_sq_rdjob_exec_qpn),
       .rxo_sq_rdjob_valid(rxo_sq_rdjob_valid),
       .rxo_sq_rdjob_qpn(rxo_sq_rdjob_qpn),
       .rxo_sq_rdjob_psn(rxo_sq_rdjob_psn),
@@ -1537,6 +1541,8 @@ module vdl_top #(
       .sq_rxo_rdjob_avail(sq_rxo_rdjob_avail),
       .rxo_sq_rdjob_reserve(rxo_sq_rdjob_reserve),
       .rxo_sq_rdjob_release(rxo_sq_rdjob_release),
+      .rxo_sq_rdjob_exec_valid(rxo_sq_rdjob_exec_valid),
+      .rxo_sq_rdjob_exec_qpn(rxo_sq_rdjob_exec_qpn),
       .rxo_sq_rdjob_valid(rxo_sq_rdjob_valid),
       .rxo_sq_rdjob_qpn(rxo_sq_rdjob_qpn),
       .rxo_sq_rdjob_psn(rxo_sq_rdjob_psn),

@@ -138,6 +138,8 @@ module vdl_rxo (
     sq_rxo_rdjob_avail,
     rxo_sq_rdjob_reserve,
     rxo_sq_rdjob_release,
+    rxo_sq_rdjob_exec_valid,
+    rxo_sq_rdjob_exec_qpn,
     rxo_sq_rdjob_valid,
     rxo_sq_rdjob_qpn,
     rxo_sq_rdjob_psn,
@@ -342,6 +344,8 @@ module vdl_rxo (
   input wire sq_rxo_rdjob_avail;
   output wire rxo_sq_rdjob_reserve;
   output wire rxo_sq_rdjob_release;
+  output wire rxo_sq_rdjob_exec_valid;
+  output wire [VDL_QPN_W-1:0] rxo_sq_rdjob_exec_qpn;
   output wire rxo_sq_rdjob_valid;
   output wire [VDL_QPN_W-1:0] rxo_sq_rdjob_qpn;
   output wire [VDL_PSN_W-1:0] rxo_sq_rdjob_psn;
@@ -702,6 +706,8 @@ module vdl_rxo (
       .qp_error     (op_err),
       .rdjob_avail  (sq_rxo_rdjob_avail),
       .rdjob_reserve(rxo_sq_rdjob_reserve),
+      .rdexec_valid (rxo_sq_rdjob_exec_valid),
+      .rdexec_qpn   (rxo_sq_rdjob_exec_qpn),
       .ctx_req_valid(rxo_ctx_req_valid),
       .ctx_req_qpn  (rxo_ctx_req_qpn),
       .ctx_req_op   (rxo_ctx_req_op),

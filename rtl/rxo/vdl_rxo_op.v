@@ -11,6 +11,8 @@ module vdl_rxo_op (
     qp_error,
     rdjob_avail,
     rdjob_reserve,
+    rdexec_valid,
+    rdexec_qpn,
     ctx_req_valid,
     ctx_req_qpn,
     ctx_req_op,
@@ -57,6 +59,8 @@ module vdl_rxo_op (
   // READ job slots
   input wire rdjob_avail;
   output wire rdjob_reserve;
+  output wire rdexec_valid;
+  output wire [VDL_QPN_W-1:0] rdexec_qpn;
 
   // Receive client
   output reg ctx_req_valid;
@@ -204,6 +208,8 @@ module vdl_rxo_op (
   // The result fields decide everything, since ok only repeats the accept bit.
   assign rsp_slot = ctx_rsp_tag[RXO_SLOT_W-1:0];
   assign rsp_accept = ctx_rsp_res[VDL_R_RX_ACCEPT];
+  assign rdexec_valid = ctx_rsp_valid && slot_read[rsp_slot] && ctx_rsp_res[VDL_R_RX_EXECUTE];
+  assign rdexec_qpn = ctx_rsp_qpn;
   assign epsn_old = ctx_rsp_res[VDL_R_RX_EPSN_OLD_LSB+:VDL_PSN_W];
   assign epsn_new = ctx_rsp_res[VDL_R_RX_EPSN_NEW_LSB+:VDL_PSN_W];
 

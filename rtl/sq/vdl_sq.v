@@ -154,6 +154,8 @@ module vdl_sq (
     sq_rxo_rdjob_avail,
     rxo_sq_rdjob_reserve,
     rxo_sq_rdjob_release,
+    rxo_sq_rdjob_exec_valid,
+    rxo_sq_rdjob_exec_qpn,
     rxo_sq_rdjob_valid,
     rxo_sq_rdjob_qpn,
     rxo_sq_rdjob_psn,
@@ -390,6 +392,8 @@ module vdl_sq (
   output wire sq_rxo_rdjob_avail;
   input wire rxo_sq_rdjob_reserve;
   input wire rxo_sq_rdjob_release;
+  input wire rxo_sq_rdjob_exec_valid;
+  input wire [VDL_QPN_W-1:0] rxo_sq_rdjob_exec_qpn;
   input wire rxo_sq_rdjob_valid;
   input wire [VDL_QPN_W-1:0] rxo_sq_rdjob_qpn;
   input wire [VDL_PSN_W-1:0] rxo_sq_rdjob_psn;
@@ -604,6 +608,8 @@ module vdl_sq (
   wire rdsent_ok;
   wire retract_valid;
   wire [VDL_QPN_W-1:0] retract_qpn;
+  wire rdwithdraw_valid;
+  wire [VDL_QPN_W-1:0] rdwithdraw_qpn;
   wire job_err_valid;
   wire job_err_ready;
   wire [VDL_QPN_W-1:0] job_err_qpn;
@@ -911,6 +917,8 @@ module vdl_sq (
       .error_set_qpn(ctx_upd_qpn),
       .reset_valid(reset_set),
       .reset_qpn(ctx_upd_qpn),
+      .exec_valid(rxo_sq_rdjob_exec_valid),
+      .exec_qpn(rxo_sq_rdjob_exec_qpn),
       .avail(sq_rxo_rdjob_avail),
       .reserve(rxo_sq_rdjob_reserve),
       .release_slot(rxo_sq_rdjob_release),
@@ -941,6 +949,7 @@ module vdl_sq (
       .mpt_rsp_pa0(mpt_sq_rsp_pa0),
       .mpt_rsp_len0(mpt_sq_rsp_len0),
       .mpt_rsp_pa1(mpt_sq_rsp_pa1),
+      .mpt_epoch(mpt_sq_epoch),
       .row_wr_en(rdrow_wr_en),
       .row_wr_job(rdrow_wr_job),
       .row_wr_qpn(rdrow_wr_qpn),
@@ -950,6 +959,8 @@ module vdl_sq (
       .sent_ok(rdsent_ok),
       .retract_valid(retract_valid),
       .retract_qpn(retract_qpn),
+      .withdraw_valid(rdwithdraw_valid),
+      .withdraw_qpn(rdwithdraw_qpn),
       .err_valid(job_err_valid),
       .err_ready(job_err_ready),
       .err_qpn(job_err_qpn),
@@ -1090,8 +1101,8 @@ module vdl_sq (
       .rdsent_ok(rdsent_ok),
       .retract_valid(retract_valid),
       .retract_qpn(retract_qpn),
-      .rdclear_valid(reset_set),
-      .rdclear_qpn(ctx_upd_qpn),
+      .rdclear_valid(reset_set || rdwithdraw_valid),
+      .rdclear_qpn(reset_set ? ctx_upd_qpn : rdwithdraw_qpn),
       .error_vec(error_vec),
       .upd_valid(ctx_upd_valid),
       .upd_qpn(ctx_upd_qpn),

@@ -5,8 +5,9 @@
 // translate its source range and hand the finished row to the transmit sequencer, and we start
 // the next response as soon as the previous one has taken its transmit op. A response whose
 // source check fails stops its job and reports the QP with the response's PSN, so the context
-// can NAK it. A QP moved to error or reset stops all its jobs, and a job still on its way from
-// the receive side when its QP was reset is stopped as it arrives.
+// can NAK it. A QP moved to error or reset stops all its jobs. Every READ request the receive
+// side executes is noted in execution order, so a job still on its way when its QP was reset
+// is known exactly and stopped as it arrives.
 module vdl_sq_rdjob (
     clk,
     rst_n,
@@ -20,6 +21,8 @@ module vdl_sq_rdjob (
     error_set_qpn,
     reset_valid,
     reset_qpn,
+    exec_valid,
+    exec_qpn,
     avail,
     reserve,
     release_slot,
@@ -50,6 +53,7 @@ module vdl_sq_rdjob (
     mpt_rsp_pa0,
     mpt_rsp_len0,
     mpt_rsp_pa1,
+    mpt_epoch,
     row_wr_en,
     row_wr_job,
     row_wr_qpn,
@@ -59,6 +63,8 @@ module vdl_sq_rdjob (
     sent_ok,
     retract_valid,
     retract_qpn,
+    withdraw_valid,
+    withdraw_qpn,
     err_valid,
     err_ready,
     err_qpn,
@@ -104,6 +110,10 @@ module vdl_sq_rdjob (
   input wire reset_valid;
   input wire [VDL_QPN_W-1:0] reset_qpn;
 
+  // READ requests executed by the context
+  input wire exec_valid;
+  input wire [VDL_QPN_W-1:0] exec_qpn;
+
   // Job slots
   output wire avail;
   input wire reserve;
@@ -137,6 +147,7 @@ module vdl_sq_rdjob (
   input wire [VDL_ADDR_W-1:0] mpt_rsp_pa0;
   input wire [VDL_DMA_LEN_W-1:0] mpt_rsp_len0;
   input wire [VDL_ADDR_W-1:0] mpt_rsp_pa1;
+  input wire mpt_epoch;
 
   // Prepared responses
   output reg row_wr_en;
@@ -148,6 +159,8 @@ module vdl_sq_rdjob (
   input wire sent_ok;
   input wire retract_valid;
   input wire [VDL_QPN_W-1:0] retract_qpn;
+  output wire withdraw_valid;
+  output wire [VDL_QPN_W-1:0] withdraw_qpn;
 
   // Failed source checks
   output reg err_valid;
@@ -166,6 +179,9 @@ module vdl_sq_rdjob (
   reg [NUM_JOB-1:0] stop;
   reg [NUM_JOB-1:0] done;
   reg [NUM_JOB-1:0] erred;
+  reg [NUM_JOB-1:0] row_epoch;
+  reg [NUM_JOB-1:0] withdrawing;
+  reg [NUM_JOB-1:0] redo;
   reg [JOB_W-1:0] next_job[0:NUM_JOB-1];
   reg [VDL_QPN_W-1:0] owner[0:NUM_JOB-1];
   reg [JOB_W:0] free_count;
@@ -176,27 +192,38 @@ module vdl_sq_rdjob (
 
   assign avail = free_count > reserved;
 
-  // Jobs of reset QPs still on their way
-  // The receive side hands jobs over in the order of their context ops, so every job executed
-  // before a reset arrives among the next `reserved` jobs. Until that many have arrived, or no
-  // reservation is left open, a job of a QP reset meanwhile is stopped at intake.
-  reg [VDL_NUM_QP-1:0] stale_qp;
-  reg [JOB_W:0] stale_left;
-  wire [JOB_W:0] reserved_next;
-  wire in_stale = reset_valid && reset_qpn == job_qpn ||
-      stale_left != {(JOB_W + 1) {1'b0}} && stale_qp[job_qpn];
-  wire [JOB_W:0] stale_arrived = stale_left - {{JOB_W{1'b0}}, job_valid};
-  wire [JOB_W:0] stale_base = reset_valid ? reserved - {{JOB_W{1'b0}}, job_valid} :
-      stale_left == {(JOB_W + 1) {1'b0}} ? stale_left : stale_arrived;
+  // Jobs still on their way
+  // The receive side hands jobs over in the order their context ops executed them, and no
+  // more than one per job slot is executed and not yet here. We note each execution and mark
+  // the notes of a QP when it is reset, so the job that arrives against a marked note belongs
+  // to a connection that is gone, however soon its QP was set up again.
+  reg [VDL_QPN_W-1:0] exec_note_qpn[0:NUM_JOB-1];
+  reg [NUM_JOB-1:0] exec_note_old;
+  reg [JOB_W-1:0] exec_head;
+  reg [JOB_W-1:0] exec_tail;
+  wire in_stale = exec_note_old[exec_head] || reset_valid && reset_qpn == job_qpn;
+  integer note;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stale_qp   <= {VDL_NUM_QP{1'b0}};
-      stale_left <= {(JOB_W + 1) {1'b0}};
+      exec_note_old <= {NUM_JOB{1'b0}};
+      exec_head <= {JOB_W{1'b0}};
+      exec_tail <= {JOB_W{1'b0}};
+      for (note = 0; note < NUM_JOB; note = note + 1) begin
+        exec_note_qpn[note] <= {VDL_QPN_W{1'b0}};
+      end
     end else begin
-      stale_left <= stale_base > reserved_next ? reserved_next : stale_base;
-      if (stale_left == {(JOB_W + 1) {1'b0}}) stale_qp <= {VDL_NUM_QP{1'b0}};
-      if (reset_valid) stale_qp[reset_qpn] <= 1'b1;
+      for (note = 0; note < NUM_JOB; note = note + 1) begin
+        if (reset_valid && exec_note_qpn[note] == reset_qpn) exec_note_old[note] <= 1'b1;
+      end
+
+      if (exec_valid) begin
+        exec_note_qpn[exec_tail] <= exec_qpn;
+        exec_note_old[exec_tail] <= 1'b0;
+        exec_tail <= exec_tail + 1'b1;
+      end
+
+      if (job_valid) exec_head <= exec_head + 1'b1;
     end
   end
 
@@ -386,6 +413,10 @@ module vdl_sq_rdjob (
       .rd_data(dyn_rd_data)
   );
 
+  // State before the response in preparation, to prepare a withdrawn one again
+  wire [DYN_W-1:0] undo_rd_data;
+  reg [DYN_W-1:0] undo_p2;
+
   // Pick a head job with no response on the way
   reg valid_p1;
   reg valid_p2;
@@ -408,16 +439,23 @@ module vdl_sq_rdjob (
   assign pick_go = |pick_grant && free_p1;
 
   reg [JOB_W-1:0] job_p1;
+  reg redo_p1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_p1 <= 1'b0;
       job_p1   <= {JOB_W{1'b0}};
+      redo_p1  <= 1'b0;
     end else if (free_p1) begin
       valid_p1 <= pick_go;
-      if (pick_go) job_p1 <= pick_job;
+      if (pick_go) begin
+        job_p1  <= pick_job;
+        redo_p1 <= redo[pick_job];
+      end
     end
   end
+
+  wire [DYN_W-1:0] state_p1 = redo_p1 ? undo_rd_data : dyn_rd_data;
 
   // Segment the next response
   wire [VDL_KEY_W-1:0] src_key_p1 = static_rd_data[STATIC_W-1-:VDL_KEY_W];
@@ -429,12 +467,12 @@ module vdl_sq_rdjob (
   wire [VDL_MTU_W-1:0] mtu_p1 = static_rd_data[VDL_PD_W+VDL_CLASS_W+:VDL_MTU_W];
   wire [VDL_PD_W-1:0] pd_p1 = static_rd_data[VDL_CLASS_W+:VDL_PD_W];
   wire [VDL_CLASS_W-1:0] class_p1 = static_rd_data[VDL_CLASS_W-1:0];
-  wire [VDL_PSN_W-1:0] psn_p1 = dyn_rd_data[DYN_W-1-:VDL_PSN_W];
-  wire [VDL_COUNT_W-1:0] left_p1 = dyn_rd_data[DYN_W-VDL_PSN_W-1-:VDL_COUNT_W];
-  wire [VDL_LEN_W-1:0] offset_p1 = dyn_rd_data[1+VDL_ADDR_W+VDL_LEN_W+:VDL_LEN_W];
-  wire [VDL_LEN_W-1:0] remain_p1 = dyn_rd_data[1+VDL_ADDR_W+:VDL_LEN_W];
-  wire [VDL_ADDR_W-1:0] addr_p1 = dyn_rd_data[1+:VDL_ADDR_W];
-  wire first_p1 = dyn_rd_data[0];
+  wire [VDL_PSN_W-1:0] psn_p1 = state_p1[DYN_W-1-:VDL_PSN_W];
+  wire [VDL_COUNT_W-1:0] left_p1 = state_p1[DYN_W-VDL_PSN_W-1-:VDL_COUNT_W];
+  wire [VDL_LEN_W-1:0] offset_p1 = state_p1[1+VDL_ADDR_W+VDL_LEN_W+:VDL_LEN_W];
+  wire [VDL_LEN_W-1:0] remain_p1 = state_p1[1+VDL_ADDR_W+:VDL_LEN_W];
+  wire [VDL_ADDR_W-1:0] addr_p1 = state_p1[1+:VDL_ADDR_W];
+  wire first_p1 = state_p1[0];
 
   wire [3:0] mtu_shift_p1 = 4'd8 + {1'b0, mtu_p1};
   wire [VDL_LEN_W-1:0] mtu_bytes_p1 = {{(VDL_LEN_W - 1) {1'b0}}, 1'b1} << mtu_shift_p1;
@@ -481,6 +519,7 @@ module vdl_sq_rdjob (
       job_p2 <= {JOB_W{1'b0}};
       saved_p2 <= {SQ_PR_SAVED_W{1'b0}};
       dyn_p2 <= {DYN_W{1'b0}};
+      undo_p2 <= {DYN_W{1'b0}};
       src_key_p2 <= {VDL_KEY_W{1'b0}};
       pd_p2 <= {VDL_PD_W{1'b0}};
       addr_p2 <= {VDL_ADDR_W{1'b0}};
@@ -498,6 +537,7 @@ module vdl_sq_rdjob (
           addr_p1 + {{(VDL_ADDR_W - VDL_LEN_W) {1'b0}}, bytes_p1},
           1'b0
         };
+        undo_p2 <= state_p1;
         src_key_p2 <= src_key_p1;
         pd_p2 <= pd_p1;
         addr_p2 <= addr_p1;
@@ -505,6 +545,21 @@ module vdl_sq_rdjob (
       end
     end
   end
+
+  // The response in preparation, kept until the next one starts
+  vdl_ram_1r1w #(
+      .WIDTH (DYN_W),
+      .DEPTH (NUM_JOB),
+      .ADDR_W(JOB_W)
+  ) u_undo (
+      .clk    (clk),
+      .wr_en  (advance_p2),
+      .wr_addr(job_p2),
+      .wr_data(undo_p2),
+      .rd_en  (pick_go),
+      .rd_addr(pick_job),
+      .rd_data(undo_rd_data)
+  );
 
   // Translate, or write an empty response at once
   reg valid_r1;
@@ -570,6 +625,7 @@ module vdl_sq_rdjob (
   reg [VDL_ADDR_W-1:0] pa0_r1;
   reg [VDL_DMA_LEN_W-1:0] len0_r1;
   reg [VDL_ADDR_W-1:0] pa1_r1;
+  reg epoch_r1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -580,6 +636,7 @@ module vdl_sq_rdjob (
       pa0_r1 <= {VDL_ADDR_W{1'b0}};
       len0_r1 <= {VDL_DMA_LEN_W{1'b0}};
       pa1_r1 <= {VDL_ADDR_W{1'b0}};
+      epoch_r1 <= 1'b0;
     end else begin
       valid_r1 <= mpt_rsp_valid;
       job_r1 <= rsp_job;
@@ -588,6 +645,7 @@ module vdl_sq_rdjob (
       pa0_r1 <= mpt_rsp_pa0;
       len0_r1 <= mpt_rsp_len0;
       pa1_r1 <= mpt_rsp_pa1;
+      epoch_r1 <= mpt_epoch;
     end
   end
 
@@ -637,6 +695,29 @@ module vdl_sq_rdjob (
     end
   end
 
+  // Rows made stale by a region rewrite
+  // A row offered before vdl_mpt last changed an entry is withdrawn through the retraction path
+  // and its response prepared again, so WRITE_REGION never waits for a QP that is not sending.
+  // An empty row is withdrawn too, because the transmit side counts every row offered before
+  // the change as old. The retraction path is the reset's in its cycle, so no row goes then.
+  wire [NUM_JOB-1:0] sent_mask = {{(NUM_JOB - 1) {1'b0}}, sent_valid} << sent_job;
+  wire [NUM_JOB-1:0] stale_rows = offered & (row_epoch ^ {NUM_JOB{mpt_epoch}}) & ~withdrawing &
+      ~stop & ~sent_mask;
+  wire withdraw_found;
+  wire [JOB_W-1:0] withdraw_job;
+
+  vdl_pri_enc #(
+      .N    (NUM_JOB),
+      .IDX_W(JOB_W)
+  ) u_withdraw_enc (
+      .vec  (stale_rows),
+      .found(withdraw_found),
+      .index(withdraw_job)
+  );
+
+  assign withdraw_valid = withdraw_found && !reset_valid;
+  assign withdraw_qpn   = owner[withdraw_job];
+
   // Job control updates
   integer job;
 
@@ -651,6 +732,9 @@ module vdl_sq_rdjob (
       stop <= {NUM_JOB{1'b0}};
       done <= {NUM_JOB{1'b0}};
       erred <= {NUM_JOB{1'b0}};
+      row_epoch <= {NUM_JOB{1'b0}};
+      withdrawing <= {NUM_JOB{1'b0}};
+      redo <= {NUM_JOB{1'b0}};
       for (job = 0; job < NUM_JOB; job = job + 1) begin
         next_job[job] <= {JOB_W{1'b0}};
         owner[job] <= {VDL_QPN_W{1'b0}};
@@ -664,6 +748,8 @@ module vdl_sq_rdjob (
         has_next[free_job] <= 1'b0;
         stop[free_job] <= 1'b0;
         done[free_job] <= 1'b0;
+        withdrawing[free_job] <= 1'b0;
+        redo[free_job] <= 1'b0;
         if (has_next[free_job]) head[next_job[free_job]] <= 1'b1;
       end
 
@@ -677,6 +763,8 @@ module vdl_sq_rdjob (
         offered[in_slot_a1] <= 1'b0;
         stop[in_slot_a1] <= in_stop_a1;
         done[in_slot_a1] <= 1'b0;
+        withdrawing[in_slot_a1] <= 1'b0;
+        redo[in_slot_a1] <= 1'b0;
         owner[in_slot_a1] <= in_qpn_a1;
         if (link) begin
           has_next[tail_job] <= 1'b1;
@@ -685,15 +773,20 @@ module vdl_sq_rdjob (
       end
 
       // Preparation
-      if (pick_go) busy[pick_job] <= 1'b1;
+      if (pick_go) begin
+        busy[pick_job] <= 1'b1;
+        redo[pick_job] <= 1'b0;
+      end
       if (advance_p2 && last_p2) done[job_p2] <= 1'b1;
       if (direct_go) begin
         if (stop[job_p2] || reset_p2) busy[job_p2] <= 1'b0;
         else offered[job_p2] <= 1'b1;
+        row_epoch[job_p2] <= mpt_epoch;
       end
       if (valid_r1) begin
         if (offer_r1) begin
-          offered[job_r1] <= 1'b1;
+          offered[job_r1]   <= 1'b1;
+          row_epoch[job_r1] <= epoch_r1;
         end else begin
           busy[job_r1] <= 1'b0;
           if (fail_r1) begin
@@ -704,16 +797,26 @@ module vdl_sq_rdjob (
       end
 
       // Transmit op results
+      // A withdrawn row comes back as a retraction, and its job then prepares the same response
+      // again from the state kept before it.
+      if (withdraw_valid) withdrawing[withdraw_job] <= 1'b1;
       if (sent_valid) begin
         busy[sent_job] <= 1'b0;
         offered[sent_job] <= 1'b0;
+        withdrawing[sent_job] <= 1'b0;
         if (!sent_ok) stop[sent_job] <= 1'b1;
       end
       for (job = 0; job < NUM_JOB; job = job + 1) begin
         if (retract_valid && offered[job] && owner[job] == retract_qpn) begin
           busy[job] <= 1'b0;
           offered[job] <= 1'b0;
-          stop[job] <= 1'b1;
+          withdrawing[job] <= 1'b0;
+          if (withdrawing[job]) begin
+            redo[job] <= 1'b1;
+            done[job] <= 1'b0;
+          end else begin
+            stop[job] <= 1'b1;
+          end
         end
         if (error_set_valid && live[job] && owner[job] == error_set_qpn) stop[job] <= 1'b1;
       end
@@ -734,8 +837,8 @@ module vdl_sq_rdjob (
   // Slot counts
   // Every job was reserved by the receive side before its context op, so it always finds a
   // slot, and the reservation is handed back when the op did not execute the request.
-  assign reserved_next = reserved + {{JOB_W{1'b0}}, reserve} - {{JOB_W{1'b0}}, release_slot} -
-      {{JOB_W{1'b0}}, job_valid};
+  wire [JOB_W:0] reserved_next = reserved + {{JOB_W{1'b0}}, reserve} -
+      {{JOB_W{1'b0}}, release_slot} - {{JOB_W{1'b0}}, job_valid};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -743,7 +846,7 @@ module vdl_sq_rdjob (
       reserved   <= {(JOB_W + 1) {1'b0}};
     end else begin
       free_count <= free_count + {{JOB_W{1'b0}}, free_fire} - {{JOB_W{1'b0}}, job_valid};
-      reserved <= reserved_next;
+      reserved   <= reserved_next;
     end
   end
 

@@ -14,6 +14,11 @@ module vdl_sq_rdjob_sva (
     input logic [31:0] live,
     input logic [31:0] busy,
     input logic [31:0] offered,
+    input logic [31:0] withdrawing,
+    input logic [31:0] redo,
+    input logic        withdraw_valid,
+    input logic [ 4:0] withdraw_job,
+    input logic        retract_valid,
     input logic        sent_valid,
     input logic [ 4:0] sent_job,
     input logic        row_wr_en,
@@ -25,7 +30,12 @@ module vdl_sq_rdjob_sva (
     input logic        reset_valid,
     input logic [ 9:0] reset_qpn,
     input logic [ 9:0] row_wr_qpn,
-    input logic [ 5:0] stale_left,
+    input logic        exec_valid,
+    input logic [ 9:0] exec_qpn,
+    input logic [ 9:0] job_qpn,
+    input logic [ 9:0] exec_head_qpn,
+    input logic        exec_head_old,
+    input logic        in_stale,
     input logic [31:0] erred,
     input logic        valid_r1,
     input logic        ok_r1,
@@ -78,8 +88,8 @@ module vdl_sq_rdjob_sva (
       mpt_req_valid && $stable(mpt_req_job));
 
   // Resets
-  // A job of a reset QP offers no row from the cycle after the reset, and the jobs still to
-  // arrive from before a reset are a part of the open reservations.
+  // A job of a reset QP offers no row from the cycle after the reset. Every arriving job has
+  // its execution noted, by the same QP, and the notes never outnumber the open reservations.
   logic reset_d;
   logic [9:0] reset_qpn_d;
 
@@ -97,11 +107,45 @@ module vdl_sq_rdjob_sva (
   assert property (@(posedge clk) disable iff (!rst_n) reset_d && row_wr_en |->
       row_wr_qpn != reset_qpn_d);
 
-  a_stale_open :
-  assert property (@(posedge clk) disable iff (!rst_n) stale_left <= reserved);
+  logic [5:0] notes;
 
-  c_stale_window :
-  cover property (@(posedge clk) stale_left != 6'd0 && job_valid);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) notes <= '0;
+    else notes <= notes + 6'(exec_valid) - 6'(job_valid);
+  end
+
+  a_job_noted :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> notes != 6'd0 &&
+      exec_head_qpn == job_qpn);
+
+  a_notes_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) notes <= reserved);
+
+  a_old_job_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid && exec_head_old |-> in_stale);
+
+  c_old_job_arrives :
+  cover property (@(posedge clk) job_valid && exec_head_old);
+
+  c_new_job_behind_reset :
+  cover property (@(posedge clk) job_valid && !in_stale && notes > 6'd1);
+
+  // Rows withdrawn after a region rewrite
+  // A row is withdrawn only while offered and never in a reset's cycle. A withdrawn job is
+  // either sent or prepares its response again, and it is not busy until it does.
+  a_withdraw_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) withdraw_valid |-> offered[withdraw_job] &&
+      !withdrawing[withdraw_job] && !reset_valid);
+
+  a_withdrawing_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) (withdrawing & ~offered) == 32'd0);
+
+  a_redo_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) (redo & busy) == 32'd0 &&
+      (redo & ~live) == 32'd0);
+
+  c_withdrawn_row_retracted :
+  cover property (@(posedge clk) retract_valid && withdrawing != 32'd0);
 
   // Failed source checks
   // A failure always names its cause, and a job that failed offers no further row.
@@ -138,6 +182,11 @@ bind vdl_sq_rdjob vdl_sq_rdjob_sva u_vdl_sq_rdjob_sva (
     .live(live),
     .busy(busy),
     .offered(offered),
+    .withdrawing(withdrawing),
+    .redo(redo),
+    .withdraw_valid(withdraw_valid),
+    .withdraw_job(withdraw_job),
+    .retract_valid(retract_valid),
     .sent_valid(sent_valid),
     .sent_job(sent_job),
     .row_wr_en(row_wr_en),
@@ -149,7 +198,12 @@ bind vdl_sq_rdjob vdl_sq_rdjob_sva u_vdl_sq_rdjob_sva (
     .reset_valid(reset_valid),
     .reset_qpn(reset_qpn),
     .row_wr_qpn(row_wr_qpn),
-    .stale_left(stale_left),
+    .exec_valid(exec_valid),
+    .exec_qpn(exec_qpn),
+    .job_qpn(job_qpn),
+    .exec_head_qpn(exec_note_qpn[exec_head]),
+    .exec_head_old(exec_note_old[exec_head]),
+    .in_stale(in_stale),
     .erred(erred),
     .valid_r1(valid_r1),
     .ok_r1(ok_r1),

@@ -1,4 +1,4 @@
-// Checker for the READ-response rows of vdl_sq_issue across a reset of their QP
+// Checker for the READ-response rows of vdl_sq_issue across a reset of their QP or a rewrite
 /* verilator lint_off SYNCASYNCNET */  // rst_n is sampled here only to disable the assertions
 module vdl_sq_rdrow_sva #(
     parameter NUM_QP = 1024,
@@ -11,7 +11,9 @@ module vdl_sq_rdrow_sva #(
     input logic              rdrow_wr_en,
     input logic [ QPN_W-1:0] rdrow_wr_qpn,
     input logic [NUM_QP-1:0] rdresp_vec,
-    input logic [NUM_QP-1:0] rdclear_vec
+    input logic [NUM_QP-1:0] rdclear_vec,
+    input logic [NUM_QP-1:0] rdresp_fresh_vec,
+    input logic              flip_now
 );
 
   // Cycles a row of a reset QP may still be offered. It waits only for the retraction of rows
@@ -49,6 +51,24 @@ module vdl_sq_rdrow_sva #(
   c_row_retracted_at_reset :
   cover property (@(posedge clk) rdclear_vec != '0);
 
+  // No row offered before a region rewrite is left once the rows ahead of it were withdrawn,
+  // so the rewrite never waits on a QP that is not sending. Rows come from a translation
+  // answered at most two cycles before they are written.
+  logic [7:0] flip_age;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) flip_age <= 8'hFF;
+    else if (flip_now) flip_age <= '0;
+    else if (flip_age != 8'hFF) flip_age <= flip_age + 8'd1;
+  end
+
+  a_no_old_row_after_rewrite :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flip_age >= 8'(BOUND) |-> (rdresp_vec & ~rdresp_fresh_vec) == '0);
+
+  c_old_row_at_rewrite :
+  cover property (@(posedge clk) flip_age == 8'd2 && (rdresp_vec & ~rdresp_fresh_vec) != '0);
+
 endmodule
 
 bind vdl_sq_issue vdl_sq_rdrow_sva #(
@@ -62,5 +82,7 @@ bind vdl_sq_issue vdl_sq_rdrow_sva #(
     .rdrow_wr_en(rdrow_wr_en),
     .rdrow_wr_qpn(rdrow_wr_qpn),
     .rdresp_vec(rdresp_vec),
-    .rdclear_vec(rdclear_vec)
+    .rdclear_vec(rdclear_vec),
+    .rdresp_fresh_vec(rdresp_fresh_vec),
+    .flip_now(flip_now)
 );

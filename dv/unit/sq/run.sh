@@ -100,6 +100,28 @@ else
   failed=$((failed + 3))
 fi
 
+# READ-response jobs of a QP set up again while a reservation is open, and of a region
+# rewritten while the QP is held in RTR
+rm -rf "$out/rdgen_obj"
+if verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+  --prefix Vrdgen -Wno-fatal "${coverage[@]}" -Irtl/include -f rtl/common.f -f rtl/sq/sq.f \
+  "${sva[@]}" \
+  --top-module vdl_sq --Mdir "$out/rdgen_obj" -o tb_sq_rdgen -CFLAGS "-O1" \
+  dv/unit/sq/tb_sq_rdgen.cpp >"$out/rdgen_build.log" 2>&1; then
+  for test in reopen rewrite; do
+    if "$out/rdgen_obj/tb_sq_rdgen" +test="$test" +verilator+rand+reset+2 +verilator+seed+5 \
+      >"$out/rdgen_$test.log" 2>&1; then
+      passed=$((passed + 1))
+    else
+      failed=$((failed + 1))
+    fi
+    tail -n 14 "$out/rdgen_$test.log"
+  done
+else
+  tail -n 20 "$out/rdgen_build.log"
+  failed=$((failed + 2))
+fi
+
 # READ completions after a failed response placement, against vdl_sq_cmpl alone
 rm -rf "$out/rderr_obj"
 if verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \

@@ -699,6 +699,7 @@ void Bench::drive() {
   // READ jobs: a reservation while a slot is free, the job a few cycles later
   d->rxo_sq_rdjob_reserve = 0;
   d->rxo_sq_rdjob_release = 0;
+  d->rxo_sq_rdjob_exec_valid = 0;
   d->rxo_sq_rdjob_valid = 0;
   if (!jobs_due_.empty() && jobs_due_.front().due <= cycle_) {
     JobDelivery j = jobs_due_.front();
@@ -725,6 +726,9 @@ void Bench::drive() {
   if (!jobs_waiting_.empty() && d->sq_rxo_rdjob_avail && chance(0.5)) {
     d->rxo_sq_rdjob_reserve = 1;
     bool release = chance(cfg_.job_release);
+    // The context op that executes the request is taken to run with the reservation.
+    d->rxo_sq_rdjob_exec_valid = !release;
+    d->rxo_sq_rdjob_exec_qpn = jobs_waiting_.front().qpn;
     long due = cycle_ + range(2, 12);
     if (!jobs_due_.empty() && jobs_due_.back().due >= due) due = jobs_due_.back().due + 1;
     jobs_due_.push_back({due, release, jobs_waiting_.front()});

@@ -192,6 +192,7 @@ void Bench::drive() {
   // READ jobs: reserve while a slot is free, deliver a few cycles later
   d->rxo_sq_rdjob_reserve = 0;
   d->rxo_sq_rdjob_release = 0;
+  d->rxo_sq_rdjob_exec_valid = 0;
   d->rxo_sq_rdjob_valid = 0;
   d->rxo_sq_rdfence_valid = 0;
   if (delivered_ < reserved_ && range(0, 3) == 0) {
@@ -210,6 +211,8 @@ void Bench::drive() {
     delivered_++;
   } else if (reserved_ < jobs_.size() && cycle_ > 1200 && d->sq_rxo_rdjob_avail) {
     d->rxo_sq_rdjob_reserve = 1;
+    d->rxo_sq_rdjob_exec_valid = 1;
+    d->rxo_sq_rdjob_exec_qpn = jobs_[reserved_].qpn;
     reserved_++;
   }
 

@@ -170,6 +170,7 @@ void Bench::drive() {
   // READ jobs
   d->rxo_sq_rdjob_reserve = 0;
   d->rxo_sq_rdjob_release = 0;
+  d->rxo_sq_rdjob_exec_valid = 0;
   d->rxo_sq_rdjob_valid = 0;
   d->rxo_sq_rdfence_valid = 0;
   if (!deliveries_.empty() && deliveries_.front().due <= cycle_ && delivered_ < reserved_) {
@@ -188,6 +189,8 @@ void Bench::drive() {
     delivered_++;
   } else if (!reserve_due_.empty() && d->sq_rxo_rdjob_avail) {
     d->rxo_sq_rdjob_reserve = 1;
+    d->rxo_sq_rdjob_exec_valid = 1;
+    d->rxo_sq_rdjob_exec_qpn = kQpn;
     reserve_due_.pop_front();
     reserved_++;
   }
