@@ -693,14 +693,23 @@ is sent, and the packet is translated again and offered later, so its payload is
 read through the entry as it is now. This holds for prepared packets of every
 region, not only the rewritten one. If the new entry no longer allows the access,
 the packet fails its check as on its first translation and the QP moves to ERROR
-with a local protection failure. A READ response translated before the change is
-sent as it was prepared, and the command waits until it has been sent or dropped.
-Such a response is dropped when its QP enters ERROR, and one whose QP is still in
-RTR holds the command until the QP reaches RTS or ERROR. The command also waits until every
-payload read translated before the change has returned its data. For example, a
-QP paced at a low rate has a WRITE prepared from page A of a region, and software
-moves the region to page B. When the command completes, page A may be handed to
-another region, and the packet's payload is read from page B.
+with a local protection failure. A READ response prepared before the change is
+withdrawn and prepared again, so it is also read through the entry as it is now,
+whatever the state of its QP. Only a response whose grant was already under way
+may still be sent as it was prepared. If the new entry no longer allows the access,
+the response fails its source check and is NAKed (see Receiving). The command also
+waits until every payload read translated before the change has returned its data.
+For example, a QP paced at a low rate has a WRITE prepared from page A of a region,
+and software moves the region to page B. When the command completes, page A may be
+handed to another region, and the packet's payload is read from page B.
+
+The send side holds WRITE_REGION only for work that finishes by itself. READ
+responses prepared before the change are withdrawn within 128 cycles of it. Then
+only the payload reads of packets granted before the change remain, at most 32
+(the transmit path's descriptor queue), and they take the host read latency and
+the time the transmit path needs to take their data. No QP state, pacer, window or
+grant can lengthen the wait. For example, a READ response prepared for a QP that software
+keeps in RTR no longer holds the command, and it leaves once the QP reaches RTS.
 
 Work requests
 -------------
@@ -938,8 +947,10 @@ request it has executed is dropped. None of their responses is sent, on this
 connection or on the one the QP is later set up for, and their jobs are free again
 within a bounded time, whether the request had a job yet or was still waiting for
 earlier placement writes. The same holds for a QP moved to ERROR, after which
-only responses already handed to the transmit path can leave. WRITE_REGION never
-waits for a response of a reset QP.
+only responses already handed to the transmit path can leave. A READ request
+executed after the QP was set up again is answered, however soon after the reset
+that happens and however many requests of the old connection are still waiting.
+WRITE_REGION never waits for a response of a reset QP.
 
 A READ response whose sink check (key, PD, local write, bounds) fails is never
 placed. If its PSN lies from UNA up to the last PSN sent, the QP moves to ERROR
@@ -1257,12 +1268,14 @@ Requests that meet
        (see Memory regions).
    * - WRITE_REGION and packets prepared for sending
      - A new packet or retransmission granted after the entry changes reads
-       through the new entry. A READ response prepared before the change is sent
-       or dropped, and every payload read through the old entry has returned its
-       data, before the command completes (see Memory regions).
+       through the new entry, and so does a READ response prepared before the
+       change unless its grant was already under way. Every payload read through
+       the old entry has returned its data before the command completes (see
+       Memory regions).
    * - MODIFY_QP from RTR to RESET and READ requests the QP has executed
      - Every one of them is dropped, including a request still waiting for earlier
-       placement writes, and none of its responses is sent (see Receiving).
+       placement writes, and none of its responses is sent. A request executed
+       after the QP is set up again is answered (see Receiving).
    * - ``CQ_CI`` write and a CQE write to that CQ
      - The consumer index is applied first.
    * - Two QPs and one bitmap block (one frees it, the other takes it)

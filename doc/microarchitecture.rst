@@ -272,10 +272,10 @@ without an op response, charges zero bytes and sends the packet back to
 preparation: a new packet through the state loop, which prepares the same segment
 again, and a retransmission through a refresh queue into ``vdl_sq_prep``, which
 translates it again from the re-read WQE without involving ``vdl_sq_retx``.
-READ-response rows are prepared by ``vdl_sq_rdjob``, which has no path to prepare a
-response again, so they are sent as they are and the rewrite waits for them
-instead. A response row is sent once its QP is granted and retracted when the QP
-enters ERROR, so the wait is bounded unless software keeps the QP in RTR.
+READ-response rows are prepared by ``vdl_sq_rdjob``, which withdraws every row it
+offered before the flip and prepares the same response again (see READ responses),
+so the rewrite waits for a READ response only while its row is being withdrawn or
+its grant is already under way, and never for a QP that is held in RTR.
 
 ``vdl_sq`` also counts its work in flight per epoch. An op counts from its
 transmit op to its result, which goes through a one-bit FIFO beside the ops, and a
@@ -585,15 +585,46 @@ allows 128 cycles. A response whose TX_RDRESP op was already granted is refused 
 the context, because the QP is no longer in RTS.
 
 A job can still be on its way when its QP is reset, held in ``vdl_rxo`` until the
-placement writes before it have completed. Jobs arrive in the order of their
-receive ops, so every such job is among the next jobs to arrive, as many as there
-were open reservations at the reset. ``vdl_sq`` keeps one bit per QP for resets in
-that window and a count of the jobs still to come. A job of a marked QP is stopped
-as it arrives and released without a response, and the marks are cleared once the
-count reaches zero or no reservation is open. A later connection of the same QP
-can therefore never answer a request of the earlier one. Reconfiguring the QP
-(SQ, BASIC or PSN) is allowed only in RESET or INIT, which the QP reaches through
-RESET, so it finds no job left to drop.
+placement writes before it have completed. ``vdl_rxo_op`` therefore reports every
+READ request that its receive op executed, with the QPN, in the cycle the op's
+result comes back (``rxo_sq_rdjob_exec_valid``). The context returns op results
+and updates in op order, so an execution reported before the update that shows the
+QP in RESET belongs to the old connection, and one reported after it to the new
+one. Jobs arrive in the same order as their executions, and at most one per job
+slot is executed and not yet delivered. ``vdl_sq_rdjob`` keeps a note per execution
+in a 32-entry queue, marks every note of a QP when the QP's reset update arrives,
+and pops one note per arriving job. A job that arrives against a marked note is
+stopped and released without a response. A job of the new connection is never
+taken for an old one, however soon the QP goes through RESET, INIT and RTR and
+however many reservations are open then. For example, QP 5 executes a READ at PSN
+0x103 that waits for its placement writes, and a reservation for a later request
+is still open when the QP is reset and set up again. The held job arrives against
+a marked note and is dropped. The later request executes on the new connection,
+its note is unmarked, and it is answered.
+
+A failed source check is reported only for a job of the connection that is
+current, because a job that arrives against a marked note never reaches
+translation and a reset clears the reports of its QP that are still waiting. A
+report already offered to the context when the reset update arrives is not taken
+back, since the error port holds a request until it is taken. The context can then
+run its MT_ERROR op after the reset and move the QP to ERROR, and the same holds for
+a report that the context took while the reset op was in its pipeline. Telling the
+two connections apart there needs a check in ``vdl_ctx``.
+
+A region rewrite flips the epoch of ``vdl_mpt``, and the transmit side counts every
+READ-response row offered before the flip as old until it is sent or retracted.
+``vdl_sq_rdjob`` keeps the epoch at which each offered row was translated (or, for
+an empty row, offered) and withdraws every row whose epoch differs from the
+current one, one per cycle, through the retraction path of ``vdl_sq_issue``. It
+shares that path with the QP reset and stays off it in a reset's cycle. The
+retraction comes back as for a reset, and the job then prepares the same response
+again from the state it kept when that response was started (PSN, offset,
+remaining length and address), so the new row is translated through the new entry.
+A row whose grant wins the race is sent as it was, and its payload read counts in
+the old epoch, which the rewrite waits for anyway. If the new entry no longer
+allows the access, the new translation fails and the response is NAKed as above.
+Withdrawal needs no help from the QP, so the rewrite waits at most the cycles that
+the retraction takes, which ``vdl_sq_rdrow_sva`` bounds at 128 after the flip.
 
 At the requester, ``vdl_sq`` clips each READ request to the window room it last
 saw in the context updates, so a request never asks for a response at UNA + 128

@@ -170,15 +170,13 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   to 4 cycles after MODIFY_QP to ERROR completed. The specification allows a write requested
   before the move to land later, and the test checks the W beats, not the request, so the
   test or `vdl_rxo` is at fault. It passed before the read return by tag landed.
-- A READ response prepared before a WRITE_REGION is sent through the old translation, and the
-  command waits for it, so a responder QP held in RTR with such a response holds the command
-  until it reaches RTS or ERROR. Any WRITE_REGION makes every prepared packet stale, whatever
-  its region, so each is translated once more.
-- After a QP reset from RTR, a READ job still waiting for its placement fence is recognised
-  by a count of open reservations, so the first READ of a QP that goes through RESET, INIT and
-  RTR while reservations are open can be taken for an old one and dropped (the requester
-  recovers it by its RTO). A translation failure reported in the cycles before a reset can
-  still move the reset QP to ERROR.
+- Any WRITE_REGION makes every prepared packet stale, whatever its region, so each is
+  translated once more. READ responses are now withdrawn and prepared again as well, so a
+  responder QP held in RTR no longer holds the command.
+- A READ job of a reset QP is now recognised by the execution it was noted with, so a READ
+  of the QP's next connection is never dropped for it. A source-check failure whose report
+  was already offered to the context, or taken by it, when the QP's reset update reached
+  `vdl_sq` can still move the reset QP to ERROR. Closing that needs a check in `vdl_ctx`.
 - The bound on covered retransmissions after an ACK (three) is counted from the context's UNA
   update, whose latency after the ACK's last beat is not specified; the tests count from the
   ACK's last beat. A dropped retransmission has already stamped its bitmap round and armed the
