@@ -5,9 +5,9 @@
 // translate its source range and hand the finished row to the transmit sequencer, and we start
 // the next response as soon as the previous one has taken its transmit op. A response whose
 // source check fails stops its job and reports the QP with the response's PSN, so the context
-// can NAK it. A QP moved to error or reset stops all its jobs. Every READ request the receive
-// side executes is noted in execution order, so a job still on its way when its QP was reset
-// is known exactly and stopped as it arrives.
+// can NAK it. A QP moved to error or reset stops all its jobs, and a job still on its way
+// then is known by the note of its execution and stopped as it arrives. A row offered before a
+// region rewrite is withdrawn and prepared again through the new translation.
 module vdl_sq_rdjob (
     clk,
     rst_n,
