@@ -127,7 +127,7 @@ tool versions and which tool runs each step are in `tools/README.rst`.
 | Exact (20 %), paced minimum (16 QPs at 1/64 of the line each) and best-effort classes together | 20/25/55 % within 2 points, paced QP within 2 % of its rate | 20.01/25.04/54.94 %, worst paced QP +0.17 % | `make test` (`qps_kinds`) |
 | Retransmitted per dropped data packet, bitmap mode, 1 % drop, 20,480 data packets, 256-byte MTU (target 4) | at most 1.05 | 1.000 (196 resent for 196 dropped), 30.12 Gb/s | `make test` (`loss_target_bitmap`) |
 | The same in duplicate-ACK and timeout modes | none | duplicate ACK 1.029, timeout 2.803 | `make test` (`loss_target_dupack`, `loss_target_timeout`) |
-| Go-back of 128 PSNs at 1 KB MTU, time over that of 128 new packets | about 1 | 1.00, with 11 WQE reads for 11 messages | `make test` (`vdl_sq` unit test `go_back`) |
+| Go-back of 128 PSNs at 1 KB MTU, time over that of 128 new packets | about 1 | 1.20 (5,308 cycles against 4,417 for the new packets, which take 20 % less time since the next new packet is prepared at the grant), with 11 WQE reads for 11 messages | `make test` (`vdl_sq` unit test `go_back`) |
 | READ goodput, one QP reading 4 x 1 MB, 4 KB MTU, no loss, host read latency up to 1,000 cycles | none | 18.20 Gb/s (see Known issues) | `make test` (`read_goodput`) |
 | Top-level tests | all pass or listed | 219 passed, 0 failed, 5 failing as listed known issues (a sixth listed test, `qperr_command_requester`, passed); cover points 103 of 104 hit, `read_source_nak` missed with its failing tests | `make test` |
 | Unit testbenches | all pass | 194 passed, 0 failed in 13 suites | `make test` |
