@@ -293,14 +293,15 @@ grant it issues the context op, then the payload read (one DMA request per
 physical segment) and then the descriptor to ``vdl_txb``, so descriptors and
 payload data reach ``vdl_txb`` in the same order.
 
-A grant takes the QP's row out of the prepared-packet table at once, and the row
-waits in an eight-entry queue until its op returns. The grant of a new packet is
-also passed to the state loop, which then prepares the packet after it into the
-row just freed. A QP with short packets (a small MTU, or the short last packets of
-small messages) is therefore usually prepared again by the time its charge reaches
-``vdl_sched``, rather than a translation later, and keeps its turns in deficit round
-robin. The state word keeps the committed position (WQE index and offset), which
-moves only when the op has passed, and a preparation state:
+When a grant's op is issued, its row is taken out of the prepared-packet table and
+waits in an eight-entry queue until the op returns. The grant of a new packet is
+then also passed to the state loop, which prepares the packet after it into the
+row just freed. The translation of the next packet thus overlaps the context op
+of the current one. Note that a grant can wait far longer in the grant queue of
+``vdl_sq_issue`` for room in the payload and descriptor queues, and that wait is not
+overlapped, because the row is taken only at the op. The state word keeps the
+committed position (WQE index and offset), which moves only when the op has
+passed, and a preparation state:
 
 .. list-table:: Preparation states of a QP
    :header-rows: 1
@@ -324,8 +325,8 @@ A packet that is not sent (its op was refused, or its row was stale after a regi
 rewrite) voids the packet prepared ahead of it. The issue stage clears the QP's
 prepared bit with the result and ignores offers for the QP until the state loop has
 seen that result. The state loop then offers the granted packet again if its row is
-still in the table, or prepares it again. For example, QP 7 has packet 12 granted and
-13 ready in the table when the op of 12 is refused: the bit seen by the scheduler
+still in the table, or prepares it again. For example, QP 7 has the op of packet 12 out
+and 13 already in the table when the op of 12 is refused: the bit seen by the scheduler
 drops with the refusal's charge, and 12 is translated again over the row of 13. A
 READ request may be clipped by its op, so the packet after it is prepared only once
 that op has returned.

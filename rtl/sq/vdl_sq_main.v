@@ -2,9 +2,9 @@
 // Every event for a QP (configuration, doorbell, fetched WQEs, finished translation, granted or
 // issued packet, freed message slot, end of a flush, error kick) makes one read-modify-write
 // pass over the QP's state word. In the same pass we decide whether to fetch more WQEs and
-// whether to prepare the next packet, which starts as soon as the current one is granted, and
-// an errored QP that has nothing left in flight asks the completion side to flush. The QP is
-// reported drained when a flush ends at its producer index.
+// whether to prepare the next packet, which starts as soon as the op of the current one is
+// issued, and an errored QP that has nothing left in flight asks the completion side to flush.
+// The QP is reported drained when a flush ends at its producer index.
 module vdl_sq_main (
     clk,
     rst_n,

@@ -189,6 +189,9 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   robin gives them: in the `vdl_sq` unit case `share_mtus_alone` (ten QPs of MTU 256 to 4,096
   bytes in one class) the 256-byte QPs get about a third of the bytes of the 4,096-byte ones
   (case S1). The same QPs in a class of a tenth of the line share within 2 % (`share_mtus`).
+- `vdl_sq` prepares the next new packet of a QP once the op of the current one is issued. A
+  grant waits in the grant queue of `vdl_sq` for room before its op, often hundreds of cycles
+  at full line rate, and that wait is not used, because the row is taken only at the op.
 - A retransmitted packet is translated again through the `vdl_mpt` cache; only the re-read WQE
   is reused across the PSNs of one message.
 - A READ whose response placement write fails completes with FLUSH, which the `vdl_sq` unit

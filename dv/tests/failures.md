@@ -723,9 +723,13 @@ here after its fix, with its status, so that the test that found it is known.
   keeps four WQEs posted per stream, so a stream of small messages can run dry
   until its completions return. The re-preparation after a grant is therefore a
   part of the cause, not all of it.
-- Fixed: `vdl_sq` prepares the next new packet as soon as the current one is
-  granted, and `vdl_sched` sits a class out rather than start a round early while
-  grants are stocked. The run now gives Jain 0.9884 in class 3 and passes.
+- Fixed: `vdl_sq` prepares the next new packet once the op of the current one is
+  issued, and `vdl_sched` sits a class out rather than start a round early while
+  grants are stocked. The run now gives Jain 0.9884 in class 3 and passes. The
+  two changes were run together only, so which of them moved the figure is not
+  known. In the unit case `share_mtus_alone` the next packet was ready at none
+  of 7,187 charges, because a grant waits in the grant queue of `vdl_sq` before
+  its op and the preparation overlaps only the op itself.
 
 ## S1: QPs with short packets get fewer bytes when few QPs hold the line (vdl_sched, vdl_sq)
 
