@@ -561,8 +561,8 @@ module vdl_sq_issue (
   end
 
   // A stale new packet or retransmission takes no op. READ responses are never stale here,
-  // because a QP's response row is sent or retracted within a bounded time, so the rewrite
-  // waits for old ones instead.
+  // because vdl_sq_rdjob withdraws every response row offered before the rewrite, and one
+  // granted first is sent through the old translation while the rewrite waits for its read.
   wire op_rdresp = op_kind_s1 == VDL_GRANT_RDRESP;
   wire op_fresh = op_kind_s1 == VDL_GRANT_RETX ? retx_fresh_vec[op_qpn_s1] : new_fresh_vec[op_qpn_s1];
   wire op_stale = !op_retx_engine_s1 && !op_rdresp && op_xlated && (!op_fresh || flip_now);

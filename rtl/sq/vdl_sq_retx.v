@@ -525,7 +525,8 @@ module vdl_sq_retx (
   wire release_end = release_bad;
   wire refetch_end = refetch_bad;
   wire done_end = done_bad;
-  wire resent_end = resent_valid;
+  // The op of an offer that the error pulse dropped still reports back, and is ignored
+  wire resent_end = resent_valid && offered_vec[resent_qpn];
   wire drop_end = error_drop;
 
   // Steps in motion, from start to stored and from release to done

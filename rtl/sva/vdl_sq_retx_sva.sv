@@ -28,6 +28,7 @@ module vdl_sq_retx_sva #(
     input logic [NUM_QP-1:0] front_vec,
     input logic [NUM_QP-1:0] front_slot_vec,
     input logic [NUM_QP-1:0] offered_vec,
+    input logic [NUM_QP-1:0] error_vec,
     input logic resent_valid,
     input logic [QPN_W-1:0] resent_qpn,
     input logic offer_valid,
@@ -72,9 +73,15 @@ module vdl_sq_retx_sva #(
   a_offered_front :
   assert property (@(posedge clk) disable iff (!rst_n) (offered_vec & ~front_vec) == '0);
 
-  // Only an offered step is resent, and a QP has one offer at a time
+  // Only an offered step is resent, or one whose offer the QP's error dropped while its op was
+  // under way, and a QP has one offer at a time
   a_resent_offered :
-  assert property (@(posedge clk) disable iff (!rst_n) resent_valid |-> offered_vec[resent_qpn]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resent_valid |-> offered_vec[resent_qpn] || error_vec[resent_qpn]);
+
+  c_resent_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      resent_valid && !offered_vec[resent_qpn]);
 
   a_one_offer :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -110,6 +117,7 @@ bind vdl_sq_retx vdl_sq_retx_sva #(
     .front_vec(front_vec),
     .front_slot_vec(front_slot_vec),
     .offered_vec(offered_vec),
+    .error_vec(error_vec),
     .resent_valid(resent_valid),
     .resent_qpn(resent_qpn),
     .offer_valid(offer_valid),
