@@ -1,0 +1,121 @@
+#!/usr/bin/env bash
+# Synthesize one block with its stages, write the reference and prove the netlist with eqcheck
+# usage: equiv_block.sh NAME TOP PARAMS RESETS CLOCKS NETLIST -- SOURCES
+# PARAMS and RESETS are lists separated by commas, "-" for none. NETLIST is "synth" for the block's
+# own netlist, or the path of another netlist of the same block (a routed one) to prove instead.
+set -u -o pipefail
+name=$1 top=$2 params=$3 resets=$4 clocks=$5 netlist=$6
+shift 7
+sources=("$@")
+build=${BUILD:-build}
+synth_dir=$build/equiv/${name%-routed}
+dir=$build/equiv/$name
+flow_vars=$build/syn/flow.vars
+gatesyn=${GATESYN:-gatesyn}
+eqcheck=${EQCHECK:-eqcheck}
+synth_threads=${EQUIV_SYN_THREADS:-3}
+check_threads=${EQUIV_THREADS:-2}
+budget=${EQUIV_BUDGET:-1800}
+start=$SECONDS
+
+result() {
+  local verdict=$1
+  shift
+  echo "$name $verdict $((SECONDS - start)) s${*:+ ($*)}" | tee "$dir/result.txt"
+  exit 0
+}
+
+mkdir -p "$dir"
+rm -f "$dir/result.txt"
+. "$flow_vars" || result failed "no $flow_vars"
+split() { [ "$1" = - ] || tr , ' ' <<<"$1"; }
+
+# Synthesis with stages, one block at a time
+if [ "$netlist" = synth ]; then
+  rm -rf "$dir/in" "$dir/syn"
+  mkdir -p "$dir/in"
+  synth_args=()
+  for reset in $(split "$resets"); do synth_args+=(-reset "$reset"); done
+  for parameter in $(split "$params"); do synth_args+=(-param "$parameter"); done
+  # shellcheck disable=SC2086
+  flock "$build/equiv/synth.lock" "$gatesyn" tools/equiv_synth.tcl -stages "$dir/in/stages" \
+    -top "$top" -name "$name" -out "$dir/syn" -libs "$WC_LIB_FILES" \
+    -lefs "$TECH_LEF $SC_LEF $ADDITIONAL_LEFS" -dont_use "$DONT_USE_CELLS" \
+    -sdc syn/constraints.sdc -threads "$synth_threads" "${synth_args[@]}" -- "${sources[@]}" \
+    >"$dir/synth.log" 2>&1 || result failed "synthesis exit $?, see $dir/synth.log"
+  cp "$dir/syn/netlist.v" "$dir/in/net.v"
+
+  # Reference, with the RAM macros as boxes at their pins
+  ref_args=()
+  for library in $WC_LIB_FILES; do ref_args+=(--lib "$library"); done
+  for parameter in $(split "$params"); do ref_args+=(-G "$parameter"); done
+  files=()
+  for word in "${sources[@]}"; do
+    case $word in
+      +incdir+*) ref_args+=(-I "${word#+incdir+}") ;;
+      *) files+=("$word") ;;
+    esac
+  done
+  "$gatesyn" ref --top "$top" -D VDL_RAM_MACROS "${ref_args[@]}" --findings "$dir/in/findings.txt" \
+    -o "$dir/in/ref.v" "${files[@]}" >"$dir/ref.log" 2>&1 ||
+    result failed "reference exit $?, see $dir/ref.log"
+else
+  [ -f "$synth_dir/in/ref.v" ] || result failed "no reference in $synth_dir"
+  [ -f "$netlist" ] || result failed "no netlist $netlist"
+  rm -rf "$dir/in"
+  mkdir -p "$dir/in"
+  cp "$synth_dir/in/ref.v" "$synth_dir/in/ref.v.boxes" "$synth_dir/in/findings.txt" "$dir/in/"
+  cp -r "$synth_dir/in/stages" "$dir/in/stages"
+  cp "$netlist" "$dir/in/net.v"
+fi
+
+# Values that the RTL leaves open may take any value in the netlist. This is stated in the result.
+notes=()
+golden_x=free
+if grep -qE '^(x|undriven|full_case|parallel_case) ' "$dir/in/findings.txt"; then
+  golden_x=dont_care
+  notes+=("open values of the RTL taken as don't care")
+fi
+if grep -qE '^stop ' "$dir/in/findings.txt"; then
+  result failed "the reference stops: $(grep -m1 '^stop ' "$dir/in/findings.txt")"
+fi
+
+# Job, run in the block's folder with the inputs one folder below
+clock_list=$(split "$clocks" | sed "s/[^ ][^ ]*/'&'/g; s/ /, /g")
+library_list=$(sed "s/[^ ][^ ]*/'&'/g; s/ /, /g" <<<"$WC_LIB_FILES")
+{
+  echo "input_paths:"
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+  echo "  - ['in/net.v', 'in/ref.v.boxes']"
+  echo "verilog_design1_top: '$top'"
+  echo "verilog_design2_top: '$top'"
+  echo "liberty_files: [$library_list]"
+  echo "mode: replace"
+  echo "golden_x: $golden_x"
+  echo "coarse_cells: true"
+  echo "clock: [$clock_list]"
+  echo "hints: ['in/stages']"
+  echo "threads: $check_threads"
+  echo "budget_wall_s: $budget"
+  echo "report_json: report.json"
+  echo "log_file: eqcheck.log"
+} >"$dir/job.yaml"
+# Several clocks need the control rule off, so glitches and crossings are not checked here
+if [ "$(split "$clocks" | wc -w)" -gt 1 ]; then
+  echo "control_rule: off" >>"$dir/job.yaml"
+  notes+=("control rule off for several clocks")
+fi
+[ -n "${EQUIV_JOB_EXTRA:-}" ] && echo "$EQUIV_JOB_EXTRA" >>"$dir/job.yaml"
+
+check_start=$SECONDS
+check_lock=$(realpath "$build/equiv")/check.lock
+(cd "$dir" && flock "$check_lock" timeout $((budget + 300)) "$eqcheck" --config job.yaml >eqcheck.out 2>&1)
+code=$?
+check_time=$((SECONDS - check_start))
+verdict=$(grep -m1 'Verdict:' "$dir/eqcheck.out" | sed 's/.*Verdict: //')
+note_text=$(printf ', %s' "${notes[@]}")
+case $code in
+  0) result proved "check $check_time s${notes:+$note_text}" ;;
+  124) result failed "time-out after $check_time s" ;;
+  *) result failed "exit $code after $check_time s: ${verdict:-no verdict, see $dir/eqcheck.out}" ;;
+esac
