@@ -48,3 +48,23 @@ clean:
 include tools/tools.mk
 include tools/synth.mk
 include tools/formal_sim.mk
+include tools/equiv.mk
+include tools/gls.mk
+
+# Release checks, outside CI like layout
+.PHONY: equiv gls
+
+# Every synthesized block and the routed block against the RTL
+equiv: $(EQUIV_RESULTS)
+	@cat $^ > $(EQUIV_BUILD)/summary.txt
+	@cat $(EQUIV_BUILD)/summary.txt
+	@awk '$$2 == "proved" { proved++ } $$2 != "proved" { failed++ } \
+	  END { printf "%d proved, %d failed\n", proved, failed; exit failed > 0 }' $(EQUIV_BUILD)/summary.txt
+
+# The synthesized vdl_top from X through reset, then one top-level test with it as side a
+gls:
+	@$(MAKE) --no-print-directory gls-reset; reset=$$?; \
+	$(MAKE) --no-print-directory gls-test; test=$$?; \
+	echo "reset check $$( ((reset)) && echo failed || echo passed), $(GLS_TEST) $$( ((test)) && echo failed || echo passed)"; \
+	echo "$$(( !reset + !test )) passed, $$(( !!reset + !!test )) failed"; \
+	test $$reset -eq 0 -a $$test -eq 0
