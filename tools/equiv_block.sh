@@ -80,8 +80,14 @@ if grep -qE '^stop ' "$dir/in/findings.txt"; then
   result failed "the reference stops: $(grep -m1 '^stop ' "$dir/in/findings.txt")"
 fi
 
+# Clocks that the block has, none for pure logic
+block_clocks=()
+for clock in $(split "$clocks"); do
+  grep -qE "^ *input $clock;" "$dir/in/ref.v" && block_clocks+=("$clock")
+done
+
 # Job, run in the block's folder with the inputs one folder below
-clock_list=$(split "$clocks" | sed "s/[^ ][^ ]*/'&'/g; s/ /, /g")
+clock_list=$(sed "s/[^ ][^ ]*/'&'/g; s/ /, /g" <<<"${block_clocks[*]}")
 library_list=$(sed "s/[^ ][^ ]*/'&'/g; s/ /, /g" <<<"$WC_LIB_FILES")
 {
   echo "input_paths:"
@@ -93,7 +99,7 @@ library_list=$(sed "s/[^ ][^ ]*/'&'/g; s/ /, /g" <<<"$WC_LIB_FILES")
   echo "mode: replace"
   echo "golden_x: $golden_x"
   echo "coarse_cells: true"
-  echo "clock: [$clock_list]"
+  [ ${#block_clocks[@]} -gt 0 ] && echo "clock: [$clock_list]"
   echo "hints: ['in/stages']"
   echo "threads: $check_threads"
   echo "budget_wall_s: $budget"
@@ -101,7 +107,7 @@ library_list=$(sed "s/[^ ][^ ]*/'&'/g; s/ /, /g" <<<"$WC_LIB_FILES")
   echo "log_file: eqcheck.log"
 } >"$dir/job.yaml"
 # Several clocks need the control rule off, so glitches and crossings are not checked here
-if [ "$(split "$clocks" | wc -w)" -gt 1 ]; then
+if [ ${#block_clocks[@]} -gt 1 ]; then
   echo "control_rule: off" >>"$dir/job.yaml"
   notes+=("control rule off for several clocks")
 fi
