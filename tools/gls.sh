@@ -5,10 +5,29 @@ set -u -o pipefail
 build=${BUILD:-build}/gls
 poppy=${POPPY:-poppy}
 jobs=${GLS_JOBS:-2}
-cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+cells=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/verilog/stdcell
 cell_models=("$cells"/asap7sc7p5t_*_RVT_TT_*.v "$cells/empty.v")
 ram_models=(syn/models/*.v)
 mkdir -p "$build"
+
+# A cap on address space, and a floor on the machine's free memory below which the run is
+# stopped, so that a netlist too large for the machine fails here and not in others' jobs
+ulimit -v $((${GLS_MEMORY_GB:-20} * 1024 * 1024))
+floor_kb=$((${GLS_FLOOR_GB:-2} * 1024 * 1024))
+guarded() {
+  setsid "$@" &
+  local pid=$!
+  while kill -0 "$pid" 2>/dev/null; do
+    if [ "$(awk '/^MemAvailable:/ { print $2 }' /proc/meminfo)" -lt "$floor_kb" ]; then
+      kill -- -"$pid"
+      wait "$pid"
+      echo "stopped: the machine had less than ${GLS_FLOOR_GB:-2} GB of memory left"
+      return 1
+    fi
+    sleep 2
+  done
+  wait "$pid"
+}
 
 case $1 in
   build)
@@ -24,7 +43,7 @@ case $1 in
     done
     rm -rf "$build/tb"
     start=$SECONDS
-    "$poppy" verilate --cc --exe --build -j "$jobs" --top-module vdl_tb_top \
+    guarded "$poppy" verilate --cc --exe --build -j "$jobs" --top-module vdl_tb_top \
       -f rtl/vdl.f -Irtl/include "${cell_models[@]}" "${ram_models[@]}" "$build/vdl_top_gates.v" \
       "$build/vdl_tb_top.sv" --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
       --Mdir "$build/tb" -o vdl_tb -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
@@ -38,7 +57,7 @@ case $1 in
     shift 3
     mkdir -p "$build/tests"
     start=$SECONDS
-    timeout "${GLS_TIMEOUT:-7200}" "$build/tb/vdl_tb" --name="$name" --seed="$seed" --out="$build/tests" \
+    guarded timeout "${GLS_TIMEOUT:-7200}" "$build/tb/vdl_tb" --name="$name" --seed="$seed" --out="$build/tests" \
       "$@" +verilator+seed+"$seed" >"$build/tests/$name.log" 2>&1
     code=$?
     echo "time $((SECONDS - start)) s, exit $code" >>"$build/tests/$name.log"
@@ -48,7 +67,7 @@ case $1 in
   reset)
     netlist=$2
     start=$SECONDS
-    "$poppy" sim -nospecify "${cell_models[@]}" "${ram_models[@]}" "$netlist" syn/gls/vdl_reset_check.sv \
+    guarded "$poppy" sim -nospecify "${cell_models[@]}" "${ram_models[@]}" "$netlist" syn/gls/vdl_reset_check.sv \
       --top vdl_reset_check >"$build/reset.log" 2>&1
     code=$?
     echo "time $((SECONDS - start)) s, exit $code" >>"$build/reset.log"
