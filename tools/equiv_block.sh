@@ -113,15 +113,18 @@ if [ ${#block_clocks[@]} -gt 1 ]; then
 fi
 [ -n "${EQUIV_JOB_EXTRA:-}" ] && echo "$EQUIV_JOB_EXTRA" >>"$dir/job.yaml"
 
-check_start=$SECONDS
 check_lock=$(realpath "$build/equiv")/check.lock
+rm -f "$dir/report.json"
 (cd "$dir" && flock "$check_lock" timeout $((budget + 300)) "$eqcheck" --config job.yaml >eqcheck.out 2>&1)
 code=$?
-check_time=$((SECONDS - check_start))
+
+# The checker's own wall time, which leaves out the wait for the lock
+check_time=$(python3 -c 'import json, sys; print(round(json.load(open(sys.argv[1]))["resources"]["wall_s"]))' \
+  "$dir/report.json" 2>/dev/null || echo "unknown")
 verdict=$(grep -m1 'Verdict:' "$dir/eqcheck.out" | sed 's/.*Verdict: //')
 note_text=$(printf ', %s' "${notes[@]}")
 case $code in
   0) result proved "check $check_time s${notes:+$note_text}" ;;
-  124) result failed "time-out after $check_time s" ;;
+  124) result failed "time-out after $((budget + 300)) s" ;;
   *) result failed "exit $code after $check_time s: ${verdict:-no verdict, see $dir/eqcheck.out}" ;;
 esac
