@@ -1124,6 +1124,307 @@ and 8 completion records every other partition is proved in under four minutes,
 and PDR on the scanner partition was still running when the 900 s limit stopped
 the run, as it was with 32 records.
 
+Netlist equivalence and gate-level runs
+---------------------------------------
+
+These are release checks, and like layout they run outside CI. ``make equiv``
+proves each synthesized block equal to its RTL, and ``make gls`` runs the
+synthesized ``vdl_top`` from X through reset and through one top-level test.
+
+Equivalence
+~~~~~~~~~~~
+
+``make equiv`` takes every unit and every common block that ``make synth``
+synthesizes on its own, at the same sizes and parameters, and synthesizes it once
+more. That run also writes synthesis' inner stages, which the equivalence
+checker uses as hints, and gives the same netlist as ``make synth``. The
+reference is the RTL read with ``VDL_RAM_MACROS`` defined, so each wrapper holds
+the same RAM tiles as the netlist. The tiles are boxes in both designs and are
+compared at their pins, and their contents are not modelled. The routed netlist of
+``vdl_crc32_64`` from ``make pnr`` is proved against the same reference.
+
+The claim is the one that suits datapath registers without reset. Registers
+need not pair one to one, and every power-up state of the netlist must behave
+as some power-up state of the RTL. Where the RTL leaves a value open (an
+explicit x, or a read past the end of a vector) the netlist may take any value,
+and the result line says so for each block where that applied. ``vdl_obs`` has
+the core clock and ``tck``, so the check's rule against glitches on clocks and
+clears is off there and the crossings between the two clocks are not checked.
+Only a proof counts: a difference, an undecided result, a run past the budget
+of 1,800 s or a tool error fails the block. The whole ``vdl_top`` (1,388,107
+cells) is not proved as one design but unit by unit, so the logic that the top
+adds (the reset synchronizer and the wiring between units) is not checked.
+
+The table gives the results of ``make equiv`` with the check time of each
+block, which is the checker's own wall time on the shared 8-core machine. Cell
+counts are those of this synthesis run. Most units read a constant
+x or a vector past its end somewhere, and for those the open values were taken
+as don't care.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 16 12 28
+
+   * - Block
+     - Cells
+     - Result
+     - Check (s)
+     - Open values as don't care
+   * - ``vdl_ctx``
+     - 54,151
+     - proved
+     - 409
+     - yes
+   * - ``vdl_dma``
+     - 71,520
+     - proved
+     - 261
+     - yes
+   * - ``vdl_host``
+     - 100,505
+     - proved
+     - 205
+     - yes
+   * - ``vdl_sq``
+     - 369,421
+     - no answer
+     - 1,792
+     - yes
+   * - ``vdl_sched``
+     - 209,559
+     - proved
+     - 433
+     - no
+   * - ``vdl_txb``
+     - 46,399
+     - proved
+     - 84
+     - yes
+   * - ``vdl_rxp``
+     - 91,385
+     - proved
+     - 213
+     - yes
+   * - ``vdl_mpt``
+     - 182,482
+     - proved
+     - 709
+     - no
+   * - ``vdl_rxo``
+     - 115,368
+     - proved
+     - 214
+     - yes
+   * - ``vdl_loss``
+     - 17,051
+     - proved
+     - 42
+     - yes
+   * - ``vdl_tmr``
+     - 72,752
+     - no answer
+     - 4
+     - yes
+   * - ``vdl_obs``
+     - 81,663
+     - proved
+     - 206
+     - yes (two clocks, see above)
+   * - ``vdl_crc32_64``
+     - 7,574
+     - proved
+     - 44
+     - no
+   * - ``vdl_crc32_64``, routed
+     - 8,414
+     - proved
+     - 34
+     - no
+   * - ``vdl_find_next`` (1,024)
+     - 5,261
+     - proved
+     - 10
+     - no
+   * - ``vdl_pri_enc`` (1,024)
+     - 1,858
+     - proved
+     - 2
+     - no
+   * - ``vdl_rr_arb`` (8)
+     - 52
+     - proved
+     - 2
+     - no
+   * - ``vdl_fifo`` (64 x 8)
+     - 1,869
+     - proved
+     - 2
+     - no
+   * - ``vdl_fifo_ram`` (512 x 128)
+     - 7,911
+     - proved
+     - 5
+     - no
+   * - ``vdl_skid`` (512)
+     - 3,099
+     - proved
+     - 2
+     - no
+   * - ``vdl_ram_1p`` (64 x 1,024)
+     - 302
+     - proved
+     - 1
+     - no
+
+``vdl_tmr`` ends without an answer because the two designs do not hold the same
+RAM tiles. The head table of ``vdl_tmr_wheel`` is built 1,024 words deep
+(``DEPTH`` is ``1 << SLOT_W``), but the wheel has 768 slots and ``head_valid``
+has 768 bits. Synthesis drops banks 6 and 7 of the table (slots 768 to 1,023),
+which the logic reaches only through reads of ``head_valid`` past its end, where
+the RTL gives x. The checker then finds two tiles of the reference with no
+partner in the netlist. This is the read that ``make elab`` warns of, and a
+table sized to ``NUM_SLOT`` should leave six banks in both designs.
+
+``vdl_sq`` is past the checker's reach at full size. Its check used the whole
+budget of 1,800 s and left 139,739 compare points undecided (the first of them
+``sq_ctx_drained_qpn``). We then proved its modules one at a time, each
+synthesized on its own at its default size with the same flow. The script was
+run by hand for each module, as
+``BUILD=build/alt2 bash tools/equiv_block.sh sq/<module> vdl_sq_<module> - rst_n clk synth --``
+followed by the words of ``rtl/common.f``, ``rtl/sq/sq.f`` and
+``+incdir+rtl/include``. This proves the modules' own netlists, not the unit's netlist, and leaves out
+the logic of ``vdl_sq.v`` itself and its RAM wrappers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 16 12 28
+
+   * - Module
+     - Cells
+     - Result
+     - Check (s)
+     - Open values as don't care
+   * - ``vdl_sq_main``
+     - 22,177
+     - proved
+     - 46
+     - no
+   * - ``vdl_sq_fetch``
+     - 4,460
+     - proved
+     - 4
+     - no
+   * - ``vdl_sq_prep``
+     - 27,788
+     - proved
+     - 44
+     - no
+   * - ``vdl_sq_rdjob``
+     - 19,782
+     - proved
+     - 43
+     - no
+   * - ``vdl_sq_issue``
+     - 96,793
+     - proved
+     - 325
+     - yes
+   * - ``vdl_sq_cmpl``
+     - 39,812
+     - proved
+     - 168
+     - no
+
+``vdl_sq_retx`` (154,505 cells) and ``vdl_sq_txq`` (11,220 cells) have not been
+checked yet.
+
+Gate-level runs
+~~~~~~~~~~~~~~~
+
+``vdl_top`` has no size parameters (its only parameter is ``IDCODE``), so the
+gate-level runs use the full-size netlist of ``make synth-top``: 1,388,107 cells,
+258,241 registers and 1,941 RAM tiles. The cells run on the PDK's RVT models
+and the tiles on our own models in ``syn/models``. ``make gls`` runs the netlist
+twice.
+
+The reset check (``syn/gls/vdl_reset_check.sv``) runs one instance in four
+states, so every register and RAM word starts at X. The inputs are held idle at
+known values, ``rst_n`` and ``trst_n`` are low for 16 cycles, and then the run
+goes on for 4,608 cycles, the init sweep and 512 more. It checks the reset rule
+of the specification (every AXI and stream output low while ``rst_n`` is low)
+and then, in every cycle after reset, that each control output is known:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Group
+     - Outputs
+   * - Host memory
+     - ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_wlast``, ``m_axi_bready``,
+       ``m_axi_arvalid``, ``m_axi_rready``
+   * - Registers
+     - ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``,
+       ``s_axil_arready``, ``s_axil_rvalid``, ``irq_cq``, ``irq_err``
+   * - Line
+     - ``tx_axis_tvalid``, ``tx_axis_tlast``, ``rx_axis_tready``
+   * - TAP
+     - ``tdo_en``
+
+It also checks that ``rx_axis_tready`` is high once the sweep has ended.
+
+The test run builds the top-level testbench with the netlist as side a and the
+RTL as side b, so the two sides talk to each other through the link model and
+the reference model checks both. The simulator runs this build in two states, as
+Verilator does, so side a starts from the harness's seeded random values rather
+than from X. The X check is the reset run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Run
+     - Result
+     - Figures
+   * - Reset check, netlist
+     - fails
+     - ``tx_axis_tdata``, ``tx_axis_tkeep`` and ``tx_axis_tlast`` are X in
+       reset, and ``tx_axis_tlast`` stays X after it. Every other control output
+       is known from the first cycle after reset. 154 to 249 s
+   * - Reset check, RTL (the same bench run by hand)
+     - fails
+     - the same four findings
+   * - Testbench build
+     - done
+     - 178 s, 9.0 GB peak memory
+   * - ``write_basic``, seed 21
+     - passes
+     - 17,509 cycles in 87 s, the same cycle count as with RTL on both sides
+   * - ``write_both``, seed 22
+     - passes
+     - 13,943 cycles in 67 s, the same cycle count as with RTL on both sides
+   * - ``read_send_basic``, seed 121
+     - passes
+     - 12,431 cycles in 63 s, the same cycle count as with RTL on both sides
+   * - ``loss_bitmap``, seed 93
+     - passes
+     - 17,463 cycles in 85 s, the same cycle count as with RTL on both sides
+
+The reset failure comes from the output slice of ``vdl_txb``. ``tx_axis_tlast``,
+``tx_axis_tkeep`` and ``tx_axis_tdata`` are the data register of a
+``vdl_skid``, which has no reset, so they are X until the first frame. A MAC
+that samples ``tlast`` only with ``tvalid`` is not affected, but the
+specification holds every stream output low in reset, and the check keeps
+``tx_axis_tlast`` in its control list. The result will stand until the RTL
+clears that register or the specification changes.
+
+``make gls`` runs ``write_basic``, and ``make gls-test GLS_TEST=<name>`` runs any
+other test. Only the four tests in the table have run through the netlist. The
+cycle counts with RTL on both sides come from the simulator's build of the
+plain testbench, run by hand. The figures were measured on the shared 8-core
+machine, where ``write_basic`` took 87 s through the netlist and 4 s with RTL on
+both sides.
+
 Not covered yet
 ---------------
 

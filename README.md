@@ -205,8 +205,20 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   that reads no changing signal.
 - Layout (`make pnr`) closes only for `vdl_crc32_64`. Blocks with RAM macros end with router
   DRC violations at the macro pins of the platform's fakeram and fakeregfile views.
-- Equivalence of the synthesized and routed netlists, and a gate-level run of the netlist, have
-  not been done.
+- `make equiv` proves the synthesized netlists of 10 of the 12 units and all 8 common blocks,
+  and the routed `vdl_crc32_64`, equal to their RTL. `vdl_tmr` ends without an answer. Its
+  timer wheel's head table is 1,024 words deep for 768 slots, and synthesis drops the two RAM
+  banks above slot 767, which the logic reaches only through the `head_valid` read that
+  `make elab` warns of, so the checker finds two tiles with no partner. `vdl_sq` (369,421
+  cells) leaves 139,739 compare points undecided when the 1,800 s budget ends. Its modules
+  were proved one at a time, but the logic of `vdl_sq.v` itself was not. `vdl_top` is
+  checked unit by unit, not as one design (see `doc/verification.rst`).
+- The gate-level reset check of `make gls` fails: `tx_axis_tdata`, `tx_axis_tkeep` and
+  `tx_axis_tlast` are X while `rst_n` is low, against the specification's reset rule, and
+  `tx_axis_tlast` stays X until the first frame, because the output slice of `vdl_txb` does not
+  reset its data. The RTL does the same. Every other control output is known after reset, and
+  `write_basic`, `write_both`, `read_send_basic` and `loss_bitmap` pass with the full-size
+  netlist as side a. No other test has run on the netlist.
 - Mutant M08 survives with neither a killing test nor a finished equivalence proof. It is
   listed in `dv/mutants/known_issues.tsv` with the argument still to be proved. Two more (M21,
   M27) are waived with reasons in `dv/mutants/waivers.tsv`, and four proofs (M14, M15, M17,
