@@ -1,8 +1,6 @@
 #!/usr/bin/env bash
-# Synthesize one block with its stages, write the reference and prove the netlist with eqcheck
-# usage: equiv_block.sh NAME TOP PARAMS RESETS CLOCKS NETLIST -- SOURCES
-# PARAMS and RESETS are lists separated by commas, "-" for none. NETLIST is "synth" for the block's
-# own netlist, or the path of another netlist of the same block (a routed one) to prove instead.
+# Prove one block's netlist equal to its RTL with gatesyn and eqcheck
+# usage: equiv_block.sh NAME TOP PARAMS RESETS CLOCKS synth|NETLIST -- SOURCES (lists by commas, - for none)
 set -u -o pipefail
 name=$1 top=$2 params=$3 resets=$4 clocks=$5 netlist=$6
 shift 7
@@ -37,7 +35,6 @@ if [ "$netlist" = synth ]; then
   synth_args=()
   for reset in $(split "$resets"); do synth_args+=(-reset "$reset"); done
   for parameter in $(split "$params"); do synth_args+=(-param "$parameter"); done
-  # shellcheck disable=SC2086
   flock "$build/equiv/synth.lock" "$gatesyn" tools/equiv_synth.tcl -stages "$dir/in/stages" \
     -top "$top" -name "$name" -out "$dir/syn" -libs "$WC_LIB_FILES" \
     -lefs "$TECH_LEF $SC_LEF $ADDITIONAL_LEFS" -dont_use "$DONT_USE_CELLS" \
