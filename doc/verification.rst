@@ -1290,10 +1290,10 @@ budget of 1,800 s and left 139,739 compare points undecided (the first of them
 ``sq_ctx_drained_qpn``). We then proved its modules one at a time, each
 synthesized on its own at its default size with the same flow. The script was
 run by hand for each module, as
-``BUILD=build/alt2 bash tools/equiv_block.sh sq/<module> vdl_sq_<module> - rst_n clk synth --``
+``bash tools/equiv_block.sh sq/<module> vdl_sq_<module> - rst_n clk synth --``
 followed by the words of ``rtl/common.f``, ``rtl/sq/sq.f`` and
-``+incdir+rtl/include``. This proves the modules' own netlists, not the unit's netlist, and leaves out
-the logic of ``vdl_sq.v`` itself and its RAM wrappers.
+``+incdir+rtl/include``. This proves the modules' own netlists, not the unit's
+netlist, and leaves out the logic of ``vdl_sq.v`` itself and its RAM wrappers.
 
 .. list-table::
    :header-rows: 1
