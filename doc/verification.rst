@@ -1334,9 +1334,16 @@ netlist, and leaves out the logic of ``vdl_sq.v`` itself and its RAM wrappers.
      - proved
      - 168
      - no
-
-``vdl_sq_retx`` (154,505 cells) and ``vdl_sq_txq`` (11,220 cells) have not been
-checked yet.
+   * - ``vdl_sq_retx``
+     - 154,505
+     - proved
+     - 526
+     - no
+   * - ``vdl_sq_txq``
+     - 11,220
+     - proved
+     - 7
+     - yes
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
