@@ -1,6 +1,7 @@
 // Two-entry register slice that registers both valid and ready
 module vdl_skid #(
-    parameter WIDTH = 32
+    parameter WIDTH = 32,
+    parameter RESET_OUT = 0
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -39,8 +40,21 @@ module vdl_skid #(
   end
 
   // Data
+  // RESET_OUT clears the output word in reset, for a slice that drives a port of the block.
+  generate
+    if (RESET_OUT != 0) begin : g_out_reset
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) out_data <= {WIDTH{1'b0}};
+        else if (load_out) out_data <= skid_valid ? skid_data : in_data;
+      end
+    end else begin : g_out_plain
+      always @(posedge clk) begin
+        if (load_out) out_data <= skid_valid ? skid_data : in_data;
+      end
+    end
+  endgenerate
+
   always @(posedge clk) begin
-    if (load_out) out_data <= skid_valid ? skid_data : in_data;
     if (push && !load_out) skid_data <= in_data;
   end
 

@@ -378,7 +378,8 @@ module vdl_txb (
   wire [OUT_W-1:0] out_data;
 
   vdl_skid #(
-      .WIDTH(OUT_W)
+      .WIDTH    (OUT_W),
+      .RESET_OUT(1)
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
