@@ -506,7 +506,7 @@ module vdl_tmr_wheel (
 
   vdl_ram_1r1w #(
       .WIDTH (NODE_W),
-      .DEPTH (1 << SLOT_W),
+      .DEPTH (NUM_SLOT),
       .ADDR_W(SLOT_W)
   ) u_head (
       .clk    (clk),
