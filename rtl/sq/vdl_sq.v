@@ -154,6 +154,8 @@ module vdl_sq (
     sq_rxo_rdjob_avail,
     rxo_sq_rdjob_reserve,
     rxo_sq_rdjob_release,
+    sq_rxo_rdjob_free_valid,
+    sq_rxo_rdjob_free_qpn,
     rxo_sq_rdjob_valid,
     rxo_sq_rdjob_qpn,
     rxo_sq_rdjob_psn,
@@ -390,6 +392,8 @@ module vdl_sq (
   output wire sq_rxo_rdjob_avail;
   input wire rxo_sq_rdjob_reserve;
   input wire rxo_sq_rdjob_release;
+  output wire sq_rxo_rdjob_free_valid;
+  output wire [VDL_QPN_W-1:0] sq_rxo_rdjob_free_qpn;
   input wire rxo_sq_rdjob_valid;
   input wire [VDL_QPN_W-1:0] rxo_sq_rdjob_qpn;
   input wire [VDL_PSN_W-1:0] rxo_sq_rdjob_psn;
@@ -914,6 +918,8 @@ module vdl_sq (
       .avail(sq_rxo_rdjob_avail),
       .reserve(rxo_sq_rdjob_reserve),
       .release_slot(rxo_sq_rdjob_release),
+      .free_valid(sq_rxo_rdjob_free_valid),
+      .free_qpn(sq_rxo_rdjob_free_qpn),
       .job_valid(rxo_sq_rdjob_valid),
       .job_qpn(rxo_sq_rdjob_qpn),
       .job_psn(rxo_sq_rdjob_psn),

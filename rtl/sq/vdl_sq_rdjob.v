@@ -23,6 +23,8 @@ module vdl_sq_rdjob (
     avail,
     reserve,
     release_slot,
+    free_valid,
+    free_qpn,
     job_valid,
     job_qpn,
     job_psn,
@@ -108,6 +110,8 @@ module vdl_sq_rdjob (
   output wire avail;
   input wire reserve;
   input wire release_slot;
+  output wire free_valid;
+  output wire [VDL_QPN_W-1:0] free_qpn;
   input wire job_valid;
   input wire [VDL_QPN_W-1:0] job_qpn;
   input wire [VDL_PSN_W-1:0] job_psn;
@@ -319,6 +323,9 @@ module vdl_sq_rdjob (
       .found(free_fire),
       .index(free_job)
   );
+
+  assign free_valid = free_fire;
+  assign free_qpn = owner[free_job];
 
   // A tail released in the cycle we link to it leaves the new job at the head.
   wire link = in_valid_a1 && tail_found && !(free_fire && free_job == tail_job);
