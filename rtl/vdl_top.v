@@ -586,6 +586,10 @@ module vdl_top #(
   // ACK requests
   wire rxo_loss_ackq_valid;
   wire [VDL_QPN_W-1:0] rxo_loss_ackq_qpn;
+  wire rxo_loss_park_valid;
+  wire [VDL_QPN_W-1:0] rxo_loss_park_qpn;
+  wire rxo_loss_job_freed;
+  wire rxo_loss_job_released;
   wire tmr_loss_ackq_valid;
   wire [VDL_QPN_W-1:0] tmr_loss_ackq_qpn;
 
@@ -614,6 +618,8 @@ module vdl_top #(
   wire sq_rxo_rdjob_avail;
   wire rxo_sq_rdjob_reserve;
   wire rxo_sq_rdjob_release;
+  wire sq_rxo_rdjob_free_valid;
+  wire [VDL_QPN_W-1:0] sq_rxo_rdjob_free_qpn;
   wire rxo_sq_rdjob_valid;
   wire [VDL_QPN_W-1:0] rxo_sq_rdjob_qpn;
   wire [VDL_PSN_W-1:0] rxo_sq_rdjob_psn;
@@ -1159,6 +1165,8 @@ module vdl_top #(
       .sq_rxo_rdjob_avail(sq_rxo_rdjob_avail),
       .rxo_sq_rdjob_reserve(rxo_sq_rdjob_reserve),
       .rxo_sq_rdjob_release(rxo_sq_rdjob_release),
+      .sq_rxo_rdjob_free_valid(sq_rxo_rdjob_free_valid),
+      .sq_rxo_rdjob_free_qpn(sq_rxo_rdjob_free_qpn),
       .rxo_sq_rdjob_valid(rxo_sq_rdjob_valid),
       .rxo_sq_rdjob_qpn(rxo_sq_rdjob_qpn),
       .rxo_sq_rdjob_psn(rxo_sq_rdjob_psn),
@@ -1526,6 +1534,10 @@ module vdl_top #(
       .rxo_rxp_data_ready(rxo_rxp_data_ready),
       .rxo_loss_ackq_valid(rxo_loss_ackq_valid),
       .rxo_loss_ackq_qpn(rxo_loss_ackq_qpn),
+      .rxo_loss_park_valid(rxo_loss_park_valid),
+      .rxo_loss_park_qpn(rxo_loss_park_qpn),
+      .rxo_loss_job_freed(rxo_loss_job_freed),
+      .rxo_loss_job_released(rxo_loss_job_released),
       .rxo_loss_rdresp_valid(rxo_loss_rdresp_valid),
       .rxo_loss_rdresp_qpn(rxo_loss_rdresp_qpn),
       .rxo_loss_rdresp_psn(rxo_loss_rdresp_psn),
@@ -1537,6 +1549,8 @@ module vdl_top #(
       .sq_rxo_rdjob_avail(sq_rxo_rdjob_avail),
       .rxo_sq_rdjob_reserve(rxo_sq_rdjob_reserve),
       .rxo_sq_rdjob_release(rxo_sq_rdjob_release),
+      .sq_rxo_rdjob_free_valid(sq_rxo_rdjob_free_valid),
+      .sq_rxo_rdjob_free_qpn(sq_rxo_rdjob_free_qpn),
       .rxo_sq_rdjob_valid(rxo_sq_rdjob_valid),
       .rxo_sq_rdjob_qpn(rxo_sq_rdjob_qpn),
       .rxo_sq_rdjob_psn(rxo_sq_rdjob_psn),
@@ -1619,6 +1633,10 @@ module vdl_top #(
       .loss_rxp_pkt_ready(loss_rxp_pkt_ready),
       .rxo_loss_ackq_valid(rxo_loss_ackq_valid),
       .rxo_loss_ackq_qpn(rxo_loss_ackq_qpn),
+      .rxo_loss_park_valid(rxo_loss_park_valid),
+      .rxo_loss_park_qpn(rxo_loss_park_qpn),
+      .rxo_loss_job_freed(rxo_loss_job_freed),
+      .rxo_loss_job_released(rxo_loss_job_released),
       .tmr_loss_ackq_valid(tmr_loss_ackq_valid),
       .tmr_loss_ackq_qpn(tmr_loss_ackq_qpn),
       .ctx_loss_ackq_valid(ctx_loss_ackq_valid),

@@ -65,6 +65,10 @@ module vdl_loss (
     tmr_loss_ackq_qpn,
     ctx_loss_ackq_valid,
     ctx_loss_ackq_qpn,
+    rxo_loss_park_valid,
+    rxo_loss_park_qpn,
+    rxo_loss_job_freed,
+    rxo_loss_job_released,
     rxo_loss_rdresp_valid,
     rxo_loss_rdresp_qpn,
     rxo_loss_rdresp_psn,
@@ -180,6 +184,12 @@ module vdl_loss (
   input wire ctx_loss_ackq_valid;
   input wire [VDL_QPN_W-1:0] ctx_loss_ackq_qpn;
 
+  // Job-full NAKs held for a READ job
+  input wire rxo_loss_park_valid;
+  input wire [VDL_QPN_W-1:0] rxo_loss_park_qpn;
+  input wire rxo_loss_job_freed;
+  input wire rxo_loss_job_released;
+
   // READ responses
   input wire rxo_loss_rdresp_valid;
   input wire [VDL_QPN_W-1:0] rxo_loss_rdresp_qpn;
@@ -206,11 +216,15 @@ module vdl_loss (
       VDL_CLASS_W;
   localparam [FRAME_ADDR_W:0] FRAME_FULL = FRAME_DEPTH;
   localparam RECIP_W = 27;
+  localparam WAKE_W = 6;
+  localparam [WAKE_W-1:0] WAKE_MAX = 32;
 
   // Occupancy and ready flags that cannot drop in use, kept for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] bank_in_ready;
   wire [2*VDL_QPN_W-1:0] bank_count;
+  wire park_in_ready;
+  wire [VDL_QPN_W:0] park_count;
   wire [FRAME_ADDR_W:0] build_count;
   wire build_in_ready;
   wire [FLIGHT_ADDR_W:0] flight_count;
@@ -229,8 +243,11 @@ module vdl_loss (
   wire front_push = rxo_loss_ackq_valid || ctx_loss_ackq_valid;
   wire [VDL_QPN_W-1:0] front_qpn = ctx_loss_ackq_valid ? ctx_loss_ackq_qpn : rxo_loss_ackq_qpn;
   wire both_push = front_push && tmr_loss_ackq_valid;
-  wire any_push = front_push || tmr_loss_ackq_valid;
-  wire [VDL_QPN_W-1:0] first_qpn = front_push ? front_qpn : tmr_loss_ackq_qpn;
+  wire wake_fire;
+  wire [VDL_QPN_W-1:0] wake_qpn;
+  wire any_push = front_push || tmr_loss_ackq_valid || wake_fire;
+  wire [VDL_QPN_W-1:0] first_qpn = front_push ? front_qpn :
+      tmr_loss_ackq_valid ? tmr_loss_ackq_qpn : wake_qpn;
   wire [1:0] bank_push;
   wire [2*VDL_QPN_W-1:0] bank_qpn;
   wire [1:0] bank_out_valid;
@@ -279,6 +296,41 @@ module vdl_loss (
       );
     end
   endgenerate
+
+  // Parked job-full NAKs
+  // A QP whose READ request found no job waits here with its ACK-pending flag set, so it is
+  // held once and no later request of it queues an ACK. Every job freed or reservation returned
+  // lets one parked QP into the ACK FIFO, in a cycle with no other push. Wake credits are kept
+  // up to one per job, so jobs freed while nobody waits still answer the next refusals at once.
+  wire park_valid_out;
+  reg [WAKE_W-1:0] wake_credit;
+  wire [WAKE_W-1:0] wake_back = {{(WAKE_W - 1) {1'b0}}, rxo_loss_job_freed} +
+      {{(WAKE_W - 1) {1'b0}}, rxo_loss_job_released};
+  wire [WAKE_W-1:0] wake_sum = wake_credit + wake_back - {{(WAKE_W - 1) {1'b0}}, wake_fire};
+
+  vdl_fifo_ram #(
+      .WIDTH (VDL_QPN_W),
+      .DEPTH (VDL_NUM_QP),
+      .ADDR_W(VDL_QPN_W)
+  ) u_park (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rxo_loss_park_valid),
+      .in_ready (park_in_ready),
+      .in_data  (rxo_loss_park_qpn),
+      .out_valid(park_valid_out),
+      .out_ready(wake_fire),
+      .out_data (wake_qpn),
+      .count    (park_count)
+  );
+
+  assign wake_fire = park_valid_out && wake_credit != {WAKE_W{1'b0}} && !front_push &&
+      !tmr_loss_ackq_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wake_credit <= {WAKE_W{1'b0}};
+    else wake_credit <= wake_sum > WAKE_MAX ? WAKE_MAX : wake_sum;
+  end
 
   // ACK slots
   // A grant is only requested while the frame queue has room for every build in flight, so a

@@ -127,6 +127,10 @@ module vdl_rxo (
     rxo_rxp_data_ready,
     rxo_loss_ackq_valid,
     rxo_loss_ackq_qpn,
+    rxo_loss_park_valid,
+    rxo_loss_park_qpn,
+    rxo_loss_job_freed,
+    rxo_loss_job_released,
     rxo_loss_rdresp_valid,
     rxo_loss_rdresp_qpn,
     rxo_loss_rdresp_psn,
@@ -137,6 +141,8 @@ module vdl_rxo (
     rxo_tmr_arm_ticks,
     sq_rxo_rdjob_avail,
     rxo_sq_rdjob_reserve,
+    sq_rxo_rdjob_free_valid,
+    sq_rxo_rdjob_free_qpn,
     rxo_sq_rdjob_release,
     rxo_sq_rdjob_valid,
     rxo_sq_rdjob_qpn,
@@ -325,6 +331,10 @@ module vdl_rxo (
   // ACK requests
   output wire rxo_loss_ackq_valid;
   output wire [VDL_QPN_W-1:0] rxo_loss_ackq_qpn;
+  output wire rxo_loss_park_valid;
+  output wire [VDL_QPN_W-1:0] rxo_loss_park_qpn;
+  output wire rxo_loss_job_freed;
+  output wire rxo_loss_job_released;
 
   // READ responses
   output wire rxo_loss_rdresp_valid;
@@ -341,6 +351,8 @@ module vdl_rxo (
   // READ jobs
   input wire sq_rxo_rdjob_avail;
   output wire rxo_sq_rdjob_reserve;
+  input wire sq_rxo_rdjob_free_valid;
+  input wire [VDL_QPN_W-1:0] sq_rxo_rdjob_free_qpn;
   output wire rxo_sq_rdjob_release;
   output wire rxo_sq_rdjob_valid;
   output wire [VDL_QPN_W-1:0] rxo_sq_rdjob_qpn;
@@ -691,36 +703,42 @@ module vdl_rxo (
   );
 
   vdl_rxo_op u_op (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .hold         (hold_ops),
-      .idle         (op_idle),
-      .opq_valid    (opq_valid),
-      .opq_slot     (opq_slot),
-      .opq_ready    (opq_ready),
-      .op_fields    (op_fields),
-      .qp_error     (op_err),
-      .rdjob_avail  (sq_rxo_rdjob_avail),
-      .rdjob_reserve(rxo_sq_rdjob_reserve),
-      .ctx_req_valid(rxo_ctx_req_valid),
-      .ctx_req_qpn  (rxo_ctx_req_qpn),
-      .ctx_req_op   (rxo_ctx_req_op),
-      .ctx_req_arg  (rxo_ctx_req_arg),
-      .ctx_req_tag  (rxo_ctx_req_tag),
-      .ctx_req_ready(ctx_rxo_req_ready),
-      .ctx_rsp_valid(ctx_rxo_rsp_valid),
-      .ctx_rsp_qpn  (ctx_rxo_rsp_qpn),
-      .ctx_rsp_ok   (ctx_rxo_rsp_ok),
-      .ctx_rsp_res  (ctx_rxo_rsp_res),
-      .ctx_rsp_tag  (ctx_rxo_rsp_tag),
-      .ackq_valid   (rxo_loss_ackq_valid),
-      .ackq_qpn     (rxo_loss_ackq_qpn),
-      .tmr_arm_valid(rxo_tmr_arm_valid),
-      .tmr_arm_qpn  (rxo_tmr_arm_qpn),
-      .tmr_arm_ticks(rxo_tmr_arm_ticks),
-      .pq_valid     (pq_valid),
-      .pq_data      (pq_data),
-      .pq_ready     (pq_ready)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .hold            (hold_ops),
+      .idle            (op_idle),
+      .opq_valid       (opq_valid),
+      .opq_slot        (opq_slot),
+      .opq_ready       (opq_ready),
+      .op_fields       (op_fields),
+      .qp_error        (op_err),
+      .rdjob_avail     (sq_rxo_rdjob_avail),
+      .rdjob_reserve   (rxo_sq_rdjob_reserve),
+      .rdjob_free_valid(sq_rxo_rdjob_free_valid),
+      .rdjob_free_qpn  (sq_rxo_rdjob_free_qpn),
+      .ctx_req_valid   (rxo_ctx_req_valid),
+      .ctx_req_qpn     (rxo_ctx_req_qpn),
+      .ctx_req_op      (rxo_ctx_req_op),
+      .ctx_req_arg     (rxo_ctx_req_arg),
+      .ctx_req_tag     (rxo_ctx_req_tag),
+      .ctx_req_ready   (ctx_rxo_req_ready),
+      .ctx_rsp_valid   (ctx_rxo_rsp_valid),
+      .ctx_rsp_qpn     (ctx_rxo_rsp_qpn),
+      .ctx_rsp_ok      (ctx_rxo_rsp_ok),
+      .ctx_rsp_res     (ctx_rxo_rsp_res),
+      .ctx_rsp_tag     (ctx_rxo_rsp_tag),
+      .ackq_valid      (rxo_loss_ackq_valid),
+      .ackq_qpn        (rxo_loss_ackq_qpn),
+      .park_valid      (rxo_loss_park_valid),
+      .park_qpn        (rxo_loss_park_qpn),
+      .job_freed       (rxo_loss_job_freed),
+      .job_released    (rxo_loss_job_released),
+      .tmr_arm_valid   (rxo_tmr_arm_valid),
+      .tmr_arm_qpn     (rxo_tmr_arm_qpn),
+      .tmr_arm_ticks   (rxo_tmr_arm_ticks),
+      .pq_valid        (pq_valid),
+      .pq_data         (pq_data),
+      .pq_ready        (pq_ready)
   );
 
   vdl_rxo_place u_place (

@@ -5,6 +5,11 @@ localparam RXO_NUM_REC = 32;
 localparam RXO_REC_W = 5;
 localparam RXO_REC_RESERVE = 4;
 
+// READ jobs of the responder, and how many must stay free for a QP that already holds one
+localparam RXO_NUM_JOB = 32;
+localparam RXO_JOB_W = 5;
+localparam RXO_JOB_SHARE_FREE = 8;
+
 // Packet kinds
 localparam RXO_KIND_W = 3;
 localparam RXO_KIND_WRITE = 3'd0;

@@ -11,6 +11,8 @@ module vdl_rxo_op (
     qp_error,
     rdjob_avail,
     rdjob_reserve,
+    rdjob_free_valid,
+    rdjob_free_qpn,
     ctx_req_valid,
     ctx_req_qpn,
     ctx_req_op,
@@ -24,6 +26,10 @@ module vdl_rxo_op (
     ctx_rsp_tag,
     ackq_valid,
     ackq_qpn,
+    park_valid,
+    park_qpn,
+    job_freed,
+    job_released,
     tmr_arm_valid,
     tmr_arm_qpn,
     tmr_arm_ticks,
@@ -57,6 +63,8 @@ module vdl_rxo_op (
   // READ job slots
   input wire rdjob_avail;
   output wire rdjob_reserve;
+  input wire rdjob_free_valid;
+  input wire [VDL_QPN_W-1:0] rdjob_free_qpn;
 
   // Receive client
   output reg ctx_req_valid;
@@ -77,6 +85,10 @@ module vdl_rxo_op (
   // ACK requests
   output wire ackq_valid;
   output wire [VDL_QPN_W-1:0] ackq_qpn;
+  output wire park_valid;
+  output wire [VDL_QPN_W-1:0] park_qpn;
+  output wire job_freed;
+  output wire job_released;
   output wire tmr_arm_valid;
   output wire [VDL_QPN_W-1:0] tmr_arm_qpn;
   output wire [VDL_TICK_W-1:0] tmr_arm_ticks;
@@ -86,10 +98,13 @@ module vdl_rxo_op (
   output wire [RXO_PQ_W-1:0] pq_data;
   input wire pq_ready;
 
+  localparam [RXO_JOB_W:0] PLENTY_LIMIT = RXO_NUM_JOB - RXO_JOB_SHARE_FREE;
+
   reg [RXO_SLOT_W:0] outstanding;
   reg [RXO_NUM_SLOT-1:0] reserved;
   reg [RXO_NUM_SLOT-1:0] slot_read;
   reg [RXO_NUM_SLOT-1:0] slot_retx;
+  reg [RXO_NUM_SLOT-1:0] slot_no_job;
   reg [VDL_NUM_QP-1:0] read_dropped;
   wire needs_op;
   wire is_read;
@@ -113,9 +128,9 @@ module vdl_rxo_op (
   wire [VDL_CTX_ARG_W-1:0] arg_new;
 
   assign needs_op = op_fields[RXO_OPF_NEEDS_OP];
-  assign is_read = op_fields[RXO_OPF_READ];
-  assign is_retx = op_fields[RXO_OPF_RETX];
-  assign op_qpn = op_fields[RXO_OPF_QPN_LSB+:VDL_QPN_W];
+  assign is_read  = op_fields[RXO_OPF_READ];
+  assign is_retx  = op_fields[RXO_OPF_RETX];
+  assign op_qpn   = op_fields[RXO_OPF_QPN_LSB+:VDL_QPN_W];
 
   // Once a READ request of a QP was dropped with a sequence NAK, the READ requests behind it
   // were dropped too, and a single NAK brings back only the first. So every resent READ
@@ -123,9 +138,14 @@ module vdl_rxo_op (
   // order, and the requester does not have to wait for its RTO for the rest.
   assign ask_next = is_read && is_retx && read_dropped[op_qpn];
 
-  // A READ request that finds no job slot free still runs its op, which leaves EPSN and sends
-  // a sequence NAK, so the requester resends it without waiting for its RTO.
-  assign no_job = is_read && !rdjob_avail;
+  // A READ request that finds no job slot free still runs its op, which leaves EPSN and records
+  // a sequence NAK, so the requester resends it without waiting for its RTO. While 8 jobs or
+  // fewer are free, a QP that already holds a job is refused in the same way, so the last jobs
+  // go to QPs that hold none.
+  wire holds_job;
+  wire jobs_plenty;
+
+  assign no_job = is_read && (!rdjob_avail || holds_job && !jobs_plenty);
 
   // Issue
   assign load = opq_valid && !hold && needs_op && (!ctx_req_valid || ctx_req_ready);
@@ -175,13 +195,15 @@ module vdl_rxo_op (
       reserved <= {RXO_NUM_SLOT{1'b0}};
       slot_read <= {RXO_NUM_SLOT{1'b0}};
       slot_retx <= {RXO_NUM_SLOT{1'b0}};
+      slot_no_job <= {RXO_NUM_SLOT{1'b0}};
     end else begin
       outstanding <= outstanding + {{RXO_SLOT_W{1'b0}}, req_fire} -
           {{RXO_SLOT_W{1'b0}}, ctx_rsp_valid};
       if (load) begin
-        reserved[opq_slot]  <= is_read && !no_job;
+        reserved[opq_slot] <= is_read && !no_job;
         slot_read[opq_slot] <= is_read;
         slot_retx[opq_slot] <= is_retx;
+        slot_no_job[opq_slot] <= no_job;
       end
     end
   end
@@ -199,6 +221,95 @@ module vdl_rxo_op (
   end
 
   assign idle = outstanding == 0 && !ctx_req_valid;
+
+  // READ job holders
+  // A table of 32 QPNs, one entry per job reserved here and not yet freed by vdl_sq, tells
+  // whether a QP already holds a job. Entries of one QP are alike, so a free or a returned
+  // reservation clears any one of them. The reservation is returned when the op did not
+  // execute the request, a few cycles before placement hands it back to vdl_sq.
+  reg [RXO_NUM_JOB-1:0] holder_valid;
+  reg [VDL_QPN_W-1:0] holder_qpn[0:RXO_NUM_JOB-1];
+  reg [RXO_JOB_W:0] jobs_taken;
+  wire [RXO_NUM_JOB-1:0] match_load;
+  wire [RXO_NUM_JOB-1:0] match_free;
+  wire [RXO_NUM_JOB-1:0] match_back;
+  wire [RXO_NUM_JOB-1:0] free_pick;
+  wire returned;
+  wire add_found;
+  wire [RXO_JOB_W-1:0] add_index;
+  wire free_found;
+  wire [RXO_JOB_W-1:0] free_index;
+  wire back_found;
+  wire [RXO_JOB_W-1:0] back_index;
+  wire remove_free;
+  wire remove_back;
+
+  genvar holder;
+  generate
+    for (holder = 0; holder < RXO_NUM_JOB; holder = holder + 1) begin : g_holder
+      assign match_load[holder] = holder_valid[holder] && holder_qpn[holder] == op_qpn;
+      assign match_free[holder] = holder_valid[holder] && holder_qpn[holder] == rdjob_free_qpn;
+      assign match_back[holder] = holder_valid[holder] && holder_qpn[holder] == ctx_rsp_qpn;
+    end
+  endgenerate
+
+  assign holds_job = |match_load;
+  assign jobs_plenty = jobs_taken < PLENTY_LIMIT;
+  assign returned = ctx_rsp_valid && reserved[rsp_slot] && !ctx_rsp_res[VDL_R_RX_EXECUTE];
+
+  vdl_pri_enc #(
+      .N    (RXO_NUM_JOB),
+      .IDX_W(RXO_JOB_W)
+  ) u_add_enc (
+      .vec  (~holder_valid),
+      .found(add_found),
+      .index(add_index)
+  );
+
+  vdl_pri_enc #(
+      .N    (RXO_NUM_JOB),
+      .IDX_W(RXO_JOB_W)
+  ) u_free_enc (
+      .vec  (match_free),
+      .found(free_found),
+      .index(free_index)
+  );
+
+  assign remove_free = rdjob_free_valid && free_found;
+  assign free_pick = remove_free ? {{(RXO_NUM_JOB - 1) {1'b0}}, 1'b1} << free_index :
+      {RXO_NUM_JOB{1'b0}};
+
+  vdl_pri_enc #(
+      .N    (RXO_NUM_JOB),
+      .IDX_W(RXO_JOB_W)
+  ) u_back_enc (
+      .vec  (match_back & ~free_pick),
+      .found(back_found),
+      .index(back_index)
+  );
+
+  assign remove_back = returned && back_found;
+
+  integer entry;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      holder_valid <= {RXO_NUM_JOB{1'b0}};
+      jobs_taken   <= {(RXO_JOB_W + 1) {1'b0}};
+      for (entry = 0; entry < RXO_NUM_JOB; entry = entry + 1) begin
+        holder_qpn[entry] <= {VDL_QPN_W{1'b0}};
+      end
+    end else begin
+      jobs_taken <= jobs_taken + {{RXO_JOB_W{1'b0}}, rdjob_reserve && add_found} -
+          {{RXO_JOB_W{1'b0}}, remove_free} - {{RXO_JOB_W{1'b0}}, remove_back};
+      if (remove_free) holder_valid[free_index] <= 1'b0;
+      if (remove_back) holder_valid[back_index] <= 1'b0;
+      if (rdjob_reserve && add_found) begin
+        holder_valid[add_index] <= 1'b1;
+        holder_qpn[add_index]   <= op_qpn;
+      end
+    end
+  end
 
   // Results
   // The result fields decide everything, since ok only repeats the accept bit.
@@ -261,9 +372,19 @@ module vdl_rxo_op (
   assign unused_pq = pq_in_ready ^ (|pq_count);
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // ACK requests follow the op result at once.
-  assign ackq_valid = ctx_rsp_valid && ctx_rsp_res[VDL_R_RX_ACK_QUEUE];
+  // ACK requests follow the op result at once, except the sequence NAK of a READ request that
+  // found no job. That one is parked in vdl_loss and goes out once a job is back, so a QP
+  // refused again and again does not send a NAK for every resend.
+  wire ack_push = ctx_rsp_valid && ctx_rsp_res[VDL_R_RX_ACK_QUEUE];
+  wire refused = slot_no_job[rsp_slot] && rsp_expected && !rsp_accept &&
+      !ctx_rsp_res[VDL_R_RX_TO_ERROR];
+
+  assign ackq_valid = ack_push && !refused;
   assign ackq_qpn = ctx_rsp_qpn;
+  assign park_valid = ack_push && refused;
+  assign park_qpn = ctx_rsp_qpn;
+  assign job_freed = rdjob_free_valid;
+  assign job_released = returned;
   assign tmr_arm_valid = ctx_rsp_valid && ctx_rsp_res[VDL_R_RX_ACK_TIMER];
   assign tmr_arm_qpn = ctx_rsp_qpn;
   assign tmr_arm_ticks = ctx_rsp_res[VDL_R_RX_ACK_TIME_LSB+:VDL_TICK_W];

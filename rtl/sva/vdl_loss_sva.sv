@@ -134,3 +134,47 @@ bind vdl_loss vdl_loss_sva u_vdl_loss_sva (
     .rxo_ackq_valid  (rxo_loss_ackq_valid),
     .ctx_ackq_valid  (ctx_loss_ackq_valid)
 );
+
+// Checker for the parked job-full NAKs
+module vdl_loss_park_sva #(
+    parameter WAKE_W   = 6,
+    parameter WAKE_MAX = 32
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              park_push,
+    input logic              park_in_ready,
+    input logic              wake_fire,
+    input logic              front_push,
+    input logic              tmr_push,
+    input logic [WAKE_W-1:0] wake_credit
+);
+
+  // Each QP is parked at most once, so the 1,024 entries never fill
+  a_park_room :
+  assert property (@(posedge clk) disable iff (!rst_n) park_push |-> park_in_ready);
+
+  a_wake_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) wake_fire |-> !front_push && !tmr_push);
+
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) wake_credit <= WAKE_MAX);
+
+  c_wake :
+  cover property (@(posedge clk) disable iff (!rst_n) wake_fire);
+
+endmodule
+
+bind vdl_loss vdl_loss_park_sva #(
+    .WAKE_W  (WAKE_W),
+    .WAKE_MAX(WAKE_MAX)
+) u_park_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .park_push    (rxo_loss_park_valid),
+    .park_in_ready(park_in_ready),
+    .wake_fire    (wake_fire),
+    .front_push   (front_push),
+    .tmr_push     (tmr_loss_ackq_valid),
+    .wake_credit  (wake_credit)
+);

@@ -292,3 +292,61 @@ module vdl_rxo_place_sva (
 endmodule
 
 bind vdl_rxo_place vdl_rxo_place_sva u_vdl_rxo_place_sva (.*);
+
+// Checker for the READ job holders of the op issue stage
+module vdl_rxo_op_job_sva #(
+    parameter NUM_JOB = 32,
+    parameter JOB_W   = 5
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               rdjob_reserve,
+    input logic               add_found,
+    input logic               rdjob_free_valid,
+    input logic               free_found,
+    input logic               returned,
+    input logic               back_found,
+    input logic [NUM_JOB-1:0] holder_valid,
+    input logic [    JOB_W:0] jobs_taken,
+    input logic               ackq_valid,
+    input logic               park_valid
+);
+
+  // A reservation always finds an entry, and every free or return finds its QP's entry
+  a_holder_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rdjob_reserve |-> add_found);
+
+  a_free_known :
+  assert property (@(posedge clk) disable iff (!rst_n) rdjob_free_valid |-> free_found);
+
+  a_return_known :
+  assert property (@(posedge clk) disable iff (!rst_n) returned |-> back_found);
+
+  a_taken_count :
+  assert property (@(posedge clk) disable iff (!rst_n) jobs_taken == $countones(holder_valid));
+
+  a_park_or_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ackq_valid && park_valid));
+
+  c_park :
+  cover property (@(posedge clk) disable iff (!rst_n) park_valid);
+
+endmodule
+
+bind vdl_rxo_op vdl_rxo_op_job_sva #(
+    .NUM_JOB(RXO_NUM_JOB),
+    .JOB_W  (RXO_JOB_W)
+) u_job_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .rdjob_reserve   (rdjob_reserve),
+    .add_found       (add_found),
+    .rdjob_free_valid(rdjob_free_valid),
+    .free_found      (free_found),
+    .returned        (returned),
+    .back_found      (back_found),
+    .holder_valid    (holder_valid),
+    .jobs_taken      (jobs_taken),
+    .ackq_valid      (ackq_valid),
+    .park_valid      (park_valid)
+);

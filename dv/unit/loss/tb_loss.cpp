@@ -187,6 +187,10 @@ void Bench::drive() {
     top->rxo_loss_ackq_valid = 0;
     top->tmr_loss_ackq_valid = 0;
     top->ctx_loss_ackq_valid = 0;
+    top->rxo_loss_park_valid = 0;
+    top->rxo_loss_park_qpn = 0;
+    top->rxo_loss_job_freed = 0;
+    top->rxo_loss_job_released = 0;
     top->sched_loss_ack_grant = 0;
     top->host_qp_wr_valid = 0;
     top->ctx_loss_rsp_valid = 0;

@@ -20,6 +20,7 @@ tests=(
   "read_held_miss 20"
   "read_past_end 21"
   "read_nak_epsn 22"
+  "read_share 23"
   "backpressure 6"
   "ready_after_valid 10"
   "records 9"

@@ -258,6 +258,8 @@ struct Bench {
   long rdresp_count = 0, rdfence_count = 0, jobs_done = 0, jobs_released = 0;
   bool job_hold = false;
   int jobs_held = 0;
+  std::deque<int> held_qpns, free_queue;  // jobs held back, and frees to report with their QPN
+  long park_count = 0;
   long no_job_naks = 0, next_naks = 0;
   std::set<int> resent;  // packets sent again, which carry the retransmission flag
   std::set<std::pair<int, uint32_t>> rdresp_expect;
@@ -370,6 +372,8 @@ struct Bench {
     dut->rxp_rxo_data_valid = 0;
     dut->loss_rxo_rdresp_ready = 0;
     dut->sq_rxo_rdjob_avail = 0;
+    dut->sq_rxo_rdjob_free_valid = 0;
+    dut->sq_rxo_rdjob_free_qpn = 0;
   }
 
   // Reset with every valid output checked low
@@ -706,6 +710,8 @@ struct Bench {
     dut->host_rxo_cqe_ready = chance(p_ready);
     dut->loss_rxo_rdresp_ready = chance(p_ready);
     dut->sq_rxo_rdjob_avail = jobs_free > 0;
+    dut->sq_rxo_rdjob_free_valid = !free_queue.empty();
+    dut->sq_rxo_rdjob_free_qpn = free_queue.empty() ? 0 : free_queue.front();
     dut->host_rxo_db_valid = !db_queue.empty();
     if (!db_queue.empty()) {
       dut->host_rxo_db_qpn = db_queue.front().first;
@@ -734,6 +740,14 @@ struct Bench {
     }
     sample();
     tick();
+  }
+
+  // Held jobs come back, each reported free with its QPN
+  void release_held() {
+    jobs_free += jobs_held;
+    jobs_held = 0;
+    for (int q : held_qpns) free_queue.push_back(q);
+    held_qpns.clear();
   }
 
   // A context update carries the QP's window with it. Every expected write of a QP in error
@@ -823,9 +837,15 @@ struct Bench {
       jobs_free++;
       jobs_released++;
     }
+    if (dut->sq_rxo_rdjob_free_valid) free_queue.pop_front();
     if (dut->rxo_sq_rdjob_valid) {
-      if (job_hold) jobs_held++;
-      else jobs_free++;
+      if (job_hold) {
+        jobs_held++;
+        held_qpns.push_back((int)dut->rxo_sq_rdjob_qpn);
+      } else {
+        jobs_free++;
+        free_queue.push_back((int)dut->rxo_sq_rdjob_qpn);
+      }
       jobs_done++;
       auto key = std::make_pair((int)dut->rxo_sq_rdjob_qpn, (uint32_t)dut->rxo_sq_rdjob_psn);
       auto it = job_expect.find(key);
@@ -945,7 +965,12 @@ struct Bench {
     }
 
     // ACK work
+    CHECK(!(dut->rxo_loss_ackq_valid && dut->rxo_loss_park_valid), "ACK pushed and parked at once");
     if (dut->rxo_loss_ackq_valid) ackq_count++;
+    if (dut->rxo_loss_park_valid) {
+      ackq_count++;
+      park_count++;
+    }
     if (dut->rxo_tmr_arm_valid) tmr_count++;
     if (dut->rxo_obs_evt_valid) {
       if (dut->rxo_obs_evt_id == EVT_DUPLICATE) dup_events++;
@@ -1209,6 +1234,7 @@ struct Bench {
     CHECK(ackq_count == ackq_expect, "ACK queue pushes %ld, expected %ld", ackq_count,
           ackq_expect);
     CHECK(tmr_count == tmr_expect, "ACK timer arms %ld, expected %ld", tmr_count, tmr_expect);
+    CHECK(park_count == no_job_naks, "%ld NAKs parked, expected %ld", park_count, no_job_naks);
     CHECK(job_expect.empty(), "%zu READ jobs missing", job_expect.size());
     CHECK(rdresp_expect.empty(), "%zu READ response reports missing", rdresp_expect.size());
     for (auto& e : rderr_expect)
@@ -1356,6 +1382,7 @@ static void read_bad_sink(Bench& b, int count, bool late) {
 #include "tb_rxo_order.h"
 #include "tb_rxo_read.h"
 #include "tb_rxo_werr.h"
+#include "tb_rxo_admit.h"
 
 static int run(const std::string& name) {
   Bench b(name);
@@ -1411,6 +1438,7 @@ static int run(const std::string& name) {
     b.schedule(4, 0, 0);
     b.final_checks(b.run_to_completion(30));
   } else if (read_case(b, name)) {
+  } else if (admit_case(b, name)) {
   } else if (order_case(b, name)) {
   } else if (write_error_case(b, name)) {
   } else if (name == "error_late") {

@@ -13,8 +13,7 @@ static bool read_case(Bench& b, const std::string& name) {
   for (int i = 0; i < 4000; i++) b.step();
   CHECK(b.no_job_naks > 0, "no READ request found the job slots taken");
   b.job_hold = false;
-  b.jobs_free += b.jobs_held;
-  b.jobs_held = 0;
+  b.release_held();
   b.final_checks(b.run_to_completion(80));
   CHECK(b.next_naks > 0, "no resent READ request asked for the next one");
   std::printf("  %ld READ requests NAKed for want of a job slot, %ld resent ones asked for the next\n",
