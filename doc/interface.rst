@@ -917,17 +917,30 @@ the data of an earlier WRITE on the same QP. An ahead READ request is dropped
 (OUTSIDE), records a sequence NAK and is recovered as a loss.
 
 The responder holds 32 READ jobs, shared by all its QPs, and a request keeps its
-job until its last response has been handed to the transmit path. A READ request
-that is expected or straddles EPSN while every job is taken is not executed. It
-is dropped (NOT_READY), EPSN stays where it is, an ACK is requested and the QP
+job until its last response has been handed to the transmit path. A QP that
+already holds a job may take another only while more than 8 jobs are free, so
+when jobs are scarce the last 8 go to QPs that hold none. A READ request that is
+expected or straddles EPSN and finds no job it may take is not executed. It is
+dropped (NOT_READY), EPSN stays where it is, an ACK is requested and the QP
 records a sequence NAK, as for an ahead packet that finds no pool block. The
 requester then resends the PSN at EPSN at once, without waiting for its RTO and
 without counting a retry. The receive path never waits for a job to be freed.
-A duplicate READ request that finds every job taken is dropped (DUPLICATE) with
-an ACK requested and not executed, and is recovered as a loss. For example, with
-EPSN 300 and no job free, a READ request at 300 for one response leaves EPSN at
-300 and a NAK for 300 goes out, and the later requests at 301 and 302 of the same
-QP, which now arrive ahead, are dropped (OUTSIDE) behind it.
+A duplicate READ request that finds no job it may take is dropped (DUPLICATE)
+with an ACK requested and not executed, and is recovered as a loss. For example,
+with EPSN 300 and no job free, a READ request at 300 for one response leaves EPSN
+at 300 and a NAK for 300 goes out, and the later requests at 301 and 302 of the
+same QP, which now arrive ahead, are dropped (OUTSIDE) behind it.
+
+The NAK of such a refusal waits for a job. The refused QP joins a queue in the
+order of refusal, and each time a job becomes free the QP at its head sends its
+NAK. Up to 32 freed jobs are counted while no QP waits, and each lets a later
+refusal send its NAK at once. A waiting QP sends no other ACK or NAK, and the NAK
+names EPSN as it is when the NAK is built. The rate of these NAKs is therefore
+bounded by the rate at which jobs are freed, whatever the number of refused
+requests. For example, with 26 jobs taken, QP 5 holding one of them and EPSN 40,
+a READ request of QP 5 at 40 is refused and QP 5 waits behind QPs 7 and 9. The
+third job freed after that sends QP 5's NAK for 40, and the resent request takes a
+job if 9 or more are free when it arrives, or if QP 5 no longer holds one.
 
 Because one NAK brings back only the first of such a run of dropped READ requests,
 the responder remembers, per QP, that a READ request was dropped with a sequence

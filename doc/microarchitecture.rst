@@ -531,8 +531,8 @@ translates the source of every response as it prepares it.
 
 ``vdl_sq`` holds 32 jobs. One QP has at most eight requests of 16 responses in
 its 128-PSN window, so 32 jobs let four QPs each keep a full window of READs
-queued, or 32 QPs one request each. A request that finds no slot free when it
-leaves for its op still runs the op, with a flag (``VDL_A_RX_NO_JOB``) that makes
+queued, or 32 QPs one request each. A request that finds no slot it may take when
+it leaves for its op still runs the op, with a flag (``VDL_A_RX_NO_JOB``) that makes
 an expected request record a sequence NAK instead of moving EPSN, and keeps a
 duplicate from being executed. The requester so resends it after one round trip,
 and the receive path never waits for ``vdl_sq`` to free a job. The READ requests
@@ -544,6 +544,27 @@ carries ``VDL_A_RX_NEXT_NAK``, and once accepted in order it records a sequence
 NAK for the new EPSN as well. Jobs of one QP are linked in arrival order
 and only the oldest is served, so a QP's responses leave in PSN order while other
 QPs interleave with it.
+
+To keep the jobs fair among QPs, ``vdl_rxo_op`` refuses a READ request of a QP
+that already holds a job while 8 or fewer jobs are free. It keeps a table of 32
+QPNs with one entry for each job it has reserved and ``vdl_sq`` has not freed
+yet, so whether the QP of the request in hand holds a job is a compare against 32
+registers, with no RAM read and nothing to forward. An entry is added with the
+reservation and removed when the op returns without executing the request, or when
+``vdl_sq`` frees a job and names its owner (``sq_rxo_rdjob_free_valid`` and
+``sq_rxo_rdjob_free_qpn``). Entries of one QP are alike, so any one of them is
+removed. The count of entries stands for the jobs taken and is at most 32, because
+a reservation needs ``sq_rxo_rdjob_avail``.
+
+Without pacing every refused request would send a NAK and come straight back, and
+with 64 QPs on 32 jobs the responder's NAKs took more than half of its line.
+``vdl_rxo_op`` therefore sends the ACK-queue request of a refusal to a park queue in
+``vdl_loss`` instead of the ACK FIFO. The QP's ACK-pending flag is set all the same,
+so nothing else queues an ACK for it, and it is parked once. Every job freed or
+reservation returned adds a wake credit, up to 32, and each credit moves the QP at
+the head of the park queue into the ACK FIFO, in a cycle in which no other unit
+pushes there. The park queue is a RAM FIFO of 1,024 QPNs, one per QP, so it never
+fills.
 
 The per-QP bit of ``vdl_rxo_op`` needs the requests of a QP to reach their ops in
 arrival order. While a later request could overtake an earlier one whose

@@ -46,8 +46,9 @@ What runs in this build, as exercised by `make test`:
   responder holds 32 READ jobs of many QPs at once and streams each one's responses, preparing
   the next while the current one is sent (`read_send_basic`, `read_live_peer`, `read_loss_*`,
   the counterexample runs `ce*`). An in-order READ request that finds every job taken gets a
-  sequence NAK and leaves EPSN where it is (`read_jobs_full`), and a QP reset from RTR drops
-  the jobs it had accepted. READ responses echo their request's timestamp, so a QP that only
+  sequence NAK once a job is freed and leaves EPSN where it is (`read_jobs_full`). While 8
+  jobs or fewer are free, a QP that holds one gets no other (`qps_target2_reads`). A QP reset
+  from RTR drops the jobs it had accepted. READ responses echo their request's timestamp, so a QP that only
   READs takes RTT samples.
 - Loss recovery in all three per-QP modes (duplicate ACK, receiver bitmap, timeout) under drop,
   duplication, reordering up to 32 deep, corruption and pauses on the link, with a 128-PSN
@@ -148,11 +149,8 @@ Each line is a missing feature, a missed target or a failing test, with its reas
 failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 `dv/tests/failures.md`.
 
-- READs answered in the target 2 mix hang (`qps_target2_reads`, case F6). The responder
-  drops the first READ requests of some class 3 QPs for a full receive buffer before any
-  context op, so they get no NAK, and a QP whose READs were never answered has no RTT sample
-  and waits for RTO_INIT (1,000 ticks), which is longer than the test's hang limit. READ
-  responses now echo the request's timestamp, so a QP that gets any response takes samples.
+- `qps_target2_reads` (case F6) meets its class shares and Jain's index, and fails only
+  because the test list passes `--ops=write`, which this test never reads.
 - READ goodput is 18.20 Gb/s in `read_goodput`. A READ request that misses in the
   responder's translation cache lets the next one of its QP reach the context first, which is
   then dropped as ahead, and the recovery costs a round trip per lost response, because a
@@ -165,8 +163,8 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   `vdl_loss`.
 - When many READ requests of one QP arrive together and one finds every READ job taken, the
   NAK names a PSN behind requests that were executed, so the dropped one waits for the RTO
-  (`read_jobs_full_long`, case T5). A READ request NAKed for a full job store is resent at
-  once and may be NAKed again, with no backoff and no retry count.
+  (`read_jobs_full_long`, case T5). A READ request refused for want of a job gets its NAK
+  only once a job is freed, so refusals cost at most one NAK per job freed.
 - `qperr_command_requester` (case Q1) sees a 4-beat placement burst of the failed QP land 1
   to 4 cycles after MODIFY_QP to ERROR completed. The specification allows a write requested
   before the move to land later, and the test checks the W beats, not the request, so the

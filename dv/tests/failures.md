@@ -151,6 +151,23 @@ here after its fix, with its status, so that the test that found it is known.
   requests. With 64 READ QPs and 32 jobs most requests find every job taken and
   are resent at once, so which QP gets a job is a matter of timing (QP 952 got 5
   responses, QP 944 999 NAKs). The receive buffer of b dropped nothing.
+- Status of `qps_target2_reads` with fair READ job admission and parked job-full
+  NAKs (`vdl_rxo_op`, `vdl_loss`): class 3's Jain index passes, and the test now
+  fails only on the harness error that `--ops` is not used by this test. A QP
+  that holds a job gets another only while more than 8 are free, and the NAK of
+  a refused request waits until a job is freed (Receiving). Counted from the pcap
+  of a in the measured window (cycles 64,897 to 264,897), before and after:
+
+  | Figure (qps_target2_reads, seed 303) | Before | After |
+  |---|---|---|
+  | Class 3 Jain's index | 0.8844 | 0.9827 |
+  | Class 3 frames per QP in the window | 0 to 7 | 6 to 11 |
+  | NAKs sent by a | 28,101 | 1,416 |
+  | READ requests sent by b | 28,460 | 2,495 |
+  | READ responses sent by a | 236 | 554 |
+  | WRITE frames sent by a | 2,092 | 4,901 |
+  | Wire bytes of a, share of the line | 41.4 % | 97.0 % |
+  | Run ends at cycle | 355,166 | 315,434 |
 
 ## F7: CQEs of a wrapped ring carry the unmasked WQE index (vdl_sq, vdl_rxo or vdl_host)
 
