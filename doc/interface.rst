@@ -928,11 +928,12 @@ without counting a retry. The receive path never waits for a job to be freed.
 A duplicate READ request that finds no job it may take is dropped (DUPLICATE)
 with an ACK requested and not executed, and is recovered as a loss. For example,
 with EPSN 300 and no job free, a READ request at 300 for one response leaves EPSN
-at 300 and a NAK for 300 goes out, and the later requests at 301 and 302 of the
-same QP, which now arrive ahead, are dropped (OUTSIDE) behind it.
+at 300 and a NAK for 300 goes out once a job is freed, and the later requests at
+301 and 302 of the same QP, which now arrive ahead, are dropped (OUTSIDE) behind it.
 
-The NAK of such a refusal waits for a job. The refused QP joins a queue in the
-order of refusal, and each time a job becomes free the QP at its head sends its
+The NAK of such a refusal waits for a job, unless an ACK of the QP is already
+queued, which then carries the NAK. The refused QP joins a queue in the order of
+refusal, and each time a job becomes free the QP at its head sends its
 NAK. Up to 32 freed jobs are counted while no QP waits, and each lets a later
 refusal send its NAK at once. A waiting QP sends no other ACK or NAK, and the NAK
 names EPSN as it is when the NAK is built. The rate of these NAKs is therefore
