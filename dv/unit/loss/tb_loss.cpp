@@ -33,6 +33,8 @@ struct Case {
     double qp_reset_rate;
     bool reads_only = false;  // no ACKs arrive, so every RTT sample comes from a READ response
     double ctx_share = 0.0;   // share of the first source's requests that come from the context
+    double park_share = 0.0;  // share of vdl_rxo's requests parked for a READ job
+    double free_rate = 0.0;   // READ jobs freed or handed back per cycle
 };
 
 // Wide port helpers
@@ -120,7 +122,8 @@ class Bench {
     uint64_t first_cycle = 0;
     std::vector<int> qpns;
     std::set<int> queued;          // QPs with an ACK request not yet built
-    std::deque<int> from_rxo, from_tmr;
+    std::deque<int> from_rxo, from_tmr, from_park;
+    long parks = 0, park_builds = 0, wake_credits = 0;
     std::deque<Frame> expect_frames;
     std::deque<Received> offered_pkt, offered_rdresp;
     std::deque<Received> sent;     // requests of received frames, in the order taken
@@ -171,6 +174,8 @@ void Bench::reset_model() {
     queued.clear();
     from_rxo.clear();
     from_tmr.clear();
+    from_park.clear();
+    park_builds = wake_credits = 0;
     expect_frames.clear();
     offered_pkt.clear();
     offered_rdresp.clear();
@@ -214,6 +219,12 @@ void Bench::drive() {
             top->ctx_loss_ackq_qpn = qpn;
             from_rxo.push_back(qpn);
             ctx_pushes++;
+        } else if (source == 0 && cfg.park_share > 0 && chance(cfg.park_share)) {
+            // A READ request refused for want of a job waits for a freed one
+            top->rxo_loss_park_valid = 1;
+            top->rxo_loss_park_qpn = qpn;
+            from_park.push_back(qpn);
+            parks++;
         } else if (source == 0) {
             top->rxo_loss_ackq_valid = 1;
             top->rxo_loss_ackq_qpn = qpn;
@@ -223,6 +234,16 @@ void Bench::drive() {
             top->tmr_loss_ackq_qpn = qpn;
             from_tmr.push_back(qpn);
         }
+    }
+
+    // READ jobs coming back, which release parked QPs one each
+    if (cfg.free_rate > 0 && chance(cfg.free_rate)) {
+        top->rxo_loss_job_freed = 1;
+        wake_credits++;
+    }
+    if (cfg.free_rate > 0 && chance(cfg.free_rate / 2)) {
+        top->rxo_loss_job_released = 1;
+        wake_credits++;
     }
 
     // ACK slots
@@ -408,12 +429,18 @@ void Bench::sample() {
         uint32_t echo = 0;
         if (op == VDL_OP_ACK_BUILD) {
             bool ok = (!from_rxo.empty() && from_rxo.front() == qpn) ||
-                      (!from_tmr.empty() && from_tmr.front() == qpn);
+                      (!from_tmr.empty() && from_tmr.front() == qpn) ||
+                      (!from_park.empty() && from_park.front() == qpn);
             if (!ok) fail("build out of order", qpn);
-            if (!from_rxo.empty() && from_rxo.front() == qpn)
+            if (!from_rxo.empty() && from_rxo.front() == qpn) {
                 from_rxo.pop_front();
-            else if (!from_tmr.empty() && from_tmr.front() == qpn)
+            } else if (!from_tmr.empty() && from_tmr.front() == qpn) {
                 from_tmr.pop_front();
+            } else if (!from_park.empty() && from_park.front() == qpn) {
+                from_park.pop_front();
+                park_builds++;
+                if (park_builds > wake_credits) fail("parked QP built without a job back", qpn);
+            }
         } else if (sent.empty()) {
             fail("request without a received frame", qpn, op);
         } else {
@@ -549,6 +576,7 @@ int Bench::run() {
     // Drain with everything ready
     cfg.push_rate = cfg.frame_rate = cfg.qp_reset_rate = 0;
     cfg.txb_ready = 1;
+    if (cfg.park_share > 0) cfg.free_rate = 0.05;
     for (int i = 0; i < 20000 && !(queued.empty() && expect_frames.empty() && pipe.empty()); i++) step();
     for (int i = 0; i < 40; i++) step();
     if (!expect_frames.empty()) fail("frames never sent", expect_frames.size());
@@ -556,6 +584,7 @@ int Bench::run() {
     if (!queued.empty()) fail("ACK requests never built", queued.size());
     if (frames < 50 || commands < 50 || samples < 20) fail("too little traffic", frames, samples);
     if (cfg.ctx_share > 0 && ctx_pushes < 50) fail("too few requests from the context", ctx_pushes);
+    if (cfg.park_share > 0 && parks < 50) fail("too few parked requests", parks);
 
     printf("%-16s %s (%d checks, %d frames, %d commands, %d samples, %d mismatches)\n",
            cfg.name.c_str(), errors ? "FAIL" : "pass", checks, frames, commands, samples, errors);
@@ -577,6 +606,8 @@ int main(int argc, char** argv) {
         {"tick_one",        8, 60000,  16, 1,     0,  5, 65535, 1000, 0.05, 0.20, 0.5, 0.7, 0, 0.0},
         {"reads_only",      9, 100000, 16, 128,   0, 10, 20000,  500, 0.05, 0.30, 0.5, 0.7, 0, 0.002, true},
         {"error_naks",     10, 100000, 64, 384,   0, 50, 50000, 1000, 0.10, 0.20, 0.5, 0.7, 0, 0.002, false, 0.3},
+        // Job-full NAKs parked until READ jobs come back, scarce at first and then plenty
+        {"parked_naks",    11, 100000, 256, 384,  0, 50, 50000, 1000, 0.10, 0.20, 0.5, 0.7, 1, 0.002, false, 0.1, 0.6, 0.01},
     };
     int passed = 0, failed = 0;
     for (const Case& c : cases) {
