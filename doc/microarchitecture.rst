@@ -722,10 +722,12 @@ A failed source check is reported only for a job of the connection that is
 current, because a job that arrives against a marked note never reaches
 translation and a reset clears the reports of its QP that are still waiting. A
 report already offered to the context when the reset update arrives is not taken
-back, since the error port holds a request until it is taken. The context can then
-run its MT_ERROR op after the reset and move the QP to ERROR, and the same holds for
-a report that the context took while the reset op was in its pipeline. Telling the
-two connections apart there needs a check in ``vdl_ctx``.
+back, since the error port holds a request until it is taken, and the context can
+also have taken one while the reset op was in its pipeline. Both then run their
+MT_ERROR op after the reset. Such an op carries the remote access syndrome, and the
+context drops it unless the QP is in RTR, RTS or ERROR, so it finds the QP in RESET
+or INIT and changes nothing. Only a report that waits at the port while software
+takes the QP through RESET, INIT and RTR again would reach the new connection.
 
 A region rewrite flips the epoch of ``vdl_mpt``, and the transmit side counts every
 READ-response row offered before the flip as old until it is sent or retracted.

@@ -55,6 +55,8 @@ module vdl_ctx_upd_mt (
   wire ack_pending = entry_s4[VDL_CX_ACK_PENDING_LSB];
   wire error_nak = op_s4 == VDL_OP_MT_ERROR && error_syn != VDL_SYN_NONE &&
       (state == VDL_QPS_RTR || state == VDL_QPS_RTS);
+  wire stale_report = error_syn != VDL_SYN_NONE && state != VDL_QPS_RTR &&
+      state != VDL_QPS_RTS && state != VDL_QPS_ERROR;
 
   // Transition check
   reg [VDL_CST_W-1:0] state_status;
@@ -174,9 +176,13 @@ module vdl_ctx_upd_mt (
         end
       end
       VDL_OP_MT_ERROR: begin
-        entry_out_s4[VDL_CX_STATE_LSB+:VDL_CX_STATE_W] = VDL_QPS_ERROR;
-        entry_out_s4[VDL_CX_BLOCK_VALID_LSB+:2] = 2'b00;
-        if (state != VDL_QPS_ERROR) begin
+        // A READ response's source failure belongs to the connection that executed the
+        // request, so it is dropped once the QP has left RTR and RTS (reset while reported).
+        if (!stale_report) begin
+          entry_out_s4[VDL_CX_STATE_LSB+:VDL_CX_STATE_W] = VDL_QPS_ERROR;
+          entry_out_s4[VDL_CX_BLOCK_VALID_LSB+:2] = 2'b00;
+        end
+        if (state != VDL_QPS_ERROR && !stale_report) begin
           entry_out_s4[VDL_CX_ERR_CAUSE_LSB+:VDL_CX_ERR_CAUSE_W] = error_cause;
           entry_out_s4[VDL_CX_DRAINED_LSB] = 1'b0;
         end

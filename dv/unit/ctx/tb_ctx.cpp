@@ -153,6 +153,7 @@ struct Model {
     int handovers = 0;  // blocks allocated by a QP other than their last holder
     bool error_nak = false;  // the last error op recorded a NAK
     bool queue_nak = false;  // and asked for an ACK slot
+    bool stale_error = false;  // the last error op named a connection that is gone
 
     // Frees become visible to allocations two cycles after the freeing op's modify 2
     struct PendingFree {
@@ -660,6 +661,7 @@ struct Model {
         uint32_t status = VDL_CST_OK;
         error_nak = false;
         queue_nak = false;
+        stale_error = false;
         if (op.op == VDL_OP_MT_MODIFY) {
             const Bits& a = op.arg;
             uint32_t mask = a.get(VDL_A_MQ_MASK_LSB, 8);
@@ -762,7 +764,12 @@ struct Model {
             bool nak = syn != VDL_SYN_NONE && (e.state == VDL_QPS_RTR || e.state == VDL_QPS_RTS);
             error_nak = nak;
             queue_nak = nak && !e.ack_pending;
-            to_error(e, op.arg.get(VDL_A_ERR_CAUSE_LSB, VDL_ST_W));
+            // A syndrome report for a QP that has left RTR and RTS belongs to a connection
+            // that is gone, and changes nothing
+            bool stale = syn != VDL_SYN_NONE && e.state != VDL_QPS_RTR &&
+                e.state != VDL_QPS_RTS && e.state != VDL_QPS_ERROR;
+            stale_error = stale;
+            if (!stale) to_error(e, op.arg.get(VDL_A_ERR_CAUSE_LSB, VDL_ST_W));
             if (nak) {
                 e.nak_pending = 1;
                 e.nak_syn = syn;
@@ -894,6 +901,7 @@ class Bench {
     int rx_drop[16] = {};
     int sequence_naks = 0;
     int error_naks = 0;
+    int stale_errors = 0;
     int error_nak_pushes = 0;
     int allocs = 0;
     int same_qp_back_to_back = 0;
@@ -1385,6 +1393,7 @@ void Bench::accept_requests() {
         if (c == 5) expect_snap.push_back(model->snapshot(o.qpn));
         if (upd) expect_upd.push_back(u);
         if (o.op == VDL_OP_MT_ERROR && model->error_nak) error_naks++;
+        if (o.op == VDL_OP_MT_ERROR && model->stale_error) stale_errors++;
         if (o.op == VDL_OP_MT_ERROR && model->queue_nak) {
             expect_ackq.push_back(o.qpn);
             error_nak_pushes++;
@@ -1498,6 +1507,8 @@ int Bench::run() {
     if (cfg.tight_pool && sequence_naks < 10) fail("coverage: sequence NAKs built", sequence_naks);
     if (cfg.errors_per_10k >= 8 && (error_naks < 5 || error_nak_pushes < 1))
         fail("coverage: NAKs of error reports", error_naks);
+    if (cfg.errors_per_10k >= 8 && stale_errors < 1)
+        fail("coverage: error reports of a QP out of RTR and RTS", stale_errors);
     if (getenv("CTX_TB_VERBOSE")) {
         for (int op = 0; op < 16; op++)
             printf("  %-12s refused %6d done %6d\n", op_names[op], op_count[op][0], op_count[op][1]);
@@ -1524,7 +1535,7 @@ int main(int argc, char** argv) {
         // Each reset costs a 4,096-cycle sweep, so these run longer for the same traffic
         {"reset_mid_traffic", 6, 52000, 3, false, 2},
         {"reset_tight_pool", 7, 52000, 2, true, 2},
-        {"error_naks", 8, 40000, 0, false, 8},
+        {"error_naks", 8, 40000, 0, false, 16},
     };
 
     int passed = 0, failed = 0;

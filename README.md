@@ -173,9 +173,10 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   translated once more. READ responses are now withdrawn and prepared again as well, so a
   responder QP held in RTR no longer holds the command.
 - A READ job of a reset QP is now recognised by the execution it was noted with, so a READ
-  of the QP's next connection is never dropped for it. A source-check failure whose report
-  was already offered to the context, or taken by it, when the QP's reset update reached
-  `vdl_sq` can still move the reset QP to ERROR. Closing that needs a check in `vdl_ctx`.
+  of the QP's next connection is never dropped for it. A source-check failure reported to
+  the context around the reset is dropped there, because the QP is then in RESET or INIT.
+  Only a report still waiting at the context port after software has taken the QP through
+  RESET, INIT and RTR again would move the new connection to ERROR.
 - The bound on covered retransmissions after an ACK (three) is counted from the context's UNA
   update, whose latency after the ACK's last beat is not specified; the tests count from the
   ACK's last beat. A dropped retransmission has already stamped its bitmap round and armed the
