@@ -149,26 +149,16 @@ Each line is a missing feature, a missed target or a failing test, with its reas
 failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 `dv/tests/failures.md`.
 
-- `qps_target2_reads` (case F6) meets its class shares and Jain's index, and fails only
-  because the test list passes `--ops=write`, which this test never reads.
-- READ goodput is 18.20 Gb/s in `read_goodput`. A READ request that misses in the
-  responder's translation cache lets the next one of its QP reach the context first, which is
-  then dropped as ahead, and the recovery costs a round trip per lost response, because a
-  retransmitted READ request asks for the response of its own PSN only.
-- A READ response whose source range fails its check at the responder after the first
-  response (a request running past its region, or a region rewritten meanwhile) moves the
-  responder's QP to error without a NAK, so the requester ends with RETRY_EXCEEDED instead of
-  a remote access error (`read_source_past_end`, `read_source_rewrite`, cases T1 and T2). The
-  fix needs a context op that records the NAK and a third source for the ACK queue of
-  `vdl_loss`.
-- When many READ requests of one QP arrive together and one finds every READ job taken, the
-  NAK names a PSN behind requests that were executed, so the dropped one waits for the RTO
-  (`read_jobs_full_long`, case T5). A READ request refused for want of a job gets its NAK
-  only once a job is freed, so refusals cost at most one NAK per job freed.
-- `qperr_command_requester` (case Q1) sees a 4-beat placement burst of the failed QP land 1
-  to 4 cycles after MODIFY_QP to ERROR completed. The specification allows a write requested
-  before the move to land later, and the test checks the W beats, not the request, so the
-  test or `vdl_rxo` is at fault. It passed before the read return by tag landed.
+- Received requests of one QP reach their context ops in arrival order, so a request that
+  waits for a page-list read holds the later requests of its QP, and they keep their receive
+  slots meanwhile. A single stream arriving at line rate at a 1 KB MTU behind a host read of
+  1,000 cycles can take all 16 slots of `vdl_rxo` until the read returns, and other QPs' packets
+  then wait in the receive buffer's queue.
+- A QP that already holds a READ job may take another only while more than 8 of the 32 are
+  free, so with few busy QPs up to 8 jobs can stay idle (`read_jobs_full_long` takes 11 % more
+  cycles than before the rule). While a job-full NAK of a QP is held for a freed job, every
+  other ACK or NAK of that QP waits with it. A duplicate READ request refused for want of a job
+  is recovered by the requester's RTO.
 - Any WRITE_REGION makes every prepared packet stale, whatever its region, so each is
   translated once more. READ responses are now withdrawn and prepared again as well, so a
   responder QP held in RTR no longer holds the command.
@@ -192,8 +182,6 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   at full line rate, and that wait is not used, because the row is taken only at the op.
 - A retransmitted packet is translated again through the `vdl_mpt` cache; only the re-read WQE
   is reused across the PSNs of one message.
-- A READ whose response placement write fails completes with FLUSH, which the `vdl_sq` unit
-  test `rderr` checks. No top-level test fails a READ response's placement write yet.
 - A READ response that places no payload carries the fence of the write before it, and its QP
   is then woken only once the newest such fence has completed, which can be a write of another
   QP. The `vdl_sq` unit test `cmplq` covers two READs that share one fence number.
@@ -205,14 +193,13 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   the three 2,000,000-cycle lossy runs takes 500 to 700 s by itself.
 - Layout (`make pnr`) closes only for `vdl_crc32_64`. Blocks with RAM macros end with router
   DRC violations at the macro pins of the platform's fakeram and fakeregfile views.
-- `make equiv` proves the synthesized netlists of 10 of the 12 units and all 8 common blocks,
-  and the routed `vdl_crc32_64`, equal to their RTL. `vdl_tmr` ends without an answer. Its
-  timer wheel's head table is 1,024 words deep for 768 slots, and synthesis drops the two RAM
-  banks above slot 767, which the logic reaches only through the `head_valid` read that
-  `make elab` warns of, so the checker finds two tiles with no partner. `vdl_sq` (369,421
-  cells) leaves 139,739 compare points undecided when the 1,800 s budget ends. Its modules
-  were proved one at a time, but the logic of `vdl_sq.v` itself was not. `vdl_top` is
-  checked unit by unit, not as one design (see `doc/verification.rst`).
+- `make equiv` proves the synthesized netlists of 11 of the 12 units and all 8 common blocks,
+  and the routed `vdl_crc32_64`, equal to their RTL (`vdl_tmr` was proved again alone, in 126 s
+  of checking, once its head table was sized to its 768 slots; the other results are from the
+  tree before the last READ changes). `vdl_sq` (369,421 cells) leaves 139,739 compare points
+  undecided when the 1,800 s budget ends. Its modules were proved one at a time, but the logic
+  of `vdl_sq.v` itself was not. `vdl_top` is checked unit by unit, not as one design (see
+  `doc/verification.rst`).
 - The gate-level reset check of `make gls` fails: `tx_axis_tdata`, `tx_axis_tkeep` and
   `tx_axis_tlast` are X while `rst_n` is low, against the specification's reset rule, and
   `tx_axis_tlast` stays X until the first frame, because the output slice of `vdl_txb` does not
