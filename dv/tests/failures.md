@@ -862,7 +862,15 @@ here after its fix, with its status, so that the test that found it is known.
 - Suspect: the send completion stage of vdl_sq, which seems to hand out one
   send completion at a time across QPs and to wait at the READ for its
   placement fence.
-- Status: open.
+- Status: open. `vdl_sq_cmpl` now keeps a READ waiting for its fence in its own
+  message slot, so a CQE in the shared queue never waits for another QP's fence
+  (`vdl_sq` unit case `cmplq` fails before that change and passes after it). The
+  test still fails by about as much as before (QP 20 WQE 10 27,495 cycles late,
+  seed 454). Suspect, not confirmed: the write port. Every write uses AWID 0 and
+  the host model returns write responses in order, so each write after the slow
+  ones completes late, and `vdl_dma` stops issuing writes once 1,024 are open. If
+  that is the cause, the bound the test checks cannot be met with one write ID,
+  and the question goes back to the specification.
 
 ## E1: retransmission assertion after a READ sink write error (vdl_sq)
 
@@ -880,4 +888,8 @@ here after its fix, with its status, so that the test that found it is known.
 - Suspect: the retransmission path of vdl_sq when a QP with a retransmission
   marked or prepared enters ERROR through a write error. The checker was not
   read, so what it states is not known here.
-- Status: open.
+- Status: fixed in vdl_sq_retx. The error pulse drops a QP's offered
+  retransmission, but a grant already under way still runs its op and reports it
+  as resent. The report of an offer that is no longer held is now ignored, and the
+  checker allows it for a QP in error (cover `c_resent_dropped`).
+  `read_sink_write_error_462` passes.
