@@ -257,8 +257,11 @@ uint32_t Model::modify_qp(Qp& qp, const std::array<uint32_t, 32>& a) {
       // Protocol state is cleared, PSNs included; the PSN group sets them again on the way up
       QpConfig keep = qp.config;
       keep.send_psn = keep.recv_psn = 0;
+      size_t held = qp.read_jobs.size();
+      job_nak_queue_.erase(std::remove(job_nak_queue_.begin(), job_nak_queue_.end(), c.qpn), job_nak_queue_.end());
       qp = Qp();
       qp.config = keep;
+      read_jobs_released(held);
     }
     if (to == kError && from != kError) {
       qp.state = kError;
@@ -355,8 +358,23 @@ void Model::flush(Qp& qp) {
     }
   }
   qp.receives.clear();
+  size_t held = qp.read_jobs.size();
   qp.read_jobs.clear();
   qp.read_nak_run = false;
+
+  // A waiting job-full NAK is dropped; a protection NAK still leaves
+  if (qp.job_nak_waiting) {
+    qp.job_nak_waiting = false;
+    job_nak_queue_.erase(std::remove(job_nak_queue_.begin(), job_nak_queue_.end(), c.qpn), job_nak_queue_.end());
+    bool protection = qp.nak_pending && (qp.nak_syndrome == kSynRemoteAccess || qp.nak_syndrome == kSynInvalidRequest);
+    if (protection) {
+      ack_queue_.push_back(c.qpn);
+      qp.ack_pending = true;
+    } else {
+      qp.ack_pending = qp.nak_pending = false;
+    }
+  }
+  read_jobs_released(held);
   qp.retransmit.clear();
   qp.received.clear();
   qp.drained = true;
@@ -504,6 +522,9 @@ bool Model::next_frame(uint64_t cycle, Bytes* frame) {
     Qp& qp = qps_[ack_queue_.front()];
     ack_queue_.pop_front();
     if (!qp.ack_pending && !qp.nak_pending) continue;
+    if (qp.job_nak_waiting) continue;
+    if (qp.job_nak_queued && qp.nak_pending) job_full_naks++;
+    qp.job_nak_queued = false;
     Packet p = ack_packet(qp, cycle);
     *frame = build_frame(p);
     acks_sent++;
@@ -511,12 +532,12 @@ bool Model::next_frame(uint64_t cycle, Bytes* frame) {
     return true;
   }
 
-  // READ responses, then data
-  for (int pass = 0; pass < 2; pass++) {
+  // READ responses, QPs in turn from the one after the last served, then data
+  for (int pass = 0; pass < 3; pass++) {
     for (auto it = active_.begin(); it != active_.end();) {
       Qp& qp = qps_[*it];
-      if (pass == 0) {
-        if (qp.read_jobs.empty() || qp.state != kRts) {
+      if (pass < 2) {
+        if (qp.read_jobs.empty() || qp.state != kRts || (pass == 0 && *it <= read_turn_)) {
           ++it;
           continue;
         }
@@ -526,7 +547,7 @@ bool Model::next_frame(uint64_t cycle, Bytes* frame) {
 
         // The source may have changed since the request was checked: NAK as for a failed request
         uint64_t source = job.raddr + (job.offset - job.first_offset);
-        if (bytes && !regions_.check(job.rkey, qp.config.pd, RegionTable::kRemoteRead, source, bytes)) {
+        if (!regions_.check(job.rkey, qp.config.pd, RegionTable::kRemoteRead, source, bytes)) {
           bool protection_recorded = qp.nak_pending && (qp.nak_syndrome == kSynRemoteAccess ||
                                                         qp.nak_syndrome == kSynInvalidRequest);
           if (!protection_recorded) {
@@ -535,10 +556,8 @@ bool Model::next_frame(uint64_t cycle, Bytes* frame) {
             qp.nak_psn = job.psn;
             qp.nak_at_epsn = false;
           }
-          qp.read_jobs.clear();
           to_error(qp, kStRemoteAccess);
-          if (!qp.ack_pending) ack_queue_.push_back(qp.config.qpn);
-          qp.ack_pending = true;
+          queue_ack(qp);
           ++it;
           continue;
         }
@@ -562,7 +581,11 @@ bool Model::next_frame(uint64_t cycle, Bytes* frame) {
         }
         job.psn = psn_add(job.psn, 1);
         job.offset += bytes;
-        if (--job.left == 0) qp.read_jobs.pop_front();
+        read_turn_ = qp.config.qpn;
+        if (--job.left == 0) {
+          qp.read_jobs.pop_front();
+          read_jobs_released(1);
+        }
         *frame = build_frame(p);
         frames_sent++;
         return true;
@@ -800,7 +823,7 @@ void Model::handle_request(Qp& qp, const Packet& p, uint64_t cycle) {
     qp.echo_ts = p.ts;
     drops[kDropDuplicate]++;
     count_event(qp.config.qpn, 7);
-    if (read && read_jobs_taken() < kReadJobs &&
+    if (read && read_job_allowed(qp) &&
         regions_.check(p.rkey, qp.config.pd, RegionTable::kRemoteRead, p.raddr, p.msg_len)) {
       ReadJob job{p.psn, count, p.msn, p.raddr, p.rkey, p.offset, p.msg_len, p.offset, p.sink_addr, p.sink_key, p.ts};
       qp.read_jobs.push_back(job);
@@ -842,8 +865,7 @@ void Model::handle_request(Qp& qp, const Packet& p, uint64_t cycle) {
         qp.nak_syndrome = kSynSequence;
         qp.nak_at_epsn = true;
       }
-      if (!qp.ack_pending) ack_queue_.push_back(qp.config.qpn);
-      qp.ack_pending = true;
+      queue_ack(qp);
       return;
     }
   }
@@ -864,13 +886,13 @@ void Model::handle_request(Qp& qp, const Packet& p, uint64_t cycle) {
     request_ack(qp, true, cycle);
     return;
   }
-  if (ok && read && read_jobs_taken() >= kReadJobs) {
-    // No READ job free: EPSN stays and the requester resends at once on the NAK
+  if (ok && read && !read_job_allowed(qp)) {
+    // No READ job it may take: EPSN stays and the requester resends at once on the NAK
     qp.echo_ts = p.ts;
     drops[kDropNotReady]++;
     read_jobs_refused++;
     qp.read_nak_run = true;
-    record_sequence_nak(qp);
+    refuse_read(qp);
     return;
   }
   if (!ok) {
@@ -885,8 +907,7 @@ void Model::handle_request(Qp& qp, const Packet& p, uint64_t cycle) {
     }
     qp.echo_ts = p.ts;
     if (syndrome != kSynRnr) to_error(qp, syndrome == kSynInvalidRequest ? kStRemoteInvalid : kStRemoteAccess);
-    if (!qp.ack_pending) ack_queue_.push_back(qp.config.qpn);
-    qp.ack_pending = true;
+    queue_ack(qp);
     return;
   }
   qp.echo_ts = p.ts;
@@ -941,6 +962,50 @@ size_t Model::read_jobs_taken() const {
   return taken;
 }
 
+// A QP that holds a job keeps the last few for QPs that hold none
+bool Model::read_job_allowed(const Qp& qp) const {
+  size_t free = kReadJobs - std::min(kReadJobs, read_jobs_taken());
+  return qp.read_jobs.empty() ? free > 0 : free > kReadJobsKept;
+}
+
+// Each freed job lets the oldest waiting job-full NAK go, or is kept for a later refusal
+void Model::read_jobs_released(size_t count) {
+  read_jobs_freed += count;
+  for (; count; count--) {
+    if (job_nak_queue_.empty()) {
+      jobs_freed_unclaimed_ = std::min(kReadJobs, jobs_freed_unclaimed_ + 1);
+      continue;
+    }
+    Qp& qp = qps_[job_nak_queue_.front()];
+    job_nak_queue_.pop_front();
+    qp.job_nak_waiting = false;
+    qp.job_nak_queued = true;
+    ack_queue_.push_back(qp.config.qpn);
+    qp.ack_pending = true;
+  }
+}
+
+// The NAK of a refusal rides on an ACK already queued, or waits for a freed job
+void Model::refuse_read(Qp& qp) {
+  if (qp.job_nak_waiting) {
+    record_sequence_nak(qp);
+    return;
+  }
+  if (!qp.ack_pending && jobs_freed_unclaimed_ == 0) {
+    qp.job_nak_waiting = true;
+    job_nak_queue_.push_back(qp.config.qpn);
+  } else if (!qp.ack_pending) {
+    jobs_freed_unclaimed_--;
+  }
+  qp.job_nak_queued = !qp.job_nak_waiting;
+  record_sequence_nak(qp);
+}
+
+void Model::queue_ack(Qp& qp) {
+  if (!qp.ack_pending && !qp.job_nak_waiting) ack_queue_.push_back(qp.config.qpn);
+  qp.ack_pending = true;
+}
+
 // A sequence NAK names EPSN when it is built, and never replaces a protection NAK
 void Model::record_sequence_nak(Qp& qp) {
   bool protection_recorded =
@@ -950,8 +1015,7 @@ void Model::record_sequence_nak(Qp& qp) {
     qp.nak_syndrome = kSynSequence;
     qp.nak_at_epsn = true;
   }
-  if (!qp.ack_pending) ack_queue_.push_back(qp.config.qpn);
-  qp.ack_pending = true;
+  queue_ack(qp);
 }
 
 void Model::request_ack(Qp& qp, bool now, uint64_t cycle) {
@@ -960,8 +1024,7 @@ void Model::request_ack(Qp& qp, bool now, uint64_t cycle) {
     return;
   }
   qp.ack_deadline = 0;
-  if (!qp.ack_pending) ack_queue_.push_back(qp.config.qpn);
-  qp.ack_pending = true;
+  queue_ack(qp);
 }
 
 Packet Model::ack_packet(Qp& qp, uint64_t cycle) {

@@ -19,6 +19,7 @@ constexpr int kNumCq = 64;
 constexpr int kNumRegion = 4096;
 constexpr uint32_t kWindow = 128;
 constexpr size_t kReadJobs = 32;  // READ-response jobs shared by every QP
+constexpr size_t kReadJobsKept = 8;  // taken only by a QP that holds no job
 constexpr int kReadResponsesPerRequest = 16;
 
 enum QpState { kReset = 0, kInit = 1, kRtr = 2, kRts = 3, kError = 4 };
@@ -140,6 +141,8 @@ class Model {
   // Counters and observation
   std::array<uint64_t, kNumDropReasons> drops{};
   uint64_t read_jobs_refused = 0;  // NOT_READY drops of READ requests that found no job
+  uint64_t read_jobs_freed = 0;
+  uint64_t job_full_naks = 0;  // sequence NAKs sent for a refused READ request
   uint64_t frames_sent = 0;
   uint64_t retransmissions = 0;
   uint64_t acks_sent = 0;
@@ -235,6 +238,8 @@ class Model {
     bool nak_at_epsn = false;  // a sequence NAK names EPSN as it is when the NAK is built
     std::deque<ReadJob> read_jobs;
     bool read_nak_run = false;  // a READ request was dropped with a sequence NAK
+    bool job_nak_waiting = false;  // a job-full NAK waits for a freed job
+    bool job_nak_queued = false;   // the next ACK sent is a job-full NAK
     int mark_cause = 0;  // of the last mark, as counter event 2 + cause
   };
   struct Cq {
@@ -251,6 +256,10 @@ class Model {
   void fetch_wqes(Qp& qp);
   void to_error(Qp& qp, int cause);
   size_t read_jobs_taken() const;
+  bool read_job_allowed(const Qp& qp) const;
+  void read_jobs_released(size_t count);
+  void refuse_read(Qp& qp);
+  void queue_ack(Qp& qp);
   void record_sequence_nak(Qp& qp);
   void flush(Qp& qp);
   void write_cqe(int cq, uint8_t opcode, uint8_t status, uint16_t index, uint32_t qpn, uint32_t length, uint32_t imm,
@@ -293,6 +302,9 @@ class Model {
   uint32_t err_qp_ = 0;
   uint64_t now_ = 0;
   std::deque<uint32_t> ack_queue_;  // QPNs with an ACK or NAK to send
+  std::deque<uint32_t> job_nak_queue_;  // QPNs whose job-full NAK waits, in refusal order
+  size_t jobs_freed_unclaimed_ = 0;
+  uint32_t read_turn_ = 0;  // QPN of the last READ response sent
   void count_event(uint32_t qpn, int event) { qp_counters_[qpn][size_t(event)]++; }
   std::map<uint32_t, std::array<uint64_t, 64>> qp_counters_;
   std::array<uint32_t, 64> counter_select_{};
