@@ -47,5 +47,7 @@ bool run_readloss_test(const std::string& test, Bench& b, bool* ok);
 bool run_more_test(const std::string& test, Bench& b, bool* ok);
 // Tests of tb_tests_err2.cpp
 bool run_err2_test(const std::string& test, Bench& b, bool* ok);
+// Tests of tb_tests_rdadmit.cpp
+bool run_rdadmit_test(const std::string& test, Bench& b, bool* ok);
 
 }  // namespace tb
