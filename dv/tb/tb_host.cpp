@@ -158,7 +158,7 @@ Buffer Host::create_region(uint64_t length, uint32_t pd, uint32_t rights, bool p
   return b;
 }
 
-uint32_t Host::setup_qp(vdl::QpConfig& c) {
+uint32_t Host::setup_qp(vdl::QpConfig& c, uint32_t last_state) {
   if (!c.sq_base) c.sq_base = alloc_meta(64ull << c.sq_log, 4096);
   if (!c.rq_base) c.rq_base = alloc_meta(32ull << c.rq_log, 4096);
   std::map<int, uint32_t> args = {
@@ -192,7 +192,7 @@ uint32_t Host::setup_qp(vdl::QpConfig& c) {
   }
   if ((r.results[0] & 7) != VDL_QPS_INIT) VDL_ERROR("side %d QP %u reads state %u after INIT", side, c.qpn, r.results[0] & 7);
   uint32_t status = modify_state(c.qpn, VDL_QPS_RTR);
-  if (status == VDL_CST_OK) status = modify_state(c.qpn, VDL_QPS_RTS);
+  if (status == VDL_CST_OK && last_state == vdl::kRts) status = modify_state(c.qpn, VDL_QPS_RTS);
   qps[c.qpn] = c;
   sq_[c.qpn] = Ring();
   rq_[c.qpn] = Ring();

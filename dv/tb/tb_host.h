@@ -64,7 +64,8 @@ class Host {
   void create_cq(int cq, int log);
   Buffer create_region(uint64_t length, uint32_t pd, uint32_t rights, bool page_2m, uint64_t va_offset,
                        bool allow_writes);
-  uint32_t setup_qp(vdl::QpConfig& config);
+  // Setup from RESET up to RTS, or up to RTR when last_state says so
+  uint32_t setup_qp(vdl::QpConfig& config, uint32_t last_state = vdl::kRts);
   // Setup of many QPs, writing only the staging words whose value changes
   bool setup_qps(std::vector<vdl::QpConfig>& configs);
   uint32_t modify_state(uint32_t qpn, uint32_t state);

@@ -21,6 +21,55 @@ const vdl::Model* model_of(Bench& b, int side) {
   return &static_cast<ModelEndpoint*>(b.endpoint[side].get())->model;
 }
 
+// Pages the tests place themselves, away from the host driver's and the other tests' pages
+uint64_t g_pages = 0xD00000000ull;
+
+uint64_t fresh_page() {
+  uint64_t page = g_pages;
+  g_pages += 4096;
+  return page;
+}
+
+// A QP pair copied from the bench's current one; b's QP is left in last_state
+bool open_held_lane(Bench& b, Lane& lane, uint32_t qpn_a, uint32_t qpn_b, uint32_t psn, uint32_t last_state) {
+  uint32_t qpns[2] = {qpn_a, qpn_b};
+  for (int s = 0; s < 2; s++) {
+    vdl::QpConfig c = b.qp[s];
+    c.qpn = qpns[s];
+    c.remote_qpn = qpns[1 - s];
+    c.src_port = uint16_t(0xC000 + qpns[s]);
+    c.sq_base = c.rq_base = 0;
+    lane.qp[s] = c;
+  }
+  lane.qp[0].send_psn = lane.qp[1].recv_psn = psn;
+  if (b.host[0]->setup_qp(lane.qp[0]) != VDL_CST_OK) return false;
+  return b.host[1]->setup_qp(lane.qp[1], last_state) == VDL_CST_OK;
+}
+
+// One READ of length bytes from the responder's region at offset, into the requester's sink
+uint16_t post_read(Bench& b, const Lane& lane, const Buffer& source, uint64_t offset, const Buffer& sink,
+                   uint64_t sink_offset, uint32_t length) {
+  SendWqe w;
+  w.opcode = VDL_WOP_READ;
+  w.length = length;
+  w.laddr = sink.va + sink_offset;
+  w.lkey = sink.key;
+  w.raddr = source.va + offset;
+  w.rkey = source.key;
+  return post_one(b, lane, 0, w);
+}
+
+// The sink must end up holding the source bytes as they are now
+void expect_read_data(Bench& b, const Buffer& source, uint64_t offset, const Buffer& sink, uint64_t sink_offset,
+                      uint32_t length) {
+  vdl::Bytes data = source.read(b.endpoint[1]->memory(), source.va + offset, length);
+  uint64_t at = 0;
+  for (const vdl::Segment& segment : sink.translate(sink.va + sink_offset, length)) {
+    b.board.expect_bytes(0, segment.phys, vdl::Bytes(data.begin() + long(at), data.begin() + long(at + segment.length)));
+    at += segment.length;
+  }
+}
+
 // READ jobs shared by many QPs
 
 // Each of 48 QPs of a keeps several 16 KB READs outstanding at b, so b's 32 jobs are always
@@ -160,11 +209,175 @@ bool test_read_jobs_share(Bench& b) {
   return ok;
 }
 
+
+// READ work of a reset responder QP
+
+// b's QP takes READ requests in RTR, so their jobs hold responses that wait for RTS. It is moved
+// to RESET and set up again at once for a new requester QP of a, whose first READ must be answered
+// without an RTO. No response of the old connection may leave b after the reset. The old
+// requester QP is sent to ERROR first, so that none of its resent requests reaches the new one.
+bool test_read_reset_reopen(Bench& b) {
+  if (!b.bring_up() || !b.connect(20, 120)) return false;
+  uint32_t length = uint32_t(b.opt.num("read_length", 16384));
+  int reads = int(b.opt.num("reads", 4));
+  uint32_t mtu = b.qp[1].mtu();
+  Lane old_lane, new_lane;
+  if (!open_held_lane(b, old_lane, 10, 100, 0x1000, VDL_QPS_RTR)) return false;
+  uint32_t pd = b.qp[0].pd;
+  Buffer source = b.host[1]->create_region(uint64_t(reads + 1) * length, pd, VDL_RIGHT_REMOTE_READ, false, 0, false);
+  for (const vdl::Segment& segment : source.translate(source.va, source.length))
+    b.endpoint[1]->memory().fill_random(segment.phys, segment.length, b.world->rng.next());
+  Buffer sink = b.host[0]->create_region(uint64_t(reads + 1) * length, pd, VDL_RIGHT_LOCAL_WRITE, false, 0, true);
+
+  uint64_t reset_at = 0;
+  int requests = 0, late = 0;
+  std::set<uint32_t> new_psns;
+  uint32_t new_psn = 0x7000;
+  for (uint32_t i = 0; i < responses_of(length, mtu); i++) new_psns.insert(vdl::psn_add(new_psn, i));
+  b.board.rx_hook = [&](int side, const vdl::Packet& k, uint64_t) {
+    if (side == 1 && k.opcode == vdl::kReadRequest && k.qpn == 100) requests++;
+  };
+  b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
+    if (side != 1 || !vdl::is_read_response(k.opcode) || !reset_at) return;
+    bool stale = k.qpn == 10 || (k.qpn == 11 && !new_psns.count(k.psn));
+    if (stale && late++ < 5)
+      VDL_ERROR("b sent %s of the old connection %llu cycles after its QP was reset", k.describe().c_str(),
+                (unsigned long long)(cycle - reset_at));
+  };
+
+  // READs taken while b's QP is in RTR. ACKs of b for the old requester arrive after it is in ERROR.
+  b.board.allow_error(0, 10);
+  b.drops_expected |= 1u << vdl::kDropQpState;
+  for (int i = 0; i < reads; i++) post_read(b, old_lane, source, uint64_t(i) * length, sink, uint64_t(i) * length, length);
+  if (!b.world->run_until([&] { return requests >= reads; }, 100000, "READ requests at b")) return false;
+  b.world->run(uint64_t(b.opt.num("hold", 2000)));
+  cover("read_jobs_held_in_rtr");
+
+  // Old requester to ERROR, then b's QP through RESET to RTS for the new connection
+  b.host[0]->modify_state(10, VDL_QPS_ERROR);
+  if (!wait_drained(b, 0, 10)) return false;
+  reset_at = b.world->cycle;
+  if (b.host[1]->modify_state(100, VDL_QPS_RESET) != VDL_CST_OK) return false;
+  b.board.reopen(1, 100);
+  new_lane.qp[0] = old_lane.qp[0];
+  new_lane.qp[0].qpn = 11;
+  new_lane.qp[0].remote_qpn = 100;
+  new_lane.qp[0].src_port = uint16_t(0xC000 + 11);
+  new_lane.qp[0].sq_base = new_lane.qp[0].rq_base = 0;
+  new_lane.qp[0].send_psn = new_psn;
+  new_lane.qp[1] = old_lane.qp[1];
+  new_lane.qp[1].remote_qpn = 11;
+  new_lane.qp[1].recv_psn = new_psn;
+  new_lane.qp[1].sq_base = new_lane.qp[1].rq_base = 0;
+  if (b.host[1]->setup_qp(new_lane.qp[1]) != VDL_CST_OK) return false;
+  if (b.host[0]->setup_qp(new_lane.qp[0]) != VDL_CST_OK) return false;
+  uint64_t setup_cycles = b.world->cycle - reset_at;
+
+  // First READ of the new connection
+  uint64_t offset = uint64_t(reads) * length;
+  uint64_t posted_at = b.world->cycle;
+  post_read(b, new_lane, source, offset, sink, offset, length);
+  bool ok = b.world->run_until([&] { return b.board.outstanding(0, 11, false) == 0; },
+                               uint64_t(b.opt.num("answer_limit", 200000)), "the first READ of the new connection");
+  uint64_t answered = b.world->cycle - posted_at;
+  expect_read_data(b, source, offset, sink, offset, length);
+  if (ok) b.quiesce(4000);
+  uint64_t timeouts = qp_counter(b, 0, 11, 6);
+  if (timeouts) VDL_ERROR("a counted %llu RTO expiries on the new connection, expected none", (unsigned long long)timeouts);
+  expect_qp(b, 1, 100, VDL_QPS_RTS, -1);
+  expect_qp(b, 0, 11, VDL_QPS_RTS, -1);
+  if (late) VDL_ERROR("b sent %d READ responses of the old connection after the reset", late);
+  std::printf("read_reset_reopen: %d READs held in RTR, set up again in %llu cycles, first new READ answered in %llu "
+              "cycles, %llu RTO expiries, %d old responses after the reset\n",
+              reads, (unsigned long long)setup_cycles, (unsigned long long)answered, (unsigned long long)timeouts, late);
+  return ok;
+}
+
+// WRITE_REGION under a READ response prepared for a QP in RTR
+
+// b's QP holds a READ response in RTR while software moves the source region to new pages with new
+// data. The command must complete within the specification's bound, which we take as the time of the
+// same command on an idle region plus the 128 cycles of the withdrawal and two host read latencies.
+// The response sent once the QP reaches RTS carries the new pages' data.
+bool test_read_rewrite_rtr(Bench& b) {
+  if (!b.bring_up() || !b.connect(20, 120)) return false;
+  uint32_t length = uint32_t(b.opt.num("read_length", 8192));
+  uint64_t read_latency = uint64_t(b.opt.num("lat_max", 200));
+  Lane lane;
+  if (!open_held_lane(b, lane, 10, 100, 0x1000, VDL_QPS_RTR)) return false;
+  uint32_t pd = b.qp[0].pd;
+  uint64_t pages = (length + 4095) / 4096 + 1;
+  Buffer source = b.host[1]->create_region(pages * 4096, pd, VDL_RIGHT_REMOTE_READ, false, 0, false);
+  for (const vdl::Segment& segment : source.translate(source.va, source.length))
+    b.endpoint[1]->memory().fill_random(segment.phys, segment.length, b.world->rng.next());
+  Buffer idle = b.host[1]->create_region(4096, pd, VDL_RIGHT_REMOTE_READ, false, 0, false);
+  Buffer sink = b.host[0]->create_region(pages * 4096, pd, VDL_RIGHT_LOCAL_WRITE, false, 0, true);
+
+  auto rewrite = [&](Buffer& region, vdl::Rng& rng) {
+    std::vector<uint64_t> fresh;
+    for (size_t i = 0; i < region.pages.size(); i++) {
+      uint64_t page = fresh_page();
+      b.endpoint[1]->memory().fill_random(page, 4096, rng.next());
+      fresh.push_back(page);
+    }
+    uint64_t list = fresh_page();
+    for (size_t i = 0; i < fresh.size(); i++) b.endpoint[1]->memory().write64(list + 8 * i, fresh[i]);
+    uint64_t start = b.world->cycle;
+    vdl::CommandResult r = b.host[1]->command(VDL_CMD_WRITE_REGION,
+                                              {{VDL_WR_ARG_INDEX, region.index},
+                                               {VDL_WR_ARG_KEY, region.key},
+                                               {VDL_WR_ARG_PD, region.pd},
+                                               {VDL_WR_ARG_RIGHTS, region.rights},
+                                               {VDL_WR_ARG_VA_LO, uint32_t(region.va)},
+                                               {VDL_WR_ARG_VA_HI, uint32_t(region.va >> 32)},
+                                               {VDL_WR_ARG_LEN_LO, uint32_t(region.length)},
+                                               {VDL_WR_ARG_LEN_HI, uint32_t(region.length >> 32)},
+                                               {VDL_WR_ARG_PHYS_LO, uint32_t(list)},
+                                               {VDL_WR_ARG_PHYS_HI, uint32_t(list >> 32)},
+                                               {VDL_WR_ARG_MODE, VDL_REGION_VALID}});
+    if (r.status != VDL_CST_OK) VDL_ERROR("WRITE_REGION %u returned status %u", region.index, r.status);
+    region.pages = fresh;
+    return b.world->cycle - start;
+  };
+
+  vdl::Rng rng = b.world->rng.fork(21);
+  uint64_t idle_cycles = rewrite(idle, rng);
+  int requests = 0;
+  b.board.rx_hook = [&](int side, const vdl::Packet& k, uint64_t) {
+    if (side == 1 && k.opcode == vdl::kReadRequest && k.qpn == 100) requests++;
+  };
+  post_read(b, lane, source, 0, sink, 0, length);
+  if (!b.world->run_until([&] { return requests > 0; }, 100000, "the READ request at b")) return false;
+  b.world->run(uint64_t(b.opt.num("hold", 2000)));
+
+  uint64_t cycles = rewrite(source, rng);
+  uint64_t bound = idle_cycles + 128 + 2 * read_latency;
+  std::printf("read_rewrite_rtr: WRITE_REGION took %llu cycles under a prepared READ response, %llu on an idle "
+              "region, bound %llu\n",
+              (unsigned long long)cycles, (unsigned long long)idle_cycles, (unsigned long long)bound);
+  if (cycles > bound)
+    VDL_ERROR("WRITE_REGION under a READ response held in RTR took %llu cycles, more than %llu",
+              (unsigned long long)cycles, (unsigned long long)bound);
+  cover("read_rewrite_held_response");
+
+  expect_read_data(b, source, 0, sink, 0, length);
+  b.host[1]->modify_state(100, VDL_QPS_RTS);
+  bool ok = b.world->run_until([&] { return b.board.outstanding(0, 10, false) == 0; }, 200000, "the READ");
+  if (ok) b.quiesce(2000);
+  expect_qp(b, 0, 10, VDL_QPS_RTS, -1);
+  expect_qp(b, 1, 100, VDL_QPS_RTS, -1);
+  return ok;
+}
+
 }  // namespace
 
 bool run_rdadmit_test(const std::string& test, Bench& b, bool* ok) {
   if (test == "read_jobs_share")
     *ok = test_read_jobs_share(b);
+  else if (test == "read_reset_reopen")
+    *ok = test_read_reset_reopen(b);
+  else if (test == "read_rewrite_rtr")
+    *ok = test_read_rewrite_rtr(b);
   else
     return false;
   return true;
