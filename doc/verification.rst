@@ -61,10 +61,13 @@ the handshakes that completed at that edge.
        machine, segmentation, the window, the three loss modes, the responder's
        PSN classes, placement through regions, ACK coalescing, NAKs, READ
        responses with a source check per response from 32 READ jobs shared by
-       every QP (a READ request that finds none is NAKed, and until a new
-       request is accepted in order, each resent READ request accepted in
-       order is NAKed behind it), CQE writes, and per-QP
-       counters of timeouts, duplicates and retransmissions by cause.
+       every QP (a QP that holds a job takes another only while more than 8
+       are free, a READ request that finds none it may take is NAKed, and
+       until a new request is accepted in order, each resent READ request
+       accepted in order is NAKed behind it), job-full NAKs held in order of
+       refusal until a job is freed, READ responses sent from QP to QP in
+       turn, CQE writes, and per-QP counters of timeouts, duplicates and
+       retransmissions by cause.
 
 Either side of the link can be an RTL instance or the reference model. With the
 model on one side it is the live peer of the RTL: it consumes the RTL's frames
@@ -851,6 +854,68 @@ test passes (case E1). Both ``completion_isolation`` runs fail
 on the present RTL, because the send CQEs of the other QPs wait until the READ
 has completed, and are listed in ``dv/tests/known_issues.txt`` with case I1 in
 ``dv/tests/failures.md``.
+
+READ job sharing and READ work across a QP reset
+------------------------------------------------
+
+These tests live in ``dv/tb/tb_tests_rdadmit.cpp``. Each runs first between two
+reference models (``_model``), which checks the test and the model, and then
+between the instances. a is the requester and b the responder throughout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - read_jobs_share, _model
+     - 48 QP pairs (10 to 57 on a, 100 to 147 on b) each post eight 16 KB
+       READs at MTU 1 KB, so every QP has up to eight requests at b at once
+       against its 32 jobs. Every READ must complete with exact data and
+       every QP must end in RTS. In the window from the first READ response
+       that every QP has had to the last response of the first QP to finish,
+       each QP's READ bytes must lie within 40 percent of the mean and Jain's
+       index over the 48 QPs must be at least 0.98. b's job-full NAKs must
+       not outnumber its freed jobs plus 32.
+   * - read_reset_reopen, _model, _model_peer
+     - QP 100 of b is set up only to RTR and takes four 16 KB READs of QP 10
+       of a, whose responses wait for RTS. QP 10 is sent to ERROR and drains,
+       and QP 100 goes to RESET and at once through INIT and RTR to RTS for a
+       new QP 11 of a. The first READ of QP 11 must complete with exact data
+       and no RTO expiry on QP 11, and no READ response of the old connection
+       (to QP 10, or to QP 11 at a PSN outside the new READ) may leave b after
+       the reset.
+   * - read_rewrite_rtr, _model
+     - QP 100 of b, held in RTR, has an 8 KB READ response prepared when
+       WRITE_REGION moves the source region to new pages with new data. The
+       command must complete within the time of the same command on an idle
+       region plus 128 cycles and two host read latencies (400 cycles). Once
+       QP 100 reaches RTS the READ must carry the new pages' data.
+   * - error_report_reset, _model
+     - In eight rounds a fresh QP of b holds a 4 KB READ response in RTR and
+       the source region loses its remote read right. b's QP goes to RESET
+       0 to 168 cycles after WRITE_REGION completes, from ERROR if the source
+       failure was seen first, and is set up again to RTR. It must then show
+       RTR, never ERROR.
+
+Jobs freed are counted on the wire as READ responses of b that are the last
+(or only) one of their request. A job-full NAK cannot be told from other
+sequence NAKs by its bits, so the test leaves out two kinds. The first is a NAK
+naming the PSN after a resent READ request that reached b, which is the NAK of
+a run of resent requests. The second repeats the QP's last NAK with no resent
+request at that PSN in between, which comes from an ahead request dropped after
+the NAK left. Between two models this count equals the model's own count of
+job-full NAKs (5,604 of them on seed 471, against 5,664 jobs freed).
+
+The specification gives no bound on how evenly READ bandwidth is shared, so the
+window, the 40 percent and the 0.98 are ours. The window starts only when every
+QP has had a response, because at the start the first QPs take up to eight jobs
+each while more than 8 are free, which the admission rule allows. The bound on
+WRITE_REGION is our reading of the specification's limit for a response held in
+RTR, which names no figure for the command itself. ``error_report_reset`` can
+only place the reset after WRITE_REGION completes, because the harness issues
+one command at a time, so a report that lands before the command completes is
+not timed against the reset.
 
 Cover points
 ------------

@@ -1,4 +1,4 @@
-// Top-level tests of READ job admission, job-full NAK pacing and READ work across a QP reset
+// Top-level tests of READ job admission, job-full NAK pacing and READ work across a QP reset or rewrite
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
@@ -369,6 +369,79 @@ bool test_read_rewrite_rtr(Bench& b) {
   return ok;
 }
 
+// A READ source failure met by a QP reset
+
+// In each round a fresh QP of b holds a READ response in RTR, and the source region loses its
+// remote read right. After a delay that grows from round to round, b's QP is moved to RESET and
+// set up again to RTR, so that a failure report of the withdrawn response lands before, during
+// or after the reset. The QP must then show RTR, as commanded, and never ERROR. The delays are
+// counted from the end of WRITE_REGION, because the harness issues one command at a time.
+bool test_error_report_reset(Bench& b) {
+  if (!b.bring_up() || !b.connect(20, 120)) return false;
+  int rounds = int(b.opt.num("rounds", 8));
+  uint64_t step = uint64_t(b.opt.num("step", 24));
+  uint32_t length = uint32_t(b.opt.num("read_length", 4096));
+  uint32_t pd = b.qp[0].pd;
+  b.drops_expected |= 1u << vdl::kDropQpState;
+  bool ok = true;
+  for (int round = 0; round < rounds && ok; round++) {
+    uint32_t qpn_a = uint32_t(30 + round), qpn_b = uint32_t(130 + round);
+    Lane lane;
+    if (!open_held_lane(b, lane, qpn_a, qpn_b, 0x2000, VDL_QPS_RTR)) return false;
+    Buffer source = b.host[1]->create_region(length + 4096, pd, VDL_RIGHT_REMOTE_READ, false, 0, false);
+    Buffer sink = b.host[0]->create_region(length + 4096, pd, VDL_RIGHT_LOCAL_WRITE, false, 0, true);
+    int requests = 0;
+    b.board.rx_hook = [&](int side, const vdl::Packet& k, uint64_t) {
+      if (side == 1 && k.opcode == vdl::kReadRequest && k.qpn == qpn_b) requests++;
+    };
+    b.board.allow_error(0, qpn_a);
+    post_read(b, lane, source, 0, sink, 0, length);
+    if (!b.world->run_until([&] { return requests > 0; }, 100000, "the READ request at b")) return false;
+    b.world->run(1000);
+
+    // Remote read taken away, then the reset after this round's delay
+    vdl::CommandResult r = b.host[1]->command(VDL_CMD_WRITE_REGION,
+                                              {{VDL_WR_ARG_INDEX, source.index},
+                                               {VDL_WR_ARG_KEY, source.key},
+                                               {VDL_WR_ARG_PD, source.pd},
+                                               {VDL_WR_ARG_RIGHTS, VDL_RIGHT_LOCAL_READ},
+                                               {VDL_WR_ARG_VA_LO, uint32_t(source.va)},
+                                               {VDL_WR_ARG_VA_HI, uint32_t(source.va >> 32)},
+                                               {VDL_WR_ARG_LEN_LO, uint32_t(source.length)},
+                                               {VDL_WR_ARG_LEN_HI, uint32_t(source.length >> 32)},
+                                               {VDL_WR_ARG_PHYS_LO, uint32_t(source.pages[0])},
+                                               {VDL_WR_ARG_PHYS_HI, uint32_t(source.pages[0] >> 32)},
+                                               {VDL_WR_ARG_MODE, VDL_REGION_VALID | VDL_REGION_CONTIGUOUS}});
+    if (r.status != VDL_CST_OK) VDL_ERROR("WRITE_REGION %u returned status %u", source.index, r.status);
+    b.world->run(uint64_t(round) * step);
+    uint32_t before = query_word(b, 1, qpn_b) & 7;
+    if (before == VDL_QPS_ERROR) {
+      // The failure came first: the QP drains and is reset from ERROR instead
+      cover("read_source_failure_before_reset");
+      if (!wait_drained(b, 1, qpn_b)) return false;
+    }
+    if (b.host[1]->modify_state(qpn_b, VDL_QPS_RESET) != VDL_CST_OK) ok = false;
+    b.board.reopen(1, qpn_b);
+    vdl::QpConfig again = lane.qp[1];
+    again.sq_base = again.rq_base = 0;
+    if (b.host[1]->setup_qp(again, VDL_QPS_RTR) != VDL_CST_OK) ok = false;
+    b.world->run(2000);
+    uint32_t word = query_word(b, 1, qpn_b);
+    std::printf("error_report_reset: round %d, reset %llu cycles after WRITE_REGION, state before %u, after setup %u "
+                "(cause %u)\n",
+                round, (unsigned long long)(uint64_t(round) * step), before, word & 7, (word >> 4) & 15);
+    if ((word & 7) != VDL_QPS_RTR)
+      VDL_ERROR("round %d: b's QP %u shows state %u cause %u after it was set up again to RTR", round, qpn_b, word & 7,
+                (word >> 4) & 15);
+
+    // The requester is flushed so that its READ leaves nothing behind
+    b.host[0]->modify_state(qpn_a, VDL_QPS_ERROR);
+    if (!wait_drained(b, 0, qpn_a)) return false;
+  }
+  cover("read_source_failure_around_reset");
+  return ok;
+}
+
 }  // namespace
 
 bool run_rdadmit_test(const std::string& test, Bench& b, bool* ok) {
@@ -378,6 +451,8 @@ bool run_rdadmit_test(const std::string& test, Bench& b, bool* ok) {
     *ok = test_read_reset_reopen(b);
   else if (test == "read_rewrite_rtr")
     *ok = test_read_rewrite_rtr(b);
+  else if (test == "error_report_reset")
+    *ok = test_error_report_reset(b);
   else
     return false;
   return true;
