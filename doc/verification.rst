@@ -869,8 +869,8 @@ between the instances. a is the requester and b the responder throughout.
    * - Test
      - What it checks
    * - read_jobs_share, _model
-     - 48 QP pairs (10 to 57 on a, 100 to 147 on b) each post eight 16 KB
-       READs at MTU 1 KB, so every QP has up to eight requests at b at once
+     - 48 QP pairs (10 to 57 on a, 100 to 147 on b) each post six 16 KB
+       READs at MTU 1 KB, so every QP has up to six requests at b at once
        against its 32 jobs. Every READ must complete with exact data and
        every QP must end in RTS. In the window from the first READ response
        that every QP has had to the last response of the first QP to finish,
@@ -904,12 +904,13 @@ sequence NAKs by its bits, so the test leaves out two kinds. The first is a NAK
 naming the PSN after a resent READ request that reached b, which is the NAK of
 a run of resent requests. The second repeats the QP's last NAK with no resent
 request at that PSN in between, which comes from an ahead request dropped after
-the NAK left. Between two models this count equals the model's own count of
-job-full NAKs (5,604 of them on seed 471, against 5,664 jobs freed).
+the NAK left. Between two models this count comes within a few NAKs of the
+model's own count of job-full NAKs (4,068 against 4,072 on seed 471, with 4,129
+jobs freed), and a NAK it misses only makes the check looser.
 
 The specification gives no bound on how evenly READ bandwidth is shared, so the
 window, the 40 percent and the 0.98 are ours. The window starts only when every
-QP has had a response, because at the start the first QPs take up to eight jobs
+QP has had a response, because at the start the first QPs take up to six jobs
 each while more than 8 are free, which the admission rule allows. The bound on
 WRITE_REGION is our reading of the specification's limit for a response held in
 RTR, which names no figure for the command itself. ``error_report_reset`` can

@@ -16,6 +16,13 @@ namespace {
 
 using Verdict = Link::Verdict;
 
+uint64_t class_counter(Bench& b, int side, int cls, uint32_t event) {
+  Endpoint& e = *b.endpoint[side];
+  e.reg_write(VDL_REG_CNT_INDEX, VDL_CNT_INDEX_CLASS(cls, event));
+  uint64_t low = e.reg_read(VDL_REG_CNT_LO);
+  return low | uint64_t(e.reg_read(VDL_REG_CNT_HI)) << 32;
+}
+
 const vdl::Model* model_of(Bench& b, int side) {
   if (b.endpoint[side]->is_rtl()) return nullptr;
   return &static_cast<ModelEndpoint*>(b.endpoint[side].get())->model;
@@ -151,6 +158,8 @@ bool test_read_jobs_share(Bench& b) {
     }
   };
 
+  uint64_t refused_before = class_counter(b, 1, lanes[0].qp[1].cls, 16 + vdl::kDropNotReady);
+  uint64_t naks_before = class_counter(b, 1, lanes[0].qp[1].cls, 11);
   std::vector<Lane*> all;
   for (Lane& lane : lanes) all.push_back(&lane);
   bool ok = drive_lanes(b, all, uint64_t(b.opt.num("cycles", 6000000)));
@@ -193,6 +202,11 @@ bool test_read_jobs_share(Bench& b) {
               "NAKs, and freed %llu jobs\n",
               (unsigned long long)sequence_naks, (unsigned long long)(last_responses + vdl::kReadJobs),
               (unsigned long long)run_naks, (unsigned long long)repeat_naks, (unsigned long long)last_responses);
+  // The model keeps per-QP counters only
+  if (b.endpoint[1]->is_rtl())
+    std::printf("read_jobs_share: b counted %llu NOT_READY drops and %llu NAKs sent in class %d\n",
+                (unsigned long long)(class_counter(b, 1, lanes[0].qp[1].cls, 16 + vdl::kDropNotReady) - refused_before),
+                (unsigned long long)(class_counter(b, 1, lanes[0].qp[1].cls, 11) - naks_before), lanes[0].qp[1].cls);
   if (other_naks) VDL_ERROR("b sent %llu NAKs other than sequence NAKs", (unsigned long long)other_naks);
   if (sequence_naks > last_responses + vdl::kReadJobs)
     VDL_ERROR("b sent %llu sequence NAKs, more than the %llu jobs freed plus %zu", (unsigned long long)sequence_naks,
@@ -215,7 +229,8 @@ bool test_read_jobs_share(Bench& b) {
 // b's QP takes READ requests in RTR, so their jobs hold responses that wait for RTS. It is moved
 // to RESET and set up again at once for a new requester QP of a, whose first READ must be answered
 // without an RTO. No response of the old connection may leave b after the reset. The old
-// requester QP is sent to ERROR first, so that none of its resent requests reaches the new one.
+// requester QP is sent to ERROR first and the link left quiet, so that none of its resent requests
+// reaches the new connection, where it would be a duplicate and executed again.
 bool test_read_reset_reopen(Bench& b) {
   if (!b.bring_up() || !b.connect(20, 120)) return false;
   uint32_t length = uint32_t(b.opt.num("read_length", 16384));
@@ -234,8 +249,11 @@ bool test_read_reset_reopen(Bench& b) {
   std::set<uint32_t> new_psns;
   uint32_t new_psn = 0x7000;
   for (uint32_t i = 0; i < responses_of(length, mtu); i++) new_psns.insert(vdl::psn_add(new_psn, i));
+  int stale_requests = 0;
   b.board.rx_hook = [&](int side, const vdl::Packet& k, uint64_t) {
-    if (side == 1 && k.opcode == vdl::kReadRequest && k.qpn == 100) requests++;
+    if (side != 1 || k.opcode != vdl::kReadRequest || k.qpn != 100) return;
+    requests++;
+    if (reset_at && !new_psns.count(k.psn)) stale_requests++;
   };
   b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
     if (side != 1 || !vdl::is_read_response(k.opcode) || !reset_at) return;
@@ -256,6 +274,7 @@ bool test_read_reset_reopen(Bench& b) {
   // Old requester to ERROR, then b's QP through RESET to RTS for the new connection
   b.host[0]->modify_state(10, VDL_QPS_ERROR);
   if (!wait_drained(b, 0, 10)) return false;
+  b.world->run(uint64_t(b.opt.num("quiet", 4000)));
   reset_at = b.world->cycle;
   if (b.host[1]->modify_state(100, VDL_QPS_RESET) != VDL_CST_OK) return false;
   b.board.reopen(1, 100);
@@ -287,6 +306,7 @@ bool test_read_reset_reopen(Bench& b) {
   expect_qp(b, 1, 100, VDL_QPS_RTS, -1);
   expect_qp(b, 0, 11, VDL_QPS_RTS, -1);
   if (late) VDL_ERROR("b sent %d READ responses of the old connection after the reset", late);
+  if (stale_requests) VDL_ERROR("%d READ requests of the old connection reached b after the reset", stale_requests);
   std::printf("read_reset_reopen: %d READs held in RTR, set up again in %llu cycles, first new READ answered in %llu "
               "cycles, %llu RTO expiries, %d old responses after the reset\n",
               reads, (unsigned long long)setup_cycles, (unsigned long long)answered, (unsigned long long)timeouts, late);
