@@ -150,6 +150,10 @@ void Model::command(uint32_t code) {
       r.phys = uint64_t(a[VDL_WR_ARG_PHYS_HI]) << 32 | a[VDL_WR_ARG_PHYS_LO];
       r.mode = a[VDL_WR_ARG_MODE] & 7;
       cmd_status_ = VDL_CST_OK;
+
+      // A response held for a QP in RTR is prepared again through the new entry
+      for (Qp& qp : qps_)
+        if (qp.state == kRtr && !qp.read_jobs.empty()) read_source_failed(qp);
       break;
     }
     case VDL_CMD_WRITE_CQ: {
@@ -514,6 +518,26 @@ uint64_t Model::rto_cycles(const Qp& qp) const {
 
 void Model::arm_rto(Qp& qp, uint64_t cycle) { qp.rto_deadline = cycle + rto_cycles(qp); }
 
+// The source may have changed since the request was checked: NAK as for a failed request
+bool Model::read_source_failed(Qp& qp) {
+  ReadJob& job = qp.read_jobs.front();
+  uint32_t mtu = qp.config.mtu();
+  uint32_t bytes = std::min<uint32_t>(mtu, job.msg_len - std::min(job.msg_len, job.offset - job.first_offset));
+  uint64_t source = job.raddr + (job.offset - job.first_offset);
+  if (regions_.check(job.rkey, qp.config.pd, RegionTable::kRemoteRead, source, bytes)) return false;
+  bool protection_recorded =
+      qp.nak_pending && (qp.nak_syndrome == kSynRemoteAccess || qp.nak_syndrome == kSynInvalidRequest);
+  if (!protection_recorded) {
+    qp.nak_pending = true;
+    qp.nak_syndrome = kSynRemoteAccess;
+    qp.nak_psn = job.psn;
+    qp.nak_at_epsn = false;
+  }
+  to_error(qp, kStRemoteAccess);
+  queue_ack(qp);
+  return true;
+}
+
 bool Model::next_frame(uint64_t cycle, Bytes* frame) {
   now_ = cycle;
 
@@ -545,19 +569,7 @@ bool Model::next_frame(uint64_t cycle, Bytes* frame) {
         uint32_t mtu = qp.config.mtu();
         uint32_t bytes = std::min<uint32_t>(mtu, job.msg_len - std::min(job.msg_len, job.offset - job.first_offset));
 
-        // The source may have changed since the request was checked: NAK as for a failed request
-        uint64_t source = job.raddr + (job.offset - job.first_offset);
-        if (!regions_.check(job.rkey, qp.config.pd, RegionTable::kRemoteRead, source, bytes)) {
-          bool protection_recorded = qp.nak_pending && (qp.nak_syndrome == kSynRemoteAccess ||
-                                                        qp.nak_syndrome == kSynInvalidRequest);
-          if (!protection_recorded) {
-            qp.nak_pending = true;
-            qp.nak_syndrome = kSynRemoteAccess;
-            qp.nak_psn = job.psn;
-            qp.nak_at_epsn = false;
-          }
-          to_error(qp, kStRemoteAccess);
-          queue_ack(qp);
+        if (read_source_failed(qp)) {
           ++it;
           continue;
         }

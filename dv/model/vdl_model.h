@@ -260,6 +260,7 @@ class Model {
   void read_jobs_released(size_t count);
   void refuse_read(Qp& qp);
   void queue_ack(Qp& qp);
+  bool read_source_failed(Qp& qp);
   void record_sequence_nak(Qp& qp);
   void flush(Qp& qp);
   void write_cqe(int cq, uint8_t opcode, uint8_t status, uint16_t index, uint32_t qpn, uint32_t length, uint32_t imm,
