@@ -66,7 +66,8 @@ the handshakes that completed at that edge.
        until a new request is accepted in order, each resent READ request
        accepted in order is NAKed behind it), job-full NAKs held in order of
        refusal until a job is freed, READ responses sent from QP to QP in
-       turn, CQE writes, and per-QP counters of timeouts, duplicates and
+       turn, a response held for a QP in RTR checked again when its region is
+       rewritten, CQE writes, and per-QP counters of timeouts, duplicates and
        retransmissions by cause.
 
 Either side of the link can be an RTL instance or the reference model. With the
@@ -913,10 +914,37 @@ window, the 40 percent and the 0.98 are ours. The window starts only when every
 QP has had a response, because at the start the first QPs take up to six jobs
 each while more than 8 are free, which the admission rule allows. The bound on
 WRITE_REGION is our reading of the specification's limit for a response held in
-RTR, which names no figure for the command itself. ``error_report_reset`` can
-only place the reset after WRITE_REGION completes, because the harness issues
-one command at a time, so a report that lands before the command completes is
-not timed against the reset.
+RTR, which names no figure for the command itself.
+
+``error_report_reset`` can only place the reset after WRITE_REGION completes,
+because the harness issues one command at a time. Both the instances and the
+model move the QP to ERROR while the command runs, since the withdrawn response
+is prepared again through the new entry at once, so in every round the reset
+comes from ERROR. The test therefore checks a QP set up again after a source
+failure, and the race of a late report with the reset is not reached.
+
+The results on the present RTL, with JOBS=2, are in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Result
+   * - read_jobs_share
+     - Fails (case J1). Jain's index 0.9990, every QP within 7 percent of the
+       mean, 4,190 job-full NAKs against a bound of 4,168 (4,136 jobs freed).
+   * - read_jobs_share_model
+     - Passes. Jain's index 0.9939, 4,068 job-full NAKs against a bound of
+       4,161.
+   * - read_reset_reopen, _model, _model_peer
+     - Pass. The new READ is answered 1,545 cycles after it is posted between
+       the instances, with no RTO expiry and no old response.
+   * - read_rewrite_rtr, _model
+     - Pass. WRITE_REGION takes 70 cycles under the held response, as on an
+       idle region, against a bound of 598.
+   * - error_report_reset, _model
+     - Pass, with the reset from ERROR in every round.
 
 Cover points
 ------------

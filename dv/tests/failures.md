@@ -881,3 +881,25 @@ here after its fix, with its status, so that the test that found it is known.
   marked or prepared enters ERROR through a write error. The checker was not
   read, so what it states is not known here.
 - Status: open.
+
+## J1: more job-full NAKs than READ jobs freed plus 32 (vdl_loss or vdl_rxo)
+
+- Stimulus: `read_jobs_share` (seed 472). 48 QP pairs each post six 16 KB READs
+  at a 1 KB MTU, so b's 32 READ jobs are always short. No loss, no reordering.
+- Expected: Receiving says that a job-full NAK waits until a job is freed, that
+  up to 32 freed jobs are counted while no QP waits, and that a waiting QP sends
+  no other ACK or NAK, so b sends at most the jobs freed plus 32 such NAKs.
+- Seen: every READ completes with exact data, and the share is even (Jain's
+  index 0.9990, every QP within 7 percent of the mean). b frees 4,136 jobs
+  (last READ responses) and sends 8,502 sequence NAKs, of which the test counts
+  4,190 as job-full, above the bound of 4,168. The rest are 4,117 NAKs that name
+  the PSN after a resent READ request, and 195 that repeat the QP's last NAK.
+  b's class counters show 4,210 NOT_READY drops and 8,502 NAKs sent. Between two
+  reference models on the same stimulus the test counts 4,068 job-full NAKs
+  against 4,129 jobs freed, and 38 repeats.
+- Suspect: the job-full NAK queue in vdl_loss, or the refusal path of vdl_rxo. A
+  NAK recorded by an ahead READ request of a waiting QP, or a refusal whose NAK
+  rides on an ACK, may leave without a freed job. The job-full count is taken
+  from the wire, because nothing in a NAK marks it as job-full, so it can be off
+  by a few NAKs either way.
+- Status: open.
