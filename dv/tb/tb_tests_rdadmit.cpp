@@ -79,12 +79,12 @@ void expect_read_data(Bench& b, const Buffer& source, uint64_t offset, const Buf
 
 // READ jobs shared by many QPs
 
-// Each of 48 QPs of a keeps several 16 KB READs outstanding at b, so b's 32 jobs are always
-// short, and every QP must get its share of b's READ bandwidth while all of them are backlogged. Jobs freed are counted on the wire as last READ
-// responses of b. A sequence NAK of b counts as a job-full NAK unless it names the PSN after a
-// resent READ request that reached b (the NAK of a run of resent requests), or repeats
-// the QP's last NAK with no resent request at that PSN in between (an ahead request dropped after
-// the NAK left).
+// Each of 48 QPs of a keeps several 16 KB READs outstanding at b, so b's 32 jobs are always short,
+// and every QP must get its share of b's READ bandwidth while all of them are backlogged. Jobs freed
+// are counted on the wire as last READ responses of b. A sequence NAK of b counts as a job-full NAK
+// unless it names the PSN after a resent READ request that reached b (the NAK of a run of resent
+// requests), or repeats the QP's last NAK with no resent request at that PSN in between (an ahead
+// request dropped after the NAK left).
 bool test_read_jobs_share(Bench& b) {
   if (!b.bring_up()) return false;
   int qps = int(b.opt.num("qps", 48));
