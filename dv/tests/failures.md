@@ -914,4 +914,7 @@ here after its fix, with its status, so that the test that found it is known.
   rides on an ACK, may leave without a freed job. The job-full count is taken
   from the wire, because nothing in a NAK marks it as job-full, so it can be off
   by a few NAKs either way.
+- Note: Receiving lets the NAK of a refusal ride on an ACK already queued for the
+  QP, and such a NAK waits for no freed job. The bound the test checks does not
+  allow for them, so the test's bound may be the fault rather than the design.
 - Status: open.
