@@ -40,12 +40,13 @@ module vdl_skid #(
   end
 
   // Data
-  // RESET_OUT clears the output word in reset, for a slice that drives a port of the block.
+  // RESET_OUT clears the output word in reset and loads it only with a transfer, so a slice
+  // that drives a port of the block shows known values while idle.
   generate
     if (RESET_OUT != 0) begin : g_out_reset
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) out_data <= {WIDTH{1'b0}};
-        else if (load_out) out_data <= skid_valid ? skid_data : in_data;
+        else if (load_out && (skid_valid || push)) out_data <= skid_valid ? skid_data : in_data;
       end
     end else begin : g_out_plain
       always @(posedge clk) begin
