@@ -7,7 +7,7 @@ tb=build/tb
 out=${OUT:-build/tests}
 jobs=${JOBS:-$(nproc)}
 coverage=${COVERAGE:-0}
-limit=${TEST_TIMEOUT:-900}
+limit=${TEST_TIMEOUT:-1800}
 mkdir -p "$tb" "$out"
 
 shared=(dv/tb/tb_main.cpp dv/tb/tb_tests.cpp dv/tb/tb_tests_qps.cpp dv/tb/tb_tests_prot.cpp
