@@ -295,44 +295,6 @@ grant it issues the context op, then the payload read (one DMA request per
 physical segment) and then the descriptor to ``vdl_txb``, so descriptors and
 payload data reach ``vdl_txb`` in the same order.
 
-When a grant's op is issued, its row is taken out of the prepared-packet table and
-waits in an eight-entry queue until the op returns. The grant of a new packet is
-then also passed to the state loop, which prepares the packet after it into the
-row just freed. The translation of the next packet thus overlaps the context op
-of the current one. Note that a grant can wait far longer in the grant queue of
-``vdl_sq_issue`` for room in the payload and descriptor queues, and that wait is not
-overlapped, because the row is taken only at the op. The state word keeps the
-committed position (WQE index and offset), which moves only when the op has
-passed, and a preparation state:
-
-.. list-table:: Preparation states of a QP
-   :header-rows: 1
-
-   * - State
-     - Meaning
-   * - Idle, translating, ready
-     - The packet at the committed position is not prepared, is being translated, or
-       waits for its grant
-   * - Granted
-     - That packet is granted, and the next one is not yet started (its WQE is not
-       fetched, no message slot is free, or the preparation queue is full)
-   * - Ahead, ahead ready
-     - The next packet is being translated, or waits in the table
-   * - Undo
-     - The granted packet was not sent, and a translation of the next one is still out
-   * - Failed, flush
-     - A fetch or translation failed, or a flush entry is on its way
-
-A packet that is not sent (its op was refused, or its row was stale after a region
-rewrite) voids the packet prepared ahead of it. The issue stage clears the QP's
-prepared bit with the result and ignores offers for the QP until the state loop has
-seen that result. The state loop then offers the granted packet again if its row is
-still in the table, or prepares it again. For example, QP 7 has the op of packet 12 out
-and 13 already in the table when the op of 12 is refused: the bit seen by the scheduler
-drops with the refusal's charge, and 12 is translated again over the row of 13. A
-READ request may be clipped by its op, so the packet after it is prepared only once
-that op has returned.
-
 A QP whose WQE fetch or preparation finds its queue full is kicked and passes
 through the state loop again later. Kicked QPs are taken round robin, the next
 one found a cycle ahead, so while room is short every QP gets its turn rather
@@ -557,16 +519,6 @@ cleared by the next prepared packet or the class's next round. While a member
 with deficit left is held or busy, the class goes on with QPs whose deficit is
 above minus one quantum and starts the round only when none of those is ready. The READ
 slot uses the positive bits only, so a READ response never overdraws.
-
-A granted QP is held until its op, and the op waits behind the grants before it in
-``vdl_sq``, so in a class of few QPs most of them can be held at once. If such a
-class started its round as soon as its free QPs were past the overdraw limit, every
-QP would be refilled before the held ones had spent their deficit, and the class
-would send one packet per QP and round, whatever the packet lengths. Therefore, while
-four or more grants are outstanding, a class whose ready QPs are all past the limit
-and which has a held QP with deficit left sits the decision out instead, and the
-held QP comes back with its charge. With fewer grants outstanding the round starts
-as before, so the line does not wait on a held QP.
 
 .. list-table:: State per QP
    :header-rows: 1

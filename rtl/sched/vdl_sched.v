@@ -141,7 +141,6 @@ module vdl_sched (
   localparam UNIT_SHIFT = 6;
   localparam OUT_W = 4;
   localparam [OUT_W-1:0] GRANT_CAP = 4'd8;
-  localparam [OUT_W-1:0] STOCK_MIN = 4'd4;
   localparam signed [DEF_W-1:0] DEF_FLOOR = -20'sd262144;
   localparam [TOKEN_W-1:0] TOKEN_CAP = 40'd8388608;
 
@@ -209,7 +208,6 @@ module vdl_sched (
   reg [NUM_CLASS-1:0] positive_q;
   reg [NUM_CLASS-1:0] usable_q;
   reg [NUM_CLASS-1:0] waiting_q;
-  reg [NUM_CLASS-1:0] held_q;
   reg [NUM_CLASS-1:0] read_found_q;
   reg [VDL_QPN_W-1:0] data_index_q[0:NUM_CLASS-1];
   reg [VDL_QPN_W-1:0] read_index_q[0:NUM_CLASS-1];
@@ -263,7 +261,6 @@ module vdl_sched (
           positive_q[class_index] <= 1'b0;
           usable_q[class_index] <= 1'b0;
           waiting_q[class_index] <= 1'b0;
-          held_q[class_index] <= 1'b0;
           read_found_q[class_index] <= 1'b0;
           data_index_q[class_index] <= {VDL_QPN_W{1'b0}};
           read_index_q[class_index] <= {VDL_QPN_W{1'b0}};
@@ -272,7 +269,6 @@ module vdl_sched (
           positive_q[class_index] <= positive_found;
           usable_q[class_index] <= usable_found;
           waiting_q[class_index] <= |(waiting_vec & member_vec[class_index]);
-          held_q[class_index] <= |(positive_vec & held_vec & member_vec[class_index]);
           read_found_q[class_index] <= read_found;
           data_index_q[class_index] <= positive_found ? positive_index :
               usable_found ? usable_index : data_index;
@@ -290,17 +286,7 @@ module vdl_sched (
   // the class goes on with a QP that may still overdraw by up to a quantum. A QP that sends
   // small packets is away after nearly every grant and would otherwise lose its turns to
   // rounds that end early. Once no ready QP may overdraw, the round starts anyway.
-  // While grants are stocked in vdl_sq, a class whose ready QPs are past their overdraw and
-  // whose QPs with deficit left are granted and not yet charged sits the decision out instead.
-  // Those QPs come back with their charge, and a round started early would refill everyone
-  // before they have spent, which is how QPs with short packets lose their bytes when few
-  // QPs of the class are free.
-  reg [OUT_W-1:0] outstanding;
-  wire stocked = outstanding >= STOCK_MIN;
-  wire [NUM_CLASS-1:0] stalled = {NUM_CLASS{stocked}} & data_found_q & ~positive_q & ~usable_q &
-      held_q;
-  wire [NUM_CLASS-1:0] class_found = data_found_q & ~stalled;
-  wire [NUM_CLASS-1:0] round_start = {NUM_CLASS{phase && enable}} & class_found & ~positive_q &
+  wire [NUM_CLASS-1:0] round_start = {NUM_CLASS{phase && enable}} & data_found_q & ~positive_q &
       (~waiting_q | ~usable_q);
   reg [VDL_NUM_QP-1:0] round_start_vec;
 
@@ -345,8 +331,8 @@ module vdl_sched (
   // Best-effort classes are looked at only when no exact or minimum class can send. When no
   // candidate of the group has deficit left, the whole group gets its quantum in this same
   // decision, so the refill never costs a slot.
-  wire [NUM_CLASS-1:0] guaranteed_set = class_found & guaranteed & tokens_ok;
-  wire [NUM_CLASS-1:0] best_set = class_found & best_effort;
+  wire [NUM_CLASS-1:0] guaranteed_set = data_found_q & guaranteed & tokens_ok;
+  wire [NUM_CLASS-1:0] best_set = data_found_q & best_effort;
   wire use_guaranteed = |guaranteed_set;
   wire [NUM_CLASS-1:0] group_set = use_guaranteed ? guaranteed_set : best_set;
   wire [NUM_CLASS-1:0] group_positive = group_set & deficit_positive;
@@ -382,6 +368,7 @@ module vdl_sched (
       .index(read_class)
   );
 
+  reg [OUT_W-1:0] outstanding;
   wire decide = phase && enable;
   wire room = outstanding < GRANT_CAP;
   wire data_ok = data_class_found && room;

@@ -484,13 +484,6 @@ module vdl_sq (
   end
 
   // Wires between the parts
-  wire granted_valid;
-  wire granted_ready;
-  wire [VDL_QPN_W-1:0] granted_qpn;
-  wire granted_last;
-  wire resume_valid;
-  wire [VDL_QPN_W-1:0] resume_qpn;
-  wire resume_offer;
   wire issued_valid;
   wire issued_ready;
   wire [VDL_QPN_W-1:0] issued_qpn;
@@ -749,10 +742,6 @@ module vdl_sq (
       .cfg_basic(cfg_basic),
       .cfg_log(cfg_log),
       .cfg_mtu(cfg_mtu),
-      .granted_valid(granted_valid),
-      .granted_ready(granted_ready),
-      .granted_qpn(granted_qpn),
-      .granted_last(granted_last),
       .issued_valid(issued_valid),
       .issued_ready(issued_ready),
       .issued_qpn(issued_qpn),
@@ -803,9 +792,6 @@ module vdl_sq (
       .flush_pi(flush_pi),
       .offer_valid(offer_new_valid),
       .offer_qpn(offer_new_qpn),
-      .resume_valid(resume_valid),
-      .resume_qpn(resume_qpn),
-      .resume_offer(resume_offer),
       .drained_valid(sq_ctx_drained_valid),
       .drained_qpn(sq_ctx_drained_qpn)
   );
@@ -1151,9 +1137,6 @@ module vdl_sq (
       .ctx_sq_rsp_tag(ctx_sq_rsp_tag),
       .offer_new_valid(offer_new_valid),
       .offer_new_qpn(offer_new_qpn),
-      .resume_valid(resume_valid),
-      .resume_qpn(resume_qpn),
-      .resume_offer(resume_offer),
       .offer_retx_valid(offer_retx_valid),
       .offer_retx_qpn(offer_retx_qpn),
       .clear_valid(cfg_sq),
@@ -1215,10 +1198,6 @@ module vdl_sq (
       .msg_wr_valid(msg_wr_valid),
       .msg_wr_qpn(msg_wr_qpn),
       .msg_wr_data(msg_wr_data),
-      .granted_valid(granted_valid),
-      .granted_ready(granted_ready),
-      .granted_qpn(granted_qpn),
-      .granted_last(granted_last),
       .issued_valid(issued_valid),
       .issued_ready(issued_ready),
       .issued_qpn(issued_qpn),

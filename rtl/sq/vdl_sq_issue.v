@@ -1,8 +1,6 @@
 // Transmit sequencing: from a scheduler grant to a descriptor for the header builder.
 // A grant reads the QP's prepared-packet row and issues the transmit op (new packet, validation
-// of a prepared retransmission, or the state check of a READ response). The row waits in a
-// short queue for the op, so the next new packet of the QP can be prepared into the table
-// meanwhile, and the grant of a new packet is reported to the state loop. When the op returns we
+// of a prepared retransmission, or the state check of a READ response). When the op returns we
 // queue the payload reads and the descriptor, charge the wire length and arm the retransmission
 // timer. A refused op charges zero and leaves a request prepared. A READ request is clipped here
 // to the window room last reported for its QP. The descriptor queue drops a retransmission that
@@ -72,9 +70,6 @@ module vdl_sq_issue (
     ctx_sq_rsp_tag,
     offer_new_valid,
     offer_new_qpn,
-    resume_valid,
-    resume_qpn,
-    resume_offer,
     offer_retx_valid,
     offer_retx_qpn,
     clear_valid,
@@ -136,10 +131,6 @@ module vdl_sq_issue (
     msg_wr_valid,
     msg_wr_qpn,
     msg_wr_data,
-    granted_valid,
-    granted_ready,
-    granted_qpn,
-    granted_last,
     issued_valid,
     issued_ready,
     issued_qpn,
@@ -179,9 +170,6 @@ module vdl_sq_issue (
   localparam QUEUE_ADDR_W = 3;
   localparam DESC_DEPTH = 32;
   localparam DESC_ADDR_W = 5;
-  localparam ROW_QUEUE_DEPTH = 8;
-  localparam ROW_QUEUE_ADDR_W = 3;
-  localparam GRANTED_W = VDL_QPN_W + 1;
   localparam [VDL_TAG_W-1:0] TAG_RETX_PATH = 8'h80;
   localparam [VDL_CHARGE_W-1:0] FRAME_EXTRA = VDL_HDR_LEN + VDL_CRC_LEN + VDL_WIRE_EXTRA;
 
@@ -264,9 +252,6 @@ module vdl_sq_issue (
   // Prepared bits
   input wire offer_new_valid;
   input wire [VDL_QPN_W-1:0] offer_new_qpn;
-  input wire resume_valid;
-  input wire [VDL_QPN_W-1:0] resume_qpn;
-  input wire resume_offer;
   input wire offer_retx_valid;
   input wire [VDL_QPN_W-1:0] offer_retx_qpn;
   input wire clear_valid;
@@ -341,11 +326,7 @@ module vdl_sq_issue (
   output reg [VDL_QPN_W-1:0] msg_wr_qpn;
   output reg [SQ_MT_W-1:0] msg_wr_data;
 
-  // Grants and results for the state loop and the retransmission engine
-  output wire granted_valid;
-  input wire granted_ready;
-  output wire [VDL_QPN_W-1:0] granted_qpn;
-  output wire granted_last;
+  // Results for the state loop and the retransmission engine
   output wire issued_valid;
   input wire issued_ready;
   output wire [VDL_QPN_W-1:0] issued_qpn;
@@ -414,9 +395,8 @@ module vdl_sq_issue (
   wire [DESC_ADDR_W+1:0] claimed_desc = {{(DESC_ADDR_W - QUEUE_ADDR_W + 1) {1'b0}}, ops_out} +
       {1'b0, desc_fill};
   wire [QUEUE_ADDR_W+1:0] claimed_issued = {1'b0, ops_out} + {1'b0, issued_fill};
-  wire [2:0] granted_fill;
   wire room = claimed_pl < QUEUE_DEPTH - 2 && claimed_desc < DESC_DEPTH - 2 &&
-      claimed_issued < QUEUE_DEPTH - 2 && granted_fill < 3'd2;
+      claimed_issued < QUEUE_DEPTH - 2;
   reg stale_valid;
   wire [2:0] refresh_fill;
   wire refresh_room = refresh_fill < 3'd2;
@@ -618,15 +598,11 @@ module vdl_sq_issue (
   wire rsp_issue = ctx_sq_rsp_valid && !rsp_retx_engine;
 
   // Stale grants
-  // A stale grant waits here until the ops granted before it have returned and a cycle has no
-  // op response, which cannot wait, and then reads its row like a refused op. Its row is then
-  // the only one parked, so rows leave the queue in grant order. No new grant is taken
-  // meanwhile.
+  // A stale grant waits here for a cycle without an op response, which cannot wait, and then
+  // reads its row like a refused op. No new grant is taken meanwhile.
   reg [VDL_QPN_W-1:0] stale_qpn;
   reg stale_retx;
-  reg [ROW_QUEUE_ADDR_W:0] rows_parked;
-  wire stale_read = stale_valid && !rsp_issue &&
-      rows_parked == {{ROW_QUEUE_ADDR_W{1'b0}}, 1'b1};
+  wire stale_read = stale_valid && !rsp_issue;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -668,80 +644,6 @@ module vdl_sq_issue (
       .count    (epoch_fill)
   );
 
-  // Rows of the ops in flight, in op order
-  // A data grant reads its row at once and parks it here until its op returns, so the table
-  // row is free for the next packet of the QP. READ responses and retransmit ops take no entry.
-  wire [SQ_PR_W-1:0] grant_row;
-  wire [SQ_PR_W-1:0] data_row;
-  reg [ROW_QUEUE_ADDR_W-1:0] row_write_ptr;
-  reg [ROW_QUEUE_ADDR_W-1:0] row_read_ptr;
-  wire row_park = op_valid_s1 && !op_retx_engine_s1 && op_kind_s1 != VDL_GRANT_RDRESP;
-  wire row_take = rsp_issue && ctx_sq_rsp_tag[VDL_GRANT_W-1:0] != VDL_GRANT_RDRESP || stale_read;
-
-  vdl_ram_1r1w #(
-      .WIDTH (SQ_PR_W),
-      .DEPTH (2 * VDL_NUM_QP),
-      .ADDR_W(VDL_QPN_W + 1)
-  ) u_row_table (
-      .clk    (clk),
-      .wr_en  (row_wr_en),
-      .wr_addr(row_wr_addr),
-      .wr_data(row_wr_data),
-      .rd_en  (grant_pick),
-      .rd_addr({grant_head_retx, grant_head_qpn}),
-      .rd_data(grant_row)
-  );
-
-  vdl_ram_1r1w #(
-      .WIDTH (SQ_PR_W),
-      .DEPTH (ROW_QUEUE_DEPTH),
-      .ADDR_W(ROW_QUEUE_ADDR_W)
-  ) u_row_queue (
-      .clk    (clk),
-      .wr_en  (row_park),
-      .wr_addr(row_write_ptr),
-      .wr_data(grant_row),
-      .rd_en  (row_take),
-      .rd_addr(row_read_ptr),
-      .rd_data(data_row)
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      row_write_ptr <= {ROW_QUEUE_ADDR_W{1'b0}};
-      row_read_ptr <= {ROW_QUEUE_ADDR_W{1'b0}};
-      rows_parked <= {(ROW_QUEUE_ADDR_W + 1) {1'b0}};
-    end else begin
-      if (row_park) row_write_ptr <= row_write_ptr + 1'b1;
-      if (row_take) row_read_ptr <= row_read_ptr + 1'b1;
-      rows_parked <= rows_parked + {{ROW_QUEUE_ADDR_W{1'b0}}, row_park} -
-          {{ROW_QUEUE_ADDR_W{1'b0}}, row_take};
-    end
-  end
-
-  // Grants of new packets for the state loop, which prepares the next packet from here on. A
-  // READ request may be clipped by its op, so its successor is prepared only after the op.
-  wire granted_push = op_counted && op_kind_s1 == VDL_GRANT_NEW && !grant_row[SQ_PR_READ];
-  /* verilator lint_off UNUSEDSIGNAL */  // room is reserved before the grant, see room
-  wire granted_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  vdl_fifo #(
-      .WIDTH (GRANTED_W),
-      .DEPTH (4),
-      .ADDR_W(2)
-  ) u_granted_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (granted_push),
-      .in_ready (granted_in_ready),
-      .in_data  ({op_qpn_s1, grant_row[SQ_PR_LAST]}),
-      .out_valid(granted_valid),
-      .out_ready(granted_ready),
-      .out_data ({granted_qpn, granted_last}),
-      .count    (granted_fill)
-  );
-
   reg rsp_valid_s1;
   reg rsp_stale_s1;
   reg rsp_epoch_s1;
@@ -753,8 +655,24 @@ module vdl_sq_issue (
   /* verilator lint_on UNUSEDSIGNAL */
   reg [VDL_TS_W-1:0] rsp_now_s1;
   reg [SQ_RJ_W-1:0] rsp_job_s1;
+  wire [SQ_PR_W-1:0] data_row;
   wire [SQ_PR_W-1:0] rdresp_row;
   wire [SQ_RJ_W-1:0] rsp_job = ctx_sq_rsp_tag[VDL_GRANT_W+:SQ_RJ_W];
+
+  vdl_ram_1r1w #(
+      .WIDTH (SQ_PR_W),
+      .DEPTH (2 * VDL_NUM_QP),
+      .ADDR_W(VDL_QPN_W + 1)
+  ) u_row_table (
+      .clk    (clk),
+      .wr_en  (row_wr_en),
+      .wr_addr(row_wr_addr),
+      .wr_data(row_wr_data),
+      .rd_en  (rsp_issue || stale_read),
+      .rd_addr(rsp_issue ? {ctx_sq_rsp_tag[VDL_GRANT_W-1:0] == VDL_GRANT_RETX, ctx_sq_rsp_qpn} :
+                           {stale_retx, stale_qpn}),
+      .rd_data(data_row)
+  );
 
   // READ-response rows, one per job
   vdl_ram_1r1w #(
@@ -1071,19 +989,12 @@ module vdl_sq_issue (
   // Prepared bits
   // The scheduler sees a QP's bits change in the same cycle as the charge of its grant, so it
   // never grants a packet that has already left. Other changes wait in a pending vector.
-  // A new row is taken at its grant, and the next one may be offered before the op returns.
-  // When the op was not sent, a row prepared ahead is void: its bit is cleared with the
-  // result, and offers are ignored until the state loop has seen the result and resumes.
   reg [VDL_NUM_QP-1:0] new_vec;
   reg [VDL_NUM_QP-1:0] retx_vec;
-  reg [VDL_NUM_QP-1:0] void_vec;
   reg [VDL_NUM_QP-1:0] pending_vec;
   wire pending_found;
   wire [VDL_QPN_W-1:0] pending_qpn;
-  wire take_new = op_valid_s1 && !op_retx_engine_s1 && op_kind_s1 == VDL_GRANT_NEW;
-  wire consume_new = rsp_valid_s1 && rsp_new && !rsp_ok_s1;
-  wire offer_new_live = offer_new_valid && !void_vec[offer_new_qpn] &&
-      !(consume_new && rsp_qpn_s1 == offer_new_qpn);
+  wire consume_new = rsp_valid_s1 && rsp_new && (rsp_ok_s1 || rsp_stale_s1);
   wire consume_retx = rsp_valid_s1 && rsp_resend;
   wire consume_rdresp = rsp_valid_s1 && rsp_rdresp;
   wire pending_send = pending_found && !rsp_valid_s1;
@@ -1130,7 +1041,6 @@ module vdl_sq_issue (
     if (!rst_n) begin
       new_vec <= {VDL_NUM_QP{1'b0}};
       retx_vec <= {VDL_NUM_QP{1'b0}};
-      void_vec <= {VDL_NUM_QP{1'b0}};
       rdresp_vec <= {VDL_NUM_QP{1'b0}};
       rdclear_vec <= {VDL_NUM_QP{1'b0}};
       pending_vec <= {VDL_NUM_QP{1'b0}};
@@ -1142,11 +1052,7 @@ module vdl_sq_issue (
     end else begin
       if (rsp_valid_s1) pending_vec[rsp_qpn_s1] <= 1'b0;
       if (pending_send) pending_vec[pending_qpn] <= 1'b0;
-      if (take_new) new_vec[op_qpn_s1] <= 1'b0;
-      if (consume_new) begin
-        new_vec[rsp_qpn_s1]  <= 1'b0;
-        void_vec[rsp_qpn_s1] <= 1'b1;
-      end
+      if (consume_new) new_vec[rsp_qpn_s1] <= 1'b0;
       if (consume_retx) retx_vec[rsp_qpn_s1] <= 1'b0;
       if (rdclear_valid_r) rdclear_vec[rdclear_qpn_r] <= rdresp_vec[rdclear_qpn_r];
       if (consume_rdresp) begin
@@ -1162,16 +1068,9 @@ module vdl_sq_issue (
         rdresp_vec[rdrow_wr_qpn]  <= 1'b1;
         pending_vec[rdrow_wr_qpn] <= 1'b1;
       end
-      if (offer_new_live) begin
+      if (offer_new_valid) begin
         new_vec[offer_new_qpn] <= 1'b1;
         pending_vec[offer_new_qpn] <= 1'b1;
-      end
-      if (resume_valid) begin
-        void_vec[resume_qpn] <= 1'b0;
-        if (resume_offer) begin
-          new_vec[resume_qpn] <= 1'b1;
-          pending_vec[resume_qpn] <= 1'b1;
-        end
       end
       if (offer_retx_valid) begin
         retx_vec[offer_retx_qpn] <= 1'b1;

@@ -1,10 +1,9 @@
 // Per-QP send queue state and the event loop that advances it.
-// Every event for a QP (configuration, doorbell, fetched WQEs, finished translation, granted or
-// issued packet, freed message slot, end of a flush, error kick) makes one read-modify-write
-// pass over the QP's state word. In the same pass we decide whether to fetch more WQEs and
-// whether to prepare the next packet, which starts as soon as the op of the current one is
-// issued, and an errored QP that has nothing left in flight asks the completion side to flush.
-// The QP is reported drained when a flush ends at its producer index.
+// Every event for a QP (configuration, doorbell, fetched WQEs, finished translation, issued
+// packet, freed message slot, end of a flush, error kick) makes one read-modify-write pass over
+// the QP's state word. In the same pass we decide whether to fetch more WQEs and whether to
+// prepare the next packet, and an errored QP that has nothing left in flight asks the
+// completion side to flush. The QP is reported drained when a flush ends at its producer index.
 module vdl_sq_main (
     clk,
     rst_n,
@@ -16,10 +15,6 @@ module vdl_sq_main (
     cfg_basic,
     cfg_log,
     cfg_mtu,
-    granted_valid,
-    granted_ready,
-    granted_qpn,
-    granted_last,
     issued_valid,
     issued_ready,
     issued_qpn,
@@ -70,9 +65,6 @@ module vdl_sq_main (
     flush_pi,
     offer_valid,
     offer_qpn,
-    resume_valid,
-    resume_qpn,
-    resume_offer,
     drained_valid,
     drained_qpn
 );
@@ -99,23 +91,15 @@ module vdl_sq_main (
   localparam ST_CMPL_LSB = ST_SEG_LSB + IDX_W;
   localparam ST_OFFSET_LSB = ST_CMPL_LSB + IDX_W;
   localparam ST_PREP_LSB = ST_OFFSET_LSB + VDL_LEN_W;
-  localparam PREP_W = 4;
+  localparam PREP_W = 3;
   localparam ST_W = ST_PREP_LSB + PREP_W;
 
   // Preparation states
-  // The GRANTED and AHEAD states belong to a packet that is granted but not yet issued. The
-  // AHEAD states already prepare the packet after it, and UNDO waits out such a translation
-  // when the granted packet was not sent after all.
-  localparam [PREP_W-1:0] PREP_IDLE = 4'd0;
-  localparam [PREP_W-1:0] PREP_XLATE = 4'd1;
-  localparam [PREP_W-1:0] PREP_READY = 4'd2;
-  localparam [PREP_W-1:0] PREP_FAILED = 4'd3;
-  localparam [PREP_W-1:0] PREP_FLUSH = 4'd4;
-  localparam [PREP_W-1:0] PREP_GRANTED = 4'd5;
-  localparam [PREP_W-1:0] PREP_GRANTED_LAST = 4'd6;
-  localparam [PREP_W-1:0] PREP_AHEAD = 4'd7;
-  localparam [PREP_W-1:0] PREP_AHEAD_READY = 4'd8;
-  localparam [PREP_W-1:0] PREP_UNDO = 4'd9;
+  localparam [PREP_W-1:0] PREP_IDLE = 3'd0;
+  localparam [PREP_W-1:0] PREP_XLATE = 3'd1;
+  localparam [PREP_W-1:0] PREP_READY = 3'd2;
+  localparam [PREP_W-1:0] PREP_FAILED = 3'd3;
+  localparam [PREP_W-1:0] PREP_FLUSH = 3'd4;
 
   // Events
   localparam EV_W = 4;
@@ -128,7 +112,6 @@ module vdl_sq_main (
   localparam [EV_W-1:0] EV_KICK = 4'd6;
   localparam [EV_W-1:0] EV_SWEEP = 4'd7;
   localparam [EV_W-1:0] EV_FLUSHED = 4'd8;
-  localparam [EV_W-1:0] EV_GRANTED = 4'd9;
 
   localparam ARG_W = IDX_W;
   localparam ARG_MTU_LSB = 8;
@@ -149,12 +132,6 @@ module vdl_sq_main (
   input wire cfg_basic;
   input wire [VDL_RING_LOG_W-1:0] cfg_log;
   input wire [VDL_MTU_W-1:0] cfg_mtu;
-
-  // Granted packets
-  input wire granted_valid;
-  output wire granted_ready;
-  input wire [VDL_QPN_W-1:0] granted_qpn;
-  input wire granted_last;
 
   // Issued packets
   input wire issued_valid;
@@ -230,11 +207,6 @@ module vdl_sq_main (
   output reg offer_valid;
   output reg [VDL_QPN_W-1:0] offer_qpn;
 
-  // Ends of packets granted and not sent
-  output reg resume_valid;
-  output reg [VDL_QPN_W-1:0] resume_qpn;
-  output reg resume_offer;
-
   // Drain reports
   output reg drained_valid;
   output reg [VDL_QPN_W-1:0] drained_qpn;
@@ -281,7 +253,6 @@ module vdl_sq_main (
   reg [VDL_QPN_W-1:0] event_qpn_s0;
   reg [ARG_W-1:0] event_arg_s0;
   reg [2:0] event_flags_s0;
-  wire take_granted;
   wire take_issued;
   wire take_prepared;
   wire take_fetched;
@@ -292,27 +263,20 @@ module vdl_sq_main (
   wire work_open;
   wire retry;
 
-  // A grant is pushed before the result of its op, and grants go first, so the pass of a
-  // grant always comes before the pass of its result.
-  wire work_rest;
-
   assign work_open = !sweep_active && !cfg_valid;
-  assign take_granted = work_open && granted_valid;
-  assign work_rest = work_open && !granted_valid;
-  assign take_issued = work_rest && issued_valid;
-  assign take_prepared = work_rest && !issued_valid && prepared_valid;
-  assign take_fetched = work_rest && !issued_valid && !prepared_valid && fetched_valid;
-  assign take_credit = work_rest && !issued_valid && !prepared_valid && !fetched_valid &&
+  assign take_issued = work_open && issued_valid;
+  assign take_prepared = work_open && !issued_valid && prepared_valid;
+  assign take_fetched = work_open && !issued_valid && !prepared_valid && fetched_valid;
+  assign take_credit = work_open && !issued_valid && !prepared_valid && !fetched_valid &&
       credit_valid;
-  assign take_flushed = work_rest && !issued_valid && !prepared_valid && !fetched_valid &&
+  assign take_flushed = work_open && !issued_valid && !prepared_valid && !fetched_valid &&
       !credit_valid && flushed_valid;
-  assign take_db = work_rest && !issued_valid && !prepared_valid && !fetched_valid &&
+  assign take_db = work_open && !issued_valid && !prepared_valid && !fetched_valid &&
       !credit_valid && !flushed_valid && db_valid;
-  assign take_kick = work_rest && !issued_valid && !prepared_valid && !fetched_valid &&
+  assign take_kick = work_open && !issued_valid && !prepared_valid && !fetched_valid &&
       !credit_valid && !flushed_valid && !db_valid && kick_found && fetch_room && prep_room &&
       flush_room;
 
-  assign granted_ready = take_granted;
   assign issued_ready = take_issued;
   assign prepared_ready = take_prepared;
   assign fetched_ready = take_fetched;
@@ -335,10 +299,6 @@ module vdl_sq_main (
       event_arg_s0[VDL_RING_LOG_W-1:0] = cfg_log;
       event_arg_s0[ARG_MTU_LSB+:VDL_MTU_W] = cfg_mtu;
       event_flags_s0 = {1'b0, cfg_basic, cfg_sq};
-    end else if (take_granted) begin
-      event_kind_s0  = EV_GRANTED;
-      event_qpn_s0   = granted_qpn;
-      event_flags_s0 = {1'b0, granted_last, 1'b0};
     end else if (take_issued) begin
       event_kind_s0 = EV_ISSUED;
       event_qpn_s0 = issued_qpn;
@@ -467,7 +427,6 @@ module vdl_sq_main (
   wire [3:0] mtu_shift = 4'd8 + {1'b0, entry_mtu};
   wire [VDL_LEN_W-1:0] advance = {{(VDL_LEN_W - VDL_COUNT_W) {1'b0}}, event_arg_s2[VDL_COUNT_W-1:0]} <<
       mtu_shift;
-  wire [VDL_LEN_W-1:0] mtu_bytes = {{(VDL_LEN_W - 1) {1'b0}}, 1'b1} << mtu_shift;
 
   // Apply the event
   reg new_valid;
@@ -507,41 +466,21 @@ module vdl_sq_main (
         end
         if (event_flags_s2[1]) new_mtu = event_arg_s2[ARG_MTU_LSB+:VDL_MTU_W];
       end
-      EV_GRANTED: begin
-        if (entry_prep == PREP_READY)
-          new_prep = event_flags_s2[1] ? PREP_GRANTED_LAST : PREP_GRANTED;
-      end
       EV_ISSUED: begin
-        // A packet sent moves the QP on, and one prepared ahead of it takes its place. A
-        // packet not sent (refused, or stale after a region rewrite) is prepared again,
-        // unless its row is still in the table, in which case it is offered again.
+        // A stale row was not sent, so the same packet is prepared again.
+        if (event_flags_s2[2] && entry_prep == PREP_READY) new_prep = PREP_IDLE;
         if (event_flags_s2[0]) begin
+          new_prep = PREP_IDLE;
           if (event_flags_s2[1]) begin
             new_seg = entry_seg + 1'b1;
             new_offset = {VDL_LEN_W{1'b0}};
           end else begin
             new_offset = entry_offset + advance;
           end
-          case (entry_prep)
-            PREP_AHEAD: new_prep = PREP_XLATE;
-            PREP_AHEAD_READY: new_prep = PREP_READY;
-            PREP_FAILED: new_prep = PREP_FAILED;
-            default: new_prep = PREP_IDLE;
-          endcase
-        end else begin
-          case (entry_prep)
-            PREP_READY, PREP_GRANTED, PREP_GRANTED_LAST:
-            new_prep = event_flags_s2[2] ? PREP_IDLE : PREP_READY;
-            PREP_AHEAD: new_prep = PREP_UNDO;
-            PREP_AHEAD_READY: new_prep = PREP_IDLE;
-            default: ;
-          endcase
         end
       end
       EV_PREPARED: begin
         if (entry_prep == PREP_XLATE) new_prep = event_flags_s2[0] ? PREP_READY : PREP_FAILED;
-        if (entry_prep == PREP_AHEAD) new_prep = event_flags_s2[0] ? PREP_AHEAD_READY : PREP_FAILED;
-        if (entry_prep == PREP_UNDO) new_prep = PREP_IDLE;
         if (entry_prep == PREP_FLUSH) begin
           new_prep = PREP_IDLE;
           new_seg = entry_seg + 1'b1;
@@ -603,25 +542,12 @@ module vdl_sq_main (
       new_seg != new_fetched && message_slot;
   wire prep_go = prep_want && prep_room;
 
-  // Preparation ahead of a granted packet, at the next offset of its message or at the start
-  // of the next WQE. The committed position moves only when the grant's op has passed.
-  wire granted_last_now = new_prep == PREP_GRANTED_LAST;
-  wire [IDX_W-1:0] ahead_seg = granted_last_now ? new_seg + 1'b1 : new_seg;
-  wire [VDL_LEN_W-1:0] ahead_offset = granted_last_now ? {VDL_LEN_W{1'b0}} :
-      new_offset + mtu_bytes;
-  wire [IDX_W-1:0] ahead_open = ahead_seg - new_cmpl;
-  wire ahead_slot = !granted_last_now || ahead_open < MSG_SLOTS[IDX_W-1:0];
-  wire ahead_want = event_valid_s2 && new_valid && !error_now &&
-      (new_prep == PREP_GRANTED || granted_last_now) && ahead_seg != new_fetched && ahead_slot;
-  wire ahead_go = ahead_want && prep_room;
-
   // Flush walk
   // In ERROR each WQE that never sent a packet is passed through the preparation queue once,
   // which copies its opcode and length into the message table for its flush completion. A WQE
   // that has sent packets already has its entry there and is only stepped over.
-  wire translating = new_prep == PREP_XLATE || new_prep == PREP_AHEAD || new_prep == PREP_UNDO;
   wire walk_open = event_valid_s2 && new_valid && error_now && !busy_vec[event_qpn_s2] &&
-      !translating && new_prep != PREP_FLUSH && new_seg != new_fetched;
+      new_prep != PREP_XLATE && new_prep != PREP_FLUSH && new_seg != new_fetched;
   wire walk_skip = walk_open && new_offset != {VDL_LEN_W{1'b0}};
   wire walk_want = walk_open && new_offset == {VDL_LEN_W{1'b0}} &&
       open_messages < MSG_SLOTS[IDX_W-1:0];
@@ -629,7 +555,7 @@ module vdl_sq_main (
 
   // Flush once nothing is in flight. A QP without a configured SQ flushes too, so that it
   // still reports drained.
-  wire quiet = fetch_base == new_fetched && !translating && !busy_vec[event_qpn_s2];
+  wire quiet = fetch_base == new_fetched && new_prep != PREP_XLATE && !busy_vec[event_qpn_s2];
   wire flush_want = event_valid_s2 && event_kind_s2 != EV_FLUSHED && error_now && quiet;
   wire flush_go = flush_want && flush_room;
 
@@ -652,7 +578,7 @@ module vdl_sq_main (
   // A full output queue must not stall the loop, because the events that drain it pass
   // through here. The QP is kicked instead and tries again once there is room.
   assign retry = fetch_want && !fetch_room || prep_want && !prep_room || flush_want && !flush_room ||
-      walk_want && !prep_room || walk_skip || ahead_want && !prep_room;
+      walk_want && !prep_room || walk_skip;
 
   // An errored QP flushes only once its grants and retransmission steps have ended. Their ends
   // send no event into this loop, so the fall of the QP's busy bit kicks it instead.
@@ -691,8 +617,7 @@ module vdl_sq_main (
     next_state_s2[ST_SEG_LSB+:IDX_W] = walk_skip ? new_seg + 1'b1 : new_seg;
     next_state_s2[ST_CMPL_LSB+:IDX_W] = new_cmpl;
     next_state_s2[ST_OFFSET_LSB+:VDL_LEN_W] = walk_skip ? {VDL_LEN_W{1'b0}} : new_offset;
-    next_state_s2[ST_PREP_LSB+:PREP_W] = prep_go ? PREP_XLATE : walk_go ? PREP_FLUSH :
-        ahead_go ? PREP_AHEAD : new_prep;
+    next_state_s2[ST_PREP_LSB+:PREP_W] = prep_go ? PREP_XLATE : walk_go ? PREP_FLUSH : new_prep;
   end
 
   always @(*) begin
@@ -719,9 +644,6 @@ module vdl_sq_main (
       flush_pi <= {IDX_W{1'b0}};
       offer_valid <= 1'b0;
       offer_qpn <= {VDL_QPN_W{1'b0}};
-      resume_valid <= 1'b0;
-      resume_qpn <= {VDL_QPN_W{1'b0}};
-      resume_offer <= 1'b0;
       drained_valid <= 1'b0;
       drained_qpn <= {VDL_QPN_W{1'b0}};
     end else begin
@@ -729,21 +651,18 @@ module vdl_sq_main (
       fetch_qpn <= event_qpn_s2;
       fetch_index <= fetch_base;
       fetch_count <= fetch_amount;
-      prep_valid <= prep_go || walk_go || ahead_go;
+      prep_valid <= prep_go || walk_go;
       prep_qpn <= event_qpn_s2;
-      prep_index <= ahead_go ? ahead_seg : new_seg;
-      prep_offset <= ahead_go ? ahead_offset : new_offset;
+      prep_index <= new_seg;
+      prep_offset <= new_offset;
       prep_mtu <= new_mtu;
       prep_flush <= walk_go;
       flush_valid <= flush_go;
       flush_qpn <= event_qpn_s2;
       flush_pi <= new_pi;
       offer_valid <= event_valid_s2 && event_kind_s2 == EV_PREPARED &&
-          (entry_prep == PREP_XLATE || entry_prep == PREP_AHEAD) && event_flags_s2[0];
+          entry_prep == PREP_XLATE && event_flags_s2[0];
       offer_qpn <= event_qpn_s2;
-      resume_valid <= event_valid_s2 && event_kind_s2 == EV_ISSUED && !event_flags_s2[0];
-      resume_qpn <= event_qpn_s2;
-      resume_offer <= new_prep == PREP_READY;
       drained_valid <= drained_now;
       drained_qpn <= event_qpn_s2;
     end

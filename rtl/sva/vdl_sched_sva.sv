@@ -18,12 +18,7 @@ module vdl_sched_sva (
     input logic          grant_read,
     input logic [1023:0] positive_vec,
     input logic [1023:0] usable_vec,
-    input logic [1023:0] round_start_vec,
-    input logic          grant_data,
-    input logic [   2:0] data_class,
-    input logic [   7:0] stalled,
-    input logic [   7:0] round_start,
-    input logic          stocked
+    input logic [1023:0] round_start_vec
 );
 
   // Reset
@@ -93,20 +88,6 @@ module vdl_sched_sva (
   a_release_follows_charge :
   assert property (@(posedge clk) disable iff (!rst_n) charge_valid |-> ##3 release_valid);
 
-  // A class that sits a decision out is neither granted nor starts a round, and only while
-  // grants are stocked
-  a_stalled_not_granted :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_data |-> !stalled[data_class]);
-
-  a_stalled_no_round :
-  assert property (@(posedge clk) disable iff (!rst_n) (stalled & round_start) == 8'd0);
-
-  a_stalled_stocked :
-  assert property (@(posedge clk) disable iff (!rst_n) stalled != 8'd0 |-> stocked);
-
-  c_stalled :
-  cover property (@(posedge clk) stalled != 8'd0);
-
 endmodule
 
 bind vdl_sched vdl_sched_sva u_vdl_sched_sva (
@@ -127,10 +108,5 @@ bind vdl_sched vdl_sched_sva u_vdl_sched_sva (
     .grant_read(grant_read),
     .positive_vec(positive_vec),
     .usable_vec(usable_vec),
-    .round_start_vec(round_start_vec),
-    .grant_data(grant_data),
-    .data_class(data_class),
-    .stalled(stalled),
-    .round_start(round_start),
-    .stocked(stocked)
+    .round_start_vec(round_start_vec)
 );

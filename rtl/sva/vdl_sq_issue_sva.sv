@@ -1,5 +1,4 @@
-// Checkers for stale grants, old-epoch reads and parked rows in vdl_sq_issue, and the kick pick
-// and preparation ahead of vdl_sq_main
+// Checkers for stale grants and old-epoch reads in vdl_sq_issue, and the kick pick of vdl_sq_main
 /* verilator lint_off SYNCASYNCNET */  // rst_n is sampled here only to disable the assertions
 module vdl_sq_issue_sva (
     input logic clk,
@@ -21,39 +20,8 @@ module vdl_sq_issue_sva (
     input logic rsp_epoch_s1,
     input logic pl_done_valid,
     input logic [7:0] pl_done_tag,
-    input logic epoch_in_ready,
-    input logic row_park,
-    input logic row_take,
-    input logic granted_in_valid,
-    input logic granted_in_ready,
-    input logic [1023:0] new_vec,
-    input logic [1023:0] void_vec
+    input logic epoch_in_ready
 );
-
-  // Parked rows: one per data op, taken in op order, never more than the queue holds
-  int parked;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) parked <= 0;
-    else parked <= parked + int'(row_park) - int'(row_take);
-  end
-
-  a_row_take_parked :
-  assert property (@(posedge clk) disable iff (!rst_n) row_take |-> parked > 0);
-
-  a_row_queue_depth :
-  assert property (@(posedge clk) disable iff (!rst_n) parked <= 8);
-
-  a_granted_room :
-  assert property (@(posedge clk) disable iff (!rst_n) granted_in_valid |-> granted_in_ready);
-
-  // A void QP has no new row on offer
-  a_void_not_offered :
-  assert property (@(posedge clk) disable iff (!rst_n) (new_vec & void_vec) == '0);
-
-  c_void :
-  cover property (@(posedge clk) void_vec != '0);
-
 
   // One stale grant at a time, and no grant while it waits
   a_stale_alone :
@@ -115,13 +83,7 @@ bind vdl_sq_issue vdl_sq_issue_sva u_vdl_sq_issue_sva (
     .rsp_epoch_s1(rsp_epoch_s1),
     .pl_done_valid(pl_done_valid),
     .pl_done_tag(pl_done_tag),
-    .epoch_in_ready(epoch_in_ready),
-    .row_park(row_park),
-    .row_take(row_take),
-    .granted_in_valid(granted_push),
-    .granted_in_ready(granted_in_ready),
-    .new_vec(new_vec),
-    .void_vec(void_vec)
+    .epoch_in_ready(epoch_in_ready)
 );
 
 module vdl_sq_main_sva #(
@@ -132,30 +94,8 @@ module vdl_sq_main_sva #(
     input logic rst_n,
     input logic [NUM_QP-1:0] kick_vec,
     input logic kick_found,
-    input logic [QPN_W-1:0] kick_qpn,
-    input logic event_valid_s2,
-    input logic [3:0] event_kind_s2,
-    input logic [3:0] entry_prep,
-    input logic ahead_go,
-    input logic prep_go
+    input logic [QPN_W-1:0] kick_qpn
 );
-
-  localparam logic [3:0] EV_PREPARED = 4'd2;
-  localparam logic [3:0] PREP_AHEAD = 4'd7;
-  localparam logic [3:0] PREP_UNDO = 4'd9;
-
-  // One preparation per pass
-  a_one_preparation :
-  assert property (@(posedge clk) disable iff (!rst_n) !(ahead_go && prep_go));
-
-  c_prepared_ahead :
-  cover property (@(posedge clk) event_valid_s2 && event_kind_s2 == EV_PREPARED &&
-      entry_prep == PREP_AHEAD);
-
-  c_undo :
-  cover property (@(posedge clk) event_valid_s2 && event_kind_s2 == EV_PREPARED &&
-      entry_prep == PREP_UNDO);
-
 
   // The registered pick always names a QP that still waits for its kick
   a_kick_pick_live :
@@ -171,10 +111,5 @@ bind vdl_sq_main vdl_sq_main_sva #(
     .rst_n(rst_n),
     .kick_vec(kick_vec),
     .kick_found(kick_found),
-    .kick_qpn(kick_qpn),
-    .event_valid_s2(event_valid_s2),
-    .event_kind_s2(event_kind_s2),
-    .entry_prep(entry_prep),
-    .ahead_go(ahead_go),
-    .prep_go(prep_go)
+    .kick_qpn(kick_qpn)
 );

@@ -117,18 +117,18 @@ tool versions and which tool runs each step are in `tools/README.rst`.
 
 | Item | Target | Result | Measured by |
 |---|---|---|---|
-| Goodput, one QP, 4 KB MTU, 1 MB WRITEs, no loss, host read latency up to 1,000 cycles, 4 KB pages (target 1) | 95 Gb/s | 96.25 Gb/s | `make test` (top-level `goodput`) |
+| Goodput, one QP, 4 KB MTU, 1 MB WRITEs, no loss, host read latency up to 1,000 cycles, 4 KB pages (target 1) | 95 Gb/s | 96.17 Gb/s | `make test` (top-level `goodput`) |
 | Class shares, four minimum classes 40/30/20/10 %, 200,000 cycles, scheduler alone | within 2 points, Jain >= 0.98 | 39.84/30.08/19.92/10.16 %, Jain 0.9991 to 0.9999 | `make test` (`vdl_sched` unit test `fair`) |
-| Class shares through the whole block, 256 QPs in four minimum classes, 1 KB MTU, host read latency 1 to 1,000 cycles (target 2) | within 2 points, Jain >= 0.98, no drop for lack of a pool block or receive buffer | 39.83/30.08/19.92/10.17 %, Jain 0.9923 to 0.9993, 100.0 % of the line, no receive-buffer drop | `make test` (`qps_target2`) |
-| The same with host read latency 20 to 200 cycles | as above | 39.84/30.08/19.92/10.16 %, Jain 0.9936 to 0.9995, no drop | `make test` (`qps_target2_short`) |
-| The same at 20 to 200 cycles with messages of 64 to 6,000 bytes | as above | 39.82/30.09/19.93/10.16 %, Jain 0.9884 to 0.9988 | `make test` (`qps_target2_mixed`) |
-| The same at 20 to 200 cycles with reverse traffic | as above | 39.85/30.09/19.90/10.16 %, Jain 0.9961 to 0.9996 | `make test` (`qps_target2_reverse`) |
-| Isolation, the target 2 mix with 5 % drop in class 0 and a class 0 QP whose ACKs never arrive, host read latency 1 to 1,000 cycles (target 3) | classes 1 to 3 as target 2, class 0 within its pool cap | classes 1 to 3 at 30.09/19.93/10.18 %, Jain 0.9907 to 0.9984, class 0 at its cap of 4 blocks, no receive-buffer drop, 100.0 % of the line | `make test` (`qps_target3`) |
-| The same with host read latency 20 to 200 cycles | as above | classes 1 to 3 at 30.08/19.94/10.16 %, Jain 0.9925 to 0.9994, no drop outside class 0, class 0 high-water 4 blocks | `make test` (`qps_target3_short`) |
+| Class shares through the whole block, 256 QPs in four minimum classes, 1 KB MTU, host read latency 1 to 1,000 cycles (target 2) | within 2 points, Jain >= 0.98, no drop for lack of a pool block or receive buffer | 39.87/30.08/19.91/10.14 %, Jain 0.9884 to 0.9991, 100.0 % of the line, no receive-buffer drop | `make test` (`qps_target2`) |
+| The same with host read latency 20 to 200 cycles | as above | 39.84/30.10/19.90/10.16 %, Jain 0.9956 to 0.9996, no drop | `make test` (`qps_target2_short`) |
+| The same at 20 to 200 cycles with messages of 64 to 6,000 bytes | as above | 39.86/30.07/19.91/10.16 %, Jain 0.9791 to 0.9991; missed: class 3 below 0.98 (see Known issues) | `make test` (`qps_target2_mixed`) |
+| The same at 20 to 200 cycles with reverse traffic | as above | 39.83/30.09/19.92/10.16 %, Jain 0.9966 to 0.9996 | `make test` (`qps_target2_reverse`) |
+| Isolation, the target 2 mix with 5 % drop in class 0 and a class 0 QP whose ACKs never arrive, host read latency 1 to 1,000 cycles (target 3) | classes 1 to 3 as target 2, class 0 within its pool cap | classes 1 to 3 at 30.08/19.92/10.14 %, Jain 0.9880 to 0.9980, class 0 at its cap of 4 blocks, no receive-buffer drop, 100.0 % of the line | `make test` (`qps_target3`) |
+| The same with host read latency 20 to 200 cycles | as above | classes 1 to 3 at 30.08/19.92/10.16 %, Jain 0.9971 to 0.9994, no drop outside class 0, class 0 high-water 4 blocks | `make test` (`qps_target3_short`) |
 | Exact (20 %), paced minimum (16 QPs at 1/64 of the line each) and best-effort classes together | 20/25/55 % within 2 points, paced QP within 2 % of its rate | 20.01/25.04/54.94 %, worst paced QP +0.17 % | `make test` (`qps_kinds`) |
-| Retransmitted per dropped data packet, bitmap mode, 1 % drop, 20,480 data packets, 256-byte MTU (target 4) | at most 1.05 | 1.000 (196 resent for 196 dropped), 30.12 Gb/s | `make test` (`loss_target_bitmap`) |
-| The same in duplicate-ACK and timeout modes | none | duplicate ACK 1.029, timeout 2.803 | `make test` (`loss_target_dupack`, `loss_target_timeout`) |
-| Go-back of 128 PSNs at 1 KB MTU, time over that of 128 new packets | about 1 | 1.20 (5,308 cycles against 4,417 for the new packets, which take 20 % less time since the next new packet is prepared at the grant), with 11 WQE reads for 11 messages | `make test` (`vdl_sq` unit test `go_back`) |
+| Retransmitted per dropped data packet, bitmap mode, 1 % drop, 20,480 data packets, 256-byte MTU (target 4) | at most 1.05 | 1.000 (196 resent for 196 dropped), 24.48 Gb/s | `make test` (`loss_target_bitmap`) |
+| The same in duplicate-ACK and timeout modes | none | duplicate ACK 1.005, timeout 3.626 | `make test` (`loss_target_dupack`, `loss_target_timeout`) |
+| Go-back of 128 PSNs at 1 KB MTU, time over that of 128 new packets | about 1 | 1.00, with 11 WQE reads for 11 messages | `make test` (`vdl_sq` unit test `go_back`) |
 | READ goodput, one QP reading 4 x 1 MB, 4 KB MTU, no loss, host read latency up to 1,000 cycles | none | 18.20 Gb/s (see Known issues) | `make test` (`read_goodput`) |
 | Top-level tests | all pass or listed | 219 passed, 0 failed, 5 failing as listed known issues (a sixth listed test, `qperr_command_requester`, passed); cover points 103 of 104 hit, `read_source_nak` missed with its failing tests | `make test` |
 | Unit testbenches | all pass | 194 passed, 0 failed in 13 suites | `make test` |
@@ -171,15 +171,9 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   update, whose latency after the ACK's last beat is not specified; the tests count from the
   ACK's last beat. A dropped retransmission has already stamped its bitmap round and armed the
   RTO at validation.
-- A QP has one grant out at a time, held until its op, and the op waits behind about eight
-  grants in `vdl_sq`. When few QPs hold the line, a QP therefore sends at most one packet per
-  pass of the grant pipeline, and QPs with short packets get fewer bytes than deficit round
-  robin gives them: in the `vdl_sq` unit case `share_mtus_alone` (ten QPs of MTU 256 to 4,096
-  bytes in one class) the 256-byte QPs get about a third of the bytes of the 4,096-byte ones
-  (case S1). The same QPs in a class of a tenth of the line share within 2 % (`share_mtus`).
-- `vdl_sq` prepares the next new packet of a QP once the op of the current one is issued. A
-  grant waits in the grant queue of `vdl_sq` for room before its op, often hundreds of cycles
-  at full line rate, and that wait is not used, because the row is taken only at the op.
+- `vdl_sq` keeps one prepared new packet per QP and prepares the next only after the charge,
+  so in a class whose QPs have different MTUs the small-MTU QPs get fewer bytes than deficit
+  round robin gives them (in a unit probe 254 to 267 KB against about 340 KB).
 - A retransmitted packet is translated again through the `vdl_mpt` cache; only the re-read WQE
   is reused across the PSNs of one message.
 - A READ response that places no payload carries the fence of the write before it, and its QP

@@ -790,7 +790,7 @@ here after its fix, with its status, so that the test that found it is known.
   which the old check counted as late. No seed shows a burst requested after
   the move. `qperr_command_requester_late_beats` keeps seed 6322 in the suite.
 
-## F13: class 3 of the mixed-size target 2 run fell just below Jain's bound (vdl_sq, vdl_sched)
+## F13: class 3 of the mixed-size target 2 run falls just below Jain's bound (vdl_sq or vdl_sched)
 
 - Stimulus: `qps_target2_mixed` (seed 302), the target 2 mix of 256 QPs with
   messages of 64 to 6,000 bytes and host read latency 20 to 200 cycles.
@@ -803,41 +803,7 @@ here after its fix, with its status, so that the test that found it is known.
   tag landed. Which of them moved it has not been found.
 - Suspect: one prepared new packet per QP, which leaves QPs with short last
   packets behind in a class, as in the known issue of mixed MTUs.
-- Measured: a checker bound into `vdl_sched` for one run counted, at each data
-  grant of side a, the QPs of the class with deficit left that the search passed
-  over without a ready packet. In class 3 there were 1,355 grants, 124 such QPs
-  granted before and not yet prepared again, 7 still held, and 753 with nothing
-  prepared since the round began, for reasons the checker did not tell apart (no
-  WQE posted or fetched yet, or a busy bit cleared by the round start). The test
-  keeps four WQEs posted per stream, so a stream of small messages can run dry
-  until its completions return. The re-preparation after a grant is therefore a
-  part of the cause, not all of it.
-- Fixed: `vdl_sq` prepares the next new packet once the op of the current one is
-  issued, and `vdl_sched` sits a class out rather than start a round early while
-  grants are stocked. The run now gives Jain 0.9884 in class 3 and passes. The
-  two changes were run together only, so which of them moved the figure is not
-  known. In the unit case `share_mtus_alone` the next packet was ready at none
-  of 7,187 charges, because a grant waits in the grant queue of `vdl_sq` before
-  its op and the preparation overlaps only the op itself.
-
-## S1: QPs with short packets get fewer bytes when few QPs hold the line (vdl_sched, vdl_sq)
-
-- Stimulus: `vdl_sq` unit case `share_mtus_alone` (vdl_sq with the real
-  `vdl_sched`): ten backlogged WRITE QPs, two each at MTU 256 to 4,096 bytes, in
-  one minimum class that has the line to itself, 400,000 cycles measured.
-- Expected: Jain's index at least 0.98 over the ten QPs, and every QP within two
-  quanta (8,460 bytes) of the class average.
-- Seen: Jain 0.8857. The QPs at MTU 1,024 to 4,096 get 1,628 to 1,630 KB each,
-  the 256-byte QPs 548 KB and the 512-byte ones 908 KB, all three in 1,406
-  packets. Before the class stall rule every QP sent the same number of packets
-  (Jain 0.6028 over 200,000 cycles).
-- Cause: a QP has one grant outstanding, held until its op, and the op waits
-  behind about eight grants in `vdl_sq`, so a QP sends at most one packet per
-  pass of the grant pipeline. The QPs with short packets reach that limit before
-  their deficit is spent. The same QPs next to a class of 24 QPs of 1,024 bytes
-  (`share_mtus`, a tenth of the line) share within 1.6 % of the average.
-- Status: open. A fix releases a granted QP before its op, which needs the pacer
-  and the deficit to take the grant-time length, or lets a QP have two grants out.
+- Status: open.
 
 ## I1: a READ waiting for its placement writes holds other QPs' send CQEs (vdl_sq)
 
