@@ -160,5 +160,33 @@ else
   failed=$((failed + 1))
 fi
 
+# vdl_sq with the real scheduler: byte shares of QPs with different MTUs in a class. A case
+# listed in dv/tests/known_issues.txt that fails is reported as known, as in the top-level suite.
+rm -rf "$out/share_sched_obj" "$out/share_obj"
+if verilator --cc --build -j 2 --assert --x-assign unique --x-initial unique \
+  --prefix Vsched -Wno-fatal -Irtl/include -f rtl/common.f -f rtl/sched/sched.f \
+  -f rtl/sva/sched_sva.f --top-module vdl_sched --Mdir "$out/share_sched_obj" \
+  -CFLAGS "-O1" >"$out/share_build.log" 2>&1 &&
+  verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+    --prefix Vdut -Wno-fatal -Irtl/include -f rtl/common.f -f rtl/sq/sq.f "${sva[@]}" \
+    --top-module vdl_sq --Mdir "$out/share_obj" -o tb_sq_share \
+    -CFLAGS "-O1 -I$root/$out/share_sched_obj" -LDFLAGS "$root/$out/share_sched_obj/libVsched.a" \
+    dv/unit/sq/tb_sq_share.cpp >>"$out/share_build.log" 2>&1; then
+  for test in share_mtus share_mtus_alone; do
+    if "$out/share_obj/tb_sq_share" +test="$test" +verilator+rand+reset+2 +verilator+seed+5 \
+      >"$out/$test.log" 2>&1; then
+      passed=$((passed + 1))
+    elif grep -q "^$test " dv/tests/known_issues.txt; then
+      echo "KNOWN $test: $(grep "^$test " dv/tests/known_issues.txt | sed "s/^$test *//")"
+    else
+      failed=$((failed + 1))
+    fi
+    tail -n 14 "$out/$test.log"
+  done
+else
+  tail -n 20 "$out/share_build.log"
+  failed=$((failed + 2))
+fi
+
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -803,6 +803,50 @@ here after its fix, with its status, so that the test that found it is known.
   tag landed. Which of them moved it has not been found.
 - Suspect: one prepared new packet per QP, which leaves QPs with short last
   packets behind in a class, as in the known issue of mixed MTUs.
+- Status: `qps_target2_mixed` passes on the current design with Jain 0.9803 in
+  class 3 (seed 302), after the receive-side changes of the READ work. A change
+  that prepared the next new packet at op issue and added a class stall rule gave
+  0.9867, but `bitmap_round` then saw a PSN resent twice within one round, and it
+  was taken out. The margin is small, so the case stays open.
+
+## S1: QPs with short packets get fewer bytes when few QPs hold the line (vdl_sched, vdl_sq)
+
+- Stimulus: `vdl_sq` unit case `share_mtus_alone` (vdl_sq with the real
+  `vdl_sched`): ten backlogged WRITE QPs, two each at MTU 256 to 4,096 bytes, in
+  one minimum class that has the line to itself, 400,000 cycles measured.
+- Expected: Jain's index at least 0.98 over the ten QPs, and every QP within two
+  quanta (8,460 bytes) of the class average.
+- Seen: Jain 0.6029. Every QP sends about the same number of packets, so the
+  QPs with short packets get a fraction of the bytes of the others.
+- Cause: a QP has one grant outstanding, held until its charge, and its op waits
+  behind up to eight grants in `vdl_sq` for payload and descriptor room, so a QP
+  sends at most one packet per pass of the grant pipeline. The QPs with short
+  packets reach that limit before their deficit is spent. The same QPs next to a
+  class of 24 QPs of 1,024 bytes (`share_mtus`, a tenth of the line) share within
+  2 % of the average.
+- Status: open. Preparing the next new packet at op issue together with a class
+  stall rule in `vdl_sched` gave Jain 0.8857, and was taken out because
+  `bitmap_round` then saw a PSN resent twice within one round. In copies of the
+  design, lowering the scheduler's cap of outstanding grants from 8 to 2 gave Jain
+  1.0000 here with the line 98.4 % busy, and left qps_target2, qps_target2_mixed,
+  qps_target3, qps_kinds and goodput passing, but the rest of the suite was not
+  run with it.
+
+## R1: one duplicate-ACK resend becomes an RTO resend in the retransmission cause test (vdl_rxo)
+
+- Stimulus: `retx_causes_dupack` (seed 418): six rounds, each of which loses
+  packets of QP 5 so that one resend follows duplicate ACKs and one an RTO, in
+  duplicate-ACK mode.
+- Expected: 7 resends counted for duplicate ACK and 7 for RTO, one of each per
+  round, as the model and the earlier design gave.
+- Seen: 6 counted for duplicate ACK, 8 for RTO and 6 timeouts (`ERROR [33543] QP 5
+  counted 6 for duplicate-ACK, expected 7`). Every WQE completes and the data is
+  exact.
+- Suspect: the arrival order of each QP's received requests in `vdl_rxo`. The
+  test passes on the design before that change and fails from its merge on, with
+  no other change between the two. Whether the new order delays the duplicate
+  ACKs past the RTO, or the test's counts depend on the old timing, has not been
+  found.
 - Status: open.
 
 ## I1: a READ waiting for its placement writes holds other QPs' send CQEs (vdl_sq)
