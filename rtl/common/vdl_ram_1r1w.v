@@ -187,7 +187,9 @@ module vdl_ram_1r1w #(
         end
       end
     end else begin : g_flops
-      reg [WIDTH-1:0] memory[0:DEPTH-1];
+      // Sized to the whole address range, so a depth that is not a power of two still reads
+      // inside the array for every address value; the words above DEPTH are never written.
+      reg [WIDTH-1:0] memory[0:(1<<ADDR_W)-1];
 
       always @(posedge clk) begin
         if (wr_en) memory[wr_addr] <= wr_data;
