@@ -104,7 +104,9 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
        at both ends, so goodput falls far below 95 Gb/s.
      - high
      - Line-sized cache entries with next-line prefetch per stream, transmit
-       translation before the QP is offered, non-blocking receive misses.
+       translation before the QP is offered, non-blocking receive misses. A
+       receive miss holds only the later requests of its own QP, which keep their
+       receive slots while they wait.
      - ``vdl_mpt`` unit test; top-level ``goodput`` (target 1, 4 KB pages)
    * - DR-11
      - Minimum classes earned time credit with shares summing to 100 %, so any
@@ -213,7 +215,8 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - medium
      - A READ response takes the reserved slot only while its class and its QP
        both have positive deficit, and otherwise waits for its class's data turn.
-     - ``vdl_sched`` unit test ``read_deficit``
+     - ``vdl_sched`` unit test ``read_deficit``; top-level ``qps_target2_reads``
+       (64 READ-only QPs in class 3) and ``read_jobs_share``
    * - M-1
      - Found by the message model. An ACK's cumulative PSN lies beyond a READ PSN
        still awaiting its response. UNA stops at the READ PSN, the rest of the
