@@ -799,9 +799,9 @@ Between the models every test of this section passes. Between the instances the
 ``read_response_run``, ``retx_causes``, ``read_wrap_2m``,
 ``read_write_reorder32``, ``send_region_rewrite`` and ``read_jobs_full`` tests
 pass, and ``ack_mid_goback_dupack`` passes with the retransmission changes that
-state its bound. The other four fail on the present RTL and are listed in
-``dv/tests/known_issues.txt`` with cases T1, T2, T3 and T5 in
-``dv/tests/failures.md``.
+state its bound. The other four (cases T1, T2, T3 and T5 in
+``dv/tests/failures.md``) failed when they were written and pass now, after the
+fixes those cases describe.
 
 READ placement errors and completion isolation
 ----------------------------------------------
