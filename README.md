@@ -136,10 +136,10 @@ tool versions and which tool runs each step are in `tools/README.rst`.
 | Top-level tests | all pass or listed | 236 passed, 0 failed, 4 failing as listed known issues (`retx_causes_dupack`, `completion_isolation`, `completion_isolation_model_peer`, `read_jobs_share`); cover points 110 of 110 hit | `make test` |
 | Unit testbenches | all pass or listed | 210 passed, 0 failed in 13 suites, 1 failing as a listed known issue (`share_mtus_alone`) | `make test` |
 | Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +69 ps estimated before layout, 1,407,679 cells (260,916 registers), 722,306 um2 | `make synth-top` |
-| Line, branch and cover point coverage of the unit and top-level tests | 90 % each | lines 99.2 %, branches 98.3 %; cover points 103 of 104 in the coverage run of 59 top-level tests (`read_source_nak` is missed because its tests fail) | `make coverage` |
+| Line, branch and cover point coverage of the unit and top-level tests | 90 % each | lines 99.2 %, branches 98.3 %, cover points 103 of 104, measured on the design before the changes listed above; the run on this design was still going when these figures were written | `make coverage` |
 | Mutants (30 in the table, deliberate test bugs) | every one killed, proved equivalent or waived (at most two) | 20 killed, 8 proved equivalent, 2 waived | `make mutants` |
 | Synthesis front end on the shipped build | no latch, combinational loop, undriven or multiply driven net | clean, no warnings | `make elab` |
-| Formal proofs and the simulator runs of their properties | all pass | 10 proofs and 27 simulator runs pass | `make formal` |
+| Formal proofs and the simulator runs of their properties | all pass | 10 proofs and 27 simulator runs passed on the design before the changes listed above; not yet rerun on this design when these figures were written | `make formal` |
 | Murphi models | under 5 minutes each | message model runs duplicate ACK 291 s (2.87 M states), bitmap 65 s (1.29 M), timeout 70 s (0.86 M) and retry limit 81 s (1.05 M), pipeline model with transmit ops and one pool block 62 s (0.47 M), all on one thread and passing | `make model` |
 
 Per-unit synthesis figures are in `syn/README.rst`, the test plan and cover points in
