@@ -136,10 +136,10 @@ tool versions and which tool runs each step are in `tools/README.rst`.
 | Top-level tests | all pass or listed | 236 passed, 0 failed, 4 failing as listed known issues (`retx_causes_dupack`, `completion_isolation`, `completion_isolation_model_peer`, `read_jobs_share`); cover points 110 of 110 hit | `make test` |
 | Unit testbenches | all pass or listed | 210 passed, 0 failed in 13 suites, 1 failing as a listed known issue (`share_mtus_alone`) | `make test` |
 | Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +69 ps estimated before layout, 1,407,679 cells (260,916 registers), 722,306 um2 | `make synth-top` |
-| Line, branch and cover point coverage of the unit and top-level tests | 90 % each | lines 99.2 %, branches 98.3 %, cover points 103 of 104, measured on the design before the changes listed above; the run on this design was still going when these figures were written | `make coverage` |
+| Line, branch and cover point coverage of the unit and top-level tests | 90 % each | lines 99.2 %, branches 98.3 %, cover points 103 of 104, measured on the previous version of the design; the run on this version had not finished when this table was written | `make coverage` |
 | Mutants (30 in the table, deliberate test bugs) | every one killed, proved equivalent or waived (at most two) | 20 killed, 8 proved equivalent, 2 waived | `make mutants` |
 | Synthesis front end on the shipped build | no latch, combinational loop, undriven or multiply driven net | clean, no warnings | `make elab` |
-| Formal proofs and the simulator runs of their properties | all pass | 10 proofs and 27 simulator runs passed on the design before the changes listed above; not yet rerun on this design when these figures were written | `make formal` |
+| Formal proofs and the simulator runs of their properties | all pass | 10 proofs and 27 simulator runs passed on the previous version of the design; the run on this version had not finished when this table was written | `make formal` |
 | Murphi models | under 5 minutes each | message model runs duplicate ACK 291 s (2.87 M states), bitmap 65 s (1.29 M), timeout 70 s (0.86 M) and retry limit 81 s (1.05 M), pipeline model with transmit ops and one pool block 62 s (0.47 M), all on one thread and passing | `make model` |
 
 Per-unit synthesis figures are in `syn/README.rst`, the test plan and cover points in
@@ -201,12 +201,12 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 - A READ response that places no payload carries the fence of the write before it, and its QP
   is then woken only once the newest such fence has completed, which can be a write of another
   QP. The `vdl_sq` unit test `cmplq` covers two READs that share one fence number.
-- CI runs longer than aimed at. `.ci/run` on a clean clone took 39 minutes on the 8-core
-  machine, with a full-size synthesis running beside it for its first ten: about 15 minutes
-  for the package install, lint, elab and test (aim ten), then 11 for mutants, 11 for coverage
-  (13 when run alone after it took nine more tests) and 2 for formal (aim half an hour for
-  all). Most of the test time is simulation, and each of
-  the three 2,000,000-cycle lossy runs takes 500 to 700 s by itself.
+- CI runs longer than aimed at. On a clean clone of this version `.ci/run` took about 21
+  minutes for the package install, lint, elab and test (aim ten) and 15 for mutants, with a
+  full-size synthesis beside it, and coverage and formal took about 13 and 2 in the previous
+  run (aim half an hour for all). Most of the test time is simulation, and each of the three
+  2,000,000-cycle lossy runs takes about 650 s of processor time, so each top-level run is
+  allowed 1,800 s of wall time.
 - Layout (`make pnr`) closes only for `vdl_crc32_64`. Blocks with RAM macros end with router
   DRC violations at the macro pins of the platform's fakeram and fakeregfile views.
 - `make equiv` proves the synthesized netlists of 11 of the 12 units and all 8 common blocks,
