@@ -1,192 +1,193 @@
 #!/usr/bin/env bash
-# Build and run the vdl_sq unit tests from the repository root
+# Build and run the vdl_sq unit tests from the repository root (test names as arguments run those alone)
 set -u
 
 out=build/sq
+jobs=${JOBS:-$(nproc)}
 mkdir -p "$out"
 coverage=()
 [ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc)
 root=$PWD
-
-tests=(one_qp mtu0 mtu1 mtu2 mtu3 mtu4 many_qps ring_wrap backpressure window retransmit error_flush error_flush_deep protection read read_window responses responses_busy responses_error reset rate go_back go_back_ack go_back_qps go_back_remark go_back_una rewrite rewrite_responses)
-
-rm -rf "$out/obj"
 sva=()
 [ -f rtl/sva/sq_sva.f ] && sva=(-f rtl/sva/sq_sva.f)
-if ! verilator --cc --exe --build -j "${JOBS:-$(nproc)}" --assert --x-assign unique --x-initial unique \
-  --prefix Vdut -Wno-fatal "${coverage[@]}" -Irtl/include -f rtl/common.f -f rtl/sq/sq.f \
-  "${sva[@]}" \
-  --top-module vdl_sq --Mdir "$out/obj" -o tb_sq -CFLAGS "-O1" \
-  dv/unit/sq/tb_sq.cpp >"$out/build.log" 2>&1; then
-  tail -n 20 "$out/build.log"
-  echo "0 passed, 1 failed"
+
+# The runs are short next to the build, so the model is compiled at -O1, which takes a third
+# of the time of -O2, and the code that runs once at -O0
+optimize=(OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1)
+verilate=(verilator --cc --exe --build -j "$jobs" --assert --x-assign unique --x-initial unique
+  -Wno-fatal -Irtl/include -f rtl/common.f -MAKEFLAGS "${optimize[*]}")
+
+# name | testbench | arguments, longest first
+tests=(
+  "go_back_una|tb_sq|+test=go_back_una"
+  "share_mtus|tb_sq_share|+test=share_mtus"
+  "share_mtus_alone|tb_sq_share|+test=share_mtus_alone"
+  "responses_busy|tb_sq|+test=responses_busy"
+  "error_flush_deep|tb_sq|+test=error_flush_deep"
+  "rewrite_responses|tb_sq|+test=rewrite_responses"
+  "responses|tb_sq|+test=responses"
+  "responses_error|tb_sq|+test=responses_error"
+  "window|tb_sq|+test=window"
+  "read_window|tb_sq|+test=read_window"
+  "rewrite|tb_sq|+test=rewrite"
+  "go_back_qps|tb_sq|+test=go_back_qps"
+  "read|tb_sq|+test=read"
+  "retransmit|tb_sq|+test=retransmit"
+  "go_back_remark|tb_sq|+test=go_back_remark"
+  "go_back_ack|tb_sq|+test=go_back_ack"
+  "go_back|tb_sq|+test=go_back"
+  "rate|tb_sq|+test=rate"
+  "many_qps|tb_sq|+test=many_qps"
+  "backpressure|tb_sq|+test=backpressure"
+  "reset|tb_sq|+test=reset"
+  "error_flush|tb_sq|+test=error_flush"
+  "protection|tb_sq|+test=protection"
+  "ring_wrap|tb_sq|+test=ring_wrap"
+  "mtu4|tb_sq|+test=mtu4"
+  "mtu3|tb_sq|+test=mtu3"
+  "mtu2|tb_sq|+test=mtu2"
+  "mtu1|tb_sq|+test=mtu1"
+  "mtu0|tb_sq|+test=mtu0"
+  "one_qp|tb_sq|+test=one_qp"
+  "fetch_deep|tb_sq_fetch|+test=fetch_deep"
+  "fetch_mixed|tb_sq_fetch|+test=fetch_mixed"
+  "rdreset|tb_sq_rdreset|"
+  "rdnak_past_end|tb_sq_rdnak|+test=past_end"
+  "rdnak_rewrite|tb_sq_rdnak|+test=rewrite"
+  "rdnak_axi|tb_sq_rdnak|+test=axi"
+  "rdgen_reopen|tb_sq_rdgen|+test=reopen"
+  "rdgen_rewrite|tb_sq_rdgen|+test=rewrite"
+  "rderr|tb_sq_rderr|"
+  "cmplq|tb_sq_cmplq|"
+)
+
+# Named tests only
+if [ $# -gt 0 ]; then
+  chosen=()
+  for name in "$@"; do
+    found=0
+    for entry in "${tests[@]}"; do
+      if [ "${entry%%|*}" = "$name" ]; then
+        chosen+=("$entry")
+        found=1
+      fi
+    done
+    if [ "$found" = 0 ]; then
+      echo "FAIL unknown test $name"
+      echo "0 passed, 1 failed"
+      exit 1
+    fi
+  done
+  tests=("${chosen[@]}")
+fi
+needed=" $(for entry in "${tests[@]}"; do IFS='|' read -r _ bench _ <<<"$entry"; echo "$bench"; done | sort -u | tr '\n' ' ')"
+wants() { [[ $needed == *" $1 "* ]]; }
+
+# Every vdl_sq testbench links one model, and the vdl_sq_cmpl ones another. The first
+# testbench of each is built with its model, the others are linked to it afterwards.
+link() {
+  local obj=$1 prefix=$2 main=$3 bench=$4
+  shift 4
+  make -C "$obj" -f "$prefix.mk" -f "$root/dv/unit/link.mk" "${optimize[@]}" BENCH="$bench" \
+    SOURCE="$root/dv/unit/sq/$bench.cpp" MAIN="$main" "$@" "$bench"
+}
+
+build_sq() {
+  local benches=() main=""
+  for bench in tb_sq tb_sq_rdreset tb_sq_rdnak tb_sq_rdgen tb_sq_share; do
+    wants "$bench" && benches+=("$bench")
+  done
+  [ ${#benches[@]} -eq 0 ] && return 0
+  main=${benches[0]}
+  rm -rf "$out/obj" "$out/sched_obj"
+  if wants tb_sq_share; then
+    verilator --cc --build -j "$jobs" --assert --x-assign unique --x-initial unique \
+      --prefix Vsched -Wno-fatal -Irtl/include -f rtl/common.f -f rtl/sched/sched.f \
+      -f rtl/sva/sched_sva.f --top-module vdl_sched --Mdir "$out/sched_obj" \
+      -MAKEFLAGS "${optimize[*]}" || return 1
+  fi
+  local share_flags=()
+  if [ "$main" = tb_sq_share ]; then
+    share_flags=(-CFLAGS "-I$root/$out/sched_obj" -LDFLAGS "$root/$out/sched_obj/libVsched.a")
+  fi
+  "${verilate[@]}" --prefix Vdut "${coverage[@]}" -f rtl/sq/sq.f "${sva[@]}" \
+    --top-module vdl_sq --Mdir "$out/obj" -o "$main" "${share_flags[@]}" \
+    "dv/unit/sq/$main.cpp" || return 1
+  for bench in "${benches[@]:1}"; do
+    if [ "$bench" = tb_sq_share ]; then
+      link "$out/obj" Vdut "$main" "$bench" BENCH_CPPFLAGS="-I$root/$out/sched_obj" \
+        BENCH_LIBS="$root/$out/sched_obj/libVsched.a" || return 1
+    else
+      link "$out/obj" Vdut "$main" "$bench" || return 1
+    fi
+  done
+}
+
+build_cmpl() {
+  local benches=() main=""
+  for bench in tb_sq_rderr tb_sq_cmplq; do
+    wants "$bench" && benches+=("$bench")
+  done
+  [ ${#benches[@]} -eq 0 ] && return 0
+  main=${benches[0]}
+  rm -rf "$out/cmpl_obj"
+  "${verilate[@]}" --prefix Vcmpl "${coverage[@]}" -Irtl/sq rtl/sq/vdl_sq_cmpl.v \
+    rtl/sva/vdl_sq_cmpl_sva.sv --top-module vdl_sq_cmpl --Mdir "$out/cmpl_obj" -o "$main" \
+    "dv/unit/sq/$main.cpp" || return 1
+  for bench in "${benches[@]:1}"; do
+    link "$out/cmpl_obj" Vcmpl "$main" "$bench" || return 1
+  done
+}
+
+# WQE fetch alone, against a DMA model with host latency up to 1,000 cycles
+build_fetch() {
+  wants tb_sq_fetch || return 0
+  rm -rf "$out/fetch_obj"
+  "${verilate[@]}" --prefix Vfetch rtl/sq/vdl_sq_fetch.v --top-module vdl_sq_fetch \
+    --Mdir "$out/fetch_obj" -o tb_sq_fetch dv/unit/sq/tb_sq_fetch.cpp
+}
+
+# Models one after the other, each with every job
+broken=()
+build_fetch >"$out/fetch_build.log" 2>&1 || broken+=(fetch_build.log)
+build_cmpl >"$out/cmpl_build.log" 2>&1 || broken+=(cmpl_build.log)
+build_sq >"$out/build.log" 2>&1 || broken+=(build.log)
+if [ ${#broken[@]} -gt 0 ]; then
+  for log in "${broken[@]}"; do tail -n 20 "$out/$log"; done
+  echo "0 passed, ${#tests[@]} failed"
   exit 1
 fi
 
-pids=()
-for test in "${tests[@]}"; do
-  "$out/obj/tb_sq" +test="$test" +verilator+rand+reset+2 +verilator+seed+5 >"$out/$test.log" 2>&1 &
-  pids+=($!)
-done
+# At most $jobs tests at a time
+binary() {
+  case $1 in
+    tb_sq_rderr | tb_sq_cmplq) echo "$out/cmpl_obj/$1" ;;
+    tb_sq_fetch) echo "$out/fetch_obj/$1" ;;
+    *) echo "$out/obj/$1" ;;
+  esac
+}
+rm -f "$out"/*.status
+for entry in "${tests[@]}"; do
+  IFS='|' read -r name bench args <<<"$entry"
+  echo "$name $(binary "$bench") $args"
+done | xargs -d '\n' -n 1 -P "$jobs" bash -c \
+  'set -- $1; name=$1; shift; "$@" +verilator+rand+reset+2 +verilator+seed+5 >"'"$out"'/$name.log" 2>&1; echo $? >"'"$out"'/$name.status"' _
 
+# Results in list order. A case listed in dv/tests/known_issues.txt that fails is reported as
+# known, as in the top-level suite.
 passed=0
 failed=0
-for i in "${!tests[@]}"; do
-  if wait "${pids[$i]}"; then
+for entry in "${tests[@]}"; do
+  name=${entry%%|*}
+  if [ "$(cat "$out/$name.status" 2>/dev/null)" = 0 ]; then
     passed=$((passed + 1))
+  elif grep -q "^$name " dv/tests/known_issues.txt; then
+    echo "KNOWN $name: $(grep "^$name " dv/tests/known_issues.txt | sed "s/^$name *//")"
   else
     failed=$((failed + 1))
   fi
-  tail -n 14 "$out/${tests[$i]}.log"
+  tail -n 14 "$out/$name.log"
 done
-
-# WQE fetch alone, against a DMA model with host latency up to 1,000 cycles
-fetch_tests=(fetch_deep fetch_mixed)
-if verilator --cc --exe --build -j "${JOBS:-$(nproc)}" --assert --x-assign unique --x-initial unique \
-  --prefix Vfetch -Wno-fatal -Irtl/include -f rtl/common.f rtl/sq/vdl_sq_fetch.v \
-  --top-module vdl_sq_fetch --Mdir "$out/fetch_obj" -o tb_sq_fetch -CFLAGS "-O1" \
-  dv/unit/sq/tb_sq_fetch.cpp >"$out/fetch_build.log" 2>&1; then
-  for test in "${fetch_tests[@]}"; do
-    if "$out/fetch_obj/tb_sq_fetch" +test="$test" +verilator+rand+reset+2 +verilator+seed+5 \
-      >"$out/$test.log" 2>&1; then
-      passed=$((passed + 1))
-    else
-      failed=$((failed + 1))
-    fi
-    tail -n 4 "$out/$test.log"
-  done
-else
-  tail -n 20 "$out/fetch_build.log"
-  failed=$((failed + ${#fetch_tests[@]}))
-fi
-
-# READ-response jobs across a reset of their QP
-rm -rf "$out/rdreset_obj"
-if verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-  --prefix Vrdreset -Wno-fatal "${coverage[@]}" -Irtl/include -f rtl/common.f -f rtl/sq/sq.f \
-  "${sva[@]}" \
-  --top-module vdl_sq --Mdir "$out/rdreset_obj" -o tb_sq_rdreset -CFLAGS "-O1" \
-  dv/unit/sq/tb_sq_rdreset.cpp >"$out/rdreset_build.log" 2>&1; then
-  if "$out/rdreset_obj/tb_sq_rdreset" +verilator+rand+reset+2 +verilator+seed+5 \
-    >"$out/rdreset.log" 2>&1; then
-    passed=$((passed + 1))
-  else
-    failed=$((failed + 1))
-  fi
-  tail -n 14 "$out/rdreset.log"
-else
-  tail -n 20 "$out/rdreset_build.log"
-  failed=$((failed + 1))
-fi
-
-# READ responses whose source check fails after the request was accepted
-rm -rf "$out/rdnak_obj"
-if verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-  --prefix Vrdnak -Wno-fatal "${coverage[@]}" -Irtl/include -f rtl/common.f -f rtl/sq/sq.f \
-  "${sva[@]}" \
-  --top-module vdl_sq --Mdir "$out/rdnak_obj" -o tb_sq_rdnak -CFLAGS "-O1" \
-  dv/unit/sq/tb_sq_rdnak.cpp >"$out/rdnak_build.log" 2>&1; then
-  for test in past_end rewrite axi; do
-    if "$out/rdnak_obj/tb_sq_rdnak" +test="$test" +verilator+rand+reset+2 +verilator+seed+5 \
-      >"$out/rdnak_$test.log" 2>&1; then
-      passed=$((passed + 1))
-    else
-      failed=$((failed + 1))
-    fi
-    tail -n 14 "$out/rdnak_$test.log"
-  done
-else
-  tail -n 20 "$out/rdnak_build.log"
-  failed=$((failed + 3))
-fi
-
-# READ-response jobs of a QP set up again while a reservation is open, and of a region
-# rewritten while the QP is held in RTR
-rm -rf "$out/rdgen_obj"
-if verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-  --prefix Vrdgen -Wno-fatal "${coverage[@]}" -Irtl/include -f rtl/common.f -f rtl/sq/sq.f \
-  "${sva[@]}" \
-  --top-module vdl_sq --Mdir "$out/rdgen_obj" -o tb_sq_rdgen -CFLAGS "-O1" \
-  dv/unit/sq/tb_sq_rdgen.cpp >"$out/rdgen_build.log" 2>&1; then
-  for test in reopen rewrite; do
-    if "$out/rdgen_obj/tb_sq_rdgen" +test="$test" +verilator+rand+reset+2 +verilator+seed+5 \
-      >"$out/rdgen_$test.log" 2>&1; then
-      passed=$((passed + 1))
-    else
-      failed=$((failed + 1))
-    fi
-    tail -n 14 "$out/rdgen_$test.log"
-  done
-else
-  tail -n 20 "$out/rdgen_build.log"
-  failed=$((failed + 2))
-fi
-
-# READ completions after a failed response placement, against vdl_sq_cmpl alone
-rm -rf "$out/rderr_obj"
-if verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-  --prefix Vrderr -Wno-fatal "${coverage[@]}" -Irtl/include -Irtl/sq -f rtl/common.f \
-  rtl/sq/vdl_sq_cmpl.v rtl/sva/vdl_sq_cmpl_sva.sv \
-  --top-module vdl_sq_cmpl --Mdir "$out/rderr_obj" -o tb_sq_rderr -CFLAGS "-O1" \
-  dv/unit/sq/tb_sq_rderr.cpp >"$out/rderr_build.log" 2>&1; then
-  if "$out/rderr_obj/tb_sq_rderr" +verilator+rand+reset+2 +verilator+seed+5 \
-    >"$out/rderr.log" 2>&1; then
-    passed=$((passed + 1))
-  else
-    failed=$((failed + 1))
-  fi
-  tail -n 14 "$out/rderr.log"
-else
-  tail -n 20 "$out/rderr_build.log"
-  failed=$((failed + 1))
-fi
-
-# Send completions of one QP passing a READ of another that waits for its fence
-rm -rf "$out/cmplq_obj"
-if verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-  --prefix Vcmplq -Wno-fatal "${coverage[@]}" -Irtl/include -Irtl/sq -f rtl/common.f \
-  rtl/sq/vdl_sq_cmpl.v rtl/sva/vdl_sq_cmpl_sva.sv \
-  --top-module vdl_sq_cmpl --Mdir "$out/cmplq_obj" -o tb_sq_cmplq -CFLAGS "-O1" \
-  dv/unit/sq/tb_sq_cmplq.cpp >"$out/cmplq_build.log" 2>&1; then
-  if "$out/cmplq_obj/tb_sq_cmplq" +verilator+rand+reset+2 +verilator+seed+5 \
-    >"$out/cmplq.log" 2>&1; then
-    passed=$((passed + 1))
-  else
-    failed=$((failed + 1))
-  fi
-  tail -n 14 "$out/cmplq.log"
-else
-  tail -n 20 "$out/cmplq_build.log"
-  failed=$((failed + 1))
-fi
-
-# vdl_sq with the real scheduler: byte shares of QPs with different MTUs in a class. A case
-# listed in dv/tests/known_issues.txt that fails is reported as known, as in the top-level suite.
-rm -rf "$out/share_sched_obj" "$out/share_obj"
-if verilator --cc --build -j 2 --assert --x-assign unique --x-initial unique \
-  --prefix Vsched -Wno-fatal -Irtl/include -f rtl/common.f -f rtl/sched/sched.f \
-  -f rtl/sva/sched_sva.f --top-module vdl_sched --Mdir "$out/share_sched_obj" \
-  -CFLAGS "-O1" >"$out/share_build.log" 2>&1 &&
-  verilator --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-    --prefix Vdut -Wno-fatal -Irtl/include -f rtl/common.f -f rtl/sq/sq.f "${sva[@]}" \
-    --top-module vdl_sq --Mdir "$out/share_obj" -o tb_sq_share \
-    -CFLAGS "-O1 -I$root/$out/share_sched_obj" -LDFLAGS "$root/$out/share_sched_obj/libVsched.a" \
-    dv/unit/sq/tb_sq_share.cpp >>"$out/share_build.log" 2>&1; then
-  for test in share_mtus share_mtus_alone; do
-    if "$out/share_obj/tb_sq_share" +test="$test" +verilator+rand+reset+2 +verilator+seed+5 \
-      >"$out/$test.log" 2>&1; then
-      passed=$((passed + 1))
-    elif grep -q "^$test " dv/tests/known_issues.txt; then
-      echo "KNOWN $test: $(grep "^$test " dv/tests/known_issues.txt | sed "s/^$test *//")"
-    else
-      failed=$((failed + 1))
-    fi
-    tail -n 14 "$out/$test.log"
-  done
-else
-  tail -n 20 "$out/share_build.log"
-  failed=$((failed + 2))
-fi
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -7,7 +7,7 @@
 #include <string>
 #include <vector>
 
-#include "Vcmplq.h"
+#include "Vcmpl.h"
 #include "verilated.h"
 
 // Shared definitions the test needs, typed from the include files
@@ -60,7 +60,7 @@ class Bench {
  public:
   Bench() {
     ctx_ = std::make_unique<VerilatedContext>();
-    dut_ = std::make_unique<Vcmplq>(ctx_.get());
+    dut_ = std::make_unique<Vcmpl>(ctx_.get());
   }
 
   int run();
@@ -79,7 +79,7 @@ class Bench {
   void random_mix();
 
   std::unique_ptr<VerilatedContext> ctx_;
-  std::unique_ptr<Vcmplq> dut_;
+  std::unique_ptr<Vcmpl> dut_;
   long cycle_ = 0;
   uint32_t done_seq_ = 0;
   bool host_stall_ = false;
@@ -93,7 +93,7 @@ bool Bench::fence_complete(uint16_t fence) const {
 
 // Inputs at rest, and a host that takes a CQE only once its fence write has completed
 void Bench::idle() {
-  Vcmplq* d = dut_.get();
+  Vcmpl* d = dut_.get();
   d->sweep_active = 0;
   d->cfg_valid = 0;
   d->cfg_sq = 0;
@@ -115,7 +115,7 @@ void Bench::idle() {
 }
 
 void Bench::step() {
-  Vcmplq* d = dut_.get();
+  Vcmpl* d = dut_.get();
   d->clk = 0;
   d->eval();
   d->host_sq_cqe_ready = d->sq_host_cqe_valid && fence_complete(d->sq_host_cqe_fence) && !host_stall_;
@@ -135,7 +135,7 @@ void Bench::wait(int cycles) {
 }
 
 void Bench::configure(int qpn) {
-  Vcmplq* d = dut_.get();
+  Vcmpl* d = dut_.get();
   d->cfg_valid = 1;
   d->cfg_sq = 1;
   d->cfg_qpn = qpn;
@@ -146,7 +146,7 @@ void Bench::configure(int qpn) {
 }
 
 void Bench::start(int qpn, int index, uint32_t first, uint32_t last, int wop) {
-  Vcmplq* d = dut_.get();
+  Vcmpl* d = dut_.get();
   d->msg_wr_valid = 1;
   d->msg_wr_qpn = qpn;
   clear_wide(d->msg_wr_data);
@@ -160,7 +160,7 @@ void Bench::start(int qpn, int index, uint32_t first, uint32_t last, int wop) {
 }
 
 void Bench::acknowledge(int qpn, uint32_t una) {
-  Vcmplq* d = dut_.get();
+  Vcmpl* d = dut_.get();
   d->upd_valid = 1;
   d->upd_qpn = qpn;
   d->upd_una = una;
@@ -168,7 +168,7 @@ void Bench::acknowledge(int qpn, uint32_t una) {
 }
 
 void Bench::fence(int qpn, uint32_t psn, uint32_t seq) {
-  Vcmplq* d = dut_.get();
+  Vcmpl* d = dut_.get();
   d->rdfence_valid = 1;
   d->rdfence_qpn = qpn;
   d->rdfence_psn = psn;
@@ -197,7 +197,7 @@ bool Bench::seen(int qpn) const {
 }
 
 int Bench::run() {
-  Vcmplq* d = dut_.get();
+  Vcmpl* d = dut_.get();
   idle();
   d->rst_n = 0;
   d->clk = 0;

@@ -5,7 +5,7 @@
 #include <memory>
 #include <string>
 
-#include "Vrderr.h"
+#include "Vcmpl.h"
 #include "verilated.h"
 
 // Shared definitions the test needs, typed from the include files
@@ -56,7 +56,7 @@ class Bench {
  public:
   Bench() {
     ctx_ = std::make_unique<VerilatedContext>();
-    dut_ = std::make_unique<Vrderr>(ctx_.get());
+    dut_ = std::make_unique<Vcmpl>(ctx_.get());
   }
 
   int run();
@@ -73,7 +73,7 @@ class Bench {
   bool expect(int qpn, int index, int status);
 
   std::unique_ptr<VerilatedContext> ctx_;
-  std::unique_ptr<Vrderr> dut_;
+  std::unique_ptr<Vcmpl> dut_;
   long cycle_ = 0;
   uint32_t done_seq_ = 0;
   std::deque<Seen> seen_;
@@ -81,7 +81,7 @@ class Bench {
 
 // Inputs at rest, and a host that takes a CQE only once its fence write has completed
 void Bench::idle() {
-  Vrderr* d = dut_.get();
+  Vcmpl* d = dut_.get();
   d->sweep_active = 0;
   d->cfg_valid = 0;
   d->cfg_sq = 0;
@@ -104,7 +104,7 @@ void Bench::idle() {
 }
 
 void Bench::step() {
-  Vrderr* d = dut_.get();
+  Vcmpl* d = dut_.get();
   d->clk = 0;
   d->eval();
   uint16_t gap = uint16_t(done_seq_ - d->sq_host_cqe_fence - 1);
@@ -125,7 +125,7 @@ void Bench::wait(int cycles) {
 }
 
 void Bench::configure(int qpn) {
-  Vrderr* d = dut_.get();
+  Vcmpl* d = dut_.get();
   d->cfg_valid = 1;
   d->cfg_sq = 1;
   d->cfg_qpn = qpn;
@@ -136,7 +136,7 @@ void Bench::configure(int qpn) {
 }
 
 void Bench::start_read(int qpn, int index, uint32_t first, uint32_t last) {
-  Vrderr* d = dut_.get();
+  Vcmpl* d = dut_.get();
   d->msg_wr_valid = 1;
   d->msg_wr_qpn = qpn;
   clear_wide(d->msg_wr_data);
@@ -150,7 +150,7 @@ void Bench::start_read(int qpn, int index, uint32_t first, uint32_t last) {
 }
 
 void Bench::acknowledge(int qpn, uint32_t una) {
-  Vrderr* d = dut_.get();
+  Vcmpl* d = dut_.get();
   d->upd_valid = 1;
   d->upd_qpn = qpn;
   d->upd_una = una;
@@ -158,7 +158,7 @@ void Bench::acknowledge(int qpn, uint32_t una) {
 }
 
 void Bench::fence(int qpn, uint32_t psn, uint32_t seq) {
-  Vrderr* d = dut_.get();
+  Vcmpl* d = dut_.get();
   d->rdfence_valid = 1;
   d->rdfence_qpn = qpn;
   d->rdfence_psn = psn;
@@ -168,7 +168,7 @@ void Bench::fence(int qpn, uint32_t psn, uint32_t seq) {
 
 // The context takes the error in the second cycle it is offered
 void Bench::fail(int qpn) {
-  Vrderr* d = dut_.get();
+  Vcmpl* d = dut_.get();
   d->dma_err_valid = 1;
   d->dma_err_qpn = qpn;
   step();
@@ -191,7 +191,7 @@ bool Bench::expect(int qpn, int index, int status) {
 }
 
 int Bench::run() {
-  Vrderr* d = dut_.get();
+  Vcmpl* d = dut_.get();
   idle();
   d->rst_n = 0;
   d->clk = 0;

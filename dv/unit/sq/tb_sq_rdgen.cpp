@@ -8,7 +8,7 @@
 #include <string>
 #include <vector>
 
-#include "Vrdgen.h"
+#include "Vdut.h"
 #include "verilated.h"
 
 // Shared definitions the test needs, typed from the include files
@@ -60,7 +60,7 @@ class Bench {
  public:
   Bench(uint32_t seed, std::string test) : rng_(seed), test_(std::move(test)) {
     ctx_ = std::make_unique<VerilatedContext>();
-    dut_ = std::make_unique<Vrdgen>(ctx_.get());
+    dut_ = std::make_unique<Vdut>(ctx_.get());
   }
 
   int run();
@@ -84,7 +84,7 @@ class Bench {
   std::mt19937_64 rng_;
   std::string test_;
   std::unique_ptr<VerilatedContext> ctx_;
-  std::unique_ptr<Vrdgen> dut_;
+  std::unique_ptr<Vdut> dut_;
   long cycle_ = 0;
   int state_ = vdl::QPS_RESET;
 
@@ -151,7 +151,7 @@ void Bench::reserve(const Job& job, long deliver_at, bool executed) {
 void Bench::execute() { executions_due_++; }
 
 void Bench::drive() {
-  Vrdgen* d = dut_.get();
+  Vdut* d = dut_.get();
   d->ctx_init_done = cycle_ > 50;
   d->tmr_now_ts = (uint32_t)cycle_;
   d->dma_wr_done_seq = 1;
@@ -282,7 +282,7 @@ void Bench::drive() {
 }
 
 void Bench::sample() {
-  Vrdgen* d = dut_.get();
+  Vdut* d = dut_.get();
   if (d->sq_sched_prep_valid && d->sq_sched_prep_qpn == kQpn) prep_rdresp_ = d->sq_sched_prep_rdresp;
   if (d->sq_sched_charge_valid && d->sq_sched_charge_qpn == kQpn) held_ = false;
   if (reset_at_ >= 0 && prep_clear_at_ < 0 && !prep_rdresp_) prep_clear_at_ = cycle_;
@@ -333,7 +333,7 @@ void Bench::step() {
 }
 
 void Bench::reset_dut() {
-  Vrdgen* d = dut_.get();
+  Vdut* d = dut_.get();
   d->rst_n = 0;
   d->clk = 0;
   d->eval();

@@ -9,7 +9,7 @@
 #include <string>
 #include <vector>
 
-#include "Vrdnak.h"
+#include "Vdut.h"
 #include "verilated.h"
 
 // Shared definitions the test needs, typed from the include files
@@ -72,7 +72,7 @@ class Bench {
  public:
   Bench(const std::string& name, uint32_t seed) : name_(name), rng_(seed) {
     ctx_ = std::make_unique<VerilatedContext>();
-    dut_ = std::make_unique<Vrdnak>(ctx_.get());
+    dut_ = std::make_unique<Vdut>(ctx_.get());
   }
 
   int run();
@@ -90,7 +90,7 @@ class Bench {
   std::string name_;
   std::mt19937_64 rng_;
   std::unique_ptr<VerilatedContext> ctx_;
-  std::unique_ptr<Vrdnak> dut_;
+  std::unique_ptr<Vdut> dut_;
   long cycle_ = 0;
 
   // Host pulses and context updates, one a cycle
@@ -149,7 +149,7 @@ uint32_t Bench::psn_of(int qpn, uint64_t va) const {
 }
 
 void Bench::drive() {
-  Vrdnak* d = dut_.get();
+  Vdut* d = dut_.get();
   d->ctx_init_done = cycle_ > 50;
   d->tmr_now_ts = (uint32_t)cycle_;
   d->tmr_tick = 0;
@@ -285,7 +285,7 @@ void Bench::drive() {
 }
 
 void Bench::sample() {
-  Vrdnak* d = dut_.get();
+  Vdut* d = dut_.get();
   if (d->sq_sched_prep_valid) prep_rdresp_[d->sq_sched_prep_qpn] = d->sq_sched_prep_rdresp;
   if (d->sq_sched_charge_valid) held_ = false;
 
@@ -351,7 +351,7 @@ void Bench::step() {
 }
 
 int Bench::run() {
-  Vrdnak* d = dut_.get();
+  Vdut* d = dut_.get();
   d->rst_n = 0;
   d->clk = 0;
   d->eval();

@@ -8,7 +8,7 @@
 #include <string>
 #include <vector>
 
-#include "Vrdreset.h"
+#include "Vdut.h"
 #include "verilated.h"
 
 // Shared definitions the test needs, typed from the include files
@@ -60,7 +60,7 @@ class Bench {
  public:
   explicit Bench(uint32_t seed) : rng_(seed) {
     ctx_ = std::make_unique<VerilatedContext>();
-    dut_ = std::make_unique<Vrdreset>(ctx_.get());
+    dut_ = std::make_unique<Vdut>(ctx_.get());
   }
 
   int run();
@@ -79,7 +79,7 @@ class Bench {
 
   std::mt19937_64 rng_;
   std::unique_ptr<VerilatedContext> ctx_;
-  std::unique_ptr<Vrdreset> dut_;
+  std::unique_ptr<Vdut> dut_;
   long cycle_ = 0;
   int state_ = vdl::QPS_RESET;
 
@@ -133,7 +133,7 @@ void Bench::reserve(const Job& job, long deliver_at) {
 }
 
 void Bench::drive() {
-  Vrdreset* d = dut_.get();
+  Vdut* d = dut_.get();
   d->ctx_init_done = cycle_ > 50;
   d->tmr_now_ts = (uint32_t)cycle_;
   d->dma_wr_done_seq = 1;
@@ -259,7 +259,7 @@ void Bench::drive() {
 }
 
 void Bench::sample() {
-  Vrdreset* d = dut_.get();
+  Vdut* d = dut_.get();
   if (d->sq_sched_prep_valid && d->sq_sched_prep_qpn == kQpn) prep_rdresp_ = d->sq_sched_prep_rdresp;
   if (d->sq_sched_charge_valid && d->sq_sched_charge_qpn == kQpn) held_ = false;
   if (reset_at_ >= 0 && prep_clear_at_ < 0 && !prep_rdresp_) prep_clear_at_ = cycle_;
@@ -305,7 +305,7 @@ void Bench::step() {
 }
 
 int Bench::run() {
-  Vrdreset* d = dut_.get();
+  Vdut* d = dut_.get();
   d->rst_n = 0;
   d->clk = 0;
   d->eval();
