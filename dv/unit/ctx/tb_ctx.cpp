@@ -1540,6 +1540,7 @@ int main(int argc, char** argv) {
 
     int passed = 0, failed = 0;
     for (const Case& c : cases) {
+        if (getenv("CASE") && c.name != getenv("CASE")) continue;
         context.reset(new VerilatedContext);
         context->fatalOnError(false);
         Bench bench(c);

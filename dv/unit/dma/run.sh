@@ -1,26 +1,50 @@
 #!/usr/bin/env bash
-# Build and run the vdl_dma unit testbench from the repository root
+# Build and run the vdl_dma unit testbench from the repository root (case names as arguments run those alone)
 set -u
 
 out=build/dma
+jobs=${JOBS:-$(nproc)}
 mkdir -p "$out"
 coverage=()
 [ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc)
 rm -rf "$out/obj"
 
-if ! verilator --cc --exe --build -j "${JOBS:-$(nproc)}" --assert --x-assign unique --x-initial unique \
+if ! verilator --cc --exe --build -j "$jobs" --assert --x-assign unique --x-initial unique \
   -Wno-fatal "${coverage[@]}" -Irtl/include -f rtl/common.f -f rtl/dma/dma.f -f rtl/sva/dma_sva.f \
-  --top-module vdl_dma --Mdir "$out/obj" -o tb_dma -CFLAGS -O1 \
+  --top-module vdl_dma --Mdir "$out/obj" -o tb_dma -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
   dv/unit/dma/tb_dma.cpp >"$out/build.log" 2>&1; then
   tail -n 30 "$out/build.log"
   echo "0 passed, 1 failed"
   exit 1
 fi
 
-"$out/obj/tb_dma" +verilator+rand+reset+2 +verilator+seed+7 | tee "$out/run.log"
-status=${PIPESTATUS[0]}
-if ! tail -n 1 "$out/run.log" | grep -q "passed, .* failed$"; then
+# One process per case, at most $jobs at a time, in the order of the testbench
+cases=("$@")
+if [ ${#cases[@]} -eq 0 ]; then
+  mapfile -t cases < <(sed -n -E 's/^ *c\.name = "([a-z0-9_]+)";.*/\1/p' dv/unit/dma/tb_dma.cpp dv/unit/dma/tb_dma_order.h)
+fi
+if [ ${#cases[@]} -eq 0 ]; then
+  echo "FAIL no cases found in the testbench"
   echo "0 passed, 1 failed"
   exit 1
 fi
-[ "$status" -eq 0 ] && tail -n 1 "$out/run.log" | grep -q " 0 failed$"
+rm -f "$out"/case_*.log
+printf '%s\n' "${cases[@]}" | xargs -n 1 -P "$jobs" bash -c \
+  'CASE=$1 "'"$out"'/obj/tb_dma" +verilator+rand+reset+2 +verilator+seed+7 >"'"$out"'/case_$1.log" 2>&1' _
+
+# A case that printed no result line, or passed nothing, has failed
+passed=0
+failed=0
+for name in "${cases[@]}"; do
+  log=$out/case_$name.log
+  grep -v -E '^[0-9]+ passed, [0-9]+ failed$' "$log"
+  if grep -q -E '^1 passed, 0 failed$' "$log"; then
+    passed=$((passed + 1))
+  else
+    echo "FAIL $name"
+    failed=$((failed + 1))
+  fi
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

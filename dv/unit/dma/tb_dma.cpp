@@ -1134,6 +1134,7 @@ int main(int argc, char** argv) {
   int passed = 0;
   int failed = 0;
   for (const Config& config : make_tests()) {
+    if (getenv("CASE") && config.name != getenv("CASE")) continue;
     std::printf("%s\n", config.name.c_str());
     Bench bench(config);
     bool ok = bench.run();

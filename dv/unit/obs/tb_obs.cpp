@@ -748,6 +748,7 @@ int main(int argc, char** argv) {
   };
   int passed = 0, failed = 0;
   for (const Case& c : cases) {
+    if (getenv("CASE") && std::string(c.name) != getenv("CASE")) continue;
     Bench bench(c.seed);
     bool ok = c.run(bench) && bench.errors == 0;
     std::printf("%s %s\n", ok ? "PASS" : "FAIL", c.name);

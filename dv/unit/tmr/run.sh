@@ -1,9 +1,10 @@
 #!/usr/bin/env bash
-# Unit test of the timer unit: build under Verilator with assertions and run every case.
-set -euo pipefail
+# Unit test of the timer unit: build under Verilator with assertions and run every case, or the named ones.
+set -uo pipefail
 
 cd "$(dirname "$0")/../../.."
 build=build/tmr
+jobs=${JOBS:-$(nproc)}
 mkdir -p "$build"
 coverage=()
 [ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc)
@@ -19,11 +20,41 @@ sed -n -E \
 sva=()
 if [[ -f rtl/sva/tmr_sva.f ]]; then sva=(-f rtl/sva/common_sva.f -f rtl/sva/tmr_sva.f); fi
 
-verilator --cc --exe --build -j "${JOBS:-$(nproc)}" --assert -Wno-fatal "${coverage[@]}" -Wno-lint -Wno-style \
-  -O2 -CFLAGS "-O1 -std=c++17" \
+# The cases are short next to the build, so the model is compiled at -O1, which takes a third
+# of the time of -O2, and the code that runs once at -O0
+verilator --cc --exe --build -j "$jobs" --assert -Wno-fatal "${coverage[@]}" -Wno-lint -Wno-style \
+  -O2 -CFLAGS "-std=c++17" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
   -Irtl/include -f rtl/common.f -f rtl/tmr/tmr.f "${sva[@]}" \
   --top-module vdl_tmr -CFLAGS "-I$(pwd)/$build" \
   --Mdir "$build/obj" -o tb_tmr dv/unit/tmr/tb_tmr.cpp > "$build/build.log" 2>&1 ||
   { tail -40 "$build/build.log"; echo "0 passed, 1 failed"; exit 1; }
 
-"$build/obj/tb_tmr" "$@"
+# One process per case, at most $jobs at a time, in the order of the testbench
+cases=("$@")
+if [ ${#cases[@]} -eq 0 ]; then
+  mapfile -t cases < <(sed -n -E 's/^ *\{"([a-z0-9_]+)", +[0-9].*/\1/p' dv/unit/tmr/tb_tmr.cpp)
+fi
+if [ ${#cases[@]} -eq 0 ]; then
+  echo "FAIL no cases found in dv/unit/tmr/tb_tmr.cpp"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+rm -f "$build"/case_*.log
+printf '%s\n' "${cases[@]}" | xargs -n 1 -P "$jobs" bash -c \
+  'CASE=$1 "'"$build"'/obj/tb_tmr" > "'"$build"'/case_$1.log" 2>&1' _
+
+# A case that printed no result line, or passed nothing, has failed
+passed=0
+failed=0
+for name in "${cases[@]}"; do
+  log=$build/case_$name.log
+  grep -v -E '^[0-9]+ passed, [0-9]+ failed$' "$log"
+  if grep -q -E '^1 passed, 0 failed$' "$log"; then
+    passed=$((passed + 1))
+  else
+    echo "FAIL $name"
+    failed=$((failed + 1))
+  fi
+done
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
