@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Build the vdl_mpt testbench and run its scenarios from the repository root
+# Build the vdl_mpt testbench and run its scenarios from the repository root (names as arguments run those alone)
 set -u
 
 out=build/mpt
@@ -25,10 +25,30 @@ tests=(
   "zero_length 15"
 )
 
+# Named tests only
+if [ $# -gt 0 ]; then
+  chosen=()
+  for name in "$@"; do
+    found=0
+    for entry in "${tests[@]}"; do
+      if [ "${entry%% *}" = "$name" ]; then
+        chosen+=("$entry")
+        found=1
+      fi
+    done
+    if [ "$found" = 0 ]; then
+      echo "FAIL unknown test $name"
+      echo "0 passed, 1 failed"
+      exit 1
+    fi
+  done
+  tests=("${chosen[@]}")
+fi
+
 if ! verilator --cc --exe --build -j "${JOBS:-$(nproc)}" --assert --x-assign unique --x-initial unique \
   -Wno-fatal "${coverage[@]}" --prefix Vdut --top-module vdl_mpt -Irtl/include \
   -f rtl/common.f -f rtl/mpt/mpt.f -f rtl/sva/common_sva.f -f rtl/sva/mpt_sva.f \
-  -CFLAGS -O1 --Mdir "$out/obj" -o tb_mpt dv/unit/mpt/tb_mpt.cpp >"$out/build.log" 2>&1; then
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --Mdir "$out/obj" -o tb_mpt dv/unit/mpt/tb_mpt.cpp >"$out/build.log" 2>&1; then
   echo "FAIL build (see $out/build.log)"
   echo "0 passed, ${#tests[@]} failed"
   exit 1

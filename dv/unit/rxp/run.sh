@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Build and run the vdl_rxp unit tests from the repository root
+# Build and run the vdl_rxp unit tests from the repository root (test names as arguments run those alone)
 set -u
 
 out=build/rxp
@@ -10,12 +10,32 @@ root=$PWD
 
 tests=(good sizes corrupt line_rate buffer_full queue_full frees not_ready reset)
 
+# Named tests only
+if [ $# -gt 0 ]; then
+  chosen=()
+  for name in "$@"; do
+    found=0
+    for entry in "${tests[@]}"; do
+      if [ "${entry%% *}" = "$name" ]; then
+        chosen+=("$entry")
+        found=1
+      fi
+    done
+    if [ "$found" = 0 ]; then
+      echo "FAIL unknown test $name"
+      echo "0 passed, 1 failed"
+      exit 1
+    fi
+  done
+  tests=("${chosen[@]}")
+fi
+
 # Build once
 rm -rf "$out/obj"
 if ! verilator --cc --exe --build -j "${JOBS:-$(nproc)}" --assert --x-assign unique --x-initial unique \
   --prefix Vdut -Wno-fatal "${coverage[@]}" -Irtl/include -f rtl/common.f -f rtl/rxp/rxp.f \
   -f rtl/sva/common_sva.f -f rtl/sva/rxp_sva.f --top-module vdl_rxp \
-  --Mdir "$out/obj" -o tb_rxp -CFLAGS "-O1 -I$root/dv/unit/rxp" -LDFLAGS -lz \
+  --Mdir "$out/obj" -o tb_rxp -CFLAGS "-I$root/dv/unit/rxp" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -LDFLAGS -lz \
   dv/unit/rxp/tb_rxp.cpp >"$out/build.log" 2>&1; then
   tail -n 20 "$out/build.log"
   echo "0 passed, 1 failed"
