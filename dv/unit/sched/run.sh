@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Build and run the vdl_sched unit tests from the repository root
+# Build and run the vdl_sched unit tests from the repository root (test names as arguments run those alone)
 set -u
 
 out=build/sched
@@ -11,13 +11,33 @@ coverage=()
 tests=(fair fair_mixed fair_read fair_sizes one_qp one_qp_small qp_1024 all_kinds read_deficit refund
   exact best_effort best_effort_only pacer ack_slots disable_reset)
 
+# Named tests only
+if [ $# -gt 0 ]; then
+  chosen=()
+  for name in "$@"; do
+    found=0
+    for entry in "${tests[@]}"; do
+      if [ "${entry%% *}" = "$name" ]; then
+        chosen+=("$entry")
+        found=1
+      fi
+    done
+    if [ "$found" = 0 ]; then
+      echo "FAIL unknown test $name"
+      echo "0 passed, 1 failed"
+      exit 1
+    fi
+  done
+  tests=("${chosen[@]}")
+fi
+
 rm -rf "$out/obj"
 sva=()
 [ -f rtl/sva/sched_sva.f ] && sva=(-f rtl/sva/sched_sva.f)
 if ! verilator --cc --exe --build -j "$jobs" --assert --x-assign unique --x-initial unique \
   --prefix Vdut -Wno-fatal "${coverage[@]}" -Irtl/include -f rtl/common.f -f rtl/sched/sched.f \
   "${sva[@]}" \
-  --top-module vdl_sched --Mdir "$out/obj" -o tb_sched -CFLAGS "-O1" \
+  --top-module vdl_sched --Mdir "$out/obj" -o tb_sched -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
   dv/unit/sched/tb_sched.cpp >"$out/build.log" 2>&1; then
   tail -n 20 "$out/build.log"
   echo "0 passed, 1 failed"
