@@ -51,13 +51,13 @@ if ! verilator --cc --exe --build -j "$jobs" --assert --x-assign unique --x-init
   exit 1
 fi
 
-# At most $jobs runs at a time, the sweep split by start offset and started first
+# At most $jobs runs at a time, the sweep split by start offset
 runs=()
-for part in "${parts[@]}"; do
-  runs+=("sweep.$part +test=sweep +part=$part/$sweep_parts")
-done
 for test in "${tests[@]}"; do
   runs+=("$test +test=$test")
+done
+for part in "${parts[@]}"; do
+  runs+=("sweep.$part +test=sweep +part=$part/$sweep_parts")
 done
 
 rm -f "$out"/*.status
