@@ -1,18 +1,27 @@
 #!/usr/bin/env python3
-"""Apply each admitted mutant to a copy of the tree and run its test."""
+"""Apply each admitted mutant to a copy of the tree and run its killing test."""
 import concurrent.futures
+import glob
 import os
+import re
+import shlex
 import shutil
+import signal
 import subprocess
 import sys
+import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 HERE = os.path.join(ROOT, "dv", "mutants")
 WORK = os.path.join(ROOT, "build", "mutants")
-TIME_LIMIT = 900
+TIME_LIMIT = int(os.environ.get("MUTANT_TIME_LIMIT", "900"))
 PROOF_LIMIT = 900
-# Jobs of one mutant's unit build and cases. Mutants run side by side, one per job of JOBS.
-TEST_JOBS = 2
+# Each mutant builds its model with one job, so JOBS mutants keep JOBS cores busy
+TEST_JOBS = 1
+RESULT = re.compile(r"^(\d+) passed, (\d+) failed$", re.M)
+# Verilator, the compiler and make leave these in a build log when a mutant does not build.
+# Only build logs are searched, because a failed assertion also prints %Error.
+BUILD_ERROR = re.compile(r"^%Error|make: \*\*\*|: error: |undefined reference", re.M)
 
 
 def read_rows(name):
@@ -55,8 +64,12 @@ def apply_mutant(row, folder):
     return True
 
 
-def run_one(row):
-    ident, test = row[0], row[8]
+def run_one(row, whole_suite=False):
+    """Run the row's test against its mutant. The whole unit suite runs instead on request."""
+    ident = row[0]
+    command = shlex.split(row[8])
+    if whole_suite:
+        command = command[:1]
     folder = os.path.join(WORK, ident)
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
@@ -64,40 +77,65 @@ def run_one(row):
         shutil.copytree(os.path.join(ROOT, part), os.path.join(folder, part),
                         ignore=shutil.ignore_patterns("mutants"))
     if not apply_mutant(row, folder):
-        return ident, "line gone", ""
+        return ident, "line gone", "", 0
+    start = time.time()
+    process = subprocess.Popen(["bash"] + command, cwd=folder, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True,
+                               env=dict(os.environ, JOBS=str(TEST_JOBS)))
     try:
-        result = subprocess.run(["bash", test], cwd=folder, capture_output=True, text=True,
-                                timeout=TIME_LIMIT, env=dict(os.environ, JOBS=str(TEST_JOBS)))
+        log, _ = process.communicate(timeout=TIME_LIMIT)
     except subprocess.TimeoutExpired:
-        return ident, "time-out", ""
-    log = result.stdout + result.stderr
+        # The test binaries run in the script's own process group, so they go with it
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        return ident, "time-out after %d s" % TIME_LIMIT, "", TIME_LIMIT
+    seconds = time.time() - start
     with open(os.path.join(folder, "run.log"), "w") as handle:
         handle.write(log)
-    if "Exiting due to" in log or "make: ***" in log:
-        return ident, "no build", log[-400:]
-    if result.returncode != 0:
-        return ident, "killed", ""
-    return ident, "survived", ""
+
+    # A kill needs a model that built and a test that ran and failed
+    for build_log in glob.glob(os.path.join(folder, "build", "**", "*build.log"), recursive=True):
+        with open(build_log, errors="replace") as handle:
+            if BUILD_ERROR.search(handle.read()):
+                return ident, "no build", log[-400:], seconds
+    if "unknown test" in log or "no cases found" in log:
+        return ident, "test not found", log[-400:], seconds
+    counts = RESULT.findall(log)
+    if not counts:
+        return ident, "no result line", log[-400:], seconds
+    passed, failed = (int(count) for count in counts[-1])
+    if process.returncode != 0 and failed > 0:
+        return ident, "killed", "", seconds
+    if process.returncode == 0 and failed == 0 and passed > 0:
+        return ident, "survived", "", seconds
+    return ident, "unclear result (exit %d, %d passed, %d failed)" % (
+        process.returncode, passed, failed), log[-400:], seconds
 
 
 def prove_one(row):
     # A row in equivalent.tsv has no test that can fail, so its proof is run instead.
     ident = row[0]
+    start = time.time()
     try:
         result = subprocess.run(["bash", "dv/mutants/equiv/run.sh", ident], cwd=ROOT,
                                 capture_output=True, text=True, timeout=PROOF_LIMIT,
                                 env=dict(os.environ, EQY_JOBS="2"))
     except subprocess.TimeoutExpired:
-        return ident, "proof time-out", ""
+        return ident, "proof time-out", "", PROOF_LIMIT
+    seconds = time.time() - start
     if result.returncode != 0:
-        return ident, "proof failed", result.stdout[-400:]
-    return ident, "proved", ""
+        return ident, "proof failed", result.stdout[-400:], seconds
+    return ident, "proved", "", seconds
 
 
 def main():
-    if len(sys.argv) == 4 and sys.argv[1] == "--apply":
-        rows = [row for row in read_rows("mutants.tsv") if row[0] == sys.argv[2]]
-        return 0 if rows and apply_mutant(rows[0], sys.argv[3]) else 1
+    args = sys.argv[1:]
+    if len(args) == 3 and args[0] == "--apply":
+        rows = [row for row in read_rows("mutants.tsv") if row[0] == args[1]]
+        return 0 if rows and apply_mutant(rows[0], args[2]) else 1
+    whole_suite = bool(args) and args[0] == "--suite"
+    if whole_suite:
+        args = args[1:]
 
     admitted = {line.strip() for line in open(os.path.join(HERE, "admitted.txt"))
                 if line.strip() and not line.startswith("#")}
@@ -109,8 +147,9 @@ def main():
     equivalent = {row[0] for row in read_rows("equivalent.tsv")}
     known = {row[0]: row[1] for row in read_rows("known_issues.tsv")}
     rows = [row for row in read_rows("mutants.tsv") if row[1] in admitted]
-    # Mutant ids on the command line run those rows alone
-    chosen = set(sys.argv[1:])
+
+    # Mutant ids on the command line run those rows alone, waived ones included
+    chosen = set(args)
     unknown = chosen - {row[0] for row in rows}
     if unknown:
         print("not admitted: %s" % " ".join(sorted(unknown)))
@@ -122,29 +161,54 @@ def main():
         print("no admitted mutants")
         print("0 passed, 1 failed")
         return 1
+
     os.makedirs(WORK, exist_ok=True)
     jobs = max(1, int(os.environ.get("JOBS", os.cpu_count() or 1)))
     passed = 0
     failed = 0
     known_count = 0
+    outcomes = {}
+    start = time.time()
+
+    # Waived survivors are listed, not run, unless named
+    to_run = []
+    for row in rows:
+        if row[0] in waived and not chosen and not whole_suite:
+            outcomes[row[0]] = ("waived, not run", "", 0)
+        else:
+            to_run.append(row)
+
+    # Longest first: the send queue builds take longest
+    to_run.sort(key=lambda row: row[1] != "sq")
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
-        work = [pool.submit(prove_one if row[0] in equivalent else run_one, row) for row in rows]
-        for future in work:
-            ident, outcome, detail = future.result()
-            note = ""
-            if outcome == "survived" and ident in waived:
-                note = " (waived: %s)" % waived[ident]
-                passed += 1
-            elif outcome in ("killed", "proved"):
-                passed += 1
-            elif ident in known:
-                note = " (known issue: %s)" % known[ident]
-                known_count += 1
-            else:
-                failed += 1
-            print("%s %s%s" % (ident, outcome, note), flush=True)
-            if detail:
-                print(detail)
+        work = [pool.submit(prove_one, row) if row[0] in equivalent
+                else pool.submit(run_one, row, whole_suite) for row in to_run]
+        for future in concurrent.futures.as_completed(work):
+            ident, outcome, detail, seconds = future.result()
+            outcomes[ident] = (outcome, detail, seconds)
+
+    for row in rows:
+        ident = row[0]
+        outcome, detail, seconds = outcomes[ident]
+        note = ""
+        if outcome in ("survived", "waived, not run") and ident in waived:
+            note = " (waived: %s)" % waived[ident]
+            passed += 1
+        elif outcome in ("killed", "proved"):
+            passed += 1
+        elif ident in known:
+            note = " (known issue: %s)" % known[ident]
+            known_count += 1
+        else:
+            failed += 1
+        test = "" if ident in equivalent else " by " + row[8]
+        if outcome.startswith("waived"):
+            test = ""
+        print("%s %s%s%s, %d s" % (ident, outcome, test if outcome == "killed" else "", note,
+                                   seconds), flush=True)
+        if detail:
+            print(detail)
+    print("wall time %d s with %d jobs" % (time.time() - start, jobs))
     if known_count:
         print("%d known issues" % known_count)
     print("%d passed, %d failed" % (passed, failed))
