@@ -7,7 +7,7 @@ build=build/ctx
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$build"
 coverage=()
-[ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc)
+[ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc dv/unit/coverage_trees.vlt)
 
 # Shared constants for the C++ side, taken from the include files
 sed -n -E \

@@ -6,7 +6,7 @@ out=build/dma
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$out"
 coverage=()
-[ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc)
+[ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc dv/unit/coverage_trees.vlt)
 rm -rf "$out/obj"
 
 if ! verilator --cc --exe --build -j "$jobs" --assert --x-assign unique --x-initial unique \

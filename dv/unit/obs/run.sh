@@ -7,7 +7,7 @@ out=build/obs
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$out"
 coverage=()
-[ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc)
+[ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc dv/unit/coverage_trees.vlt)
 rm -rf "$out/obj" "$out/bitbang" "$out/cover.log"
 optimize="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 

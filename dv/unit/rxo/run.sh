@@ -5,7 +5,7 @@ set -u
 out=build/rxo
 mkdir -p "$out"
 coverage=()
-[ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc)
+[ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc dv/unit/coverage_trees.vlt)
 
 tests=(
   "write_one_qp 1"

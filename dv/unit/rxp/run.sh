@@ -5,7 +5,7 @@ set -u
 out=build/rxp
 mkdir -p "$out"
 coverage=()
-[ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc)
+[ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc dv/unit/coverage_trees.vlt)
 root=$PWD
 
 tests=(good sizes corrupt line_rate buffer_full queue_full frees not_ready reset)

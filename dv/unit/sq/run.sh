@@ -6,7 +6,7 @@ out=build/sq
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$out"
 coverage=()
-[ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc)
+[ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc dv/unit/coverage_trees.vlt)
 root=$PWD
 sva=()
 [ -f rtl/sva/sq_sva.f ] && sva=(-f rtl/sva/sq_sva.f)

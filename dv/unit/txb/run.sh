@@ -6,7 +6,7 @@ out=build/txb
 mkdir -p "$out"
 jobs=${JOBS:-$(nproc)}
 coverage=()
-[ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc)
+[ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc dv/unit/coverage_trees.vlt)
 root=$PWD
 
 tests=(write_ack opcodes segments backpressure read_error tx_enable path_update reset throughput)
