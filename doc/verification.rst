@@ -946,6 +946,87 @@ The results on the present RTL, with JOBS=2, are in the table below.
    * - error_report_reset, _model
      - Pass, with the reset from ERROR in every round.
 
+Unit testbenches
+----------------
+
+Each unit with a testbench of its own has a ``run.sh`` in ``dv/unit/<unit>``, run
+from the repository root. It builds the unit's model under Verilator with
+``--assert`` and the unit's bound checkers, runs the tests at most ``JOBS`` at a
+time, prints each test's result and ends with ``N passed, N failed``. Test names
+given as arguments run those tests alone and build only the models they need,
+for example ``bash dv/unit/sq/run.sh go_back rdnak_axi``. A name that the suite
+does not know fails the run. ``COVERAGE=1`` adds ``-f dv/unit/coverage.vc`` to
+every build, and the counts go to ``VDL_COVERAGE_DIR``.
+
+Outside the common unit, coverage builds also read ``dv/unit/coverage_trees.vlt``,
+which switches coverage off in ``vdl_pri_enc`` and ``vdl_find_next``. Every node of
+those trees counts a branch, and with them counted the vdl_sq test ``window``
+took 16.3 s of processor time against 1.7 s without coverage. The common unit
+testbench keeps them on and counts their lines and branches.
+
+Every test runs in a process of its own, with the arguments and seeds it has in
+the whole suite, so a test named alone runs exactly as it does in ``make test``.
+The vdl_ctx, vdl_dma, vdl_host, vdl_loss, vdl_obs and vdl_tmr testbenches hold a
+table of cases in one program. Their ``run.sh`` reads the case names from that
+table and starts the program once per case with ``CASE`` set. Note that a case
+written in another form than the table's is not found, and so never runs.
+
+Each model is built once per run. Where several testbenches drive the same RTL,
+the first one is built with the model, and the others are compiled and linked
+to the same objects through ``dv/unit/link.mk``, which reads the model's own
+makefile and so keeps its compiler flags. vdl_sq has five such testbenches,
+vdl_sq_cmpl two and vdl_obs two. The WQE fetch tests drive vdl_sq_fetch alone,
+and ``openocd_snapshot`` uses a vdl_obs build without assertions, so each of
+them has a model of its own.
+
+The unit runs are short next to their builds, so the models are compiled at
+``-O1`` and the code that runs once (constructors and initial values) at
+``-O0``. For vdl_sq, whose 1,024-wide priority encoders and search trees give 10
+MB of C++, ``-O2`` took 57 s of processor time on one of the two compile units
+against 18 s at ``-O1``, while all vdl_sq tests together took 51 s at ``-O2``. The
+vdl_txb sweep is the longest unit run, and ``-O2`` made it 5 % faster, which
+does not pay for its build either.
+
+No test, check or assertion was dropped to make the suites faster, and no
+measured window changed. The table gives the three longest suites of the last
+``make test`` before and after, each run alone with ``JOBS=2`` under ``taskset``
+on two cores of the shared eight-core machine, at a load of 20 to 38. The two
+vdl_sq runs overlapped in time, and the vdl_txb and vdl_tmr pairs ran one
+after the other. The long times of ``make test`` (865 s for vdl_sq, 308 s for
+vdl_txb and 271 s for vdl_tmr) come from running at low priority beside the
+top-level tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 22 42
+
+   * - Suite
+     - Before (wall, processor)
+     - After (wall, processor)
+     - What changed
+   * - vdl_sq
+     - 1,234 s, 739 s
+     - 594 s, 327 s
+     - one build of vdl_sq instead of five and of vdl_sq_cmpl instead of two,
+       ``-O0`` for run-once code, at most ``JOBS`` tests at a time
+   * - vdl_txb
+     - 111 s, 145 s
+     - 158 s, 140 s
+     - ``-O0`` for run-once code, at most ``JOBS`` runs at a time
+   * - vdl_tmr
+     - 69 s, 67 s
+     - 82 s, 73 s
+     - ``-O0`` for run-once code, one process per case
+
+Only vdl_sq got faster. It was slow because it built the same model five
+times. The vdl_txb suite spends two thirds of its time in the sweep of every
+payload length at every start offset, about 9 million cycles in eight parts,
+and vdl_tmr spends most of its time in one build, so neither has much left to
+gain without a smaller test. Their differences above are within the spread of
+the shared machine. Note that the old vdl_txb script started all 17 runs at
+once, which takes a larger share of two busy cores than two runs do, so its wall
+time there looks better than it would on free cores.
+
 Cover points
 ------------
 
@@ -1203,20 +1284,44 @@ Mutants
 
 ``make mutants`` runs ``dv/mutants/run.py`` over the 30 planted faults in
 ``dv/mutants/mutants.tsv``. A row gives the unit, the RTL line, its old and new
-text and the unit test that must catch the fault. The script copies ``rtl``,
-``dv`` and ``sw`` to ``build/mutants/<id>``, rewrites the line there and runs the
-test, and a failing test kills the mutant. Only units listed in
+text and the test that kills the fault, as a unit script and a test name
+(``dv/unit/sq/run.sh go_back_una``). For each row the script copies ``rtl``,
+``dv`` and ``sw`` to ``build/mutants/<id>``, rewrites the line there and runs that
+one test, which builds the one model it needs. A failing test kills the mutant,
+and so does the test's own cycle watchdog, since it fails the test. A mutant
+that does not build, a test name the suite does not know, a run without a
+result line and a run past the wall-clock limit of 900 s
+(``MUTANT_TIME_LIMIT``) are failures of the run, never kills. The build logs are
+searched for compiler and Verilator errors apart from the test output, because a
+failed assertion prints ``%Error`` too. Only units listed in
 ``dv/mutants/admitted.txt`` take part. Mutant ids on the command line
 (``python3 dv/mutants/run.py M08 M15``) run those rows alone.
+
+Mutants run side by side, one per job of ``JOBS``, and each builds its model with
+one job, so a run takes ``JOBS`` cores. The vdl_sq mutants start first, because
+their builds take longest. A killing test must pass on the unchanged RTL. The
+unit suites run every test alone, as the mutant runs do, so ``make test``
+shows that.
+
+Each test in the table was picked from a run of the whole unit suite against the
+mutant with one job, ``python3 dv/mutants/run.py --suite <id>``, which keeps the
+logs of every test under ``build/mutants/<id>/build``. The test is the first in
+the suite's order that failed. A row drawn later with a whole suite in its test
+column runs that suite until its test is picked in the same way. In that run the
+20 tested mutants took 1,266 s with ``JOBS=3`` at a load of about 38, and every
+one of them was killed. M07 (``ready_after_valid``), M16 (``commands``) and M31
+(``tap`` and the TAP path cases) were caught by one or two tests each.
 
 A mutant that no input sequence from reset can tell apart from the RTL has no
 test that can fail. It is listed in ``dv/mutants/equivalent.tsv``, and its eqy
 proof in ``dv/mutants/equiv/<id>`` runs instead of the test
 (``dv/mutants/equiv/run.sh <id>``). RAMs are read through a stand-in of the
 wrapper whose array is a black box, so their contents stay uninterpreted. Up to
-two survivors may be waived with a reason in ``dv/mutants/waivers.tsv``. A
-survivor with neither a killing test nor a finished proof goes in
-``dv/mutants/known_issues.tsv`` and is reported, not passed.
+two survivors may be waived with a reason in ``dv/mutants/waivers.tsv``. Their
+test column names the whole unit suite, which they survived. A full run lists
+them as waived without running them, and naming one on the command line runs
+it against that suite. A survivor with neither a killing test nor a finished
+proof goes in ``dv/mutants/known_issues.tsv`` and is reported, not passed.
 
 Several proofs do not finish on the whole unit, so they are cut down in one of
 three ways, and each proof file states which.
@@ -1284,6 +1389,151 @@ free, and the three read enables and the words they read are left unmatched, so
 every other net is proved equal. It passes in 24 to 41 s at 16 QPs and 8 records,
 and the same script passed once on the full-size RTL in 450 s. A control mutant that
 really differs (no read for odd QPs) leaves 42 checks open.
+
+The last whole ``make mutants`` ran with ``JOBS=3`` under ``taskset -c 0,1,2``
+while the shared machine stood at a load of 31 to 38. It took 1,845 s of wall
+time and 2,231 s of processor time. It gave 20 killed, 6 proved equivalent, 2
+waived and 2 proofs past their 900 s limit, M06 and M15, which failed the run.
+The 20 killing tests took 34 to 153 s each, 1,444 s together, nearly all of it
+in the model builds. The eight proofs took 3,917 s together, so the proofs now
+set the length of the run. Run alone afterwards, at a load of about 20, M15 was
+proved in 408 s and M06 in 485 s, and M13 was killed by ``good`` in 43 s.
+
+The runner before this change ran every mutant against its whole unit suite and
+was never timed whole. The whole suites, already sped up as above, took 1,266 s
+for the 20 tested mutants alone in the pick run, against 1,444 s of summed test
+time now spread over three jobs. On two free cores we expect ``make mutants`` to
+take about 20 minutes, the processor time over two cores, most of it in the
+proofs.
+
+.. list-table:: Mutant results of the last whole run
+   :header-rows: 1
+   :widths: 10 10 50 30
+
+   * - Mutant
+     - Unit
+     - Test or proof
+     - Result
+   * - M01
+     - ctx
+     - ``random_1`` of ``dv/unit/ctx/run.sh``
+     - killed in 66 s
+   * - M02
+     - ctx
+     - ``random_1`` of ``dv/unit/ctx/run.sh``
+     - killed in 73 s
+   * - M03
+     - ctx
+     - ``random_1`` of ``dv/unit/ctx/run.sh``
+     - killed in 81 s
+   * - M04
+     - dma
+     - ``smoke`` of ``dv/unit/dma/run.sh``
+     - killed in 67 s
+   * - M05
+     - dma
+     - ``smoke`` of ``dv/unit/dma/run.sh``
+     - killed in 69 s
+   * - M06
+     - dma
+     - proof, ``dv/mutants/equiv/M06/M06.eqy``
+     - proof past 900 s
+   * - M07
+     - rxo
+     - ``ready_after_valid`` of ``dv/unit/rxo/run.sh``
+     - killed in 86 s
+   * - M08
+     - rxo
+     - proof, ``formal/m08/run.sh``
+     - proved in 84 s
+   * - M09
+     - rxo
+     - ``write_one_qp`` of ``dv/unit/rxo/run.sh``
+     - killed in 81 s
+   * - M10
+     - txb
+     - ``write_ack`` of ``dv/unit/txb/run.sh``
+     - killed in 74 s
+   * - M11
+     - txb
+     - ``write_ack`` of ``dv/unit/txb/run.sh``
+     - killed in 54 s
+   * - M12
+     - txb
+     - ``write_ack`` of ``dv/unit/txb/run.sh``
+     - killed in 61 s
+   * - M13
+     - rxp
+     - ``good`` of ``dv/unit/rxp/run.sh``
+     - killed in 43 s, run alone
+   * - M14
+     - rxp
+     - proof, ``dv/mutants/equiv/M14/M14.eqy``
+     - proved in 343 s
+   * - M15
+     - rxp
+     - proof, ``dv/mutants/equiv/M15/M15.eqy``
+     - proof past 900 s
+   * - M16
+     - host
+     - ``commands`` of ``dv/unit/host/run.sh``
+     - killed in 69 s
+   * - M17
+     - host
+     - proof, ``dv/mutants/equiv/M17/M17.eqy``
+     - proved in 844 s
+   * - M18
+     - mpt
+     - ``contig`` of ``dv/unit/mpt/run.sh``
+     - killed in 52 s
+   * - M19
+     - mpt
+     - proof, ``dv/mutants/equiv/M19/M19.eqy``
+     - proved in 506 s
+   * - M20
+     - loss
+     - ``random`` of ``dv/unit/loss/run.sh``
+     - killed in 34 s
+   * - M21
+     - loss
+     - whole suite, not run
+     - waived
+   * - M22
+     - tmr
+     - ``tick_lengths`` of ``dv/unit/tmr/run.sh``
+     - killed in 65 s
+   * - M23
+     - tmr
+     - ``tick_lengths`` of ``dv/unit/tmr/run.sh``
+     - killed in 56 s
+   * - M25
+     - obs
+     - proof, ``dv/mutants/equiv/M25/M25.eqy``
+     - proved in 205 s
+   * - M27
+     - sq
+     - whole suite, not run
+     - waived
+   * - M28
+     - sq
+     - ``go_back_una`` of ``dv/unit/sq/run.sh``
+     - killed in 145 s
+   * - M29
+     - sched
+     - ``fair`` of ``dv/unit/sched/run.sh``
+     - killed in 59 s
+   * - M30
+     - sched
+     - proof, ``dv/mutants/equiv/M30/M30.eqy``
+     - proved in 135 s
+   * - M31
+     - obs
+     - ``tap`` of ``dv/unit/obs/run.sh``
+     - killed in 46 s
+   * - M32
+     - sq
+     - ``go_back_una`` of ``dv/unit/sq/run.sh``
+     - killed in 153 s
 
 Netlist equivalence and gate-level runs
 ---------------------------------------
