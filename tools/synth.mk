@@ -20,18 +20,22 @@ SYN_COMMON := \
   skid_512:vdl_skid:WIDTH=512:rst_n \
   ram_1p_64x1024:vdl_ram_1p:WIDTH=64,DEPTH=1024,ADDR_W=10:-
 
-# Settings of the flow for the platform, read once from syn/config.mk
-SYN_FLOW_VARS := WC_LIB_FILES TECH_LEF SC_LEF ADDITIONAL_LEFS DONT_USE_CELLS
+# Settings of the flow for the platform, read once from syn/config.mk, and the macro views
+SYN_FLOW_VARS := WC_LIB_FILES TECH_LEF SC_LEF ADDITIONAL_LEFS DONT_USE_CELLS PLATFORM_DIR VDL_MACROS
+SYN_MACRO_VIEWS := $(abspath $(SYN_BUILD)/macros)
 
-$(SYN_BUILD)/flow.vars: syn/config.mk
+$(SYN_BUILD)/flow.vars: syn/config.mk syn/macro_views.py
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(@D)
 	for name in $(SYN_FLOW_VARS); do \
 	  value=$$($(MAKE) --no-print-directory -s -f $(FLOW_HOME)/Makefile \
-	    DESIGN_CONFIG=$(SYN_CONFIG) print-$$name | sed -n "s/^$$name: //p"); \
+	    DESIGN_CONFIG=$(SYN_CONFIG) VDL_MACRO_VIEWS=$(SYN_MACRO_VIEWS) print-$$name \
+	    | sed -n "s/^$$name: //p"); \
 	  test -n "$$value" || { echo "the flow gives no $$name"; exit 1; }; \
 	  echo "$$name='$$value'"; \
 	done > $@.partial
+	rm -rf $(SYN_MACRO_VIEWS)
+	. $@.partial && python3 syn/macro_views.py "$$PLATFORM_DIR/lef" $(SYN_MACRO_VIEWS) $$VDL_MACROS
 	mv $@.partial $@
 
 # One block: name, top, parameters, file lists, reset inputs, further sources
@@ -89,14 +93,14 @@ PNR_NICKNAME := $(subst /,_,$(PNR_BLOCK))
 PNR_REPORTS := $(PNR_WORK)/reports/asap7/$(PNR_NICKNAME)/base
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) \
   DESIGN_NICKNAME=$(PNR_NICKNAME) WORK_HOME=$(PNR_WORK) NUM_CORES=$(SYN_THREADS) \
-  OPENROAD_EXE=$$(command -v $(LAYPNR)) SYNTH_NETLIST_FILES=$(abspath $(SYN_BUILD)/$(PNR_BLOCK)/netlist.v)
+  VDL_MACRO_VIEWS=$(SYN_MACRO_VIEWS) OPENROAD_EXE=$$(command -v $(LAYPNR)) SYNTH_NETLIST_FILES=$(abspath $(SYN_BUILD)/$(PNR_BLOCK)/netlist.v)
 
 .PHONY: pnr
 pnr: $(SYN_BUILD)/$(PNR_BLOCK)/report.txt
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@command -v $(LAYPNR) > /dev/null || { echo "$(LAYPNR) is not installed"; exit 1; }
+	rm -rf $(foreach stage,logs objects reports results,$(PNR_WORK)/$(stage)/asap7/$(PNR_NICKNAME))
 	mkdir -p $(PNR_WORK)
-	rm -f $(PNR_REPORTS)/pnr_check.txt
 	top=$$(sed -n 's/^block .* (top \(.*\))$$/\1/p' $<); test -n "$$top" || exit 1; \
 	$(PNR_FLOW) DESIGN_NAME=$$top finish > $(PNR_WORK)/$(PNR_NICKNAME).log 2>&1; flow=$$?; \
 	$(PNR_FLOW) DESIGN_NAME=$$top RUN_SCRIPT=$(CURDIR)/tools/pnr_check.tcl \
