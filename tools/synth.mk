@@ -108,3 +108,10 @@ pnr: $(SYN_BUILD)/$(PNR_BLOCK)/report.txt
 	cat $(PNR_REPORTS)/pnr_check.txt || exit 1; \
 	test $$flow -eq 0 || { echo "the flow stopped, see $(PNR_WORK)/$(PNR_NICKNAME).log"; exit 1; }
 	@test "$$(tail -n 1 $(PNR_REPORTS)/pnr_check.txt)" = pass
+
+# Table of the layout checks, for the blocks in syn/README.rst
+PNR_BLOCKS ?= common/crc32_64 common/ram_1p_64x1024 common/fifo_ram_512x128 loss
+
+.PHONY: pnr-summary
+pnr-summary:
+	@tools/pnr_summary.sh $(SYN_BUILD) $(PNR_BLOCKS)
