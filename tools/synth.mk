@@ -110,7 +110,11 @@ pnr: $(SYN_BUILD)/$(PNR_BLOCK)/report.txt
 	@test "$$(tail -n 1 $(PNR_REPORTS)/pnr_check.txt)" = pass
 
 # Table of the layout checks, for the blocks in syn/README.rst
-PNR_BLOCKS ?= common/crc32_64 common/rr_arb_8 common/fifo_64x8 common/skid_512 common/find_next_1024 common/ram_1p_64x1024 common/fifo_ram_512x128 loss txb ctx dma tmr host
+PNR_BLOCKS ?= \
+  common/crc32_64 common/rr_arb_8 common/fifo_64x8 common/skid_512 \
+  common/find_next_1024 common/ram_1p_64x1024 common/fifo_ram_512x128 loss \
+  txb ctx dma tmr \
+  host
 
 .PHONY: pnr-summary
 pnr-summary:
