@@ -207,8 +207,11 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   run (aim half an hour for all). Most of the test time is simulation, and each of the three
   2,000,000-cycle lossy runs takes about 650 s of processor time, so each top-level run is
   allowed 1,800 s of wall time.
-- Layout (`make pnr`) closes only for `vdl_crc32_64`. Blocks with RAM macros end with router
-  DRC violations at the macro pins of the platform's fakeram and fakeregfile views.
+- Layout (`make pnr`) uses changed views of the platform's fakeram7 and fakeregfile macros,
+  which `syn/macro_views.py` writes into the build folder with the M4 supply straps moved clear
+  of the pin column, because the router cannot reach pins 24 nm from a strap without spacing
+  violations. With them, seven common blocks and eight units close at both corners
+  (`syn/README.rst`). `vdl_sched`, `vdl_rxo`, `vdl_mpt` and `vdl_sq` have not been laid out.
 - `make equiv` proves the synthesized netlists of 11 of the 12 units and all 8 common blocks,
   and the routed `vdl_crc32_64`, equal to their RTL (`vdl_tmr` was proved again alone, in 126 s
   of checking, once its head table was sized to its 768 slots; the other results are from the
