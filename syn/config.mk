@@ -34,9 +34,9 @@ VDL_MACROS = \
   fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 \
   fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39
 
-# The platform's views end the M4 supply straps as little as 24 nm from the pin column, where the
-# router cannot land a wire without a spacing fault. macro_views.py writes copies with
-# the straps pulled back into the build folder, and the layout reads those.
+# The platform's views end the M4 supply straps as little as 24 nm from the pin column,
+# where the router cannot land a wire without a spacing fault. macro_views.py writes
+# copies with the straps pulled back into the build folder, and the layout reads those.
 VDL_MACRO_VIEWS ?= $(VDL_ROOT)/build/syn/macros
 export ADDITIONAL_LEFS = $(foreach macro,$(VDL_MACROS),$(VDL_MACRO_VIEWS)/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(VDL_MACROS),$(LIB_DIR)/$(macro).lib)
