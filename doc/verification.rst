@@ -765,10 +765,16 @@ model at both ends, and then between the instances, with a 1 KB MTU and a
      - b's pool cap is 0 and the link drops the first copy of the second
        packet of each of six 3-packet WRITEs, sent one at a time. The third
        packet finds no block, so b sends a sequence NAK that marks the second,
-       and the third is left to the RTO. a's per-QP counters must then show six
-       resends under the loss mode's cause (bitmap round in bitmap mode,
-       duplicate ACK in the others), six under RTO, none under RNR, and six
-       timeouts. The same counts are read from the model in the ``_model`` run.
+       and the third is left to the RTO. The test follows a's marks on the
+       wire. The first resend of a PSN that a sequence NAK (or, in duplicate-ACK
+       mode, the threshold's duplicate ACK or an ACK of its recovery) marked,
+       before any RTO resend, counts under the loss mode's cause (bitmap round
+       in bitmap mode, duplicate ACK in the others). Every other resend counts
+       under RTO, and each run of RTO resends from UNA upwards is one timeout.
+       a's per-QP counters must match these counts, with none under RNR. There
+       must be at least as many RTO runs as rounds and at least one marked
+       resend, and b must send one sequence NAK per round. The same counts
+       are read from the model in the ``_model`` run.
    * - read_jobs_full
      - 33 QP pairs, each with one 16 KB READ (one request of 16 responses).
        The link holds every READ request until all 33 have left a and then

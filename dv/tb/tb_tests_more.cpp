@@ -434,13 +434,20 @@ bool test_send_region_rewrite(Bench& b) {
 
 // b keeps no bitmap block (pool cap 0), and the link drops the first copy of the second packet of
 // each 3-packet WRITE. The third packet then finds no block, so b records a sequence NAK that
-// marks the second, and the third waits for the RTO. Messages go one at a time, so each round
-// gives one resend under the loss mode's cause and one under RTO.
+// marks the second, and the third waits for the RTO. Messages go one at a time.
+//
+// A resend counts under the cause of its QP's last mark. We read the marks from the wire: a
+// sequence NAK, and in duplicate-ACK mode the threshold's duplicate ACK and the ACKs of its
+// recovery, each mark one PSN with the loss mode's cause. Any other resend belongs to an RTO
+// expiry, which resends from UNA upwards, so a resend at or below the last one starts the next
+// expiry's run. b may send the NAK in place of the ACK for the first packet, and then the RTO can
+// fire before the NAK's resend is acknowledged, so a round can resend every PSN under RTO.
 bool test_retx_causes(Bench& b) {
   if (!b.bring_up() || !b.connect(5, 9)) return false;
   uint32_t qa = b.qp[0].qpn, qb = b.qp[1].qpn;
   uint32_t mtu = b.qp[0].mtu();
   int mode = b.qp[0].loss_mode;
+  int threshold = b.qp[0].dupack_threshold;
   Flow f = make_flow(b, 0, size_t(b.opt.num("count", 6)), b.world->rng.fork(7));
   for (const Message& m : f.messages)
     if (responses_of(m.length, mtu) != 3 || m.read()) {
@@ -452,22 +459,68 @@ bool test_retx_causes(Bench& b) {
   b.world->link[0]->rule = [&](const vdl::Packet& k) {
     if (vdl::is_request(k.opcode) && k.offset == mtu && !(k.flags & vdl::kFlagRetx) && !dropped.count(k.psn)) {
       dropped.insert(k.psn);
+      std::printf("cycle %llu: PSN %u dropped on the link\n", (unsigned long long)b.world->cycle, k.psn);
       return Verdict::kDrop;
     }
     return Verdict::kPass;
   };
-  uint64_t by_nak = 0, by_rto = 0, naks = 0;
-  b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t) {
-    if (side == 1 && k.opcode == vdl::kNak && k.syndrome == vdl::kSynSequence) naks++;
-    if (side != 0 || !vdl::is_request(k.opcode) || !(k.flags & vdl::kFlagRetx)) return;
-    (dropped.count(k.psn) ? by_nak : by_rto)++;
-    std::printf("cycle %llu: PSN %u resent (%s)\n", (unsigned long long)b.world->cycle, k.psn,
-                dropped.count(k.psn) ? "dropped first copy" : "third packet");
+
+  // a's view of its QP, kept from the frames at its ports
+  uint32_t una = b.qp[0].send_psn, next = una, recovery_psn = 0;
+  int duplicates = 0;
+  bool recovering = false, rto_cause = false;
+  std::set<uint32_t> marked;
+  uint32_t last_rto_psn = 0;
+  uint64_t by_mode = 0, by_rto = 0, runs = 0, naks = 0;
+  auto mark = [&](uint32_t psn) {
+    marked.insert(psn);
+    rto_cause = false;
   };
-  b.board.rx_hook = [&](int side, const vdl::Packet& k, uint64_t) {
-    if (side == 0 && vdl::is_ack_or_nak(k.opcode))
-      std::printf("cycle %llu: a received %s for PSN %u\n", (unsigned long long)b.world->cycle,
+  b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
+    if (side == 1 && vdl::is_ack_or_nak(k.opcode))
+      std::printf("cycle %llu: b sent %s for PSN %u\n", (unsigned long long)cycle,
                   k.opcode == vdl::kNak ? "a NAK" : "an ACK", k.psn);
+    if (side == 1 && k.opcode == vdl::kNak && k.syndrome == vdl::kSynSequence) naks++;
+    if (side != 0 || !vdl::is_request(k.opcode)) return;
+    if (!(k.flags & vdl::kFlagRetx)) {
+      if (!psn_before(k.psn, next)) next = psn_add(k.psn, 1);
+      std::printf("cycle %llu: PSN %u sent\n", (unsigned long long)cycle, k.psn);
+      return;
+    }
+    bool by_mark = !rto_cause && marked.count(k.psn);
+    if (by_mark) {
+      by_mode++;
+      marked.erase(k.psn);
+    } else {
+      if (!rto_cause || !psn_before(last_rto_psn, k.psn)) runs++;
+      rto_cause = true;
+      marked.clear();
+      last_rto_psn = k.psn;
+      by_rto++;
+    }
+    std::printf("cycle %llu: PSN %u resent (%s, %s)\n", (unsigned long long)cycle, k.psn,
+                dropped.count(k.psn) ? "dropped first copy" : "not dropped", by_mark ? "marked" : "RTO");
+  };
+  b.board.rx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
+    if (side != 0 || !vdl::is_ack_or_nak(k.opcode)) return;
+    std::printf("cycle %llu: a received %s for PSN %u\n", (unsigned long long)cycle,
+                k.opcode == vdl::kNak ? "a NAK" : "an ACK", k.psn);
+    if (k.opcode == vdl::kNak) {
+      if (k.syndrome == vdl::kSynSequence) mark(k.psn);
+      return;
+    }
+    if (psn_before(una, k.psn) && !psn_before(next, k.psn)) {
+      una = k.psn;
+      duplicates = 0;
+      if (recovering && psn_before(recovery_psn, una))
+        recovering = false;
+      else if (recovering && una != next)
+        mark(una);
+    } else if (k.psn == una && una != next && mode == 0 && ++duplicates == threshold) {
+      mark(una);
+      recovering = true;
+      recovery_psn = psn_add(next, -1);
+    }
   };
 
   uint64_t before[7];
@@ -485,12 +538,12 @@ bool test_retx_causes(Bench& b) {
   check_state(b, 0, VDL_QPS_RTS);
   check_state(b, 1, VDL_QPS_RTS);
 
-  // Expected from the wire: the second packet's resend follows the NAK's mark, the third's the RTO's
+  // Expected from the wire: marked resends under the loss mode's cause, the rest under RTO
   uint64_t rounds = f.messages.size();
   uint64_t want[7] = {};
-  want[mode == 1 ? 3 : 2] = by_nak;
+  want[mode == 1 ? 3 : 2] = by_mode;
   want[4] = by_rto;
-  want[6] = by_rto;
+  want[6] = runs;
   static const char* const names[] = {"", "", "duplicate-ACK", "bitmap round", "RTO", "RNR", "timeouts"};
   for (uint32_t event = 2; event <= 6; event++) {
     uint64_t seen = qp_counter(b, 0, qa, event) - before[event];
@@ -500,9 +553,10 @@ bool test_retx_causes(Bench& b) {
       VDL_ERROR("QP %u counted %llu for %s, expected %llu", qa, (unsigned long long)seen, names[event],
                 (unsigned long long)want[event]);
   }
-  if (by_nak != rounds || by_rto != rounds)
-    VDL_ERROR("%llu resends after a sequence NAK and %llu after an RTO in %llu rounds, expected one of each per round",
-              (unsigned long long)by_nak, (unsigned long long)by_rto, (unsigned long long)rounds);
+  if (!by_mode || runs < rounds)
+    VDL_ERROR("%llu marked resends and %llu RTO runs in %llu rounds, expected at least one marked resend and one "
+              "RTO run per round",
+              (unsigned long long)by_mode, (unsigned long long)runs, (unsigned long long)rounds);
   if (naks != rounds)
     VDL_ERROR("b sent %llu sequence NAKs in %llu rounds, expected one per round", (unsigned long long)naks,
               (unsigned long long)rounds);

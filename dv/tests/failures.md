@@ -844,10 +844,35 @@ here after its fix, with its status, so that the test that found it is known.
   exact.
 - Suspect: the arrival order of each QP's received requests in `vdl_rxo`. The
   test passes on the design before that change and fails from its merge on, with
-  no other change between the two. Whether the new order delays the duplicate
-  ACKs past the RTO, or the test's counts depend on the old timing, has not been
-  found.
-- Status: open.
+  no other change between the two.
+- Cause: the test, not the design. We ran the seed on the current design and on
+  the same design with `vdl_rxo_ingress.v` as it was before the arrival order.
+  Rounds 1 to 4 match to within 2 cycles. In round 5 a sends PSNs 268 to 270 at
+  cycles 23,154 to 23,223 and the link drops 269. On the old design b's ACK for
+  269, which the coalescing time of PSN 268 asked for, reaches a at 23,687 and the
+  sequence NAK for 269 at 23,703, so UNA moves to 269, the ACK starts the RTO
+  again, and the RTO later resends only 270 (26,458). On the current design b
+  sends only the NAK for 269 (23,501, at a 23,703). The timer's ACK request and
+  the request of the third packet, which found no pool block, met before the frame
+  was built, and the NAK took the ACK's place, as Acknowledgements allows. A NAK
+  acknowledges no PSN, so a's UNA stays at 268 until the ACK for 270 reaches a at
+  24,647. The RTO of 100 ticks, started by the transmit op of 268, has expired by
+  then, and a resends 268, 269 and 270 (last beats 24,701 to 24,806), after the
+  NAK's own resend of 269 at 24,100.
+- a counted this as Counters says, each resend under its QP's last mark: 6 for
+  duplicate ACK (the six NAK resends), 8 for RTO (the five third packets and the
+  three PSNs of round 5) and 6 timeouts. The test expected a resend of the dropped
+  PSN to count under the NAK and every other under RTO. That holds only while the
+  ACK for the first packet leaves on its own, which no rule fixes.
+- Status: fixed in the test. `retx_causes` now reads the marks from the wire (a
+  sequence NAK, and in duplicate-ACK mode the threshold's duplicate ACK and the
+  ACKs of its recovery) and expects a resend under the loss mode's cause only
+  for the first resend of a marked PSN before any RTO resend. Every other resend
+  counts under RTO, and each run of RTO resends from UNA upwards counts as one
+  timeout. It also asks for at least one marked resend and at least as many RTO
+  runs as rounds. The log now shows b's ACKs and NAKs and a's first copies.
+  `retx_causes_dupack` passes, with 6, 8 and 6 expected and counted, and so do
+  the bitmap and timeout runs and the three model runs.
 
 ## I1: a READ waiting for its placement writes holds other QPs' send CQEs (vdl_sq)
 
