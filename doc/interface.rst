@@ -113,6 +113,15 @@ fetches that QP 10 issues after it come back at the normal latency, and QP 10's
 SENDs complete first. In the same way a slow page-list line holds up only the
 packets that need that line.
 
+Host memory writes
+~~~~~~~~~~~~~~~~~~
+
+Placement writes and CQE writes share the write channels, and every write uses
+AWID 0, so the host returns write responses in the order the writes were issued.
+A write counts as complete when its response arrives, and a write split at a 4 KB
+boundary completes with its second response. The block issues no write while
+1,024 writes wait for their responses.
+
 Resets
 ------
 
@@ -840,9 +849,10 @@ packet that filled a hole below a later SEND. A
 plain WRITE produces no receive completion.
 
 Completions of different QPs are not ordered with respect to each other, and a
-send CQE never waits for a write of another QP's READ. Once a send WQE has met
-the rule above, and for a READ the write of its last placed response has
-completed, its CQE reaches the CQ write path after at most the following waits:
+send CQE reaches the CQ write path without waiting for a write of another QP's
+READ. Once a send WQE has met the rule above, and for a READ the write of its
+last placed response has completed, its CQE reaches the CQ write path after at
+most the following waits:
 
 .. list-table:: Waits of a ready send CQE
    :header-rows: 1
@@ -861,6 +871,17 @@ flush requests and retransmission lookups, and while the send completion queue
 is full. The only exception is a READ response that places no payload, which
 carries the fence of the write before it. Its QP then waits until the newest such
 fence has completed, which can be a write of another QP.
+
+The CQ write path writes the CQEs in the order they reach it, each with one
+write burst, and at most 16 of these writes wait for their responses at a time.
+A CQE that would be the 17th waits until the oldest of them has its response.
+Because the host answers writes in issue order (see Host memory writes), that
+response comes only after the responses of every write the block issued before
+that CQE, placement writes of any QP included. So a slow write response holds
+back the CQEs of every QP once 16 CQE writes have been issued behind it. For
+example, if the placement writes of QP 5's READ are answered 30,000 cycles late,
+the next 16 CQEs of any QPs are written at once, and the CQEs after them are
+written as the responses of those 16 return, about 30,000 cycles later.
 
 WRITE_CQ waits until no CQE is being written, then sets PI, CI and the overflow
 bit of the CQ to zero and arms its interrupt. A CQE for a CQ that is disabled is

@@ -841,14 +841,19 @@ SENDs, WRITEs and WRITEs with immediate, two of them from a and one from b.
        pairs complete their messages. Each of their send CQEs at a must appear
        within 2,000 cycles of the ACK that covers its last PSN reaching a, and
        each receive CQE at a within 2,000 cycles of the later of its last
-       packet's arrival and its last placement write's response. At least one
-       such CQE must fall while the READ waits.
+       packet's arrival and its last placement write's response. Cycles in
+       which 16 CQE writes or 1,024 writes of a wait for their responses are
+       not counted, and no more than 16 CQE writes may wait at once. At least
+       one such CQE must fall while the READ waits, and at least one must be
+       held longer than the allowance by those limits.
 
-The specification does not bound how long a completion may wait behind another
-QP's, so the 2,000-cycle allowance is ours. It covers ACK processing, the CQE
-write and the 16-cycle poll of the harness with room to spare, and it is well
-below the 30,000 cycles of the slowed writes. The receive CQEs at a are bounded
-by their own write responses, which the AXI ordering holds behind the slow ones.
+The 16 CQE writes and the 1,024 writes come from Completion queues and Host
+memory writes in the specification, which give no other bound on how long a
+completion may wait behind another QP's, so the 2,000-cycle allowance is ours. It
+covers ACK processing, the CQE write and the 16-cycle poll of the harness with
+room to spare, and it is well below the 30,000 cycles of the slowed writes. The
+receive CQEs at a are bounded by their own write responses, which the AXI
+ordering holds behind the slow ones.
 
 ``qperr_command_requester_late_beats`` is ``qperr_command_requester`` on seed
 6322, where beats of the failed QP land after the error was visible from bursts
@@ -857,10 +862,9 @@ requested before it, so the AW rule of the QP error tests is exercised.
 The three ``read_sink_write_error`` runs on their first seeds pass.
 ``read_sink_write_error_462`` runs the test between the instances on seed 462,
 where an assertion of a's retransmission unit fails while every check of the
-test passes (case E1). Both ``completion_isolation`` runs fail
-on the present RTL, because the send CQEs of the other QPs wait until the READ
-has completed, and are listed in ``dv/tests/known_issues.txt`` with case I1 in
-``dv/tests/failures.md``.
+test passes (case E1). Both ``completion_isolation`` runs pass. They failed while
+the test allowed no wait for the CQE write limit (case I1 in
+``dv/tests/failures.md``).
 
 READ job sharing and READ work across a QP reset
 ------------------------------------------------

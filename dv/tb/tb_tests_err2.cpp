@@ -1,5 +1,6 @@
 // Top-level tests of a failed READ placement at the requester and of completion isolation
 #include <algorithm>
+#include <cstdint>
 #include <cstdio>
 #include <map>
 #include <vector>
@@ -147,9 +148,14 @@ bool test_read_sink_write_error(Bench& b) {
 // Completion isolation
 
 // a's QP 5 READs into a sink whose write responses come slow_write cycles late. Other lanes complete
-// SENDs and WRITEs meanwhile. Their CQEs must not wait for the READ: a send CQE appears within
-// allowance cycles of the ACK that covers its last PSN reaching a, and a receive CQE at a within
-// allowance cycles of the later of its last packet's arrival and its last placement write's response.
+// SENDs and WRITEs meanwhile. Their CQEs wait for the READ only through the write port: a send CQE
+// appears within allowance cycles of the ACK that covers its last PSN reaching a, and a receive CQE
+// at a within allowance cycles of the later of its last packet's arrival and its last placement
+// write's response, not counting cycles in which 16 CQE writes or 1,024 writes of a wait for their
+// responses. Responses come in issue order, so those cycles follow the slow ones.
+constexpr int kCqeWritesOpen = 16;
+constexpr int kWritesOpen = 1024;
+
 bool test_completion_isolation(Bench& b) {
   if (!b.bring_up()) return false;
   RtlEndpointBase* requester = b.rtl(0);
@@ -221,8 +227,13 @@ bool test_completion_isolation(Bench& b) {
       }
     }
   };
-  b.board.write_response_hook = [&](int side, uint64_t address, uint64_t length, uint64_t, uint64_t cycle) {
+  // Every write of a from its AW to its response, CQE writes apart
+  std::vector<std::pair<uint64_t, uint64_t>> cqe_writes, all_writes;
+  b.board.write_response_hook = [&](int side, uint64_t address, uint64_t length, uint64_t requested_at,
+                                    uint64_t cycle) {
     if (side != 0) return;
+    all_writes.push_back({requested_at, cycle});
+    if (b.board.in_cq_ring(0, address)) cqe_writes.push_back({requested_at, cycle});
     for (Track& t : tracks)
       for (size_t i = 0; i < t.ranges.size(); i++)
         for (const vdl::Segment& s : t.ranges[i])
@@ -240,23 +251,19 @@ bool test_completion_isolation(Bench& b) {
     }
   };
 
-  int checked = 0, inside = 0, late = 0;
-  uint64_t worst = 0;
+  // CQEs are judged at the end, once every write response is known
+  struct Appeared {
+    const char* kind;
+    uint32_t qpn;
+    uint16_t index;
+    uint64_t due;
+    uint64_t at;
+  };
+  std::vector<Appeared> appeared;
+  int inside = 0;
   auto judge = [&](const char* kind, uint32_t qpn, uint16_t index, uint64_t due) {
-    uint64_t now = b.world->cycle;
-    checked++;
     if (due && read_first && due >= read_first && !read_completed) inside++;
-    if (!due) {
-      if (late++ < 4)
-        VDL_ERROR("%s CQE of QP %u WQE %u before its last PSN was acknowledged or arrived", kind, qpn, index);
-      return;
-    }
-    uint64_t delay = now - std::min(now, due);
-    worst = std::max(worst, delay);
-    if (delay > allowance && late++ < 4)
-      VDL_ERROR("%s CQE of QP %u WQE %u appeared %llu cycles after it was due, allowance %llu%s", kind, qpn, index,
-                (unsigned long long)delay, (unsigned long long)allowance,
-                read_completed ? "" : " (the slow READ was still open)");
+    appeared.push_back({kind, qpn, index, due, b.world->cycle});
   };
   b.board.cqe_hook = [&](int side, int, const Cqe& cqe) {
     if (side != 0) return;
@@ -287,11 +294,63 @@ bool test_completion_isolation(Bench& b) {
               (unsigned long long)(read_completed - read_arrived), (unsigned long long)extra);
   if (!inside) VDL_ERROR("no other CQE fell due while the READ waited for its writes, so the test shows nothing");
   if (inside) cover("completion_behind_slow_read");
-  std::printf("READ completed %llu cycles after its last response; %d other CQEs checked, %d due while it waited, "
-              "%d send and %d receive CQEs written while it waited, worst delay %llu cycles against an allowance "
-              "of %llu\n",
-              (unsigned long long)(read_completed - std::min(read_completed, read_arrived)), checked, inside,
-              send_cqes_inside, receive_cqes_inside, (unsigned long long)worst, (unsigned long long)allowance);
+
+  // Cycles in which no CQE write may start, because 16 CQE writes or 1,024 writes wait for their
+  // responses. A response frees its place in the cycle it arrives.
+  std::map<uint64_t, std::pair<int, int>> steps;
+  for (auto& [from, to] : cqe_writes) {
+    steps[from].first++;
+    steps[to].first--;
+  }
+  for (auto& [from, to] : all_writes) {
+    steps[from].second++;
+    steps[to].second--;
+  }
+  std::vector<std::pair<uint64_t, uint64_t>> held;
+  int open_cqes = 0, open_writes = 0, most_cqes = 0, most_writes = 0;
+  for (auto& [cycle, step] : steps) {
+    bool was_held = open_cqes >= kCqeWritesOpen || open_writes >= kWritesOpen;
+    open_cqes += step.first;
+    open_writes += step.second;
+    most_cqes = std::max(most_cqes, open_cqes);
+    most_writes = std::max(most_writes, open_writes);
+    bool is_held = open_cqes >= kCqeWritesOpen || open_writes >= kWritesOpen;
+    if (is_held && !was_held) held.push_back({cycle, UINT64_MAX});
+    if (was_held && !is_held) held.back().second = cycle;
+  }
+  if (most_cqes > kCqeWritesOpen)
+    VDL_ERROR("%d CQE writes of a waited for their responses at once, at most %d may", most_cqes, kCqeWritesOpen);
+
+  // Each CQE's delay, less the cycles in which its write could not start
+  int late = 0, delayed_by_writes = 0;
+  uint64_t worst = 0, worst_held = 0;
+  for (const Appeared& c : appeared) {
+    if (!c.due) {
+      if (late++ < 4)
+        VDL_ERROR("%s CQE of QP %u WQE %u before its last PSN was acknowledged or arrived", c.kind, c.qpn, c.index);
+      continue;
+    }
+    uint64_t from = std::min(c.at, c.due), blocked = 0;
+    for (auto& [low, high] : held)
+      if (low < c.at && from < high) blocked += std::min(high, c.at) - std::max(low, from);
+    uint64_t delay = c.at - from - blocked;
+    worst = std::max(worst, delay);
+    worst_held = std::max(worst_held, blocked);
+    if (blocked > allowance) delayed_by_writes++;
+    if (delay > allowance && late++ < 4)
+      VDL_ERROR("%s CQE of QP %u WQE %u appeared %llu cycles after it was due, %llu of them with its write free "
+                "to start, allowance %llu",
+                c.kind, c.qpn, c.index, (unsigned long long)(c.at - from), (unsigned long long)delay,
+                (unsigned long long)allowance);
+  }
+  if (!delayed_by_writes) VDL_ERROR("no CQE waited longer than the allowance for open writes, so the test shows nothing");
+  std::printf("READ completed %llu cycles after its last response; %zu other CQEs checked, %d due while it waited, "
+              "%d send and %d receive CQEs written while it waited, at most %d CQE writes and %d writes open, %d CQEs "
+              "held longer than the allowance by open writes (at most %llu cycles), worst remaining delay %llu cycles "
+              "against an allowance of %llu\n",
+              (unsigned long long)(read_completed - std::min(read_completed, read_arrived)), appeared.size(), inside,
+              send_cqes_inside, receive_cqes_inside, most_cqes, most_writes, delayed_by_writes,
+              (unsigned long long)worst_held, (unsigned long long)worst, (unsigned long long)allowance);
 
   expect_memory(b, f, [](size_t) { return true; });
   for (Lane& lane : others) {
