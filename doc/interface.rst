@@ -1149,11 +1149,17 @@ that arrives during a retransmission cancels what has not been sent. A
 retransmission already prepared is checked against the context when its slot
 comes and is dropped if an ACK has covered it. One that passed that check and
 waits for its payload is dropped when an ACK moves UNA past its PSN, up to the
-moment it is offered to the frame builder, and at most two packets are offered
-or handed over and not yet through the frame builder at any time. So at most three
-retransmissions that an ACK covers leave once the context has processed the ACK
-(its UNA update), the packet on the wire included. A SACK bit does not drop a
-validated retransmission. A dropped retransmission keeps the charge of its grant, since
+moment it is offered to the frame builder. At most two packets are offered or
+handed over and not yet through the frame builder at any time, and one more can
+wait in its output register without having started on ``tx_axis``.
+
+From 23 cycles after an ACK's last beat on ``rx_axis``, no retransmission that
+the ACK covers is handed to the frame builder, so at most three of them start on
+``tx_axis`` after that. Each received ACK or NAK still queued ahead of it when it
+arrives adds 3 cycles. For example, an ACK for PSN 320 whose last beat arrives in
+cycle 1,000 behind no other ACK or NAK lets at most three PSNs below 320 start
+after cycle 1,023, and those three were handed over before the ACK took effect. A
+SACK bit does not drop a validated retransmission. A dropped retransmission keeps the charge of its grant, since
 its class and QP were charged for it at the grant, and it is not counted as a
 retransmission. Its PSN is below UNA, so no later mark can ask for it again. A
 sequence error NAK marks its PSN. An RNR NAK resends from its PSN after the QP's RNR delay, counted against

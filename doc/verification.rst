@@ -638,11 +638,11 @@ specification does not say which class they count against.
    * - ack_mid_goback_timeout, _bitmap
      - One 200,000-byte WRITE with every ACK held, so that the RTO goes back
        over the full window. Once 16 resends have left, the held ACK nearest to
-       the middle of the window is delivered. After its last beat reaches a,
-       at most three resends of a PSN it covers may still leave, the bound
-       the specification gives from the context's UNA update. No port shows
-       that update, so the count starts at the ACK's arrival, which is
-       stricter by the receive path's latency.
+       the middle of the window is delivered, with no other ACK or NAK ahead
+       of it. At most three resends of a PSN it covers may start on a's
+       transmit port later than 23 cycles after the ACK's last beat reached a,
+       the bound of Loss recovery in the specification. The test also prints
+       how many covered resends ended after that last beat.
    * - retry_exceeded
      - b never answers QP 5. PSN p must leave once and then once per retry,
        each wait twice the one before (within a tick and 300 cycles), and QP 5
@@ -793,7 +793,7 @@ model at both ends, and then between the instances, with a 1 KB MTU and a
        to 32 frames deep.
    * - ack_mid_goback_dupack
      - The go-back test of the READ and loss section in duplicate-ACK mode,
-       with the same allowance of three covered resends after the ACK.
+       with the same bound on covered resends after the ACK.
 
 The ``retx_causes`` runs use RTO_MIN of 100 ticks and RTO_INIT of 400 ticks, so
 that no RTO fires in the first round before the sequence NAK's resend has been

@@ -37,6 +37,7 @@ void Scoreboard::on_tx(int side, const SentFrame& sent, uint64_t cycle) {
     return;
   }
   Traffic& t = traffic[side];
+  tx_first_beat = sent.first_beat;
   if (tx_hook) tx_hook(side, p, cycle);
   static const char* names[] = {"send_first", "send_middle", "send_last", "send_only", "", "", "write_first",
                                 "write_middle", "write_last", "write_last_imm", "write_only", "write_only_imm",

@@ -110,6 +110,7 @@ class Scoreboard {
   Traffic traffic[2];
   // Test hooks: every parsed frame a side sends, and every good frame delivered to a side
   std::function<void(int, const vdl::Packet&, uint64_t)> tx_hook, rx_hook;
+  uint64_t tx_first_beat = 0;  // cycle of the first beat of the frame tx_hook is given
   std::function<void(int, uint64_t, uint64_t)> write_hook;  // side, address, length of every host write
   // The same with the cycle its burst was requested on AW
   std::function<void(int, uint64_t, uint64_t, uint64_t)> requested_write_hook;

@@ -575,26 +575,36 @@ static bool test_tail_drop(Bench& b) {
 
 // An ACK for the middle of a full-window go-back, delivered while the go-back is being sent
 
+// An ACK with no ACK or NAK queued ahead of it stops covered resends at the frame builder within
+// 23 cycles of its last beat, and at most three covered resends start after that
+constexpr uint64_t kAckSettle = 23;
+constexpr int kCoveredAfterAck = 3;
+
 static bool test_ack_mid_retransmission(Bench& b) {
   if (!b.bring_up() || !b.connect(5, 9)) return false;
   uint32_t una = b.qp[0].send_psn;
   uint32_t middle = psn_add(una, b.opt.num("covered", 64));  // moved to the nearest ACK that b sent
   int after = int(b.opt.num("after_resends", 16));
-  // The bound counts from the UNA update, which no port shows, so it is applied from the ACK's last beat at a
-  int allowance = int(b.opt.num("pipeline_packets", 3));
+  uint64_t settle = uint64_t(b.opt.num("ack_settle", kAckSettle));
+  int allowance = int(b.opt.num("covered_after", kCoveredAfterAck));
   Link& backward = *b.world->link[1];
 
   // Every ACK is held until the go-back is under way
   bool hold = true;
-  int resends = 0, late = 0;
+  int resends = 0, late = 0, ending_after = 0;
   uint64_t ack_at = 0;
   backward.rule = [&](const vdl::Packet& k) { return hold ? Verdict::kPark : Verdict::kPass; };
   b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
     if (side != 0 || !vdl::is_request(k.opcode) || !(k.flags & vdl::kFlagRetx)) return;
     resends++;
-    if (ack_at && cycle > ack_at && psn_before(k.psn, middle) && ++late > allowance)
-      VDL_ERROR("PSN %u resent at cycle %llu, after the ACK for %u arrived at %llu (%d such resends)", k.psn,
-                (unsigned long long)cycle, middle, (unsigned long long)ack_at, late);
+    if (!ack_at || !psn_before(k.psn, middle)) return;
+    uint64_t first = b.board.tx_first_beat;
+    if (cycle > ack_at) ending_after++;
+    if (first > ack_at + settle && ++late > allowance)
+      VDL_ERROR("PSN %u started at cycle %llu, %llu cycles after the last beat of the ACK for %u at %llu (%d such "
+                "resends, at most %d may start later than %llu cycles after it)",
+                k.psn, (unsigned long long)first, (unsigned long long)(first - ack_at), middle,
+                (unsigned long long)ack_at, late, allowance, (unsigned long long)settle);
   };
   b.board.rx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
     if (side == 0 && k.opcode == vdl::kAck && k.psn == middle && !ack_at) ack_at = cycle;
@@ -637,7 +647,9 @@ static bool test_ack_mid_retransmission(Bench& b) {
   expect_memory(b, f, [](size_t) { return true; });
   check_state(b, 0, VDL_QPS_RTS);
   check_state(b, 1, VDL_QPS_RTS);
-  std::printf("go-back: %d resends, %d covered PSNs resent after the ACK (allowance %d)\n", resends, late, allowance);
+  std::printf("go-back: %d resends, %d covered PSNs ended after the ACK's last beat and %d started more than %llu "
+              "cycles after it (at most %d may)\n",
+              resends, ending_after, late, (unsigned long long)settle, allowance);
   return ok;
 }
 
