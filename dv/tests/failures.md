@@ -910,7 +910,7 @@ here after its fix, with its status, so that the test that found it is known.
   to response. On seed 453 at most 16 CQE writes were open at once, 3 CQEs lost
   up to 29,527 cycles while 16 were open, and outside those cycles the worst
   delay was 65 cycles. The limit of 1,024 open writes in `vdl_dma` was never
-  reached.
+  reached (at most 42 writes were open).
 - Route: the specification. More write IDs would need completion tracked per ID
   behind every CQE and READ fence, which today are numbered in one write order,
   a larger change to `vdl_dma`, `vdl_host` and `vdl_sq` than this case. Completion
@@ -923,7 +923,8 @@ here after its fix, with its status, so that the test that found it is known.
   CQE writes or 1,024 writes of a waited for their responses, and by no more than
   the allowance beyond them. No more than 16 CQE writes may wait at once, and at
   least one CQE must have been held longer than the allowance, so that the test
-  shows the limit. Both runs pass.
+  shows the limit. Both runs pass. On seed 454, 5 CQEs were held for up to 27,612
+  cycles, and the worst delay outside those cycles was 72 cycles.
 
 ## E1: retransmission assertion after a READ sink write error (vdl_sq)
 
