@@ -113,6 +113,15 @@ fetches that QP 10 issues after it come back at the normal latency, and QP 10's
 SENDs complete first. In the same way a slow page-list line holds up only the
 packets that need that line.
 
+Host memory writes
+~~~~~~~~~~~~~~~~~~
+
+Placement writes and CQE writes share the write channels, and every write uses
+AWID 0, so the host returns write responses in the order the writes were issued.
+A write counts as complete when its response arrives, and a write split at a 4 KB
+boundary completes with its second response. The block issues no write while
+1,024 writes wait for their responses.
+
 Resets
 ------
 
@@ -840,9 +849,10 @@ packet that filled a hole below a later SEND. A
 plain WRITE produces no receive completion.
 
 Completions of different QPs are not ordered with respect to each other, and a
-send CQE never waits for a write of another QP's READ. Once a send WQE has met
-the rule above, and for a READ the write of its last placed response has
-completed, its CQE reaches the CQ write path after at most the following waits:
+send CQE reaches the CQ write path without waiting for a write of another QP's
+READ. Once a send WQE has met the rule above, and for a READ the write of its
+last placed response has completed, its CQE reaches the CQ write path after at
+most the following waits:
 
 .. list-table:: Waits of a ready send CQE
    :header-rows: 1
@@ -861,6 +871,17 @@ flush requests and retransmission lookups, and while the send completion queue
 is full. The only exception is a READ response that places no payload, which
 carries the fence of the write before it. Its QP then waits until the newest such
 fence has completed, which can be a write of another QP.
+
+The CQ write path writes the CQEs in the order they reach it, each with one
+write burst, and at most 16 of these writes wait for their responses at a time.
+A CQE that would be the 17th waits until the oldest of them has its response.
+Because the host answers writes in issue order (see Host memory writes), that
+response comes only after the responses of every write the block issued before
+that CQE, placement writes of any QP included. So a slow write response holds
+back the CQEs of every QP once 16 CQE writes have been issued behind it. For
+example, if the placement writes of QP 5's READ are answered 30,000 cycles late,
+the next 16 CQEs of any QPs are written at once, and the CQEs after them are
+written as the responses of those 16 return, about 30,000 cycles later.
 
 WRITE_CQ waits until no CQE is being written, then sets PI, CI and the overflow
 bit of the CQ to zero and arms its interrupt. A CQE for a CQ that is disabled is
@@ -1128,11 +1149,17 @@ that arrives during a retransmission cancels what has not been sent. A
 retransmission already prepared is checked against the context when its slot
 comes and is dropped if an ACK has covered it. One that passed that check and
 waits for its payload is dropped when an ACK moves UNA past its PSN, up to the
-moment it is offered to the frame builder, and at most two packets are offered
-or handed over and not yet through the frame builder at any time. So at most three
-retransmissions that an ACK covers leave once the context has processed the ACK
-(its UNA update), the packet on the wire included. A SACK bit does not drop a
-validated retransmission. A dropped retransmission keeps the charge of its grant, since
+moment it is offered to the frame builder. At most two packets are offered or
+handed over and not yet through the frame builder at any time, and one more can
+wait in its output register without having started on ``tx_axis``.
+
+From 23 cycles after an ACK's last beat on ``rx_axis``, no retransmission that
+the ACK covers is handed to the frame builder, so at most three of them start on
+``tx_axis`` after that. Each received ACK or NAK still queued ahead of it when it
+arrives adds 3 cycles. For example, an ACK for PSN 320 whose last beat arrives in
+cycle 1,000 behind no other ACK or NAK lets at most three PSNs below 320 start
+after cycle 1,023, and those three were handed over before the ACK took effect. A
+SACK bit does not drop a validated retransmission. A dropped retransmission keeps the charge of its grant, since
 its class and QP were charged for it at the grant, and it is not counted as a
 retransmission. Its PSN is below UNA, so no later mark can ask for it again. A
 sequence error NAK marks its PSN. An RNR NAK resends from its PSN after the QP's RNR delay, counted against

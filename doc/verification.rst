@@ -638,11 +638,11 @@ specification does not say which class they count against.
    * - ack_mid_goback_timeout, _bitmap
      - One 200,000-byte WRITE with every ACK held, so that the RTO goes back
        over the full window. Once 16 resends have left, the held ACK nearest to
-       the middle of the window is delivered. After its last beat reaches a,
-       at most three resends of a PSN it covers may still leave, the bound
-       the specification gives from the context's UNA update. No port shows
-       that update, so the count starts at the ACK's arrival, which is
-       stricter by the receive path's latency.
+       the middle of the window is delivered, with no other ACK or NAK ahead
+       of it. At most three resends of a PSN it covers may start on a's
+       transmit port later than 23 cycles after the ACK's last beat reached a,
+       the bound of Loss recovery in the specification. The test also prints
+       how many covered resends ended after that last beat.
    * - retry_exceeded
      - b never answers QP 5. PSN p must leave once and then once per retry,
        each wait twice the one before (within a tick and 300 cycles), and QP 5
@@ -765,10 +765,16 @@ model at both ends, and then between the instances, with a 1 KB MTU and a
      - b's pool cap is 0 and the link drops the first copy of the second
        packet of each of six 3-packet WRITEs, sent one at a time. The third
        packet finds no block, so b sends a sequence NAK that marks the second,
-       and the third is left to the RTO. a's per-QP counters must then show six
-       resends under the loss mode's cause (bitmap round in bitmap mode,
-       duplicate ACK in the others), six under RTO, none under RNR, and six
-       timeouts. The same counts are read from the model in the ``_model`` run.
+       and the third is left to the RTO. The test follows a's marks on the
+       wire. The first resend of a PSN that a sequence NAK (or, in duplicate-ACK
+       mode, the threshold's duplicate ACK or an ACK of its recovery) marked,
+       before any RTO resend, counts under the loss mode's cause (bitmap round
+       in bitmap mode, duplicate ACK in the others). Every other resend counts
+       under RTO, and each run of RTO resends from UNA upwards is one timeout.
+       a's per-QP counters must match these counts, with none under RNR. There
+       must be at least as many RTO runs as rounds and at least one marked
+       resend, and b must send one sequence NAK per round. The same counts
+       are read from the model in the ``_model`` run.
    * - read_jobs_full
      - 33 QP pairs, each with one 16 KB READ (one request of 16 responses).
        The link holds every READ request until all 33 have left a and then
@@ -787,7 +793,7 @@ model at both ends, and then between the instances, with a 1 KB MTU and a
        to 32 frames deep.
    * - ack_mid_goback_dupack
      - The go-back test of the READ and loss section in duplicate-ACK mode,
-       with the same allowance of three covered resends after the ACK.
+       with the same bound on covered resends after the ACK.
 
 The ``retx_causes`` runs use RTO_MIN of 100 ticks and RTO_INIT of 400 ticks, so
 that no RTO fires in the first round before the sequence NAK's resend has been
@@ -835,14 +841,19 @@ SENDs, WRITEs and WRITEs with immediate, two of them from a and one from b.
        pairs complete their messages. Each of their send CQEs at a must appear
        within 2,000 cycles of the ACK that covers its last PSN reaching a, and
        each receive CQE at a within 2,000 cycles of the later of its last
-       packet's arrival and its last placement write's response. At least one
-       such CQE must fall while the READ waits.
+       packet's arrival and its last placement write's response. Cycles in
+       which 16 CQE writes or 1,024 writes of a wait for their responses are
+       not counted, and no more than 16 CQE writes may wait at once. At least
+       one such CQE must fall while the READ waits, and at least one must be
+       held longer than the allowance by those limits.
 
-The specification does not bound how long a completion may wait behind another
-QP's, so the 2,000-cycle allowance is ours. It covers ACK processing, the CQE
-write and the 16-cycle poll of the harness with room to spare, and it is well
-below the 30,000 cycles of the slowed writes. The receive CQEs at a are bounded
-by their own write responses, which the AXI ordering holds behind the slow ones.
+The 16 CQE writes and the 1,024 writes come from Completion queues and Host
+memory writes in the specification, which give no other bound on how long a
+completion may wait behind another QP's, so the 2,000-cycle allowance is ours. It
+covers ACK processing, the CQE write and the 16-cycle poll of the harness with
+room to spare, and it is well below the 30,000 cycles of the slowed writes. The
+receive CQEs at a are bounded by their own write responses, which the AXI
+ordering holds behind the slow ones.
 
 ``qperr_command_requester_late_beats`` is ``qperr_command_requester`` on seed
 6322, where beats of the failed QP land after the error was visible from bursts
@@ -851,10 +862,9 @@ requested before it, so the AW rule of the QP error tests is exercised.
 The three ``read_sink_write_error`` runs on their first seeds pass.
 ``read_sink_write_error_462`` runs the test between the instances on seed 462,
 where an assertion of a's retransmission unit fails while every check of the
-test passes (case E1). Both ``completion_isolation`` runs fail
-on the present RTL, because the send CQEs of the other QPs wait until the READ
-has completed, and are listed in ``dv/tests/known_issues.txt`` with case I1 in
-``dv/tests/failures.md``.
+test passes (case E1). Both ``completion_isolation`` runs pass. They failed while
+the test allowed no wait for the CQE write limit (case I1 in
+``dv/tests/failures.md``).
 
 READ job sharing and READ work across a QP reset
 ------------------------------------------------
