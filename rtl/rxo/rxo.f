@@ -1,5 +1,6 @@
 +incdir+rtl/rxo
 rtl/rxo/vdl_rxo_qp.v
+rtl/rxo/vdl_rxo_hold.v
 rtl/rxo/vdl_rxo_ingress.v
 rtl/rxo/vdl_rxo_rwqe.v
 rtl/rxo/vdl_rxo_op.v

@@ -443,6 +443,33 @@ module vdl_rxo (
   wire [RXO_REC_W-1:0] rec_done_index;
   wire rec_done_arm;
 
+  // Packets past the hold stage
+  localparam PKT_W = VDL_QPN_W + VDL_OPC_W + VDL_FLAGS_W + VDL_PSN_W + VDL_MSN_W +
+      VDL_LEN_W + VDL_LEN_W + VDL_ADDR_W + VDL_KEY_W + VDL_IMM_W +
+      VDL_TS_W + VDL_ADDR_W + VDL_KEY_W + VDL_DMA_LEN_W + VDL_BUF_HANDLE_W;
+  wire pkt_valid;
+  wire pkt_drop;
+  wire pkt_ready;
+  wire [VDL_QPN_W-1:0] pkt_qpn;
+  wire [VDL_OPC_W-1:0] pkt_opcode;
+  wire [VDL_FLAGS_W-1:0] pkt_flags;
+  wire [VDL_PSN_W-1:0] pkt_psn;
+  wire [VDL_MSN_W-1:0] pkt_msn;
+  wire [VDL_LEN_W-1:0] pkt_offset;
+  wire [VDL_LEN_W-1:0] pkt_msg_len;
+  wire [VDL_ADDR_W-1:0] pkt_raddr;
+  wire [VDL_KEY_W-1:0] pkt_rkey;
+  wire [VDL_IMM_W-1:0] pkt_imm;
+  wire [VDL_TS_W-1:0] pkt_ts;
+  wire [VDL_ADDR_W-1:0] pkt_sink_addr;
+  wire [VDL_KEY_W-1:0] pkt_sink_key;
+  wire [VDL_DMA_LEN_W-1:0] pkt_pay_len;
+  wire [VDL_BUF_HANDLE_W-1:0] pkt_handle;
+  wire [RXO_NUM_SLOT-1:0] slot_busy;
+  wire [RXO_NUM_SLOT-1:0] slot_wait;
+  wire [RXO_NUM_SLOT*VDL_QPN_W-1:0] slot_qpns;
+  wire [RXO_NUM_SLOT*RXO_CHUNK_W-1:0] slot_chunks;
+
   // Receive WQE stage
   wire wqe_valid;
   wire [RXO_SLOT_W-1:0] wqe_slot;
@@ -570,27 +597,80 @@ module vdl_rxo (
       .qp_reset        (qp_reset)
   );
 
+  vdl_rxo_hold #(
+      .DATA_W(PKT_W)
+  ) u_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(rxp_rxo_pkt_valid),
+      .in_qpn(rxp_rxo_pkt_qpn),
+      .in_pay_len(rxp_rxo_pkt_pay_len),
+      .in_data({
+        rxp_rxo_pkt_qpn,
+        rxp_rxo_pkt_opcode,
+        rxp_rxo_pkt_flags,
+        rxp_rxo_pkt_psn,
+        rxp_rxo_pkt_msn,
+        rxp_rxo_pkt_offset,
+        rxp_rxo_pkt_msg_len,
+        rxp_rxo_pkt_raddr,
+        rxp_rxo_pkt_rkey,
+        rxp_rxo_pkt_imm,
+        rxp_rxo_pkt_ts,
+        rxp_rxo_pkt_sink_addr,
+        rxp_rxo_pkt_sink_key,
+        rxp_rxo_pkt_pay_len,
+        rxp_rxo_pkt_handle
+      }),
+      .in_ready(rxo_rxp_pkt_ready),
+      .out_valid(pkt_valid),
+      .out_data({
+        pkt_qpn,
+        pkt_opcode,
+        pkt_flags,
+        pkt_psn,
+        pkt_msn,
+        pkt_offset,
+        pkt_msg_len,
+        pkt_raddr,
+        pkt_rkey,
+        pkt_imm,
+        pkt_ts,
+        pkt_sink_addr,
+        pkt_sink_key,
+        pkt_pay_len,
+        pkt_handle
+      }),
+      .out_drop(pkt_drop),
+      .out_ready(pkt_ready),
+      .slot_busy(slot_busy),
+      .slot_wait(slot_wait),
+      .slot_qpns(slot_qpns),
+      .slot_chunks(slot_chunks)
+  );
+
   vdl_rxo_ingress u_ingress (
       .clk            (clk),
       .rst_n          (rst_n),
       .enable         (enable),
-      .pkt_valid      (rxp_rxo_pkt_valid),
-      .pkt_qpn        (rxp_rxo_pkt_qpn),
-      .pkt_opcode     (rxp_rxo_pkt_opcode),
-      .pkt_flags      (rxp_rxo_pkt_flags),
-      .pkt_psn        (rxp_rxo_pkt_psn),
-      .pkt_msn        (rxp_rxo_pkt_msn),
-      .pkt_offset     (rxp_rxo_pkt_offset),
-      .pkt_msg_len    (rxp_rxo_pkt_msg_len),
-      .pkt_raddr      (rxp_rxo_pkt_raddr),
-      .pkt_rkey       (rxp_rxo_pkt_rkey),
-      .pkt_imm        (rxp_rxo_pkt_imm),
-      .pkt_ts         (rxp_rxo_pkt_ts),
-      .pkt_sink_addr  (rxp_rxo_pkt_sink_addr),
-      .pkt_sink_key   (rxp_rxo_pkt_sink_key),
-      .pkt_pay_len    (rxp_rxo_pkt_pay_len),
-      .pkt_handle     (rxp_rxo_pkt_handle),
-      .pkt_ready      (rxo_rxp_pkt_ready),
+      .pkt_valid      (pkt_valid),
+      .pkt_qpn        (pkt_qpn),
+      .pkt_opcode     (pkt_opcode),
+      .pkt_flags      (pkt_flags),
+      .pkt_psn        (pkt_psn),
+      .pkt_msn        (pkt_msn),
+      .pkt_offset     (pkt_offset),
+      .pkt_msg_len    (pkt_msg_len),
+      .pkt_raddr      (pkt_raddr),
+      .pkt_rkey       (pkt_rkey),
+      .pkt_imm        (pkt_imm),
+      .pkt_ts         (pkt_ts),
+      .pkt_sink_addr  (pkt_sink_addr),
+      .pkt_sink_key   (pkt_sink_key),
+      .pkt_pay_len    (pkt_pay_len),
+      .pkt_handle     (pkt_handle),
+      .pkt_drop       (pkt_drop),
+      .pkt_ready      (pkt_ready),
       .lookup_valid   (lookup_valid),
       .lookup_qpn     (lookup_qpn),
       .qpn_i1         (qpn_i1),
@@ -662,7 +742,11 @@ module vdl_rxo (
       .seg_pa1        (seg_pa1),
       .seg_ok         (seg_ok),
       .slot_free_valid(slot_free_valid),
-      .slot_free      (slot_free)
+      .slot_free      (slot_free),
+      .slot_busy      (slot_busy),
+      .slot_wait      (slot_wait),
+      .slot_qpns      (slot_qpns),
+      .slot_chunks    (slot_chunks)
   );
 
   vdl_rxo_rwqe u_rwqe (

@@ -5,6 +5,19 @@ localparam RXO_NUM_REC = 32;
 localparam RXO_REC_W = 5;
 localparam RXO_REC_RESERVE = 4;
 
+// Share of a QP that waits: slots that wait for its own translations or receive WQEs, and the
+// buffer chunks of those slots and of its held packets
+localparam RXO_QP_SLOTS = 4;
+localparam RXO_QP_SLOTS_MAX = 8;
+localparam RXO_SLOTS_SHARED = 8;
+localparam RXO_QP_CHUNKS = 128;
+localparam RXO_CHUNK_W = 5;
+localparam RXO_CHUNK_SUM_W = 9;
+
+// Hold queue of the one QP past its share
+localparam RXO_HOLD_DEPTH = 32;
+localparam RXO_HOLD_ADDR_W = 5;
+
 // READ jobs of the responder, and how many must stay free for a QP that already holds one
 localparam RXO_NUM_JOB = 32;
 localparam RXO_JOB_W = 5;
@@ -124,5 +137,14 @@ function [RXO_PLF_W-1:0] rxo_place_pack;
   begin
     rxo_place_pack = {stamp, rec, has_rec, count, sink_key, sink_addr, rkey, raddr, msg_len, offset,
                       handle, pay_len, psn, drop, kind, qpn};
+  end
+endfunction
+
+// Receive buffer chunks of a packet, one per 256 payload bytes and at least one
+function [RXO_CHUNK_W-1:0] rxo_chunks;
+  input [12:0] pay_len;
+  begin
+    rxo_chunks = pay_len[12:8] + {4'd0, pay_len[7:0] != 8'd0};
+    if (pay_len == 13'd0) rxo_chunks = 5'd1;
   end
 endfunction

@@ -2,7 +2,8 @@
 // Each packet takes one of 16 slots, whose index is the tag of its translation and context op.
 // Translation responses come back in any order. A slot goes to its op once it is resolved and
 // every earlier request of its QP has gone, so a miss holds up later requests of its own QP
-// only. SEND packets first visit vdl_rxo_rwqe for their buffer.
+// only. SEND packets first visit vdl_rxo_rwqe for their buffer. The slot table also goes to
+// vdl_rxo_hold, which picks the next packet and keeps a QP that waits within its share.
 module vdl_rxo_ingress (
     clk,
     rst_n,
@@ -23,6 +24,7 @@ module vdl_rxo_ingress (
     pkt_sink_key,
     pkt_pay_len,
     pkt_handle,
+    pkt_drop,
     pkt_ready,
     lookup_valid,
     lookup_qpn,
@@ -95,7 +97,11 @@ module vdl_rxo_ingress (
     seg_pa1,
     seg_ok,
     slot_free_valid,
-    slot_free
+    slot_free,
+    slot_busy,
+    slot_wait,
+    slot_qpns,
+    slot_chunks
 );
 
   // Shared definitions, of which each module uses a few
@@ -132,6 +138,7 @@ module vdl_rxo_ingress (
   input wire [VDL_KEY_W-1:0] pkt_sink_key;
   input wire [VDL_DMA_LEN_W-1:0] pkt_pay_len;
   input wire [VDL_BUF_HANDLE_W-1:0] pkt_handle;
+  input wire pkt_drop;
   output wire pkt_ready;
 
   // QP tables
@@ -221,8 +228,13 @@ module vdl_rxo_ingress (
   input wire slot_free_valid;
   input wire [RXO_SLOT_W-1:0] slot_free;
 
+  // Slot table for the hold stage
+  output reg [RXO_NUM_SLOT-1:0] slot_busy;
+  output wire [RXO_NUM_SLOT-1:0] slot_wait;
+  output wire [RXO_NUM_SLOT*VDL_QPN_W-1:0] slot_qpns;
+  output wire [RXO_NUM_SLOT*RXO_CHUNK_W-1:0] slot_chunks;
+
   // Slots
-  reg [RXO_NUM_SLOT-1:0] slot_busy;
   reg [RXO_OPF_W-1:0] op_store[0:RXO_NUM_SLOT-1];
   reg [VDL_ADDR_W-1:0] pa0_store[0:RXO_NUM_SLOT-1];
   reg [VDL_DMA_LEN_W-1:0] len0_store[0:RXO_NUM_SLOT-1];
@@ -236,6 +248,7 @@ module vdl_rxo_ingress (
   reg [VDL_QPN_W-1:0] qpn_i1_r;
   reg ack_req_i1;
   reg retx_i1;
+  reg held_drop_i1;
   reg [VDL_PSN_W-1:0] psn_i1;
   reg [VDL_WQE_IDX_W-1:0] msn_i1;
   reg [VDL_LEN_W-1:0] offset_i1;
@@ -325,6 +338,8 @@ module vdl_rxo_ingress (
   reg [RXO_NUM_SLOT-1:0] behind[0:RXO_NUM_SLOT-1];
   reg [RXO_NUM_SLOT-1:0] waiting;
   reg [RXO_NUM_SLOT-1:0] resolved;
+  reg [RXO_NUM_SLOT-1:0] unresolved;
+  reg [RXO_CHUNK_W-1:0] chunk_count[0:RXO_NUM_SLOT-1];
   reg opq_valid_r;
   reg [RXO_SLOT_W-1:0] opq_slot_r;
   wire ordered_i0;
@@ -379,6 +394,7 @@ module vdl_rxo_ingress (
       qpn_i1_r <= pkt_qpn;
       ack_req_i1 <= pkt_flags[VDL_FLAG_ACK_REQ];
       retx_i1 <= pkt_flags[VDL_FLAG_RETX];
+      held_drop_i1 <= pkt_drop;
       psn_i1 <= pkt_psn;
       msn_i1 <= pkt_msn[VDL_WQE_IDX_W-1:0];
       offset_i1 <= pkt_offset;
@@ -391,7 +407,7 @@ module vdl_rxo_ingress (
       sink_key_i1 <= pkt_sink_key;
       pay_len_i1 <= pkt_pay_len;
       handle_i1 <= pkt_handle;
-      kind_i1 <= rxo_kind(pkt_opcode);
+      kind_i1 <= pkt_drop ? RXO_KIND_DROP : rxo_kind(pkt_opcode);
       msg_end_i1 <= pkt_opcode == VDL_OPC_SEND_LAST || pkt_opcode == VDL_OPC_SEND_ONLY ||
           pkt_opcode == VDL_OPC_WRITE_LAST || pkt_opcode == VDL_OPC_WRITE_ONLY ||
           pkt_opcode == VDL_OPC_WRITE_LAST_IMM || pkt_opcode == VDL_OPC_WRITE_ONLY_IMM ||
@@ -419,7 +435,7 @@ module vdl_rxo_ingress (
       slot_i2 <= slot_i1;
       qpn_i2 <= qpn_i1_r;
       kind_i2 <= err_i1 ? RXO_KIND_DROP : kind_i1;
-      drop_i2 <= err_i1 ? VDL_DROP_QP_STATE : VDL_DROP_OPCODE;
+      drop_i2 <= held_drop_i1 ? VDL_DROP_BUFFER_FULL : err_i1 ? VDL_DROP_QP_STATE : VDL_DROP_OPCODE;
       psn_i2 <= psn_i1;
       msn_i2 <= msn_i1;
       rq_index_i2 <= msn_i1 & rq_mask_i1;
@@ -662,8 +678,8 @@ module vdl_rxo_ingress (
   // Op order
   // A READ request that overtook an earlier request of its QP would find it missing and be
   // dropped, so every slot of a QP waits for the slots of that QP that arrived before it. READ
-  // responses take no op and wait for nothing.
-  assign ordered_i0 = rxo_kind(pkt_opcode) != RXO_KIND_READ_RESP;
+  // responses and packets dropped for their QP's share take no op and wait for nothing.
+  assign ordered_i0 = rxo_kind(pkt_opcode) != RXO_KIND_READ_RESP && !pkt_drop;
 
   genvar slot;
   generate
@@ -683,20 +699,32 @@ module vdl_rxo_ingress (
       end
 
       always @(posedge clk) begin
-        if (accept_i0 && slot_next == SLOT) slot_qpn[slot] <= pkt_qpn;
+        if (accept_i0 && slot_next == SLOT) begin
+          slot_qpn[slot] <= pkt_qpn;
+          chunk_count[slot] <= rxo_chunks(pkt_pay_len);
+        end
       end
+
+      // A slot waits on its own QP while it or an earlier slot of its QP is unresolved.
+      assign slot_wait[slot] = unresolved[slot] || |(behind[slot] & unresolved);
+      assign slot_qpns[slot*VDL_QPN_W+:VDL_QPN_W] = slot_qpn[slot];
+      assign slot_chunks[slot*RXO_CHUNK_W+:RXO_CHUNK_W] = chunk_count[slot];
     end
   endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      waiting  <= {RXO_NUM_SLOT{1'b0}};
-      resolved <= {RXO_NUM_SLOT{1'b0}};
+      waiting    <= {RXO_NUM_SLOT{1'b0}};
+      resolved   <= {RXO_NUM_SLOT{1'b0}};
+      unresolved <= {RXO_NUM_SLOT{1'b0}};
     end else begin
       waiting <= (waiting & ~issue_vec) |
           (accept_i0 && ordered_i0 ? {{(RXO_NUM_SLOT - 1) {1'b0}}, 1'b1} << slot_next :
                                      {RXO_NUM_SLOT{1'b0}});
       resolved <= (resolved | resolve_set) & ~issue_vec;
+      unresolved <= (unresolved & ~resolve_set) |
+          (accept_i0 && !pkt_drop ? {{(RXO_NUM_SLOT - 1) {1'b0}}, 1'b1} << slot_next :
+                                    {RXO_NUM_SLOT{1'b0}});
     end
   end
 

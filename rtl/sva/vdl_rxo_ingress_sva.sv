@@ -7,6 +7,7 @@ module vdl_rxo_ingress_sva (
     input logic [3:0] slot_next,
     input logic [9:0] pkt_qpn,
     input logic [7:0] pkt_opcode,
+    input logic       pkt_drop,
     input logic       opq_valid,
     input logic       opq_ready,
     input logic [3:0] opq_slot,
@@ -15,7 +16,8 @@ module vdl_rxo_ingress_sva (
 );
 
   // Our own record of each slot: its QPN, its arrival number and whether it has gone to its op.
-  // READ responses (opcodes 0x0D to 0x10) take no op and are left out of the order.
+  // READ responses (opcodes 0x0D to 0x10) and packets dropped for their QP's share take no op
+  // and are left out of the order.
   localparam int NUM_SLOT = 16;
 
   logic [NUM_SLOT-1:0] live;
@@ -39,7 +41,7 @@ module vdl_rxo_ingress_sva (
       if (take) gone[opq_slot] <= 1'b1;
       if (accept_i0) begin
         live[slot_next] <= 1'b1;
-        ordered[slot_next] <= !response;
+        ordered[slot_next] <= !response && !pkt_drop;
         gone[slot_next] <= 1'b0;
         qpn[slot_next] <= pkt_qpn;
         arrival[slot_next] <= count;
@@ -92,6 +94,7 @@ bind vdl_rxo_ingress vdl_rxo_ingress_sva u_vdl_rxo_ingress_sva (
     .slot_next      (slot_next),
     .pkt_qpn        (pkt_qpn),
     .pkt_opcode     (pkt_opcode),
+    .pkt_drop       (pkt_drop),
     .opq_valid      (opq_valid),
     .opq_ready      (opq_ready),
     .opq_slot       (opq_slot),

@@ -1,0 +1,183 @@
+// Share of the receive slots and buffer for a QP that waits on its own translations or receive
+// WQEs. Each cycle we count the waiting slots of the QP at the head of the descriptor queue and
+// of the QP that owns the hold queue. A QP past its share has its later packets moved into the
+// hold queue, in arrival order and with their payload left in the buffer, so the descriptor
+// queue never stops for it. Held packets go to the slots first once their QP is back under its
+// share, and a packet that finds the QP's hold room spent is passed on marked for a drop.
+module vdl_rxo_hold (
+    clk,
+    rst_n,
+    in_valid,
+    in_qpn,
+    in_pay_len,
+    in_data,
+    in_ready,
+    out_valid,
+    out_data,
+    out_drop,
+    out_ready,
+    slot_busy,
+    slot_wait,
+    slot_qpns,
+    slot_chunks
+);
+
+  // Shared definitions, of which each module uses a few
+  /* verilator lint_off UNUSEDPARAM */
+  `include "vdl_params.vh"
+  `include "vdl_wire.vh"
+  `include "vdl_regs.vh"
+  `include "vdl_host_fmt.vh"
+  `include "vdl_ctx.vh"
+  `include "vdl_rxo_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  parameter DATA_W = 64;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Descriptor queue head
+  input wire in_valid;
+  input wire [VDL_QPN_W-1:0] in_qpn;
+  input wire [VDL_DMA_LEN_W-1:0] in_pay_len;
+  input wire [DATA_W-1:0] in_data;
+  output wire in_ready;
+
+  // Next packet for the slots
+  output wire out_valid;
+  output wire [DATA_W-1:0] out_data;
+  output wire out_drop;
+  input wire out_ready;
+
+  // Slot table
+  input wire [RXO_NUM_SLOT-1:0] slot_busy;
+  input wire [RXO_NUM_SLOT-1:0] slot_wait;
+  input wire [RXO_NUM_SLOT*VDL_QPN_W-1:0] slot_qpns;
+  input wire [RXO_NUM_SLOT*RXO_CHUNK_W-1:0] slot_chunks;
+
+  localparam COUNT_W = RXO_SLOT_W + 1;
+  localparam [RXO_HOLD_ADDR_W:0] HOLD_FULL = RXO_HOLD_DEPTH;
+  localparam [RXO_CHUNK_SUM_W-1:0] CHUNK_LIMIT = RXO_QP_CHUNKS;
+
+  integer slot;
+
+  // Hold queue owner and fill
+  reg [VDL_QPN_W-1:0] owner;
+  reg [RXO_HOLD_ADDR_W:0] held_count;
+  reg [RXO_CHUNK_SUM_W-1:0] held_chunks;
+  wire owned;
+
+  // Waiting slots of the head's QP and of the owner
+  reg [COUNT_W-1:0] head_waits;
+  reg [COUNT_W-1:0] owner_waits;
+  reg [COUNT_W-1:0] free_slots;
+  reg [RXO_CHUNK_SUM_W-1:0] head_chunks;
+
+  always @(*) begin
+    head_waits  = {COUNT_W{1'b0}};
+    owner_waits = {COUNT_W{1'b0}};
+    free_slots  = {COUNT_W{1'b0}};
+    head_chunks = {RXO_CHUNK_SUM_W{1'b0}};
+    for (slot = 0; slot < RXO_NUM_SLOT; slot = slot + 1) begin
+      free_slots = free_slots + {{(COUNT_W - 1) {1'b0}}, !slot_busy[slot]};
+      if (slot_busy[slot] && slot_wait[slot]) begin
+        if (slot_qpns[slot*VDL_QPN_W+:VDL_QPN_W] == in_qpn) begin
+          head_waits = head_waits + 1'b1;
+          head_chunks = head_chunks +
+              {{(RXO_CHUNK_SUM_W - RXO_CHUNK_W) {1'b0}}, slot_chunks[slot*RXO_CHUNK_W+:RXO_CHUNK_W]};
+        end
+        if (slot_qpns[slot*VDL_QPN_W+:VDL_QPN_W] == owner) owner_waits = owner_waits + 1'b1;
+      end
+    end
+  end
+
+  // Share of one QP
+  function under_share;
+    input [COUNT_W-1:0] waits;
+    input [COUNT_W-1:0] free;
+    begin
+      under_share = waits < RXO_QP_SLOTS || (waits < RXO_QP_SLOTS_MAX && free > RXO_SLOTS_SHARED);
+    end
+  endfunction
+
+  // Hold queue
+  wire hold_valid;
+  wire hold_in_ready;
+  wire [DATA_W-1:0] hold_data;
+  wire [RXO_CHUNK_W-1:0] hold_head_chunks;
+  wire [RXO_CHUNK_W-1:0] in_chunks;
+  wire hold_push;
+  wire hold_pop;
+
+  // Decision
+  wire take_held;
+  wire head_owned;
+  wire head_over;
+  wire head_to_hold;
+  wire [RXO_CHUNK_SUM_W-1:0] chunks_after;
+  wire room;
+  wire head_drop;
+  wire head_go;
+
+  assign owned = held_count != {(RXO_HOLD_ADDR_W + 1) {1'b0}};
+  assign in_chunks = rxo_chunks(in_pay_len);
+
+  assign take_held = hold_valid && under_share(owner_waits, free_slots);
+  assign head_owned = owned && in_qpn == owner;
+  assign head_over = !under_share(head_waits, free_slots);
+  assign head_to_hold = in_valid && (head_owned || (head_over && !owned));
+  assign chunks_after = held_chunks + head_chunks +
+      {{(RXO_CHUNK_SUM_W - RXO_CHUNK_W) {1'b0}}, in_chunks};
+  assign room = held_count != HOLD_FULL && chunks_after <= CHUNK_LIMIT;
+
+  // Without room the head waits while its QP is under its share, because then only the shared
+  // slots hold it up, and it is dropped once the QP is over its share, because then it would
+  // wait on the QP's own reads with every other QP behind it.
+  assign head_drop = head_to_hold && !room && head_over;
+  assign head_go = in_valid && !head_owned && !head_over;
+
+  assign hold_push = head_to_hold && room && hold_in_ready;
+  assign hold_pop = take_held && out_ready;
+
+  assign out_valid = take_held || head_go || head_drop;
+  assign out_data = take_held ? hold_data : in_data;
+  assign out_drop = !take_held && head_drop;
+  assign in_ready = hold_push || (!take_held && (head_go || head_drop) && out_ready);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner       <= {VDL_QPN_W{1'b0}};
+      held_count  <= {(RXO_HOLD_ADDR_W + 1) {1'b0}};
+      held_chunks <= {RXO_CHUNK_SUM_W{1'b0}};
+    end else begin
+      if (hold_push) owner <= in_qpn;
+      held_count <= held_count + {{RXO_HOLD_ADDR_W{1'b0}}, hold_push} -
+          {{RXO_HOLD_ADDR_W{1'b0}}, hold_pop};
+      held_chunks <= held_chunks +
+          (hold_push ? {{(RXO_CHUNK_SUM_W - RXO_CHUNK_W) {1'b0}}, in_chunks} :
+                       {RXO_CHUNK_SUM_W{1'b0}}) -
+          (hold_pop ? {{(RXO_CHUNK_SUM_W - RXO_CHUNK_W) {1'b0}}, hold_head_chunks} :
+                      {RXO_CHUNK_SUM_W{1'b0}});
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */  // the fill is kept in held_count
+  vdl_fifo_ram #(
+      .WIDTH (DATA_W + RXO_CHUNK_W),
+      .DEPTH (RXO_HOLD_DEPTH),
+      .ADDR_W(RXO_HOLD_ADDR_W)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (hold_push),
+      .in_ready (hold_in_ready),
+      .in_data  ({in_chunks, in_data}),
+      .out_valid(hold_valid),
+      .out_ready(hold_pop),
+      .out_data ({hold_head_chunks, hold_data}),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+endmodule
