@@ -21,6 +21,8 @@ tests=(
   "read_past_end 21"
   "read_nak_epsn 22"
   "read_share 23"
+  "hold_share 24"
+  "hold_error 25"
   "backpressure 6"
   "ready_after_valid 10"
   "records 9"

@@ -281,6 +281,8 @@ struct Bench {
                      bool check_ok)> op_hook;
   std::function<void(int q, int tag, uint64_t va, uint32_t len, uint32_t access)> mpt_hook;
   std::function<void()> round_hook;  // once traffic has settled, before the resends
+  std::function<void(int id, int q)> event_hook;  // counter events with their QPN
+  std::function<void(int index)> intake_hook;      // packets taken from the receive queue
 
   explicit Bench(const std::string& name) : dut(new Vdut), test(name) {
     for (int i = 0; i < 256; i++) free_handles.push_back(i);
@@ -776,6 +778,7 @@ struct Bench {
         open_arrivals[arrivals] = all_packets[pkt_index].qpn;
         arrivals++;
       }
+      if (intake_hook) intake_hook(pkt_index);
       buffers[pkt_handle].busy = true;
       buffers[pkt_handle].packet = pkt_index;
       buffers[pkt_handle].read = false;
@@ -976,6 +979,7 @@ struct Bench {
       if (dut->rxo_obs_evt_id == EVT_DUPLICATE) dup_events++;
       else drop_events++;
       drop_by_id[dut->rxo_obs_evt_id]++;
+      if (event_hook) event_hook(dut->rxo_obs_evt_id, dut->rxo_obs_evt_qpn);
     }
 
     // READ responses
@@ -1383,6 +1387,7 @@ static void read_bad_sink(Bench& b, int count, bool late) {
 #include "tb_rxo_read.h"
 #include "tb_rxo_werr.h"
 #include "tb_rxo_admit.h"
+#include "tb_rxo_hold.h"
 
 static int run(const std::string& name) {
   Bench b(name);
@@ -1439,6 +1444,7 @@ static int run(const std::string& name) {
     b.final_checks(b.run_to_completion(30));
   } else if (read_case(b, name)) {
   } else if (admit_case(b, name)) {
+  } else if (hold_case(b, name)) {
   } else if (order_case(b, name)) {
   } else if (write_error_case(b, name)) {
   } else if (name == "error_late") {

@@ -1,0 +1,113 @@
+// Share of a waiting QP: scenarios of the vdl_rxo testbench
+
+// What we see of QP 0 and of the others while QP 0's first translation is held
+struct HoldTally {
+  long ops_slow = 0, ops_other = 0;
+  long taken_slow = 0, drops_slow = 0, drops_other = 0;
+  long head_wait = 0, longest_other_wait = 0;
+  int waiting_index = -1000000;
+};
+
+static void watch_hold(Bench& b, HoldTally& tally) {
+  const int drop_buffer_full = EVT_DROP_BASE + 11;
+  b.op_hook = [&tally](int q, uint32_t, int, uint64_t, uint64_t, bool) {
+    if (q == 0) tally.ops_slow++;
+    else tally.ops_other++;
+  };
+  b.intake_hook = [&b, &tally](int index) {
+    if (b.packet_of(index).qpn == 0) tally.taken_slow++;
+  };
+  b.event_hook = [&tally, drop_buffer_full](int id, int q) {
+    if (id != drop_buffer_full) return;
+    if (q == 0) tally.drops_slow++;
+    else tally.drops_other++;
+  };
+}
+
+// One cycle, timing how long the packet at the head of the descriptor queue waits
+static void hold_step(Bench& b, HoldTally& tally) {
+  bool pending = b.pkt_pending;
+  int index = b.pkt_index;
+  b.step();
+  if (!pending) return;
+  int q = b.packet_of(index).qpn;
+  if (b.pkt_pending && b.pkt_index == index) {
+    if (tally.waiting_index != index) tally.head_wait = 0;
+    tally.waiting_index = index;
+    tally.head_wait++;
+    if (q != 0 && tally.head_wait > tally.longest_other_wait)
+      tally.longest_other_wait = tally.head_wait;
+  }
+}
+
+// QP 0 streams WRITEs and SENDs while its first translation is held for 3,000 cycles, and QPs 1
+// to 3 carry their own traffic. QP 0 may keep at most 8 waiting slots (checked by the bound
+// assertions) and its later packets go to the hold queue, so no packet of another QP waits at
+// the head of the descriptor queue for more than 1,000 cycles and none of theirs is dropped
+// meanwhile.
+// QP 0 keeps more packets than it has slots, and once its hold room is spent its further
+// packets are dropped as BUFFER_FULL and resent. Every byte must land exactly.
+static void hold_share(Bench& b) {
+  const uint64_t held = 3000;
+  setup_qps(b, 4, 2);
+  start(b);
+  HoldTally tally;
+  watch_hold(b, tally);
+  traffic(b, 60, true, true, false, 4000);
+  b.mpt_slow_qpn = 0;
+  b.mpt_slow_count = 1;
+  b.mpt_slow_delay = held;
+  b.schedule(0, 0, 0);
+  for (uint64_t i = 0; i < held; i++) hold_step(b, tally);
+  long ops_slow = tally.ops_slow, ops_other = tally.ops_other;
+  long kept = tally.taken_slow - tally.drops_slow;
+  long drops_other = tally.drops_other;
+  CHECK(ops_slow == 0, "%ld ops of QP 0 went while its first translation was held", ops_slow);
+  CHECK(ops_other > 0, "no op of another QP went while QP 0 waited");
+  CHECK(tally.longest_other_wait <= 1000, "a packet of another QP waited %ld cycles at the head",
+        tally.longest_other_wait);
+  CHECK(kept > 8, "QP 0 kept only %ld packets while it waited", kept);
+  CHECK(tally.drops_slow > 0, "QP 0 never ran out of hold room");
+  CHECK(drops_other == 0, "%ld packets of other QPs dropped as BUFFER_FULL", drops_other);
+  b.final_checks(b.run_to_completion(8));
+  std::printf("  while QP 0 waited: %ld ops of QPs 1 to 3, longest head wait %ld cycles, QP 0 "
+              "kept %ld packets and lost %ld\n",
+              ops_other, tally.longest_other_wait, kept, tally.drops_slow);
+}
+
+// As above, with QP 0 moved to ERROR while packets of it are held. Its held packets then enter
+// their slots, are dropped for its state and return their handles, and no write of QP 0 is
+// raised after the error was announced. The other QPs complete.
+static void hold_error(Bench& b) {
+  const uint64_t held = 2000;
+  setup_qps(b, 3, 2);
+  start(b);
+  HoldTally tally;
+  watch_hold(b, tally);
+  traffic(b, 40, false, true, false, 3000);
+  b.mpt_slow_qpn = 0;
+  b.mpt_slow_count = 1;
+  b.mpt_slow_delay = held;
+  b.schedule(0, 0, 0);
+  for (int i = 0; i < 1200; i++) hold_step(b, tally);
+  long kept = tally.taken_slow - tally.drops_slow;
+  long drops_other = tally.drops_other;
+  CHECK(kept > 8, "QP 0 kept only %ld packets before its error", kept);
+  b.qp[0].error = true;
+  b.upd_queue.push_back({0, true});
+  for (int i = 0; i < 200; i++) hold_step(b, tally);
+  b.run_to_completion(6);
+  b.qp[0].next_psn = b.qp[0].epsn;
+  b.final_checks(true);
+  CHECK(b.late_writes == 0, "%ld writes of QP 0 after its error", b.late_writes);
+  CHECK(drops_other == 0, "%ld packets of other QPs dropped as BUFFER_FULL", drops_other);
+  std::printf("  QP 0 kept %ld packets when it went to error, %ld ops of it in all\n", kept,
+              tally.ops_slow);
+}
+
+static bool hold_case(Bench& b, const std::string& name) {
+  if (name == "hold_share") hold_share(b);
+  else if (name == "hold_error") hold_error(b);
+  else return false;
+  return true;
+}
