@@ -922,6 +922,31 @@ QPs may pass each other. For example, a WRITE at PSN 40 that waits for a
 page-list read holds back the READ request at PSN 41 of the same QP, which is
 then executed in order, while a WRITE of another QP whose page is cached goes on.
 
+A request *waits* from its arrival until its own translation or receive WQE read
+and those of every earlier request of its QP have returned, and a READ response
+until its own translation has returned. Up to 16 requests and READ responses are
+checked and translated at once, and a waiting one keeps one of these 16 places
+and its slots in the receive buffer. In this paragraph READ responses count as
+requests. One QP may hold at most 8
+places with waiting requests, or 4 while 8 or fewer places are free, and its
+waiting requests and held requests (below) together take at most 128 of the 256
+buffer slots. Further requests of a QP at its cap go to a hold queue of 32
+requests, in arrival order and with their payload left in the buffer. The hold
+queue serves one QP at a time, and once a QP has a request in it, every later
+request of that QP goes there too, so the order above is kept. A held request
+leaves for its place as soon as its QP is back under its cap. A request that
+finds the hold room of its waiting QP spent (32 requests or 128 buffer slots) is
+dropped (BUFFER_FULL) before classification, changes no state and is recovered
+as a loss. While one QP waits, the other QPs therefore always have at least 8
+places and 128 buffer slots, and their frames never wait behind it. For example,
+a QP that streams 1 KB WRITEs into a page that needs a page-list read of 1,000
+cycles keeps 8 waiting requests (32 buffer slots) and 24 held ones (96 buffer
+slots), and its further packets are dropped until the read returns, while every
+other QP goes on as before. If a second QP reaches its cap while the hold queue
+serves another, its next request waits at the head of the receive queue until
+the QP is back under its cap or the hold queue is empty, and requests of other
+QPs that arrived after it wait as long.
+
 .. list-table::
    :header-rows: 1
 
@@ -1297,7 +1322,8 @@ slot until its payload has been read, whether or not it has payload.
 
 The receive buffer has 256 slots of 256 bytes. A request or READ response takes
 one slot per 256 bytes of payload, at least one, when its first beat arrives, and
-it is dropped (BUFFER_FULL) only if too few slots are free at that moment. So up
+it is dropped (BUFFER_FULL) only if too few slots are free at that moment, or if
+its QP waits with its hold room spent (see Receiving). So up
 to 256 short requests can wait for placement without a drop, for example a burst
 of READ requests whose translations all miss. An ACK or NAK takes no slot, and it
 is dropped (BUFFER_FULL) only while 16 others are waiting to be processed.
@@ -1323,7 +1349,11 @@ Requests that meet
      - Either order (see Receiving).
    * - Two requests of one QP, the earlier waiting for a page-list or receive
        WQE read
-     - The later one is classified after the earlier one (see Receiving).
+     - The later one is classified after the earlier one, unless it is dropped
+       (BUFFER_FULL) because its QP's hold room is spent (see Receiving).
+   * - A QP waiting for a page-list or receive WQE read, and requests of other
+       QPs
+     - The others are taken without waiting for it, within the cap in Receiving.
    * - WRITE_REGION and received packets in flight
      - Packets checked before the entry changes are placed, with their writes
        complete, before the command completes. Later packets use the new entry
