@@ -749,10 +749,64 @@ row is filled when the slot is taken, from a compare of the packet's QPN with th
 QPNs of the waiting slots, and a slot's column is cleared in every row when it
 goes. Resolved slots with an empty row take turns, round robin, into a register in
 front of the op stage, one a cycle. READ responses take no op and are left out of
-the order. A QP whose request waits for a page-list read holds back only its own
-later requests, but they keep their slots meanwhile, so a single stream arriving
-at line rate at a 1 KB MTU behind a read of 1,000 cycles can take all 16 slots
-until the read returns.
+the order.
+
+A QP whose request waits for a page-list read holds back only its own later
+requests, but they would keep their slots meanwhile, and a single stream at line
+rate at a 1 KB MTU would take all 16 slots within about 500 cycles of a 1,000-cycle
+read. The descriptor queue is one FIFO, so its head would then stop every QP. We
+therefore put ``vdl_rxo_hold`` in front of the slots. A slot *waits* while it is
+unresolved, or while an earlier unresolved slot of its QP is still in its row. A
+resolved slot with nothing unresolved before it waits only for the op stage and
+placement, which serve every QP in turn, so it does not count. The ingress hands
+the hold stage each slot's QPN, waiting bit and buffer chunk count, and the hold
+stage counts, in every cycle, the waiting slots of the QP at the queue head and of
+the QP that owns the hold queue (16 compares and a popcount, all from flops).
+
+.. list-table:: Share of a waiting QP
+   :header-rows: 1
+
+   * - Resource
+     - One waiting QP holds at most
+     - The others keep
+   * - Slots
+     - 4 waiting slots, or 8 while more than 8 slots are free
+     - 8 slots
+   * - Receive buffer
+     - 128 chunks in its waiting slots and held packets together
+     - 128 chunks
+   * - Hold queue
+     - all 32 entries, one QP at a time
+     - the queue head, which never waits for a QP at its cap
+   * - Miss table of ``vdl_mpt``
+     - one wait per unresolved slot, so 8 from the receive side
+     - 8 waits
+
+Each cycle the hold stage offers the ingress one packet: the hold queue's head if
+its owner is under its cap, otherwise the descriptor queue's head if its QP is
+neither the owner nor at its cap. In the same cycle the descriptor queue's head can
+instead be moved into the hold queue, which needs no slot. That happens to every
+packet of the owner, so that it cannot pass the ones already held, and to a packet
+of a QP at its cap while the hold queue is empty, which makes that QP the owner.
+When the hold queue empties, it is free for the next QP.
+
+A packet that should be held but finds no room (32 entries, or 128 chunks for its
+QP) waits at the head while its QP is under its cap, because then only the shared
+slots hold it up. Once its QP is over its cap it is passed to the ingress marked as
+a drop instead. It takes a slot for one pass, outside the op order and never
+counted as waiting, makes no context op and is freed by placement as a BUFFER_FULL
+drop, so the requester recovers it as a loss. For example, a 1 KB stream behind a
+1,000-cycle read keeps 8 waiting slots (32 chunks) and 24 held packets (96 chunks),
+and packets after that are dropped until the read returns, while other QPs' packets
+pass through the free slots.
+
+The hold queue serves one QP. A second QP that reaches its cap while another owns
+the queue waits at the head until it is back under its cap or the queue empties, so
+the guarantee is for one waiting QP at a time, and the wait is bounded by that QP's
+own reads. A QP moved to ERROR needs nothing extra: its waiting slots resolve when
+their reads return, and its held packets then enter their slots, find the QP in
+error at the lookup and are dropped, so every handle comes back. A region rewrite
+never waits for a held packet, because a held packet has not been translated yet.
 
 A SEND first looks up its receive WQE in ``vdl_rxo_rwqe``,
 which caches eight WQEs. A SEND that misses, or whose QP already has a SEND
