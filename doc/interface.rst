@@ -922,31 +922,6 @@ QPs may pass each other. For example, a WRITE at PSN 40 that waits for a
 page-list read holds back the READ request at PSN 41 of the same QP, which is
 then executed in order, while a WRITE of another QP whose page is cached goes on.
 
-A request *waits* from its arrival until its own translation or receive WQE read
-and those of every earlier request of its QP have returned, and a READ response
-until its own translation has returned. Up to 16 requests and READ responses are
-checked and translated at once, and a waiting one keeps one of these 16 places
-and its slots in the receive buffer. In this paragraph READ responses count as
-requests. One QP may hold at most 8
-places with waiting requests, or 4 while 8 or fewer places are free, and its
-waiting requests and held requests (below) together take at most 128 of the 256
-buffer slots. Further requests of a QP at its cap go to a hold queue of 32
-requests, in arrival order and with their payload left in the buffer. The hold
-queue serves one QP at a time, and once a QP has a request in it, every later
-request of that QP goes there too, so the order above is kept. A held request
-leaves for its place as soon as its QP is back under its cap. A request that
-finds the hold room of its waiting QP spent (32 requests or 128 buffer slots) is
-dropped (BUFFER_FULL) before classification, changes no state and is recovered
-as a loss. While one QP waits, the other QPs therefore always have at least 8
-places and 128 buffer slots, and their frames never wait behind it. For example,
-a QP that streams 1 KB WRITEs into a page that needs a page-list read of 1,000
-cycles keeps 8 waiting requests (32 buffer slots) and 24 held ones (96 buffer
-slots), and its further packets are dropped until the read returns, while every
-other QP goes on as before. If a second QP reaches its cap while the hold queue
-serves another, its next request waits at the head of the receive queue until
-the QP is back under its cap or the hold queue is empty, and requests of other
-QPs that arrived after it wait as long.
-
 .. list-table::
    :header-rows: 1
 
@@ -1066,6 +1041,34 @@ sends a NAK for 40.
 Packets of different messages of one QP may be placed in any order, because each
 packet is placed on arrival. If two messages in one window overlap in host memory,
 the outcome of the overlap is either order; every other byte is exact.
+
+A request *waits* from its arrival until its own translation or receive WQE read
+and those of every earlier request of its QP have returned, and a READ response
+until its own translation has returned (in this and the next paragraph READ
+responses count as requests). Up to 16 requests are checked and translated at
+once, and a waiting request keeps one of these 16 places and its slots in the
+receive buffer. A new request of a QP takes a place only while the QP has fewer
+than 4 waiting requests, or fewer than 8 while more than 8 places are free, so a
+QP never has more than 8 waiting requests. Further requests of a QP at its cap go
+to a hold queue of 32 requests, in arrival order and with their payload left in
+the buffer. Its waiting and held requests together take at most 128 of the 256
+buffer slots. The hold queue serves one QP at a time. Once a QP has a request in
+it, every later request of that QP goes there too, so the order above is kept,
+and a held request takes its place as soon as its QP is back under its cap.
+While one QP waits, the other QPs therefore always have at least 8 places and 128
+buffer slots, and their frames never wait behind it.
+
+A request of a QP at its cap that finds the hold room spent (32 requests, or 128
+buffer slots for its QP) is dropped (BUFFER_FULL) before classification. It
+changes no state and is recovered as a loss. The same request of a QP under its
+cap waits for a free place instead. For example, a QP that streams 1 KB WRITEs
+into a page that needs a page-list read of 1,000 cycles keeps 8 waiting requests
+(32 buffer slots) and 24 held ones (96 buffer slots), and its further packets are
+dropped until the read returns, while every other QP goes on as before. If a
+second QP reaches its cap while the hold queue serves another, its next request
+waits at the head of the receive queue until the QP is back under its cap or the
+hold queue is empty, and requests of other QPs that arrived after it wait as
+long.
 
 Bitmap pool
 ~~~~~~~~~~~
