@@ -4,7 +4,7 @@
 struct HoldTally {
   long ops_slow = 0, ops_other = 0;
   long taken_slow = 0, drops_slow = 0, drops_other = 0;
-  long head_wait = 0, longest_other_wait = 0;
+  long head_wait = 0, longest_wait = 0;
   int waiting_index = -1000000;
 };
 
@@ -30,21 +30,19 @@ static void hold_step(Bench& b, HoldTally& tally) {
   int index = b.pkt_index;
   b.step();
   if (!pending) return;
-  int q = b.packet_of(index).qpn;
   if (b.pkt_pending && b.pkt_index == index) {
     if (tally.waiting_index != index) tally.head_wait = 0;
     tally.waiting_index = index;
     tally.head_wait++;
-    if (q != 0 && tally.head_wait > tally.longest_other_wait)
-      tally.longest_other_wait = tally.head_wait;
+    if (tally.head_wait > tally.longest_wait) tally.longest_wait = tally.head_wait;
   }
 }
 
 // QP 0 streams WRITEs and SENDs while its first translation is held for 3,000 cycles, and QPs 1
 // to 3 carry their own traffic. QP 0 may keep at most 8 waiting slots (checked by the bound
-// assertions) and its later packets go to the hold queue, so no packet of another QP waits at
-// the head of the descriptor queue for more than 1,000 cycles and none of theirs is dropped
-// meanwhile.
+// assertions) and its later packets go to the hold queue, so no packet waits at the head of the
+// descriptor queue for more than 1,000 cycles, with the packets of every QP behind it, and none
+// of the other QPs' packets is dropped meanwhile.
 // QP 0 keeps more packets than it has slots, and once its hold room is spent its further
 // packets are dropped as BUFFER_FULL and resent. Every byte must land exactly.
 static void hold_share(Bench& b) {
@@ -64,15 +62,14 @@ static void hold_share(Bench& b) {
   long drops_other = tally.drops_other;
   CHECK(ops_slow == 0, "%ld ops of QP 0 went while its first translation was held", ops_slow);
   CHECK(ops_other > 0, "no op of another QP went while QP 0 waited");
-  CHECK(tally.longest_other_wait <= 1000, "a packet of another QP waited %ld cycles at the head",
-        tally.longest_other_wait);
+  CHECK(tally.longest_wait <= 1000, "a packet waited %ld cycles at the head", tally.longest_wait);
   CHECK(kept > 8, "QP 0 kept only %ld packets while it waited", kept);
   CHECK(tally.drops_slow > 0, "QP 0 never ran out of hold room");
   CHECK(drops_other == 0, "%ld packets of other QPs dropped as BUFFER_FULL", drops_other);
   b.final_checks(b.run_to_completion(8));
   std::printf("  while QP 0 waited: %ld ops of QPs 1 to 3, longest head wait %ld cycles, QP 0 "
               "kept %ld packets and lost %ld\n",
-              ops_other, tally.longest_other_wait, kept, tally.drops_slow);
+              ops_other, tally.longest_wait, kept, tally.drops_slow);
 }
 
 // As above, with QP 0 moved to ERROR while packets of it are held. Its held packets then enter
