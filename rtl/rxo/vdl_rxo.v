@@ -467,6 +467,7 @@ module vdl_rxo (
   wire [VDL_BUF_HANDLE_W-1:0] pkt_handle;
   wire [RXO_NUM_SLOT-1:0] slot_busy;
   wire [RXO_NUM_SLOT-1:0] slot_wait;
+  wire [RXO_NUM_SLOT-1:0] slot_long;
   wire [RXO_NUM_SLOT*VDL_QPN_W-1:0] slot_qpns;
   wire [RXO_NUM_SLOT*RXO_CHUNK_W-1:0] slot_chunks;
 
@@ -645,8 +646,14 @@ module vdl_rxo (
       .out_ready(pkt_ready),
       .slot_busy(slot_busy),
       .slot_wait(slot_wait),
+      .slot_long(slot_long),
       .slot_qpns(slot_qpns),
-      .slot_chunks(slot_chunks)
+      .slot_chunks(slot_chunks),
+      .upd_valid(ctx_upd_valid),
+      .upd_qpn(ctx_upd_qpn),
+      .upd_to_error(ctx_upd_to_error),
+      .reset_valid(qp_reset),
+      .reset_qpn(host_qp_wr_qpn)
   );
 
   vdl_rxo_ingress u_ingress (
@@ -745,6 +752,7 @@ module vdl_rxo (
       .slot_free      (slot_free),
       .slot_busy      (slot_busy),
       .slot_wait      (slot_wait),
+      .slot_long      (slot_long),
       .slot_qpns      (slot_qpns),
       .slot_chunks    (slot_chunks)
   );

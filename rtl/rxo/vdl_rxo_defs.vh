@@ -14,9 +14,14 @@ localparam RXO_QP_CHUNKS = 128;
 localparam RXO_CHUNK_W = 5;
 localparam RXO_CHUNK_SUM_W = 9;
 
-// Hold queue of the one QP past its share
+// Hold queue of the one QP past its share, and the buffer chunks the other QPs keep free
 localparam RXO_HOLD_DEPTH = 32;
 localparam RXO_HOLD_ADDR_W = 5;
+localparam RXO_SLOTS_FLOOR = 4;
+
+// A translation or receive WQE read outstanding this long is a host read, never a cache hit
+localparam RXO_LONG_WAIT = 128;
+localparam RXO_AGE_W = 8;
 
 // READ jobs of the responder, and how many must stay free for a QP that already holds one
 localparam RXO_NUM_JOB = 32;

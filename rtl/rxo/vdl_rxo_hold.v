@@ -2,8 +2,8 @@
 // WQEs. Each cycle we count the waiting slots of the QP at the head of the descriptor queue and
 // of the QP that owns the hold queue. A QP past its share has its later packets moved into the
 // hold queue, in arrival order and with their payload left in the buffer, so the descriptor
-// queue never stops for it. Held packets go to the slots first once their QP is back under its
-// share, and a packet that finds the QP's hold room spent is passed on marked for a drop.
+// queue does not stop for it. Held packets go to the slots first once their QP is back under its
+// share, and a packet of a QP in a long wait that cannot be held is passed on marked for a drop.
 module vdl_rxo_hold (
     clk,
     rst_n,
@@ -18,8 +18,14 @@ module vdl_rxo_hold (
     out_ready,
     slot_busy,
     slot_wait,
+    slot_long,
     slot_qpns,
-    slot_chunks
+    slot_chunks,
+    upd_valid,
+    upd_qpn,
+    upd_to_error,
+    reset_valid,
+    reset_qpn
 );
 
   // Shared definitions, of which each module uses a few
@@ -53,8 +59,16 @@ module vdl_rxo_hold (
   // Slot table
   input wire [RXO_NUM_SLOT-1:0] slot_busy;
   input wire [RXO_NUM_SLOT-1:0] slot_wait;
+  input wire [RXO_NUM_SLOT-1:0] slot_long;
   input wire [RXO_NUM_SLOT*VDL_QPN_W-1:0] slot_qpns;
   input wire [RXO_NUM_SLOT*RXO_CHUNK_W-1:0] slot_chunks;
+
+  // Moves to ERROR and RESET
+  input wire upd_valid;
+  input wire [VDL_QPN_W-1:0] upd_qpn;
+  input wire upd_to_error;
+  input wire reset_valid;
+  input wire [VDL_QPN_W-1:0] reset_qpn;
 
   localparam COUNT_W = RXO_SLOT_W + 1;
   localparam [RXO_HOLD_ADDR_W:0] HOLD_FULL = RXO_HOLD_DEPTH;
@@ -64,21 +78,24 @@ module vdl_rxo_hold (
 
   // Hold queue owner and fill
   reg [VDL_QPN_W-1:0] owner;
+  wire owned;
   reg [RXO_HOLD_ADDR_W:0] held_count;
   reg [RXO_CHUNK_SUM_W-1:0] held_chunks;
-  wire owned;
+  reg cut;
 
   // Waiting slots of the head's QP and of the owner
   reg [COUNT_W-1:0] head_waits;
   reg [COUNT_W-1:0] owner_waits;
   reg [COUNT_W-1:0] free_slots;
   reg [RXO_CHUNK_SUM_W-1:0] head_chunks;
+  reg head_long;
 
   always @(*) begin
     head_waits  = {COUNT_W{1'b0}};
     owner_waits = {COUNT_W{1'b0}};
     free_slots  = {COUNT_W{1'b0}};
     head_chunks = {RXO_CHUNK_SUM_W{1'b0}};
+    head_long   = 1'b0;
     for (slot = 0; slot < RXO_NUM_SLOT; slot = slot + 1) begin
       free_slots = free_slots + {{(COUNT_W - 1) {1'b0}}, !slot_busy[slot]};
       if (slot_busy[slot] && slot_wait[slot]) begin
@@ -86,6 +103,7 @@ module vdl_rxo_hold (
           head_waits = head_waits + 1'b1;
           head_chunks = head_chunks +
               {{(RXO_CHUNK_SUM_W - RXO_CHUNK_W) {1'b0}}, slot_chunks[slot*RXO_CHUNK_W+:RXO_CHUNK_W]};
+          if (slot_long[slot]) head_long = 1'b1;
         end
         if (slot_qpns[slot*VDL_QPN_W+:VDL_QPN_W] == owner) owner_waits = owner_waits + 1'b1;
       end
@@ -93,11 +111,15 @@ module vdl_rxo_hold (
   end
 
   // Share of one QP
+  // A QP with nothing waiting takes any free slot. Waiting QPs leave the last 4 slots to the
+  // others, and only one of them can go past 4.
   function under_share;
     input [COUNT_W-1:0] waits;
     input [COUNT_W-1:0] free;
     begin
-      under_share = waits < RXO_QP_SLOTS || (waits < RXO_QP_SLOTS_MAX && free > RXO_SLOTS_SHARED);
+      under_share = waits == {COUNT_W{1'b0}} ||
+          (waits < RXO_QP_SLOTS && free > RXO_SLOTS_FLOOR) ||
+          (waits < RXO_QP_SLOTS_MAX && free > RXO_SLOTS_SHARED);
     end
   endfunction
 
@@ -115,26 +137,33 @@ module vdl_rxo_hold (
   wire head_owned;
   wire head_over;
   wire head_to_hold;
+  wire head_shut_out;
   wire [RXO_CHUNK_SUM_W-1:0] chunks_after;
   wire room;
   wire head_drop;
   wire head_go;
+  wire [VDL_QPN_W-1:0] cut_qpn;
+  wire cut_set;
 
   assign owned = held_count != {(RXO_HOLD_ADDR_W + 1) {1'b0}};
   assign in_chunks = rxo_chunks(in_pay_len);
 
-  assign take_held = hold_valid && under_share(owner_waits, free_slots);
+  assign take_held = hold_valid && (cut || under_share(owner_waits, free_slots));
   assign head_owned = owned && in_qpn == owner;
   assign head_over = !under_share(head_waits, free_slots);
-  assign head_to_hold = in_valid && (head_owned || (head_over && !owned));
+  assign head_to_hold = in_valid && !cut && (head_owned || (head_over && !owned));
+  assign head_shut_out = in_valid && head_over && owned && !head_owned;
+
   assign chunks_after = held_chunks + head_chunks +
       {{(RXO_CHUNK_SUM_W - RXO_CHUNK_W) {1'b0}}, in_chunks};
   assign room = held_count != HOLD_FULL && chunks_after <= CHUNK_LIMIT;
 
-  // Without room the head waits while its QP is under its share, because then only the shared
-  // slots hold it up, and it is dropped once the QP is over its share, because then it would
-  // wait on the QP's own reads with every other QP behind it.
-  assign head_drop = head_to_hold && !room && head_over;
+  // Without room the head waits while its QP is under its share or its wait is short, because
+  // then it is held up only briefly. In a long wait over its share it is dropped, because it
+  // would otherwise wait on the QP's own reads with every other QP behind it. The packets of an
+  // owner that went to ERROR or RESET are all dropped, so none of them outlives the connection.
+  assign head_drop = (in_valid && head_owned && cut) ||
+      (head_to_hold && !room && head_over && head_long) || (head_shut_out && head_long);
   assign head_go = in_valid && !head_owned && !head_over;
 
   assign hold_push = head_to_hold && room && hold_in_ready;
@@ -142,14 +171,20 @@ module vdl_rxo_hold (
 
   assign out_valid = take_held || head_go || head_drop;
   assign out_data = take_held ? hold_data : in_data;
-  assign out_drop = !take_held && head_drop;
+  assign out_drop = take_held ? cut : head_drop;
   assign in_ready = hold_push || (!take_held && (head_go || head_drop) && out_ready);
+
+  // Owner cut off
+  assign cut_qpn = owned ? owner : in_qpn;
+  assign cut_set = (owned || hold_push) &&
+      ((upd_valid && upd_to_error && upd_qpn == cut_qpn) || (reset_valid && reset_qpn == cut_qpn));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owner       <= {VDL_QPN_W{1'b0}};
       held_count  <= {(RXO_HOLD_ADDR_W + 1) {1'b0}};
       held_chunks <= {RXO_CHUNK_SUM_W{1'b0}};
+      cut         <= 1'b0;
     end else begin
       if (hold_push) owner <= in_qpn;
       held_count <= held_count + {{RXO_HOLD_ADDR_W{1'b0}}, hold_push} -
@@ -159,6 +194,8 @@ module vdl_rxo_hold (
                        {RXO_CHUNK_SUM_W{1'b0}}) -
           (hold_pop ? {{(RXO_CHUNK_SUM_W - RXO_CHUNK_W) {1'b0}}, hold_head_chunks} :
                       {RXO_CHUNK_SUM_W{1'b0}});
+      if (cut_set) cut <= 1'b1;
+      else if (!owned) cut <= 1'b0;
     end
   end
 

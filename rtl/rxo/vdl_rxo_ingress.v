@@ -100,6 +100,7 @@ module vdl_rxo_ingress (
     slot_free,
     slot_busy,
     slot_wait,
+    slot_long,
     slot_qpns,
     slot_chunks
 );
@@ -231,6 +232,7 @@ module vdl_rxo_ingress (
   // Slot table for the hold stage
   output reg [RXO_NUM_SLOT-1:0] slot_busy;
   output wire [RXO_NUM_SLOT-1:0] slot_wait;
+  output wire [RXO_NUM_SLOT-1:0] slot_long;
   output wire [RXO_NUM_SLOT*VDL_QPN_W-1:0] slot_qpns;
   output wire [RXO_NUM_SLOT*RXO_CHUNK_W-1:0] slot_chunks;
 
@@ -340,6 +342,8 @@ module vdl_rxo_ingress (
   reg [RXO_NUM_SLOT-1:0] resolved;
   reg [RXO_NUM_SLOT-1:0] unresolved;
   reg [RXO_CHUNK_W-1:0] chunk_count[0:RXO_NUM_SLOT-1];
+  reg [RXO_AGE_W-1:0] age[0:RXO_NUM_SLOT-1];
+  localparam [RXO_AGE_W-1:0] LONG_AGE = RXO_LONG_WAIT;
   reg opq_valid_r;
   reg [RXO_SLOT_W-1:0] opq_slot_r;
   wire ordered_i0;
@@ -435,7 +439,7 @@ module vdl_rxo_ingress (
       slot_i2 <= slot_i1;
       qpn_i2 <= qpn_i1_r;
       kind_i2 <= err_i1 ? RXO_KIND_DROP : kind_i1;
-      drop_i2 <= held_drop_i1 ? VDL_DROP_BUFFER_FULL : err_i1 ? VDL_DROP_QP_STATE : VDL_DROP_OPCODE;
+      drop_i2 <= err_i1 ? VDL_DROP_QP_STATE : held_drop_i1 ? VDL_DROP_BUFFER_FULL : VDL_DROP_OPCODE;
       psn_i2 <= psn_i1;
       msn_i2 <= msn_i1;
       rq_index_i2 <= msn_i1 & rq_mask_i1;
@@ -705,8 +709,16 @@ module vdl_rxo_ingress (
         end
       end
 
+      // Unresolved age, which stops at the long wait
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) age[slot] <= {RXO_AGE_W{1'b0}};
+        else if (accept_i0 && slot_next == SLOT) age[slot] <= {RXO_AGE_W{1'b0}};
+        else if (unresolved[slot] && age[slot] != LONG_AGE) age[slot] <= age[slot] + 1'b1;
+      end
+
       // A slot waits on its own QP while it or an earlier slot of its QP is unresolved.
       assign slot_wait[slot] = unresolved[slot] || |(behind[slot] & unresolved);
+      assign slot_long[slot] = unresolved[slot] && age[slot] == LONG_AGE;
       assign slot_qpns[slot*VDL_QPN_W+:VDL_QPN_W] = slot_qpn[slot];
       assign slot_chunks[slot*RXO_CHUNK_W+:RXO_CHUNK_W] = chunk_count[slot];
     end

@@ -11,14 +11,16 @@ module vdl_rxo_hold_sva (
     input logic         out_drop,
     input logic         take_held,
     input logic         hold_push,
+    input logic         cut,
+    input logic         head_drop,
+    input logic [  8:0] chunks_after,
     input logic         owned,
     input logic [  9:0] owner,
     input logic [  5:0] held_count,
     input logic [  8:0] held_chunks,
     input logic [ 15:0] slot_busy,
     input logic [ 15:0] slot_wait,
-    input logic [159:0] slot_qpns,
-    input logic [ 79:0] slot_chunks
+    input logic [159:0] slot_qpns
 );
 
   localparam int NUM_SLOT = 16;
@@ -26,19 +28,15 @@ module vdl_rxo_hold_sva (
   localparam int CHUNK_LIMIT = 128;
   localparam int HOLD_DEPTH = 32;
 
-  // Waiting slots of each slot's QP, and the owner's waiting chunks
+  // Waiting slots of each slot's QP
   int waits_of[NUM_SLOT];
-  int owner_chunks;
 
   always_comb begin
-    owner_chunks = 0;
     for (int slot = 0; slot < NUM_SLOT; slot++) begin
       waits_of[slot] = 0;
       for (int other = 0; other < NUM_SLOT; other++)
       if (slot_busy[other] && slot_wait[other] && slot_qpns[other*10+:10] == slot_qpns[slot*10+:10])
         waits_of[slot]++;
-      if (slot_busy[slot] && slot_wait[slot] && slot_qpns[slot*10+:10] == owner)
-        owner_chunks += int'(slot_chunks[slot*5+:5]);
     end
   end
 
@@ -51,8 +49,10 @@ module vdl_rxo_hold_sva (
   endgenerate
 
   a_budget :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      owned |-> int'(held_chunks) + owner_chunks <= CHUNK_LIMIT);
+  assert property (@(posedge clk) disable iff (!rst_n) hold_push |-> int'(chunks_after) <= CHUNK_LIMIT);
+
+  a_held_chunks :
+  assert property (@(posedge clk) disable iff (!rst_n) !owned |-> held_chunks == '0);
 
   a_hold_depth :
   assert property (@(posedge clk) disable iff (!rst_n) int'(held_count) <= HOLD_DEPTH);
@@ -65,8 +65,12 @@ module vdl_rxo_hold_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       in_valid && in_ready && owned && in_qpn == owner |-> hold_push || out_drop);
 
-  a_drop_not_held :
-  assert property (@(posedge clk) disable iff (!rst_n) out_drop |-> !take_held && out_valid);
+  // Held packets are passed on as drops only once their owner was cut off
+  a_drop_held :
+  assert property (@(posedge clk) disable iff (!rst_n) take_held && out_drop |-> cut);
+
+  a_drop_head :
+  assert property (@(posedge clk) disable iff (!rst_n) out_drop && !take_held |-> head_drop);
 
   c_hold_push :
   cover property (@(posedge clk) hold_push);
@@ -80,22 +84,24 @@ module vdl_rxo_hold_sva (
 endmodule
 
 bind vdl_rxo_hold vdl_rxo_hold_sva u_vdl_rxo_hold_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .in_valid   (in_valid),
-    .in_qpn     (in_qpn),
-    .in_ready   (in_ready),
-    .out_valid  (out_valid),
-    .out_ready  (out_ready),
-    .out_drop   (out_drop),
-    .take_held  (take_held),
-    .hold_push  (hold_push),
-    .owned      (owned),
-    .owner      (owner),
-    .held_count (held_count),
-    .held_chunks(held_chunks),
-    .slot_busy  (slot_busy),
-    .slot_wait  (slot_wait),
-    .slot_qpns  (slot_qpns),
-    .slot_chunks(slot_chunks)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .in_valid    (in_valid),
+    .in_qpn      (in_qpn),
+    .in_ready    (in_ready),
+    .out_valid   (out_valid),
+    .out_ready   (out_ready),
+    .out_drop    (out_drop),
+    .take_held   (take_held),
+    .hold_push   (hold_push),
+    .cut         (cut),
+    .head_drop   (head_drop),
+    .chunks_after(chunks_after),
+    .owned       (owned),
+    .owner       (owner),
+    .held_count  (held_count),
+    .held_chunks (held_chunks),
+    .slot_busy   (slot_busy),
+    .slot_wait   (slot_wait),
+    .slot_qpns   (slot_qpns)
 );
