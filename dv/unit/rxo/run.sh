@@ -23,6 +23,7 @@ tests=(
   "read_share 23"
   "hold_share 24"
   "hold_error 25"
+  "hold_two 26"
   "backpressure 6"
   "ready_after_valid 10"
   "records 9"

@@ -277,6 +277,7 @@ struct Bench {
   int mpt_slow_qpn = -1;
   int mpt_slow_count = 0;
   uint64_t mpt_slow_delay = 0;
+  std::map<int, int> mpt_slow_more;  // further QPs held the same way, with their counts
   std::function<void(int q, uint32_t psn, int cls, uint64_t arg_syn, uint64_t arg_cause,
                      bool check_ok)> op_hook;
   std::function<void(int q, int tag, uint64_t va, uint32_t len, uint32_t access)> mpt_hook;
@@ -815,6 +816,11 @@ struct Bench {
       if ((int)dut->rxo_mpt_req_qpn == mpt_slow_qpn && mpt_slow_count > 0) {
         r.due += mpt_slow_delay;
         mpt_slow_count--;
+      }
+      auto more = mpt_slow_more.find((int)dut->rxo_mpt_req_qpn);
+      if (more != mpt_slow_more.end() && more->second > 0) {
+        r.due += mpt_slow_delay;
+        more->second--;
       }
       r.tag = dut->rxo_mpt_req_tag;
       if (mpt_hook)

@@ -102,8 +102,43 @@ static void hold_error(Bench& b) {
               tally.ops_slow);
 }
 
+// QPs 0 and 1 both wait 3,000 cycles for their first translation while QPs 2 and 3 carry
+// traffic. The hold queue serves one of them, and the other, once its wait is long, has its
+// packets beyond its share dropped instead of waiting at the head. So no packet waits at the
+// head for more than 1,000 cycles, QPs 2 and 3 lose nothing meanwhile, and every byte lands.
+static void hold_two(Bench& b) {
+  const uint64_t held = 3000;
+  const int drop_buffer_full = EVT_DROP_BASE + 11;
+  setup_qps(b, 4, 2);
+  start(b);
+  HoldTally tally;
+  watch_hold(b, tally);
+  long drops_busy = 0;
+  b.event_hook = [&tally, &drops_busy, drop_buffer_full](int id, int q) {
+    if (id != drop_buffer_full) return;
+    if (q < 2) drops_busy++;
+    else tally.drops_other++;
+  };
+  traffic(b, 50, false, true, false, 4000);
+  b.mpt_slow_qpn = 0;
+  b.mpt_slow_count = 1;
+  b.mpt_slow_more[1] = 1;
+  b.mpt_slow_delay = held;
+  b.schedule(0, 0, 0);
+  for (uint64_t i = 0; i < held; i++) hold_step(b, tally);
+  long drops_other = tally.drops_other;
+  CHECK(tally.longest_wait <= 1000, "a packet waited %ld cycles at the head", tally.longest_wait);
+  CHECK(drops_busy > 0, "neither waiting QP ran out of room");
+  CHECK(drops_other == 0, "%ld packets of QPs 2 and 3 dropped as BUFFER_FULL", drops_other);
+  b.final_checks(b.run_to_completion(8));
+  std::printf("  while QPs 0 and 1 waited: longest head wait %ld cycles, %ld of their packets "
+              "dropped\n",
+              tally.longest_wait, drops_busy);
+}
+
 static bool hold_case(Bench& b, const std::string& name) {
   if (name == "hold_share") hold_share(b);
+  else if (name == "hold_two") hold_two(b);
   else if (name == "hold_error") hold_error(b);
   else return false;
   return true;
