@@ -1044,31 +1044,39 @@ the outcome of the overlap is either order; every other byte is exact.
 
 A request *waits* from its arrival until its own translation or receive WQE read
 and those of every earlier request of its QP have returned, and a READ response
-until its own translation has returned (in this and the next paragraph READ
+until its own translation has returned (in this and the next two paragraphs READ
 responses count as requests). Up to 16 requests are checked and translated at
 once, and a waiting request keeps one of these 16 places and its slots in the
-receive buffer. A new request of a QP takes a place only while the QP has fewer
-than 4 waiting requests, or fewer than 8 while more than 8 places are free, so a
-QP never has more than 8 waiting requests. Further requests of a QP at its cap go
-to a hold queue of 32 requests, in arrival order and with their payload left in
-the buffer. Its waiting and held requests together take at most 128 of the 256
-buffer slots. The hold queue serves one QP at a time. Once a QP has a request in
-it, every later request of that QP goes there too, so the order above is kept,
-and a held request takes its place as soon as its QP is back under its cap.
-While one QP waits, the other QPs therefore always have at least 8 places and 128
-buffer slots, and their frames never wait behind it.
+receive buffer. A new request takes a place if its QP has no waiting request, if
+it has fewer than 4 while more than 4 places are free, or fewer than 8 while more
+than 8 are free. A QP therefore never has more than 8 waiting requests, and QPs
+with waiting requests leave the last 4 places to the others. Further requests of
+a QP at its cap go to a hold queue of 32 requests, in arrival order and with
+their payload left in the buffer, as long as its waiting and held requests
+together take at most 128 of the 256 buffer slots. The hold queue serves one QP
+at a time. Once a QP has a request in it, every later request of that QP goes
+there too, so the order above is kept, and a held request takes its place as
+soon as its QP is back under its cap. While one QP waits, the other QPs
+therefore always have at least 8 places and 128 buffer slots, and their frames
+never wait behind it.
 
-A request of a QP at its cap that finds the hold room spent (32 requests, or 128
-buffer slots for its QP) is dropped (BUFFER_FULL) before classification. It
-changes no state and is recovered as a loss. The same request of a QP under its
-cap waits for a free place instead. For example, a QP that streams 1 KB WRITEs
+A request of a QP at its cap that cannot be held, because the hold queue serves
+another QP or the QP's hold room is spent, is dropped (BUFFER_FULL) before
+classification once one of the QP's requests has waited 128 cycles, which only a
+host read takes. It changes no state and is recovered as a loss. Until then it
+waits at the head of the receive queue, and so does a request of a QP under its
+cap that finds the hold room spent. For example, a QP that streams 1 KB WRITEs
 into a page that needs a page-list read of 1,000 cycles keeps 8 waiting requests
 (32 buffer slots) and 24 held ones (96 buffer slots), and its further packets are
-dropped until the read returns, while every other QP goes on as before. If a
-second QP reaches its cap while the hold queue serves another, its next request
-waits at the head of the receive queue until the QP is back under its cap or the
-hold queue is empty, and requests of other QPs that arrived after it wait as
-long.
+dropped until the read returns, while every other QP goes on as before. A second
+QP that waits at the same time keeps its own waiting requests, and its further
+packets are dropped.
+
+When the QP that the hold queue serves moves to ERROR or RESET, its held requests
+and its later requests that reach the hold queue are dropped (QP_STATE, or
+BUFFER_FULL if the QP is no longer in ERROR) until the hold queue is empty, even
+if the QP has been set up again meanwhile. So none of them is placed on a later
+connection of the QP.
 
 Bitmap pool
 ~~~~~~~~~~~
@@ -1326,7 +1334,7 @@ slot until its payload has been read, whether or not it has payload.
 The receive buffer has 256 slots of 256 bytes. A request or READ response takes
 one slot per 256 bytes of payload, at least one, when its first beat arrives, and
 it is dropped (BUFFER_FULL) only if too few slots are free at that moment, or if
-its QP waits with its hold room spent (see Receiving). So up
+its QP waits at its cap and it cannot be held (see Receiving). So up
 to 256 short requests can wait for placement without a drop, for example a burst
 of READ requests whose translations all miss. An ACK or NAK takes no slot, and it
 is dropped (BUFFER_FULL) only while 16 others are waiting to be processed.
@@ -1353,7 +1361,8 @@ Requests that meet
    * - Two requests of one QP, the earlier waiting for a page-list or receive
        WQE read
      - The later one is classified after the earlier one, unless it is dropped
-       (BUFFER_FULL) because its QP's hold room is spent (see Receiving).
+       (BUFFER_FULL) because its QP waits at its cap and it cannot be held (see
+       Receiving).
    * - A QP waiting for a page-list or receive WQE read, and requests of other
        QPs
      - The others are taken without waiting for it, within the cap in Receiving.

@@ -759,7 +759,9 @@ therefore put ``vdl_rxo_hold`` in front of the slots. A slot *waits* while it is
 unresolved, or while an earlier unresolved slot of its QP is still in its row. A
 resolved slot with nothing unresolved before it waits only for the op stage and
 placement, which serve every QP in turn, so it does not count. The ingress hands
-the hold stage each slot's QPN, waiting bit and buffer chunk count, and the hold
+the hold stage each slot's QPN, waiting bit, buffer chunk count and a long-wait
+bit, set once the slot has been unresolved for 128 cycles. A cache hit or a pipeline
+answer never takes that long, so a long wait is always a host read. The hold
 stage counts, in every cycle, the waiting slots of the QP at the queue head and of
 the QP that owns the hold queue (16 compares and a popcount, all from flops).
 
@@ -770,8 +772,10 @@ the QP that owns the hold queue (16 compares and a popcount, all from flops).
      - One waiting QP holds at most
      - The others keep
    * - Slots
-     - 4 waiting slots, or 8 while more than 8 slots are free
-     - 8 slots
+     - 8 waiting slots. A QP takes a slot with none waiting, with fewer than 4
+       while more than 4 slots are free, or with fewer than 8 while more than 8 are
+       free
+     - 8 slots, and the last 4 for QPs with nothing waiting
    * - Receive buffer
      - 128 chunks in its waiting slots and held packets together
      - 128 chunks
@@ -790,23 +794,29 @@ packet of the owner, so that it cannot pass the ones already held, and to a pack
 of a QP at its cap while the hold queue is empty, which makes that QP the owner.
 When the hold queue empties, it is free for the next QP.
 
-A packet that should be held but finds no room (32 entries, or 128 chunks for its
-QP) waits at the head while its QP is under its cap, because then only the shared
-slots hold it up. Once its QP is over its cap it is passed to the ingress marked as
-a drop instead. It takes a slot for one pass, outside the op order and never
-counted as waiting, makes no context op and is freed by placement as a BUFFER_FULL
-drop, so the requester recovers it as a loss. For example, a 1 KB stream behind a
+A packet that should be held but cannot be, because the hold queue belongs to
+another QP or has no room left (32 entries, or 128 chunks for its QP), waits at the
+head while its QP is under its cap or has no long wait, because then it is held up
+for a few cycles only. Once its QP is over its cap in a long wait, the packet is
+passed to the ingress marked as a drop instead. It takes a slot for one pass,
+outside the op order and never counted as waiting, makes no context op and is
+freed by placement as a BUFFER_FULL drop, so the requester recovers it as a loss. For example, a 1 KB stream behind a
 1,000-cycle read keeps 8 waiting slots (32 chunks) and 24 held packets (96 chunks),
 and packets after that are dropped until the read returns, while other QPs' packets
 pass through the free slots.
 
-The hold queue serves one QP. A second QP that reaches its cap while another owns
-the queue waits at the head until it is back under its cap or the queue empties, so
-the guarantee is for one waiting QP at a time, and the wait is bounded by that QP's
-own reads. A QP moved to ERROR needs nothing extra: its waiting slots resolve when
-their reads return, and its held packets then enter their slots, find the QP in
-error at the lookup and are dropped, so every handle comes back. A region rewrite
-never waits for a held packet, because a held packet has not been translated yet.
+The hold queue serves one QP, so a second QP in a long wait at its cap loses its
+further packets rather than holding the head. Without the long-wait test, a QP
+whose translations are merely in flight would be dropped whenever the slots are
+short under placement backpressure.
+
+When the context announces that the owner moves to ERROR, or software moves it to
+RESET, we cut the owner off. Its held packets then leave one a cycle as drops,
+whatever its cap, and so do its packets that reach the head, until the hold queue
+is empty. A held packet of an old connection therefore never reaches a new one.
+The flush does not wait for the hold queue, because the drops need slots and the
+op stage stops while a flush is pending. A region rewrite never waits for a held
+packet, because a held packet has not been translated yet.
 
 A SEND first looks up its receive WQE in ``vdl_rxo_rwqe``,
 which caches eight WQEs. A SEND that misses, or whose QP already has a SEND
