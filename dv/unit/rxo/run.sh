@@ -24,6 +24,7 @@ tests=(
   "hold_share 24"
   "hold_error 25"
   "hold_two 26"
+  "hold_reset 27"
   "backpressure 6"
   "ready_after_valid 10"
   "records 9"

@@ -1,4 +1,5 @@
 // vdl_rxo unit testbench with behavioural receive buffer, translation, context, DMA and host
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>

@@ -136,9 +136,75 @@ static void hold_two(Bench& b) {
               tally.longest_wait, drops_busy);
 }
 
+// QP 0 is moved to RESET and set up again, resuming at the same EPSN, while packets of it are
+// held behind a translation held for 2,000 cycles. The held packets belong to the old
+// connection, so none of them may reach its op, even though its PSN is still expected. They are
+// dropped and sent again later, and every byte still lands. The 8 oldest packets of QP 0 that
+// wait at the reset may sit in slots rather than in the hold queue, and those are not checked.
+static void hold_reset(Bench& b) {
+  const uint64_t held = 2000;
+  setup_qps(b, 3, 2);
+  start(b);
+  HoldTally tally;
+  watch_hold(b, tally);
+  std::vector<uint32_t> open_psns;  // PSNs of QP 0 taken in and not yet at their op, oldest first
+  std::set<uint32_t> stale;         // those that were held at the reset
+  bool after_reset = false;
+  long stale_ops = 0;
+  b.intake_hook = [&b, &tally, &open_psns](int index) {
+    if (index < 0 || b.packet_of(index).qpn != 0) return;
+    tally.taken_slow++;
+    open_psns.push_back(b.packet_of(index).psn);
+  };
+  b.op_hook = [&](int q, uint32_t psn, int, uint64_t, uint64_t, bool) {
+    if (q != 0) return;
+    if (after_reset && stale.count(psn)) stale_ops++;
+    open_psns.erase(std::remove(open_psns.begin(), open_psns.end(), psn), open_psns.end());
+  };
+  traffic(b, 40, false, true, false, 3000);
+  b.mpt_slow_qpn = 0;
+  b.mpt_slow_count = 1;
+  b.mpt_slow_delay = held;
+  b.schedule(0, 0, 0);
+  for (int i = 0; i < 1200; i++) hold_step(b, tally);
+  CHECK(open_psns.size() > 16, "only %zu packets of QP 0 waiting at the reset", open_psns.size());
+  for (size_t i = 8; i < open_psns.size(); i++) stale.insert(open_psns[i]);
+
+  // RESET, then back to RTS, in two cycles with nothing else moving
+  QpModel& m = b.qp[0];
+  b.dut->rxp_rxo_pkt_valid = 0;
+  b.dut->rxp_rxo_data_valid = 0;
+  b.dut->ctx_rxo_rsp_valid = 0;
+  b.dut->ctx_upd_valid = 0;
+  b.dut->mpt_rxo_rsp_valid = 0;
+  b.dut->dma_rxo_rwqe_rd_valid = 0;
+  b.dut->host_rxo_db_valid = 0;
+  b.dut->host_qp_wr_valid = 1;
+  b.dut->host_qp_wr_qpn = 0;
+  b.dut->host_qp_wr_mask = 1 << MQ_STATE;
+  for (int w = 0; w < 32; w++) b.dut->host_qp_wr_arg[w] = 0;
+  b.tick();
+  b.dut->host_qp_wr_arg[MQ_ARG_STATE] = 3;
+  b.dut->host_qp_wr_mask = (1 << MQ_STATE) | (1 << MQ_BASIC);
+  b.dut->host_qp_wr_arg[MQ_ARG_BASIC] = (uint32_t)m.mtu_code | ((uint32_t)m.cq << 16);
+  b.dut->host_qp_wr_arg[MQ_ARG_PD] = m.pd;
+  b.tick();
+  b.dut->host_qp_wr_valid = 0;
+  after_reset = true;
+  size_t waiting = stale.size();
+
+  for (uint64_t i = 0; i < held + 1000; i++) hold_step(b, tally);
+  CHECK(stale_ops == 0, "%ld packets of QP 0 from before its reset reached their op", stale_ops);
+  after_reset = false;
+  b.final_checks(b.run_to_completion(8));
+  std::printf("  %zu packets of QP 0 held at its reset, %ld of them reached an op after it\n",
+              waiting, stale_ops);
+}
+
 static bool hold_case(Bench& b, const std::string& name) {
   if (name == "hold_share") hold_share(b);
   else if (name == "hold_two") hold_two(b);
+  else if (name == "hold_reset") hold_reset(b);
   else if (name == "hold_error") hold_error(b);
   else return false;
   return true;
