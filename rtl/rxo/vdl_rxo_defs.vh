@@ -14,10 +14,9 @@ localparam RXO_QP_CHUNKS = 128;
 localparam RXO_CHUNK_W = 5;
 localparam RXO_CHUNK_SUM_W = 9;
 
-// Hold queue of the one QP past its share, and the buffer chunks the other QPs keep free
+// Hold queue of the one QP past its share
 localparam RXO_HOLD_DEPTH = 32;
 localparam RXO_HOLD_ADDR_W = 5;
-localparam RXO_SLOTS_FLOOR = 4;
 
 // A translation or receive WQE read outstanding this long is a host read, never a cache hit
 localparam RXO_LONG_WAIT = 128;

@@ -111,15 +111,13 @@ module vdl_rxo_hold (
   end
 
   // Share of one QP
-  // A QP with nothing waiting takes any free slot. Waiting QPs leave the last 4 slots to the
-  // others, and only one of them can go past 4.
+  // Below 4 waiting slots a QP takes any free slot, because many QPs that each wait for one
+  // translation is the normal state under misses, and turning them away would drop them.
   function under_share;
     input [COUNT_W-1:0] waits;
     input [COUNT_W-1:0] free;
     begin
-      under_share = waits == {COUNT_W{1'b0}} ||
-          (waits < RXO_QP_SLOTS && free > RXO_SLOTS_FLOOR) ||
-          (waits < RXO_QP_SLOTS_MAX && free > RXO_SLOTS_SHARED);
+      under_share = waits < RXO_QP_SLOTS || (waits < RXO_QP_SLOTS_MAX && free > RXO_SLOTS_SHARED);
     end
   endfunction
 
