@@ -946,6 +946,67 @@ The results on the present RTL, with JOBS=2, are in the table below.
    * - error_report_reset, _model
      - Pass, with the reset from ERROR in every round.
 
+Byte sharing at mixed MTUs and receive isolation
+------------------------------------------------
+
+These tests live in ``dv/tb/tb_tests_iso.cpp``. Every QP pair writes from a to b,
+with QPs 10 and up on a and 110 and up on b, and b only receives and
+acknowledges.
+
+The sharing tests put their QPs in one minimum class that has the line to
+itself. Each QP keeps four 16 KB WRITEs posted, and host read latency is 1 to
+1,000 cycles on both sides. Wire bytes per QP (frame plus 24) are counted on a's
+port over a window that starts 20,000 cycles after the first data frame. Within a
+class the scheduler gives every QP the same quantum of 4,230 bytes per round,
+whatever the class's share, so two quanta are 8,460 bytes. The class share only
+sets the class's quantum among classes, which does not matter with one class on
+the line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - qps_mtus_alone
+     - Ten QPs, two each at MTU 256, 512, 1,024, 2,048 and 4,096 bytes, for
+       200,000 cycles. Jain's index over their wire bytes must be at least
+       0.98, every QP within 8,460 bytes of the class average, and a's port at
+       least 95 % busy.
+   * - qps_mtu256_one, qps_mtu256_two
+     - One and two QPs of MTU 256 alone, for 50,000 cycles. Each QP's packet
+       rate is printed as packets per 1,000 cycles and in Gb/s of payload and of
+       wire bytes, with no bound. It tells whether one packet in flight is enough
+       to carry a QP's share, which the two-quanta bound of the specification
+       assumes.
+
+The results on the present RTL, with JOBS=2, are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Run
+     - Result
+   * - qps_mtus_alone (seed 491)
+     - Fails (case S1). Jain's index 0.6298. Every QP sends 395 or 396 frames
+       in the window (360 at MTU 4,096), so the QPs at MTU 256 get 154,050 wire
+       bytes against a class average of 650,882. a's port is 100.0 % busy.
+   * - qps_mtu256_one (seed 492)
+     - 31.16 packets per 1,000 cycles, 24.51 Gb/s of payload and 37.33 Gb/s on
+       the wire.
+   * - qps_mtu256_two (seed 493)
+     - 17.40 and 17.42 packets per 1,000 cycles, 13.68 and 13.70 Gb/s of
+       payload, 20.85 and 20.87 Gb/s on the wire.
+
+One QP of MTU 256 alone reaches 37 Gb/s on the wire, nearly four times the tenth
+of the line it is owed in ``qps_mtus_alone``, so its own packet loop is not what
+holds it to one packet per round there. The wait behind the full transmit queue
+is, and Scheduler allows a QP with small packets to fall short in that case. The
+test holds the requirement's deficit round robin instead, so either the design
+or that sentence has to change (case S1). The three runs took 106, 39 and 41 s of
+processor time.
+
 Cover points
 ------------
 

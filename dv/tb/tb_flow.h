@@ -49,5 +49,7 @@ bool run_more_test(const std::string& test, Bench& b, bool* ok);
 bool run_err2_test(const std::string& test, Bench& b, bool* ok);
 // Tests of tb_tests_rdadmit.cpp
 bool run_rdadmit_test(const std::string& test, Bench& b, bool* ok);
+// Tests of tb_tests_iso.cpp
+bool run_iso_test(const std::string& test, Bench& b, bool* ok);
 
 }  // namespace tb

@@ -831,6 +831,21 @@ here after its fix, with its status, so that the test that found it is known.
   1.0000 here with the line 98.4 % busy, and left qps_target2, qps_target2_mixed,
   qps_target3, qps_kinds and goodput passing, but the rest of the suite was not
   run with it.
+- Status at the top level: `qps_mtus_alone` (seed 491) runs the same ten QPs
+  between the instances, four 16 KB WRITEs posted each and host read latency 1 to
+  1,000 cycles, and measures 200,000 cycles on a's port. Expected: Jain's index
+  at least 0.98 over wire bytes, every QP within two quanta (8,460 bytes, twice
+  the per-QP quantum of 4,230 that Scheduler gives every QP whatever its class's
+  share) of the class average, and the port at least 95 % busy. Seen: Jain's
+  index 0.6298 with the port 100.0 % busy. Every QP sends 395 or 396 frames (360
+  at MTU 4,096), so each QP at MTU 256 gets 154,050 wire bytes against an average
+  of 650,882 and each at MTU 4,096 gets 1,522,800. One QP of MTU 256 alone sends
+  31.16 packets per 1,000 cycles, 37.33 Gb/s on the wire (`qps_mtu256_one`), and
+  two send 17.4 each (`qps_mtu256_two`), so a QP's own packet loop carries its
+  tenth of the line almost four times over. What holds it is the wait behind the
+  full transmit queue, and Scheduler says that a QP with small packets can fall
+  short there. The test keeps the requirement's deficit round robin, so either
+  the design or that sentence of the specification has to change.
 
 ## R1: one duplicate-ACK resend becomes an RTO resend in the retransmission cause test (vdl_rxo)
 
