@@ -962,6 +962,26 @@ whatever the class's share, so two quanta are 8,460 bytes. The class share only
 sets the class's quantum among classes, which does not matter with one class on
 the line.
 
+The isolation test runs eight QP pairs alone and then beside one slow QP, in
+one simulation. The eight are in class 0 and each is paced at a twentieth of the
+line (``SET_PACER`` rate 10,066, burst 2,048), so together they offer 40 % of the
+line in both phases and their goodput can only change if b holds them up. They
+write 1 KB messages into contiguous regions, which never need a page-list read.
+The slow QP is alone in class 1 (both classes minimum, share 128), keeps 32
+WRITEs posted and takes whatever the line has left. Its region at b has 4 KB
+pages and a page list. Each WRITE is 4 KB, four packets of 1 KB filling one
+page, and consecutive WRITEs land one page-list line apart, so the prefetch of
+the next line never helps and no line comes back before 255 others have been
+used. b's host read latency is exactly 1,000 cycles, so the first packet of every
+page waits that long for its translation and the other three wait behind it. The
+WRITEs are 4 KB rather than 1 KB because a QP has at most 16 messages in flight.
+With 1 KB WRITEs the slow QP never had more than 16 PSNs outstanding, sent 28 %
+of the line and could not fill b's receive buffer. A QP's goodput is its
+completed bytes after its first completion in the window over the time from its
+first to its last completion there, so the window's edges do not count. The test
+also prints the most packets of the slow QP that b held at once, taken and not
+yet written to host memory.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 78
@@ -979,6 +999,14 @@ the line.
        wire bytes, with no bound. It tells whether one packet in flight is enough
        to carry a QP's share, which the two-quanta bound of the specification
        assumes.
+   * - rx_isolation
+     - The eight QPs alone for 100,000 cycles, then, 30,000 cycles after the
+       slow QP starts, beside it for 100,000 cycles. b's per-class drop
+       counters must show no drop of any reason in class 0, and the goodput of
+       each of the eight and of all eight together must stay within 2 % of its
+       goodput alone. At least half of b's translations in the second window
+       must miss, or the slow QP was not slow. Every WQE completes and every
+       byte is exact.
 
 The results on the present RTL, with JOBS=2, are below.
 
@@ -998,6 +1026,12 @@ The results on the present RTL, with JOBS=2, are below.
    * - qps_mtu256_two (seed 493)
      - 17.40 and 17.42 packets per 1,000 cycles, 13.68 and 13.70 Gb/s of
        payload, 20.85 and 20.87 Gb/s on the wire.
+   * - rx_isolation (seed 495)
+     - Fails (case I2). b drops 37 frames of the eight with BUFFER_FULL. Their
+       goodput falls from 35.34 to 31.60 Gb/s (-10.57 %), and QP 17's by
+       16.11 %. The slow QP sends 50.0 % of the line with up to 64 PSNs
+       outstanding, b holds up to 56 of its packets at once, drops 59 of them
+       with BUFFER_FULL, and 1,749 of b's 1,788 translations in the window miss.
 
 One QP of MTU 256 alone reaches 37 Gb/s on the wire, nearly four times the tenth
 of the line it is owed in ``qps_mtus_alone``, so its own packet loop is not what
@@ -1005,7 +1039,7 @@ holds it to one packet per round there. The wait behind the full transmit queue
 is, and Scheduler allows a QP with small packets to fall short in that case. The
 test holds the requirement's deficit round robin instead, so either the design
 or that sentence has to change (case S1). The three runs took 106, 39 and 41 s of
-processor time.
+processor time, and ``rx_isolation`` 114 s.
 
 Cover points
 ------------

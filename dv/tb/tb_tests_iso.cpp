@@ -1,4 +1,4 @@
-// Top-level tests of byte sharing among QPs of mixed MTU
+// Top-level tests of byte sharing among QPs of mixed MTU and of receive isolation
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
@@ -21,7 +21,13 @@ namespace {
 constexpr double kLineBytesPerCycle = 12500.0 / 384.0;
 constexpr double kCoreGhz = 0.384;
 constexpr uint64_t kQuantum = 4230;
+constexpr uint32_t kEventNaks = 11;
+constexpr uint32_t kEventDrop = 16;
 constexpr uint64_t kSourceBytes = 65536;
+
+const char* const kDropNames[] = {"NOT_READY", "FCS", "MAC", "ETHERTYPE", "IP_HEADER", "IP_CHECKSUM",
+                                  "UDP_PORT", "LENGTH", "CRC", "OPCODE", "QPN", "BUFFER_FULL",
+                                  "DUPLICATE", "OUTSIDE", "POOL", "QP_STATE"};
 
 double jain(const std::vector<double>& x) {
   double sum = 0, squares = 0;
@@ -30,6 +36,13 @@ double jain(const std::vector<double>& x) {
     squares += v * v;
   }
   return squares > 0 ? sum * sum / (double(x.size()) * squares) : 0;
+}
+
+uint64_t class_counter(Bench& b, int side, int cls, uint32_t event) {
+  Endpoint& e = *b.endpoint[side];
+  e.reg_write(VDL_REG_CNT_INDEX, VDL_CNT_INDEX_CLASS(cls, event));
+  uint64_t low = e.reg_read(VDL_REG_CNT_LO);
+  return low | uint64_t(e.reg_read(VDL_REG_CNT_HI)) << 32;
 }
 
 void set_class(Bench& b, int cls, uint32_t type, uint32_t share) {
@@ -63,6 +76,38 @@ bool open_pair(Bench& b, Lane& lane, uint32_t qpn_a, uint32_t qpn_b, uint32_t mt
   return true;
 }
 
+// Region on physically contiguous memory, which never needs a page-list read
+uint64_t g_contiguous = 0xE00000000ull;
+uint32_t g_region = 3000;
+
+Buffer contiguous_region(Bench& b, int side, uint64_t length, uint32_t rights, vdl::Rng& rng) {
+  Buffer buf;
+  buf.index = g_region++;
+  buf.key = uint32_t(rng.below(1u << 20)) << 12 | buf.index;
+  buf.pd = 7;
+  buf.rights = rights;
+  buf.va = 0x500000000000ull + (uint64_t(buf.index) << 32) + 64 * rng.below(64);
+  buf.length = length;
+  buf.contiguous = true;
+  buf.phys_base = g_contiguous + (buf.va & 4095);
+  g_contiguous += (length + 8191) / 4096 * 4096;
+  vdl::CommandResult r = b.host[side]->command(VDL_CMD_WRITE_REGION,
+                                               {{VDL_WR_ARG_INDEX, buf.index},
+                                                {VDL_WR_ARG_KEY, buf.key},
+                                                {VDL_WR_ARG_PD, buf.pd},
+                                                {VDL_WR_ARG_RIGHTS, rights},
+                                                {VDL_WR_ARG_VA_LO, uint32_t(buf.va)},
+                                                {VDL_WR_ARG_VA_HI, uint32_t(buf.va >> 32)},
+                                                {VDL_WR_ARG_LEN_LO, uint32_t(length)},
+                                                {VDL_WR_ARG_LEN_HI, uint32_t(length >> 32)},
+                                                {VDL_WR_ARG_PHYS_LO, uint32_t(buf.phys_base)},
+                                                {VDL_WR_ARG_PHYS_HI, uint32_t(buf.phys_base >> 32)},
+                                                {VDL_WR_ARG_MODE, VDL_REGION_VALID | VDL_REGION_CONTIGUOUS}});
+  if (r.status != VDL_CST_OK) VDL_ERROR("side %d WRITE_REGION %u returned status %u", side, buf.index, r.status);
+  if (rights & VDL_RIGHT_REMOTE_WRITE) b.board.allow_writes(side, buf.phys_base, buf.phys_base + length);
+  return buf;
+}
+
 // A backlogged WRITE stream from a to b over one QP pair
 struct Stream {
   Lane lane;
@@ -93,6 +138,8 @@ class Streams {
   explicit Streams(Bench& bench) : b(bench), rng(bench.world->rng.fork(23)) {}
   ~Streams() {
     b.board.tx_hook = nullptr;
+    b.board.rx_hook = nullptr;
+    b.board.write_hook = nullptr;
     b.board.cqe_hook = nullptr;
   }
 
@@ -327,11 +374,229 @@ bool test_mtu_shares(Bench& b) {
   return ok;
 }
 
+// Receive isolation
+
+// Slot n of a region whose 4 KB pages are read line by line from its page list. Consecutive slots
+// skip a line, so the prefetch of the next line never serves the next message, and a line comes
+// back only after every other line was used, long after the translation cache has let it go.
+uint64_t missing_slot(const Buffer& region, uint64_t n, uint32_t length) {
+  uint64_t lines = region.length / 32768;
+  uint64_t pass = n / (lines / 2);
+  uint64_t line = 2 * (n % (lines / 2)) + pass % 2;
+  uint64_t page = (pass / 2) % 8;
+  uint64_t part = (pass / 16) % (4096 / length);
+  return (region.va & ~uint64_t(32767)) + line * 32768 + page * 4096 + part * length;
+}
+
+// Goodput of one QP from its completions in a window: the bytes after the first completion over
+// the time from the first completion to the last, so the window's edges do not count
+struct Completions {
+  std::vector<uint64_t> at;
+  double rate(uint64_t start, uint64_t end, uint32_t length) const {
+    auto first = std::lower_bound(at.begin(), at.end(), start);
+    auto last = std::lower_bound(at.begin(), at.end(), end);
+    if (last - first < 2) return 0;
+    return double(last - first - 1) * length / double(*(last - 1) - *first);
+  }
+};
+
+// One QP of a streams WRITEs into a region of b whose every page needs a page-list read at b's host
+// latency of 1,000 cycles, while eight paced QP pairs on contiguous regions carry traffic. The eight
+// run alone first and then beside the slow QP, and their goodput is compared. The slow QP sends 4 KB
+// messages of 1 KB packets, one page each, because a QP has at most 16 messages in flight and 16
+// packets would never fill b's receive buffer.
+bool test_rx_isolation(Bench& b) {
+  if (!b.bring_up()) return false;
+  int others = int(b.opt.num("others", 8));
+  uint32_t mtu = uint32_t(b.opt.num("mtu", 1024));
+  uint32_t length = uint32_t(b.opt.num("length", 1024));
+  uint32_t slow_length = uint32_t(b.opt.num("slow_length", 4096));
+  uint32_t rate = uint32_t(b.opt.num("pace_rate", 10066));
+  uint32_t burst = uint32_t(b.opt.num("pace_burst", 2048));
+  uint64_t warmup = uint64_t(b.opt.num("warmup", 20000));
+  uint64_t slow_warmup = uint64_t(b.opt.num("slow_warmup", 30000));
+  uint64_t cycles = uint64_t(b.opt.num("measure", 100000));
+  size_t slow_depth = size_t(b.opt.num("slow_depth", 32));
+  double tolerance = b.opt.real("tolerance", 2.0);
+  int quiet_class = 0, slow_class = 1;
+  set_class(b, quiet_class, VDL_CLASS_MINIMUM, 128);
+  set_class(b, slow_class, VDL_CLASS_MINIMUM, 128);
+
+  Streams f(b);
+  std::vector<Buffer> regions;
+  regions.reserve(size_t(others) + 1);
+  uint64_t other_bytes = uint64_t(double(warmup + slow_warmup + 2 * cycles + 200000) * kLineBytesPerCycle / 8);
+  for (int i = 0; i < others; i++) {
+    Stream& s = f.add(uint32_t(10 + i), uint32_t(110 + i), mtu, quiet_class, length, 4);
+    regions.push_back(contiguous_region(b, 1, other_bytes, VDL_RIGHT_LOCAL_WRITE | VDL_RIGHT_REMOTE_WRITE, f.rng));
+    s.dst = &regions.back();
+    s.place = [&b, &s, length](uint64_t n) {
+      if ((n + 1) * length > s.dst->length) {
+        VDL_ERROR("the destination region of QP %u at b is full", s.qpn_b());
+        b.world->stopped = true;
+      }
+      return s.dst->va + n * length;
+    };
+    s.feed = true;
+    set_pacer(b, 0, s.qpn_a(), rate, burst);
+  }
+  Stream& slow = f.add(40, 140, mtu, slow_class, slow_length, slow_depth);
+  regions.push_back(b.host[1]->create_region(uint64_t(b.opt.num("slow_region", 16 << 20)), 7,
+                                             VDL_RIGHT_LOCAL_WRITE | VDL_RIGHT_REMOTE_WRITE, false, 0, true));
+  slow.dst = &regions.back();
+  slow.place = [&slow, slow_length](uint64_t n) {
+    uint64_t slots = slow.dst->length / slow_length;
+    if (n >= slots) VDL_ERROR("the slow QP's region at b has only %llu slots", (unsigned long long)slots);
+    return missing_slot(*slow.dst, n % slots, slow_length);
+  };
+  if (f.failed) return false;
+
+  // Completions of every QP at a, and what the slow QP sends
+  std::map<uint32_t, Completions> done;
+  b.board.cqe_hook = [&](int side, int, const Cqe& cqe) {
+    if (side == 0 && cqe.opcode == VDL_COP_WRITE && cqe.status == 0) done[cqe.qpn].at.push_back(b.world->cycle);
+  };
+  // Packets of the slow QP that b took and has not yet written, from their arrival to the first write
+  // into their slot. A packet that b drops is never written on that arrival.
+  struct Slot {
+    uint64_t arrived = 0;
+    bool written = true;
+  };
+  std::map<uint64_t, uint64_t> slot_at;  // 1 KB line of host memory to message
+  std::map<uint64_t, Slot> slots;
+  std::vector<std::pair<uint64_t, int>> held;
+  b.board.rx_hook = [&](int side, const vdl::Packet& p, uint64_t cycle) {
+    if (side != 1 || p.qpn != slow.qpn_b() || !vdl::is_write(p.opcode)) return;
+    uint64_t n = vdl::psn_diff(p.psn, slow.lane.qp[0].send_psn);
+    uint64_t packets = (slow_length + mtu - 1) / mtu;
+    if (n / packets >= slow.sent.size()) return;
+    slot_at[slow.dst->translate(slow.sent[n / packets].dst + n % packets * mtu, 1)[0].phys >> 10] = n;
+    slots[n].arrived = cycle;
+    slots[n].written = false;
+  };
+  b.board.write_hook = [&](int side, uint64_t address, uint64_t) {
+    if (side != 1) return;
+    auto found = slot_at.find(address >> 10);
+    if (found == slot_at.end()) return;
+    Slot& slot = slots[found->second];
+    if (slot.written) return;
+    slot.written = true;
+    held.push_back({slot.arrived, 1});
+    held.push_back({b.world->cycle, -1});
+  };
+  uint64_t first_data = 0, slow_frames = 0, slow_resent = 0;
+  uint32_t slow_next = slow.lane.qp[0].send_psn, slow_acked = slow_next, most_outstanding = 0;
+  b.board.tx_hook = [&](int side, const vdl::Packet& p, uint64_t cycle) {
+    if (side == 1 && p.opcode == vdl::kAck && p.qpn == slow.qpn_a() && vdl::psn_before(slow_acked, p.psn))
+      slow_acked = p.psn;
+    if (side != 0 || !vdl::is_write(p.opcode)) return;
+    if (!first_data) first_data = cycle;
+    if (p.qpn != slow.qpn_b()) return;
+    slow_frames++;
+    if (p.flags & vdl::kFlagRetx) slow_resent++;
+    if (!vdl::psn_before(p.psn, slow_next)) slow_next = vdl::psn_add(p.psn, 1);
+    most_outstanding = std::max(most_outstanding, vdl::psn_diff(slow_next, slow_acked));
+  };
+
+  // The eight alone
+  f.feed();
+  if (!b.world->run_until([&] { return first_data != 0; }, 100000, "the first data frame")) return false;
+  uint64_t alone_start = first_data + warmup, alone_end = alone_start + cycles;
+  bool ok = f.run_to(alone_end);
+
+  // The eight beside the slow QP
+  uint64_t hits_before = b.endpoint[1]->reg_read(VDL_REG_XLATE_HITS);
+  uint64_t misses_before = b.endpoint[1]->reg_read(VDL_REG_XLATE_MISSES);
+  slow.feed = true;
+  uint64_t beside_start = alone_end + slow_warmup, beside_end = beside_start + cycles;
+  if (ok) ok = f.run_to(beside_start);
+  uint64_t slow_frames_start = slow_frames;
+  if (ok) ok = f.run_to(beside_end);
+  uint64_t slow_frames_window = slow_frames - slow_frames_start;
+  uint64_t hits = uint32_t(b.endpoint[1]->reg_read(VDL_REG_XLATE_HITS) - hits_before);
+  uint64_t misses = uint32_t(b.endpoint[1]->reg_read(VDL_REG_XLATE_MISSES) - misses_before);
+  if (ok) ok = f.drain(uint64_t(b.opt.num("drain_limit", 1000000)));
+
+  // Goodput of each of the eight, alone and beside the slow QP
+  double alone_sum = 0, beside_sum = 0, worst = 0;
+  uint32_t worst_qpn = 0;
+  std::printf("%-8s %-16s %-16s %-8s\n", "QP of a", "alone (Gb/s)", "beside (Gb/s)", "change");
+  for (const Stream& s : f.streams) {
+    if (&s == &slow) continue;
+    const Completions& c = done[s.qpn_a()];
+    double alone = c.rate(alone_start, alone_end, length);
+    double beside = c.rate(beside_start, beside_end, length);
+    double change = alone > 0 ? 100.0 * (beside - alone) / alone : -100.0;
+    std::printf("%-8u %-16.3f %-16.3f %+-8.2f\n", s.qpn_a(), alone * 8 * kCoreGhz, beside * 8 * kCoreGhz, change);
+    alone_sum += alone;
+    beside_sum += beside;
+    if (std::fabs(change) > std::fabs(worst)) {
+      worst = change;
+      worst_qpn = s.qpn_a();
+    }
+  }
+  double slow_rate = done[slow.qpn_a()].rate(beside_start, beside_end, slow_length);
+  std::sort(held.begin(), held.end());
+  int holding = 0, most_held = 0;
+  for (auto& [cycle, step] : held) most_held = std::max(most_held, holding += step);
+  double total_change = alone_sum > 0 ? 100.0 * (beside_sum - alone_sum) / alone_sum : -100.0;
+
+  // Drops at b by reason, the eight in class 0 and the slow QP in class 1
+  std::vector<uint64_t> quiet_drops, slow_drops;
+  for (uint32_t r = 0; r < uint32_t(vdl::kNumDropReasons); r++) {
+    quiet_drops.push_back(class_counter(b, 1, quiet_class, kEventDrop + r));
+    slow_drops.push_back(class_counter(b, 1, slow_class, kEventDrop + r));
+  }
+  std::string slow_list;
+  for (uint32_t r = 0; r < uint32_t(vdl::kNumDropReasons); r++) {
+    if (slow_drops[r]) slow_list += std::string(slow_list.empty() ? "" : ", ") + kDropNames[r] + " " + std::to_string(slow_drops[r]);
+    if (quiet_drops[r])
+      VDL_ERROR("b dropped %llu frames of the other QPs (class %d) with reason %s", (unsigned long long)quiet_drops[r],
+                quiet_class, kDropNames[r]);
+  }
+  std::printf("slow QP %u: %llu WRITE frames sent in the window (%.1f %% of the line, %llu resent in the run), "
+              "goodput %.3f Gb/s, up to %u PSNs outstanding, at most %d of its packets taken by b and not yet written, b's drops %s, %llu NAKs, b's "
+              "translation misses %llu of %llu in the window\n",
+              slow.qpn_a(), (unsigned long long)slow_frames_window,
+              100.0 * double(slow_frames_window * vdl::wire_bytes(mtu + size_t(vdl::kMinFrame))) /
+                  (double(cycles) * kLineBytesPerCycle),
+              (unsigned long long)slow_resent,
+              slow_rate * 8 * kCoreGhz, most_outstanding, most_held, slow_list.empty() ? "none" : slow_list.c_str(),
+              (unsigned long long)class_counter(b, 1, slow_class, kEventNaks), (unsigned long long)misses,
+              (unsigned long long)(hits + misses));
+  std::printf("TARGET %s: %d other QPs %.3f Gb/s alone and %.3f Gb/s beside the slow QP (%+.2f %%), worst QP %u "
+              "%+.2f %% (target within %.0f %%), b dropped %llu BUFFER_FULL and %llu POOL frames of theirs "
+              "(target none), make test (%s)\n",
+              b.name.c_str(), others, alone_sum * 8 * kCoreGhz, beside_sum * 8 * kCoreGhz, total_change, worst_qpn,
+              worst, tolerance, (unsigned long long)quiet_drops[vdl::kDropBufferFull],
+              (unsigned long long)quiet_drops[vdl::kDropPool], b.name.c_str());
+  if (std::fabs(worst) > tolerance)
+    VDL_ERROR("QP %u's goodput beside the slow QP is %+.2f %% of its goodput alone", worst_qpn, worst);
+  if (std::fabs(total_change) > tolerance)
+    VDL_ERROR("the other QPs' goodput beside the slow QP is %+.2f %% of their goodput alone", total_change);
+
+  // The stimulus must have done what the test needs of it
+  if (misses * 2 < hits + misses || !misses)
+    VDL_ERROR("only %llu of b's %llu translations in the window missed, so the slow QP was not slow",
+              (unsigned long long)misses, (unsigned long long)(hits + misses));
+
+  f.expect_memory();
+  if (ok) {
+    for (const Stream& s : f.streams) {
+      expect_qp(b, 0, s.qpn_a(), VDL_QPS_RTS, -1);
+      expect_qp(b, 1, s.qpn_b(), VDL_QPS_RTS, -1);
+    }
+  }
+  return ok;
+}
+
 }  // namespace
 
 bool run_iso_test(const std::string& test, Bench& b, bool* ok) {
   if (test == "mtu_shares")
     *ok = test_mtu_shares(b);
+  else if (test == "rx_isolation")
+    *ok = test_rx_isolation(b);
   else
     return false;
   return true;

@@ -943,3 +943,27 @@ here after its fix, with its status, so that the test that found it is known.
   QP, and such a NAK waits for no freed job. The bound the test checks does not
   allow for them, so the test's bound may be the fault rather than the design.
 - Status: open.
+
+## I2: a QP waiting for page-list reads at b fills the receive buffer for every QP (vdl_rxp, vdl_rxo)
+
+- Stimulus: `rx_isolation` (seed 495). Eight QP pairs (a 10 to 17, b 110 to
+  117) in class 0, each paced at a twentieth of the line, write 1 KB messages
+  into contiguous regions of b, first alone for 100,000 cycles and then beside a
+  slow QP (a 40, b 140) in class 1. The slow QP sends 4 KB WRITEs at MTU 1 KB into
+  a region of b with 4 KB pages, each WRITE in its own page-list line, and b's
+  host read latency is 1,000 cycles, so every page waits for a page-list read.
+  No loss on the link.
+- Expected: Receiving lets requests of different QPs pass each other and gives
+  the example of a WRITE of another QP whose page is cached going on while one
+  QP waits for a page-list read, and Host memory reads says a slow page-list line
+  holds up only the packets that need it. So the eight are never dropped at b
+  and their goodput stays within 2 % of their goodput alone.
+- Seen: b drops 37 frames of the eight with BUFFER_FULL (class 0 counter), and
+  their goodput falls from 35.34 to 31.60 Gb/s (-10.57 %), QP 17's by 16.11 %.
+  The slow QP has up to 64 PSNs outstanding (16 messages of 4 packets), b holds up
+  to 56 of its packets at once, taken and not yet written, and drops 59 of them
+  with BUFFER_FULL. Every WQE completes and every byte is exact.
+- Suspect: nothing bounds what one waiting QP holds of the receive buffer and of
+  the places where requests wait for their translation.
+- Status: open. A bound on what a waiting QP may hold of the receive path is
+  being added to the specification and the design.
