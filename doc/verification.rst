@@ -876,8 +876,9 @@ between the instances. a is the requester and b the responder throughout.
        every QP must end in RTS. In the window from the first READ response
        that every QP has had to the last response of the first QP to finish,
        each QP's READ bytes must lie within 40 percent of the mean and Jain's
-       index over the 48 QPs must be at least 0.98. b's job-full NAKs must
-       not outnumber its freed jobs plus 32.
+       index over the 48 QPs must be at least 0.98. b's job-full NAKs that
+       did not ride on a queued ACK must not outnumber its freed jobs plus 32,
+       and every NAK must name EPSN.
    * - read_reset_reopen, _model, _model_peer
      - QP 100 of b is set up only to RTR and takes four 16 KB READs of QP 10
        of a, whose responses wait for RTS. QP 10 is sent to ERROR and drains,
@@ -901,13 +902,28 @@ between the instances. a is the requester and b the responder throughout.
 
 Jobs freed are counted on the wire as READ responses of b that are the last
 (or only) one of their request. A job-full NAK cannot be told from other
-sequence NAKs by its bits, so the test leaves out two kinds. The first is a NAK
-naming the PSN after a resent READ request that reached b, which is the NAK of
-a run of resent requests. The second repeats the QP's last NAK with no resent
-request at that PSN in between, which comes from an ahead request dropped after
-the NAK left. Between two models this count comes within a few NAKs of the
-model's own count of job-full NAKs (4,068 against 4,072 on seed 471, with 4,129
-jobs freed), and a NAK it misses only makes the check looser.
+sequence NAKs by its bits, so the test replays each QP's READ requests at b. A
+request that b answered is known by its responses, which echo its timestamp. It
+moved EPSN if it was in order, and an in-order request that b did not answer was
+refused for want of a job. Each ACK or NAK echoes the newest request that had
+arrived when it was built, which places it among the requests of its QP. A NAK
+answers a refusal when a request since the QP's previous reply was refused.
+
+Receiving lets such a NAK ride on an ACK already queued for the QP, and that
+NAK waits for no job. Whether an ACK was queued does not show on the wire, so the
+test lets a NAK ride whenever another request of its QP came before the refusal
+since the previous reply. It also prints a closer count, in which only a request
+that asked for an ACK at once, reached the coalescing count or arrived a
+coalescing time before the refusal lets the NAK ride. Every other NAK of a
+refusal waited for a freed job. At every point on b's wire those NAKs must not
+outnumber the jobs freed so far plus 32. The last responses of the next 32
+frames count as freed as well, because a job is freed when its last response is
+handed to the transmit path and that response may still be queued when the NAK
+it released is built. Between two models the replay gives exactly the model's own
+counts of refusals and job-full NAKs (4,083 and 4,072 on seed 471), and its closer
+count of rides equals the model's (1, against 9 that the check lets ride). The
+refusals replayed between the instances equal b's NOT_READY count, which the test
+also requires.
 
 The specification gives no bound on how evenly READ bandwidth is shared, so the
 window, the 40 percent and the 0.98 are ours. The window starts only when every
@@ -932,11 +948,13 @@ The results on the present RTL, with JOBS=2, are in the table below.
    * - Run
      - Result
    * - read_jobs_share
-     - Fails (case J1). Jain's index 0.9990, every QP within 7 percent of the
-       mean, 4,190 job-full NAKs against a bound of 4,168 (4,136 jobs freed).
+     - Fails (case J1). Jain's index 0.9991, every QP within 7 percent of the
+       mean. 4,220 refusals and 4,215 NAKs of refusals, none of which can have
+       ridden on an ACK, against 4,133 jobs freed. They run up to 116 ahead of
+       the jobs freed plus 32, first at cycle 58,762.
    * - read_jobs_share_model
-     - Passes. Jain's index 0.9939, 4,068 job-full NAKs against a bound of
-       4,161.
+     - Passes. Jain's index 0.9939, 4,083 refusals and 4,072 NAKs of refusals,
+       9 of which may ride, never ahead of the 4,129 jobs freed plus 32.
    * - read_reset_reopen, _model, _model_peer
      - Pass. The new READ is answered 1,545 cycles after it is posted between
        the instances, with no RTO expiry and no old response.

@@ -1008,6 +1008,8 @@ void Model::refuse_read(Qp& qp) {
     job_nak_queue_.push_back(qp.config.qpn);
   } else if (!qp.ack_pending) {
     jobs_freed_unclaimed_--;
+  } else {
+    job_full_riders++;
   }
   qp.job_nak_queued = !qp.job_nak_waiting;
   record_sequence_nak(qp);

@@ -143,6 +143,7 @@ class Model {
   uint64_t read_jobs_refused = 0;  // NOT_READY drops of READ requests that found no job
   uint64_t read_jobs_freed = 0;
   uint64_t job_full_naks = 0;  // sequence NAKs sent for a refused READ request
+  uint64_t job_full_riders = 0;  // of those, refusals whose NAK rode on a queued ACK
   uint64_t frames_sent = 0;
   uint64_t retransmissions = 0;
   uint64_t acks_sent = 0;

@@ -79,12 +79,46 @@ void expect_read_data(Bench& b, const Buffer& source, uint64_t offset, const Buf
 
 // READ jobs shared by many QPs
 
+struct Arrival {
+  uint64_t cycle;
+  uint32_t psn, count, ts;
+};
+
+struct Reply {
+  uint64_t cycle;
+  uint32_t psn, echo;
+  uint8_t opcode, syndrome;
+};
+
+enum class Taken { kInOrder, kRefused, kAhead, kDuplicate };
+
+// What b did with each READ request of one QP, replayed from its first EPSN. A request b answered
+// moved EPSN past its last PSN when it was in order or straddled EPSN. One it did not answer was
+// refused for want of a job when it was in order, and otherwise dropped as ahead or duplicate.
+std::vector<Taken> replay_requests(const std::vector<Arrival>& in, const std::set<uint32_t>& answered, uint32_t epsn,
+                                   std::vector<uint32_t>* epsn_after) {
+  std::vector<Taken> out;
+  for (const Arrival& a : in) {
+    uint32_t last = vdl::psn_add(a.psn, int64_t(a.count) - 1);
+    if (vdl::psn_before(last, epsn)) {
+      out.push_back(Taken::kDuplicate);
+    } else if (vdl::psn_before(epsn, a.psn)) {
+      out.push_back(Taken::kAhead);
+    } else if (answered.count(a.ts)) {
+      out.push_back(Taken::kInOrder);
+      epsn = vdl::psn_add(last, 1);
+    } else {
+      out.push_back(Taken::kRefused);
+    }
+    epsn_after->push_back(epsn);
+  }
+  return out;
+}
+
 // Each of 48 QPs of a keeps several 16 KB READs outstanding at b, so b's 32 jobs are always short,
 // and every QP must get its share of b's READ bandwidth while all of them are backlogged. Jobs freed
-// are counted on the wire as last READ responses of b. A sequence NAK of b counts as a job-full NAK
-// unless it names the PSN after a resent READ request that reached b (the NAK of a run of resent
-// requests), or repeats the QP's last NAK with no resent request at that PSN in between (an ahead
-// request dropped after the NAK left).
+// are counted on the wire as last READ responses of b, and refusals are found by replaying each
+// QP's requests at b.
 bool test_read_jobs_share(Bench& b) {
   if (!b.bring_up()) return false;
   int qps = int(b.opt.num("qps", 48));
@@ -117,35 +151,29 @@ bool test_read_jobs_share(Bench& b) {
     requester[lane.qp[1].qpn] = lane.qp[0].qpn;
   }
   uint64_t answered = 0, window_start = 0, window_end = 0;
-  uint64_t sequence_naks = 0, run_naks = 0, repeat_naks = 0, other_naks = 0, last_responses = 0;
-  std::map<uint32_t, std::set<uint32_t>> run_psns;
-  std::map<uint32_t, uint32_t> last_nak;
-  std::map<uint32_t, bool> asked_again;
-  b.board.rx_hook = [&](int side, const vdl::Packet& k, uint64_t) {
-    if (side != 1 || k.opcode != vdl::kReadRequest || !(k.flags & vdl::kFlagRetx)) return;
-    uint32_t qpn = requester[k.qpn];
-    uint32_t next = vdl::psn_add(k.psn, responses_of(k.msg_len, lanes[0].qp[1].mtu()));
-    run_psns[qpn].insert(next);
-    if (last_nak.count(qpn) && last_nak[qpn] == k.psn) asked_again[qpn] = true;
+  uint64_t other_naks = 0;
+  // Every READ request that reached b, every ACK and NAK of b, and the requests b answered, by
+  // requester QP, for the refusals and the NAKs that may ride on a queued ACK
+  std::map<uint32_t, std::vector<Arrival>> arrivals;
+  std::map<uint32_t, std::vector<Reply>> replies;
+  std::map<uint32_t, std::set<uint32_t>> answered_ts;
+  // b's frames in wire order: kFreed for a last READ response, the QPN for a NAK, kOther otherwise
+  constexpr uint32_t kFreed = 0xFFFFFFFEu, kOther = 0xFFFFFFFFu;
+  std::vector<uint32_t> sent_order;
+  std::vector<uint64_t> sent_cycle;
+  b.board.rx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
+    if (side != 1 || k.opcode != vdl::kReadRequest) return;
+    arrivals[requester[k.qpn]].push_back({cycle, k.psn, responses_of(k.msg_len, lanes[0].qp[1].mtu()), k.ts});
   };
   b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
     if (side != 1) return;
-    if (k.opcode == vdl::kNak) {
-      bool repeat = last_nak.count(k.qpn) && last_nak[k.qpn] == k.psn && !asked_again[k.qpn];
-      if (k.syndrome != vdl::kSynSequence)
-        other_naks++;
-      else if (run_psns[k.qpn].erase(k.psn))
-        run_naks++;
-      else if (repeat)
-        repeat_naks++;
-      else
-        sequence_naks++;
-      last_nak[k.qpn] = k.psn;
-      asked_again[k.qpn] = false;
-      return;
-    }
+    bool last = k.opcode == vdl::kReadRespLast || k.opcode == vdl::kReadRespOnly;
+    sent_order.push_back(last ? kFreed : k.opcode == vdl::kNak ? k.qpn : kOther);
+    sent_cycle.push_back(cycle);
+    if (vdl::is_ack_or_nak(k.opcode)) replies[k.qpn].push_back({cycle, k.psn, k.echo_ts, k.opcode, k.syndrome});
+    if (k.opcode == vdl::kNak && k.syndrome != vdl::kSynSequence) other_naks++;
     if (!vdl::is_read_response(k.opcode)) return;
-    if (k.opcode == vdl::kReadRespLast || k.opcode == vdl::kReadRespOnly) last_responses++;
+    answered_ts[k.qpn].insert(k.echo_ts);
     answered += k.payload.size();
     got[k.qpn] += k.payload.size();
     started.insert(k.qpn);
@@ -197,29 +225,129 @@ bool test_read_jobs_share(Bench& b) {
       VDL_ERROR("QP %u of a got %llu READ bytes in the window, more than %.0f%% from the mean %.0f", qpn,
                 (unsigned long long)value, 100 * spread, mean);
 
-  // Job-full NAK pacing
-  std::printf("read_jobs_share: b sent %llu job-full NAKs (bound %llu), %llu NAKs of resent runs and %llu repeated "
-              "NAKs, and freed %llu jobs\n",
-              (unsigned long long)sequence_naks, (unsigned long long)(last_responses + vdl::kReadJobs),
-              (unsigned long long)run_naks, (unsigned long long)repeat_naks, (unsigned long long)last_responses);
-  // The model keeps per-QP counters only
-  if (b.endpoint[1]->is_rtl())
-    std::printf("read_jobs_share: b counted %llu NOT_READY drops and %llu NAKs sent in class %d\n",
-                (unsigned long long)(class_counter(b, 1, lanes[0].qp[1].cls, 16 + vdl::kDropNotReady) - refused_before),
-                (unsigned long long)(class_counter(b, 1, lanes[0].qp[1].cls, 11) - naks_before), lanes[0].qp[1].cls);
+  // Job-full NAKs. Each QP's requests at b are replayed from its first EPSN: a request b answered
+  // moved EPSN when it was in order, and one in order that b did not answer was refused. A reply is
+  // built after the request whose timestamp it echoes and before the next one, so the requests
+  // between two replies of a QP are those the later one answers. A NAK answers a refusal when one of
+  // them was refused, and every other such NAK waited for a freed job. Whether an ACK was queued
+  // at the refusal does not show on the wire, so the check lets a NAK ride whenever another request
+  // of its QP came before the refusal. The figure printed beside it counts a ride only where that
+  // request asked for an ACK at once (ahead or duplicate), reached the coalescing count, or arrived
+  // a coalescing time before the refusal.
   if (other_naks) VDL_ERROR("b sent %llu NAKs other than sequence NAKs", (unsigned long long)other_naks);
-  if (sequence_naks > last_responses + vdl::kReadJobs)
-    VDL_ERROR("b sent %llu sequence NAKs, more than the %llu jobs freed plus %zu", (unsigned long long)sequence_naks,
-              (unsigned long long)last_responses, vdl::kReadJobs);
-  if (const vdl::Model* model = model_of(b, 1)) {
-    std::printf("read_jobs_share: the model at b refused %llu READ requests, sent %llu job-full NAKs, freed %llu jobs\n",
-                (unsigned long long)model->read_jobs_refused, (unsigned long long)model->job_full_naks,
-                (unsigned long long)model->read_jobs_freed);
-    if (model->job_full_naks > model->read_jobs_freed + vdl::kReadJobs)
-      VDL_ERROR("the model sent %llu job-full NAKs, more than the %llu jobs freed plus %zu",
-                (unsigned long long)model->job_full_naks, (unsigned long long)model->read_jobs_freed, vdl::kReadJobs);
+  uint32_t ack_count = uint32_t(lanes[0].qp[1].ack_count);
+  uint64_t ack_cycles = uint64_t(lanes[0].qp[1].ack_time) * b.host_config[1].tick;
+  uint64_t refusals = 0, refusal_naks = 0, riders = 0, may_ride = 0, unexplained = 0, wrong_psn = 0;
+  std::map<uint32_t, std::vector<bool>> needs_job, must_wait;
+  for (Lane& lane : lanes) {
+    uint32_t qpn = lane.qp[0].qpn;
+    const std::vector<Arrival>& in = arrivals[qpn];
+    std::vector<uint32_t> epsn;
+    std::vector<Taken> taken = replay_requests(in, answered_ts[qpn], lane.qp[1].recv_psn, &epsn);
+    std::map<uint32_t, size_t> by_ts;
+    for (size_t i = 0; i < in.size(); i++) by_ts[in[i].ts] = i;
+    for (Taken t : taken) refusals += t == Taken::kRefused;
+    size_t begin = 0;
+    for (const Reply& r : replies[qpn]) {
+      auto found = by_ts.find(r.echo);
+      size_t end = found == by_ts.end() ? begin : std::max(begin, found->second + 1);
+      if (r.opcode != vdl::kNak) {
+        begin = end;
+        continue;
+      }
+      if (end > 0 && r.psn != epsn[end - 1] && wrong_psn++ < 5)
+        VDL_ERROR("b's NAK to QP %u at cycle %llu names PSN %u, while EPSN was %u", qpn, (unsigned long long)r.cycle,
+                  r.psn, epsn[end - 1]);
+      size_t refused = end;
+      for (size_t i = begin; i < end && refused == end; i++)
+        if (taken[i] == Taken::kRefused) refused = i;
+      bool rider = false;
+      if (refused < end) {
+        refusal_naks++;
+        uint32_t in_order = 0;
+        for (size_t i = begin; i < refused; i++) {
+          if (taken[i] == Taken::kAhead || taken[i] == Taken::kDuplicate) rider = true;
+          if (taken[i] == Taken::kInOrder && (++in_order >= ack_count || in[i].cycle + ack_cycles <= in[refused].cycle))
+            rider = true;
+        }
+        riders += rider;
+        may_ride += refused > begin;
+      } else {
+        bool cause = false;
+        for (size_t i = begin; i < end; i++) cause |= taken[i] == Taken::kAhead || taken[i] == Taken::kInOrder;
+        if (!cause && unexplained++ < 5)
+          VDL_ERROR("b's NAK to QP %u at cycle %llu answers no refused, ahead or resent request", qpn,
+                    (unsigned long long)r.cycle);
+      }
+      needs_job[qpn].push_back(refused < end && !rider);
+      must_wait[qpn].push_back(refused == begin && refused < end);
+      begin = end;
+    }
   }
-  if (sequence_naks) cover("read_jobs_share_nak");
+
+  // NAKs that waited, against the jobs freed before them on the wire plus 32. A freed job's last
+  // response may still wait in the transmit queue when the NAK it released passes it, so the frees
+  // of the next 32 frames count as well.
+  std::vector<uint64_t> freed_by(sent_order.size() + 1, 0);
+  for (size_t i = 0; i < sent_order.size(); i++) freed_by[i + 1] = freed_by[i] + (sent_order[i] == kFreed);
+  uint64_t freed = freed_by.back();
+  auto excess = [&](std::map<uint32_t, std::vector<bool>>& waits, uint64_t* waited, uint64_t* at) {
+    uint64_t worst = 0;
+    std::map<uint32_t, size_t> nak_index;
+    *waited = 0;
+    for (size_t i = 0; i < sent_order.size(); i++) {
+      uint32_t qpn = sent_order[i];
+      if (qpn == kFreed || qpn == kOther) continue;
+      size_t index = nak_index[qpn]++;
+      if (index >= waits[qpn].size() || !waits[qpn][index]) continue;
+      ++*waited;
+      uint64_t allowed = freed_by[std::min(sent_order.size(), i + 1 + vdl::kReadJobs)] + vdl::kReadJobs;
+      if (*waited > allowed + worst) {
+        if (!worst) *at = sent_cycle[i];
+        worst = *waited - allowed;
+      }
+    }
+    return worst;
+  };
+  uint64_t likely_waited = 0, waited = 0, likely_at = 0, first_at = 0;
+  uint64_t likely_worst = excess(needs_job, &likely_waited, &likely_at);
+  uint64_t worst = excess(must_wait, &waited, &first_at);
+  std::printf("read_jobs_share: %llu READ requests refused, %llu NAKs answer a refusal, %llu of them after another "
+              "request of their QP and %llu after one that asked for an ACK, %llu jobs freed. Waiting NAKs ahead of "
+              "the jobs freed plus 32: %llu at most, or %llu counting only the NAKs that came after one that asked "
+              "for an ACK as riding\n",
+              (unsigned long long)refusals, (unsigned long long)refusal_naks, (unsigned long long)may_ride,
+              (unsigned long long)riders, (unsigned long long)freed, (unsigned long long)worst,
+              (unsigned long long)likely_worst);
+  if (worst)
+    VDL_ERROR("b sent up to %llu more job-full NAKs that cannot have ridden on an ACK than the jobs freed before "
+              "them plus 32, first at cycle %llu (%llu such NAKs against %llu jobs freed)",
+              (unsigned long long)worst, (unsigned long long)first_at, (unsigned long long)waited,
+              (unsigned long long)freed);
+
+  // The refusals replayed are b's own NOT_READY drops; the model keeps per-QP counters only
+  uint64_t not_ready = 0;
+  if (b.endpoint[1]->is_rtl()) {
+    not_ready = class_counter(b, 1, lanes[0].qp[1].cls, 16 + vdl::kDropNotReady) - refused_before;
+    std::printf("read_jobs_share: b counted %llu NOT_READY drops and %llu NAKs sent in class %d\n",
+                (unsigned long long)not_ready,
+                (unsigned long long)(class_counter(b, 1, lanes[0].qp[1].cls, 11) - naks_before), lanes[0].qp[1].cls);
+  }
+  if (const vdl::Model* model = model_of(b, 1)) {
+    not_ready = model->read_jobs_refused;
+    std::printf("read_jobs_share: the model at b refused %llu READ requests, sent %llu job-full NAKs (%llu riding on a "
+                "queued ACK), freed %llu jobs\n",
+                (unsigned long long)model->read_jobs_refused, (unsigned long long)model->job_full_naks,
+                (unsigned long long)model->job_full_riders, (unsigned long long)model->read_jobs_freed);
+    if (model->job_full_naks - model->job_full_riders > model->read_jobs_freed + vdl::kReadJobs)
+      VDL_ERROR("the model sent %llu waiting job-full NAKs, more than the %llu jobs freed plus %zu",
+                (unsigned long long)(model->job_full_naks - model->job_full_riders),
+                (unsigned long long)model->read_jobs_freed, vdl::kReadJobs);
+  }
+  if (not_ready != refusals)
+    VDL_ERROR("b dropped %llu READ requests NOT_READY, while %llu refusals were replayed from the wire",
+              (unsigned long long)not_ready, (unsigned long long)refusals);
+  if (refusal_naks) cover("read_jobs_share_nak");
   return ok;
 }
 

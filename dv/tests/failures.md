@@ -942,7 +942,29 @@ here after its fix, with its status, so that the test that found it is known.
 - Note: Receiving lets the NAK of a refusal ride on an ACK already queued for the
   QP, and such a NAK waits for no freed job. The bound the test checks does not
   allow for them, so the test's bound may be the fault rather than the design.
-- Status: open.
+- Status: the test now counts what Receiving allows, and the design still sends
+  more. It replays each QP's READ requests at b from the wire. A request that b
+  answered (its responses echo the request's timestamp) moved EPSN if it was in
+  order, and an in-order request that b did not answer was refused. Each ACK or
+  NAK echoes the newest request that had arrived when it was built, which gives
+  the requests between two replies of a QP. A NAK answers a refusal when one of
+  those requests was refused, and it may have ridden on a queued ACK only if
+  another request of its QP came before that refusal. Every other NAK of a
+  refusal waited for a freed job, so at every point on b's wire those NAKs must
+  not outnumber the jobs freed (last responses, counting those of the next 32
+  frames, which may still have been in the transmit queue) plus 32.
+- Seen on seed 472: 4,220 refusals replayed, the same as b's NOT_READY count. All
+  4,215 NAKs that answer a refusal answer it as the first request of their QP
+  since its last reply, so none can have ridden on an ACK. They run ahead of the
+  jobs freed plus 32 by up to 116, first at cycle 58,762, against 4,133 jobs
+  freed in all. Every NAK named EPSN as it was when it was built. Between two
+  models (seed 471) the replay gives 4,083 refusals and 4,072 NAKs, the model's
+  own counts, 9 NAKs that may ride (1 in the closer count, as in the model) and
+  no excess.
+- Conclusion: b releases waiting job-full NAKs faster than it frees jobs, which
+  Receiving does not allow, so the test stays failing. Suspect: the job-full NAK
+  queue in vdl_loss (a freed job releasing more than one waiting QP, or freed
+  jobs counted while QPs wait, or more than 32 kept).
 
 ## I2: a QP waiting for page-list reads at b fills the receive buffer for every QP (vdl_rxp, vdl_rxo)
 
