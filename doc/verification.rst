@@ -1045,11 +1045,13 @@ The results on the present RTL, with JOBS=2, are below.
      - 17.40 and 17.42 packets per 1,000 cycles, 13.68 and 13.70 Gb/s of
        payload, 20.85 and 20.87 Gb/s on the wire.
    * - rx_isolation (seed 495)
-     - Fails (case I2). b drops 37 frames of the eight with BUFFER_FULL. Their
-       goodput falls from 35.34 to 31.60 Gb/s (-10.57 %), and QP 17's by
-       16.11 %. The slow QP sends 50.0 % of the line with up to 64 PSNs
-       outstanding, b holds up to 56 of its packets at once, drops 59 of them
-       with BUFFER_FULL, and 1,749 of b's 1,788 translations in the window miss.
+     - Passes. b drops no frame of the eight, and their goodput is 35.34 Gb/s
+       alone and 35.38 Gb/s beside the slow QP (+0.11 %, worst QP +0.15 %).
+       The slow QP sends 33.5 % of the line with up to 64 PSNs outstanding, b
+       holds up to 33 of its packets at once and drops 265 of them with
+       BUFFER_FULL, which a resends, and 887 of b's 989 translations in the
+       window miss. Before the receive path bounded what a waiting QP holds, the
+       test failed (case I2).
 
 One QP of MTU 256 alone reaches 37 Gb/s on the wire, nearly four times the tenth
 of the line it is owed in ``qps_mtus_alone``, so its own packet loop is not what
@@ -1057,7 +1059,7 @@ holds it to one packet per round there. The wait behind the full transmit queue
 is, and Scheduler allows a QP with small packets to fall short in that case. The
 test holds the requirement's deficit round robin instead, so either the design
 or that sentence has to change (case S1). The three runs took 106, 39 and 41 s of
-processor time, and ``rx_isolation`` 114 s.
+processor time, and ``rx_isolation`` 121 s.
 
 Cover points
 ------------

@@ -987,5 +987,10 @@ here after its fix, with its status, so that the test that found it is known.
   with BUFFER_FULL. Every WQE completes and every byte is exact.
 - Suspect: nothing bounds what one waiting QP holds of the receive buffer and of
   the places where requests wait for their translation.
-- Status: open. A bound on what a waiting QP may hold of the receive path is
-  being added to the specification and the design.
+- Status: fixed. Receiving now bounds what a waiting QP holds (8 of the 16
+  places where requests are checked, and with its held requests 128 of the 256
+  buffer slots) and drops its further packets with BUFFER_FULL. With that
+  design `rx_isolation` passes: no drop of the eight, goodput 35.34 Gb/s alone
+  and 35.38 Gb/s beside the slow QP (+0.11 %). b holds up to 33 packets of the
+  slow QP at once, taken and not yet written (8 waiting and 24 held make 32), and
+  drops 265 of them, which a resends.
