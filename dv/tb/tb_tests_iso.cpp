@@ -462,7 +462,7 @@ bool test_rx_isolation(Bench& b) {
     uint64_t arrived = 0;
     bool written = true;
   };
-  std::map<uint64_t, uint64_t> slot_at;  // 1 KB line of host memory to message
+  std::map<uint64_t, uint64_t> slot_at;  // 1 KB line of host memory to packet
   std::map<uint64_t, Slot> slots;
   std::vector<std::pair<uint64_t, int>> held;
   b.board.rx_hook = [&](int side, const vdl::Packet& p, uint64_t cycle) {
