@@ -876,8 +876,9 @@ between the instances. a is the requester and b the responder throughout.
        every QP must end in RTS. In the window from the first READ response
        that every QP has had to the last response of the first QP to finish,
        each QP's READ bytes must lie within 40 percent of the mean and Jain's
-       index over the 48 QPs must be at least 0.98. b's job-full NAKs must
-       not outnumber its freed jobs plus 32.
+       index over the 48 QPs must be at least 0.98. b's job-full NAKs that
+       did not ride on a queued ACK must not outnumber its freed jobs plus 32,
+       and every NAK must name EPSN.
    * - read_reset_reopen, _model, _model_peer
      - QP 100 of b is set up only to RTR and takes four 16 KB READs of QP 10
        of a, whose responses wait for RTS. QP 10 is sent to ERROR and drains,
@@ -901,13 +902,28 @@ between the instances. a is the requester and b the responder throughout.
 
 Jobs freed are counted on the wire as READ responses of b that are the last
 (or only) one of their request. A job-full NAK cannot be told from other
-sequence NAKs by its bits, so the test leaves out two kinds. The first is a NAK
-naming the PSN after a resent READ request that reached b, which is the NAK of
-a run of resent requests. The second repeats the QP's last NAK with no resent
-request at that PSN in between, which comes from an ahead request dropped after
-the NAK left. Between two models this count comes within a few NAKs of the
-model's own count of job-full NAKs (4,068 against 4,072 on seed 471, with 4,129
-jobs freed), and a NAK it misses only makes the check looser.
+sequence NAKs by its bits, so the test replays each QP's READ requests at b. A
+request that b answered is known by its responses, which echo its timestamp. It
+moved EPSN if it was in order, and an in-order request that b did not answer was
+refused for want of a job. Each ACK or NAK echoes the newest request that had
+arrived when it was built, which places it among the requests of its QP. A NAK
+answers a refusal when a request since the QP's previous reply was refused.
+
+Receiving lets such a NAK ride on an ACK already queued for the QP, and that
+NAK waits for no job. Whether an ACK was queued does not show on the wire, so the
+test lets a NAK ride whenever another request of its QP came before the refusal
+since the previous reply. It also prints a closer count, in which only a request
+that asked for an ACK at once, reached the coalescing count or arrived a
+coalescing time before the refusal lets the NAK ride. Every other NAK of a
+refusal waited for a freed job. At every point on b's wire those NAKs must not
+outnumber the jobs freed so far plus 32. The last responses of the next 32
+frames count as freed as well, because a job is freed when its last response is
+handed to the transmit path and that response may still be queued when the NAK
+it released is built. Between two models the replay gives exactly the model's own
+counts of refusals and job-full NAKs (4,083 and 4,072 on seed 471), and its closer
+count of rides equals the model's (1, against 9 that the check lets ride). The
+refusals replayed between the instances equal b's NOT_READY count, which the test
+also requires.
 
 The specification gives no bound on how evenly READ bandwidth is shared, so the
 window, the 40 percent and the 0.98 are ours. The window starts only when every
@@ -932,11 +948,13 @@ The results on the present RTL, with JOBS=2, are in the table below.
    * - Run
      - Result
    * - read_jobs_share
-     - Fails (case J1). Jain's index 0.9990, every QP within 7 percent of the
-       mean, 4,190 job-full NAKs against a bound of 4,168 (4,136 jobs freed).
+     - Fails (case J1). Jain's index 0.9991, every QP within 7 percent of the
+       mean. 4,220 refusals and 4,215 NAKs of refusals, none of which can have
+       ridden on an ACK, against 4,133 jobs freed. They run up to 116 ahead of
+       the jobs freed plus 32, first at cycle 58,762.
    * - read_jobs_share_model
-     - Passes. Jain's index 0.9939, 4,068 job-full NAKs against a bound of
-       4,161.
+     - Passes. Jain's index 0.9939, 4,083 refusals and 4,072 NAKs of refusals,
+       9 of which may ride, never ahead of the 4,129 jobs freed plus 32.
    * - read_reset_reopen, _model, _model_peer
      - Pass. The new READ is answered 1,545 cycles after it is posted between
        the instances, with no RTO expiry and no old response.
@@ -945,6 +963,103 @@ The results on the present RTL, with JOBS=2, are in the table below.
        idle region, against a bound of 598.
    * - error_report_reset, _model
      - Pass, with the reset from ERROR in every round.
+
+Byte sharing at mixed MTUs and receive isolation
+------------------------------------------------
+
+These tests live in ``dv/tb/tb_tests_iso.cpp``. Every QP pair writes from a to b,
+with QPs 10 and up on a and 110 and up on b, and b only receives and
+acknowledges.
+
+The sharing tests put their QPs in one minimum class that has the line to
+itself. Each QP keeps four 16 KB WRITEs posted, and host read latency is 1 to
+1,000 cycles on both sides. Wire bytes per QP (frame plus 24) are counted on a's
+port over a window that starts 20,000 cycles after the first data frame. Within a
+class the scheduler gives every QP the same quantum of 4,230 bytes per round,
+whatever the class's share, so two quanta are 8,460 bytes. The class share only
+sets the class's quantum among classes, which does not matter with one class on
+the line.
+
+The isolation test runs eight QP pairs alone and then beside one slow QP, in
+one simulation. The eight are in class 0 and each is paced at a twentieth of the
+line (``SET_PACER`` rate 10,066, burst 2,048), so together they offer 40 % of the
+line in both phases and their goodput can only change if b holds them up. They
+write 1 KB messages into contiguous regions, which never need a page-list read.
+The slow QP is alone in class 1 (both classes minimum, share 128), keeps 32
+WRITEs posted and takes whatever the line has left. Its region at b has 4 KB
+pages and a page list. Each WRITE is 4 KB, four packets of 1 KB filling one
+page, and consecutive WRITEs land one page-list line apart, so the prefetch of
+the next line never helps and no line comes back before 255 others have been
+used. b's host read latency is exactly 1,000 cycles, so the first packet of every
+page waits that long for its translation and the other three wait behind it. The
+WRITEs are 4 KB rather than 1 KB because a QP has at most 16 messages in flight.
+With 1 KB WRITEs the slow QP never had more than 16 PSNs outstanding, sent 28 %
+of the line and could not fill b's receive buffer. A QP's goodput is its
+completed bytes after its first completion in the window over the time from its
+first to its last completion there, so the window's edges do not count. The test
+also prints the most packets of the slow QP that b held at once, taken and not
+yet written to host memory.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - qps_mtus_alone
+     - Ten QPs, two each at MTU 256, 512, 1,024, 2,048 and 4,096 bytes, for
+       200,000 cycles. Jain's index over their wire bytes must be at least
+       0.98, every QP within 8,460 bytes of the class average, and a's port at
+       least 95 % busy.
+   * - qps_mtu256_one, qps_mtu256_two
+     - One and two QPs of MTU 256 alone, for 50,000 cycles. Each QP's packet
+       rate is printed as packets per 1,000 cycles and in Gb/s of payload and of
+       wire bytes, with no bound. It tells whether one packet in flight is enough
+       to carry a QP's share, which the two-quanta bound of the specification
+       assumes.
+   * - rx_isolation
+     - The eight QPs alone for 100,000 cycles, then, 30,000 cycles after the
+       slow QP starts, beside it for 100,000 cycles. b's per-class drop
+       counters must show no drop of any reason in class 0, and the goodput of
+       each of the eight and of all eight together must stay within 2 % of its
+       goodput alone. At least half of b's translations in the second window
+       must miss, or the slow QP was not slow. Every WQE completes and every
+       byte is exact.
+
+The results on the present RTL, with JOBS=2, are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Run
+     - Result
+   * - qps_mtus_alone (seed 491)
+     - Fails (case S1). Jain's index 0.6298. Every QP sends 395 or 396 frames
+       in the window (360 at MTU 4,096), so the QPs at MTU 256 get 154,050 wire
+       bytes against a class average of 650,882. a's port is 100.0 % busy.
+   * - qps_mtu256_one (seed 492)
+     - 31.16 packets per 1,000 cycles, 24.51 Gb/s of payload and 37.33 Gb/s on
+       the wire.
+   * - qps_mtu256_two (seed 493)
+     - 17.40 and 17.42 packets per 1,000 cycles, 13.68 and 13.70 Gb/s of
+       payload, 20.85 and 20.87 Gb/s on the wire.
+   * - rx_isolation (seed 495)
+     - Passes. b drops no frame of the eight, and their goodput is 35.34 Gb/s
+       alone and 35.38 Gb/s beside the slow QP (+0.11 %, worst QP +0.15 %).
+       The slow QP sends 33.5 % of the line with up to 64 PSNs outstanding, b
+       holds up to 33 of its packets at once and drops 265 of them with
+       BUFFER_FULL, which a resends, and 887 of b's 989 translations in the
+       window miss. Before the receive path bounded what a waiting QP holds, the
+       test failed (case I2).
+
+One QP of MTU 256 alone reaches 37 Gb/s on the wire, nearly four times the tenth
+of the line it is owed in ``qps_mtus_alone``, so its own packet loop is not what
+holds it to one packet per round there. The wait behind the full transmit queue
+is, and Scheduler allows a QP with small packets to fall short in that case. The
+test holds the requirement's deficit round robin instead, so either the design
+or that sentence has to change (case S1). The three runs took 106, 39 and 41 s of
+processor time, and ``rx_isolation`` 121 s.
 
 Cover points
 ------------
