@@ -1047,10 +1047,9 @@ and those of every earlier request of its QP have returned, and a READ response
 until its own translation has returned (in this and the next two paragraphs READ
 responses count as requests). Up to 16 requests are checked and translated at
 once, and a waiting request keeps one of these 16 places and its slots in the
-receive buffer. A new request takes a place if its QP has no waiting request, if
-it has fewer than 4 while more than 4 places are free, or fewer than 8 while more
-than 8 are free. A QP therefore never has more than 8 waiting requests, and QPs
-with waiting requests leave the last 4 places to the others. Further requests of
+receive buffer. A new request takes a free place if its QP has fewer than 4
+waiting requests, or fewer than 8 while more than 8 places are free, so a QP never
+has more than 8 waiting requests. Further requests of
 a QP at its cap go to a hold queue of 32 requests, in arrival order and with
 their payload left in the buffer, as long as its waiting and held requests
 together take at most 128 of the 256 buffer slots. The hold queue serves one QP

@@ -772,10 +772,9 @@ the QP that owns the hold queue (16 compares and a popcount, all from flops).
      - One waiting QP holds at most
      - The others keep
    * - Slots
-     - 8 waiting slots. A QP takes a slot with none waiting, with fewer than 4
-       while more than 4 slots are free, or with fewer than 8 while more than 8 are
-       free
-     - 8 slots, and the last 4 for QPs with nothing waiting
+     - 8 waiting slots. A QP takes a slot with fewer than 4 waiting, or with
+       fewer than 8 while more than 8 slots are free
+     - 8 slots
    * - Receive buffer
      - 128 chunks in its waiting slots and held packets together
      - 128 chunks
@@ -808,7 +807,10 @@ pass through the free slots.
 The hold queue serves one QP, so a second QP in a long wait at its cap loses its
 further packets rather than holding the head. Without the long-wait test, a QP
 whose translations are merely in flight would be dropped whenever the slots are
-short under placement backpressure.
+short under placement backpressure. A QP below 4 waiting slots always takes a free
+slot. Keeping the last slots for QPs with nothing waiting would protect more waiting
+QPs at once, but under the miss load of target 3, where many QPs each wait for one
+translation, it dropped their packets (``qps_target3``).
 
 When the context announces that the owner moves to ERROR, or software moves it to
 RESET, we cut the owner off. Its held packets then leave one a cycle as drops,
