@@ -170,25 +170,18 @@ static void hold_reset(Bench& b) {
   CHECK(open_psns.size() > 16, "only %zu packets of QP 0 waiting at the reset", open_psns.size());
   for (size_t i = 8; i < open_psns.size(); i++) stale.insert(open_psns[i]);
 
-  // RESET, then back to RTS, in two cycles with nothing else moving
+  // RESET, then back to RTS, in two cycles of traffic
   QpModel& m = b.qp[0];
-  b.dut->rxp_rxo_pkt_valid = 0;
-  b.dut->rxp_rxo_data_valid = 0;
-  b.dut->ctx_rxo_rsp_valid = 0;
-  b.dut->ctx_upd_valid = 0;
-  b.dut->mpt_rxo_rsp_valid = 0;
-  b.dut->dma_rxo_rwqe_rd_valid = 0;
-  b.dut->host_rxo_db_valid = 0;
   b.dut->host_qp_wr_valid = 1;
   b.dut->host_qp_wr_qpn = 0;
   b.dut->host_qp_wr_mask = 1 << MQ_STATE;
   for (int w = 0; w < 32; w++) b.dut->host_qp_wr_arg[w] = 0;
-  b.tick();
+  hold_step(b, tally);
   b.dut->host_qp_wr_arg[MQ_ARG_STATE] = 3;
   b.dut->host_qp_wr_mask = (1 << MQ_STATE) | (1 << MQ_BASIC);
   b.dut->host_qp_wr_arg[MQ_ARG_BASIC] = (uint32_t)m.mtu_code | ((uint32_t)m.cq << 16);
   b.dut->host_qp_wr_arg[MQ_ARG_PD] = m.pd;
-  b.tick();
+  hold_step(b, tally);
   b.dut->host_qp_wr_valid = 0;
   after_reset = true;
   size_t waiting = stale.size();
