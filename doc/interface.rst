@@ -1069,7 +1069,10 @@ into a page that needs a page-list read of 1,000 cycles keeps 8 waiting requests
 (32 buffer slots) and 24 held ones (96 buffer slots), and its further packets are
 dropped until the read returns, while every other QP goes on as before. A second
 QP that waits at the same time keeps its own waiting requests, and its further
-packets are dropped.
+packets are dropped. Three or more QPs that wait at once can fill all 16 places
+(8, 4 and 4), and the head of the receive queue then waits until the first of
+their waiting requests stops waiting. That takes up to one host read latency, or
+two for a SEND whose receive WQE read is followed by a page-list read.
 
 When the QP that the hold queue serves moves to ERROR or RESET, its held requests
 and its later requests that reach the hold queue are dropped (QP_STATE, or
