@@ -831,6 +831,21 @@ here after its fix, with its status, so that the test that found it is known.
   1.0000 here with the line 98.4 % busy, and left qps_target2, qps_target2_mixed,
   qps_target3, qps_kinds and goodput passing, but the rest of the suite was not
   run with it.
+- Status at the top level: `qps_mtus_alone` (seed 491) runs the same ten QPs
+  between the instances, four 16 KB WRITEs posted each and host read latency 1 to
+  1,000 cycles, and measures 200,000 cycles on a's port. Expected: Jain's index
+  at least 0.98 over wire bytes, every QP within two quanta (8,460 bytes, twice
+  the per-QP quantum of 4,230 that Scheduler gives every QP whatever its class's
+  share) of the class average, and the port at least 95 % busy. Seen: Jain's
+  index 0.6298 with the port 100.0 % busy. Every QP sends 395 or 396 frames (360
+  at MTU 4,096), so each QP at MTU 256 gets 154,050 wire bytes against an average
+  of 650,882 and each at MTU 4,096 gets 1,522,800. One QP of MTU 256 alone sends
+  31.16 packets per 1,000 cycles, 37.33 Gb/s on the wire (`qps_mtu256_one`), and
+  two send 17.4 each (`qps_mtu256_two`), so a QP's own packet loop carries its
+  tenth of the line almost four times over. What holds it is the wait behind the
+  full transmit queue, and Scheduler says that a QP with small packets can fall
+  short there. The test keeps the requirement's deficit round robin, so either
+  the design or that sentence of the specification has to change.
 
 ## R1: one duplicate-ACK resend becomes an RTO resend in the retransmission cause test (vdl_rxo)
 
@@ -971,4 +986,55 @@ here after its fix, with its status, so that the test that found it is known.
 - Note: Receiving lets the NAK of a refusal ride on an ACK already queued for the
   QP, and such a NAK waits for no freed job. The bound the test checks does not
   allow for them, so the test's bound may be the fault rather than the design.
-- Status: open.
+- Status: the test now counts what Receiving allows, and the design still sends
+  more. It replays each QP's READ requests at b from the wire. A request that b
+  answered (its responses echo the request's timestamp) moved EPSN if it was in
+  order, and an in-order request that b did not answer was refused. Each ACK or
+  NAK echoes the newest request that had arrived when it was built, which gives
+  the requests between two replies of a QP. A NAK answers a refusal when one of
+  those requests was refused, and it may have ridden on a queued ACK only if
+  another request of its QP came before that refusal. Every other NAK of a
+  refusal waited for a freed job, so at every point on b's wire those NAKs must
+  not outnumber the jobs freed (last responses, counting those of the next 32
+  frames, which may still have been in the transmit queue) plus 32.
+- Seen on seed 472: 4,220 refusals replayed, the same as b's NOT_READY count. All
+  4,215 NAKs that answer a refusal answer it as the first request of their QP
+  since its last reply, so none can have ridden on an ACK. They run ahead of the
+  jobs freed plus 32 by up to 116, first at cycle 58,762, against 4,133 jobs
+  freed in all. Every NAK named EPSN as it was when it was built. Between two
+  models (seed 471) the replay gives 4,083 refusals and 4,072 NAKs, the model's
+  own counts, 9 NAKs that may ride (1 in the closer count, as in the model) and
+  no excess.
+- Conclusion: b releases waiting job-full NAKs faster than it frees jobs, which
+  Receiving does not allow, so the test stays failing. Suspect: the job-full NAK
+  queue in vdl_loss (a freed job releasing more than one waiting QP, or freed
+  jobs counted while QPs wait, or more than 32 kept).
+
+## I2: a QP waiting for page-list reads at b fills the receive buffer for every QP (vdl_rxp, vdl_rxo)
+
+- Stimulus: `rx_isolation` (seed 495). Eight QP pairs (a 10 to 17, b 110 to
+  117) in class 0, each paced at a twentieth of the line, write 1 KB messages
+  into contiguous regions of b, first alone for 100,000 cycles and then beside a
+  slow QP (a 40, b 140) in class 1. The slow QP sends 4 KB WRITEs at MTU 1 KB into
+  a region of b with 4 KB pages, each WRITE in its own page-list line, and b's
+  host read latency is 1,000 cycles, so every page waits for a page-list read.
+  No loss on the link.
+- Expected: Receiving lets requests of different QPs pass each other and gives
+  the example of a WRITE of another QP whose page is cached going on while one
+  QP waits for a page-list read, and Host memory reads says a slow page-list line
+  holds up only the packets that need it. So the eight are never dropped at b
+  and their goodput stays within 2 % of their goodput alone.
+- Seen: b drops 37 frames of the eight with BUFFER_FULL (class 0 counter), and
+  their goodput falls from 35.34 to 31.60 Gb/s (-10.57 %), QP 17's by 16.11 %.
+  The slow QP has up to 64 PSNs outstanding (16 messages of 4 packets), b holds up
+  to 56 of its packets at once, taken and not yet written, and drops 59 of them
+  with BUFFER_FULL. Every WQE completes and every byte is exact.
+- Suspect: nothing bounds what one waiting QP holds of the receive buffer and of
+  the places where requests wait for their translation.
+- Status: fixed. Receiving now bounds what a waiting QP holds (8 of the 16
+  places where requests are checked, and with its held requests 128 of the 256
+  buffer slots) and drops its further packets with BUFFER_FULL. With that
+  design `rx_isolation` passes: no drop of the eight, goodput 35.34 Gb/s alone
+  and 35.38 Gb/s beside the slow QP (+0.11 %). b holds up to 33 packets of the
+  slow QP at once, taken and not yet written (8 waiting and 24 held make 32), and
+  drops 265 of them, which a resends.
