@@ -912,7 +912,12 @@ answers a refusal when a request since the QP's previous reply was refused.
 Receiving lets such a NAK ride on an ACK already queued for the QP, and that
 NAK waits for no job. Whether an ACK was queued does not show on the wire, so the
 test lets a NAK ride whenever another request of its QP came before the refusal
-since the previous reply. It also prints a closer count, in which only a request
+since the previous reply. We read Acknowledgements, as the model does, so that a
+reply's build ends the coalescing time of the requests it covers, and a deadline
+left from them queues no ACK. The test prints two figures that would show a
+design keeping such deadlines: its ACKs that answer no request since the
+previous reply, and the NAKs that a deadline kept past a build could have
+carried. It also prints a closer count, in which only a request
 that asked for an ACK at once, reached the coalescing count or arrived a
 coalescing time before the refusal lets the NAK ride. Every other NAK of a
 refusal waited for a freed job. At every point on b's wire those NAKs must not
@@ -951,7 +956,9 @@ The results on the present RTL, with JOBS=2, are in the table below.
      - Fails (case J1). Jain's index 0.9991, every QP within 7 percent of the
        mean. 4,220 refusals and 4,215 NAKs of refusals, none of which can have
        ridden on an ACK, against 4,133 jobs freed. They run up to 116 ahead of
-       the jobs freed plus 32, first at cycle 58,762.
+       the jobs freed plus 32, first at cycle 58,762. None of b's 58 ACKs
+       answers no request, while a deadline kept past a build could have
+       carried 3,098 of the NAKs.
    * - read_jobs_share_model
      - Passes. Jain's index 0.9939, 4,083 refusals and 4,072 NAKs of refusals,
        9 of which may ride, never ahead of the 4,129 jobs freed plus 32.

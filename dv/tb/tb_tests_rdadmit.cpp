@@ -231,13 +231,19 @@ bool test_read_jobs_share(Bench& b) {
   // between two replies of a QP are those the later one answers. A NAK answers a refusal when one of
   // them was refused, and every other such NAK waited for a freed job. Whether an ACK was queued
   // at the refusal does not show on the wire, so the check lets a NAK ride whenever another request
-  // of its QP came before the refusal. The figure printed beside it counts a ride only where that
-  // request asked for an ACK at once (ahead or duplicate), reached the coalescing count, or arrived
-  // a coalescing time before the refusal.
+  // of its QP came before the refusal since the previous reply. A reply's build ends the coalescing
+  // time of the requests it covers, as in the model. The figure printed beside it counts a ride only
+  // where a request before the refusal asked for an ACK at once (ahead or duplicate), reached the
+  // coalescing count, or arrived a coalescing time before the refusal. Two more figures tell whether
+  // b ever keeps a coalescing deadline past a build: the ACKs that answer no request since the
+  // previous reply, and the NAKs that such a deadline could have carried (receive path taken as at
+  // most 500 cycles).
   if (other_naks) VDL_ERROR("b sent %llu NAKs other than sequence NAKs", (unsigned long long)other_naks);
   uint32_t ack_count = uint32_t(lanes[0].qp[1].ack_count);
   uint64_t ack_cycles = uint64_t(lanes[0].qp[1].ack_time) * b.host_config[1].tick;
+  uint64_t left_cycles = ack_cycles + b.host_config[1].tick + uint64_t(b.opt.num("receive_latency", 500));
   uint64_t refusals = 0, refusal_naks = 0, riders = 0, may_ride = 0, unexplained = 0, wrong_psn = 0;
+  uint64_t bare_acks = 0, left_over = 0;
   std::map<uint32_t, std::vector<bool>> needs_job, must_wait;
   for (Lane& lane : lanes) {
     uint32_t qpn = lane.qp[0].qpn;
@@ -247,12 +253,18 @@ bool test_read_jobs_share(Bench& b) {
     std::map<uint32_t, size_t> by_ts;
     for (size_t i = 0; i < in.size(); i++) by_ts[in[i].ts] = i;
     for (Taken t : taken) refusals += t == Taken::kRefused;
-    size_t begin = 0;
+    size_t begin = 0, last_in_order = SIZE_MAX;
     for (const Reply& r : replies[qpn]) {
       auto found = by_ts.find(r.echo);
       size_t end = found == by_ts.end() ? begin : std::max(begin, found->second + 1);
-      if (r.opcode != vdl::kNak) {
+      auto advance = [&] {
+        for (size_t i = begin; i < end; i++)
+          if (taken[i] == Taken::kInOrder) last_in_order = i;
         begin = end;
+      };
+      if (r.opcode != vdl::kNak) {
+        bare_acks += end == begin;
+        advance();
         continue;
       }
       if (end > 0 && r.psn != epsn[end - 1] && wrong_psn++ < 5)
@@ -271,7 +283,9 @@ bool test_read_jobs_share(Bench& b) {
             rider = true;
         }
         riders += rider;
+        bool left = last_in_order != SIZE_MAX && begin > 0 && in[last_in_order].cycle + left_cycles >= in[begin - 1].cycle;
         may_ride += refused > begin;
+        left_over += refused == begin && left;
       } else {
         bool cause = false;
         for (size_t i = begin; i < end; i++) cause |= taken[i] == Taken::kAhead || taken[i] == Taken::kInOrder;
@@ -281,7 +295,7 @@ bool test_read_jobs_share(Bench& b) {
       }
       needs_job[qpn].push_back(refused < end && !rider);
       must_wait[qpn].push_back(refused == begin && refused < end);
-      begin = end;
+      advance();
     }
   }
 
@@ -312,13 +326,15 @@ bool test_read_jobs_share(Bench& b) {
   uint64_t likely_waited = 0, waited = 0, likely_at = 0, first_at = 0;
   uint64_t likely_worst = excess(needs_job, &likely_waited, &likely_at);
   uint64_t worst = excess(must_wait, &waited, &first_at);
-  std::printf("read_jobs_share: %llu READ requests refused, %llu NAKs answer a refusal, %llu of them after another "
-              "request of their QP and %llu after one that asked for an ACK, %llu jobs freed. Waiting NAKs ahead of "
-              "the jobs freed plus 32: %llu at most, or %llu counting only the NAKs that came after one that asked "
-              "for an ACK as riding\n",
+  std::printf("read_jobs_share: %llu READ requests refused, %llu NAKs answer a refusal, %llu of them may ride on a "
+              "queued ACK and %llu by the closer count, %llu jobs freed. Waiting NAKs ahead of the jobs freed plus "
+              "32: %llu at most, or %llu by the closer count\n",
               (unsigned long long)refusals, (unsigned long long)refusal_naks, (unsigned long long)may_ride,
               (unsigned long long)riders, (unsigned long long)freed, (unsigned long long)worst,
               (unsigned long long)likely_worst);
+  std::printf("read_jobs_share: %llu ACKs of b answer no request since the previous reply, and a deadline kept past a "
+              "build could have carried %llu more NAKs\n",
+              (unsigned long long)bare_acks, (unsigned long long)left_over);
   if (worst)
     VDL_ERROR("b sent up to %llu more job-full NAKs that cannot have ridden on an ACK than the jobs freed before "
               "them plus 32, first at cycle %llu (%llu such NAKs against %llu jobs freed)",

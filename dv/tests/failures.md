@@ -961,6 +961,14 @@ here after its fix, with its status, so that the test that found it is known.
   models (seed 471) the replay gives 4,083 refusals and 4,072 NAKs, the model's
   own counts, 9 NAKs that may ride (1 in the closer count, as in the model) and
   no excess.
+- One reading would let more NAKs ride. Acknowledgements speaks of a deadline
+  left from packets that an earlier ACK covered, without saying whether it can
+  still queue an ACK once a reply was built. If it could, a deadline left from
+  the request before a refused one could have carried up to 3,098 of the NAKs,
+  and no excess would be shown. We read it as the model does, where the build
+  ends the deadline. Nothing on the wire suggests that b keeps one, because none
+  of b's 58 ACKs in the run answers no request since the previous reply. The
+  specification should say which holds.
 - Conclusion: b releases waiting job-full NAKs faster than it frees jobs, which
   Receiving does not allow, so the test stays failing. Suspect: the job-full NAK
   queue in vdl_loss (a freed job releasing more than one waiting QP, or freed
