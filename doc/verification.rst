@@ -1053,10 +1053,10 @@ The results on the present RTL, with JOBS=2, are below.
        payload, 20.85 and 20.87 Gb/s on the wire.
    * - rx_isolation (seed 495)
      - Passes. b drops no frame of the eight, and their goodput is 35.34 Gb/s
-       alone and 35.38 Gb/s beside the slow QP (+0.11 %, worst QP +0.15 %).
-       The slow QP sends 33.5 % of the line with up to 64 PSNs outstanding, b
-       holds up to 33 of its packets at once and drops 265 of them with
-       BUFFER_FULL, which a resends, and 887 of b's 989 translations in the
+       alone and 35.29 Gb/s beside the slow QP (-0.16 %, worst QP -0.31 %).
+       The slow QP sends 34.7 % of the line with up to 64 PSNs outstanding, b
+       holds up to 33 of its packets at once and drops 275 of them with
+       BUFFER_FULL, which a resends, and 885 of b's 984 translations in the
        window miss. Before the receive path bounded what a waiting QP holds, the
        test failed (case I2).
 
@@ -1066,7 +1066,7 @@ holds it to one packet per round there. The wait behind the full transmit queue
 is, and Scheduler allows a QP with small packets to fall short in that case. The
 test holds the requirement's deficit round robin instead, so either the design
 or that sentence has to change (case S1). The three runs took 106, 39 and 41 s of
-processor time, and ``rx_isolation`` 121 s.
+processor time, and ``rx_isolation`` 77 s.
 
 Cover points
 ------------

@@ -999,6 +999,6 @@ here after its fix, with its status, so that the test that found it is known.
   places where requests are checked, and with its held requests 128 of the 256
   buffer slots) and drops its further packets with BUFFER_FULL. With that
   design `rx_isolation` passes: no drop of the eight, goodput 35.34 Gb/s alone
-  and 35.38 Gb/s beside the slow QP (+0.11 %). b holds up to 33 packets of the
-  slow QP at once, taken and not yet written (8 waiting and 24 held make 32), and
-  drops 265 of them, which a resends.
+  and 35.29 Gb/s beside the slow QP (-0.16 %, worst QP -0.31 %). b holds up to 33
+  packets of the slow QP at once, taken and not yet written (8 waiting and 24
+  held make 32), and drops 275 of them, which a resends.
