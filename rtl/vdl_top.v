@@ -369,6 +369,7 @@ module vdl_top #(
   wire [VDL_QPN_W-1:0] sq_sched_charge_qpn;
   wire [VDL_CLASS_W-1:0] sq_sched_charge_class;
   wire [VDL_CHARGE_W-1:0] sq_sched_charge_bytes;
+  wire sq_sched_backlog;
 
   // ACK slots
   wire loss_sched_ack_req;
@@ -1086,6 +1087,7 @@ module vdl_top #(
       .sq_sched_charge_qpn(sq_sched_charge_qpn),
       .sq_sched_charge_class(sq_sched_charge_class),
       .sq_sched_charge_bytes(sq_sched_charge_bytes),
+      .sq_sched_backlog(sq_sched_backlog),
       .sq_dma_wqe_valid(sq_dma_wqe_valid),
       .sq_dma_wqe_addr(sq_dma_wqe_addr),
       .sq_dma_wqe_len(sq_dma_wqe_len),
@@ -1236,6 +1238,7 @@ module vdl_top #(
       .sq_sched_charge_qpn(sq_sched_charge_qpn),
       .sq_sched_charge_class(sq_sched_charge_class),
       .sq_sched_charge_bytes(sq_sched_charge_bytes),
+      .sq_sched_backlog(sq_sched_backlog),
       .loss_sched_ack_req(loss_sched_ack_req),
       .sched_loss_ack_grant(sched_loss_ack_grant)
   );

@@ -46,6 +46,7 @@ module vdl_sched (
     sq_sched_charge_qpn,
     sq_sched_charge_class,
     sq_sched_charge_bytes,
+    sq_sched_backlog,
     loss_sched_ack_req,
     sched_loss_ack_grant
 );
@@ -130,6 +131,9 @@ module vdl_sched (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [VDL_CHARGE_W-1:0] sq_sched_charge_bytes;
 
+  // Descriptors queued in vdl_sq
+  input wire sq_sched_backlog;
+
   // ACK slots
   input wire loss_sched_ack_req;
   output wire sched_loss_ack_grant;
@@ -140,7 +144,9 @@ module vdl_sched (
   localparam TOKEN_W = 40;
   localparam UNIT_SHIFT = 6;
   localparam OUT_W = 4;
-  localparam [OUT_W-1:0] GRANT_CAP = 4'd8;
+  localparam [OUT_W-1:0] GRANT_CAP = 4'd2;
+  localparam STALL_W = 6;
+  localparam [STALL_W-1:0] STALL_MAX = 6'd63;
   localparam signed [DEF_W-1:0] DEF_FLOOR = -20'sd262144;
   localparam [TOKEN_W-1:0] TOKEN_CAP = 40'd8388608;
 
@@ -286,7 +292,16 @@ module vdl_sched (
   // the class goes on with a QP that may still overdraw by up to a quantum. A QP that sends
   // small packets is away after nearly every grant and would otherwise lose its turns to
   // rounds that end early. Once no ready QP may overdraw, the round starts anyway.
-  wire [NUM_CLASS-1:0] round_start = {NUM_CLASS{phase && enable}} & data_found_q & ~positive_q &
+  // While vdl_sq has a backlog, such a class sits the decision out instead, for up to 63
+  // decisions in a row. A round started while every QP with deficit left is away refills the
+  // QPs with long packets before those with short packets have spent theirs. The backlog keeps
+  // the line busy meanwhile, and the limit covers a QP that ran out of work while busy.
+  reg [STALL_W-1:0] stall_count[0:NUM_CLASS-1];
+  reg [NUM_CLASS-1:0] stall_open;
+  wire [NUM_CLASS-1:0] stalled = {NUM_CLASS{sq_sched_backlog}} & stall_open & data_found_q &
+      ~positive_q & ~usable_q & waiting_q;
+  wire [NUM_CLASS-1:0] class_found = data_found_q & ~stalled;
+  wire [NUM_CLASS-1:0] round_start = {NUM_CLASS{phase && enable}} & class_found & ~positive_q &
       (~waiting_q | ~usable_q);
   reg [VDL_NUM_QP-1:0] round_start_vec;
 
@@ -331,8 +346,8 @@ module vdl_sched (
   // Best-effort classes are looked at only when no exact or minimum class can send. When no
   // candidate of the group has deficit left, the whole group gets its quantum in this same
   // decision, so the refill never costs a slot.
-  wire [NUM_CLASS-1:0] guaranteed_set = data_found_q & guaranteed & tokens_ok;
-  wire [NUM_CLASS-1:0] best_set = data_found_q & best_effort;
+  wire [NUM_CLASS-1:0] guaranteed_set = class_found & guaranteed & tokens_ok;
+  wire [NUM_CLASS-1:0] best_set = class_found & best_effort;
   wire use_guaranteed = |guaranteed_set;
   wire [NUM_CLASS-1:0] group_set = use_guaranteed ? guaranteed_set : best_set;
   wire [NUM_CLASS-1:0] group_positive = group_set & deficit_positive;
@@ -584,6 +599,27 @@ module vdl_sched (
       if (grant_data && use_guaranteed) guaranteed_pointer <= data_class + 1'b1;
       if (grant_data && !use_guaranteed) best_pointer <= data_class + 1'b1;
       if (grant_read) read_pointer <= read_class + 1'b1;
+    end
+  end
+
+  // Stall budget of each class
+  // Only a data grant renews it, because READ grants of the class can go on while it sits out.
+  integer stall_loop;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (stall_loop = 0; stall_loop < NUM_CLASS; stall_loop = stall_loop + 1)
+      stall_count[stall_loop] <= {STALL_W{1'b0}};
+      stall_open <= {NUM_CLASS{1'b1}};
+    end else begin
+      for (stall_loop = 0; stall_loop < NUM_CLASS; stall_loop = stall_loop + 1) begin
+        if (grant_data && data_class == stall_loop[2:0] || round_start[stall_loop]) begin
+          stall_count[stall_loop] <= {STALL_W{1'b0}};
+          stall_open[stall_loop]  <= 1'b1;
+        end else if (decide && stalled[stall_loop]) begin
+          stall_count[stall_loop] <= stall_count[stall_loop] + 1'b1;
+          if (stall_count[stall_loop] == STALL_MAX - 1'b1) stall_open[stall_loop] <= 1'b0;
+        end
+      end
     end
   end
 

@@ -73,6 +73,7 @@ module vdl_sq (
     sq_sched_charge_qpn,
     sq_sched_charge_class,
     sq_sched_charge_bytes,
+    sq_sched_backlog,
     sq_dma_wqe_valid,
     sq_dma_wqe_addr,
     sq_dma_wqe_len,
@@ -289,6 +290,7 @@ module vdl_sq (
   output wire [VDL_QPN_W-1:0] sq_sched_charge_qpn;
   output wire [VDL_CLASS_W-1:0] sq_sched_charge_class;
   output wire [VDL_CHARGE_W-1:0] sq_sched_charge_bytes;
+  output wire sq_sched_backlog;
 
   // WQE fetch
   output wire sq_dma_wqe_valid;
@@ -1153,6 +1155,7 @@ module vdl_sq (
       .sq_sched_charge_qpn(sq_sched_charge_qpn),
       .sq_sched_charge_class(sq_sched_charge_class),
       .sq_sched_charge_bytes(sq_sched_charge_bytes),
+      .sq_sched_backlog(sq_sched_backlog),
       .sq_dma_pl_valid(sq_dma_pl_valid),
       .sq_dma_pl_addr(sq_dma_pl_addr),
       .sq_dma_pl_len(sq_dma_pl_len),

@@ -86,6 +86,7 @@ module vdl_sq_issue (
     sq_sched_charge_qpn,
     sq_sched_charge_class,
     sq_sched_charge_bytes,
+    sq_sched_backlog,
     sq_dma_pl_valid,
     sq_dma_pl_addr,
     sq_dma_pl_len,
@@ -170,6 +171,7 @@ module vdl_sq_issue (
   localparam QUEUE_ADDR_W = 3;
   localparam DESC_DEPTH = 32;
   localparam DESC_ADDR_W = 5;
+  localparam BACKLOG_MIN = 8;
   localparam [VDL_TAG_W-1:0] TAG_RETX_PATH = 8'h80;
   localparam [VDL_CHARGE_W-1:0] FRAME_EXTRA = VDL_HDR_LEN + VDL_CRC_LEN + VDL_WIRE_EXTRA;
 
@@ -270,6 +272,7 @@ module vdl_sq_issue (
   output reg [VDL_QPN_W-1:0] sq_sched_charge_qpn;
   output reg [VDL_CLASS_W-1:0] sq_sched_charge_class;
   output reg [VDL_CHARGE_W-1:0] sq_sched_charge_bytes;
+  output reg sq_sched_backlog;
 
   // Payload reads
   output wire sq_dma_pl_valid;
@@ -949,6 +952,7 @@ module vdl_sq_issue (
       sq_sched_charge_qpn <= {VDL_QPN_W{1'b0}};
       sq_sched_charge_class <= {VDL_CLASS_W{1'b0}};
       sq_sched_charge_bytes <= {VDL_CHARGE_W{1'b0}};
+      sq_sched_backlog <= 1'b0;
       sq_tmr_arm_valid <= 1'b0;
       sq_tmr_arm_qpn <= {VDL_QPN_W{1'b0}};
       msg_wr_valid <= 1'b0;
@@ -964,6 +968,7 @@ module vdl_sq_issue (
       sq_sched_charge_qpn <= rsp_qpn_s1;
       sq_sched_charge_class <= row_class;
       sq_sched_charge_bytes <= send_now ? packet_bytes : {VDL_CHARGE_W{1'b0}};
+      sq_sched_backlog <= claimed_desc >= BACKLOG_MIN;
       sq_tmr_arm_valid <= send_now && !rsp_rdresp;
       sq_tmr_arm_qpn <= rsp_qpn_s1;
       msg_wr_valid <= send_now && rsp_new && row_start;

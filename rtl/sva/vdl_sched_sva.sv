@@ -18,7 +18,10 @@ module vdl_sched_sva (
     input logic          grant_read,
     input logic [1023:0] positive_vec,
     input logic [1023:0] usable_vec,
-    input logic [1023:0] round_start_vec
+    input logic [1023:0] round_start_vec,
+    input logic          decide,
+    input logic [   7:0] stalled,
+    input logic [   7:0] round_start
 );
 
   // Reset
@@ -79,7 +82,14 @@ module vdl_sched_sva (
   assert property (@(posedge clk) disable iff (!rst_n) grant_read |-> positive_vec[grant_qpn]);
 
   a_outstanding_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 4'd8);
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 4'd2);
+
+  // A stalled class neither starts a round nor is chosen
+  a_stall_no_round :
+  assert property (@(posedge clk) disable iff (!rst_n) (stalled & round_start) == 8'd0);
+
+  c_class_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) decide && |stalled);
 
   // Every charge releases its QP through the pacer three cycles later
   a_release_held :
@@ -108,5 +118,8 @@ bind vdl_sched vdl_sched_sva u_vdl_sched_sva (
     .grant_read(grant_read),
     .positive_vec(positive_vec),
     .usable_vec(usable_vec),
-    .round_start_vec(round_start_vec)
+    .round_start_vec(round_start_vec),
+    .decide(decide),
+    .stalled(stalled),
+    .round_start(round_start)
 );
