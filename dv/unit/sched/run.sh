@@ -8,7 +8,7 @@ mkdir -p "$out"
 coverage=()
 [ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc)
 
-tests=(fair fair_mixed fair_read fair_sizes one_qp one_qp_small qp_1024 all_kinds read_deficit refund
+tests=(fair fair_mixed fair_read fair_sizes few_sizes one_qp one_qp_small qp_1024 all_kinds read_deficit refund
   exact best_effort best_effort_only pacer ack_slots disable_reset)
 
 rm -rf "$out/obj"

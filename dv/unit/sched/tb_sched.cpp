@@ -24,6 +24,8 @@ const int WIRE_EXTRA = 106 + 4 + 24;
 
 // 100 Gb/s at 384 MHz
 static const double kLineBytesPerCycle = 100e9 / 8 / 384e6;
+// Grants the scheduler keeps out between decision and release
+static const int kGrantCap = 2;
 
 static long g_errors = 0;
 static bool g_counts = false;
@@ -80,6 +82,8 @@ struct Config {
   double refuse = 0.0;
   double stale = 0.0;       // prepared length reported wrong, corrected at the charge
   long max_wait_limit = -1; // longest wait of an eligible QP for a grant
+  int queue_depth = 4;      // packets the send-queue stand-in holds in front of the line
+  int backlog_min = 4;      // packets queued that raise sq_sched_backlog
   bool ack_load = false;
   bool check_shares = true;
   double share_tolerance = 2.0;
@@ -154,6 +158,7 @@ class Bench {
   long idle_slots_ = 0;
   long wait_ = 0;
   long max_wait_ = 0;
+  std::deque<long> recent_charges_;  // charges whose release the scheduler has not yet seen
 };
 
 uint32_t Bench::packet_bytes(QpModel& qp) {
@@ -227,9 +232,10 @@ void Bench::drive() {
   // a short queue in front of the line. The charge and the cleared prepared bit go together.
   d->sq_sched_charge_valid = 0;
   d->sq_sched_prep_valid = 0;
+  d->sq_sched_backlog = wire_.size() >= (size_t)cfg_.backlog_min;
   charge_qpn_ = -1;
   prep_qpn_ = -1;
-  if (!ops_.empty() && ops_.front().due <= cycle_ && wire_.size() < 4) {
+  if (!ops_.empty() && ops_.front().due <= cycle_ && wire_.size() < (size_t)cfg_.queue_depth) {
     Pending op = ops_.front();
     ops_.pop_front();
     QpModel& qp = qps_[op.qpn];
@@ -301,7 +307,10 @@ void Bench::sample() {
       if (qp.active && !qp.held && qp.rts && qp.prep_new && qp.window && cycle_ >= qp.free_at &&
           pacer_allows(qp) && !(d->sched_sq_grant_valid && d->sched_sq_grant_qpn == qp.qpn))
         eligible = true;
-    wait_ = eligible && outstanding_ < 6 ? wait_ + 1 : 0;
+    while (!recent_charges_.empty() && recent_charges_.front() < cycle_ - 4)
+      recent_charges_.pop_front();
+    bool below_cap = outstanding_ + (int)recent_charges_.size() < kGrantCap;
+    wait_ = eligible && below_cap ? wait_ + 1 : 0;
     max_wait_ = std::max(max_wait_, wait_);
   }
   if (d->sched_loss_ack_grant) {
@@ -346,6 +355,7 @@ void Bench::sample() {
     QpModel& qp = qps_[charge_qpn_];
     qp.held = false;
     outstanding_--;
+    recent_charges_.push_back(cycle_);
     qp.bytes += charge_bytes_;
     class_bytes_[qp.cls] += charge_bytes_;
     if (measuring_) {
@@ -650,6 +660,21 @@ int main(int argc, char** argv) {
       qp.cls = i % 4;
       qp.payload = 256u << ((i / 4 + i / 20) % 5);
       qp.message = qp.payload * 3 + qp.payload / 3;
+    }
+  } else if (test == "few_sizes") {
+    // Three QPs of 256, 1,024 and 4,096 bytes alone in a class, so that most of the time all
+    // of them are granted or being prepared again. The queue in front of the line is as deep
+    // as the descriptor queue of vdl_sq, with the backlog at the same fill.
+    bench.cfg_.queue_depth = 30;
+    bench.cfg_.backlog_min = 8;
+    bench.classes[3].type = vdl::CLASS_MINIMUM;
+    bench.classes[3].share = 128;
+    const uint32_t payloads[3] = {256, 1024, 4096};
+    for (int i = 0; i < 3; i++) {
+      QpModel& qp = bench.qps_[40 + 300 * i];
+      qp.active = true;
+      qp.cls = 3;
+      qp.payload = payloads[i];
     }
   } else if (test == "one_qp") {
     // one backlogged QP at 4 KB keeps the line busy and never waits for a decision

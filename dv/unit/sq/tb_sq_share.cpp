@@ -105,6 +105,7 @@ struct Config {
   int ack_delay = 400;
   double jain_min = 0.98;                     // the requirements' bound for target 2
   double spread_limit = 2.0 * vdl::QUANTUM;  // as in the vdl_sched unit test
+  bool check_line = true;
   uint32_t seed = 1;
 };
 
@@ -245,6 +246,7 @@ void Bench::clear_inputs() {
   s->ctx_upd_valid = 0;
   s->sq_sched_prep_valid = 0;
   s->sq_sched_charge_valid = 0;
+  s->sq_sched_backlog = 0;
   s->loss_sched_ack_req = 0;
 }
 
@@ -424,6 +426,7 @@ void Bench::drive() {
   s->sq_sched_charge_qpn = d->sq_sched_charge_qpn;
   s->sq_sched_charge_class = d->sq_sched_charge_class;
   s->sq_sched_charge_bytes = d->sq_sched_charge_bytes;
+  s->sq_sched_backlog = d->sq_sched_backlog;
   d->sched_sq_grant_valid = s->sched_sq_grant_valid;
   d->sched_sq_grant_qpn = s->sched_sq_grant_qpn;
   d->sched_sq_grant_kind = s->sched_sq_grant_kind;
@@ -614,7 +617,10 @@ int Bench::run() {
               cfg_.spread_limit, line, grants_);
   CHECK(jain >= cfg_.jain_min, "Jain's index %.4f below %.2f", jain, cfg_.jain_min);
   CHECK(worst <= cfg_.spread_limit, "a QP strays %.0f bytes from the average", worst);
-  CHECK(line > 90.0, "the line is %.1f %% busy", line);
+  if (cfg_.check_line)
+    CHECK(line > 90.0, "the line is %.1f %% busy", line);
+  else
+    std::printf("- line use not checked with so few QPs\n");
   if (g_errors) {
     std::printf("FAIL %s (%ld mismatches)\n", cfg_.name.c_str(), g_errors);
     return 1;
@@ -645,6 +651,20 @@ int main(int argc, char** argv) {
     cfg.mtus = {0, 1, 2, 3, 4, 0, 1, 2, 3, 4};
     cfg.measure = 400000;
     cfg.seed = 51;
+  } else if (test == "share_pair" || test == "share_three") {
+    // One QP at MTU 256 beside one or two with longer packets, alone on the line. The frame
+    // builder holds two frames, so a 4,096-byte frame behind a 256-byte one waits for its
+    // payload and the line cannot be kept full here.
+    cfg.mtus = test == "share_pair" ? std::vector<int>{0, 4} : std::vector<int>{0, 2, 4};
+    cfg.measure = 200000;
+    cfg.check_line = false;
+    cfg.seed = test == "share_pair" ? 53 : 54;
+  } else if (test == "share_1024") {
+    // Every QP backlogged, MTUs 256 to 4,096 bytes in turn
+    for (int i = 0; i < 1024; i++) cfg.mtus.push_back(i % 5);
+    cfg.warmup = 40000;
+    cfg.measure = 400000;
+    cfg.seed = 55;
   } else {
     std::printf("FAIL unknown test %s\n", test.c_str());
     return 1;
