@@ -1205,6 +1205,10 @@ class that stay backlogged receive equal bytes whatever their packet sizes.
      - when every eligible QP of the class has spent its deficit, and either no
        QP of the class with deficit left is away (a packet in flight, or sent and
        its next packet not yet prepared) or no eligible QP may overdraw
+   * - Class waits for a QP that is away
+     - instead of a new round for lack of an eligible QP that may overdraw, while
+       8 or more packets wait in the transmit queue, for up to 63 decisions in a
+       row
    * - Overdraw while such a QP is away
      - by QPs whose deficit is above -4,230 bytes, one packet at a time
    * - Rounds credited to a QP that was not served
@@ -1215,9 +1219,12 @@ class that stay backlogged receive equal bytes whatever their packet sizes.
 
 Over any interval, a QP that stays backlogged receives within two quanta (8,460
 bytes) of the average of the backlogged QPs of its class, provided one packet in
-flight is enough to carry its share. A QP has at most one packet between its
-grant and its transmit op, so a QP with small packets behind a full transmit
-queue can fall short, and the other QPs of its class then take what it leaves.
+flight is enough to carry its share. At most two packets are granted and not yet
+through their transmit op, and a QP prepares its next packet only after the op of
+the one before, so a QP whose share asks for more than one packet per pass of that
+loop falls short, and the other QPs of its class then take what it leaves. With
+a short host latency one pass carries about a third of the line at MTU 256, so
+this shows when a class of two QPs, one at MTU 256, has the line to itself.
 
 Every second decision is a reserved slot for ACK and NAK frames, which are not
 charged, and then for READ responses whose class and QP both still have deficit

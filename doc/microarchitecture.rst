@@ -52,6 +52,9 @@ asserted, and its design must guarantee room for them.
    * - ``sq_sched_charge_*``
      - One charge per grant, in grant order, with zero bytes when the grant
        produced no packet.
+   * - ``sq_sched_backlog``
+     - A level without handshake, high while eight or more descriptors are queued
+       in ``vdl_sq`` or claimed by its ops in flight.
    * - ``*_obs_evt_*``
      - One count event per source per cycle. ``vdl_sq`` sends event 2 for every
        retransmission it hands to ``vdl_txb``, and ``vdl_obs`` moves it to the
@@ -482,8 +485,17 @@ nothing reads its deficit meanwhile, so we read, refill and charge its deficit
 only when the charge from the transmit op arrives, with the real length, and
 write it back in the cycle the QP is released. A refused op therefore costs the
 QP nothing, and the class gets the difference between the two lengths back. The
-grant-time lengths wait in an eight-entry FIFO for their charges, which return in
-grant order.
+grant-time lengths wait in a FIFO for their charges, which return in grant order.
+
+At most two data or READ grants are out at a time, counted from the decision to
+the release that follows the charge. ACK grants are not counted. When the line is
+the bottleneck a grant waits in the grant queue of ``vdl_sq`` for descriptor
+room, so the cap sets how far ahead of the op a QP is chosen. With a cap of eight,
+eight QPs were held at every decision, a class of ten QPs could only choose
+between the other two, and every QP sent one packet per pass whatever its packet
+length. In the ``vdl_sq`` unit case ``share_mtus_alone`` (ten QPs with MTUs of 256
+to 4,096 bytes alone on the line) the cap of eight gave Jain's index 0.60 and the
+cap of two gives 1.00.
 
 .. list-table:: Charge pipeline
    :header-rows: 1
@@ -503,7 +515,8 @@ grant order.
    * - c+1 to c+2
      - rounds missed, refill and charge of the QP deficit, class corrected
    * - c+3
-     - deficit written back, positive and overdraw bits updated, QP released
+     - deficit written back, positive and overdraw bits updated, QP released,
+       count of grants out decremented
 
 A new round never sweeps the deficits. It sets the positive, overdraw and refill
 bits of every member of the class in one cycle, and increments an 8-bit round
@@ -520,6 +533,28 @@ with deficit left is held or busy, the class goes on with QPs whose deficit is
 above minus one quantum and starts the round only when none of those is ready. The READ
 slot uses the positive bits only, so a READ response never overdraws.
 
+A class of two or three QPs can still have every QP with deficit left away at a
+decision, and a round started then refills the QPs with long packets before a QP
+with short packets has spent its deficit. While ``vdl_sq`` has a backlog
+(``sq_sched_backlog``, eight or more descriptors queued or claimed by ops in
+flight), a class whose ready QPs are all past the overdraw limit therefore sits
+the decision out while one of its QPs with deficit left is held or busy. The
+backlog keeps the line busy meanwhile, and other classes and the ACK and READ
+slots go on. A class sits out at most 63 decisions in a row, counted from its last
+data grant or round start, because a QP that has run out of work keeps its busy
+bit until the next round. For example, one QP at MTU 256 and one at 4,096 alone
+on the line sent the same number of packets before this rule, and with it the
+short QP sends 5,621 packets to the long QP's 683 with the line 78 % busy
+(``vdl_sq`` unit case ``share_pair``). Three QPs at 256, 1,024 and 4,096 bytes get
+the same bytes within 954 (``share_three``).
+
+A QP still has one grant out and its next packet is prepared only after the
+charge, so it sends at most one packet per pass of that loop. In the ``vdl_sq``
+unit bench a pass takes about 36 cycles, which at MTU 256 is a third of the line.
+A QP whose share asks for more than that gets less, and the rest of the line goes
+to the other QPs of its class. In ``share_pair`` above the 256-byte QP gets 43 % of
+the bytes.
+
 .. list-table:: State per QP
    :header-rows: 1
 
@@ -531,6 +566,10 @@ slot uses the positive bits only, so a READ response never overdraws.
      - RAM, 1,024 words, read and written once per charge
    * - Positive, overdraw, refill, fresh, busy and held bits
      - flops, 1,024 each
+
+Each class also keeps its deficit, tokens, pointer and round number, and a 6-bit
+count of the decisions it has sat out, all in flops.
+
 READ responses
 --------------
 

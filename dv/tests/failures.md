@@ -813,24 +813,37 @@ here after its fix, with its status, so that the test that found it is known.
 
 - Stimulus: `vdl_sq` unit case `share_mtus_alone` (vdl_sq with the real
   `vdl_sched`): ten backlogged WRITE QPs, two each at MTU 256 to 4,096 bytes, in
-  one minimum class that has the line to itself, 400,000 cycles measured.
-- Expected: Jain's index at least 0.98 over the ten QPs, and every QP within two
-  quanta (8,460 bytes) of the class average.
-- Seen: Jain 0.6029. Every QP sends about the same number of packets, so the
-  QPs with short packets get a fraction of the bytes of the others.
-- Cause: a QP has one grant outstanding, held until its charge, and its op waits
-  behind up to eight grants in `vdl_sq` for payload and descriptor room, so a QP
-  sends at most one packet per pass of the grant pipeline. The QPs with short
-  packets reach that limit before their deficit is spent. The same QPs next to a
-  class of 24 QPs of 1,024 bytes (`share_mtus`, a tenth of the line) share within
-  2 % of the average.
-- Status: open. Preparing the next new packet at op issue together with a class
-  stall rule in `vdl_sched` gave Jain 0.8857, and was taken out because
-  `bitmap_round` then saw a PSN resent twice within one round. In copies of the
-  design, lowering the scheduler's cap of outstanding grants from 8 to 2 gave Jain
-  1.0000 here with the line 98.4 % busy, and left qps_target2, qps_target2_mixed,
-  qps_target3, qps_kinds and goodput passing, but the rest of the suite was not
-  run with it.
+  one minimum class that has the line to itself, 400,000 cycles measured. Later
+  also `share_pair` (one QP at MTU 256 and one at 4,096) and `share_three` (256,
+  1,024 and 4,096), 200,000 cycles each.
+- Expected: Jain's index at least 0.98 over the QPs of the class, and every QP
+  within two quanta (8,460 bytes) of the class average.
+- Seen: Jain 0.6029 in `share_mtus_alone`. Every QP sent about the same number of
+  packets, so the QPs with short packets got a fraction of the bytes of the
+  others.
+- Cause: the scheduler kept up to eight grants out, a QP had one of them, held
+  until its charge, and when the line was the bottleneck the grants waited in
+  the grant queue of `vdl_sq` for descriptor room. At every decision eight of the
+  ten QPs were held, so DRR chose between the other two. With two or three QPs
+  every QP was held or being prepared again at nearly every decision, the class
+  started a new round for lack of a ready QP that could overdraw, and the QP with
+  long packets was refilled before the one with short packets had spent its
+  deficit.
+- Fixed in `vdl_sched`: at most two data or READ grants are out, so a QP is
+  chosen about when `vdl_sq` can run its op, and while `vdl_sq` has eight or more
+  descriptors queued or claimed, a class whose ready QPs are past the overdraw
+  limit waits, for up to 63 decisions, for a held or busy QP with deficit left
+  instead of starting the round. `share_mtus_alone` now gives Jain 1.0000, every
+  QP within 5,215 bytes of the average, the line 97.8 % busy, and `share_three`
+  Jain 1.0000 within 954 bytes. The `vdl_sched` unit case `few_sizes` (three QPs of
+  256 to 4,096 bytes behind a 30-packet queue) went from Jain 0.5757 to 1.0000.
+  The cap alone, in a copy of the design, fixed `share_mtus_alone` but left two
+  QPs of 256 and 4,096 bytes at equal packet counts.
+- Status: open for a class of two QPs. In `share_pair` the 256-byte QP sends one
+  packet per 35.6 cycles, which is as fast as one QP goes with one packet in
+  flight, and gets 43.1 % of the bytes (Jain 0.9815, 348,450 bytes below the
+  average, the line 78.0 % busy). A fix needs a QP to hold a second grant, with
+  its next packet prepared before the charge of the one before.
 
 ## R1: one duplicate-ACK resend becomes an RTO resend in the retransmission cause test (vdl_rxo)
 
