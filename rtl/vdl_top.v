@@ -370,6 +370,7 @@ module vdl_top #(
   wire [VDL_CLASS_W-1:0] sq_sched_charge_class;
   wire [VDL_CHARGE_W-1:0] sq_sched_charge_bytes;
   wire sq_sched_backlog;
+  wire sq_sched_room;
 
   // ACK slots
   wire loss_sched_ack_req;
@@ -1088,6 +1089,7 @@ module vdl_top #(
       .sq_sched_charge_class(sq_sched_charge_class),
       .sq_sched_charge_bytes(sq_sched_charge_bytes),
       .sq_sched_backlog(sq_sched_backlog),
+      .sq_sched_room(sq_sched_room),
       .sq_dma_wqe_valid(sq_dma_wqe_valid),
       .sq_dma_wqe_addr(sq_dma_wqe_addr),
       .sq_dma_wqe_len(sq_dma_wqe_len),
@@ -1239,6 +1241,7 @@ module vdl_top #(
       .sq_sched_charge_class(sq_sched_charge_class),
       .sq_sched_charge_bytes(sq_sched_charge_bytes),
       .sq_sched_backlog(sq_sched_backlog),
+      .sq_sched_room(sq_sched_room),
       .loss_sched_ack_req(loss_sched_ack_req),
       .sched_loss_ack_grant(sched_loss_ack_grant)
   );

@@ -47,6 +47,7 @@ module vdl_sched (
     sq_sched_charge_class,
     sq_sched_charge_bytes,
     sq_sched_backlog,
+    sq_sched_room,
     loss_sched_ack_req,
     sched_loss_ack_grant
 );
@@ -131,8 +132,9 @@ module vdl_sched (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [VDL_CHARGE_W-1:0] sq_sched_charge_bytes;
 
-  // Descriptors queued in vdl_sq
+  // Descriptors queued in vdl_sq, and room for an op there
   input wire sq_sched_backlog;
+  input wire sq_sched_room;
 
   // ACK slots
   input wire loss_sched_ack_req;
@@ -351,8 +353,14 @@ module vdl_sched (
   wire use_guaranteed = |guaranteed_set;
   wire [NUM_CLASS-1:0] group_set = use_guaranteed ? guaranteed_set : best_set;
   wire [NUM_CLASS-1:0] group_positive = group_set & deficit_positive;
-  wire refill = |group_set && !(|group_positive);
-  wire [NUM_CLASS-1:0] data_candidates = refill ? group_set & deficit_after : group_positive;
+
+  // A class that sits out with deficit left holds the refill back, so the others of its group
+  // overdraw instead of getting a quantum ahead of it.
+  wire [NUM_CLASS-1:0] stalled_positive = stalled & deficit_positive &
+      (use_guaranteed ? guaranteed & tokens_ok : best_effort);
+  wire refill = |group_set && !(|group_positive) && !(|stalled_positive);
+  wire [NUM_CLASS-1:0] data_candidates = refill ? group_set & deficit_after :
+      |group_positive ? group_positive : group_set;
   wire [NUM_CLASS-1:0] read_candidates = read_found_q & (guaranteed | best_effort) & tokens_ok &
       deficit_positive;
   reg [2:0] guaranteed_pointer;
@@ -385,7 +393,10 @@ module vdl_sched (
 
   reg [OUT_W-1:0] outstanding;
   wire decide = phase && enable;
-  wire room = outstanding < GRANT_CAP;
+  // A grant is made only when vdl_sq could run its op at once. One that waited there for
+  // descriptor room would hold its QP, and a QP with short packets would then get one packet
+  // per packet of the other classes.
+  wire room = outstanding < GRANT_CAP && sq_sched_room;
   wire data_ok = data_class_found && room;
   wire read_ok = read_class_found && room;
   reg [CHOICE_W-1:0] choice;

@@ -74,6 +74,7 @@ module vdl_sq (
     sq_sched_charge_class,
     sq_sched_charge_bytes,
     sq_sched_backlog,
+    sq_sched_room,
     sq_dma_wqe_valid,
     sq_dma_wqe_addr,
     sq_dma_wqe_len,
@@ -291,6 +292,7 @@ module vdl_sq (
   output wire [VDL_CLASS_W-1:0] sq_sched_charge_class;
   output wire [VDL_CHARGE_W-1:0] sq_sched_charge_bytes;
   output wire sq_sched_backlog;
+  output wire sq_sched_room;
 
   // WQE fetch
   output wire sq_dma_wqe_valid;
@@ -1156,6 +1158,7 @@ module vdl_sq (
       .sq_sched_charge_class(sq_sched_charge_class),
       .sq_sched_charge_bytes(sq_sched_charge_bytes),
       .sq_sched_backlog(sq_sched_backlog),
+      .sq_sched_room(sq_sched_room),
       .sq_dma_pl_valid(sq_dma_pl_valid),
       .sq_dma_pl_addr(sq_dma_pl_addr),
       .sq_dma_pl_len(sq_dma_pl_len),

@@ -87,6 +87,7 @@ module vdl_sq_issue (
     sq_sched_charge_class,
     sq_sched_charge_bytes,
     sq_sched_backlog,
+    sq_sched_room,
     sq_dma_pl_valid,
     sq_dma_pl_addr,
     sq_dma_pl_len,
@@ -273,6 +274,7 @@ module vdl_sq_issue (
   output reg [VDL_CLASS_W-1:0] sq_sched_charge_class;
   output reg [VDL_CHARGE_W-1:0] sq_sched_charge_bytes;
   output reg sq_sched_backlog;
+  output reg sq_sched_room;
 
   // Payload reads
   output wire sq_dma_pl_valid;
@@ -953,6 +955,7 @@ module vdl_sq_issue (
       sq_sched_charge_class <= {VDL_CLASS_W{1'b0}};
       sq_sched_charge_bytes <= {VDL_CHARGE_W{1'b0}};
       sq_sched_backlog <= 1'b0;
+      sq_sched_room <= 1'b0;
       sq_tmr_arm_valid <= 1'b0;
       sq_tmr_arm_qpn <= {VDL_QPN_W{1'b0}};
       msg_wr_valid <= 1'b0;
@@ -969,6 +972,7 @@ module vdl_sq_issue (
       sq_sched_charge_class <= row_class;
       sq_sched_charge_bytes <= send_now ? packet_bytes : {VDL_CHARGE_W{1'b0}};
       sq_sched_backlog <= claimed_desc >= BACKLOG_MIN;
+      sq_sched_room <= room && !grant_out_valid;
       sq_tmr_arm_valid <= send_now && !rsp_rdresp;
       sq_tmr_arm_qpn <= rsp_qpn_s1;
       msg_wr_valid <= send_now && rsp_new && row_start;

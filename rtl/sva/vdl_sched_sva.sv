@@ -21,7 +21,8 @@ module vdl_sched_sva (
     input logic [1023:0] round_start_vec,
     input logic          decide,
     input logic [   7:0] stalled,
-    input logic [   7:0] round_start
+    input logic [   7:0] round_start,
+    input logic          sq_sched_room
 );
 
   // Reset
@@ -84,6 +85,10 @@ module vdl_sched_sva (
   a_outstanding_bound :
   assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 4'd2);
 
+  // A grant is made only while vdl_sq can run its op at once
+  a_grant_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_any |-> sq_sched_room);
+
   // A stalled class neither starts a round nor is chosen
   a_stall_no_round :
   assert property (@(posedge clk) disable iff (!rst_n) (stalled & round_start) == 8'd0);
@@ -121,5 +126,6 @@ bind vdl_sched vdl_sched_sva u_vdl_sched_sva (
     .round_start_vec(round_start_vec),
     .decide(decide),
     .stalled(stalled),
-    .round_start(round_start)
+    .round_start(round_start),
+    .sq_sched_room(sq_sched_room)
 );
