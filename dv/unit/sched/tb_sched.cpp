@@ -233,6 +233,7 @@ void Bench::drive() {
   d->sq_sched_charge_valid = 0;
   d->sq_sched_prep_valid = 0;
   d->sq_sched_backlog = wire_.size() >= (size_t)cfg_.backlog_min;
+  d->sq_sched_room = wire_.size() < (size_t)cfg_.queue_depth;
   charge_qpn_ = -1;
   prep_qpn_ = -1;
   if (!ops_.empty() && ops_.front().due <= cycle_ && wire_.size() < (size_t)cfg_.queue_depth) {
@@ -300,7 +301,8 @@ void Bench::drive() {
 
 void Bench::sample() {
   Vdut* d = dut_.get();
-  // Longest time an eligible QP waits for a grant, with fewer grants out than the cap
+  // Longest time an eligible QP waits for a grant, with fewer grants out than the cap and room
+  // in the send-queue stand-in
   if (cfg_.max_wait_limit >= 0 && d->host_cfg_tx_enable && d->ctx_init_done && measuring_) {
     bool eligible = false;
     for (auto& qp : qps_)
@@ -309,7 +311,8 @@ void Bench::sample() {
         eligible = true;
     while (!recent_charges_.empty() && recent_charges_.front() < cycle_ - 4)
       recent_charges_.pop_front();
-    bool below_cap = outstanding_ + (int)recent_charges_.size() < kGrantCap;
+    bool below_cap = outstanding_ + (int)recent_charges_.size() < kGrantCap &&
+                     wire_.size() < (size_t)cfg_.queue_depth;
     wait_ = eligible && below_cap ? wait_ + 1 : 0;
     max_wait_ = std::max(max_wait_, wait_);
   }

@@ -96,6 +96,8 @@ struct Config {
   std::vector<int> mtus;        // MTU code of each QP of the measured class
   int measured_class = 0;
   int background_qps = 0;       // QPs with a 1,024-byte MTU in class 0
+  int background_mtu = 2;
+  double expect_share = -1;     // percent of the bytes for the measured class, when checked
   int shares[8] = {255, 0, 0, 0, 0, 0, 0, 0};
   uint32_t length = 16384;      // every WQE a WRITE of this many bytes
   long warmup = 20000;
@@ -247,6 +249,7 @@ void Bench::clear_inputs() {
   s->sq_sched_prep_valid = 0;
   s->sq_sched_charge_valid = 0;
   s->sq_sched_backlog = 0;
+  s->sq_sched_room = 0;
   s->loss_sched_ack_req = 0;
 }
 
@@ -427,6 +430,7 @@ void Bench::drive() {
   s->sq_sched_charge_class = d->sq_sched_charge_class;
   s->sq_sched_charge_bytes = d->sq_sched_charge_bytes;
   s->sq_sched_backlog = d->sq_sched_backlog;
+  s->sq_sched_room = d->sq_sched_room;
   d->sched_sq_grant_valid = s->sched_sq_grant_valid;
   d->sched_sq_grant_qpn = s->sched_sq_grant_qpn;
   d->sched_sq_grant_kind = s->sched_sq_grant_kind;
@@ -564,7 +568,7 @@ int Bench::run() {
     qp.qpn = int(i * 37 + 5) % 1024;
     bool measured = i < cfg_.mtus.size();
     qp.cls = measured ? cfg_.measured_class : 0;
-    qp.mtu_code = measured ? cfg_.mtus[i] : 2;
+    qp.mtu_code = measured ? cfg_.mtus[i] : cfg_.background_mtu;
     qp.base = 0x200000000ull + (uint64_t)i * 0x100000ull;
     qp.next_psn = qp.una = range(0, 0xFFFFFF);
     qps_.push_back(qp);
@@ -617,6 +621,10 @@ int Bench::run() {
               cfg_.spread_limit, line, grants_);
   CHECK(jain >= cfg_.jain_min, "Jain's index %.4f below %.2f", jain, cfg_.jain_min);
   CHECK(worst <= cfg_.spread_limit, "a QP strays %.0f bytes from the average", worst);
+  double class_share = 100.0 * total / line_bytes;
+  if (cfg_.expect_share >= 0)
+    CHECK(std::fabs(class_share - cfg_.expect_share) <= 2.0, "class %d has %.1f %% of the bytes, "
+          "expected %.1f %%", cfg_.measured_class, class_share, cfg_.expect_share);
   if (cfg_.check_line)
     CHECK(line > 90.0, "the line is %.1f %% busy", line);
   else
@@ -659,6 +667,23 @@ int main(int argc, char** argv) {
     cfg.measure = 200000;
     cfg.check_line = false;
     cfg.seed = test == "share_pair" ? 53 : 54;
+  } else if (test == "share_small_mtu" || test == "share_small_mtu_slow") {
+    // A class whose only QP has MTU 256 beside a class of eight 4,096-byte QPs, half the line
+    // each. The slow form reads payload with a host latency of up to 1,000 cycles and adds a
+    // 4,096-byte QP to the first class.
+    bool slow = test == "share_small_mtu_slow";
+    cfg.mtus = slow ? std::vector<int>{0, 4} : std::vector<int>{0};
+    cfg.measured_class = 1;
+    cfg.background_qps = 8;
+    cfg.background_mtu = 4;
+    cfg.shares[0] = 128;
+    cfg.shares[1] = 128;
+    cfg.expect_share = 50.0;
+    if (slow) {
+      cfg.pl_min = 1;
+      cfg.pl_max = 1000;
+    }
+    cfg.seed = slow ? 57 : 56;
   } else if (test == "share_1024") {
     // Every QP backlogged, MTUs 256 to 4,096 bytes in turn
     for (int i = 0; i < 1024; i++) cfg.mtus.push_back(i % 5);
