@@ -55,6 +55,9 @@ asserted, and its design must guarantee room for them.
    * - ``sq_sched_backlog``
      - A level without handshake, high while eight or more descriptors are queued
        in ``vdl_sq`` or claimed by its ops in flight.
+   * - ``sq_sched_room``
+     - A level without handshake, high while ``vdl_sq`` has room in its queues for
+       one more op and no grant waiting.
    * - ``*_obs_evt_*``
      - One count event per source per cycle. ``vdl_sq`` sends event 2 for every
        retransmission it hands to ``vdl_txb``, and ``vdl_obs`` moves it to the
@@ -495,7 +498,15 @@ eight QPs were held at every decision, a class of ten QPs could only choose
 between the other two, and every QP sent one packet per pass whatever its packet
 length. In the ``vdl_sq`` unit case ``share_mtus_alone`` (ten QPs with MTUs of 256
 to 4,096 bytes alone on the line) the cap of eight gave Jain's index 0.60 and the
-cap of two gives 1.00.
+cap of two gives 1.00. A grant is also made only while ``vdl_sq`` could run its op
+at once (``sq_sched_room``, room in its queues and no grant waiting), so a QP is
+never held by a grant that waits for descriptor room.
+
+Room is still counted in descriptor slots. While the descriptor queue is full of
+4,096-byte packets a slot frees every 130 cycles, and a QP with short packets takes
+one slot per packet like any other. A class whose only QP is at MTU 256 beside a
+class of 4,096-byte QPs at the same share therefore gets 7.8 % of the bytes instead
+of half (``vdl_sq`` unit case ``share_small_mtu``).
 
 .. list-table:: Charge pipeline
    :header-rows: 1
@@ -540,7 +551,9 @@ with short packets has spent its deficit. While ``vdl_sq`` has a backlog
 flight), a class whose ready QPs are all past the overdraw limit therefore sits
 the decision out while one of its QPs with deficit left is held or busy. The
 backlog keeps the line busy meanwhile, and other classes and the ACK and READ
-slots go on. A class sits out at most 63 decisions in a row, counted from its last
+slots go on. A class that sits out with class deficit left also holds back the
+refill of its group, so the other classes overdraw meanwhile instead of getting a
+quantum ahead of it. A class sits out at most 63 decisions in a row, counted from its last
 data grant or round start, because a QP that has run out of work keeps its busy
 bit until the next round. For example, one QP at MTU 256 and one at 4,096 alone
 on the line sent the same number of packets before this rule, and with it the

@@ -172,7 +172,8 @@ if verilator --cc --build -j 2 --assert --x-assign unique --x-initial unique \
     --top-module vdl_sq --Mdir "$out/share_obj" -o tb_sq_share \
     -CFLAGS "-O1 -I$root/$out/share_sched_obj" -LDFLAGS "$root/$out/share_sched_obj/libVsched.a" \
     dv/unit/sq/tb_sq_share.cpp >>"$out/share_build.log" 2>&1; then
-  for test in share_mtus share_mtus_alone share_pair share_three share_1024; do
+  for test in share_mtus share_mtus_alone share_pair share_three share_small_mtu share_small_mtu_slow \
+    share_1024; do
     if "$out/share_obj/tb_sq_share" +test="$test" +verilator+rand+reset+2 +verilator+seed+5 \
       >"$out/$test.log" 2>&1; then
       passed=$((passed + 1))
@@ -185,7 +186,7 @@ if verilator --cc --build -j 2 --assert --x-assign unique --x-initial unique \
   done
 else
   tail -n 20 "$out/share_build.log"
-  failed=$((failed + 5))
+  failed=$((failed + 7))
 fi
 
 echo "$passed passed, $failed failed"

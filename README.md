@@ -175,14 +175,15 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   ACK's last beat. A dropped retransmission has already stamped its bitmap round and armed the
   RTO at validation.
 - `vdl_sq` keeps one prepared new packet per QP and prepares the next only after the charge,
-  and a QP has one grant out, held until its charge while its op waits behind up to eight
-  grants. When few QPs hold the line, a QP therefore sends at most one packet per pass of the
-  grant pipeline, and QPs with short packets get fewer bytes than deficit round robin gives
-  them: in the `vdl_sq` unit case `share_mtus_alone` (ten QPs of MTU 256 to 4,096 bytes in a
-  class that has the line to itself) Jain's index is 0.60 (case S1). The same QPs in a class of
-  a tenth of the line share within 2 % (`share_mtus`). `qps_target2_mixed` passes with class 3
-  at 0.9803, close to its bound. Preparing the next packet at op issue raised that to 0.9867
-  but resent a PSN twice within one bitmap round (`bitmap_round`), so it was taken out.
+  and a QP has one grant out, so one QP sends at most one packet per pass of that loop (about
+  36 cycles in the `vdl_sq` unit bench, a third of the line at MTU 256). A QP whose deficit
+  round robin share asks for more gets less, and the rest goes to the other QPs of its class.
+  One QP at MTU 256 beside one at 4,096 on a line of their own gets 43 % of the bytes
+  (`share_pair`, case S1). With the grant cap of two and the class wait of the scheduler, ten
+  QPs of MTU 256 to 4,096 bytes share within 0.4 % (`share_mtus_alone`, Jain 1.0000), and three
+  within 954 bytes (`share_three`). Grants are admitted by descriptor slots, so a class whose
+  only QP is at MTU 256 beside a class of 4,096-byte QPs gets 7.8 % of the bytes instead of half
+  (`share_small_mtu`).
 - `retx_causes_dupack` (case R1) counts one of its six duplicate-ACK resends as an RTO resend
   since received requests of a QP are taken to their ops in arrival order. Whether the design
   or the test's exact counts are at fault has not been found. The duplicate-ACK recovery figure

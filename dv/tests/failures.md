@@ -844,6 +844,17 @@ here after its fix, with its status, so that the test that found it is known.
   flight, and gets 43.1 % of the bytes (Jain 0.9815, 348,450 bytes below the
   average, the line 78.0 % busy). A fix needs a QP to hold a second grant, with
   its next packet prepared before the charge of the one before.
+- Also open: a class whose only QP has short packets, beside a class of 4,096-byte
+  QPs at the same share. In `share_small_mtu` (one QP at MTU 256 in a class of
+  half the line, eight 4,096-byte QPs in the other half) the small QP gets 7.8 %
+  of the bytes, sending one packet per 207 cycles, and in `share_small_mtu_slow`
+  (a 4,096-byte QP added to its class, payload reads of 1 to 1,000 cycles) its
+  class gets 13.5 %. A grant is now made only when `vdl_sq` can run its op
+  (`sq_sched_room`), which raised the first figure from 4.1 %, but room is counted
+  in descriptor slots. When the descriptor queue is full of 4,096-byte packets a
+  slot frees only every 130 cycles, and the small QP takes one slot per packet,
+  as the others do. Admitting by the bytes queued, with a second grant per QP,
+  would let it reach its share.
 
 ## R1: one duplicate-ACK resend becomes an RTO resend in the retransmission cause test (vdl_rxo)
 
