@@ -808,6 +808,9 @@ here after its fix, with its status, so that the test that found it is known.
   that prepared the next new packet at op issue and added a class stall rule gave
   0.9867, but `bitmap_round` then saw a PSN resent twice within one round, and it
   was taken out. The margin is small, so the case stays open.
+- Update: with the grant cap of two and the class wait of `vdl_sched` (case S1)
+  the run gives Jain 0.9860 in class 3 and 0.9981 to 0.9993 in the others,
+  measured before the room flag `sq_sched_room` was added.
 
 ## S1: QPs with short packets get fewer bytes when few QPs hold the line (vdl_sched, vdl_sq)
 
