@@ -180,7 +180,7 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   round robin share asks for more gets less, and the rest goes to the other QPs of its class.
   One QP at MTU 256 beside one at 4,096 on a line of their own gets 43 % of the bytes
   (`share_pair`, case S1). With the grant cap of two and the class wait of the scheduler, ten
-  QPs of MTU 256 to 4,096 bytes share within 0.4 % (`share_mtus_alone`, Jain 1.0000), and three
+  QPs of MTU 256 to 4,096 bytes share within 0.1 % (`share_mtus_alone`, Jain 1.0000), and three
   within 954 bytes (`share_three`). Grants are admitted by descriptor slots, so a class whose
   only QP is at MTU 256 beside a class of 4,096-byte QPs gets 7.8 % of the bytes instead of half
   (`share_small_mtu`).

@@ -836,8 +836,9 @@ here after its fix, with its status, so that the test that found it is known.
   chosen about when `vdl_sq` can run its op, and while `vdl_sq` has eight or more
   descriptors queued or claimed, a class whose ready QPs are past the overdraw
   limit waits, for up to 63 decisions, for a held or busy QP with deficit left
-  instead of starting the round. `share_mtus_alone` now gives Jain 1.0000, every
-  QP within 5,215 bytes of the average, the line 97.8 % busy, and `share_three`
+  instead of starting the round. A grant is also made only when `vdl_sq` can run
+  its op. `share_mtus_alone` now gives Jain 1.0000, every QP within 1,085 bytes
+  of the average, the line 99.1 % busy, and `share_three`
   Jain 1.0000 within 954 bytes. The `vdl_sched` unit case `few_sizes` (three QPs of
   256 to 4,096 bytes behind a 30-packet queue) went from Jain 0.5757 to 1.0000.
   The cap alone, in a copy of the design, fixed `share_mtus_alone` but left two
