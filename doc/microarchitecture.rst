@@ -491,16 +491,16 @@ QP nothing, and the class gets the difference between the two lengths back. The
 grant-time lengths wait in a FIFO for their charges, which return in grant order.
 
 At most two data or READ grants are out at a time, counted from the decision to
-the release that follows the charge. ACK grants are not counted. When the line is
-the bottleneck a grant waits in the grant queue of ``vdl_sq`` for descriptor
-room, so the cap sets how far ahead of the op a QP is chosen. With a cap of eight,
-eight QPs were held at every decision, a class of ten QPs could only choose
-between the other two, and every QP sent one packet per pass whatever its packet
-length. In the ``vdl_sq`` unit case ``share_mtus_alone`` (ten QPs with MTUs of 256
-to 4,096 bytes alone on the line) the cap of eight gave Jain's index 0.60 and the
-cap of two gives 1.00. A grant is also made only while ``vdl_sq`` could run its op
-at once (``sq_sched_room``, room in its queues and no grant waiting), so a QP is
-never held by a grant that waits for descriptor room.
+the release that follows the charge, and a grant is made only while ``vdl_sq``
+could run its op at once (``sq_sched_room``, room in its queues and no grant
+waiting). ACK grants are subject to neither. A QP is thus chosen about when its op
+can run, and no QP is held by a grant that waits for descriptor room. With the
+earlier cap of eight and no room flag, grants waited in the grant queue of
+``vdl_sq`` while the line was the bottleneck, eight QPs were held at every
+decision, a class of ten QPs could only choose between the other two, and every
+QP sent one packet per pass whatever its packet length. In the ``vdl_sq`` unit case
+``share_mtus_alone`` (ten QPs with MTUs of 256 to 4,096 bytes alone on the line)
+that gave Jain's index 0.60, and the design now gives 1.00.
 
 Room is still counted in descriptor slots. While the descriptor queue is full of
 4,096-byte packets a slot frees every 130 cycles, and a QP with short packets takes
