@@ -3,7 +3,8 @@
 // positive deficit from the class pointer, and the second picks the class, starts a new round
 // for a class whose ready QPs are all spent, and issues the grant.
 // Decisions alternate between a data slot and a reserved slot for ACK work and READ
-// responses, and an unused slot of either kind falls through to the other.
+// responses, and an unused slot of either kind falls through to the other. At most two data
+// or READ grants are out, each made only while vdl_sq can run its op at once.
 module vdl_sched (
     clk,
     rst_n,
