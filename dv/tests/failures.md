@@ -808,30 +808,58 @@ here after its fix, with its status, so that the test that found it is known.
   that prepared the next new packet at op issue and added a class stall rule gave
   0.9867, but `bitmap_round` then saw a PSN resent twice within one round, and it
   was taken out. The margin is small, so the case stays open.
+- Update: with the grant cap of two and the class wait of `vdl_sched` (case S1)
+  the run gives Jain 0.9860 in class 3 and 0.9981 to 0.9993 in the others,
+  measured before the room flag `sq_sched_room` was added.
 
 ## S1: QPs with short packets get fewer bytes when few QPs hold the line (vdl_sched, vdl_sq)
 
 - Stimulus: `vdl_sq` unit case `share_mtus_alone` (vdl_sq with the real
   `vdl_sched`): ten backlogged WRITE QPs, two each at MTU 256 to 4,096 bytes, in
-  one minimum class that has the line to itself, 400,000 cycles measured.
-- Expected: Jain's index at least 0.98 over the ten QPs, and every QP within two
-  quanta (8,460 bytes) of the class average.
-- Seen: Jain 0.6029. Every QP sends about the same number of packets, so the
-  QPs with short packets get a fraction of the bytes of the others.
-- Cause: a QP has one grant outstanding, held until its charge, and its op waits
-  behind up to eight grants in `vdl_sq` for payload and descriptor room, so a QP
-  sends at most one packet per pass of the grant pipeline. The QPs with short
-  packets reach that limit before their deficit is spent. The same QPs next to a
-  class of 24 QPs of 1,024 bytes (`share_mtus`, a tenth of the line) share within
-  2 % of the average.
-- Status: open. Preparing the next new packet at op issue together with a class
-  stall rule in `vdl_sched` gave Jain 0.8857, and was taken out because
-  `bitmap_round` then saw a PSN resent twice within one round. In copies of the
-  design, lowering the scheduler's cap of outstanding grants from 8 to 2 gave Jain
-  1.0000 here with the line 98.4 % busy, and left qps_target2, qps_target2_mixed,
-  qps_target3, qps_kinds and goodput passing, but the rest of the suite was not
-  run with it.
-- Status at the top level: `qps_mtus_alone` (seed 491) runs the same ten QPs
+  one minimum class that has the line to itself, 400,000 cycles measured. Later
+  also `share_pair` (one QP at MTU 256 and one at 4,096) and `share_three` (256,
+  1,024 and 4,096), 200,000 cycles each.
+- Expected: Jain's index at least 0.98 over the QPs of the class, and every QP
+  within two quanta (8,460 bytes) of the class average.
+- Seen: Jain 0.6029 in `share_mtus_alone`. Every QP sent about the same number of
+  packets, so the QPs with short packets got a fraction of the bytes of the
+  others.
+- Cause: the scheduler kept up to eight grants out, a QP had one of them, held
+  until its charge, and when the line was the bottleneck the grants waited in
+  the grant queue of `vdl_sq` for descriptor room. At every decision eight of the
+  ten QPs were held, so DRR chose between the other two. With two or three QPs
+  every QP was held or being prepared again at nearly every decision, the class
+  started a new round for lack of a ready QP that could overdraw, and the QP with
+  long packets was refilled before the one with short packets had spent its
+  deficit.
+- Fixed in `vdl_sched`: at most two data or READ grants are out, so a QP is
+  chosen about when `vdl_sq` can run its op, and while `vdl_sq` has eight or more
+  descriptors queued or claimed, a class whose ready QPs are past the overdraw
+  limit waits, for up to 63 decisions, for a held or busy QP with deficit left
+  instead of starting the round. A grant is also made only when `vdl_sq` can run
+  its op. `share_mtus_alone` now gives Jain 1.0000, every QP within 1,085 bytes
+  of the average, the line 99.1 % busy, and `share_three`
+  Jain 1.0000 within 954 bytes. The `vdl_sched` unit case `few_sizes` (three QPs of
+  256 to 4,096 bytes behind a 30-packet queue) went from Jain 0.5757 to 1.0000.
+  The cap alone, in a copy of the design, fixed `share_mtus_alone` but left two
+  QPs of 256 and 4,096 bytes at equal packet counts.
+- Status: open for a class of two QPs. In `share_pair` the 256-byte QP sends one
+  packet per 35.6 cycles, which is as fast as one QP goes with one packet in
+  flight, and gets 43.1 % of the bytes (Jain 0.9815, 348,450 bytes below the
+  average, the line 78.0 % busy). A fix needs a QP to hold a second grant, with
+  its next packet prepared before the charge of the one before.
+- Also open: a class whose only QP has short packets, beside a class of 4,096-byte
+  QPs at the same share. In `share_small_mtu` (one QP at MTU 256 in a class of
+  half the line, eight 4,096-byte QPs in the other half) the small QP gets 7.8 %
+  of the bytes, sending one packet per 207 cycles, and in `share_small_mtu_slow`
+  (a 4,096-byte QP added to its class, payload reads of 1 to 1,000 cycles) its
+  class gets 13.5 %. A grant is now made only when `vdl_sq` can run its op
+  (`sq_sched_room`), which raised the first figure from 4.1 %, but room is counted
+  in descriptor slots. When the descriptor queue is full of 4,096-byte packets a
+  slot frees only every 130 cycles, and the small QP takes one slot per packet,
+  as the others do. Admitting by the bytes queued, with a second grant per QP,
+  would let it reach its share.
+- Status at the top level, measured before the grant cap, the class wait and the room flag: `qps_mtus_alone` (seed 491) runs the same ten QPs
   between the instances, four 16 KB WRITEs posted each and host read latency 1 to
   1,000 cycles, and measures 200,000 cycles on a's port. Expected: Jain's index
   at least 0.98 over wire bytes, every QP within two quanta (8,460 bytes, twice
