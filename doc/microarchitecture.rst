@@ -590,11 +590,13 @@ Without pacing every refused request would send a NAK and come straight back, an
 with 64 QPs on 32 jobs the responder's NAKs took more than half of its line.
 ``vdl_rxo_op`` therefore sends the ACK-queue request of a refusal to a park queue in
 ``vdl_loss`` instead of the ACK FIFO. The QP's ACK-pending flag is set all the same,
-so nothing else queues an ACK for it, and it is parked once. Every job freed or
-reservation returned adds a wake credit, up to 32, and each credit moves the QP at
-the head of the park queue into the ACK FIFO, in a cycle in which no other unit
-pushes there. The park queue is a RAM FIFO of 1,024 QPNs, one per QP, so it never
-fills.
+so nothing else queues an ACK for it, and it is parked once. Every job freed by
+``vdl_sq`` adds a wake credit, up to 32, and each credit moves the QP at the head
+of the park queue into the ACK FIFO, in a cycle in which no other unit pushes
+there. A reservation handed back adds none, because no job was freed. Counting
+it would let one freed job wake two QPs, since an ahead READ request can reserve
+the job just freed and hand it back. The park queue is a RAM FIFO of 1,024 QPNs,
+one per QP, so it never fills.
 
 The per-QP bit of ``vdl_rxo_op`` needs the requests of a QP to reach their ops in
 arrival order. While a later request could overtake an earlier one whose

@@ -188,7 +188,9 @@ module vdl_loss (
   input wire rxo_loss_park_valid;
   input wire [VDL_QPN_W-1:0] rxo_loss_park_qpn;
   input wire rxo_loss_job_freed;
+  /* verilator lint_off UNUSEDSIGNAL */  // a returned reservation frees no job
   input wire rxo_loss_job_released;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // READ responses
   input wire rxo_loss_rdresp_valid;
@@ -299,14 +301,16 @@ module vdl_loss (
 
   // Parked job-full NAKs
   // A QP whose READ request found no job waits here with its ACK-pending flag set, so it is
-  // held once and no later request of it queues an ACK. Every job freed or reservation returned
-  // lets one parked QP into the ACK FIFO, in a cycle with no other push. Wake credits are kept
-  // up to one per job, so jobs freed while nobody waits still answer the next refusals at once.
+  // held once and no later request of it queues an ACK. Every job freed by vdl_sq lets one
+  // parked QP into the ACK FIFO, in a cycle with no other push. Wake credits are kept up to one
+  // per job, so jobs freed while nobody waits still answer the next refusals at once.
+  // Reservations that vdl_rxo hands back earn no credit, because no job was freed. An ahead
+  // READ request reserves a free job and returns it, so counting returns let one freed job wake
+  // several QPs.
   wire park_valid_out;
   reg [WAKE_W-1:0] wake_credit;
-  wire [WAKE_W-1:0] wake_back = {{(WAKE_W - 1) {1'b0}}, rxo_loss_job_freed} +
-      {{(WAKE_W - 1) {1'b0}}, rxo_loss_job_released};
-  wire [WAKE_W-1:0] wake_sum = wake_credit + wake_back - {{(WAKE_W - 1) {1'b0}}, wake_fire};
+  wire [WAKE_W-1:0] wake_sum = wake_credit + {{(WAKE_W - 1) {1'b0}}, rxo_loss_job_freed} -
+      {{(WAKE_W - 1) {1'b0}}, wake_fire};
 
   vdl_fifo_ram #(
       .WIDTH (VDL_QPN_W),

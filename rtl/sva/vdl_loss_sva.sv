@@ -144,6 +144,7 @@ module vdl_loss_park_sva #(
     input logic              rst_n,
     input logic              park_push,
     input logic              park_in_ready,
+    input logic              job_freed,
     input logic              wake_fire,
     input logic              front_push,
     input logic              tmr_push,
@@ -160,6 +161,12 @@ module vdl_loss_park_sva #(
   a_credit_bound :
   assert property (@(posedge clk) disable iff (!rst_n) wake_credit <= WAKE_MAX);
 
+  // Only a freed job earns a credit
+  a_credit_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !job_freed |=> wake_credit <= $past(
+      wake_credit
+  ));
+
   c_wake :
   cover property (@(posedge clk) disable iff (!rst_n) wake_fire);
 
@@ -173,6 +180,7 @@ bind vdl_loss vdl_loss_park_sva #(
     .rst_n        (rst_n),
     .park_push    (rxo_loss_park_valid),
     .park_in_ready(park_in_ready),
+    .job_freed    (rxo_loss_job_freed),
     .wake_fire    (wake_fire),
     .front_push   (front_push),
     .tmr_push     (tmr_loss_ackq_valid),

@@ -34,7 +34,8 @@ struct Case {
     bool reads_only = false;  // no ACKs arrive, so every RTT sample comes from a READ response
     double ctx_share = 0.0;   // share of the first source's requests that come from the context
     double park_share = 0.0;  // share of vdl_rxo's requests parked for a READ job
-    double free_rate = 0.0;   // READ jobs freed or handed back per cycle
+    double free_rate = 0.0;   // READ jobs freed per cycle
+    double return_rate = 0.0; // job reservations handed back per cycle, which free no job
 };
 
 // Wide port helpers
@@ -236,15 +237,12 @@ void Bench::drive() {
         }
     }
 
-    // READ jobs coming back, which release parked QPs one each
+    // Freed READ jobs release parked QPs one each, and returned reservations release none
     if (cfg.free_rate > 0 && chance(cfg.free_rate)) {
         top->rxo_loss_job_freed = 1;
         wake_credits++;
     }
-    if (cfg.free_rate > 0 && chance(cfg.free_rate / 2)) {
-        top->rxo_loss_job_released = 1;
-        wake_credits++;
-    }
+    if (cfg.return_rate > 0 && chance(cfg.return_rate)) top->rxo_loss_job_released = 1;
 
     // ACK slots
     if (top->loss_sched_ack_req && chance(cfg.grant_rate)) top->sched_loss_ack_grant = 1;
@@ -607,7 +605,9 @@ int main(int argc, char** argv) {
         {"reads_only",      9, 100000, 16, 128,   0, 10, 20000,  500, 0.05, 0.30, 0.5, 0.7, 0, 0.002, true},
         {"error_naks",     10, 100000, 64, 384,   0, 50, 50000, 1000, 0.10, 0.20, 0.5, 0.7, 0, 0.002, false, 0.3},
         // Job-full NAKs parked until READ jobs come back, scarce at first and then plenty
-        {"parked_naks",    11, 100000, 256, 384,  0, 50, 50000, 1000, 0.10, 0.20, 0.5, 0.7, 1, 0.002, false, 0.1, 0.6, 0.01},
+        {"parked_naks",    11, 100000, 256, 384,  0, 50, 50000, 1000, 0.10, 0.20, 0.5, 0.7, 1, 0.002, false, 0.1, 0.6, 0.01, 0.005},
+        // Few jobs freed and many reservations handed back, as when ahead READ requests reserve
+        {"returned_jobs",  12, 100000, 256, 384,  0, 50, 50000, 1000, 0.10, 0.20, 0.5, 0.7, 0, 0.002, false, 0.1, 0.6, 0.002, 0.05},
     };
     int passed = 0, failed = 0;
     for (const Case& c : cases) {
