@@ -953,12 +953,11 @@ The results on the present RTL, with JOBS=2, are in the table below.
    * - Run
      - Result
    * - read_jobs_share
-     - Fails (case J1). Jain's index 0.9991, every QP within 7 percent of the
-       mean. 4,220 refusals and 4,215 NAKs of refusals, none of which can have
-       ridden on an ACK, against 4,133 jobs freed. They run up to 116 ahead of
-       the jobs freed plus 32, first at cycle 58,762. None of b's 58 ACKs
+     - Passes. Jain's index 0.9991, every QP within 7 percent of the mean.
+       4,087 refusals and 4,085 NAKs of refusals, none of which can have ridden
+       on an ACK, never ahead of the 4,129 jobs freed plus 32. None of b's ACKs
        answers no request, while a deadline kept past a build could have
-       carried 3,098 of the NAKs.
+       carried 3,037 of the NAKs.
    * - read_jobs_share_model
      - Passes. Jain's index 0.9939, 4,083 refusals and 4,072 NAKs of refusals,
        9 of which may ride, never ahead of the 4,129 jobs freed plus 32.

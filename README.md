@@ -188,9 +188,6 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   or the test's exact counts are at fault has not been found. The duplicate-ACK recovery figure
   of `loss_target_dupack` rose from 1.005 to 1.167 resends per dropped packet over the same
   changes, also not investigated (it has no target).
-- `read_jobs_share` (case J1) counts 4,190 job-full NAKs against 4,136 READ jobs freed plus
-  32. The specification lets such a NAK ride on an ACK already queued for the QP without a
-  freed job, which the test's bound does not allow for, so the bound may be at fault.
 - `completion_isolation` (case I1): with the write responses of one READ's sink delayed by
   30,000 cycles, other QPs' send CQEs come about as late. `vdl_sq_cmpl` no longer holds them
   (unit case `cmplq`), and the suspect is the write port: every write uses AWID 0, the host

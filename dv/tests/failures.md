@@ -919,7 +919,7 @@ here after its fix, with its status, so that the test that found it is known.
   checker allows it for a QP in error (cover `c_resent_dropped`).
   `read_sink_write_error_462` passes.
 
-## J1: more job-full NAKs than READ jobs freed plus 32 (vdl_loss or vdl_rxo)
+## J1: more job-full NAKs than READ jobs freed plus 32 (vdl_loss)
 
 - Stimulus: `read_jobs_share` (seed 472). 48 QP pairs each post six 16 KB READs
   at a 1 KB MTU, so b's 32 READ jobs are always short. No loss, no reordering.
@@ -969,10 +969,21 @@ here after its fix, with its status, so that the test that found it is known.
   ends the deadline. Nothing on the wire suggests that b keeps one, because none
   of b's 58 ACKs in the run answers no request since the previous reply. The
   specification should say which holds.
-- Conclusion: b releases waiting job-full NAKs faster than it frees jobs, which
-  Receiving does not allow, so the test stays failing. Suspect: the job-full NAK
-  queue in vdl_loss (a freed job releasing more than one waiting QP, or freed
-  jobs counted while QPs wait, or more than 32 kept).
+- Cause: vdl_loss gave a wake credit for each READ job that vdl_sq freed and
+  also for each job reservation that vdl_rxo_op handed back
+  (`rxo_loss_job_released`). vdl_rxo_op reserves a job for every READ request
+  before its context op, and an ahead request, which is never executed, hands the
+  reservation back although no job was freed. The ahead requests behind a refused
+  one often reserved the job just freed, so that one job woke two or more waiting
+  QPs.
+- Status: fixed. Only a freed job earns a wake credit now, and the vdl_loss
+  checker asserts it (`a_credit_source`). The vdl_loss unit case `returned_jobs`
+  (jobs freed rarely, reservations handed back often) failed before the fix with
+  5,123 parked QPs built without a job back and passes now. On seed 472
+  `read_jobs_share` passes: 4,087 refusals replayed, the same as b's NOT_READY
+  count, and 4,085 NAKs that answer one, none of which can have ridden on an ACK,
+  against 4,129 jobs freed, with no NAK ahead of the jobs freed plus 32. Jain's
+  index is 0.9991. The question of the coalescing deadline above is still open.
 
 ## I2: a QP waiting for page-list reads at b fills the receive buffer for every QP (vdl_rxp, vdl_rxo)
 
