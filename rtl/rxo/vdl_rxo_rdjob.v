@@ -80,7 +80,10 @@ module vdl_rxo_rdjob (
   assign fence = head[RJ_W-1-:VDL_WSEQ_W];
   assign fence_gap = done_seq - fence - 1'b1;
   assign passed = !fence_gap[VDL_WSEQ_W-1];
-  assign job_valid = head_valid && passed;
+
+  // Written as a conditional so that line coverage counts the fence hold, which it does not
+  // do for a plain AND in a continuous assignment
+  assign job_valid = passed ? head_valid : 1'b0;
 
   assign {job_ts, job_sink_key, job_sink_addr, job_msg_len, job_offset, job_key, job_addr, job_count,
           job_psn, job_qpn} = head[RJ_W-VDL_WSEQ_W-1:0];
