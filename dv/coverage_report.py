@@ -4,6 +4,7 @@ import argparse
 import collections
 import glob
 import os
+import re
 import sys
 
 TARGET = 90.0
@@ -26,6 +27,16 @@ def read_file_list(path, files):
             else:
                 files.add(os.path.normpath(row))
     return files
+
+
+def holds_logic(path):
+    """True when a file has a procedural block or a continuous assignment, so that its
+    coverage points must appear in the data. A file of instances alone has none."""
+    with open(path) as handle:
+        text = handle.read()
+    text = re.sub(r"/\*.*?\*/", " ", text, flags=re.S)
+    text = re.sub(r"//[^\n]*", " ", text)
+    return re.search(r"\b(always|always_comb|always_ff|assign)\b", text) is not None
 
 
 def read_exclusions(path):
@@ -186,35 +197,52 @@ def main():
                  branch_hit, branch_count, percent(branch_hit, branch_count)))
 
     # Exclusions
+    failures = []
     for entry in exclusions:
         print("excluded %s:%d-%d, %d lines and %d branches: %s"
               % (entry["file"], entry["first"], entry["last"], entry["lines"], entry["branches"],
                  entry["reason"]))
         if entry["lines"] + entry["branches"] == 0:
-            print("exclusion on line %d of %s matches no coverage point"
-                  % (entry["where"], args.exclusions))
+            failures.append("exclusion on line %d of %s matches no coverage point"
+                            % (entry["where"], args.exclusions))
+
+    # A shipped file with logic must have points, or it would drop out of the figures unseen
     without = sorted(shipped - seen)
-    if without:
-        print("no coverage points in %d shipped files: %s" % (len(without), " ".join(without)))
+    wiring = [name for name in without if not holds_logic(name)]
+    missing = [name for name in without if holds_logic(name)]
+    if wiring:
+        print("no coverage points in %d files of instances only: %s"
+              % (len(wiring), " ".join(wiring)))
+    if missing:
+        failures.append("no coverage points in %d shipped files with logic: %s"
+                        % (len(missing), " ".join(missing)))
 
     if args.missed:
         with open(args.missed, "w") as handle:
             for name in sorted(missed):
                 handle.write("%s %s\n" % (name, " ".join(missed[name])))
 
-    # Figures against the target
+    # Figures against the targets
     line_pct = percent(*total_line)
     branch_pct = percent(*total_branch)
     not_hit = [point for point in points if hits[point] == 0]
-    point_pct = percent(len(points) - len(not_hit), len(points))
     print("lines        %5.1f %% (%d of %d), target %.0f %%, %s"
           % (line_pct, total_line[0], total_line[1], TARGET, verdict(line_pct)))
     print("branches     %5.1f %% (%d of %d), target %.0f %%, %s"
           % (branch_pct, total_branch[0], total_branch[1], TARGET, verdict(branch_pct)))
-    print("cover points %5.1f %% (%d of %d), target %.0f %%, %s%s"
-          % (point_pct, len(points) - len(not_hit), len(points), TARGET, verdict(point_pct),
+    print("cover points %d of %d hit, target all, %s%s"
+          % (len(points) - len(not_hit), len(points), "MISS" if not_hit else "met",
              ", not hit: " + " ".join(not_hit) if not_hit else ""))
-    return 0
+    if line_pct < TARGET:
+        failures.append("line coverage below %.0f %%" % TARGET)
+    if branch_pct < TARGET:
+        failures.append("branch coverage below %.0f %%" % TARGET)
+    if not_hit:
+        failures.append("%d cover points not hit" % len(not_hit))
+
+    for failure in failures:
+        print("coverage report failed: %s" % failure)
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":
