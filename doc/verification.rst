@@ -680,15 +680,16 @@ specification does not say which class they count against.
        RTO_MIN, when the RTO may resend it.
    * - long_loss_bitmap, _dupack, _timeout
      - Rounds of WRITEs of 4 to 60 KB both ways at 2 % drop until at least
-       2,000,000 cycles have passed. Both QPs must stay in RTS. The SQ has
-       4,096 entries and there are no receive completions, so no ring wraps.
-       Each run takes about 500 s of processor time between the instances
-       (about 250 us a cycle). A profile of 164,000 cycles of
-       ``long_loss_bitmap`` put 93 % of it in the evaluation of the two
-       instances and 6 % in the harness and the libraries it calls. The same
-       150,000 cycles with two messages of at most 8 KB a round, a fifth of the
-       frames, cost only 2 % less a cycle. The run already uses a single QP
-       pair, so these runs stay at their full length and load.
+       200,000 cycles have passed, with a retry limit of 3 (review case
+       DR-17). After every round UNA must have moved and the retry count must
+       be back at 0, both QPs stay in RTS, and over the run each side must
+       count more RTO expiries than the retry limit. A retry count that
+       progress does not clear would move the QP to ERROR at the fourth
+       timeout. The SQ has 4,096 entries and there are no receive
+       completions, so no ring wraps. Between the instances the runs had 12,
+       12 and 11 rounds and 13 to 32 timeouts a side, and took about 105 s
+       of processor time each on the loaded machine. They ran 2,000,000 cycles before (about 650 s
+       each), which showed the same and took a third of the suite.
    * - sq_wrap
      - 40 short messages each way on a 16-entry SQ and RQ, so that the rings
        wrap and the CQE index must follow them.

@@ -641,29 +641,62 @@ static bool test_ack_mid_retransmission(Bench& b) {
   return ok;
 }
 
-// Long lossy run: rounds of traffic until the cycle count is reached
+// Long lossy run: rounds of traffic both ways until the cycle count is reached. The retry
+// limit is set low, so over the run each side's RTO must fire more often than the limit
+// allows in a row. Each round must then end with UNA moved past the round and the retry
+// count back at 0, and both QPs stay in RTS, which only holds while progress clears the
+// count (DR-17).
 static bool test_long_loss(Bench& b) {
   if (!b.bring_up() || !b.connect(5, 9)) return false;
   uint64_t cycles = uint64_t(b.opt.num("min_cycles", 2000000));
   size_t count = size_t(b.opt.num("count", 16));
   vdl::Rng rng = b.world->rng.fork(7);
+  int limit = b.qp[0].retry_limit;
+  uint32_t qpn[2] = {b.qp[0].qpn, b.qp[1].qpn};
+  uint64_t timeouts[2] = {0, 0};
+  int timeout_rounds[2] = {0, 0};
   int rounds = 0;
   bool ok = true;
   while (ok && b.world->cycle < cycles) {
+    uint32_t una[2];
+    for (int side = 0; side < 2; side++) una[side] = b.host[side]->query(qpn[side]).results[2];
+
     Flow ab = make_flow(b, 0, count, rng.fork(uint64_t(2 * rounds + 1)));
     Flow ba = make_flow(b, 1, count, rng.fork(uint64_t(2 * rounds + 2)));
     ok = drive_flows(b, {&ab, &ba}, uint64_t(b.opt.num("cycles", 3000000)));
     expect_memory(b, ab, [](size_t) { return true; });
     expect_memory(b, ba, [](size_t) { return true; });
     rounds++;
+    if (!ok) break;
+
+    // Progress and a cleared retry count after every round
+    for (int side = 0; side < 2; side++) {
+      vdl::CommandResult r = b.host[side]->query(qpn[side]);
+      uint32_t retry = r.results[4] & 7;
+      if (r.results[2] == una[side])
+        VDL_ERROR("side %d: UNA stayed at %u over round %d", side, una[side], rounds);
+      if (retry)
+        VDL_ERROR("side %d: retry count %u after round %d, with every PSN acknowledged", side, retry, rounds);
+      uint64_t total = qp_counter(b, side, qpn[side], 6);
+      if (total > timeouts[side]) timeout_rounds[side]++;
+      timeouts[side] = total;
+    }
   }
   if (ok) b.quiesce(2000);
   check_state(b, 0, VDL_QPS_RTS);
   check_state(b, 1, VDL_QPS_RTS);
-  std::printf("%d rounds in %llu cycles, %llu and %llu retransmissions, %llu timeouts at a, %llu at b\n", rounds,
-              (unsigned long long)b.world->cycle, (unsigned long long)b.board.traffic[0].retransmissions,
-              (unsigned long long)b.board.traffic[1].retransmissions,
-              (unsigned long long)qp_counter(b, 0, 5, 6), (unsigned long long)qp_counter(b, 1, 9, 6));
+  std::printf("%d rounds in %llu cycles, %llu and %llu retransmissions, %llu timeouts at a in %d rounds, "
+              "%llu at b in %d rounds, retry limit %d\n",
+              rounds, (unsigned long long)b.world->cycle, (unsigned long long)b.board.traffic[0].retransmissions,
+              (unsigned long long)b.board.traffic[1].retransmissions, (unsigned long long)timeouts[0],
+              timeout_rounds[0], (unsigned long long)timeouts[1], timeout_rounds[1], limit);
+
+  // Fewer timeouts than the limit would pass even with a count that never clears
+  for (int side = 0; side < 2; side++) {
+    if (ok && timeouts[side] <= uint64_t(limit))
+      VDL_ERROR("side %d: %llu timeouts, not above the retry limit of %d", side,
+                (unsigned long long)timeouts[side], limit);
+  }
   return ok;
 }
 
