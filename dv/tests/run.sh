@@ -65,16 +65,18 @@ fi
 if [ "$coverage" = 1 ]; then
   mdir=$tb/cov
   # Line coverage includes branches; toggle coverage is left out, as it multiplies the build time
-  cover_flags=(--coverage-line --coverage-user)
+  cover_flags=(--coverage-line --coverage-user dv/tests/coverage.vlt)
 else
   mdir=$tb/rtl
   cover_flags=()
 fi
 rtl_bin=$mdir/vdl_tb
 rm -f "$rtl_bin"
-if [ "$need_rtl" = 0 ]; then
-  :
-elif [ -f rtl/vdl.f ] && [ -f rtl/sva/sva.f ]; then
+build_rtl() {
+  if [ ! -f rtl/vdl.f ] || [ ! -f rtl/sva/sva.f ]; then
+    echo "rtl/vdl.f or rtl/sva/sva.f is missing, so the RTL testbench cannot be built"
+    return
+  fi
   verilator --cc --exe --build -j "$jobs" --top-module vdl_tb_top \
     -f rtl/vdl.f -f rtl/sva/sva.f -Irtl/include dv/tb/vdl_tb_top.sv \
     --assert --no-timing --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
@@ -83,9 +85,7 @@ elif [ -f rtl/vdl.f ] && [ -f rtl/sva/sva.f ]; then
     -CFLAGS "-std=c++17 ${includes[*]}" \
     "$root/dv/tb/tb_rtl.cpp" "${shared_objects[@]}" -LDFLAGS -lz >"$mdir.log" 2>&1 ||
     echo "RTL testbench build failed, see $mdir.log"
-else
-  echo "rtl/vdl.f or rtl/sva/sva.f is missing, so the RTL testbench cannot be built"
-fi
+}
 
 declare -A known
 if [ -f dv/tests/known_issues.txt ]; then
@@ -97,6 +97,7 @@ fi
 # Counts and coverage data are cleared and read for this run's tests only, so that a run with
 # ONLY neither removes nor reads those of an earlier run
 mkdir -p "$out/cov"
+rm -f "$out/coverage.dat" "$out/cover_hits.txt"
 for line in "${lines[@]}"; do
   read -r name _ <<<"$line"
   rm -f "$out/$name.cover" "$out/cov/$name.dat"
@@ -131,10 +132,19 @@ run_one() {
 export -f run_one model_only
 export rtl_bin model_bin out coverage limit
 
-# Longest first, so that the slowest test does not start last. A test's time is the one its
-# log gave in the last run; tests never timed keep their place in the list ahead of the rest.
+# Longest first, so that the slowest test does not start last. A test's processor time is
+# taken from its log of the last run, or else from dv/tests/test_times.txt, so that a clean
+# clone also starts its long runs first. Tests never timed start ahead of the rest.
+declare -A listed_time
+if [ -f dv/tests/test_times.txt ]; then
+  while read -r name seconds; do
+    [ -n "$name" ] && [ "${name:0:1}" != "#" ] && listed_time[$name]=$seconds
+  done <dv/tests/test_times.txt
+fi
 recorded_time() {
-  grep -o '^time [0-9]* s' "$out/$1.log" 2>/dev/null | tail -n 1 | cut -d' ' -f2
+  local logged
+  logged=$(grep -o 'cpu [0-9]* s$' "$out/$1.log" 2>/dev/null | tail -n 1 | cut -d' ' -f2)
+  echo "${logged:-${listed_time[$1]:-}}"
 }
 order=()
 for index in "${!lines[@]}"; do
@@ -146,9 +156,19 @@ for index in "${!lines[@]}"; do
     order+=("0 0 $index")
   fi
 done
-printf '%s\n' "${order[@]}" | sort -n -k1,1 -k2,2 -k3,3 | while read -r _ _ index; do
-  printf '%s\n' "${lines[$index]}"
-done | xargs -P "$jobs" -I{} bash -c 'run_one {}'
+ordered=()
+while read -r _ _ index; do
+  ordered+=("${lines[$index]}")
+done < <(printf '%s\n' "${order[@]}" | sort -n -k1,1 -k2,2 -k3,3)
+
+# Model-only tests run while Verilator builds the RTL testbench, then the RTL tests
+[ "$need_rtl" = 1 ] && build_rtl &
+build_pid=$!
+for line in "${ordered[@]}"; do model_only "$line" && printf '%s\n' "$line"; done |
+  xargs -P "$jobs" -I{} bash -c 'run_one {}'
+wait "$build_pid"
+for line in "${ordered[@]}"; do model_only "$line" || printf '%s\n' "$line"; done |
+  xargs -P "$jobs" -I{} bash -c 'run_one {}'
 
 passed=0
 failed=0
@@ -158,7 +178,10 @@ for line in "${lines[@]}"; do
   log=$out/$name.log
   time=$(grep -o '^time [0-9]* s' "$log" 2>/dev/null | tail -n 1 | cut -d' ' -f2)
   grep -h -E '^(goodput|TARGET|recovery)' "$log" 2>/dev/null
-  if grep -q "^PASS $name" "$log" 2>/dev/null && ! grep -q "^FAIL $name" "$log"; then
+  if grep -q "^FAIL $name (time-out" "$log" 2>/dev/null; then
+    failed=$((failed + 1))
+    echo "FAIL $name (${time:-?} s) cut short after $limit s of wall time"
+  elif grep -q "^PASS $name" "$log" 2>/dev/null && ! grep -q "^FAIL $name" "$log"; then
     passed=$((passed + 1))
     if [ -n "${known[$name]+x}" ]; then
       echo "PASS $name (${time:-?} s, listed as a known issue)"
@@ -213,6 +236,18 @@ if [ -f dv/tests/cover_points.txt ] && [ "${#rtl_runs[@]}" -gt 0 ]; then
     [ "${hits[$point]:-0}" = 0 ] && missing+=("$point")
   done <dv/tests/cover_points.txt
   echo "cover points: $((total - ${#missing[@]})) of $total hit by ${#rtl_runs[@]} RTL runs${missing[*]:+, not hit: ${missing[*]}}"
+  for point in "${!hits[@]}"; do echo "$point ${hits[$point]}"; done | sort >"$out/cover_hits.txt"
+fi
+
+# Processor time of every test of a whole run, the source of dv/tests/test_times.txt
+if [ -z "${ONLY:-}" ]; then
+  {
+    echo "# Processor seconds of each top-level test in one run of dv/tests/run.sh, longest first"
+    for line in "${lines[@]}"; do
+      read -r name _ <<<"$line"
+      echo "$name $(grep -o 'cpu [0-9]* s$' "$out/$name.log" 2>/dev/null | tail -n 1 | cut -d' ' -f2)"
+    done | sort -k2,2nr
+  } >"$out/test_times.txt"
 fi
 
 [ "$issues" -gt 0 ] && echo "$issues known issues"
