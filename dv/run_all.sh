@@ -7,6 +7,16 @@ jobs=${JOBS:-$(nproc)}
 logs=build/logs
 mkdir -p "$logs"
 rm -f "$logs"/*.status "$logs"/*.times "$logs"/*.log
+
+# With COVERAGE=1 the same runs write their coverage data, each unit into its own folder and
+# the top-level tests into build/tests. The stamp tells make coverage that the data are whole.
+coverage=${COVERAGE:-0}
+coverage_dir=$PWD/build/coverage
+if [ "$coverage" = 1 ]; then
+  rm -rf "$coverage_dir"
+  mkdir -p "$coverage_dir/unit"
+fi
+export COVERAGE=$coverage coverage_dir
 total_pass=0
 total_fail=0
 status=0
@@ -14,8 +24,12 @@ status=0
 # One suite: its output and exit code go to build/logs
 run_suite() {
   local name=$1 script=$2 suite_jobs=$3 niceness=$4
-  local start=$SECONDS
-  JOBS=$suite_jobs nice -n "$niceness" bash "$script" > "$logs/$name.log" 2>&1
+  local start=$SECONDS data=
+  if [ "$COVERAGE" = 1 ] && [ "$name" != top ]; then
+    data=$coverage_dir/unit/${name#unit_}
+    mkdir -p "$data"
+  fi
+  JOBS=$suite_jobs VDL_COVERAGE_DIR=$data nice -n "$niceness" bash "$script" > "$logs/$name.log" 2>&1
   local rc=$? cpu
   times > "$logs/$name.times"
   cpu=$(tail -n 1 "$logs/$name.times" | awk '{split($1, user, /[ms]/); split($2, kernel, /[ms]/);
@@ -66,6 +80,25 @@ for suite in "${suites[@]}"; do
   report "${suite%% *}"
 done
 report top
+
+# A failed test still counts towards coverage, but missing data or a part run does not
+if [ "$coverage" = 1 ]; then
+  whole=1
+  for suite in "${suites[@]}"; do
+    name=${suite%% *}
+    if ! compgen -G "$coverage_dir/unit/${name#unit_}/*.dat" > /dev/null; then
+      echo "$name wrote no coverage data"
+      whole=0
+    fi
+  done
+  [ -f build/tests/coverage.dat ] || { echo "the top-level tests wrote no coverage data"; whole=0; }
+  [ -n "${ONLY:-}" ] && { echo "ONLY is set, so the coverage data are not of the whole suite"; whole=0; }
+  if [ "$whole" = 1 ]; then
+    echo "whole suite, $(git rev-parse HEAD 2> /dev/null || echo "no revision")" > "$coverage_dir/whole_run.txt"
+  else
+    status=1
+  fi
+fi
 
 echo "$total_pass passed, $total_fail failed"
 exit $status
