@@ -12,21 +12,21 @@ SLANG ?= slang
 
 all: lint test
 
-# Lint and elab take one core each, so they run beside the tests
+# Every CI stage as .ci/run runs it, without the package install
 ci:
-	$(MAKE) --no-print-directory --output-sync=target -j 3 lint elab test
-	$(MAKE) --no-print-directory mutants coverage formal
+	bash .ci/run --no-install
 
 # Lint the shipped build with both open front ends
 lint:
 	$(VERILATOR) --lint-only -Wall +1364-2005ext+v -Irtl/include -f $(RTL_FILES) --top-module $(TOP)
 	$(SLANG) -q -Irtl/include -f $(RTL_FILES) --top $(TOP) -Werror=default
 
-# Unit and top-level tests
+# Unit and top-level tests, with COVERAGE=1 also writing coverage data
 test:
 	bash dv/run_all.sh
 
-# Line, branch and cover point coverage of the unit and top-level tests
+# Line, branch and cover point coverage of the unit and top-level tests. With
+# COVERAGE_REUSE=1 it only reports the data of the last COVERAGE=1 make test.
 coverage:
 	bash dv/coverage.sh
 
