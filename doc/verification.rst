@@ -146,76 +146,203 @@ compiles and tests (all cores by default), and ``OUT`` the folder for the logs
 there, and its log ends with its wall time and its processor time.
 
 The harness and the reference model are compiled once, in parallel, into
-``build/tb/obj``, and the model-only testbench, the RTL testbench and the coverage
-build of the RTL testbench all link the same objects. An object is compiled again
-only when its source or a harness header has changed. Each testbench is built
-only when a selected test needs it, so a run of model-only tests never waits for
-Verilator. With ``COVERAGE=1`` the RTL is built with line coverage, which in
-Verilator also counts every branch, and with the design's own cover properties
-(``--coverage-line --coverage-user``), and the data of the run's tests are merged
-into ``coverage.dat`` in the output folder. Toggle coverage is left out because it
-multiplies the build time of the two-instance model.
+``build/tb/obj``, and the model-only testbench and the RTL testbench link the
+same objects. An object is compiled again only when its source or a harness
+header has changed. Each testbench is built only when a selected test needs it,
+and the model-only tests run while Verilator builds the RTL testbench. With
+``COVERAGE=1`` the RTL testbench is built with line coverage, which in Verilator
+also counts every branch, and with the design's own cover properties
+(``--coverage-line --coverage-user``). Every RTL test then writes its coverage
+data, and those of the run are merged into ``coverage.dat`` in the output folder.
+Toggle coverage is left out because it multiplies the build time of the
+two-instance model.
 
 Tests start longest first, so that the slowest one never starts last. The runner
-takes each test's wall time from its log of the last run. On a clean clone there
-are no logs, and the tests start in the order of ``dv/tests/tests.txt``, which
-lists the long runs first. The cover point line counts the tests of this run that
-have RTL on at least one side. A run between two reference models exercises no
-RTL, so its counts are left out, and counts left over from earlier runs are never
-read.
-
-Most of the time of ``make test`` is simulation of the two instances, at 220 to
-250 us of processor time a cycle in every test we timed, with one QP pair or
-with 256. ``long_loss_timeout`` took 497 s of processor time for 2,018,535
-cycles, ``loss_target_bitmap`` 147 s and ``qps_target2_short`` 72 s. We measured the stages alone with
-``JOBS=2`` while the other builds kept the eight-core machine at a load of 12 to
-29, so wall times there run longer than processor times. The eight-core figures
-are estimates, the larger of the summed processor time over eight cores and the
-longest chain of steps (for ``make test``, the testbench build and then the
-longest test). The whole of ``.ci/run`` was not timed.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 36 30
-
-   * - Step
-     - Measured with two jobs
-     - Estimate on eight cores
-   * - ``make lint``, ``make elab``
-     - 36 s and 6 s, one core each
-     - beside the tests
-   * - Top-level testbench build
-     - 10 min 21 s and, at a lighter load, 6 min 7 s, with 724 s of processor
-       time (12 min 12 s and 769 s before the harness was shared)
-     - about 3 min
-   * - Top-level tests
-     - about 3,300 s of processor time in all, scaled from the 4,900 s of wall
-       time in the logs of the last whole suite run (the three tests above used
-       40 to 90 % of their logged time)
-     - about 9 min, bounded by the longest test
-   * - Unit suites (``make test``)
-     - 12 min 52 s, 954 s of processor time, 179 passed
-     - beside the top-level suite
-   * - ``make test`` with lint and elab
-     - not run whole
-     - about 12 min
-   * - ``make coverage``, top-level part
-     - 31 min 20 s (build 8 min, 50 tests 23 min)
-     - about 10 min with the unit part
-   * - ``make formal``
-     - 7 min 26 s, 636 s of processor time, 37 passed
-     - about 4 min
-   * - ``make mutants``
-     - two mutants through the runner, 89 s
-     - about 6 min
-   * - ``.ci/run``
-     - not run
-     - about 33 min
+takes each test's processor time from its log of the last run, or else from
+``dv/tests/test_times.txt``, so a clean clone also starts its long runs first.
+That file is a copy of ``build/tests/test_times.txt``, which the runner writes
+after every run of the whole suite. A test with no recorded time starts ahead of
+the rest. The cover point line counts the tests of this run that have RTL on at
+least one side, and the same counts go to ``build/tests/cover_hits.txt`` for the
+coverage report. A run between two reference models exercises no RTL, so its
+counts are left out, and counts left over from earlier runs are never read.
 
 A test line is a name, a seed and ``--key=value`` arguments. An argument that the
 test does not read fails the run, so a misspelt option cannot pass silently.
 Tests named in ``dv/tests/known_issues.txt`` still run and are reported as known
 issues, with the reason from that file, and do not count as failures.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the Debian packages that the tests use and then runs the
+stages below, each with its log in ``build/ci``. ``make ci`` runs the same
+stages without the install. At the end it prints every stage's result and wall
+time, with the end of the log of each stage that failed, and it exits non-zero
+if any stage failed. A stage that cannot run, for example for a missing tool,
+a missing result line or coverage data that are not of a whole run, fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Stage
+     - What runs
+   * - lint, elab
+     - ``make lint`` and ``make elab``, one core each, beside the test stage
+   * - test
+     - ``make test COVERAGE=1``: every unit testbench and the whole top-level
+       suite, each testbench built once with line coverage
+   * - coverage
+     - ``make coverage COVERAGE_REUSE=1``: merges and reports the data the test
+       stage wrote, without simulating again
+   * - formal, mutants
+     - ``make formal`` beside ``make mutants``, so that the long tail of one
+       fills the cores the other leaves idle
+
+We simulate once. The test stage builds the two-instance testbench only with
+coverage, and that build runs every RTL test. The unit suites get ``COVERAGE=1``
+and their own data folder in ``build/coverage/unit``. When every suite has
+written data and the whole top-level suite ran, ``dv/run_all.sh`` leaves
+``build/coverage/whole_run.txt``, and the coverage stage refuses to report
+without it. ``make coverage`` on its own runs ``make test COVERAGE=1`` first, so
+its figures also come from the whole suite.
+
+The coverage build is compiled like the test build, with ``-O2`` for the code
+that runs every cycle and ``-O0`` for the run-once code, and Verilator groups
+the generated files into one compile per job. It is slower than the test build
+for one reason we could find. Verilator turns each arm of a conditional operator
+into a counted branch, and ``rtl/common/vdl_pri_enc.v`` has one in every node of
+its search tree. The 1,024-QP searches of the timer wheel and the SQ are
+evaluated every cycle, and line 49 of that file took 68 % of all counter
+increments. ``dv/tests/coverage.vlt`` therefore turns coverage off for that file
+in the two-instance build. Its lines and branches are counted from the
+``pri_enc`` and ``find_next`` cases of the common unit testbench instead, whose
+data are merged with the rest. We ran ``loss_bitmap`` (17,591 cycles) with each
+build side by side on the loaded machine, and counted the instructions of one
+short run (10,085 cycles) under callgrind, which the load does not change. The
+compile times are processor times with three jobs, without the harness objects.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Two-instance testbench
+     - Compile
+     - ``loss_bitmap``, against the test build beside it
+     - Short run
+   * - Test build, no coverage
+     - 724 s, measured earlier with two jobs
+     -
+     - 3.99 G instructions
+   * - Coverage on every file
+     - about 20 min
+     - 45 s against 5.5 s
+     - not run
+   * - Coverage without ``vdl_pri_enc.v`` (CI)
+     - about 15 min
+     - 8.3 s against 8.7 s
+     - 5.15 G instructions
+
+A second pair, ``link_faults``, took 14.7 s against 9.1 s, so processor times
+on the loaded machine vary by tens of percent. In the short run 0.44 G of the
+coverage build's instructions register the coverage points at start-up, so a
+cycle costs about 18 % more than in the test build. That costs less than a second build and a second simulation of the
+suite, so CI builds the testbench only with coverage.
+
+Every top-level test runs under the wall-time limit ``TEST_TIMEOUT`` (1,800 s)
+as well as its own cycle watchdog (``cycles``) and stall limit
+(``stall_limit``). The longest tests take about 210 s of processor time in the
+test build and up to 226 s under coverage, so on two cores, sharing each with a
+unit build at low priority, they keep a margin of more than five. On the loaded
+machine they got a third of a core and took about 700 s, still well inside it.
+A test cut short by the limit fails, even when it is listed as a known issue.
+
+Run sizing
+~~~~~~~~~~
+
+Each run is as long as what it must show. The three ``long_loss`` runs stop
+after 200,000 cycles with a retry limit of 3, which still gives more timeouts
+than the limit on each side with UNA moving between them (see the test table
+below). They ran 2,000,000 cycles before and took over a third of the suite's
+processor time.
+
+The longest runs after them are the target runs, which keep their measured
+windows: ``loss_target_*`` (80 WRITEs of 64 KB at 1 % drop, about 210 s each),
+``qps_target3`` and ``qps_target3_short`` (about 130 s), the five
+``qps_target2`` runs (about 110 s) and ``goodput`` (65 s). Of the rest, each
+long one is sized by what it must reach. ``qps_kinds`` (100 s) measures the
+class kinds and the pacer over the same 200,000-cycle window as target 2.
+``qps_many_acks`` (90 s) must bring up all 1,024 QPs, ``qps_pool_exhaustion``
+(70 s) must fill the bitmap pool from 256 QPs, and ``read_jobs_share`` (85 s)
+already runs six READs on each of 48 QP pairs. These times are processor times
+of the test build from one whole ``make test`` on the loaded machine.
+
+Measured times
+~~~~~~~~~~~~~~
+
+We started ``.ci/run`` on two clean clones of this version at the same time,
+each with an empty HOME and with the faster unit suites and the mutant runner
+that runs only each mutant's killing test merged in. One had all eight cores.
+The other ran under ``taskset -c 0,1`` with ``JOBS=2``. Other builds kept the
+machine at a load of 18 to 26 throughout, on top of our two runs, so every
+process got about a third of a core and the wall times below are about three
+times those of an idle machine. The two-core run was stopped during its RTL
+build, so that the eight-core run could finish, and its later stages are
+estimates.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Step
+     - Eight cores, loaded
+     - Two cores
+   * - Package install
+     - 20 s
+     - 35 s
+   * - ``make lint``, ``make elab``
+     - 250 s and 53 s, beside the test stage
+     - 223 s and 40 s, beside the test stage
+   * - Harness objects and model-only testbench
+     - 2 min 3 s
+     - 4 min 25 s
+   * - Two-instance coverage build (``-j 8``)
+     - 18 min 6 s, of which Verilator's own run took 305 s (91 s of processor
+       time), with the 82 model-only tests (13 s of processor time) beside it
+     - not finished
+   * - RTL tests
+     - the five longest (``qps_target2_*`` and ``qps_target3*``) took 205 to
+       226 s of processor time and about 700 s of wall time each, and the run
+       was not timed to its end
+     - not run
+   * - Unit suites
+     - beside the RTL tests at low priority (``vdl_ctx`` took 1,560 s of wall
+       time for 106 s of processor time)
+     - 
+   * - Coverage report
+     - not reached in time
+     -
+   * - Formal and mutants
+     - not reached in time
+     -
+   * - Whole ``.ci/run``
+     - not timed to its end
+     - about 83 min, estimated below
+
+The rest is estimated from processor times. Under coverage the top-level tests
+should take about 5,000 s, which is the 3,500 s of the test build in one whole
+``make test`` times 1.2 to 1.9, the range of the comparisons above. The coverage
+build takes about 900 s, the unit suites about 1,000 s, formal 640 s and the
+mutants about 2,200 s in their last whole run. On an idle eight-core machine
+that gives about 16 minutes for lint, elab and test, which is over the aim of
+ten, and about 25 minutes for all of ``.ci/run``, where the longest mutant
+proof (about 8 minutes) bounds the last stage. On two cores the same 10,000 s
+of processor time give about 83 minutes, under the 90-minute limit of CI but
+with little margin. Neither figure is a measured run. Before these changes the
+suite took 5,312 s of processor time in the test build, the coverage stage ran
+59 tests a second time under coverage, and ``.ci/run`` took 54 minutes on eight
+cores.
 
 Tests
 -----
@@ -1077,54 +1204,25 @@ RTL on at least one side, and names every one that no such test hit. The same na
 Coverage
 --------
 
-``make coverage`` runs ``dv/coverage.sh`` and is part of ``make ci``. Every unit
-testbench is built again with Verilator's line coverage (``COVERAGE=1`` in its
-``run.sh``) and run as in ``make test``. The model writes its counts when it is
-deleted or when the program ends, through ``dv/unit/cover_write.cpp``, which is
-linked only into coverage builds, so the testbenches need no change for it. The
-unit suites run side by side with two jobs each, and at the same time 59
-top-level tests run under the coverage build of the two-instance testbench, with
-their logs, captures and cover counts in ``build/coverage/top``. The counts are
-merged and reported for the files of ``rtl/vdl.f``, per unit and in total. The
-cover points of ``dv/tests/cover_points.txt`` are counted over the same 59 tests,
-from their own counts only, so a ``make test`` run before it neither adds to nor
-removes from the figure.
+``make coverage`` runs ``dv/coverage.sh``. It runs ``make test COVERAGE=1``
+and reports on the data of those runs. In CI the test stage is already that
+run, so the coverage stage only merges and reports (``COVERAGE_REUSE=1``). Every
+unit testbench is built with Verilator's line coverage (``COVERAGE=1`` in its
+``run.sh``) and writes its counts into its own folder under
+``build/coverage/unit``. The model writes its counts when it is deleted or when
+the program ends, through ``dv/unit/cover_write.cpp``, which is linked only into
+coverage builds, so the testbenches need no change for it. Every RTL test of the
+top-level suite runs under the coverage build of the two-instance testbench and
+writes its own data, which the runner merges into ``build/tests/coverage.dat``.
+The counts are merged and reported for the files of ``rtl/vdl.f``, per unit and
+in total. The cover points of ``dv/tests/cover_points.txt`` are counted over the
+same RTL runs, from ``build/tests/cover_hits.txt``.
 
-The first fifteen top-level tests are write_basic, write_small, write_sizes,
-write_aligned, mtu_2048, pages_mix, psn_wrap, backpressure_all, latency_long,
-receive_fence, read_error, core_reset, link_faults, send_basic and live_peer_b.
-They reach every MTU, page size, link fault, AXI error and reset of the suite,
-and hit 41 of the 93 cover points. The next 34 were picked from the cover counts
-of a whole ``make test`` run. Each pick was the test with the most points not hit
-so far per second of its run time, until no test added a point. Most of them are
-short directed cases (protection, MODIFY_QP, the TAP, resets, READ loss, RNR, ACK
-coalescing), and the four longest are the many-QP runs that alone reach 1,024
-QPs, the class kinds and pacer, pool exhaustion and a class at its pool limit
-(``qps_many_acks``, ``qps_kinds``, ``qps_pool_exhaustion``,
-``qps_target3_short``). Three of the picks (``retry_exceeded``,
-``ack_by_time``, ``send_blocking_other_qp``) were known issues when they were
-picked and pass now. A pick that fails still reaches its case, and a cover point
-records that the case was reached, so its points count, while its failure is
-reported as in ``make test``. In that run
-only the model-only twin of ``bitmap_round`` hit ``bitmap_second_resend``. A later
-run of ``bitmap_round`` between the instances hit it, so it is the last of those
-50. The last nine (``read_source_past_end``, ``read_source_rewrite``,
-``read_response_run_bitmap``, ``receive_write_error``, ``send_region_rewrite``,
-``send_region_rewrite_loss``, ``retx_causes_bitmap``, ``read_jobs_full`` and
-``read_jobs_full_long``) were added with the tests of the READ source checks, the
-send-side rewrite and retransmission causes, for their 11 cover points. With
-them ``make coverage`` gave lines 99.2 %, branches 98.3 % and 103 of the 104
-cover points in 12 min 51 s on the 8-core machine; ``read_source_nak`` is not hit
-because its tests fail.
-
-Under the coverage build the 50 tests took 2,652 s together, one after another,
-and the longest (``qps_many_acks``) 269 s, with two jobs on a loaded machine. We
-did not run the whole suite under coverage.
-
-The test build compiles Verilator's run-once code at ``-O0`` and the rest at
-``-O2``. With coverage the run-once code registers about 88,000 coverage points
-and the rest grows as well, so the coverage run compiles through a small
-launcher that appends ``-O0`` for the run-once code and ``-O1`` for the rest.
+The figures therefore come from the whole suite. An earlier version ran 59
+chosen top-level tests a second time under coverage, after ``make test``. The
+two-instance coverage build leaves ``rtl/common/vdl_pri_enc.v`` out (see
+Continuous integration), so that file is counted from the common unit
+testbench alone.
 
 The report reads the merged Verilator data itself. A line counts when a line
 or branch point spans it, and a branch is one arm of an ``if``, a ``case`` or a
@@ -1136,19 +1234,23 @@ shows there as missed in the top-level instances. We therefore do not use it.
 
 Exclusions are listed in ``dv/coverage_exclusions.txt``, one per line, as a
 file, a line or line range, and the reason. The report prints every exclusion
-with the number of lines and branches it removed, and names one that removes
-nothing. The two entries are the constant functions in the RAM wrappers that
+with the number of lines and branches it removed, and fails on one that
+removes nothing. The two entries are the constant functions in the RAM wrappers that
 choose the macro tiling (78 lines and 4 branches). They run only at elaboration, so simulation never
 counts them.
 
-A figure below 90 % is printed as a miss and listed in the README's known
-issues, and it does not fail the run. The run fails when a unit or the
-top-level tests write no coverage data, when the merge fails, and when the
-report meets a line it cannot parse, no cover point counts or no shipped RTL
-file.
+The report fails when lines or branches are below 90 %, when a cover point of
+the test plan is not hit, when an exclusion matches no point, and when a shipped
+file that holds logic (a procedural block or a continuous assignment) has no
+coverage point. A file of instances alone, such as ``vdl_top.v``, is named but
+passes. The run also fails when a unit or the top-level tests write no coverage
+data, when the merge fails, and when the report meets a line it cannot parse, no
+cover point counts or no shipped RTL file.
 
-The last full run of ``make coverage`` was made before the top-level tests grew
-from fifteen to 50. It gave these figures, with ``JOBS=3`` on the eight-core
+The figures below come from the earlier runs of ``make coverage``, before the
+coverage data came from the test pass, and the whole suite has not yet been
+reported under the new rules. The last full run of ``make coverage`` was made
+before the top-level tests grew from fifteen to 50. It gave these figures, with ``JOBS=3`` on the eight-core
 machine while other builds kept it loaded. Every unit testbench passed, and so
 did the fifteen top-level tests.
 
@@ -1173,8 +1275,11 @@ did the fifteen top-level tests.
      - 100 % (41 of 41)
      - met
 
-``vdl_top.v`` and ``vdl_rxo_rdjob.v`` hold no coverage points, because they
-contain only instances and continuous assignments. The lowest unit is
+In those runs ``vdl_top.v`` and ``vdl_rxo_rdjob.v`` held no coverage points.
+``vdl_top.v`` holds only instances. ``vdl_rxo_rdjob.v`` held its fence check in
+continuous assignments, which Verilator's line coverage does not count unless
+they contain a conditional operator. The fence hold is now written as one, and
+counts as a line and two branches. The lowest unit is
 ``vdl_sq`` (94.9 % of branches, 96.4 % of lines), where 15 of the 18 missed
 branches are in the retransmission cursor of ``vdl_sq_retx``: a lookup that
 finds its message gone, and the ends of the release, re-read and drop steps.

@@ -106,14 +106,22 @@ make synth    # synthesis of every unit and the full-size design at the slow cor
 make pnr      # layout of one block under the OpenROAD flow scripts
 make equiv    # netlist equivalence of every unit and common block, and of the routed block
 make gls      # gate-level reset check and one top-level test through the synthesized top
-make ci       # lint, elab, test, mutants, coverage and formal, as run by .ci/run
+make ci       # lint, elab, test with coverage, coverage report, formal and mutants
 ```
 
 `make test`, `make coverage`, `make mutants` and `make formal` use every core unless `JOBS=N`
 (`FORMAL_JOBS=N` for the proofs) says otherwise, and `ONLY='regex'` picks top-level tests by name.
-`.ci/run` installs the Debian packages the tests use (tshark, OpenOCD, zlib and libpcap headers) and
-runs `make ci`, which runs lint and elab beside the tests, then mutants, coverage and formal. The
-tool versions and which tool runs each step are in `tools/README.rst`.
+`make test COVERAGE=1` builds every testbench with line coverage and keeps the data of the same runs,
+and `make coverage` runs that and reports on it. `.ci/run` installs the Debian packages the tests use
+(tshark, OpenOCD, zlib and libpcap headers) and runs the stages of `make ci`: lint and elab beside
+`make test COVERAGE=1`, the coverage report on the data of that pass, then formal beside the
+mutants. It prints each stage's time and fails if any stage fails. On the shared eight-core machine,
+loaded by other builds, the install, lint and elab took under five minutes and the coverage build of
+the two-instance testbench 18 minutes, with every test about three times slower than on an idle
+machine. From processor times we estimate about 16 minutes for lint, elab and test and 25 for all of
+`.ci/run` on an idle eight-core machine, and about 83 minutes on two cores (`taskset -c 0,1` with
+`JOBS=2`). These are estimates, not measured runs, and `doc/verification.rst` gives how they were
+made. The tool versions and which tool runs each step are in `tools/README.rst`.
 
 ## Measured results
 
