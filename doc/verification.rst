@@ -330,9 +330,12 @@ estimates.
      - not timed to its end
      - about 83 min, estimated below
 
-The rest is estimated from processor times. Under coverage the top-level tests
-should take about 5,000 s, which is the 3,500 s of the test build in one whole
-``make test`` times 1.2 to 1.9, the range of the comparisons above. The coverage
+The rest is estimated from processor times. Of the RTL tests that finished in
+the eight-core run, the first eight, which ran at the highest load, took 1.4 to
+1.9 times their processor time in the test build, and later ones such as
+``qps_kinds``, ``qps_many_acks`` and ``qps_pool_exhaustion`` within 5 % of it.
+Under coverage the top-level tests should therefore take about 5,000 s, the
+3,500 s of the test build in one whole ``make test`` times 1.2 to 1.9. The coverage
 build takes about 900 s, the unit suites about 1,000 s, formal 640 s and the
 mutants about 2,200 s in their last whole run. On an idle eight-core machine
 that gives about 16 minutes for lint, elab and test, which is over the aim of
