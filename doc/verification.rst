@@ -210,8 +210,8 @@ its figures also come from the whole suite.
 
 The coverage build is compiled like the test build, with ``-O2`` for the code
 that runs every cycle and ``-O0`` for the run-once code, and Verilator groups
-the generated files into one compile per job. It is slower than the test build
-for one reason we could find. Verilator turns each arm of a conditional operator
+the generated files into one compile per job. With coverage on every file it
+ran eight times slower than the test build, for one reason we could find. Verilator turns each arm of a conditional operator
 into a counted branch, and ``rtl/common/vdl_pri_enc.v`` has one in every node of
 its search tree. The 1,024-QP searches of the timer wheel and the SQ are
 evaluated every cycle, and line 49 of that file took 68 % of all counter
