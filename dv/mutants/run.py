@@ -15,7 +15,8 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 HERE = os.path.join(ROOT, "dv", "mutants")
 WORK = os.path.join(ROOT, "build", "mutants")
 TIME_LIMIT = int(os.environ.get("MUTANT_TIME_LIMIT", "900"))
-PROOF_LIMIT = 900
+# The proofs take 400 to 500 s alone and about twice that on two loaded cores
+PROOF_LIMIT = int(os.environ.get("MUTANT_PROOF_LIMIT", "2400"))
 # Each mutant builds its model with one job, so JOBS mutants keep JOBS cores busy
 TEST_JOBS = 1
 RESULT = re.compile(r"^(\d+) passed, (\d+) failed$", re.M)
