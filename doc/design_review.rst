@@ -5,7 +5,11 @@ The architecture plan was reviewed before design work by reviewers who had no pa
 in it and were given only the requirements and the plan. Each finding below was
 shown with a failing case, and the plan was changed before the RTL was written. A
 second reading of the plan later added the R rows, and the Murphi models
-(``doc/models.rst``) the M rows. The last column names the test
+(``doc/models.rst``) the M rows. Two later changes of the architecture
+were reviewed in the same way, each by a reviewer who had no part in it and was
+given the requirements, the plan and the written change: the hold stage that
+bounds what a waiting QP keeps of the receive path (RI rows) and the cap of two
+outstanding grants with the class wait in the scheduler (RD rows). The last column names the test
 or run that covers the finding. A test marked *planned* is not in the suite yet.
 
 .. list-table::
@@ -164,7 +168,8 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - medium
      - An ACK that advances UNA clears the retry count and backoff.
      - ``vdl_ctx`` unit test; top-level ``long_loss_bitmap``, ``long_loss_dupack``
-       and ``long_loss_timeout`` (2 % drop for 2 million cycles)
+       and ``long_loss_timeout`` (2 % drop for 200,000 cycles with a retry limit
+       of 3, more timeouts than the limit and UNA moving after every one)
    * - DR-18
      - A protection failure on a duplicate packet moved a healthy QP to error.
      - medium
@@ -243,3 +248,81 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - The wait on a QPN match with the op one modify stage ahead, as planned.
      - Pipeline model CE-5 (``make model``); ``vdl_ctx`` unit test, whose cases
        must each see at least 100 same-QP ops back to back
+   * - RI-1
+     - A SEND waits for its receive WQE read with a WRITE of the same QP behind
+       it, already answered, and WRITE_REGION starts. If the translation unit took
+       no request during the drain, the SEND could never be translated and the
+       command would never complete.
+     - high
+     - None needed. The command accepts requests again in its second phase, so
+       the SEND is translated and the drain ends. Withdrawn once the phases were
+       shown.
+     - Top-level ``prot_region_rewrite`` and ``send_region_rewrite``, which do
+       not build the exact sequence of the case
+   * - RI-2
+     - Two QPs wait for host reads at once. The second one is capped while the
+       first owns the hold queue, so the head of the receive queue waits about
+       1,280 cycles and a healthy QP waits with it.
+     - medium
+     - A capped request that cannot be held is dropped (BUFFER_FULL) once one of
+       its QP's requests has waited 128 cycles. Three QPs waiting at once can
+       still fill all 16 places for one read, as the specification states.
+     - ``vdl_rxo`` unit test ``hold_two``
+   * - RI-3
+     - At a 4 KB MTU the 8 waiting requests of one QP already take its 128
+       buffer slots, so its ninth packet is dropped in a run with no loss.
+     - medium
+     - None. A waiting QP keeps 8 packets of 4 KB, about 1,040 cycles at line
+       rate, and its further packets are recovered as losses. Taking room back
+       from the hold queue for other QPs would be needed to do better.
+     - Known issue
+   * - RI-4
+     - One QP with a hole and 28 single-packet messages behind it takes all
+       completion records but the reserve of 4, and other QPs then complete one
+       message at a time. Older than the hold stage, which makes it more frequent.
+     - medium
+     - None yet. A per-QP limit on completion records needs a rule in the
+       specification first.
+     - Known issue
+   * - RI-5
+     - One QP that misses on 8 different page-list lines takes every line read of
+       the translation unit for a host read, and other QPs' misses wait that long.
+     - medium
+     - None yet.
+     - Known issue
+   * - RI-6
+     - A QP is sent to ERROR, shows drained while its packets are held, and is
+       reset and set up again with EPSN inside the held range, so an old packet
+       is placed on the new connection.
+     - high
+     - When the QP that the hold queue serves leaves RTR and RTS, its held and
+       arriving requests are dropped until the hold queue is empty.
+     - ``vdl_rxo`` unit tests ``hold_reset`` and ``hold_error``
+   * - RD-1
+     - A class whose only QP has 256-byte packets sits beside a class of 4 KB QPs
+       at the same share. One grant per QP and room counted in descriptors give
+       the small QP one packet per 207 cycles, 7.8 % of the bytes instead of 50 %.
+     - high
+     - None yet. Admitting grants by the bytes queued, with a second grant per QP
+       charged at the grant, is needed.
+     - ``vdl_sq`` unit tests ``share_small_mtu``, ``share_small_mtu_slow`` and
+       ``share_pair``, known issues (case S1)
+   * - RD-2
+     - A class that waits for a busy QP while it holds class deficit blocks the
+       refill of every other class, so their ready QPs wait too.
+     - medium
+     - Other classes may overdraw while a class waits, and the wait is bounded to
+       63 decisions.
+     - ``vdl_sched`` unit test ``few_sizes``; ``vdl_sq`` unit test ``share_three``
+   * - RD-3
+     - A retransmission that an ACK covers while it waits in the descriptor queue
+       is dropped but stays charged to its QP and class.
+     - low
+     - None. It moves bytes only within the lossy QP's own share.
+     - Known issue
+   * - RD-4
+     - The 8-bit round number of a QP could alias after 256 missed rounds.
+     - low
+     - None needed. The refill bit catches the wrap and a refill is capped at
+       four quanta. Withdrawn.
+     - None, as no fault was shown
