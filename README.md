@@ -56,8 +56,8 @@ What runs in this build, as exercised by `make test`:
   exponential backoff. Retransmissions are prepared two steps ahead per QP with a cursor over
   the message table, so a message's WQE is re-read once per go-back, and a sequence NAK is
   sent for an ahead packet that found no pool block. A retransmission that an ACK covers while
-  it waits for its payload is dropped in `vdl_sq`, so at most three covered PSNs leave after the
-  ACK is processed (`ack_mid_goback_*`).
+  it waits for its payload is dropped in `vdl_sq`, so at most three covered PSNs start on the
+  line later than 23 cycles after the ACK's last beat (`ack_mid_goback_*`).
 - 1,024 QP contexts in a read-modify-write pipeline with per-QPN hazard detection and forwarding,
   the bitmap pool with per-bank class reservations, the QP state machine with error flush and the
   drained flag. Flushed WQEs complete with their own opcode and length, no placement write
@@ -74,6 +74,9 @@ What runs in this build, as exercised by `make test`:
   the old entry has been placed and every payload read through it has returned, and a packet
   prepared for sending before the rewrite is translated again (`prot_region_rewrite*`,
   `send_region_rewrite*`). Hit and miss counts are registers.
+- A QP waiting for a page-list or receive WQE read keeps a bounded share of the receive slots
+  and buffer, and its further packets wait in a hold queue, so the other QPs pass it
+  (`rx_isolation`, `hold_*` unit tests of `vdl_rxo`).
 - Line side: header build, payload shift-merge, IPv4 checksum and CRC-32 at 64 bytes per cycle;
   a receive parser that never stalls the MAC and drops with a counted reason.
 - Scheduler with eight exact, minimum or best-effort classes, deficit round robin among the QPs
@@ -160,11 +163,13 @@ Each line is a missing feature, a missed target or a failing test, with its reas
 failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 `dv/tests/failures.md`.
 
-- Received requests of one QP reach their context ops in arrival order, so a request that
-  waits for a page-list read holds the later requests of its QP, and they keep their receive
-  slots meanwhile. A single stream arriving at line rate at a 1 KB MTU behind a host read of
-  1,000 cycles can take all 16 slots of `vdl_rxo` until the read returns, and other QPs' packets
-  then wait in the receive buffer's queue.
+- A QP that waits for a host read on the receive path keeps at most 8 of the 16 receive slots
+  and 128 of the 256 buffer slots, with its further packets in a hold queue of 32 and dropped as
+  BUFFER_FULL past that, so the other QPs go on (`rx_isolation`). Three QPs that wait at once
+  can still fill all 16 slots for one host read. At a 4 KB MTU the 8 waiting packets of one QP
+  already take its 128 buffer slots, so its further packets are dropped and resent even with no
+  loss on the link (review finding RI-3). One QP can still take every completion record but the
+  reserve of 4 behind a hole (RI-4), and every page-list line read of `vdl_mpt` (RI-5).
 - A QP that already holds a READ job may take another only while more than 8 of the 32 are
   free, so with few busy QPs up to 8 jobs can stay idle (`read_jobs_full_long` takes 11 % more
   cycles than before the rule). While a job-full NAK of a QP is held for a freed job, every
@@ -178,10 +183,8 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   the context around the reset is dropped there, because the QP is then in RESET or INIT.
   Only a report still waiting at the context port after software has taken the QP through
   RESET, INIT and RTR again would move the new connection to ERROR.
-- The bound on covered retransmissions after an ACK (three) is counted from the context's UNA
-  update, whose latency after the ACK's last beat is not specified; the tests count from the
-  ACK's last beat. A dropped retransmission has already stamped its bitmap round and armed the
-  RTO at validation.
+- A retransmission dropped because an ACK covered it has already stamped its bitmap round and
+  armed the RTO at validation, and it stays charged to its QP and class (RD-3).
 - `vdl_sq` keeps one prepared new packet per QP and prepares the next only after the charge,
   and a QP has one grant out, so one QP sends at most one packet per pass of that loop (about
   36 cycles in the `vdl_sq` unit bench, a third of the line at MTU 256). A QP whose deficit
@@ -192,16 +195,13 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   within 954 bytes (`share_three`). Grants are admitted by descriptor slots, so a class whose
   only QP is at MTU 256 beside a class of 4,096-byte QPs gets 7.8 % of the bytes instead of half
   (`share_small_mtu`).
-- `retx_causes_dupack` (case R1) counts one of its six duplicate-ACK resends as an RTO resend
-  since received requests of a QP are taken to their ops in arrival order. Whether the design
-  or the test's exact counts are at fault has not been found. The duplicate-ACK recovery figure
-  of `loss_target_dupack` rose from 1.005 to 1.167 resends per dropped packet over the same
-  changes, also not investigated (it has no target).
-- `completion_isolation` (case I1): with the write responses of one READ's sink delayed by
-  30,000 cycles, other QPs' send CQEs come about as late. `vdl_sq_cmpl` no longer holds them
-  (unit case `cmplq`), and the suspect is the write port: every write uses AWID 0, the host
-  returns write responses in order, and `vdl_dma` stops at 1,024 open writes. The test's bound
-  may not be reachable with one write ID.
+- The duplicate-ACK recovery figure of `loss_target_dupack` rose from 1.005 to 1.167 resends per
+  dropped packet when received requests were taken to their ops in arrival order, and the cause
+  has not been found (it has no target). The count of `retx_causes_dupack` that moved with it
+  came from a NAK taking the place of a queued ACK, which the specification allows (case R1).
+- Every write uses AWID 0 and at most 16 CQE writes wait for their responses, so once a slow
+  write response has 16 CQE writes behind it, the CQEs of every QP wait for it, as the
+  specification states (case I1, `completion_isolation`).
 - A retransmitted packet is translated again through the `vdl_mpt` cache; only the re-read WQE
   is reused across the PSNs of one message.
 - A READ response that places no payload carries the fence of the write before it, and its QP
