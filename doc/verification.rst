@@ -808,6 +808,9 @@ specification does not say which class they count against.
        A PSN resent a second time must be at least the shortest round trip seen
        on the wire after its previous resend, unless no ACK reached a for
        RTO_MIN, when the RTO may resend it.
+   * - bitmap_round_heavy
+     - The same at 6 % drop, so that some resends are lost again and the rule
+       is checked on second resends (cover point ``bitmap_second_resend``).
    * - long_loss_bitmap, _dupack, _timeout
      - Rounds of WRITEs of 4 to 60 KB both ways at 2 % drop until at least
        200,000 cycles have passed, with a retry limit of 3 (review case
