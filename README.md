@@ -130,24 +130,27 @@ made. The tool versions and which tool runs each step are in `tools/README.rst`.
 
 | Item | Target | Result | Measured by |
 |---|---|---|---|
-| Goodput, one QP, 4 KB MTU, 1 MB WRITEs, no loss, host read latency up to 1,000 cycles, 4 KB pages (target 1) | 95 Gb/s | 96.17 Gb/s | `make test` (top-level `goodput`) |
+| Goodput, one QP, 4 KB MTU, 1 MB WRITEs, no loss, host read latency up to 1,000 cycles, 4 KB pages (target 1) | 95 Gb/s | 96.13 Gb/s | `make test` (top-level `goodput`) |
 | Class shares, four minimum classes 40/30/20/10 %, 200,000 cycles, scheduler alone | within 2 points, Jain >= 0.98 | 39.84/30.08/19.92/10.16 %, Jain 0.9991 to 0.9999 | `make test` (`vdl_sched` unit test `fair`) |
-| Class shares through the whole block, 256 QPs in four minimum classes, 1 KB MTU, host read latency 1 to 1,000 cycles (target 2) | within 2 points, Jain >= 0.98, no drop for lack of a pool block or receive buffer | 39.87/30.08/19.91/10.14 %, Jain 0.9892 to 0.9993 | `make test` (`qps_target2`) |
-| The same with host read latency 20 to 200 cycles | as above | 39.84/30.10/19.90/10.16 %, Jain 0.9944 to 0.9996, no receive-buffer drop | `make test` (`qps_target2_short`) |
-| The same at 20 to 200 cycles with messages of 64 to 6,000 bytes | as above | 39.83/30.08/19.94/10.16 %, Jain 0.9803 to 0.9993 (class 3 close to its bound, see Known issues) | `make test` (`qps_target2_mixed`) |
-| The same at 20 to 200 cycles with reverse traffic | as above | 39.83/30.09/19.92/10.16 %, Jain 0.9903 to 0.9996 | `make test` (`qps_target2_reverse`) |
-| Isolation, the target 2 mix with 5 % drop in class 0 and a class 0 QP whose ACKs never arrive, host read latency 1 to 1,000 cycles (target 3) | classes 1 to 3 as target 2, class 0 within its pool cap | classes 1 to 3 at 30.08/19.92/10.16 %, Jain 0.9879 to 0.9981, class 0 at its cap of 4 blocks (547 POOL drops in class 0) | `make test` (`qps_target3`) |
-| The same with host read latency 20 to 200 cycles | as above | classes 1 to 3 at 30.08/19.94/10.16 %, Jain 0.9971 to 0.9994, no receive-buffer drop, class 0 high-water 4 blocks | `make test` (`qps_target3_short`) |
-| Exact (20 %), paced minimum (16 QPs at 1/64 of the line each) and best-effort classes together | 20/25/55 % within 2 points, paced QP within 2 % of its rate | 20.01/25.04/54.95 %, worst paced QP +0.17 % | `make test` (`qps_kinds`) |
+| Class shares through the whole block, 256 QPs in four minimum classes, 1 KB MTU, host read latency 1 to 1,000 cycles (target 2) | within 2 points, Jain >= 0.98, no drop for lack of a pool block or receive buffer | 39.83/30.07/19.93/10.18 %, Jain 0.9931 to 0.9993 | `make test` (`qps_target2`) |
+| The same with host read latency 20 to 200 cycles | as above | 39.84/30.07/19.94/10.15 %, Jain 0.9985 to 0.9995, no receive-buffer drop | `make test` (`qps_target2_short`) |
+| The same at 20 to 200 cycles with messages of 64 to 6,000 bytes | as above | 39.85/30.08/19.92/10.15 %, Jain 0.9864 to 0.9994 | `make test` (`qps_target2_mixed`) |
+| The same at 20 to 200 cycles with reverse traffic | as above | 39.85/30.07/19.92/10.16 %, Jain 0.9947 to 0.9997 | `make test` (`qps_target2_reverse`) |
+| Isolation, the target 2 mix with 5 % drop in class 0 and a class 0 QP whose ACKs never arrive, host read latency 1 to 1,000 cycles (target 3) | classes 1 to 3 as target 2, class 0 within its pool cap | classes 1 to 3 at 30.08/19.92/10.17 %, Jain 0.9915 to 0.9982, class 0 at its cap of 4 blocks (551 POOL drops in class 0) | `make test` (`qps_target3`) |
+| The same with host read latency 20 to 200 cycles | as above | classes 1 to 3 at 30.10/19.90/10.16 %, Jain 0.9968 to 0.9995, no receive-buffer drop, class 0 high-water 4 blocks | `make test` (`qps_target3_short`) |
+| Exact (20 %), paced minimum (16 QPs at 1/64 of the line each) and best-effort classes together | 20/25/55 % within 2 points, paced QP within 2 % of its rate | 20.03/25.01/54.96 %, worst paced QP -0.96 % | `make test` (`qps_kinds`) |
 | Retransmitted per dropped data packet, bitmap mode, 1 % drop, 20,480 data packets, 256-byte MTU (target 4) | at most 1.05 | 1.000 (196 resent for 196 dropped), 24.48 Gb/s | `make test` (`loss_target_bitmap`) |
 | The same in duplicate-ACK and timeout modes | none | duplicate ACK 1.167, timeout 3.829 | `make test` (`loss_target_dupack`, `loss_target_timeout`) |
 | Go-back of 128 PSNs at 1 KB MTU, time over that of 128 new packets | about 1 | 1.00, with 11 WQE reads for 11 messages | `make test` (`vdl_sq` unit test `go_back`) |
 | READ goodput, one QP reading 4 x 1 MB, 4 KB MTU, no loss, host read latency up to 1,000 cycles | none | 96.63 Gb/s | `make test` (`read_goodput`) |
-| READs of 64 class 3 QPs in the target 2 mix, 32 READ jobs at the responder | the test's bounds, as target 2 | 39.85/30.06/19.91/10.17 %, Jain 0.9848 to 0.9996 | `make test` (`qps_target2_reads`) |
-| Top-level tests | all pass or listed | 236 passed, 0 failed, 4 failing as listed known issues (`retx_causes_dupack`, `completion_isolation`, `completion_isolation_model_peer`, `read_jobs_share`); cover points 110 of 110 hit | `make test` |
-| Unit testbenches | all pass or listed | 210 passed, 0 failed in 13 suites, 1 failing as a listed known issue (`share_mtus_alone`) | `make test` |
-| Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +69 ps estimated before layout, 1,407,679 cells (260,916 registers), 722,306 um2 | `make synth-top` |
-| Line, branch and cover point coverage of the unit and top-level tests | 90 % each | lines 99.2 %, branches 98.3 %, cover points 103 of 104, measured on the previous version of the design; the run on this version had not finished when this table was written | `make coverage` |
+| READs of 64 class 3 QPs in the target 2 mix, 32 READ jobs at the responder | the test's bounds, as target 2 | 39.85/30.08/19.91/10.15 %, Jain 0.9904 to 0.9995 | `make test` (`qps_target2_reads`) |
+| Ten backlogged QPs of one minimum class alone on the line, two each at MTU 256, 512, 1,024, 2,048 and 4,096, host read latency 1 to 1,000 cycles, 200,000 cycles | Jain >= 0.98 over bytes, every QP within two quanta (8,460 bytes) of the average, line at least 95 % busy | Jain 1.0000, worst QP +2,353 bytes, line 75.7 % busy: missed (case S1) | `make test` (`qps_mtus_alone`) |
+| One and two QPs of MTU 256 alone on the line | none | one QP 31.20 packets per 1,000 cycles (37.38 Gb/s on the wire), two QPs 17.56 and 17.58 each | `make test` (`qps_mtu256_one`, `qps_mtu256_two`) |
+| Eight QPs on cached translations beside one QP whose every page needs a page-list read at 1,000 cycles of host latency | no drop of the eight, their goodput within 2 % of a run without the slow QP | no drop, 35.341 Gb/s alone and 35.279 Gb/s beside it (-0.18 %, worst QP -0.35 %) | `make test` (`rx_isolation`) |
+| Top-level tests | all pass or listed | 243 passed, 0 failed, 1 failing as a listed known issue (`qps_mtus_alone`); cover points 109 of 110 hit, `bitmap_second_resend` missed, so `bitmap_round_heavy` was added after the run (it hits the point when run alone, seeds 363 and 364) | `make test` |
+| Unit testbenches | all pass or listed | 219 passed, 0 failed in 13 suites, 3 failing as listed known issues (`share_pair`, `share_small_mtu`, `share_small_mtu_slow`) | `make test` |
+| Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +69 ps estimated before layout, 1,407,679 cells (260,916 registers), 722,306 um2, on the design before the receive hold stage, the scheduler's grant cap and the job-full NAK fix; not run again since | `make synth-top` |
+| Line, branch and cover point coverage of the unit and top-level tests | 90 % each | lines 99.4 % (5,613 of 5,645), branches 98.6 % (2,454 of 2,488), from the data of the test pass itself; cover points as in the top-level row | `make coverage` |
 | Mutants (30 in the table, deliberate test bugs) | every one killed, proved equivalent or waived (at most two) | 20 killed, 8 proved equivalent, 2 waived | `make mutants` |
 | Synthesis front end on the shipped build | no latch, combinational loop, undriven or multiply driven net | clean, no warnings | `make elab` |
 | Formal proofs and the simulator runs of their properties | all pass | 10 proofs and 27 simulator runs passed on the previous version of the design; the run on this version had not finished when this table was written | `make formal` |
