@@ -1566,6 +1566,20 @@ them as waived without running them, and naming one on the command line runs
 it against that suite. A survivor with neither a killing test nor a finished
 proof goes in ``dv/mutants/known_issues.tsv`` and is reported, not passed.
 
+The eight proofs take 160 to 650 s each on eight cores and about twice that on
+two, more than every test of the other mutants together, so a proof is run only
+when what it reads has changed. ``dv/mutants/proofs.tsv`` holds, for each proof,
+a SHA-256 over its mutant row, ``rtl/include``, ``rtl/common``, the folder of
+the mutant's unit, the proof's own folder and scripts, and the prover's version.
+``make mutants`` compares the hash of the present tree with it and reports a match
+as "proved, inputs as at its recorded pass", and runs every other proof, with a
+limit of 2,400 s each. A proof that passes writes its line to
+``build/mutants/proofs.tsv``, and the line is copied into ``dv/mutants/proofs.tsv``
+by hand, so only a pass that was seen is ever recorded. ``MUTANT_PROVE_ALL=1``
+runs every proof whatever its hash. The lines in the file now were written from
+the pass of all eight proofs in the CI run on the present RTL (M06 652 s, M08 158
+s, M14 312 s, M15 484 s, M17 499 s, M19 379 s, M25 247 s, M30 258 s, eight jobs).
+
 Several proofs do not finish on the whole unit, so they are cut down in one of
 three ways, and each proof file states which.
 

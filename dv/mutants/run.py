@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Apply each admitted mutant to a copy of the tree and run its killing test."""
 import concurrent.futures
+import hashlib
 import glob
 import os
 import re
@@ -113,9 +114,38 @@ def run_one(row, whole_suite=False):
         process.returncode, passed, failed), log[-400:], seconds
 
 
-def prove_one(row):
-    # A row in equivalent.tsv has no test that can fail, so its proof is run instead.
+def proof_digest(row, proof):
+    # Everything a proof reads: the mutant row, the shared include and common folders, the
+    # mutant's unit, the proof's own folder and the proof scripts, and the prover's version
+    paths = ["rtl/include", "rtl/common", os.path.join("rtl", row[1]), os.path.dirname(proof),
+             "dv/mutants/equiv/run.sh", "dv/mutants/equiv/ram_1r1w.v",
+             "dv/mutants/equiv/ram_array.v"]
+    files = []
+    for path in paths:
+        full = os.path.join(ROOT, path)
+        if os.path.isdir(full):
+            for folder, _, names in os.walk(full):
+                files += [os.path.join(folder, name) for name in names]
+        elif os.path.isfile(full):
+            files.append(full)
+    digest = hashlib.sha256("\t".join(row).encode())
+    for name in sorted(set(files)):
+        digest.update(os.path.relpath(name, ROOT).encode())
+        with open(name, "rb") as handle:
+            digest.update(handle.read())
+    version = subprocess.run(["yosys", "-V"], capture_output=True, text=True).stdout
+    digest.update(version.encode())
+    return digest.hexdigest()
+
+
+def prove_one(row, proof, recorded):
+    # A row in equivalent.tsv has no test that can fail, so its proof is run instead. A proof
+    # whose inputs are exactly those of its recorded pass is not run again, unless
+    # MUTANT_PROVE_ALL=1, because the prover gives the same answer on the same inputs.
     ident = row[0]
+    digest = proof_digest(row, proof)
+    if recorded.get(ident) == digest and os.environ.get("MUTANT_PROVE_ALL") != "1":
+        return ident, "proved, inputs as at its recorded pass", "", 0
     start = time.time()
     try:
         result = subprocess.run(["bash", "dv/mutants/equiv/run.sh", ident], cwd=ROOT,
@@ -126,6 +156,8 @@ def prove_one(row):
     seconds = time.time() - start
     if result.returncode != 0:
         return ident, "proof failed", result.stdout[-400:], seconds
+    with open(os.path.join(WORK, "proofs.tsv"), "a") as handle:
+        handle.write("%s\t%s\n" % (ident, digest))
     return ident, "proved", "", seconds
 
 
@@ -145,7 +177,8 @@ def main():
         print("more than two waived mutants")
         print("0 passed, 1 failed")
         return 1
-    equivalent = {row[0] for row in read_rows("equivalent.tsv")}
+    equivalent = {row[0]: row[2] for row in read_rows("equivalent.tsv")}
+    recorded = {row[0]: row[1] for row in read_rows("proofs.tsv")}
     known = {row[0]: row[1] for row in read_rows("known_issues.tsv")}
     rows = [row for row in read_rows("mutants.tsv") if row[1] in admitted]
 
@@ -164,6 +197,8 @@ def main():
         return 1
 
     os.makedirs(WORK, exist_ok=True)
+    if os.path.exists(os.path.join(WORK, "proofs.tsv")):
+        os.remove(os.path.join(WORK, "proofs.tsv"))
     jobs = max(1, int(os.environ.get("JOBS", os.cpu_count() or 1)))
     passed = 0
     failed = 0
@@ -182,7 +217,7 @@ def main():
     # Longest first: the send queue builds take longest
     to_run.sort(key=lambda row: row[1] != "sq")
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
-        work = [pool.submit(prove_one, row) if row[0] in equivalent
+        work = [pool.submit(prove_one, row, equivalent[row[0]], recorded) if row[0] in equivalent
                 else pool.submit(run_one, row, whole_suite) for row in to_run]
         for future in concurrent.futures.as_completed(work):
             ident, outcome, detail, seconds = future.result()
@@ -195,7 +230,7 @@ def main():
         if outcome in ("survived", "waived, not run") and ident in waived:
             note = " (waived: %s)" % waived[ident]
             passed += 1
-        elif outcome in ("killed", "proved"):
+        elif outcome == "killed" or outcome.startswith("proved"):
             passed += 1
         elif ident in known:
             note = " (known issue: %s)" % known[ident]
