@@ -281,71 +281,57 @@ of the test build from one whole ``make test`` on the loaded machine.
 Measured times
 ~~~~~~~~~~~~~~
 
-We started ``.ci/run`` on two clean clones of this version at the same time,
-each with an empty HOME and with the faster unit suites and the mutant runner
-that runs only each mutant's killing test merged in. One had all eight cores.
-The other ran under ``taskset -c 0,1`` with ``JOBS=2``. Other builds kept the
-machine at a load of 18 to 26 throughout, on top of our two runs, so every
-process got about a third of a core and the wall times below are about three
-times those of an idle machine. The two-core run was stopped during its RTL
-build, so that the eight-core run could finish, and its later stages are
-estimates.
+``.ci/run`` ran on a clean clone of the present design on the eight-core
+machine, with ``JOBS`` left to the machine. A second clean clone ran beside it
+under ``taskset -c 6,7`` with ``JOBS=2``, so two of the eight cores were shared
+for the whole run, and from the formal and mutant stages on other layout and
+equivalence jobs ran on the machine as well. The times are therefore somewhat
+longer than on an idle machine.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 35 35
+   :widths: 40 30 30
 
-   * - Step
-     - Eight cores, loaded
-     - Two cores
+   * - Stage
+     - Wall time, eight cores
+     - Note
    * - Package install
-     - 20 s
-     - 35 s
-   * - ``make lint``, ``make elab``
-     - 250 s and 53 s, beside the test stage
-     - 223 s and 40 s, beside the test stage
-   * - Harness objects and model-only testbench
-     - 2 min 3 s
-     - 4 min 25 s
-   * - Two-instance coverage build (``-j 8``)
-     - 18 min 6 s, of which Verilator's own run took 305 s (91 s of processor
-       time), with the 82 model-only tests (13 s of processor time) beside it
-     - not finished
-   * - RTL tests
-     - the five longest (``qps_target2_*`` and ``qps_target3*``) took 205 to
-       226 s of processor time and about 700 s of wall time each, and the run
-       was not timed to its end
-     - not run
-   * - Unit suites
-     - beside the RTL tests at low priority (``vdl_ctx`` took 1,560 s of wall
-       time for 106 s of processor time)
-     - 
-   * - Coverage report
-     - not reached in time
-     -
-   * - Formal and mutants
-     - not reached in time
-     -
+     - 6 s
+     - packages already on the machine
+   * - lint, elab
+     - 67 s and 14 s
+     - beside the test stage
+   * - test, with coverage
+     - 1,578 s
+     - 462 passed, 0 failed; the top-level part took 1,320 s and 6,112 s of
+       processor time, the coverage build included
+   * - coverage report
+     - 4 s
+     - failed on one cover point, see below
+   * - formal, beside mutants
+     - 641 s
+     - 37 passed
+   * - mutants
+     - 653 s
+     - 30 passed, of which the eight proofs took 158 to 652 s each
    * - Whole ``.ci/run``
-     - not timed to its end
-     - about 83 min, estimated below
+     - 37 min 21 s (2,235 s after the install)
+     - 194 min of user and 8 min of system processor time
 
-The rest is estimated from processor times. Of the RTL tests that finished in
-the eight-core run, the first eight, which ran at the highest load, took 1.4 to
-1.9 times their processor time in the test build, and later ones such as
-``qps_kinds``, ``qps_many_acks`` and ``qps_pool_exhaustion`` within 5 % of it.
-Under coverage the top-level tests should therefore take about 5,000 s, the
-3,500 s of the test build in one whole ``make test`` times 1.2 to 1.9. The coverage
-build takes about 900 s, the unit suites about 1,000 s, formal 640 s and the
-mutants about 2,200 s in their last whole run. On an idle eight-core machine
-that gives about 16 minutes for lint, elab and test, which is over the aim of
-ten, and about 25 minutes for all of ``.ci/run``, where the longest mutant
-proof (about 8 minutes) bounds the last stage. On two cores the same 10,000 s
-of processor time give about 83 minutes, under the 90-minute limit of CI but
-with little margin. Neither figure is a measured run. Before these changes the
-suite took 5,312 s of processor time in the test build, the coverage stage ran
-59 tests a second time under coverage, and ``.ci/run`` took 54 minutes on eight
-cores.
+The coverage report missed ``bitmap_second_resend``, because ``bitmap_round``
+no longer lost a resend a second time on this design. ``bitmap_round_heavy``
+(6 % drop) was added for it after the run, and hit the point in runs of seeds
+363 and 364 alone, but the whole run was not repeated. The mutant proofs are
+now run only when what they read has changed (see Mutants), which takes their
+time out of most runs.
+
+The two-core run had its coverage build done after 17 minutes and was still in
+its tests when this page was written, so there is no measured two-core figure.
+From the 202 processor-minutes of the eight-core run, less the proofs, we
+estimate 90 to 100 minutes on two cores, which is over the aim of 90 and under
+the 120-minute limit of CI. This is an estimate, not a measured run. The aims
+on eight cores (ten minutes for lint, elab and test, 30 for the whole run) are
+missed as well.
 
 Tests
 -----
@@ -1465,62 +1451,68 @@ passes. The run also fails when a unit or the top-level tests write no coverage
 data, when the merge fails, and when the report meets a line it cannot parse, no
 cover point counts or no shipped RTL file.
 
-The figures below come from the earlier runs of ``make coverage``, before the
-coverage data came from the test pass, and the whole suite has not yet been
-reported under the new rules. The last full run of ``make coverage`` was made
-before the top-level tests grew from fifteen to 50. It gave these figures, with ``JOBS=3`` on the eight-core
-machine while other builds kept it loaded. Every unit testbench passed, and so
-did the fifteen top-level tests.
+The figures below come from the CI run of the present design, whose test stage
+ran the whole suite with coverage (see Continuous integration). Cover points are
+counted over the top-level RTL runs.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 15 35 20
+   :widths: 22 26 26
 
-   * - Figure
-     - Target
-     - Result
-     - Verdict
-   * - Lines of ``rtl/vdl.f``
-     - 90 %
-     - 99.2 % (4,473 of 4,508)
-     - met
-   * - Branches of ``rtl/vdl.f``
-     - 90 %
-     - 98.3 % (1,926 of 1,960)
-     - met
-   * - Cover points
-     - 90 %
-     - 100 % (41 of 41)
-     - met
+   * - Unit
+     - Lines
+     - Branches
+   * - common
+     - 137 of 137, 100.0 %
+     - 80 of 80, 100.0 %
+   * - ctx
+     - 735 of 735, 100.0 %
+     - 267 of 268, 99.6 %
+   * - dma
+     - 222 of 222, 100.0 %
+     - 118 of 118, 100.0 %
+   * - host
+     - 394 of 395, 99.7 %
+     - 105 of 108, 97.2 %
+   * - loss
+     - 188 of 188, 100.0 %
+     - 91 of 92, 98.9 %
+   * - mpt
+     - 396 of 396, 100.0 %
+     - 245 of 246, 99.6 %
+   * - obs
+     - 289 of 289, 100.0 %
+     - 121 of 122, 99.2 %
+   * - rxo
+     - 617 of 623, 99.0 %
+     - 316 of 322, 98.1 %
+   * - rxp
+     - 267 of 267, 100.0 %
+     - 89 of 90, 98.9 %
+   * - sched
+     - 371 of 371, 100.0 %
+     - 164 of 166, 98.8 %
+   * - sq
+     - 1,475 of 1,499, 98.4 %
+     - 607 of 624, 97.3 %
+   * - tmr
+     - 292 of 292, 100.0 %
+     - 132 of 132, 100.0 %
+   * - txb
+     - 230 of 231, 99.6 %
+     - 119 of 120, 99.2 %
+   * - All of ``rtl/vdl.f``
+     - 5,613 of 5,645, 99.4 %
+     - 2,454 of 2,488, 98.6 %
 
-In those runs ``vdl_top.v`` and ``vdl_rxo_rdjob.v`` held no coverage points.
-``vdl_top.v`` holds only instances. ``vdl_rxo_rdjob.v`` held its fence check in
-continuous assignments, which Verilator's line coverage does not count unless
-they contain a conditional operator. The fence hold is now written as one, and
-counts as a line and two branches. The lowest unit is
-``vdl_sq`` (94.9 % of branches, 96.4 % of lines), where 15 of the 18 missed
-branches are in the retransmission cursor of ``vdl_sq_retx``: a lookup that
-finds its message gone, and the ends of the release, re-read and drop steps.
-Next comes ``vdl_sched`` (97.3 %), where a READ response never takes an idle
-data slot, and no class deficit reaches its floor nor a class token bucket its
-cap. ``make coverage`` writes every
-missed branch to ``build/coverage/missed_branches.txt``.
-
-The whole run took 25 min 8 s. The top-level part, which runs beside the unit
-testbenches, took 25 min 5 s, of which the fifteen tests took about five minutes
-and the coverage build of the two-instance testbench the rest. The unit part
-took about 25 minutes, a third of it in the 22 common-library models. A second
-run with the same figures, with the unit builds of the first left in place, took
-16 min 20 s.
-
-The top-level part with the 50 tests was then run alone, as ``make coverage``
-runs it, with ``JOBS=2`` while the other builds kept the machine loaded. It took
-31 min 20 s, of which the coverage build took 8 min and the tests 23 min, and it
-ended with 47 passed, 0 failed and the three known issues above. Its tests hit
-93 of the 93 cover points. Its data alone, without the unit testbenches, give
-98.4 % of lines (5,106 of 5,187) and 96.5 % of branches (2,173 of 2,252) through
-the same report. The unit part and the merged report were not run again after
-the change, so the table above still gives the last merged figures.
+That run hit 109 of the 110 cover points and missed ``bitmap_second_resend``,
+so its coverage stage failed. The test added for it is described under
+Measured times. ``vdl_top.v`` holds only instances and is named as a file with
+no points. ``vdl_rxo_rdjob.v`` held its fence check in continuous assignments,
+which Verilator's line coverage does not count unless they contain a
+conditional operator, so the fence hold is written as one and counts as a line
+and two branches. ``make coverage`` writes every missed branch to
+``build/coverage/missed_branches.txt``.
 
 Mutants
 -------
@@ -1576,8 +1568,9 @@ as "proved, inputs as at its recorded pass", and runs every other proof, with a
 limit of 2,400 s each. A proof that passes writes its line to
 ``build/mutants/proofs.tsv``, and the line is copied into ``dv/mutants/proofs.tsv``
 by hand, so only a pass that was seen is ever recorded. ``MUTANT_PROVE_ALL=1``
-runs every proof whatever its hash. The lines in the file now were written from
-the pass of all eight proofs in the CI run on the present RTL (M06 652 s, M08 158
+runs every proof whatever its hash. The lines in the file now were computed on
+the present tree after all eight proofs had passed on the same files in the CI
+run (M06 652 s, M08 158
 s, M14 312 s, M15 484 s, M17 499 s, M19 379 s, M25 247 s, M30 258 s, eight jobs).
 
 Several proofs do not finish on the whole unit, so they are cut down in one of
