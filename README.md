@@ -118,13 +118,11 @@ make ci       # lint, elab, test with coverage, coverage report, formal and muta
 and `make coverage` runs that and reports on it. `.ci/run` installs the Debian packages the tests use
 (tshark, OpenOCD, zlib and libpcap headers) and runs the stages of `make ci`: lint and elab beside
 `make test COVERAGE=1`, the coverage report on the data of that pass, then formal beside the
-mutants. It prints each stage's time and fails if any stage fails. On the shared eight-core machine,
-loaded by other builds, the install, lint and elab took under five minutes and the coverage build of
-the two-instance testbench 18 minutes, with every test about three times slower than on an idle
-machine. From processor times we estimate about 16 minutes for lint, elab and test and 25 for all of
-`.ci/run` on an idle eight-core machine, and about 83 minutes on two cores (`taskset -c 0,1` with
-`JOBS=2`). These are estimates, not measured runs, and `doc/verification.rst` gives how they were
-made. The tool versions and which tool runs each step are in `tools/README.rst`.
+mutants. It prints each stage's time and fails if any stage fails. On a clean clone of this design
+on the eight-core machine, with two of its cores shared by another run, `.ci/run` took 37 minutes:
+26 for the test stage with lint and elab beside it, then 11 for formal and the mutants. A mutant
+proof now runs only when what it reads has changed. The two-core time was not measured to its end
+(see Known issues). The tool versions and which tool runs each step are in `tools/README.rst`.
 
 ## Measured results
 
@@ -151,9 +149,9 @@ made. The tool versions and which tool runs each step are in `tools/README.rst`.
 | Unit testbenches | all pass or listed | 219 passed, 0 failed in 13 suites, 3 failing as listed known issues (`share_pair`, `share_small_mtu`, `share_small_mtu_slow`) | `make test` |
 | Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +69 ps estimated before layout, 1,407,679 cells (260,916 registers), 722,306 um2, on the design before the receive hold stage, the scheduler's grant cap and the job-full NAK fix; not run again since | `make synth-top` |
 | Line, branch and cover point coverage of the unit and top-level tests | 90 % each | lines 99.4 % (5,613 of 5,645), branches 98.6 % (2,454 of 2,488), from the data of the test pass itself; cover points as in the top-level row | `make coverage` |
-| Mutants (30 in the table, deliberate test bugs) | every one killed, proved equivalent or waived (at most two) | 20 killed, 8 proved equivalent, 2 waived | `make mutants` |
+| Mutants (30 in the table, deliberate test bugs) | every one killed, proved equivalent or waived (at most two) | 20 killed, 8 proved equivalent, 2 waived, each mutant run against its killing test alone | `make mutants` |
 | Synthesis front end on the shipped build | no latch, combinational loop, undriven or multiply driven net | clean, no warnings | `make elab` |
-| Formal proofs and the simulator runs of their properties | all pass | 10 proofs and 27 simulator runs passed on the previous version of the design; the run on this version had not finished when this table was written | `make formal` |
+| Formal proofs and the simulator runs of their properties | all pass | 37 passed (10 proofs and 27 simulator runs) in the CI run of this design | `make formal` |
 | Murphi models | under 5 minutes each | message model runs duplicate ACK 291 s (2.87 M states), bitmap 65 s (1.29 M), timeout 70 s (0.86 M) and retry limit 81 s (1.05 M), pipeline model with transmit ops and one pool block 62 s (0.47 M), all on one thread and passing | `make model` |
 
 Per-unit synthesis figures are in `syn/README.rst`, the test plan and cover points in
@@ -197,7 +195,9 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   QPs of MTU 256 to 4,096 bytes share within 0.1 % (`share_mtus_alone`, Jain 1.0000), and three
   within 954 bytes (`share_three`). Grants are admitted by descriptor slots, so a class whose
   only QP is at MTU 256 beside a class of 4,096-byte QPs gets 7.8 % of the bytes instead of half
-  (`share_small_mtu`).
+  (`share_small_mtu`). At the top level the same ten QPs share evenly (`qps_mtus_alone`, Jain
+  1.0000), but with two grants out and payload reads of up to 1,000 cycles a's port is only
+  75.7 % busy, below the 95 % the test asks (case S1).
 - The duplicate-ACK recovery figure of `loss_target_dupack` rose from 1.005 to 1.167 resends per
   dropped packet when received requests were taken to their ops in arrival order, and the cause
   has not been found (it has no target). The count of `retx_causes_dupack` that moved with it
@@ -210,12 +210,12 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 - A READ response that places no payload carries the fence of the write before it, and its QP
   is then woken only once the newest such fence has completed, which can be a write of another
   QP. The `vdl_sq` unit test `cmplq` covers two READs that share one fence number.
-- CI runs longer than aimed at. On a clean clone of this version `.ci/run` took about 21
-  minutes for the package install, lint, elab and test (aim ten) and 15 for mutants, with a
-  full-size synthesis beside it, and coverage and formal took about 13 and 2 in the previous
-  run (aim half an hour for all). Most of the test time is simulation, and each of the three
-  2,000,000-cycle lossy runs takes about 650 s of processor time, so each top-level run is
-  allowed 1,800 s of wall time.
+- CI runs longer than aimed at: 37 minutes for all of `.ci/run` on eight cores (aim 30) and 26
+  for lint, elab and test (aim ten), in `doc/verification.rst` (Continuous integration). A
+  two-core run was started beside it but had not finished when this was written, and
+  from processor times we estimate 90 to 100 minutes on two cores, over the aim of 90 and under
+  the 120-minute limit of CI. The coverage stage of that run failed on the cover point
+  `bitmap_second_resend`, for which `bitmap_round_heavy` was added and run alone.
 - Layout (`make pnr`) uses changed views of the platform's fakeram7 and fakeregfile macros,
   which `syn/macro_views.py` writes into the build folder with the M4 supply straps moved clear
   of the pin column, because the router cannot reach pins 24 nm from a strap without spacing
