@@ -30,31 +30,5 @@ verilator --cc --exe --build -j "$jobs" --assert -Wno-fatal "${coverage[@]}" -Wn
   { tail -40 "$build/build.log"; echo "0 passed, 1 failed"; exit 1; }
 
 # One process per case, at most $jobs at a time, in the order of the testbench
-cases=("$@")
-if [ ${#cases[@]} -eq 0 ]; then
-  mapfile -t cases < <(sed -n -E 's/^ *\{"([a-z0-9_]+)", +[0-9].*/\1/p' dv/unit/tmr/tb_tmr.cpp)
-fi
-if [ ${#cases[@]} -eq 0 ]; then
-  echo "FAIL no cases found in dv/unit/tmr/tb_tmr.cpp"
-  echo "0 passed, 1 failed"
-  exit 1
-fi
-rm -f "$build"/case_*.log
-printf '%s\n' "${cases[@]}" | xargs -n 1 -P "$jobs" bash -c \
-  'CASE=$1 "'"$build"'/obj/tb_tmr" > "'"$build"'/case_$1.log" 2>&1' _
-
-# A case that printed no result line, or passed nothing, has failed
-passed=0
-failed=0
-for name in "${cases[@]}"; do
-  log=$build/case_$name.log
-  grep -v -E '^[0-9]+ passed, [0-9]+ failed$' "$log"
-  if grep -q -E '^1 passed, 0 failed$' "$log"; then
-    passed=$((passed + 1))
-  else
-    echo "FAIL $name"
-    failed=$((failed + 1))
-  fi
-done
-echo "$passed passed, $failed failed"
-[ "$failed" -eq 0 ]
+source dv/unit/cases.sh
+run_cases "$build" "$build/obj/tb_tmr" "" "dv/unit/tmr/tb_tmr.cpp" '^ *\{"([a-z0-9_]+)", +[0-9].*' "$@"
