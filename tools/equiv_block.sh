@@ -1,9 +1,9 @@
 #!/usr/bin/env bash
 # Prove one block's netlist equal to its RTL with gatesyn and eqcheck
-# usage: equiv_block.sh NAME TOP PARAMS RESETS CLOCKS synth|NETLIST -- SOURCES (lists by commas, - for none)
+# usage: equiv_block.sh NAME TOP PARAMS RESETS CLOCKS BOXES synth|NETLIST -- SOURCES (lists by commas, - for none)
 set -u -o pipefail
-name=$1 top=$2 params=$3 resets=$4 clocks=$5 netlist=$6
-shift 7
+name=$1 top=$2 params=$3 resets=$4 clocks=$5 boxes=$6 netlist=$7
+shift 8
 sources=("$@")
 build=${BUILD:-build}
 synth_dir=$build/equiv/${name%-routed}
@@ -13,6 +13,7 @@ gatesyn=${GATESYN:-gatesyn}
 eqcheck=${EQCHECK:-eqcheck}
 synth_threads=${EQUIV_SYN_THREADS:-3}
 check_threads=${EQUIV_THREADS:-2}
+check_slots=${EQUIV_CHECK_SLOTS:-1}
 budget=${EQUIV_BUDGET:-1800}
 start=$SECONDS
 
@@ -35,6 +36,7 @@ if [ "$netlist" = synth ]; then
   synth_args=()
   for reset in $(split "$resets"); do synth_args+=(-reset "$reset"); done
   for parameter in $(split "$params"); do synth_args+=(-param "$parameter"); done
+  for module in $(split "$boxes"); do synth_args+=(-blackbox "$module"); done
   flock "$build/equiv/synth.lock" "$gatesyn" tools/equiv_synth.tcl -stages "$dir/in/stages" \
     -top "$top" -name "$name" -out "$dir/syn" -libs "$WC_LIB_FILES" \
     -lefs "$TECH_LEF $SC_LEF $ADDITIONAL_LEFS" -dont_use "$DONT_USE_CELLS" \
@@ -46,6 +48,7 @@ if [ "$netlist" = synth ]; then
   ref_args=()
   for library in $WC_LIB_FILES; do ref_args+=(--lib "$library"); done
   for parameter in $(split "$params"); do ref_args+=(-G "$parameter"); done
+  for module in $(split "$boxes"); do ref_args+=(--blackbox "$module"); done
   files=()
   for word in "${sources[@]}"; do
     case $word in
@@ -66,8 +69,10 @@ else
   cp "$netlist" "$dir/in/net.v"
 fi
 
-# Values that the RTL leaves open may take any value in the netlist. This is stated in the result.
 notes=()
+[ "$boxes" = - ] || notes+=("$(split "$boxes" | wc -w) modules as boxes")
+
+# Values that the RTL leaves open may take any value in the netlist. This is stated in the result.
 golden_x=free
 if grep -qE '^(x|undriven|full_case|parallel_case) ' "$dir/in/findings.txt"; then
   golden_x=dont_care
@@ -110,18 +115,33 @@ if [ ${#block_clocks[@]} -gt 1 ]; then
 fi
 [ -n "${EQUIV_JOB_EXTRA:-}" ] && echo "$EQUIV_JOB_EXTRA" >>"$dir/job.yaml"
 
-check_lock=$(realpath "$build/equiv")/check.lock
-rm -f "$dir/report.json"
-(cd "$dir" && flock "$check_lock" timeout $((budget + 300)) "$eqcheck" --config job.yaml >eqcheck.out 2>&1)
-code=$?
+# Wait for one of the check slots
+lock_dir=$(realpath "$build/equiv")
+while :; do
+  for ((slot = 0; slot < check_slots; slot++)); do
+    exec {lock_fd}>"$lock_dir/check.$slot.lock"
+    flock -n "$lock_fd" && break 2
+    exec {lock_fd}>&-
+  done
+  sleep 5
+done
 
-# The checker's own wall time, which leaves out the wait for the lock
-check_time=$(python3 -c 'import json, sys; print(round(json.load(open(sys.argv[1]))["resources"]["wall_s"]))' \
-  "$dir/report.json" 2>/dev/null || echo "unknown")
+rm -f "$dir/report.json"
+(cd "$dir" && timeout $((budget + 300)) "$eqcheck" --config job.yaml >eqcheck.out 2>&1)
+code=$?
+exec {lock_fd}>&-
+
+# The checker's own wall time, which leaves out the wait for the lock, and the compare points
+read -r check_time points open_points < <(python3 -c '
+import json, sys
+report = json.load(open(sys.argv[1]))
+golden = report["designs"][0]["compare_points"]
+print(round(report["resources"]["wall_s"]), golden["collected"], golden["open"])' "$dir/report.json" 2>/dev/null ||
+  echo "unknown unknown unknown")
 verdict=$(grep -m1 'Verdict:' "$dir/eqcheck.out" | sed 's/.*Verdict: //')
 note_text=$(printf ', %s' "${notes[@]}")
 case $code in
-  0) result proved "check $check_time s${notes:+$note_text}" ;;
+  0) result proved "check $check_time s, $points compare points${notes:+$note_text}" ;;
   124) result failed "time-out after $((budget + 300)) s" ;;
-  *) result failed "exit $code after $check_time s: ${verdict:-no verdict, see $dir/eqcheck.out}" ;;
+  *) result failed "exit $code after $check_time s, $open_points of $points compare points open: ${verdict:-no verdict, see $dir/eqcheck.out}" ;;
 esac
