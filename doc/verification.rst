@@ -1788,7 +1788,8 @@ Equivalence
 ``make equiv`` takes every unit and every common block that ``make synth``
 synthesizes on its own, at the same sizes and parameters, and synthesizes it once
 more. That run also writes synthesis' inner stages, which the equivalence
-checker uses as hints, and gives the same netlist as ``make synth``. The
+checker uses as hints, and gives the same netlist as ``make synth``, except for
+``vdl_sq``, which is proved in parts as described below. The
 reference is the RTL read with ``VDL_RAM_MACROS`` defined, so each wrapper holds
 the same RAM tiles as the netlist. The tiles are boxes in both designs and are
 compared at their pins, and their contents are not modelled. The routed netlist of
@@ -1806,11 +1807,233 @@ of 1,800 s or a tool error fails the block. The whole ``vdl_top`` (1,388,107
 cells) is not proved as one design but unit by unit, so the logic that the top
 adds (the reset synchronizer and the wiring between units) is not checked.
 
-The table gives the results of ``make equiv`` with the check time of each
-block, which is the checker's own wall time on the shared 8-core machine. Cell
-counts are those of this synthesis run. Most units read a constant
-x or a vector past its end somewhere, and for those the open values were taken
-as don't care.
+``vdl_sq`` is proved in parts, because its flat netlist (369,421 cells) is past
+the checker's reach. On the older tree its flat check used the whole budget of
+1,800 s and left 139,739 compare points undecided (the first of them
+``sq_ctx_drained_qpn``). We now check the top module of ``vdl_sq`` with its
+seven children (``vdl_sq_main``, ``vdl_sq_fetch``, ``vdl_sq_prep``,
+``vdl_sq_rdjob``, ``vdl_sq_issue``, ``vdl_sq_cmpl`` and ``vdl_sq_retx``) kept as
+black boxes in both the RTL and the netlist. The checker compares every input
+pin of each box and takes the box outputs as free inputs, so this check covers
+all the logic of ``vdl_sq.v`` itself, with its RAM wrapper and priority encoder,
+for any behaviour of the children. Each child is then synthesized and checked on
+its own. A child's check covers everything below it, for example ``vdl_sq_txq``
+inside ``vdl_sq_issue``. The children take no parameters from ``vdl_sq``, so
+each one is built at the size that the unit uses. Together the eight checks
+prove the netlist made of the top's netlist with each box filled by its child's
+netlist, which ``make equiv-sq`` writes to ``build/equiv/sq/netlist.v``.
+Synthesis does not optimize across the boxes, so this netlist differs from the
+flat one of ``make synth``, and the flat netlist itself is not proved.
+
+The results come from two trees. After the first full run, ``vdl_sched``,
+``vdl_sq``, ``vdl_rxo`` and ``vdl_loss`` changed, and so did ``vdl_ctx``,
+``vdl_rxp``, ``vdl_txb``, ``vdl_tmr`` and the common wrappers ``vdl_skid`` and
+``vdl_ram_1r1w``, which every unit instantiates. The first two tables below give
+the blocks that ``make equiv`` checked on this tree. The check time is the
+checker's own wall time on the shared 8-core machine, at the number of threads
+given, and the cell counts are those of the check's own synthesis. The runs with
+one thread were made while other jobs had the machine. Most units read a
+constant x or a vector past its end somewhere, and for those the open values
+were taken as don't care.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 11 12 11 10 9 21
+
+   * - Block
+     - Cells
+     - Compare points
+     - Result
+     - Check (s)
+     - Threads
+     - Open values as don't care
+   * - ``vdl_ctx``
+     - 55,217
+     - 18,336
+     - proved
+     - 68
+     - 3
+     - yes
+   * - ``vdl_sched``
+     - 209,261
+     - 5,854
+     - proved
+     - 192
+     - 3
+     - no
+   * - ``vdl_txb``
+     - 47,482
+     - 4,222
+     - proved
+     - 147
+     - 1
+     - yes
+   * - ``vdl_rxp``
+     - 90,836
+     - 13,961
+     - proved
+     - 50
+     - 3
+     - yes
+   * - ``vdl_rxo``
+     - 127,637
+     - 15,445
+     - proved
+     - 97
+     - 3
+     - yes
+   * - ``vdl_loss``
+     - 17,541
+     - 4,061
+     - proved
+     - 51
+     - 1
+     - yes
+   * - ``vdl_tmr``
+     - 72,368
+     - 14,080
+     - proved
+     - 492
+     - 1
+     - yes
+   * - ``vdl_obs``
+     - 81,663
+     - 16,706
+     - proved
+     - 41
+     - 3
+     - yes (two clocks, see above)
+   * - ``vdl_crc32_64``
+     - 7,574
+     - 33
+     - proved
+     - 81
+     - 1
+     - no
+   * - ``vdl_find_next`` (1,024)
+     - 5,261
+     - 11
+     - proved
+     - 17
+     - 1
+     - no
+   * - ``vdl_pri_enc`` (1,024)
+     - 1,858
+     - 11
+     - proved
+     - 7
+     - 1
+     - no
+   * - ``vdl_rr_arb`` (8)
+     - 52
+     - 11
+     - proved
+     - 6
+     - 1
+     - no
+   * - ``vdl_fifo`` (64 x 8)
+     - 1,869
+     - 70
+     - proved
+     - 7
+     - 1
+     - no
+   * - ``vdl_fifo_ram`` (512 x 128)
+     - 7,911
+     - 1,690
+     - proved
+     - 15
+     - 1
+     - no
+   * - ``vdl_skid`` (512)
+     - 3,099
+     - 514
+     - proved
+     - 8
+     - 1
+     - no
+   * - ``vdl_ram_1p`` (64 x 1,024)
+     - 302
+     - 656
+     - proved
+     - 6
+     - 1
+     - no
+
+The parts of ``vdl_sq`` on this tree are all proved, and the netlist made of
+them has 396,538 cells:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 11 12 11 10 9 21
+
+   * - Block
+     - Cells
+     - Compare points
+     - Result
+     - Check (s)
+     - Threads
+     - Open values as don't care
+   * - ``vdl_sq`` top (children as boxes)
+     - 16,724
+     - 15,734
+     - proved
+     - 45
+     - 1
+     - no
+   * - ``vdl_sq_main``
+     - 22,177
+     - 2,484
+     - proved
+     - 112
+     - 1
+     - no
+   * - ``vdl_sq_fetch``
+     - 4,460
+     - 3,062
+     - proved
+     - 11
+     - 1
+     - no
+   * - ``vdl_sq_prep``
+     - 27,788
+     - 32,455
+     - proved
+     - 54
+     - 1
+     - no
+   * - ``vdl_sq_rdjob``
+     - 22,413
+     - 4,324
+     - proved
+     - 42
+     - 1
+     - no
+   * - ``vdl_sq_issue``
+     - 97,071
+     - 35,792
+     - proved
+     - 102
+     - 3
+     - yes
+   * - ``vdl_sq_cmpl``
+     - 51,323
+     - 43,469
+     - proved
+     - 190
+     - 1
+     - no
+   * - ``vdl_sq_retx``
+     - 154,589
+     - 8,237
+     - proved
+     - 194
+     - 3
+     - no
+
+The blocks below were not checked again on this tree. Their results are from the
+older tree, and the RTL of each has changed since through the common wrappers at
+least, so they do not cover this tree.
 
 .. list-table::
    :header-rows: 1
@@ -1821,11 +2044,6 @@ as don't care.
      - Result
      - Check (s)
      - Open values as don't care
-   * - ``vdl_ctx``
-     - 54,151
-     - proved
-     - 409
-     - yes
    * - ``vdl_dma``
      - 71,520
      - proved
@@ -1836,165 +2054,26 @@ as don't care.
      - proved
      - 205
      - yes
-   * - ``vdl_sq``
-     - 369,421
-     - no answer
-     - 1,792
-     - yes
-   * - ``vdl_sched``
-     - 209,559
-     - proved
-     - 433
-     - no
-   * - ``vdl_txb``
-     - 46,399
-     - proved
-     - 84
-     - yes
-   * - ``vdl_rxp``
-     - 91,385
-     - proved
-     - 213
-     - yes
    * - ``vdl_mpt``
      - 182,482
      - proved
      - 709
-     - no
-   * - ``vdl_rxo``
-     - 115,368
-     - proved
-     - 214
-     - yes
-   * - ``vdl_loss``
-     - 17,051
-     - proved
-     - 42
-     - yes
-   * - ``vdl_tmr``
-     - 72,752
-     - no answer
-     - 4
-     - yes
-   * - ``vdl_obs``
-     - 81,663
-     - proved
-     - 206
-     - yes (two clocks, see above)
-   * - ``vdl_crc32_64``
-     - 7,574
-     - proved
-     - 44
      - no
    * - ``vdl_crc32_64``, routed
      - 8,414
      - proved
      - 34
      - no
-   * - ``vdl_find_next`` (1,024)
-     - 5,261
-     - proved
-     - 10
-     - no
-   * - ``vdl_pri_enc`` (1,024)
-     - 1,858
-     - proved
-     - 2
-     - no
-   * - ``vdl_rr_arb`` (8)
-     - 52
-     - proved
-     - 2
-     - no
-   * - ``vdl_fifo`` (64 x 8)
-     - 1,869
-     - proved
-     - 2
-     - no
-   * - ``vdl_fifo_ram`` (512 x 128)
-     - 7,911
-     - proved
-     - 5
-     - no
-   * - ``vdl_skid`` (512)
-     - 3,099
-     - proved
-     - 2
-     - no
-   * - ``vdl_ram_1p`` (64 x 1,024)
-     - 302
-     - proved
-     - 1
-     - no
 
-``vdl_tmr`` ends without an answer because the two designs do not hold the same
-RAM tiles. The head table of ``vdl_tmr_wheel`` is built 1,024 words deep
-(``DEPTH`` is ``1 << SLOT_W``), but the wheel has 768 slots and ``head_valid``
-has 768 bits. Synthesis drops banks 6 and 7 of the table (slots 768 to 1,023),
-which the logic reaches only through reads of ``head_valid`` past its end, where
-the RTL gives x. The checker then finds two tiles of the reference with no
-partner in the netlist. This is the read that ``make elab`` warns of, and a
-table sized to ``NUM_SLOT`` should leave six banks in both designs.
+In its first run ``vdl_tmr`` ended without an answer after 4 s, because the head
+table of ``vdl_tmr_wheel`` was built 1,024 words deep for the wheel's 768 slots.
+Synthesis dropped the two RAM tiles above slot 767, which the logic reached only
+through reads of ``head_valid`` past its end, and the checker found two tiles of
+the reference with no partner in the netlist. The table is now sized to its 768
+slots.
 
-``vdl_sq`` is past the checker's reach at full size. Its check used the whole
-budget of 1,800 s and left 139,739 compare points undecided (the first of them
-``sq_ctx_drained_qpn``). We then proved its modules one at a time, each
-synthesized on its own at its default size with the same flow. The script was
-run by hand for each module, as
-``bash tools/equiv_block.sh sq/<module> vdl_sq_<module> - rst_n clk synth --``
-followed by the words of ``rtl/common.f``, ``rtl/sq/sq.f`` and
-``+incdir+rtl/include``. This proves the modules' own netlists, not the unit's
-netlist, and leaves out the logic of ``vdl_sq.v`` itself and its RAM wrappers.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 14 16 12 28
 
-   * - Module
-     - Cells
-     - Result
-     - Check (s)
-     - Open values as don't care
-   * - ``vdl_sq_main``
-     - 22,177
-     - proved
-     - 46
-     - no
-   * - ``vdl_sq_fetch``
-     - 4,460
-     - proved
-     - 4
-     - no
-   * - ``vdl_sq_prep``
-     - 27,788
-     - proved
-     - 44
-     - no
-   * - ``vdl_sq_rdjob``
-     - 19,782
-     - proved
-     - 43
-     - no
-   * - ``vdl_sq_issue``
-     - 96,793
-     - proved
-     - 325
-     - yes
-   * - ``vdl_sq_cmpl``
-     - 39,812
-     - proved
-     - 168
-     - no
-   * - ``vdl_sq_retx``
-     - 154,505
-     - proved
-     - 526
-     - no
-   * - ``vdl_sq_txq``
-     - 11,220
-     - proved
-     - 7
-     - yes
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
