@@ -1825,16 +1825,18 @@ netlist, which ``make equiv-sq`` writes to ``build/equiv/sq/netlist.v``.
 Synthesis does not optimize across the boxes, so this netlist differs from the
 flat one of ``make synth``, and the flat netlist itself is not proved.
 
-The results come from two trees. After the first full run, ``vdl_sched``,
-``vdl_sq``, ``vdl_rxo`` and ``vdl_loss`` changed, and so did ``vdl_ctx``,
-``vdl_rxp``, ``vdl_txb``, ``vdl_tmr`` and the common wrappers ``vdl_skid`` and
-``vdl_ram_1r1w``, which every unit instantiates. The first two tables below give
-the blocks that ``make equiv`` checked on this tree. The check time is the
-checker's own wall time on the shared 8-core machine, at the number of threads
-given, and the cell counts are those of the check's own synthesis. The runs with
-one thread were made while other jobs had the machine. Most units read a
-constant x or a vector past its end somewhere, and for those the open values
-were taken as don't care.
+Every result below is from this version of the RTL. The first full run was made
+on an older tree, before the last changes to ``vdl_sched``, ``vdl_sq``,
+``vdl_rxo`` and ``vdl_loss``, and also to ``vdl_ctx``, ``vdl_rxp``, ``vdl_txb``,
+``vdl_tmr`` and the common wrappers ``vdl_skid`` and ``vdl_ram_1r1w``, which
+every unit instantiates. All of its results have been replaced. The first table
+gives the units and common blocks and the second the parts of ``vdl_sq``. The
+check time is the checker's own wall time on the shared 8-core machine, at the
+number of threads given, and the cell counts are those of the check's own
+synthesis. With registers free, the compare points are the block's outputs and
+the input pins of its boxes. The runs with one thread were made while other jobs
+had the machine. Most units read a constant x or a vector past its end
+somewhere, and for those the open values were taken as don't care.
 
 .. list-table::
    :header-rows: 1
@@ -1852,6 +1854,20 @@ were taken as don't care.
      - 18,336
      - proved
      - 68
+     - 3
+     - yes
+   * - ``vdl_dma``
+     - 71,520
+     - 12,259
+     - proved
+     - 37
+     - 3
+     - yes
+   * - ``vdl_host``
+     - 100,505
+     - 4,100
+     - proved
+     - 47
      - 3
      - yes
    * - ``vdl_sched``
@@ -1875,6 +1891,13 @@ were taken as don't care.
      - 50
      - 3
      - yes
+   * - ``vdl_mpt``
+     - 182,482
+     - 65,887
+     - proved
+     - 81
+     - 3
+     - no
    * - ``vdl_rxo``
      - 127,637
      - 15,445
@@ -1959,9 +1982,16 @@ were taken as don't care.
      - 6
      - 1
      - no
+   * - ``vdl_crc32_64``, routed
+     - 8,414
+     - 33
+     - proved
+     - 27
+     - 3
+     - no
 
-The parts of ``vdl_sq`` on this tree are all proved, and the netlist made of
-them has 396,538 cells:
+The parts of ``vdl_sq`` are all proved, and the netlist made of them has
+396,538 cells:
 
 .. list-table::
    :header-rows: 1
@@ -2031,49 +2061,12 @@ them has 396,538 cells:
      - 3
      - no
 
-The blocks below were not checked again on this tree. Their results are from the
-older tree, and the RTL of each has changed since through the common wrappers at
-least, so they do not cover this tree.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 14 16 12 28
-
-   * - Block
-     - Cells
-     - Result
-     - Check (s)
-     - Open values as don't care
-   * - ``vdl_dma``
-     - 71,520
-     - proved
-     - 261
-     - yes
-   * - ``vdl_host``
-     - 100,505
-     - proved
-     - 205
-     - yes
-   * - ``vdl_mpt``
-     - 182,482
-     - proved
-     - 709
-     - no
-   * - ``vdl_crc32_64``, routed
-     - 8,414
-     - proved
-     - 34
-     - no
-
 In its first run ``vdl_tmr`` ended without an answer after 4 s, because the head
 table of ``vdl_tmr_wheel`` was built 1,024 words deep for the wheel's 768 slots.
 Synthesis dropped the two RAM tiles above slot 767, which the logic reached only
 through reads of ``head_valid`` past its end, and the checker found two tiles of
 the reference with no partner in the netlist. The table is now sized to its 768
 slots.
-
-
-
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
