@@ -221,13 +221,12 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   of the pin column, because the router cannot reach pins 24 nm from a strap without spacing
   violations. With them, seven common blocks and eight units close at both corners
   (`syn/README.rst`). `vdl_sched`, `vdl_rxo`, `vdl_mpt` and `vdl_sq` have not been laid out.
-- `make equiv` proves the synthesized netlists of 11 of the 12 units and all 8 common blocks,
-  and the routed `vdl_crc32_64`, equal to their RTL (`vdl_tmr` was proved again alone, in 126 s
-  of checking, once its head table was sized to its 768 slots; the other results are from the
-  tree before the last READ changes). `vdl_sq` (369,421 cells) leaves 139,739 compare points
-  undecided when the 1,800 s budget ends. Its modules were proved one at a time, but the logic
-  of `vdl_sq.v` itself was not. `vdl_top` is checked unit by unit, not as one design (see
-  `doc/verification.rst`).
+- `make equiv` proves the synthesized netlists of all 12 units and 8 common blocks, and the routed
+  `vdl_crc32_64`, equal to their RTL on this design (28 proved, 0 failed). `vdl_sq` is proved in
+  parts, its top with its seven children as black boxes and each child alone, so what is proved is
+  a netlist built of those parts. The flat `vdl_sq` netlist of `make synth` still leaves compare
+  points undecided in its budget, `vdl_top` is checked unit by unit and not as one design, and no
+  routed netlist other than `vdl_crc32_64` has been checked (see `doc/verification.rst`).
 - The gate-level reset check (`make gls-reset`) passes: every AXI and stream output is low in
   reset and every control output known for 4,608 cycles after it, once the output slice of
   `vdl_txb` was given a reset and loads only with a transfer. It ran on a netlist taken just
