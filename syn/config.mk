@@ -44,5 +44,11 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement
 export CORE_UTILIZATION ?= 40
+
+# vdl_pri_enc alone has 1,035 ports around 166 um2 of logic. At 40 percent its die edge is
+# 89 um and the pins need 99 um, so it is placed at 25 percent, which gives about 110 um.
+ifeq ($(DESIGN_NAME),vdl_pri_enc)
+  export CORE_UTILIZATION = 25
+endif
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
