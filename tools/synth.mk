@@ -64,6 +64,10 @@ $(foreach unit,$(SYN_PRESENT),$(eval $(call syn_block,$(unit),vdl_$(unit),,rtl/c
 $(foreach block,$(SYN_COMMON),$(eval $(call syn_block,common/$(call syn_field,$(block),1), \
   $(call syn_field,$(block),2),$(call syn_field,$(block),3),rtl/common.f, \
   $(call syn_field,$(block),4),)))
+# vdl_sq is far past 40,000 cells, so its parts are also built on their own for layout
+SYN_SQ_PARTS := main fetch prep rdjob issue cmpl retx
+$(foreach part,$(SYN_SQ_PARTS),$(eval $(call syn_block,sq/$(part),vdl_sq_$(part),,rtl/common.f \
+  rtl/sq/sq.f,rst_n,)))
 $(eval $(call syn_block,top,vdl_top,,rtl/common.f $(foreach unit,$(SYN_UNITS),rtl/$(unit)/$(unit).f), \
   rst_n trst_n,rtl/vdl_top.v))
 
