@@ -42,6 +42,11 @@ export ADDITIONAL_LEFS = $(foreach macro,$(VDL_MACROS),$(VDL_MACRO_VIEWS)/$(macr
 export ADDITIONAL_LIBS = $(foreach macro,$(VDL_MACROS),$(LIB_DIR)/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
+# The parts of vdl_sq are laid out on their own, with a further hold repair after the clock tree
+ifneq ($(filter vdl_sq_%,$(DESIGN_NAME)),)
+  export POST_CTS_TCL = $(VDL_ROOT)/syn/part_hold.tcl
+endif
+
 # Floorplan and placement
 export CORE_UTILIZATION ?= 40
 
