@@ -118,7 +118,8 @@ PNR_BLOCKS ?= \
   common/crc32_64 common/rr_arb_8 common/fifo_64x8 common/skid_512 \
   common/find_next_1024 common/ram_1p_64x1024 common/fifo_ram_512x128 loss \
   txb ctx dma tmr \
-  obs rxp host
+  obs rxp host common/pri_enc_1024 \
+  rxo sq/fetch sq/main
 
 .PHONY: pnr-summary
 pnr-summary:
