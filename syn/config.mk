@@ -42,7 +42,18 @@ export ADDITIONAL_LEFS = $(foreach macro,$(VDL_MACROS),$(VDL_MACRO_VIEWS)/$(macr
 export ADDITIONAL_LIBS = $(foreach macro,$(VDL_MACROS),$(LIB_DIR)/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
+# The parts of vdl_sq are laid out on their own, with a further hold repair after the clock tree
+ifneq ($(filter vdl_sq_%,$(DESIGN_NAME)),)
+  export POST_CTS_TCL = $(VDL_ROOT)/syn/part_hold.tcl
+endif
+
 # Floorplan and placement
 export CORE_UTILIZATION ?= 40
+
+# vdl_pri_enc alone has 1,035 ports around 166 um2 of logic. At 40 percent its die edge is
+# 89 um and the pins need 99 um, so it is placed at 25 percent, which gives about 110 um.
+ifeq ($(DESIGN_NAME),vdl_pri_enc)
+  export CORE_UTILIZATION = 25
+endif
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
