@@ -3,7 +3,7 @@
 POPPY ?= poppy
 GLS_BUILD := $(BUILD)/gls
 GLS_NETLIST := $(SYN_BUILD)/top/netlist.v
-GLS_TEST ?= write_basic
+GLS_TESTS ?= write_basic write_both read_send_basic
 GLS_ENV = BUILD=$(BUILD) POPPY=$(POPPY) GLS_JOBS=$(GLS_JOBS)
 GLS_JOBS ?= 2
 
@@ -21,6 +21,9 @@ $(GLS_BUILD)/tb/vdl_tb: $(GLS_NETLIST) dv/tb/vdl_tb_top.sv $(GLS_HARNESS) $(wild
 gls-reset: $(GLS_NETLIST)
 	$(GLS_ENV) bash tools/gls.sh reset $(GLS_NETLIST)
 
-# One top-level test with side a as the netlist and side b as RTL
+# Each test of GLS_TESTS with side a as the netlist and side b as RTL, all of them run
+# whatever the first gives
 gls-test: $(GLS_BUILD)/tb/vdl_tb
-	$(GLS_ENV) bash tools/gls.sh test $$(awk -v name=$(GLS_TEST) '$$1 == name' dv/tests/tests.txt)
+	@failed=0; for name in $(GLS_TESTS); do \
+	  $(GLS_ENV) bash tools/gls.sh test $$name || failed=1; \
+	done; exit $$failed
