@@ -61,10 +61,17 @@ equiv: $(EQUIV_RESULTS)
 	@awk '$$2 == "proved" { proved++ } $$2 != "proved" { failed++ } \
 	  END { printf "%d proved, %d failed\n", proved, failed; exit failed > 0 }' $(EQUIV_BUILD)/summary.txt
 
-# The synthesized vdl_top from X through reset, then one top-level test with it as side a
+# The synthesized vdl_top from X through reset, then each test of GLS_TESTS with it as side a.
+# A step with no line in results.txt did not run, and counts as failed.
 gls:
-	@$(MAKE) --no-print-directory gls-reset; reset=$$?; \
-	$(MAKE) --no-print-directory gls-test; test=$$?; \
-	echo "reset check $$( ((reset)) && echo failed || echo passed), $(GLS_TEST) $$( ((test)) && echo failed || echo passed)"; \
-	echo "$$(( !reset + !test )) passed, $$(( !!reset + !!test )) failed"; \
-	test $$reset -eq 0 -a $$test -eq 0
+	@mkdir -p $(GLS_BUILD)
+	@rm -f $(GLS_BUILD)/results.txt
+	@-$(MAKE) --no-print-directory gls-reset
+	@-$(MAKE) --no-print-directory gls-test
+	@grep '^build ' $(GLS_BUILD)/results.txt 2>/dev/null || echo "build not run (testbench up to date, or not reached)"
+	@for step in reset $(GLS_TESTS); do \
+	  awk -v step=$$step '$$1 == step' $(GLS_BUILD)/results.txt 2>/dev/null | tail -n 1 | grep . || echo "$$step not run"; \
+	done > $(GLS_BUILD)/summary.txt
+	@cat $(GLS_BUILD)/summary.txt
+	@awk '$$2 == "passed" { passed++ } $$2 != "passed" { failed++ } \
+	  END { printf "%d passed, %d failed\n", passed, failed; exit failed > 0 }' $(GLS_BUILD)/summary.txt
