@@ -2082,10 +2082,12 @@ Gate-level runs
 ~~~~~~~~~~~~~~~
 
 ``vdl_top`` has no size parameters (its only parameter is ``IDCODE``), so the
-gate-level runs use the full-size netlist of ``make synth-top``: 1,388,107 cells,
-258,241 registers and 1,941 RAM tiles. The cells run on the PDK's RVT models
-and the tiles on our own models in ``syn/models``. ``make gls`` runs the netlist
-twice.
+gate-level runs use the full-size netlist of ``make synth-top``. The cells run on
+the PDK's RVT models and the tiles on our own models in ``syn/models``. ``make gls``
+runs the reset check on the netlist, then builds the top-level testbench with the
+netlist as side a and runs each test of ``GLS_TESTS`` through it. It passes only
+if the reset check and every test pass, and a step that did not run (a test after a
+failed build, or a name missing from ``dv/tests/tests.txt``) counts as failed.
 
 The reset check (``syn/gls/vdl_reset_check.sv``) runs one instance in four
 states, so every register and RAM word starts at X. The inputs are held idle at
@@ -2113,57 +2115,69 @@ and then, in every cycle after reset, that each control output is known:
 
 It also checks that ``rx_axis_tready`` is high once the sweep has ended.
 
-The test run builds the top-level testbench with the netlist as side a and the
+The test runs build the top-level testbench with the netlist as side a and the
 RTL as side b, so the two sides talk to each other through the link model and
 the reference model checks both. The simulator runs this build in two states, as
 Verilator does, so side a starts from the harness's seeded random values rather
-than from X. The X check is the reset run.
+than from X. The X check is the reset run. ``GLS_TESTS`` holds ``write_basic``
+(WRITE and WRITE with immediate from a to b), ``write_both`` (the same both ways)
+and ``read_send_basic`` (WRITE, WRITE with immediate, SEND and READ both ways at
+MTU 1,024, with 8 READ requests on the line in the run below), and
+``make gls GLS_TESTS='<names>'`` runs others.
+
+The results below are from one ``make gls`` on the RTL of commit ``ee031af``,
+with the netlist of ``make synth-top`` on the same RTL (1,420,388 cells, 262,938
+registers and 1,975 RAM tiles). Changes to the RTL after that commit have not run
+at gate level. Times are from the shared 8-core machine, with other jobs running,
+and processor time is user and system time of the step and everything it started.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 44
+   :widths: 30 12 20 38
 
-   * - Run
+   * - Step
      - Result
+     - Wall / processor (s)
      - Figures
-   * - Reset check, netlist
-     - fails
-     - ``tx_axis_tdata``, ``tx_axis_tkeep`` and ``tx_axis_tlast`` are X in
-       reset, and ``tx_axis_tlast`` stays X after it. Every other control output
-       is known from the first cycle after reset. 154 to 249 s
-   * - Reset check, RTL (the same bench run by hand)
-     - fails
-     - the same four findings
+   * - Reset check
+     - passes
+     - 149 / 133
+     - every output low in reset and every control output known for the 4,608
+       cycles after it, 3.5 GB peak
    * - Testbench build
      - done
-     - 178 s, 9.0 GB peak memory
+     - 355 / 284
+     - 8.6 GB peak
    * - ``write_basic``, seed 21
      - passes
-     - 17,509 cycles in 87 s, the same cycle count as with RTL on both sides
+     - 103 / 90
+     - 17,509 cycles, 87 frames
    * - ``write_both``, seed 22
      - passes
-     - 13,943 cycles in 67 s, the same cycle count as with RTL on both sides
+     - 88 / 73
+     - 13,943 cycles, 90 frames
    * - ``read_send_basic``, seed 121
      - passes
-     - 12,431 cycles in 63 s, the same cycle count as with RTL on both sides
-   * - ``loss_bitmap``, seed 93
-     - passes
-     - 17,463 cycles in 85 s, the same cycle count as with RTL on both sides
+     - 73 / 65
+     - 12,367 cycles, 90 frames
 
-The reset failure comes from the output slice of ``vdl_txb``. ``tx_axis_tlast``,
-``tx_axis_tkeep`` and ``tx_axis_tdata`` are the data register of a
-``vdl_skid``, which has no reset, so they are X until the first frame. A MAC
-that samples ``tlast`` only with ``tvalid`` is not affected, but the
-specification holds every stream output low in reset, and the check keeps
-``tx_axis_tlast`` in its control list. The result will stand until the RTL
-clears that register or the specification changes.
+The same three tests with RTL on both sides, run by ``dv/tests/run.sh`` (the
+top-level half of ``make test``) with ``ONLY='write_basic|write_both|read_send_basic'``
+on the same commit, gave the same cycle and frame counts, and their packet captures
+(``build/tests/<test>.pcap``) are byte for byte those of the gate-level runs
+(``build/gls/tests/<test>.pcap``). With RTL on both sides they took 15, 13 and 7 s.
 
-``make gls`` runs ``write_basic``, and ``make gls-test GLS_TEST=<name>`` runs any
-other test. Only the four tests in the table have run through the netlist. The
-cycle counts with RTL on both sides come from the simulator's build of the
-plain testbench, run by hand. The figures were measured on the shared 8-core
-machine, where ``write_basic`` took 87 s through the netlist and 4 s with RTL on
-both sides.
+The whole ``make gls`` took 13 minutes of wall time and 650 s of processor time,
+with a peak of 8.6 GB in the testbench build. Synthesis of the netlist by
+``make synth-top`` (``SYN_THREADS=2``) took 13 minutes more, with 775 s of
+processor time and 4.6 GB peak.
+
+The reset check passes since the output slice of ``vdl_txb`` clears its data,
+keep and last in reset and loads its word only with a transfer. On older
+netlists ``tx_axis_tdata``, ``tx_axis_tkeep`` and ``tx_axis_tlast`` were X in
+reset and ``tx_axis_tlast`` stayed X after it. ``loss_bitmap`` also passed
+through an older netlist and was not run on this one. No other test has run
+through the netlist.
 
 Not covered yet
 ---------------

@@ -108,7 +108,7 @@ make formal   # SymbiYosys proofs and the simulator runs of their properties
 make synth    # synthesis of every unit and the full-size design at the slow corner
 make pnr      # layout of one block under the OpenROAD flow scripts
 make equiv    # netlist equivalence of every unit and common block, and of the routed block
-make gls      # gate-level reset check and one top-level test through the synthesized top
+make gls      # gate-level reset check and three top-level tests through the synthesized top
 make ci       # lint, elab, test with coverage, coverage report, formal and mutants
 ```
 
@@ -147,7 +147,7 @@ proof now runs only when what it reads has changed. The two-core time was not me
 | Eight QPs on cached translations beside one QP whose every page needs a page-list read at 1,000 cycles of host latency | no drop of the eight, their goodput within 2 % of a run without the slow QP | no drop, 35.341 Gb/s alone and 35.279 Gb/s beside it (-0.18 %, worst QP -0.35 %) | `make test` (`rx_isolation`) |
 | Top-level tests | all pass or listed | 243 passed, 0 failed, 1 failing as a listed known issue (`qps_mtus_alone`); cover points 109 of 110 hit, `bitmap_second_resend` missed, so `bitmap_round_heavy` was added after the run (it hits the point when run alone, seeds 363 and 364) | `make test` |
 | Unit testbenches | all pass or listed | 219 passed, 0 failed in 13 suites, 3 failing as listed known issues (`share_pair`, `share_small_mtu`, `share_small_mtu_slow`) | `make test` |
-| Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +69 ps estimated before layout, 1,407,679 cells (260,916 registers), 722,306 um2, on the design before the receive hold stage, the scheduler's grant cap and the job-full NAK fix; not run again since | `make synth-top` |
+| Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +74 ps estimated before layout, 1,420,388 cells (262,938 registers, 1,975 RAM tiles), 724,513 um2, on the RTL of commit `ee031af`; later RTL changes not synthesized | `make synth-top` |
 | Line, branch and cover point coverage of the unit and top-level tests | 90 % each | lines 99.4 % (5,613 of 5,645), branches 98.6 % (2,454 of 2,488), from the data of the test pass itself; cover points as in the top-level row | `make coverage` |
 | Mutants (30 in the table, deliberate test bugs) | every one killed, proved equivalent or waived (at most two) | 20 killed, 8 proved equivalent, 2 waived, each mutant run against its killing test alone | `make mutants` |
 | Synthesis front end on the shipped build | no latch, combinational loop, undriven or multiply driven net | clean, no warnings | `make elab` |
@@ -227,12 +227,17 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   a netlist built of those parts. The flat `vdl_sq` netlist of `make synth` still leaves compare
   points undecided in its budget, `vdl_top` is checked unit by unit and not as one design, and no
   routed netlist other than `vdl_crc32_64` has been checked (see `doc/verification.rst`).
-- The gate-level reset check (`make gls-reset`) passes: every AXI and stream output is low in
-  reset and every control output known for 4,608 cycles after it, once the output slice of
-  `vdl_txb` was given a reset and loads only with a transfer. It ran on a netlist taken just
-  before the prepare-ahead change of `vdl_sq` was taken out. `write_basic`, `write_both`,
-  `read_send_basic` and `loss_bitmap` passed with the full-size netlist as side a before these
-  changes, and were not run again. No other test has run on the netlist.
+- `make gls` was run on the netlist of `make synth-top` for the RTL of commit `ee031af`, and
+  passed: the reset check from X (every AXI and stream output low in reset, every control
+  output known for 4,608 cycles after it) and `write_basic`, `write_both` and
+  `read_send_basic` (WRITE, SEND and READ both ways) with the netlist as side a and RTL as
+  side b. Each test gave the same cycle count and, byte for byte, the same packet capture as
+  with RTL on both sides. No other test has run on this netlist, the tests run in two states so only the
+  reset check looks for X, and later RTL changes have not run at gate level.
+- `vdl_rxo` synthesized on its own misses the clock by 433 ps, from the input
+  `rxp_rxo_pkt_qpn` to the output `rxo_rxp_pkt_ready` through `vdl_rxo_hold`, and two of its
+  internal paths then miss by 195 ps (`make synth-units`, `syn/README.rst`). The same logic
+  meets the clock inside `vdl_top`, where the path has no port budgets.
 - Two mutants (M21, M27) are waived with reasons in `dv/mutants/waivers.tsv`, and five
   proofs (M08, M14, M15, M17, M30) hold only at reduced sizes or behind a wrapper, as
   `doc/verification.rst` states (M08 also passed once at full size).
