@@ -20,6 +20,7 @@ constexpr uint32_t kEventHighWater = 9;
 constexpr uint32_t kEventDrop = 16;
 constexpr uint64_t kSlice = 16384;
 constexpr uint64_t kChunk = 32768;
+constexpr uint64_t kQuantum = 4230;
 
 std::vector<std::string> split(const std::string& text) {
   std::vector<std::string> out;
@@ -61,6 +62,7 @@ struct Stream {
   bool placed = true;   // false: no byte may change
   uint32_t length = 0;  // fixed message length, or 0 for the test's size rule
   uint32_t first_psn = 0;  // first PSN from side 0
+  uint32_t mtu = 0;
   uint64_t wire_bytes = 0;
   uint64_t frames = 0;
   // Every QP reads its own slice of the source and writes its own chunks of the destination
@@ -118,6 +120,7 @@ class Fleet {
     window_end = start + cycles;
   }
   bool report_shares(const std::string& target, const std::vector<double>& expect, const std::set<int>& checked);
+  bool report_spread(size_t cls, double quanta_max);
 
   Bench& b;
   vdl::Rng rng;
@@ -222,10 +225,16 @@ bool Fleet::setup() {
   std::string loss = b.opt.str("loss", "bitmap");
   int mode = loss == "dupack" ? 0 : loss == "timeout" ? 2 : 1;
   int mtu = int(b.opt.num("mtu", 1024));
+  std::vector<int64_t> qp_mtus = b.opt.list("qp_mtus");
+
+  // READ streams spread evenly over the QPs, whatever their class
+  size_t read_qps = std::min(size_t(b.opt.num("read_qps", 0)), streams.size());
+  for (size_t n = 1; n <= read_qps; n++) streams[n * (streams.size() / read_qps) - 1].ops = "read";
   uint32_t psn_base[2] = {uint32_t(b.opt.num("psn_ab", 0x100)), uint32_t(b.opt.num("psn_ba", 0x200))};
   uint32_t psn_step[2] = {uint32_t(b.opt.num("psn_ab_step", 7)), uint32_t(b.opt.num("psn_ba_step", 5))};
   for (size_t i = 0; i < streams.size(); i++) {
     Stream& s = streams[i];
+    s.mtu = uint32_t(qp_mtus.empty() ? mtu : qp_mtus[i % qp_mtus.size()]);
     for (int side = 0; side < 2; side++) {
       vdl::QpConfig c;
       c.qpn = s.qpn[side];
@@ -236,7 +245,7 @@ bool Fleet::setup() {
       c.sq_log = int(b.opt.num("sq_log", 8));
       c.rq_log = int(b.opt.num("rq_log", 8));
       c.mtu_code = 0;
-      while ((256 << c.mtu_code) < mtu) c.mtu_code++;
+      while ((256u << c.mtu_code) < s.mtu) c.mtu_code++;
       c.cls = s.cls;
       c.send_cq = 0;
       c.recv_cq = 1;
@@ -517,9 +526,49 @@ uint64_t Fleet::counter(int side, uint32_t index) {
 }
 
 // Share of each class in the wire bytes of side 0, and Jain's index over the QPs of each class
+// Bytes of every QP of a class against the class average, by MTU and operation, with a bound in quanta
+bool Fleet::report_spread(size_t cls, double quanta_max) {
+  std::vector<const Stream*> members;
+  double total = 0;
+  for (const Stream& s : streams) {
+    if (s.cls != int(cls) || s.data_from != 0 || !s.exact) continue;
+    members.push_back(&s);
+    total += double(s.wire_bytes);
+  }
+  double average = total / double(members.size());
+  std::map<std::pair<std::string, uint32_t>, std::vector<double>> groups;
+  const Stream* worst = members[0];
+  for (const Stream* s : members) {
+    groups[{s->ops, s->mtu}].push_back(double(s->wire_bytes));
+    if (std::fabs(double(s->wire_bytes) - average) > std::fabs(double(worst->wire_bytes) - average)) worst = s;
+  }
+  std::printf("class %zu wire bytes per QP by operation and MTU (class average %.0f):\n", cls, average);
+  std::printf("  %-6s %-6s %-5s %-12s %-12s %-12s\n", "ops", "MTU", "QPs", "mean", "lowest", "highest");
+  for (auto& [key, bytes] : groups) {
+    double sum = 0;
+    for (double v : bytes) sum += v;
+    std::printf("  %-6s %-6u %-5zu %-12.0f %-12.0f %-12.0f\n", key.first.c_str(), key.second, bytes.size(),
+                sum / double(bytes.size()), *std::min_element(bytes.begin(), bytes.end()),
+                *std::max_element(bytes.begin(), bytes.end()));
+  }
+  double off = double(worst->wire_bytes) - average;
+  double bound = quanta_max * double(kQuantum);
+  std::printf("TARGET %s class %zu: worst QP %u (%s, MTU %u) %+.0f wire bytes from the class average (target within "
+              "%.0f, %.0f quanta), make test (%s)\n",
+              b.name.c_str(), cls, worst->qpn[0], worst->ops.c_str(), worst->mtu, off, bound, quanta_max,
+              b.name.c_str());
+  if (std::fabs(off) <= bound) return true;
+  int beyond = 0;
+  for (const Stream* s : members) beyond += std::fabs(double(s->wire_bytes) - average) > bound;
+  VDL_ERROR("class %zu: %d of %zu QPs are more than %.0f wire bytes from the class average, worst QP %u %+.0f", cls,
+            beyond, members.size(), bound, worst->qpn[0], off);
+  return false;
+}
+
 bool Fleet::report_shares(const std::string& target, const std::vector<double>& expect, const std::set<int>& checked) {
   double tolerance = b.opt.real("tolerance", 2.0);
   double jain_min = b.opt.real("jain_min", 0.98);
+  double quanta_max = b.opt.real("quanta_max", 0);
   if (!measured_total) {
     VDL_ERROR("no data frame left side 0 in the measured window");
     return false;
@@ -555,6 +604,7 @@ bool Fleet::report_shares(const std::string& target, const std::vector<double>& 
       VDL_ERROR("class %zu Jain's index %.4f is below %.2f", c, index, jain_min);
       ok = false;
     }
+    if (quanta_max > 0 && !per_qp.empty() && !report_spread(c, quanta_max)) ok = false;
   }
   std::printf("measured window: cycles %llu to %llu, %llu wire bytes from side 0 (%.1f %% of the line)\n",
               (unsigned long long)window_start, (unsigned long long)window_end, (unsigned long long)measured_total,
