@@ -2,6 +2,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <cstdlib>
+#include <deque>
 #include <map>
 #include <optional>
 #include <set>
@@ -372,6 +373,213 @@ static bool test_retry_exceeded(Bench& b) {
   for (size_t i = 1; i < sends.size(); i++) gaps += " " + std::to_string(sends[i] - sends[i - 1]);
   std::printf("PSN %u resent %zu times, gaps in cycles:%s\n", una, sends.size() - 1, gaps.c_str());
   if (sends.size() > 1) cover("retry_exceeded");
+  return ok;
+}
+
+// ACKs that never move UNA: the retry limit in each loss mode
+
+// Every copy of the first PSN of QP 5 is lost on the way to b, so UNA never moves. Meanwhile a copy of
+// the packet after it is replayed into b every replay_every cycles, and each one draws an ACK at once that
+// repeats UNA with the later PSNs SACKed. Such ACKs must neither clear the retry count and backoff nor
+// restart the RTO timer, so the QP still reaches ERROR with RETRY_EXCEEDED on the backed-off schedule.
+static bool test_retry_live_acks(Bench& b) {
+  if (!b.bring_up() || !b.connect(5, 9)) return false;
+  int mode = loss_mode(b);
+  int retry = b.qp[0].retry_limit;
+  uint32_t tick = b.host_config[0].tick, rto = b.host_config[0].rto_init;
+  uint64_t replay_every = uint64_t(b.opt.num("replay_every", 1000));
+  uint64_t slack = uint64_t(b.opt.num("slack", 1000));
+  uint32_t first = b.qp[0].send_psn;
+  if (rto < b.host_config[0].rto_min || replay_every >= uint64_t(rto) * tick) {
+    VDL_ERROR("the test needs RTO_INIT at or above RTO_MIN and a replay more often than once per RTO");
+    return false;
+  }
+
+  Flow f = make_flow(b, 0, size_t(b.opt.num("count", 2)), b.world->rng.fork(7));
+  uint32_t psns = 0;
+  for (const Message& m : f.messages) psns += std::max<uint32_t>(1, (m.length + b.qp[0].mtu() - 1) / b.qp[0].mtu());
+
+  std::vector<uint64_t> sends;
+  std::optional<vdl::Packet> second;
+  std::set<uint32_t> left;
+  uint64_t acks = 0, acks_after_first_rto = 0, naks = 0, resent_others = 0;
+  b.world->link[0]->rule = [&](const vdl::Packet& k) {
+    return k.qpn == 9 && vdl::is_request(k.opcode) && k.psn == first ? Verdict::kDrop : Verdict::kPass;
+  };
+  b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
+    if (side != 0 || k.qpn != 9 || !vdl::is_request(k.opcode)) return;
+    if (k.psn == first) sends.push_back(cycle);
+    if (k.psn != first && !left.insert(k.psn).second) resent_others++;
+    if (k.psn == psn_add(first, 1) && !second) second = k;
+  };
+  b.board.rx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
+    if (side != 0 || k.qpn != 5) return;
+    if (k.opcode == vdl::kNak) naks++;
+    if (k.opcode != vdl::kAck) return;
+    acks++;
+    if (!sends.empty() && cycle > sends[0] + uint64_t(rto) * tick) acks_after_first_rto++;
+    if (k.psn != first)
+      VDL_ERROR("ACK %s names PSN %u, but b never received PSN %u", k.describe().c_str(), k.psn, first);
+  };
+
+  // Backed-off schedule: expiries RTO, 2 RTO, 4 RTO and so on apart, and the one past the limit ends it
+  uint64_t total_ticks = 0;
+  for (int k = 0; k <= retry; k++) total_ticks += uint64_t(rto) << k;
+  uint64_t earliest = total_ticks * tick, latest = (total_ticks + uint64_t(retry) + 1) * tick;
+
+  // An ACK of the last replay can reach a after its QP has left RTS
+  b.drops_expected |= 1u << vdl::kDropQpState;
+  post_some(b, f, f.messages.size());
+  b.board.allow_error(0, 5);
+  uint64_t limit = b.world->cycle + 2 * latest + 100000, next_replay = 0, error_at = 0, replays = 0;
+  while (!error_at && b.world->cycle < limit && !b.world->stopped) {
+    b.world->run(64);
+    if (second && b.world->cycle >= next_replay) {
+      Frame frame;
+      frame.bytes = vdl::build_frame(*second);
+      b.endpoint[1]->rx_queue.push_back(frame);
+      replays++;
+      next_replay = b.world->cycle + replay_every;
+    }
+    if (b.endpoint[0]->reg_read(VDL_REG_IRQ_STATUS) & VDL_IRQ_QP_ERROR) error_at = b.world->cycle;
+  }
+  if (!error_at) {
+    VDL_ERROR("QP 5 did not enter ERROR within %llu cycles of its first send (retry limit %d, %zu sends of PSN %u)",
+              (unsigned long long)(2 * latest + 100000), retry, sends.size(), first);
+    return false;
+  }
+  bool ok = drive_flows(b, {&f}, 200000);
+  if (ok) b.quiesce(3000);
+
+  uint32_t err_qp = b.endpoint[0]->reg_read(VDL_REG_ERR_QP);
+  if ((err_qp & 1023) != 5 || ((err_qp >> 16) & 15) != VDL_ST_RETRY_EXCEEDED)
+    VDL_ERROR("ERR_QP reads %#x, expected QP 5 with cause RETRY_EXCEEDED", err_qp);
+  check_qp(b, 0, 5, VDL_QPS_ERROR, VDL_ST_RETRY_EXCEEDED);
+  check_qp(b, 1, 9, VDL_QPS_RTS, -1);
+  expect_memory(b, f, [](size_t) { return false; });
+
+  uint64_t elapsed = sends.empty() ? 0 : error_at - sends[0];
+  if (sends.empty()) {
+    VDL_ERROR("PSN %u never left a", first);
+  } else if (elapsed + slack < earliest || elapsed > latest + slack) {
+    VDL_ERROR("QP 5 entered ERROR %llu cycles after its first send of PSN %u, expected %llu to %llu (%d expiries "
+              "from RTO_INIT %u ticks of %u cycles, doubling, plus %llu cycles of slack)",
+              (unsigned long long)elapsed, first, (unsigned long long)earliest, (unsigned long long)latest, retry + 1,
+              rto, tick, (unsigned long long)slack);
+  }
+
+  // RTO resends: PSN p alone where the SACK bitmap covers the rest, every PSN sent in timeout mode
+  uint64_t by_cause[4];
+  for (uint32_t c = 0; c < 4; c++) by_cause[c] = qp_counter(b, 0, 5, 2 + c);
+  uint64_t timeouts = qp_counter(b, 0, 5, 6);
+  uint64_t per_expiry = mode == 2 ? psns : 1;
+  if (by_cause[2] != uint64_t(retry) * per_expiry)
+    VDL_ERROR("a counted %llu retransmissions by RTO, expected %llu (%d expiries that resend, %llu PSNs each)",
+              (unsigned long long)by_cause[2], (unsigned long long)(uint64_t(retry) * per_expiry), retry,
+              (unsigned long long)per_expiry);
+  if (mode == 2 && resent_others != uint64_t(retry) * (psns - 1))
+    VDL_ERROR("a resent the other %u PSNs %llu times in all, expected %llu (every PSN sent, at each of %d expiries)",
+              psns - 1, (unsigned long long)resent_others, (unsigned long long)(uint64_t(retry) * (psns - 1)), retry);
+  if (mode != 2 && by_cause[0] + by_cause[1] == 0)
+    VDL_ERROR("no retransmission by duplicate ACK or bitmap round, so the ACKs were never acted on");
+  if (by_cause[3]) VDL_ERROR("a counted %llu retransmissions by RNR", (unsigned long long)by_cause[3]);
+  if (acks_after_first_rto < uint64_t(retry))
+    VDL_ERROR("only %llu ACKs reached a after its first RTO, fewer than the %d backed-off waits they should span",
+              (unsigned long long)acks_after_first_rto, retry);
+  if (naks) VDL_ERROR("b sent %llu NAKs to QP 5, expected none", (unsigned long long)naks);
+  std::printf("%s mode, retry limit %d: ERROR %llu cycles after the first send (expected %llu to %llu), PSN %u sent "
+              "%zu times and the other PSNs %llu times, %llu replays, %llu ACKs (%llu after the first RTO), retransmissions by cause "
+              "dupack %llu bitmap %llu RTO %llu, timeouts counted %llu\n",
+              kModes[mode], retry, (unsigned long long)elapsed, (unsigned long long)earliest,
+              (unsigned long long)latest, first, sends.size(), (unsigned long long)resent_others,
+              (unsigned long long)replays, (unsigned long long)acks,
+              (unsigned long long)acks_after_first_rto, (unsigned long long)by_cause[0],
+              (unsigned long long)by_cause[1], (unsigned long long)by_cause[2], (unsigned long long)timeouts);
+  if (sends.size() > 1) cover("retry_exceeded");
+  return ok;
+}
+
+// The window edge
+
+// With every ACK and NAK held on the way back, a must send exactly the 128 new PSNs from UNA and then
+// stop. One held ACK that moves UNA by d is then let through, and exactly d more new PSNs may leave.
+static bool test_window_edge(Bench& b) {
+  if (!b.bring_up() || !b.connect(5, 9)) return false;
+  uint64_t settle = uint64_t(b.opt.num("settle", 4000));
+  uint32_t release_at = uint32_t(b.opt.num("release_at", 40));
+  uint32_t first = b.qp[0].send_psn;
+  Flow f = make_flow(b, 0, size_t(b.opt.num("count", 2)), b.world->rng.fork(7));
+  uint32_t psns = 0;
+  for (const Message& m : f.messages) psns += std::max<uint32_t>(1, (m.length + b.qp[0].mtu() - 1) / b.qp[0].mtu());
+  if (psns < 256) {
+    VDL_ERROR("the test needs at least 256 PSNs of WRITEs, so that both windows can fill");
+    return false;
+  }
+
+  bool hold = true;
+  b.world->link[1]->rule = [&](const vdl::Packet& k) {
+    return hold && vdl::is_ack_or_nak(k.opcode) ? Verdict::kPark : Verdict::kPass;
+  };
+  std::set<uint32_t> sent;
+  uint64_t last_new = 0;
+  b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
+    if (side != 0 || k.qpn != 9 || !vdl::is_request(k.opcode)) return;
+    if (sent.insert(psn_diff(k.psn, first)).second) last_new = cycle;
+  };
+
+  // Runs until no new PSN has left for the settle time, then checks that they are exactly 0 to last
+  auto expect_sent = [&](uint32_t last, const char* when) {
+    b.world->run_until([&] { return last_new && b.world->cycle > last_new + settle; }, 200000, "a quiet line");
+    uint32_t highest = sent.empty() ? 0 : *sent.rbegin();
+    if (sent.size() != last + 1 || highest != last) {
+      VDL_ERROR("%s, a sent %zu new PSNs up to %u (PSN %u), expected exactly %u up to %u (PSN %u)", when,
+                sent.size(), highest, psn_add(first, highest), last + 1, last, psn_add(first, last));
+      return false;
+    }
+    return true;
+  };
+
+  post_some(b, f, f.messages.size());
+  bool ok = expect_sent(127, "with every ACK held");
+
+  // Let through the held ACK whose cumulative PSN is nearest to release_at above the first PSN
+  std::deque<Frame> held;
+  held.swap(b.world->link[1]->parked);
+  size_t chosen = held.size();
+  uint32_t moved = 0;
+  for (size_t i = 0; i < held.size(); i++) {
+    vdl::Packet k;
+    if (vdl::parse_frame(held[i].bytes, &k) != vdl::ParseStatus::kGood || k.opcode != vdl::kAck) continue;
+    uint32_t d = psn_diff(k.psn, first);
+    if (d < 1 || d > 127) continue;
+    if (chosen == held.size() || std::abs(int(d) - int(release_at)) < std::abs(int(moved) - int(release_at))) {
+      chosen = i;
+      moved = d;
+    }
+  }
+  if (chosen == held.size()) {
+    VDL_ERROR("no held ACK from b moves UNA by 1 to 127 PSNs (%zu frames held)", held.size());
+    ok = false;
+  } else {
+    b.world->link[1]->parked.push_back(held[chosen]);
+    b.world->link[1]->unpark(b.world->cycle);
+    held.erase(held.begin() + long(chosen));
+    last_new = b.world->cycle;
+    if (ok) ok = expect_sent(moved + 127, "after one ACK moved UNA");
+  }
+  std::printf("window edge from PSN %u: 128 new PSNs with every ACK held, then an ACK for PSN %u let %zu more leave "
+              "(expected %u)\n",
+              first, psn_add(first, moved), sent.size() > 128 ? sent.size() - 128 : 0, moved);
+
+  // Everything else goes through, and the run must end exactly
+  hold = false;
+  for (Frame& frame : held) b.world->link[1]->parked.push_back(frame);
+  b.world->link[1]->unpark(b.world->cycle);
+  ok = drive_flows(b, {&f}, uint64_t(b.opt.num("cycles", 400000))) && ok;
+  if (ok) b.quiesce(2000);
+  expect_memory(b, f, [](size_t) { return true; });
+  check_qp(b, 0, 5, VDL_QPS_RTS, -1);
+  check_qp(b, 1, 9, VDL_QPS_RTS, -1);
   return ok;
 }
 
@@ -820,6 +1028,8 @@ bool run_readloss_test(const std::string& test, Bench& b, bool* ok) {
       {"read_goodput", test_read_goodput},
       {"read_protection", test_read_protection},
       {"retry_exceeded", test_retry_exceeded},
+      {"retry_live_acks", test_retry_live_acks},
+      {"window_edge", test_window_edge},
       {"rnr", test_rnr},
       {"ack_coalescing", test_ack_coalescing},
       {"tail_drop", test_tail_drop},

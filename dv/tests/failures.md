@@ -1085,3 +1085,39 @@ here after its fix, with its status, so that the test that found it is known.
   and 35.29 Gb/s beside the slow QP (-0.16 %, worst QP -0.31 %). b holds up to 33
   packets of the slow QP at once, taken and not yet written (8 waiting and 24
   held make 32), and drops 275 of them, which a resends.
+
+## M1: in timeout mode an RTO resends only the PSNs that the SACK bitmap leaves out (vdl_loss or vdl_sq)
+
+- Stimulus: `retry_live_acks_timeout` (seed 526). QP 5 of a in timeout mode,
+  retry limit 4, RTO_INIT 100 ticks of 16 cycles, sends two 4 KB WRITEs at MTU
+  1 KB to QP 9 of b, PSNs 256 to 263. The link drops every copy of PSN 256, so b
+  places 257 to 263 as ahead packets and SACKs them, and the first copy of PSN
+  257 is replayed into b every 1,000 cycles, each drawing an ACK for 256.
+- Expected: Loss recovery says that in timeout mode only the RTO resends, every
+  PSN from UNA to the last one sent, and that the RTO resends every other
+  unacknowledged PSN not covered by the SACK bitmap "(all of them in timeout
+  mode)". So each of the four expiries that resend sends PSNs 256 to 263, and a
+  counts 32 retransmissions by RTO. The reference model does exactly that
+  (`retry_live_acks_timeout_model`: 28 resends of 257 to 263 and 32 counted).
+- Seen: each expiry resends PSN 256 alone. PSNs 257 to 263 leave a once, and a
+  counts 4 retransmissions by RTO. The retry limit holds: QP 5 reaches ERROR
+  with RETRY_EXCEEDED 49,727 cycles after the first send of 256, against a
+  schedule of 49,600, and every WQE completes once.
+- Suspect: the RTO marking applies the SACK bitmap in every loss mode (vdl_loss),
+  or the retransmission cursor skips SACKed PSNs whatever the mode (vdl_sq).
+  Nothing is lost in this case, since b holds the SACKed packets. It matters
+  for the recovery figures, because `loss_target_timeout` and the timeout runs
+  measure a policy that is not the one specified.
+- Status: open, listed in `known_issues.txt`.
+
+## M2: whether the timeout counter counts the expiry past the retry limit (specification)
+
+- Stimulus: the three `retry_live_acks` runs, each with a retry limit of n.
+- Expected: Counters lists event 6 as timeouts and does not say whether the
+  expiry that moves a QP to ERROR with RETRY_EXCEEDED is one.
+- Seen: the instances count n + 1 timeouts (3, 4 and 5 for limits 2, 3 and 4),
+  the reference model n, one per expiry that resends. The tests print both and
+  bind neither.
+- Suspect: the specification. One sentence in Counters decides it, and then
+  the model or the RTL changes.
+- Status: open. No test fails on it.
