@@ -574,9 +574,53 @@ window over the window's length.
        carries a wrong key, and its NAK (remote access) must reach a, whose QP
        must end in ERROR with REMOTE_ACCESS. Every other QP must end in RTS, so
        none may have run into its retry limit (DR-14).
+   * - qps_drr_1024
+     - Deficit round robin within a class at full size: 1,024 QPs in one
+       minimum class alone on the line, their MTUs 256, 512, 1,024, 2,048 and
+       4,096 bytes in turn by QPN, each keeping two 4 KB WRITEs posted, on
+       2 MB pages so that translation at b does not enter the figure. Over
+       540,000 cycles Jain's index over the QPs' wire bytes must be at least
+       0.98, and every QP must lie within two quanta (8,460 bytes) of the class
+       average, as Scheduler states for QPs that stay backlogged.
+   * - qps_drr_reads
+     - The same mix on 256 QPs over 135,000 cycles, with 12 QPs spread over the
+       MTUs carrying READs instead (b requests, a answers), so that READ
+       responses take the reserved slot and the data turn beside WRITE data of
+       the same class. The same two bounds hold over READ and WRITE QPs alike.
 
 The specification defines no counter for translation misses, so the target 2
 runs cannot print a miss rate. They print b's BUFFER_FULL drops.
+
+The two deficit round robin runs are sized by rounds of their class. Every QP
+earns 4,230 bytes per round, so with 1,024 QPs a round is 4,331,520 wire bytes,
+or 133,065 cycles at the line rate. A window that ends inside a round leaves
+some QPs one quantum ahead of the rest, and at worst half of them, which limits
+Jain's index of a perfect scheduler over r rounds to 1 / (1 + 1 / (4 r^2)). That
+is 0.98 at 3.5 rounds and 0.985 at four, so the window is four rounds, 540,000
+cycles for 1,024 QPs and 135,000 for 256. A shorter window would measure its own
+phase rather than the scheduler. The READ run uses 256 QPs because the
+responder's 32 READ jobs, and not the QP count, limit how many READ QPs can stay
+backlogged. A QP that holds a job takes a second only while more than 8 are
+free, so 12 READ QPs with two READs each use at most 24 jobs and never wait for
+one. A READ QP that waited for a job would not be backlogged, and the bound
+would not apply to it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Run
+     - Result on the present RTL, JOBS=2
+   * - qps_drr_1024 (seed 511)
+     - Passes. Jain's index 0.9971 over 1,024 QPs, worst QP (MTU 4,096) 4,449
+       bytes below the class average of 17,139, a's port 99.8 % busy, no
+       receive-buffer drop at b. The mean bytes per MTU group lie between
+       16,650 (MTU 4,096) and 17,388 (MTU 512). 250 s of processor time, of
+       which setting up 1,024 QP pairs takes the first 165,000 cycles.
+   * - qps_drr_reads (seed 512)
+     - Passes. Jain's index 0.9974 over 256 QPs, worst QP (WRITE, MTU 2,048)
+       2,643 bytes above the average of 16,995, the READ QPs' means between
+       16,796 and 17,456 bytes, a's port 99.0 % busy. 58 s of processor time.
 Protection, errors, counters and the TAP
 ----------------------------------------
 
@@ -769,6 +813,28 @@ specification does not say which class they count against.
        QP 5 backs off, and it must finish in RTS. Every resend that a gap is
        measured at must come at least 1,000 cycles after any frame of another
        QP, or the run fails as too busy to measure.
+   * - retry_live_acks_dupack, _bitmap, _timeout
+     - The retry limit while ACKs keep arriving, with retry limits of 2, 3 and
+       4. Two 4 KB WRITEs on QP 5 (PSNs p to p+7), and the link drops every
+       copy of p. Every 1,000 cycles, less than one RTO, the first copy of p+1
+       is replayed into b, which answers at once with an ACK that repeats p and
+       SACKs the rest. Such ACKs must neither clear the retry count or backoff
+       nor restart the RTO timer, so QP 5 must show ERROR with RETRY_EXCEEDED
+       (in ``IRQ_STATUS``, ``ERR_QP`` and ``QUERY_QP``) between the sum of the
+       doubling timeouts from the first send of p and that sum plus a tick per
+       expiry, within 1,000 cycles. a must count a retransmission by RTO per
+       resent PSN: p alone at each expiry that resends in the duplicate-ACK and
+       bitmap modes, where the rest is SACKed, and all eight PSNs in timeout
+       mode, which the wire must show as well. In the first two modes at least
+       one resend must come from the ACKs (duplicate ACK or bitmap round). b
+       stays in RTS and sends no NAK.
+   * - window_edge
+     - A WRITE of 256 PSNs at MTU 256 from p = 2^24 - 64, with every ACK and
+       NAK from b held on the link. a must send exactly the 128 new PSNs p to
+       p+127 across the wrap and then stop for 4,000 cycles. The held ACK whose
+       cumulative PSN is nearest p+40 is then let through alone, and a must send
+       exactly the new PSNs up to that PSN plus 127. The window invariant checks
+       only the upper edge, so this test also fails a window that is too small.
    * - rnr_recover, rnr_exceeded
      - A 512-byte SEND with no receive WQE at b. Every copy that reaches b must
        get its own RNR NAK, and no resend may leave before the RNR delay from
@@ -816,6 +882,19 @@ specification does not say which class they count against.
 Between the models, every test above passes. A test that needs the READ
 responder or the new retransmission path fails on the present RTL and is listed
 in ``dv/tests/known_issues.txt``.
+
+Between the instances, ``retry_live_acks_dupack`` and ``_bitmap`` pass, with
+QP 5 in ERROR 11,233 and 23,924 cycles after the first send of p against
+schedules of 11,200 and 24,000 cycles (the RTO starts at the transmit op, a
+little before the frame is seen on the wire). ``retry_live_acks_timeout`` fails
+(case M1): every RTO resends p alone, so a counts 4 retransmissions by RTO
+instead of 32, while the model resends all eight PSNs at each expiry. The
+retry limit itself holds in every mode. The instances count one timeout more
+than the model in each mode (3, 4 and 5 against 2, 3 and 4), because they
+count the expiry that moves the QP to ERROR and the model does not. The
+specification's Counters section does not say which is meant, so the tests print
+the count and do not bind it (case M2).
+``window_edge`` passes. The four runs took 5 to 15 s of processor time each.
 READ goodput is not printed by the suite, because the harness counts the payload
 of request frames only. We measured it by hand from the capture of one run of
 the goodput settings with READs, as the payload of the READ responses divided by
