@@ -143,6 +143,8 @@ proof now runs only when what it reads has changed. The two-core time was not me
 | READ goodput, one QP reading 4 x 1 MB, 4 KB MTU, no loss, host read latency up to 1,000 cycles | none | 96.63 Gb/s | `make test` (`read_goodput`) |
 | READs of 64 class 3 QPs in the target 2 mix, 32 READ jobs at the responder | the test's bounds, as target 2 | 39.85/30.08/19.91/10.15 %, Jain 0.9904 to 0.9995 | `make test` (`qps_target2_reads`) |
 | Ten backlogged QPs of one minimum class alone on the line, two each at MTU 256, 512, 1,024, 2,048 and 4,096, host read latency 1 to 1,000 cycles, 200,000 cycles | Jain >= 0.98 over bytes, every QP within two quanta (8,460 bytes) of the average, line at least 95 % busy | Jain 1.0000, worst QP +2,353 bytes, line 75.7 % busy: missed (case S1) | `make test` (`qps_mtus_alone`) |
+| 1,024 backlogged WRITE QPs of one minimum class alone on the line, MTUs 256 to 4,096 in turn, four rounds of the class (540,000 cycles) | Jain >= 0.98 over bytes, every QP within two quanta (8,460 bytes) of the average | Jain 0.9971, worst QP -4,449 bytes | `make test` (`qps_drr_1024`) |
+| The same on 256 QPs, 12 of them answering READs, four rounds (135,000 cycles) | as above | Jain 0.9974, worst QP +2,643 bytes, READ QPs within 2.7 % of the average | `make test` (`qps_drr_reads`) |
 | One and two QPs of MTU 256 alone on the line | none | one QP 31.20 packets per 1,000 cycles (37.38 Gb/s on the wire), two QPs 17.56 and 17.58 each | `make test` (`qps_mtu256_one`, `qps_mtu256_two`) |
 | Eight QPs on cached translations beside one QP whose every page needs a page-list read at 1,000 cycles of host latency | no drop of the eight, their goodput within 2 % of a run without the slow QP | no drop, 35.341 Gb/s alone and 35.279 Gb/s beside it (-0.18 %, worst QP -0.35 %) | `make test` (`rx_isolation`) |
 | Top-level tests | all pass or listed | 243 passed, 0 failed, 1 failing as a listed known issue (`qps_mtus_alone`); cover points 109 of 110 hit, `bitmap_second_resend` missed, so `bitmap_round_heavy` was added after the run (it hits the point when run alone, seeds 363 and 364) | `make test` |
@@ -198,6 +200,10 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   (`share_small_mtu`). At the top level the same ten QPs share evenly (`qps_mtus_alone`, Jain
   1.0000), but with two grants out and payload reads of up to 1,000 cycles a's port is only
   75.7 % busy, below the 95 % the test asks (case S1).
+- In timeout mode an RTO resends only the PSN at UNA and the PSNs that the SACK bitmap leaves
+  out, where the specification resends every PSN from UNA to the last one sent
+  (`retry_live_acks_timeout`, case M1). The timeout runs therefore measure a policy close to
+  bitmap mode's.
 - The duplicate-ACK recovery figure of `loss_target_dupack` rose from 1.005 to 1.167 resends per
   dropped packet when received requests were taken to their ops in arrival order, and the cause
   has not been found (it has no target). The count of `retx_causes_dupack` that moved with it
