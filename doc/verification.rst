@@ -993,6 +993,18 @@ model at both ends, and then between the instances, with a 1 KB MTU and a
    * - ack_mid_goback_dupack
      - The go-back test of the READ and loss section in duplicate-ACK mode,
        with the same bound on covered resends after the ACK.
+   * - cq_overflow
+     - QP 5 of a completes twelve single-packet WRITEs on CQ 2, a ring of 8
+       entries that the harness never reads, while QP 6 sends twelve WRITEs
+       on CQ 0. The ring must hold exactly the first eight CQEs, OK and in
+       order. ``CQ_PI(2)`` must read 8 with the overflow bit, ``IRQ_STATUS``
+       CQ_OVERFLOW and QP_ERROR, ``ERR_QP`` QP 5 with cause CQ_OVERFLOW, and
+       QP 5 alone must be in ERROR. The first nine WRITEs were acknowledged and
+       must be in place. Writing ones to ``IRQ_STATUS`` must clear both bits,
+       and ``WRITE_CQ`` on CQ 2 must leave ``CQ_PI(2)`` at 0. QP 5 and its peer
+       then go through ERROR and RESET to RTS again and complete twelve
+       WRITEs exactly on the cleared CQ. It passes between the models and
+       between the instances (6 s of processor time).
 
 The ``retx_causes`` runs use RTO_MIN of 100 ticks and RTO_INIT of 400 ticks, so
 that no RTO fires in the first round before the sequence NAK's resend has been
@@ -2251,7 +2263,7 @@ The single-QP tests cover WRITE, WRITE with immediate, SEND and READ, with and
 without loss, and the protection, error, counter, TAP and reset tests above run
 on two QP pairs. The many-QP tests cover targets 2 and 3, class kinds, pacers,
 pool exhaustion and a burst of ACKs and NAKs, and ``loss_target_bitmap``
-measures target 4. CQ overflow and interrupts are not tested at the top level
-yet. The reference model keeps no class scheduler, pool reservations or class
+measures target 4. ``cq_overflow`` covers a full CQ, and the CQ interrupts and
+their moderation are not tested at the top level yet. The reference model keeps no class scheduler, pool reservations or class
 counters, so the many-QP tests need RTL on both sides. Failing cases, and the
 tests that found them, are kept in ``dv/tests/failures.md``.

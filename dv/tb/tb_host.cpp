@@ -335,6 +335,7 @@ uint32_t Host::sq_space(uint32_t qpn) const {
 // Completions: a CQE is new when its phase bit matches the pass through the ring
 void Host::poll() {
   for (auto& [cq, state] : cqs_) {
+    if (unpolled.count(cq)) continue;
     uint32_t size = 1u << state.log;
     while (true) {
       uint64_t address = state.base + 32ull * (state.ci & (size - 1));

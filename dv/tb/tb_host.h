@@ -3,6 +3,7 @@
 
 #include <cstdint>
 #include <map>
+#include <set>
 #include <vector>
 
 #include "tb_check.h"
@@ -88,6 +89,8 @@ class Host {
   int side;
   vdl::Rng rng;
   std::map<uint32_t, vdl::QpConfig> qps;
+  std::set<int> unpolled;  // CQs that poll() leaves alone, so that a test can let them fill
+  uint64_t cq_base(int cq) const { return cqs_.at(cq).base; }
 
  private:
   struct CqState {

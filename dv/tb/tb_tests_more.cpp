@@ -659,6 +659,122 @@ bool test_read_jobs_full(Bench& b) {
   return ok;
 }
 
+// CQ overflow
+
+// QP 5 of a completes on a small CQ that software never reads, so its ring fills. The next CQE must be
+// dropped, the CQ marked overflowed, CQ_OVERFLOW raised and QP 5 alone moved to ERROR with that cause,
+// while QP 6 carries traffic on CQ 0. WRITE_CQ then clears the CQ, and QP 5, set up again, completes a
+// clean round on it.
+bool test_cq_overflow(Bench& b) {
+  if (!b.bring_up()) return false;
+  int cq = int(b.opt.num("small_cq", 2)), log = int(b.opt.num("small_cq_log", 3));
+  uint32_t size = 1u << log;
+  size_t count = size_t(b.opt.num("count", 12));
+  if (count <= size) {
+    VDL_ERROR("the test needs more WQEs than the %u entries of the small CQ", size);
+    return false;
+  }
+
+  Lane clean, full;
+  if (!open_lane(b, clean, 6, 10, true)) return false;
+  clean.flow = make_flow(b, 0, count, b.world->rng.fork(5));
+  clean.has_flow = true;
+  Host& a = *b.host[0];
+  a.create_cq(cq, log);
+  a.unpolled.insert(cq);
+  b.qp[0].send_cq = cq;
+  if (!open_lane(b, full, 5, 9, false)) return false;
+
+  // QP 5's WRITEs are posted by hand, since their CQEs are read here and not by the poller
+  use_lane(b, full);
+  Flow f = make_flow(b, 0, count, b.world->rng.fork(6));
+  for (Message& m : f.messages) {
+    SendWqe w;
+    w.opcode = m.opcode;
+    w.length = m.length;
+    w.laddr = m.src;
+    w.lkey = f.src.key;
+    w.raddr = m.dst;
+    w.rkey = f.dst.key;
+    w.imm = m.imm;
+    a.post_send(5, w);
+    m.posted = true;
+  }
+  a.ring_sq(5);
+  b.board.allow_error(0, 5);
+  // ACKs of QP 5 still on the link when it enters ERROR are dropped there
+  b.drops_expected |= 1u << vdl::kDropQpState;
+
+  uint32_t irq = 0;
+  b.world->run_until(
+      [&] {
+        if (b.world->cycle % 64) return false;
+        irq = b.endpoint[0]->reg_read(VDL_REG_IRQ_STATUS);
+        return (irq & VDL_IRQ_CQ_OVERFLOW) != 0;
+      },
+      uint64_t(b.opt.num("cycles", 200000)), "CQ_OVERFLOW in IRQ_STATUS");
+  bool ok = drive_lanes(b, {&clean}, uint64_t(b.opt.num("cycles", 200000)));
+  if (ok) b.quiesce(2000);
+
+  // The ring holds exactly its size of CQEs, the first WQEs in order, and the CQ is marked
+  uint32_t pi = b.endpoint[0]->reg_read(VDL_REG_CQ_PI(cq));
+  if (pi != (size | VDL_CQ_OVERFLOW))
+    VDL_ERROR("CQ_PI(%d) reads %#x, expected %#x (PI %u and the overflow bit)", cq, pi, size | VDL_CQ_OVERFLOW, size);
+  for (uint32_t i = 0; i < size; i++) {
+    uint8_t e[32];
+    b.endpoint[0]->memory().read(a.cq_base(cq) + 32ull * i, e, 32);
+    uint32_t qpn = uint32_t(vdl::get_le(e + 4, 4)), length = uint32_t(vdl::get_le(e + 8, 4));
+    uint16_t index = uint16_t(vdl::get_le(e + 2, 2));
+    if (e[0] != VDL_COP_WRITE || e[1] != VDL_ST_OK || index != i || qpn != 5 || length != f.messages[i].length ||
+        e[31] != 1)
+      VDL_ERROR("CQE %u of CQ %d: opcode %u status %u index %u QPN %u length %u phase byte %u, expected a WRITE of "
+                "%u bytes completing OK at index %u of QP 5 with phase 1",
+                i, cq, e[0], e[1], index, qpn, length, e[31], f.messages[i].length, i);
+  }
+  if (!(irq & VDL_IRQ_QP_ERROR)) VDL_ERROR("IRQ_STATUS %#x without QP_ERROR", irq);
+  uint32_t err_qp = b.endpoint[0]->reg_read(VDL_REG_ERR_QP);
+  if ((err_qp & 1023) != 5 || ((err_qp >> 16) & 15) != VDL_ST_CQ_OVERFLOW)
+    VDL_ERROR("ERR_QP reads %#x, expected QP 5 with cause CQ_OVERFLOW", err_qp);
+  expect_qp(b, 0, 5, VDL_QPS_ERROR, VDL_ST_CQ_OVERFLOW);
+  expect_qp(b, 1, 9, VDL_QPS_RTS, -1);
+  expect_qp(b, 0, 6, VDL_QPS_RTS, -1);
+  expect_qp(b, 1, 10, VDL_QPS_RTS, -1);
+  expect_memory(b, clean.flow, [](size_t) { return true; });
+  // Every WRITE up to the one whose CQE found the ring full was acknowledged, so it is in place
+  expect_memory(b, f, [size](size_t i) { return i <= size; });
+
+  // IRQ_STATUS clears by writing ones, and WRITE_CQ clears PI, CI and the overflow bit
+  b.endpoint[0]->reg_write(VDL_REG_IRQ_STATUS, VDL_IRQ_CQ_OVERFLOW | VDL_IRQ_QP_ERROR);
+  irq = b.endpoint[0]->reg_read(VDL_REG_IRQ_STATUS);
+  if (irq & (VDL_IRQ_CQ_OVERFLOW | VDL_IRQ_QP_ERROR)) VDL_ERROR("IRQ_STATUS reads %#x after its write of ones", irq);
+  a.create_cq(cq, log);
+  a.unpolled.erase(cq);
+  pi = b.endpoint[0]->reg_read(VDL_REG_CQ_PI(cq));
+  if (pi) VDL_ERROR("CQ_PI(%d) reads %#x after WRITE_CQ, expected 0", cq, pi);
+
+  // A new connection of QP 5 completes a clean round on the cleared CQ
+  b.host[1]->modify_state(9, VDL_QPS_ERROR);
+  for (int side = 0; side < 2; side++) {
+    if (!wait_drained(b, side, full.qp[side].qpn)) return false;
+    b.host[side]->modify_state(full.qp[side].qpn, VDL_QPS_RESET);
+  }
+  b.board.reopen(0, 5);
+  b.board.reopen(1, 9);
+  Lane again;
+  b.qp[0].send_psn = psn_add(b.qp[0].send_psn, 0x1000);
+  b.qp[1].recv_psn = b.qp[0].send_psn;
+  if (!open_lane(b, again, 5, 9, false)) return false;
+  use_lane(b, again);
+  again.flow = make_flow(b, 0, count, b.world->rng.fork(8));
+  again.has_flow = true;
+  if (ok) ok = drive_lanes(b, {&again}, uint64_t(b.opt.num("cycles", 200000)));
+  if (ok) b.quiesce(2000);
+  expect_memory(b, again.flow, [](size_t) { return true; });
+  expect_qp(b, 0, 5, VDL_QPS_RTS, -1);
+  expect_qp(b, 1, 9, VDL_QPS_RTS, -1);
+  return ok;
+}
+
 }  // namespace
 
 bool run_more_test(const std::string& test, Bench& b, bool* ok) {
@@ -674,6 +790,8 @@ bool run_more_test(const std::string& test, Bench& b, bool* ok) {
     *ok = test_retx_causes(b);
   else if (test == "read_jobs_full")
     *ok = test_read_jobs_full(b);
+  else if (test == "cq_overflow")
+    *ok = test_cq_overflow(b);
   else
     return false;
   return true;
