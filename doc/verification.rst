@@ -1005,6 +1005,28 @@ model at both ends, and then between the instances, with a 1 KB MTU and a
        then go through ERROR and RESET to RTS again and complete twelve
        WRITEs exactly on the cleared CQ. It passes between the models and
        between the instances (6 s of processor time).
+   * - cq_interrupts, _model_peer
+     - Three QPs of a complete single-packet WRITEs on CQs 2, 3 and 4 of 64
+       entries with the interrupt enabled: CQ 2 with a moderation count of 4
+       (time 1,000 ticks), CQ 3 with a time of 20 ticks of 16 cycles (count
+       64), CQ 4 with a count of 0. The harness follows every CQE write
+       response and samples ``irq_cq`` after every clock edge. A CQ's line may
+       rise only while armed, once its CQEs written since the arm reach the
+       count or the first of them is the moderation time old, and must rise
+       within 64 cycles of either, then stay high until ``CQ_CI`` is written
+       with bit 31, after which it must be low within 16 cycles. CQ 2 gets 3
+       CQEs (no rise), 1 more (rise), 2 more (still high), a re-arm and 4 more
+       (second rise). CQs 3 and 4 get one CQE each. ``irq_cq`` of CQs 0 and 1,
+       whose interrupt is off, and ``irq_err`` must stay low throughout. b is
+       the other instance, or the reference model in ``_model_peer``.
+
+Completion queues does not say whether the moderation time starts at the first
+CQE's write or at its write response, nor whether it counts tick boundaries as
+the timers of Loss recovery do (case M3). ``cq_interrupts`` therefore takes the
+earliest reading for the lower bound and the latest for the upper one. Both
+runs pass, with CQ 3's line rising 310 and 322 cycles after its CQE's write
+response (20 ticks are 320 cycles) and CQ 4's 3 cycles after, in 8 and 10 s
+of processor time.
 
 The ``retx_causes`` runs use RTO_MIN of 100 ticks and RTO_INIT of 400 ticks, so
 that no RTO fires in the first round before the sequence NAK's resend has been
@@ -2263,7 +2285,8 @@ The single-QP tests cover WRITE, WRITE with immediate, SEND and READ, with and
 without loss, and the protection, error, counter, TAP and reset tests above run
 on two QP pairs. The many-QP tests cover targets 2 and 3, class kinds, pacers,
 pool exhaustion and a burst of ACKs and NAKs, and ``loss_target_bitmap``
-measures target 4. ``cq_overflow`` covers a full CQ, and the CQ interrupts and
-their moderation are not tested at the top level yet. The reference model keeps no class scheduler, pool reservations or class
+measures target 4. ``cq_overflow`` covers a full CQ and ``cq_interrupts`` the
+CQ interrupts with their moderation. The CQ interrupt under a CQ overflow and
+``irq_err`` with ``IRQ_ENABLE`` set are not tested at the top level yet. The reference model keeps no class scheduler, pool reservations or class
 counters, so the many-QP tests need RTL on both sides. Failing cases, and the
 tests that found them, are kept in ``dv/tests/failures.md``.

@@ -38,6 +38,9 @@ class RtlEndpointBase : public Endpoint {
   virtual void set_trst(bool asserted) = 0;
   virtual bool tdo() const = 0;
   virtual bool tdo_enabled() const = 0;
+  // Interrupt outputs as sampled before the next rising edge
+  virtual uint64_t irq_cq() const = 0;
+  virtual bool irq_err() const = 0;
   // Cycle of the last AXI-Lite write response, for accesses held by the init sweep
   uint64_t last_write_response_at = 0;
   // Keep the newest frame that arrives during reset and present it in the first cycle after

@@ -103,7 +103,7 @@ uint64_t Host::alloc_page(bool page_2m) {
   }
 }
 
-void Host::create_cq(int cq, int log) {
+void Host::create_cq(int cq, int log, uint32_t mod_count, uint32_t mod_time, bool irq_enable) {
   CqState state;
   state.log = log;
   state.base = alloc_meta(32ull << log, 4096);
@@ -113,9 +113,9 @@ void Host::create_cq(int cq, int log) {
                                                     {VDL_WC_ARG_BASE_LO, uint32_t(state.base)},
                                                     {VDL_WC_ARG_BASE_HI, uint32_t(state.base >> 32)},
                                                     {VDL_WC_ARG_LOG, uint32_t(log)},
-                                                    {VDL_WC_ARG_MOD_COUNT, 1},
-                                                    {VDL_WC_ARG_MOD_TIME, 0},
-                                                    {VDL_WC_ARG_IRQ_ENABLE, 0}});
+                                                    {VDL_WC_ARG_MOD_COUNT, mod_count},
+                                                    {VDL_WC_ARG_MOD_TIME, mod_time},
+                                                    {VDL_WC_ARG_IRQ_ENABLE, irq_enable ? 1u : 0u}});
   if (r.status != VDL_CST_OK) VDL_ERROR("side %d WRITE_CQ %d returned status %u", side, cq, r.status);
   cqs_[cq] = state;
   board.add_cq_ring(side, state.base, state.base + (32ull << log));

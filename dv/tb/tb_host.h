@@ -62,7 +62,7 @@ class Host {
   bool init(const HostConfig& config);
   vdl::CommandResult command(uint32_t code, const std::map<int, uint32_t>& args);
 
-  void create_cq(int cq, int log);
+  void create_cq(int cq, int log, uint32_t mod_count = 1, uint32_t mod_time = 0, bool irq_enable = false);
   Buffer create_region(uint64_t length, uint32_t pd, uint32_t rights, bool page_2m, uint64_t va_offset,
                        bool allow_writes);
   // Setup from RESET up to RTS, or up to RTR when last_state says so
@@ -91,6 +91,7 @@ class Host {
   std::map<uint32_t, vdl::QpConfig> qps;
   std::set<int> unpolled;  // CQs that poll() leaves alone, so that a test can let them fill
   uint64_t cq_base(int cq) const { return cqs_.at(cq).base; }
+  uint32_t cq_ci(int cq) const { return cqs_.at(cq).ci; }
 
  private:
   struct CqState {

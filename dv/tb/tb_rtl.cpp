@@ -570,6 +570,8 @@ class RtlEndpoint : public RtlEndpointBase {
   bool is_rtl() const override { return true; }
   vdl::Memory& memory() override { return memory_; }
   bool in_reset() const override { return reset_; }
+  uint64_t irq_cq() const override { return *p_.irq_cq; }
+  bool irq_err() const override { return *p_.irq_err != 0; }
 
   void set_reset(bool asserted) override {
     reset_ = asserted;

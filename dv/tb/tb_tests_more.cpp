@@ -775,6 +775,160 @@ bool test_cq_overflow(Bench& b) {
   return ok;
 }
 
+// CQ interrupts and their moderation
+
+// What irq_cq[q] may do, from the CQE write responses and the arms the test makes. A CQ fires once per
+// arm, when its CQEs written since the arm reach the count or the first of them is the time old.
+struct IrqRule {
+  int cq = 0;
+  uint32_t count = 1, time = 0;
+  bool armed = true, level = false, rearming = false;
+  uint32_t written = 0;
+  uint64_t first_issue = 0, first = 0, count_met = 0, rises = 0, last_delay = 0;
+};
+
+bool test_cq_interrupts(Bench& b) {
+  if (!b.bring_up()) return false;
+  RtlEndpointBase* rtl = b.rtl(0);
+  if (!rtl) {
+    VDL_ERROR("the test reads a's interrupt outputs, so a must be RTL");
+    return false;
+  }
+  uint64_t tick = b.host_config[0].tick;
+  uint64_t allowance = uint64_t(b.opt.num("allowance", 64));
+  uint64_t settle = uint64_t(b.opt.num("settle", 3000));
+  uint64_t limit = uint64_t(b.opt.num("cycles", 200000));
+  int log = int(b.opt.num("small_cq_log", 6));
+  Host& a = *b.host[0];
+
+  // CQ 2 moderated by count, CQ 3 by time, CQ 4 on every CQE; CQs 0 and 1 keep their interrupt off
+  std::vector<IrqRule> rules(3);
+  rules[0] = {2, uint32_t(b.opt.num("mod_count", 4)), 1000};
+  rules[1] = {3, 64, uint32_t(b.opt.num("mod_time", 20))};
+  rules[2] = {4, 0, 1000};
+  for (IrqRule& r : rules) a.create_cq(r.cq, log, r.count, r.time, true);
+
+  // An idle pair gives the settings that the three measured pairs copy, each with its own send CQ
+  Lane idle, lanes[3];
+  const uint32_t qpns[3][2] = {{5, 9}, {6, 10}, {7, 11}};
+  if (!open_lane(b, idle, 20, 30, true)) return false;
+  for (int i = 0; i < 3; i++) {
+    b.qp[0].send_cq = rules[size_t(i)].cq;
+    if (!open_lane(b, lanes[i], qpns[i][0], qpns[i][1], false)) return false;
+  }
+
+  // Every CQE write response of a, and the irq level after every edge
+  // The moderation time is taken from the first CQE's write request at the earliest and from its write
+  // response at the latest, because the specification does not say which of the two starts it
+  b.board.write_response_hook = [&](int side, uint64_t address, uint64_t, uint64_t issued, uint64_t cycle) {
+    if (side != 0) return;
+    for (IrqRule& r : rules) {
+      uint64_t base = a.cq_base(r.cq);
+      if (address < base || address >= base + (32ull << log) || !r.armed) continue;
+      if (!r.written++) {
+        r.first_issue = issued;
+        r.first = cycle;
+      }
+      if (r.written >= r.count && !r.count_met) r.count_met = cycle;
+    }
+  };
+  int faults = 0;
+  auto fault = [&](const char* what, const IrqRule& r, uint64_t cycle) {
+    if (faults++ < 8)
+      VDL_ERROR("irq_cq[%d] %s at cycle %llu (%u CQEs since the arm, the first at %llu, count %u, time %u ticks)",
+                r.cq, what, (unsigned long long)cycle, r.written, (unsigned long long)r.first, r.count, r.time);
+  };
+  auto step = [&] {
+    uint64_t cycle = b.world->cycle, bits = rtl->irq_cq();
+    if (bits & 3) {
+      if (faults++ < 8) VDL_ERROR("irq_cq of CQs 0 or 1, whose interrupt is off, is high at cycle %llu", (unsigned long long)cycle);
+    }
+    if (rtl->irq_err() && faults++ < 8) VDL_ERROR("irq_err is high at cycle %llu", (unsigned long long)cycle);
+    for (IrqRule& r : rules) {
+      bool high = (bits >> r.cq) & 1;
+      bool by_time = r.written && (r.time == 0 || cycle >= r.first_issue + uint64_t(r.time) * tick);
+      bool by_count = r.written && (r.count == 0 || r.written >= r.count);
+      if (high && !r.level) {
+        if (!r.armed)
+          fault("rose while not armed", r, cycle);
+        else if (!by_time && !by_count)
+          fault("rose before its count or time was reached", r, cycle);
+        r.rises++;
+        r.armed = false;
+        r.last_delay = cycle - r.first;
+      } else if (!high && r.level && !r.rearming) {
+        fault("fell without a re-arm", r, cycle);
+      } else if (!high && r.armed && r.written) {
+        uint64_t due = r.count_met && (r.count == 0 || r.written >= r.count) ? r.count_met : UINT64_MAX;
+        if (r.time == 0) due = std::min(due, r.first);
+        else due = std::min(due, r.first + uint64_t(r.time + 1) * tick);
+        if (cycle > due + allowance) {
+          fault("was still low past its due cycle", r, cycle);
+          r.armed = false;
+        }
+      }
+      r.level = high;
+    }
+  };
+  std::function<void()> poll = b.world->background;
+  b.world->background = [&, poll] {
+    poll();
+    step();
+  };
+
+  // Posts n WRITEs on a lane, runs until they complete, then lets the line settle
+  auto round = [&](int lane, size_t n) {
+    use_lane(b, lanes[lane]);
+    lanes[lane].flow = make_flow(b, 0, n, b.world->rng.fork(200 + uint64_t(rules[size_t(lane)].rises) * 7 + n));
+    lanes[lane].has_flow = true;
+    post_lane(b, lanes[lane], n);
+    uint32_t qpn = lanes[lane].qp[0].qpn;
+    bool done = b.world->run_until([&] { return b.board.outstanding(0, qpn, false) == 0; }, limit, "the completions");
+    b.world->run(settle);
+    expect_memory(b, lanes[lane].flow, [](size_t) { return true; });
+    return done;
+  };
+  auto rearm = [&](IrqRule& r) {
+    r.rearming = true;
+    b.endpoint[0]->reg_write(VDL_REG_CQ_CI(r.cq), a.cq_ci(r.cq) | VDL_CQ_ARM);
+    b.world->run(16);
+    if (r.level) fault("stayed high after the re-arm", r, b.world->cycle);
+    r.rearming = false;
+    r.armed = true;
+    r.written = 0;
+    r.count_met = 0;
+  };
+
+  IrqRule& by_count = rules[0];
+  bool ok = round(0, by_count.count - 1);
+  if (by_count.rises) fault("rose with one CQE short of the count", by_count, b.world->cycle);
+  ok = ok && round(0, 1);
+  ok = ok && round(0, 2);
+  rearm(by_count);
+  ok = ok && round(0, by_count.count);
+  ok = ok && round(1, 1);
+  ok = ok && round(2, 1);
+  b.world->background = poll;
+  b.board.write_response_hook = nullptr;
+
+  const uint64_t want[3] = {2, 1, 1};
+  for (size_t i = 0; i < rules.size(); i++) {
+    if (rules[i].rises != want[i])
+      VDL_ERROR("irq_cq[%d] rose %llu times, expected %llu", rules[i].cq, (unsigned long long)rules[i].rises,
+                (unsigned long long)want[i]);
+  }
+  std::printf("interrupts: CQ 2 (count %u) rose %llu times, CQ 3 (time %u ticks of %llu cycles) %llu times, %llu "
+              "cycles after its CQE's write response, CQ 4 (count 0) %llu times, %llu cycles after, %d faults\n",
+              by_count.count, (unsigned long long)rules[0].rises, rules[1].time, (unsigned long long)tick,
+              (unsigned long long)rules[1].rises, (unsigned long long)rules[1].last_delay,
+              (unsigned long long)rules[2].rises, (unsigned long long)rules[2].last_delay, faults);
+  for (int i = 0; i < 3; i++) {
+    expect_qp(b, 0, qpns[i][0], VDL_QPS_RTS, -1);
+    expect_qp(b, 1, qpns[i][1], VDL_QPS_RTS, -1);
+  }
+  return ok;
+}
+
 }  // namespace
 
 bool run_more_test(const std::string& test, Bench& b, bool* ok) {
@@ -792,6 +946,8 @@ bool run_more_test(const std::string& test, Bench& b, bool* ok) {
     *ok = test_read_jobs_full(b);
   else if (test == "cq_overflow")
     *ok = test_cq_overflow(b);
+  else if (test == "cq_interrupts")
+    *ok = test_cq_interrupts(b);
   else
     return false;
   return true;

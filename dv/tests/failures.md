@@ -1121,3 +1121,18 @@ here after its fix, with its status, so that the test that found it is known.
 - Suspect: the specification. One sentence in Counters decides it, and then
   the model or the RTL changes.
 - Status: open. No test fails on it.
+
+## M3: where the CQ moderation time starts (specification)
+
+- Stimulus: `cq_interrupts` (seed 543), one CQE on CQ 3 with a moderation count
+  of 64 and a time of 20 ticks of 16 cycles.
+- Expected: Completion queues says the interrupt rises when the moderation time
+  "has passed since the first of them", without saying whether the time starts
+  at the CQE's write or its write response, or whether it counts tick
+  boundaries as the RTO, RNR and ACK timers do.
+- Seen: the instance raises `irq_cq[3]` 310 cycles after the CQE's write
+  response, under the 320 cycles of 20 ticks, so it starts the time before the
+  response. The test takes the write request as the earliest start and passes.
+- Suspect: the specification. A sentence on the start and on tick boundaries
+  lets the test bind the rise to within a tick.
+- Status: open. No test fails on it.
