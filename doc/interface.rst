@@ -1180,7 +1180,9 @@ only while the QP is in RTS.
 In every mode the RTO resends the PSN at UNA, even when it is SACKed, and every
 other unacknowledged PSN not covered by the SACK bitmap (all of them in timeout
 mode), increments the retry count and doubles the
-timeout up to ``RTO_MAX``. When the retry count exceeds the retry limit, the QP
+timeout up to ``RTO_MAX``. In timeout mode the requester ignores the SACK bitmap of
+every ACK, so only a cumulative acknowledgement or a READ response unmarks a resend or
+drops it at its check. When the retry count exceeds the retry limit, the QP
 moves to ERROR with RETRY_EXCEEDED. An ACK that advances UNA clears the retry
 count, RNR count and backoff. An ACK that covers a marked PSN unmarks it, so an ACK
 that arrives during a retransmission cancels what has not been sent. A

@@ -213,7 +213,10 @@ module vdl_ctx_upd_ack (
   wire [VDL_WINDOW-1:0] sack_moved = sack_source >> move_s4;
   wire [VDL_WINDOW-1:0] retx_moved = retx >> move_s4;
   wire [VDL_WINDOW-1:0] rdresp_moved = rdresp_source >> move_s4;
-  wire [VDL_WINDOW-1:0] ack_sack_moved = rdresp_op || nak_op ? {VDL_WINDOW{1'b0}} :
+  // Timeout mode keeps no SACK bits, because its RTO resends every PSN from UNA on and an ACK
+  // must not unmark or drop those resends.
+  wire [VDL_WINDOW-1:0] ack_sack_moved =
+      rdresp_op || nak_op || loss_mode == VDL_LOSS_TIMEOUT ? {VDL_WINDOW{1'b0}} :
       ack_sack << cum_offset_s4 << 1;
   wire [VDL_WINDOW-1:0] cum_mask = ~({VDL_WINDOW{1'b1}} << cum_left_s4);
   wire [VDL_WINDOW-1:0] sack_new = (sack_moved | ack_sack_moved | cum_mask) & left_mask_s4;

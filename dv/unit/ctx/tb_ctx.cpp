@@ -570,7 +570,8 @@ struct Model {
             for (uint32_t i = 0; i < 128; i++) {
                 uint32_t src = i + move;
                 bool s = bit_of(sack, src) || i < cum_left ||
-                         (op.op == VDL_OP_ACK_ACK && i >= cum + 1 && bit_of(ack_sack, i - cum - 1));
+                         (op.op == VDL_OP_ACK_ACK && e.loss_mode != VDL_LOSS_TIMEOUT && i >= cum + 1 &&
+                          bit_of(ack_sack, i - cum - 1));
                 if (s && i < left) sack_new |= one_at(i);
                 if (bit_of(rdresp, src)) rdresp_new |= one_at(i);
                 if (bit_of(e.retx, src)) retx_new |= one_at(i);
