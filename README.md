@@ -200,10 +200,6 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   (`share_small_mtu`). At the top level the same ten QPs share evenly (`qps_mtus_alone`, Jain
   1.0000), but with two grants out and payload reads of up to 1,000 cycles a's port is only
   75.7 % busy, below the 95 % the test asks (case S1).
-- In timeout mode an RTO resends only the PSN at UNA and the PSNs that the SACK bitmap leaves
-  out, where the specification resends every PSN from UNA to the last one sent
-  (`retry_live_acks_timeout`, case M1). The timeout runs therefore measure a policy close to
-  bitmap mode's.
 - The duplicate-ACK recovery figure of `loss_target_dupack` rose from 1.005 to 1.167 resends per
   dropped packet when received requests were taken to their ops in arrival order, and the cause
   has not been found (it has no target). The count of `retx_causes_dupack` that moved with it

@@ -1108,7 +1108,17 @@ here after its fix, with its status, so that the test that found it is known.
   Nothing is lost in this case, since b holds the SACKed packets. It matters
   for the recovery figures, because `loss_target_timeout` and the timeout runs
   measure a policy that is not the one specified.
-- Status: open, listed in `known_issues.txt`.
+- Cause: the check of a prepared retransmission against the context (`vdl_ctx`)
+  drops a PSN other than UNA that carries a SACK bit, in every mode, and each
+  ACK for 256 SACKed 257 to 263 again. The RTO marked every PSN as specified, and
+  the check then dropped all but 256.
+- Fixed in `vdl_ctx`: in timeout mode the requester ignores the SACK bitmap of
+  every ACK, so its SACK bits hold only what cumulative ACKs and READ responses
+  acknowledged, and neither the check nor an ACK drops or unmarks a resend for a
+  SACK bit. Loss recovery now says so. `retry_live_acks_timeout` passes, and
+  `loss_target_timeout` went from 3.83 to 12.48 resends per dropped packet, since
+  every RTO now resends all PSNs from UNA on. The message model already ignored
+  SACK bits in timeout mode.
 
 ## M2: whether the timeout counter counts the expiry past the retry limit (specification)
 
