@@ -230,6 +230,7 @@ bool Fleet::setup() {
   // READ streams spread evenly over the QPs, whatever their class
   size_t read_qps = std::min(size_t(b.opt.num("read_qps", 0)), streams.size());
   for (size_t n = 1; n <= read_qps; n++) streams[n * (streams.size() / read_qps) - 1].ops = "read";
+
   uint32_t psn_base[2] = {uint32_t(b.opt.num("psn_ab", 0x100)), uint32_t(b.opt.num("psn_ba", 0x200))};
   uint32_t psn_step[2] = {uint32_t(b.opt.num("psn_ab_step", 7)), uint32_t(b.opt.num("psn_ba_step", 5))};
   for (size_t i = 0; i < streams.size(); i++) {
@@ -525,7 +526,6 @@ uint64_t Fleet::counter(int side, uint32_t index) {
   return low | uint64_t(e.reg_read(VDL_REG_CNT_HI)) << 32;
 }
 
-// Share of each class in the wire bytes of side 0, and Jain's index over the QPs of each class
 // Bytes of every QP of a class against the class average, by MTU and operation, with a bound in quanta
 bool Fleet::report_spread(size_t cls, double quanta_max) {
   std::vector<const Stream*> members;
@@ -565,6 +565,7 @@ bool Fleet::report_spread(size_t cls, double quanta_max) {
   return false;
 }
 
+// Share of each class in the wire bytes of side 0, and Jain's index over the QPs of each class
 bool Fleet::report_shares(const std::string& target, const std::vector<double>& expect, const std::set<int>& checked) {
   double tolerance = b.opt.real("tolerance", 2.0);
   double jain_min = b.opt.real("jain_min", 0.98);
