@@ -615,12 +615,14 @@ would not apply to it.
      - Passes. Jain's index 0.9971 over 1,024 QPs, worst QP (MTU 4,096) 4,449
        bytes below the class average of 17,139, a's port 99.8 % busy, no
        receive-buffer drop at b. The mean bytes per MTU group lie between
-       16,650 (MTU 4,096) and 17,388 (MTU 512). 250 s of processor time, of
-       which setting up 1,024 QP pairs takes the first 165,000 cycles.
+       16,650 (MTU 4,096) and 17,388 (MTU 512). 250 and 305 s of processor
+       time in two runs on the shared machine, where setting up 1,024 QP pairs
+       takes the first 165,000 cycles and the drain after the window 285,000.
    * - qps_drr_reads (seed 512)
      - Passes. Jain's index 0.9974 over 256 QPs, worst QP (WRITE, MTU 2,048)
        2,643 bytes above the average of 16,995, the READ QPs' means between
-       16,796 and 17,456 bytes, a's port 99.0 % busy. 58 s of processor time.
+       16,796 and 17,456 bytes, a's port 99.0 % busy. 58 and 86 s of processor
+       time in two runs.
 Protection, errors, counters and the TAP
 ----------------------------------------
 
