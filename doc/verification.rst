@@ -837,6 +837,15 @@ specification does not say which class they count against.
        cumulative PSN is nearest p+40 is then let through alone, and a must send
        exactly the new PSNs up to that PSN plus 127. The window invariant checks
        only the upper edge, so this test also fails a window that is too small.
+   * - mac_pause
+     - 64 WRITEs of up to 60 KB each way on one QP pair, and a's transmit MAC
+       takes nothing for 20,000 cycles three times, 2,000 cycles apart, which
+       is several RTOs of b. ACKs have a slot of their own, so a's receive path
+       must go on while its transmit waits. At the end of each pause a's EPSN
+       must be past every in-order packet of b that reached a 2,000 cycles or
+       more before, a must drop nothing of the QP for a full receive buffer,
+       and at least one pause must have had such packets. b must count RTO
+       expiries, and every message completes exactly in RTS.
    * - rnr_recover, rnr_exceeded
      - A 512-byte SEND with no receive WQE at b. Every copy that reaches b must
        get its own RNR NAK, and no resend may leave before the RNR delay from
@@ -896,7 +905,9 @@ than the model in each mode (3, 4 and 5 against 2, 3 and 4), because they
 count the expiry that moves the QP to ERROR and the model does not. The
 specification's Counters section does not say which is meant, so the tests print
 the count and do not bind it (case M2).
-``window_edge`` passes. The four runs took 5 to 15 s of processor time each.
+``window_edge`` passes. ``mac_pause`` passes, with in-order data of b checked at
+the end of all three pauses and 6 RTO expiries at b. These runs took 5 to 23 s
+of processor time each.
 READ goodput is not printed by the suite, because the harness counts the payload
 of request frames only. We measured it by hand from the capture of one run of
 the goodput settings with READs, as the payload of the READ responses divided by

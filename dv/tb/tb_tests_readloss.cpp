@@ -9,6 +9,7 @@
 
 #include "tb_cover.h"
 #include "tb_flow.h"
+#include "tb_lanes.h"
 
 namespace tb {
 
@@ -583,6 +584,97 @@ static bool test_window_edge(Bench& b) {
   return ok;
 }
 
+// Long transmit pauses
+
+// a's MAC takes nothing for pause_for cycles, several times, while WRITEs run both ways. a's receive path
+// must go on meanwhile, since ACKs have a slot of their own and never hold it up: every in-order packet of
+// b that reached a 2,000 cycles before a pause ends must be past a's EPSN when it ends, and a drops nothing
+// for a full buffer. Once the MAC takes frames again, everything completes exactly.
+static bool test_mac_pause(Bench& b) {
+  if (!b.bring_up()) return false;
+  Lane forward, backward;
+  if (!open_lane(b, forward, 5, 9, true)) return false;
+  backward.qp[0] = forward.qp[0];
+  backward.qp[1] = forward.qp[1];
+  size_t count = size_t(b.opt.num("count", 16));
+  forward.flow = make_flow(b, 0, count, b.world->rng.fork(1));
+  backward.flow = make_flow(b, 1, count, b.world->rng.fork(2));
+  forward.has_flow = backward.has_flow = true;
+  uint64_t pause_for = uint64_t(b.opt.num("pause_for", 20000));
+  uint64_t pause_every = uint64_t(b.opt.num("pause_every", 10000));
+  int pauses = int(b.opt.num("pauses", 3));
+  uint64_t margin = 2000;
+
+  // In-order data of b as it reaches a, and the EPSN that covers it
+  uint32_t expected = forward.qp[1].send_psn;
+  std::set<uint32_t> ahead;
+  std::vector<std::pair<uint64_t, uint32_t>> in_order;  // cycle and the PSN after the in-order run
+  b.board.rx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
+    if (side != 0 || k.qpn != 5 || !vdl::is_request(k.opcode)) return;
+    if (!psn_before(k.psn, expected)) ahead.insert(psn_diff(k.psn, expected));
+    uint32_t moved = 0;
+    while (ahead.count(moved)) moved++;
+    if (!moved) return;
+    std::set<uint32_t> rest;
+    for (uint32_t d : ahead)
+      if (d > moved) rest.insert(d - moved);
+    ahead.swap(rest);
+    expected = psn_add(expected, moved);
+    in_order.push_back({cycle, expected});
+  };
+
+  int done = 0, checked = 0;
+  uint64_t next = 0, started = 0;
+  bool paused = false;
+  auto step = [&] {
+    uint64_t cycle = b.world->cycle;
+    if (!next) next = cycle + pause_every;
+    if (done >= pauses || cycle < next) return;
+    if (!paused) {
+      b.endpoint[0]->tx_paused = paused = true;
+      started = cycle;
+      next = cycle + pause_for;
+      return;
+    }
+    uint32_t due = 0;
+    bool any = false;
+    for (auto& [at, psn] : in_order) {
+      if (at >= started && at + margin <= cycle) {
+        due = psn;
+        any = true;
+      }
+    }
+    if (any) {
+      uint32_t epsn = b.host[0]->query(5).results[3];
+      checked++;
+      if (psn_before(epsn, due))
+        VDL_ERROR("pause %d: a's EPSN is %u at its end, but b's in-order packets up to PSN %u reached a %llu cycles "
+                  "or more before",
+                  done + 1, epsn, psn_add(due, 0xFFFFFF), (unsigned long long)margin);
+    }
+    b.endpoint[0]->tx_paused = paused = false;
+    done++;
+    next = b.world->cycle + pause_every;
+  };
+  bool ok = drive_lanes(b, {&forward, &backward}, uint64_t(b.opt.num("cycles", 1000000)), step);
+  b.endpoint[0]->tx_paused = false;
+  if (ok) b.quiesce(2000);
+  expect_memory(b, forward.flow, [](size_t) { return true; });
+  expect_memory(b, backward.flow, [](size_t) { return true; });
+  check_qp(b, 0, 5, VDL_QPS_RTS, -1);
+  check_qp(b, 1, 9, VDL_QPS_RTS, -1);
+  uint64_t full = qp_counter(b, 0, 5, 16 + vdl::kDropBufferFull);
+  uint64_t timeouts = qp_counter(b, 1, 9, 6);
+  if (full) VDL_ERROR("a dropped %llu frames of QP 5 for a full receive buffer", (unsigned long long)full);
+  if (done < pauses) VDL_ERROR("the traffic ended after %d of %d pauses", done, pauses);
+  if (!checked) VDL_ERROR("no in-order packet of b reached a during a pause, so nothing was checked");
+  if (!timeouts) VDL_ERROR("b counted no RTO expiry, so the pauses were too short to matter");
+  std::printf("%d pauses of %llu cycles, %d with in-order data of b checked against a's EPSN, b counted %llu RTO "
+              "expiries\n",
+              done, (unsigned long long)pause_for, checked, (unsigned long long)timeouts);
+  return ok;
+}
+
 // Receiver not ready
 
 // A single-packet SEND with no receive WQE is NAKed until one is posted, or until the RNR limit
@@ -1030,6 +1122,7 @@ bool run_readloss_test(const std::string& test, Bench& b, bool* ok) {
       {"retry_exceeded", test_retry_exceeded},
       {"retry_live_acks", test_retry_live_acks},
       {"window_edge", test_window_edge},
+      {"mac_pause", test_mac_pause},
       {"rnr", test_rnr},
       {"ack_coalescing", test_ack_coalescing},
       {"tail_drop", test_tail_drop},
