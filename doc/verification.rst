@@ -908,6 +908,7 @@ the count and do not bind it (case M2).
 ``window_edge`` passes. ``mac_pause`` passes, with in-order data of b checked at
 the end of all three pauses and 6 RTO expiries at b. These runs took 5 to 23 s
 of processor time each.
+
 READ goodput is not printed by the suite, because the harness counts the payload
 of request frames only. We measured it by hand from the capture of one run of
 the goodput settings with READs, as the payload of the READ responses divided by
