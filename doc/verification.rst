@@ -610,7 +610,7 @@ would not apply to it.
    :widths: 22 78
 
    * - Run
-     - Result on the present RTL, JOBS=2
+     - Result on the present RTL
    * - qps_drr_1024 (seed 511)
      - Passes. Jain's index 0.9971 over 1,024 QPs, worst QP (MTU 4,096) 4,449
        bytes below the class average of 17,139, a's port 99.8 % busy, no
@@ -623,6 +623,7 @@ would not apply to it.
        2,643 bytes above the average of 16,995, the READ QPs' means between
        16,796 and 17,456 bytes, a's port 99.0 % busy. 58 and 86 s of processor
        time in two runs.
+
 Protection, errors, counters and the TAP
 ----------------------------------------
 
