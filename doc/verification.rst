@@ -741,13 +741,17 @@ specification does not say which class they count against.
    * - loss_target_bitmap, _dupack, _timeout
      - Target 4: 20,480 data packets at a 256-byte MTU in 64 KB WRITEs, with
        1 % of the data packets and 1 % of the ACKs dropped at random by the test
-       itself. The tick is 128 cycles, so RTO_MIN (20 ticks) stays above two
-       round trips and a timeout round costs little simulation time. The ratio
-       is retransmitted data packets over dropped data packets, and the goodput
-       runs from the first data beat to the last completion. The bitmap line is
-       printed as ``TARGET 4`` and fails above 1.05. The other two modes print
-       the same figures. The small MTU keeps the run near 250,000 cycles in
-       bitmap mode.
+       itself. A loss is drawn for each PSN and copy (for an ACK, its
+       cumulative PSN and the count of ACKs that carried it), so a change of
+       timing in the design does not move a loss to another packet. The tick is
+       128 cycles, so RTO_MIN (20 ticks) stays above two round trips and a
+       timeout round costs little simulation time. The ratio is retransmitted
+       data packets over dropped data packets, and the goodput runs from the
+       first data beat to the last completion. The bitmap line is printed as
+       ``TARGET 4`` and fails above 1.05. The other two modes print the same
+       figures. Each line also gives how many of the drops fell on resends,
+       since in duplicate-ACK mode each of those costs an RTO. The small MTU
+       keeps the run near 250,000 cycles in bitmap mode.
    * - tail_drop_bitmap, _dupack, _timeout
      - The first copy of the last packet of the last message is lost. The QP
        must recover with a retry count of 0 at the end.

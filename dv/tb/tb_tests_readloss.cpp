@@ -142,22 +142,48 @@ static bool test_read_loss(Bench& b) {
 static bool test_loss_ratio(Bench& b) {
   if (!b.bring_up() || !b.connect(5, 9)) return false;
   double rate = b.opt.real("loss_rate", 0.01);
+  bool trace = b.opt.num("trace", 0) != 0;
+
+  // A loss is drawn for each PSN and copy rather than for each frame, so that a change in the
+  // design's timing cannot move a loss onto a resend, which costs an RTO in duplicate-ACK mode.
   vdl::Rng data_rng = b.world->rng.fork(21), ack_rng = b.world->rng.fork(22);
-  uint64_t lost_data = 0, lost_acks = 0;
+  uint64_t data_key = data_rng.next(), ack_key = ack_rng.next();
+  std::map<uint32_t, uint32_t> data_copies, ack_copies;
+  auto lose = [rate](uint64_t key, uint32_t psn, uint32_t copy) {
+    return vdl::Rng(key ^ (uint64_t(psn) << 20) ^ copy).chance(rate);
+  };
+  uint64_t lost_data = 0, lost_resends = 0, lost_acks = 0;
   b.world->link[0]->rule = [&](const vdl::Packet& k) {
-    if (vdl::is_request(k.opcode) && data_rng.chance(rate)) {
-      lost_data++;
-      return Verdict::kDrop;
-    }
-    return Verdict::kPass;
+    if (!vdl::is_request(k.opcode)) return Verdict::kPass;
+    uint32_t copy = data_copies[k.psn]++;
+    if (!lose(data_key, k.psn, copy)) return Verdict::kPass;
+    lost_data++;
+    if (copy) lost_resends++;
+    if (trace) std::printf("trace %llu drop 0 %s\n", (unsigned long long)b.world->cycle, k.describe().c_str());
+    return Verdict::kDrop;
   };
+
+  // ACKs are drawn by their cumulative PSN and the count of ACKs that carried it
   b.world->link[1]->rule = [&](const vdl::Packet& k) {
-    if (vdl::is_ack_or_nak(k.opcode) && ack_rng.chance(rate)) {
-      lost_acks++;
-      return Verdict::kDrop;
-    }
-    return Verdict::kPass;
+    if (!vdl::is_ack_or_nak(k.opcode)) return Verdict::kPass;
+    uint32_t copy = ack_copies[k.psn]++;
+    if (!lose(ack_key, k.psn, copy)) return Verdict::kPass;
+    lost_acks++;
+    if (trace) std::printf("trace %llu drop 1 %s\n", (unsigned long long)b.world->cycle, k.describe().c_str());
+    return Verdict::kDrop;
   };
+
+  // Wire trace of a's requests, b's ACKs and NAKs and what reached a
+  if (trace) {
+    b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
+      if ((side == 0 && vdl::is_request(k.opcode)) || (side == 1 && vdl::is_ack_or_nak(k.opcode)))
+        std::printf("trace %llu tx %d %s flags %u\n", (unsigned long long)cycle, side, k.describe().c_str(), k.flags);
+    };
+    b.board.rx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
+      if (side == 0 && vdl::is_ack_or_nak(k.opcode))
+        std::printf("trace %llu rx %d %s\n", (unsigned long long)cycle, side, k.describe().c_str());
+    };
+  }
 
   Flow f = make_flow(b, 0, size_t(b.opt.num("count", 320)), b.world->rng.fork(7));
   bool ok = drive_flows(b, {&f}, uint64_t(b.opt.num("cycles", 4000000)));
@@ -181,10 +207,11 @@ static bool test_loss_ratio(Bench& b) {
   double gbps = seconds > 0 ? double(t.payload) * 8 / seconds / 1e9 : 0;
   int mode = loss_mode(b);
   std::printf("%s %.3f retransmitted per dropped data packet, goodput %.2f Gb/s, make test (%s: %s mode, %.1f %% "
-              "random drop both ways, %llu data packets, %llu dropped, %llu ACKs dropped, %llu retransmitted, %lld B "
-              "MTU)%s\n",
+              "random drop both ways, %llu data packets, %llu dropped of which %llu resends, %llu ACKs dropped, %llu "
+              "retransmitted, %lld B MTU)%s\n",
               mode == 1 ? "TARGET 4:" : "recovery:", ratio, gbps, b.name.c_str(), kModes[mode], rate * 100,
-              (unsigned long long)t.data_frames, (unsigned long long)lost_data, (unsigned long long)lost_acks,
+              (unsigned long long)t.data_frames, (unsigned long long)lost_data, (unsigned long long)lost_resends,
+              (unsigned long long)lost_acks,
               (unsigned long long)t.retransmissions, (long long)b.opt.num("mtu", 4096),
               mode == 1 ? "; target at most 1.05" : "; no stated target");
   double ratio_max = b.opt.real("ratio_max", 0);
