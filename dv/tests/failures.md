@@ -875,7 +875,7 @@ here after its fix, with its status, so that the test that found it is known.
   short there. The test keeps the requirement's deficit round robin, so either
   the design or that sentence of the specification has to change.
 
-## R1: one duplicate-ACK resend becomes an RTO resend in the retransmission cause test (vdl_rxo)
+## R1: duplicate-ACK resends move with the arrival order of vdl_rxo (retx_causes_dupack, loss_target_dupack)
 
 - Stimulus: `retx_causes_dupack` (seed 418): six rounds, each of which loses
   packets of QP 5 so that one resend follows duplicate ACKs and one an RTO, in
@@ -916,6 +916,46 @@ here after its fix, with its status, so that the test that found it is known.
   runs as rounds. The log now shows b's ACKs and NAKs and a's first copies.
   `retx_causes_dupack` passes, with 6, 8 and 6 expected and counted, and so do
   the bitmap and timeout runs and the three model runs.
+- Second stimulus: `loss_target_dupack` (seed 372), the target 4 script in
+  duplicate-ACK mode. Its figure rose from 1.005 to 1.167 resends per dropped
+  data packet with the same change, and it has no target.
+- Seen: on the current design 245 resends for 210 dropped data packets. On the
+  same design with the op queue of `vdl_rxo_ingress.v` put back to the order in
+  which slots were resolved, 210 for 209. We ran both with the test's wire trace
+  (`--trace=1`: a's requests, the link's drops, b's ACKs and NAKs and what
+  reached a). Every resend beyond one per drop belongs to an RTO that followed
+  a lost resend. The current design lost four resends (PSNs 5274, 7889, 8516 and
+  9853), which account for all 35 extra resends, and the other design one (6330,
+  one extra). Seed 373 on the current design loses two resends and gives 1.068.
+  No NAK left b in any of these runs, since a pool cap of 2 always covers the
+  window.
+- Cause of the figure: the test, not the design. The link model drew its
+  losses frame by frame, so the nth request frame was dropped whatever it
+  carried. Up to cycle 167,000 both runs drop the same 53 first copies, but for
+  two that fall on a neighbouring PSN (1099 against 1098, 4187 against 4188). Then the
+  duplicate-ACK resend of PSN 5274 left at 167,178 between new PSNs 5297 and
+  5298 on the current design, and at 167,198 after 5299 on the other, so the
+  54th drop hit the resend on one and PSN 5298 on the other. From there on the
+  two runs lose different packets. Before that point b sent about as many
+  duplicate ACKs on both designs (22 to 31 for each of the first twelve lost
+  PSNs), and a marked UNA on the third, as Loss recovery states.
+- A lost resend costs six to twelve more resends in duplicate-ACK mode, which
+  is what Loss recovery specifies. During recovery the further duplicate ACKs
+  mark nothing, so only the RTO sends the PSN again. The RTO resends every PSN
+  the last ACK did not SACK, which takes in the 5 to 12 PSNs still in flight.
+  The duplicate ACKs that b sent before the RTO's copy arrived then reach the
+  threshold once more and resend UNA a third time (5274 at 169,694, 77 cycles
+  after the RTO's copy). At 1 % drop a run makes about 200 resends and so loses
+  about two of them, and the figure mostly counts how many it lost.
+- Status: fixed in the test. `loss_ratio` now draws a loss for each PSN and
+  copy, and an ACK's loss by its cumulative PSN and the count of ACKs that
+  carried it, so a change of timing no longer moves a loss to another packet.
+  Its line also gives how many drops fell on resends. Seed 372 then gives 1.029
+  (213 for 207, one lost resend) on the current design and 1.039 (215 for 207,
+  the same lost resend) on the design with the resolved order. The model at
+  both ends gives 1.535 (seed 371, three lost resends) against 1.599 before. The
+  second recovery after an RTO is listed as a known issue in the README, since
+  the specification asks for it.
 
 ## I1: a READ waiting for its placement writes holds other QPs' send CQEs (vdl_sq)
 
