@@ -5,12 +5,15 @@ localparam RXO_NUM_REC = 32;
 localparam RXO_REC_W = 5;
 localparam RXO_REC_RESERVE = 4;
 
-// Share of a QP that waits: slots that wait for its own translations or receive WQEs, and the
-// buffer chunks of those slots and of its held packets
+// Share of a QP that waits: slots that wait for its own translations or receive WQEs
 localparam RXO_QP_SLOTS = 4;
 localparam RXO_QP_SLOTS_MAX = 8;
 localparam RXO_SLOTS_SHARED = 8;
-localparam RXO_QP_CHUNKS = 128;
+
+// Share of all waiting QPs together: waiting slots, and the buffer chunks of those slots and of
+// the held packets
+localparam RXO_WAIT_SLOTS = 12;
+localparam RXO_WAIT_CHUNKS = 176;
 localparam RXO_CHUNK_W = 5;
 localparam RXO_CHUNK_SUM_W = 9;
 

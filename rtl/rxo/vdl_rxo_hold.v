@@ -1,9 +1,10 @@
-// Share of the receive slots and buffer for a QP that waits on its own translations or receive
-// WQEs. Each cycle we count the waiting slots of the QP at the head of the descriptor queue and
-// of the QP that owns the hold queue. A QP past its share has its later packets moved into the
-// hold queue, in arrival order and with their payload left in the buffer, so the descriptor
-// queue does not stop for it. Held packets go to the slots first once their QP is back under its
-// share, and a packet of a QP in a long wait that cannot be held is passed on marked for a drop.
+// Share of the receive slots and buffer for QPs that wait on their own translations or receive
+// WQEs. Each cycle we count the waiting slots of the QP at the head of the descriptor queue, of
+// the QP that owns the hold queue and of all QPs together. A QP past its own share, or a waiting
+// QP once all waiting QPs are past theirs, has its later packets moved into the hold queue, in
+// arrival order and with their payload left in the buffer, so the descriptor queue does not stop
+// for it. Held packets go to the slots first once their QP is back under its share, and a packet
+// of a QP in a long wait that cannot be held is passed on marked for a drop.
 module vdl_rxo_hold (
     clk,
     rst_n,
@@ -72,7 +73,8 @@ module vdl_rxo_hold (
 
   localparam COUNT_W = RXO_SLOT_W + 1;
   localparam [RXO_HOLD_ADDR_W:0] HOLD_FULL = RXO_HOLD_DEPTH;
-  localparam [RXO_CHUNK_SUM_W-1:0] CHUNK_LIMIT = RXO_QP_CHUNKS;
+  localparam [COUNT_W-1:0] WAIT_LIMIT = RXO_WAIT_SLOTS;
+  localparam [RXO_CHUNK_SUM_W-1:0] CHUNK_LIMIT = RXO_WAIT_CHUNKS;
 
   integer slot;
 
@@ -83,26 +85,29 @@ module vdl_rxo_hold (
   reg [RXO_CHUNK_SUM_W-1:0] held_chunks;
   reg cut;
 
-  // Waiting slots of the head's QP and of the owner
+  // Waiting slots of the head's QP, of the owner and of every QP
   reg [COUNT_W-1:0] head_waits;
   reg [COUNT_W-1:0] owner_waits;
+  reg [COUNT_W-1:0] all_waits;
   reg [COUNT_W-1:0] free_slots;
-  reg [RXO_CHUNK_SUM_W-1:0] head_chunks;
+  reg [RXO_CHUNK_SUM_W-1:0] wait_chunks;
   reg head_long;
 
   always @(*) begin
     head_waits  = {COUNT_W{1'b0}};
     owner_waits = {COUNT_W{1'b0}};
+    all_waits   = {COUNT_W{1'b0}};
     free_slots  = {COUNT_W{1'b0}};
-    head_chunks = {RXO_CHUNK_SUM_W{1'b0}};
+    wait_chunks = {RXO_CHUNK_SUM_W{1'b0}};
     head_long   = 1'b0;
     for (slot = 0; slot < RXO_NUM_SLOT; slot = slot + 1) begin
       free_slots = free_slots + {{(COUNT_W - 1) {1'b0}}, !slot_busy[slot]};
       if (slot_busy[slot] && slot_wait[slot]) begin
+        all_waits = all_waits + 1'b1;
+        wait_chunks = wait_chunks +
+            {{(RXO_CHUNK_SUM_W - RXO_CHUNK_W) {1'b0}}, slot_chunks[slot*RXO_CHUNK_W+:RXO_CHUNK_W]};
         if (slot_qpns[slot*VDL_QPN_W+:VDL_QPN_W] == in_qpn) begin
           head_waits = head_waits + 1'b1;
-          head_chunks = head_chunks +
-              {{(RXO_CHUNK_SUM_W - RXO_CHUNK_W) {1'b0}}, slot_chunks[slot*RXO_CHUNK_W+:RXO_CHUNK_W]};
           if (slot_long[slot]) head_long = 1'b1;
         end
         if (slot_qpns[slot*VDL_QPN_W+:VDL_QPN_W] == owner) owner_waits = owner_waits + 1'b1;
@@ -111,8 +116,6 @@ module vdl_rxo_hold (
   end
 
   // Share of one QP
-  // Below 4 waiting slots a QP takes any free slot, because many QPs that each wait for one
-  // translation is the normal state under misses, and turning them away would drop them.
   function under_share;
     input [COUNT_W-1:0] waits;
     input [COUNT_W-1:0] free;
@@ -132,7 +135,10 @@ module vdl_rxo_hold (
 
   // Decision
   wire take_held;
+  wire owner_room;
   wire head_owned;
+  wire head_waiting;
+  wire shared_full;
   wire head_over;
   wire head_to_hold;
   wire head_shut_out;
@@ -146,13 +152,20 @@ module vdl_rxo_hold (
   assign owned = held_count != {(RXO_HOLD_ADDR_W + 1) {1'b0}};
   assign in_chunks = rxo_chunks(in_pay_len);
 
-  assign take_held = hold_valid && (cut || under_share(owner_waits, free_slots));
+  // A QP with nothing waiting always takes a free slot, because many QPs that each wait for one
+  // translation is the normal state under misses, and turning them away would drop them. Only a
+  // QP that already waits is held to the share of all waiting QPs.
+  assign owner_room = under_share(owner_waits, free_slots) &&
+      (owner_waits == {COUNT_W{1'b0}} || all_waits < WAIT_LIMIT);
+  assign take_held = hold_valid && (cut || owner_room);
   assign head_owned = owned && in_qpn == owner;
-  assign head_over = !under_share(head_waits, free_slots);
+  assign head_waiting = head_waits != {COUNT_W{1'b0}};
+  assign shared_full = all_waits >= WAIT_LIMIT || chunks_after > CHUNK_LIMIT;
+  assign head_over = !under_share(head_waits, free_slots) || (head_waiting && shared_full);
   assign head_to_hold = in_valid && !cut && (head_owned || (head_over && !owned));
   assign head_shut_out = in_valid && head_over && owned && !head_owned;
 
-  assign chunks_after = held_chunks + head_chunks +
+  assign chunks_after = wait_chunks + held_chunks +
       {{(RXO_CHUNK_SUM_W - RXO_CHUNK_W) {1'b0}}, in_chunks};
   assign room = held_count != HOLD_FULL && chunks_after <= CHUNK_LIMIT;
 

@@ -13,6 +13,10 @@ module vdl_rxo_hold_sva (
     input logic         hold_push,
     input logic         cut,
     input logic         head_drop,
+    input logic         head_go,
+    input logic [  4:0] head_waits,
+    input logic [  4:0] owner_waits,
+    input logic [  4:0] all_waits,
     input logic [  8:0] chunks_after,
     input logic         owned,
     input logic [  9:0] owner,
@@ -25,7 +29,8 @@ module vdl_rxo_hold_sva (
 
   localparam int NUM_SLOT = 16;
   localparam int SLOTS_MAX = 8;
-  localparam int CHUNK_LIMIT = 128;
+  localparam int WAIT_LIMIT = 12;
+  localparam int CHUNK_LIMIT = 176;
   localparam int HOLD_DEPTH = 32;
 
   // Waiting slots of each slot's QP
@@ -50,6 +55,16 @@ module vdl_rxo_hold_sva (
 
   a_budget :
   assert property (@(posedge clk) disable iff (!rst_n) hold_push |-> int'(chunks_after) <= CHUNK_LIMIT);
+
+  // A QP that already waits joins the waiting slots only within the share of all waiting QPs
+  a_shared_slots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_go && out_ready && !take_held && head_waits != 0 |-> int'(all_waits) < WAIT_LIMIT &&
+      int'(chunks_after) <= CHUNK_LIMIT);
+
+  a_shared_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_held && !cut && owner_waits != 0 |-> int'(all_waits) < WAIT_LIMIT);
 
   a_held_chunks :
   assert property (@(posedge clk) disable iff (!rst_n) !owned |-> held_chunks == '0);
@@ -78,6 +93,10 @@ module vdl_rxo_hold_sva (
   c_take_held :
   cover property (@(posedge clk) take_held && out_ready);
 
+  c_shared_full :
+  cover property (@(posedge clk) in_valid && head_waits != 0 && int'(head_waits) < 4 &&
+                  int'(all_waits) >= WAIT_LIMIT);
+
   c_drop :
   cover property (@(posedge clk) out_valid && out_ready && out_drop);
 
@@ -96,6 +115,10 @@ bind vdl_rxo_hold vdl_rxo_hold_sva u_vdl_rxo_hold_sva (
     .hold_push   (hold_push),
     .cut         (cut),
     .head_drop   (head_drop),
+    .head_go     (head_go),
+    .head_waits  (head_waits),
+    .owner_waits (owner_waits),
+    .all_waits   (all_waits),
     .chunks_after(chunks_after),
     .owned       (owned),
     .owner       (owner),

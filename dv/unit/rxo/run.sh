@@ -25,6 +25,7 @@ tests=(
   "hold_error 25"
   "hold_two 26"
   "hold_reset 27"
+  "hold_three 29"
   "backpressure 6"
   "ready_after_valid 10"
   "records 9"

@@ -136,6 +136,55 @@ static void hold_two(Bench& b) {
               tally.longest_wait, drops_busy);
 }
 
+// QPs 0, 1 and 2 all wait 3,000 cycles for their first translation while QPs 3 and 4 carry
+// traffic. QP 0 starts first and takes 8 waiting slots while most slots are free, then QPs 1 and
+// 2 send all their packets, and then QPs 0, 3 and 4 the rest of theirs. Each waiting QP keeps its own share, but together they keep at most
+// 12 waiting slots and 176 buffer chunks, each QP's first waiting slot aside (checked by the
+// bound assertions), so QPs 3 and 4 always find a slot. No packet waits at the head for more
+// than 1,000 cycles, QPs 3 and 4 lose nothing meanwhile, and every byte lands.
+static void hold_three(Bench& b) {
+  const uint64_t held = 3000;
+  const int drop_buffer_full = EVT_DROP_BASE + 11;
+  setup_qps(b, 5, 2);
+  start(b);
+  HoldTally tally;
+  watch_hold(b, tally);
+  long drops_busy = 0;
+  b.event_hook = [&tally, &drops_busy, drop_buffer_full](int id, int q) {
+    if (id != drop_buffer_full) return;
+    if (q < 3) drops_busy++;
+    else tally.drops_other++;
+  };
+  b.op_hook = [&tally](int q, uint32_t, int, uint64_t, uint64_t, bool) {
+    if (q < 3) tally.ops_slow++;
+    else tally.ops_other++;
+  };
+  traffic(b, 50, false, true, false, 4000);
+  b.mpt_slow_qpn = 0;
+  b.mpt_slow_count = 1;
+  b.mpt_slow_more[1] = 1;
+  b.mpt_slow_more[2] = 1;
+  b.mpt_slow_delay = held;
+  size_t half = b.all_packets.size() / 2;
+  auto late = [&b](size_t i) { return b.all_packets[i].qpn == 1 || b.all_packets[i].qpn == 2; };
+  for (size_t i = 0; i < half; i++)
+    if (!late(i)) b.to_send.push_back((int)i);
+  for (size_t i = 0; i < b.all_packets.size(); i++)
+    if (late(i)) b.to_send.push_back((int)i);
+  for (size_t i = half; i < b.all_packets.size(); i++)
+    if (!late(i)) b.to_send.push_back((int)i);
+  for (uint64_t i = 0; i < held; i++) hold_step(b, tally);
+  long drops_other = tally.drops_other, ops_other = tally.ops_other;
+  CHECK(tally.longest_wait <= 1000, "a packet waited %ld cycles at the head", tally.longest_wait);
+  CHECK(ops_other > 0, "no op of QPs 3 and 4 went while QPs 0 to 2 waited");
+  CHECK(drops_busy > 0, "no waiting QP ran out of room");
+  CHECK(drops_other == 0, "%ld packets of QPs 3 and 4 dropped as BUFFER_FULL", drops_other);
+  b.final_checks(b.run_to_completion(8));
+  std::printf("  while QPs 0 to 2 waited: %ld ops of QPs 3 and 4, longest head wait %ld cycles, "
+              "%ld of their packets dropped\n",
+              ops_other, tally.longest_wait, drops_busy);
+}
+
 // QP 0 is moved to RESET and set up again, resuming at the same EPSN, while packets of it are
 // held behind a translation held for 2,000 cycles. The held packets belong to the old
 // connection, so none of them may reach its op, even though its PSN is still expected. They are
@@ -197,6 +246,7 @@ static void hold_reset(Bench& b) {
 static bool hold_case(Bench& b, const std::string& name) {
   if (name == "hold_share") hold_share(b);
   else if (name == "hold_two") hold_two(b);
+  else if (name == "hold_three") hold_three(b);
   else if (name == "hold_reset") hold_reset(b);
   else if (name == "hold_error") hold_error(b);
   else return false;
