@@ -10,6 +10,8 @@ module m08_env (
     host_rq_log,
     rec_free,
     rec_spare,
+    rec_count_qpn,
+    rec_qp_full,
     rec_index,
     rec_alloc,
     rec_qpn,
@@ -82,6 +84,8 @@ module m08_env (
   input wire [VDL_RING_LOG_W-1:0] host_rq_log;
   output wire rec_free;
   output wire rec_spare;
+  input wire [VDL_QPN_W-1:0] rec_count_qpn;
+  output wire rec_qp_full;
   output wire [RXO_REC_W-1:0] rec_index;
   input wire rec_alloc;
   input wire [VDL_QPN_W-1:0] rec_qpn;
@@ -154,6 +158,8 @@ module m08_env (
       .host_rq_log     (host_rq_log),
       .rec_free        (rec_free),
       .rec_spare       (rec_spare),
+      .rec_count_qpn   (rec_count_qpn),
+      .rec_qp_full     (rec_qp_full),
       .rec_index       (rec_index),
       .rec_alloc       (rec_alloc),
       .rec_qpn         (rec_qpn),

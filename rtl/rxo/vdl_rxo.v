@@ -428,6 +428,7 @@ module vdl_rxo (
   // Records
   wire rec_free;
   wire rec_spare;
+  wire rec_qp_full;
   wire [VDL_WQE_IDX_W-1:0] head_ci;
   wire [RXO_REC_W-1:0] rec_index;
   wire rec_alloc;
@@ -690,6 +691,7 @@ module vdl_rxo (
       .err_i1         (err_i1),
       .rec_free       (rec_free),
       .rec_spare      (rec_spare),
+      .rec_qp_full_i1 (rec_qp_full),
       .head_ci_i1     (head_ci),
       .rec_alloc      (rec_alloc),
       .rec_qpn        (rec_qpn),
@@ -967,6 +969,8 @@ module vdl_rxo (
       .host_rq_log     (host_qp_wr_arg[VDL_MQ_ARG_RQ_LOG*VDL_AXIL_DATA_W+:VDL_RING_LOG_W]),
       .rec_free        (rec_free),
       .rec_spare       (rec_spare),
+      .rec_count_qpn   (qpn_i1),
+      .rec_qp_full     (rec_qp_full),
       .head_rd_valid   (lookup_valid),
       .head_rd_qpn     (lookup_qpn),
       .head_ci         (head_ci),

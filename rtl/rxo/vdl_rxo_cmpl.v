@@ -16,6 +16,8 @@ module vdl_rxo_cmpl (
     host_rq_log,
     rec_free,
     rec_spare,
+    rec_count_qpn,
+    rec_qp_full,
     rec_index,
     head_rd_valid,
     head_rd_qpn,
@@ -108,6 +110,8 @@ module vdl_rxo_cmpl (
   // Record reservation
   output wire rec_free;
   output reg rec_spare;
+  input wire [VDL_QPN_W-1:0] rec_count_qpn;
+  output wire rec_qp_full;
   output wire [RXO_REC_W-1:0] rec_index;
   input wire rec_alloc;
   input wire [VDL_QPN_W-1:0] rec_qpn;
@@ -258,6 +262,21 @@ module vdl_rxo_cmpl (
     if (!rst_n) rec_spare <= 1'b0;
     else rec_spare <= free_count > RXO_REC_RESERVE;
   end
+
+  // Records of one QP
+  // Past 8 records a QP, too, takes one only for its oldest open message, so a hole with many
+  // short messages behind it leaves most records to the other QPs. A record taken in this cycle is not in the table yet, so it is counted from the request.
+  reg [RXO_REC_W:0] qp_count;
+  localparam [RXO_REC_W:0] QP_RECORDS = RXO_REC_QP;
+
+  always @(*) begin
+    qp_count = {{RXO_REC_W{1'b0}}, rec_alloc && rec_qpn == rec_count_qpn};
+    for (index = 0; index < RXO_NUM_REC; index = index + 1)
+    qp_count = qp_count +
+        {{RXO_REC_W{1'b0}}, rec_busy[index] && rec_qpn_store[index] == rec_count_qpn};
+  end
+
+  assign rec_qp_full = qp_count >= QP_RECORDS;
 
   genvar entry;
   generate

@@ -4,6 +4,7 @@ localparam RXO_SLOT_W = 4;
 localparam RXO_NUM_REC = 32;
 localparam RXO_REC_W = 5;
 localparam RXO_REC_RESERVE = 4;
+localparam RXO_REC_QP = 8;
 
 // Share of a QP that waits: slots that wait for its own translations or receive WQEs
 localparam RXO_QP_SLOTS = 4;

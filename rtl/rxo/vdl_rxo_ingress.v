@@ -38,6 +38,7 @@ module vdl_rxo_ingress (
     err_i1,
     rec_free,
     rec_spare,
+    rec_qp_full_i1,
     head_ci_i1,
     rec_alloc,
     rec_qpn,
@@ -157,6 +158,7 @@ module vdl_rxo_ingress (
   // Completion records
   input wire rec_free;
   input wire rec_spare;
+  input wire rec_qp_full_i1;
   input wire [VDL_WQE_IDX_W-1:0] head_ci_i1;
   output wire rec_alloc;
   output wire [VDL_QPN_W-1:0] rec_qpn;
@@ -296,6 +298,7 @@ module vdl_rxo_ingress (
   reg sr_end_i2;
   reg rnr_i2;
   reg head_i2;
+  reg rec_qp_full_i2;
   reg [VDL_PD_W-1:0] pd_i2;
   reg [VDL_MTU_W-1:0] mtu_i2;
   reg [VDL_CQ_W-1:0] cq_i2;
@@ -459,6 +462,7 @@ module vdl_rxo_ingress (
       sr_end_i2 <= sr_end_i1;
       rnr_i2 <= wants_rq_i1 && !posted_i1;
       head_i2 <= msn_i1 == head_ci_i1;
+      rec_qp_full_i2 <= rec_qp_full_i1;
       pd_i2 <= pd_i1;
       mtu_i2 <= mtu_i1;
       cq_i2 <= cq_i1;
@@ -486,7 +490,7 @@ module vdl_rxo_ingress (
   // The completion record is taken before the op, so an accepted last packet always has one.
   assign want_rec_i2 = sr_end_i2 && !rnr_i2 &&
       (kind_i2 == RXO_KIND_SEND || kind_i2 == RXO_KIND_WRITE_IMM);
-  assign rec_ok_i2 = rec_free && (rec_spare || head_i2);
+  assign rec_ok_i2 = rec_free && (head_i2 || (rec_spare && !rec_qp_full_i2));
   assign no_rec_i2 = want_rec_i2 && !rec_ok_i2;
   assign kind_final_i2 = no_rec_i2 ? RXO_KIND_DROP : kind_i2;
   assign drop_final_i2 = no_rec_i2 ? VDL_DROP_BUFFER_FULL : drop_i2;

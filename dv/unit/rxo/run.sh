@@ -29,6 +29,7 @@ tests=(
   "backpressure 6"
   "ready_after_valid 10"
   "records 9"
+  "records_share 28"
   "error_flush 7"
   "error_late 13"
   "write_error 16"

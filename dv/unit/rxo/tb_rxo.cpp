@@ -1537,6 +1537,43 @@ static int run(const std::string& name) {
     traffic(b, 40, true, true, false, 300);
     b.schedule(60, 0.02, 0.02);
     b.final_checks(b.run_to_completion(40));
+  } else if (name == "records_share") {
+    // QP 0 loses its first packet and its later one-packet SENDs and WRITEs arrive behind the
+    // hole, about 33 SENDs, while QPs 1 to 3 receive the same mix in order. QP 0 may hold 8
+    // records for messages behind its oldest open one, so at most 8 of its SENDs reach their op
+    // before the hole is filled, and its further SENDs are dropped as BUFFER_FULL and resent.
+    const int drop_buffer_full = EVT_DROP_BASE + 11;
+    setup_qps(b, 4, 0);
+    start(b);
+    traffic(b, 60, true, false, false, 200);
+    long drops_hole = 0, drops_other = 0, ahead_sends = 0;
+    bool hole_open = true;
+    b.event_hook = [&](int id, int q) {
+      if (id != drop_buffer_full) return;
+      if (q == 0) drops_hole++;
+      else drops_other++;
+    };
+    b.op_hook = [&](int q, uint32_t psn, int, uint64_t, uint64_t, bool) {
+      if (q != 0 || !hole_open) return;
+      auto found = b.qp[0].packet_at.find(psn);
+      if (found != b.qp[0].packet_at.end() &&
+          b.messages[b.all_packets[found->second].message].kind == 2)
+        ahead_sends++;
+    };
+    int hole = -1;
+    for (size_t i = 0; i < b.all_packets.size(); i++) {
+      if (b.all_packets[i].qpn == 0 && hole < 0) hole = (int)i;
+      else b.to_send.push_back((int)i);
+    }
+    for (int i = 0; i < 6000 && !b.quiet(); i++) b.step();
+    hole_open = false;
+    long hole_drops = drops_hole, other_drops = drops_other;
+    CHECK(ahead_sends <= 8, "%ld SENDs of QP 0 reached their op behind its hole", ahead_sends);
+    CHECK(hole_drops > 0, "QP 0 never ran out of records behind its hole");
+    b.final_checks(b.run_to_completion(20));
+    std::printf("  behind QP 0's hole %ld SENDs reached their op and %ld were dropped for want "
+                "of a record, %ld packets of the other QPs dropped meanwhile\n",
+                ahead_sends, hole_drops, other_drops);
   } else if (name == "error_flush") {
     setup_qps(b, 3, 2);
     start(b);
