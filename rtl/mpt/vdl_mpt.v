@@ -364,11 +364,13 @@ module vdl_mpt (
   wire any_hit_a_s4;
   wire any_hit_b_s4;
   wire pend_a_s4;
+  wire owner_holds_s4;
+  wire spare_one_s4;
+  wire spare_two_s4;
   wire pend_b_s4;
   wire free_wait_s4;
   wire free_fetch_one_s4;
   wire free_fetch_two_s4;
-  wire free_fetch_three_s4;
   wire prefetch_open_s4;
   wire page_list_s4;
   wire need_b_s4;
@@ -778,16 +780,16 @@ module vdl_mpt (
       (miss_ret_valid && (miss_ret_tag == tag_a_s4 || miss_ret_tag == tag_b_s4));
   assign new_a_s4 = miss_a_s4 && !pend_a_s4;
   assign new_b_s4 = miss_b_s4 && !pend_b_s4;
-  assign room_s4 = new_a_s4 && new_b_s4 ? free_fetch_two_s4 :
-      new_a_s4 || new_b_s4 ? free_fetch_one_s4 : 1'b1;
+  assign room_s4 = new_a_s4 && new_b_s4 ? free_fetch_two_s4 && (!owner_holds_s4 || spare_two_s4) :
+      new_a_s4 || new_b_s4 ? free_fetch_one_s4 && (!owner_holds_s4 || spare_one_s4) : 1'b1;
 
   assign replay_s4 = page_list_s4 && demand_s4 && (race_s4 || !free_wait_s4 || !room_s4);
   assign alloc_wait_s4 = page_list_s4 && demand_s4 && !replay_s4;
 
-  // Next-line prefetch for the QP's other line, keeping one fetch free for demand
+  // Next-line prefetch for the QP's other line, never taking the fetches kept for other QPs
   assign prefetch_s4 = page_list_s4 && !replay_s4 && !race_s4 && !line_hit_b_s4 &&
       !hit_b_s4 && !pend_b_s4 && !miss_b_s4 && next_in_region_s4 && prefetch_open_s4 &&
-      (new_a_s4 ? free_fetch_three_s4 : free_fetch_two_s4);
+      (new_a_s4 ? spare_two_s4 : spare_one_s4);
 
   assign alloc_fetch_a_s4 = alloc_wait_s4 && new_a_s4;
   assign alloc_fetch_b_s4 = (alloc_wait_s4 && new_b_s4) || prefetch_s4;
@@ -892,12 +894,15 @@ module vdl_mpt (
       .rst_n              (rst_n),
       .compare_tag_a      (tag_a_s3),
       .compare_tag_b      (tag_b_s3),
+      .compare_owner      ({req_s3[RQ_PORT], req_s3[RQ_QPN_LSB+:VDL_QPN_W]}),
       .pend_a_s4          (pend_a_s4),
       .pend_b_s4          (pend_b_s4),
+      .owner_holds_s4     (owner_holds_s4),
+      .spare_one_s4       (spare_one_s4),
+      .spare_two_s4       (spare_two_s4),
       .free_wait_s4       (free_wait_s4),
       .free_fetch_one_s4  (free_fetch_one_s4),
       .free_fetch_two_s4  (free_fetch_two_s4),
-      .free_fetch_three_s4(free_fetch_three_s4),
       .prefetch_open_s4   (prefetch_open_s4),
       .alloc_wait_s4      (alloc_wait_s4),
       .alloc_port_s4      (req_s4[RQ_PORT]),

@@ -1,18 +1,22 @@
 // Translation misses: 16 waiting requests and 8 page-list line fetches.
 // A request that misses waits by line tag, so any fetch of that line completes it, and a line
 // already being fetched is never fetched twice. A returning line is broadcast to every waiting
-// request and written into the cache in the same cycle. Requests finish in any order.
+// request and written into the cache in the same cycle. Requests finish in any order. The last
+// 2 free fetches go only to a QP that holds none, so one QP's misses cannot take them all.
 module vdl_mpt_miss (
     clk,
     rst_n,
     compare_tag_a,
     compare_tag_b,
+    compare_owner,
     pend_a_s4,
     pend_b_s4,
+    owner_holds_s4,
+    spare_one_s4,
+    spare_two_s4,
     free_wait_s4,
     free_fetch_one_s4,
     free_fetch_two_s4,
-    free_fetch_three_s4,
     prefetch_open_s4,
     alloc_wait_s4,
     alloc_port_s4,
@@ -77,6 +81,9 @@ module vdl_mpt_miss (
   localparam NUM_FETCH = 8;
   localparam FETCH_W = 3;
   localparam [FETCH_W:0] PREFETCH_BUSY_MAX = 4;
+  localparam FETCH_RESERVE = 2;
+  localparam [FETCH_W:0] SPARE_ONE_BUSY_MAX = NUM_FETCH - 1 - FETCH_RESERVE;
+  localparam [FETCH_W:0] SPARE_TWO_BUSY_MAX = NUM_FETCH - 2 - FETCH_RESERVE;
   localparam NUM_PORT = 2;
   localparam WORD_W = 3;
   localparam INPAGE_W = 21;
@@ -88,14 +95,19 @@ module vdl_mpt_miss (
   // Pending compare, stage 3
   input wire [TAG_W-1:0] compare_tag_a;
   input wire [TAG_W-1:0] compare_tag_b;
+  input wire [OWNER_W-1:0] compare_owner;
   output reg pend_a_s4;
   output reg pend_b_s4;
+
+  // Fetches of the request's QP, and room beyond the fetches kept for other QPs
+  output reg owner_holds_s4;
+  output wire spare_one_s4;
+  output wire spare_two_s4;
 
   // Room, stage 4
   output wire free_wait_s4;
   output wire free_fetch_one_s4;
   output wire free_fetch_two_s4;
-  output wire free_fetch_three_s4;
   output reg prefetch_open_s4;
 
   // Allocation, stage 4
@@ -193,9 +205,6 @@ module vdl_mpt_miss (
   wire fetch_found_second;
   wire [FETCH_W-1:0] fetch_second;
   wire [NUM_FETCH-1:0] fetch_free_after_first;
-  wire fetch_found_third;
-  wire [FETCH_W-1:0] fetch_third_unused;
-  wire [NUM_FETCH-1:0] fetch_free_after_second;
   wire [FETCH_W-1:0] fetch_index_a;
   wire [FETCH_W-1:0] fetch_index_b;
   wire [NUM_FETCH-1:0] pend_match_a;
@@ -243,21 +252,9 @@ module vdl_mpt_miss (
       .index(fetch_second)
   );
 
-  assign fetch_free_after_second = fetch_free_after_first & ~(8'd1 << fetch_second);
-
-  vdl_pri_enc #(
-      .N(NUM_FETCH),
-      .IDX_W(FETCH_W)
-  ) u_fetch_third (
-      .vec  (fetch_free_after_second),
-      .found(fetch_found_third),
-      .index(fetch_third_unused)
-  );
-
   assign free_wait_s4 = wait_found;
   assign free_fetch_one_s4 = fetch_found_first;
   assign free_fetch_two_s4 = fetch_found_second;
-  assign free_fetch_three_s4 = fetch_found_third;
 
   // Line B takes the second free fetch only when line A takes the first.
   assign fetch_index_a = fetch_first;
@@ -285,6 +282,22 @@ module vdl_mpt_miss (
           (alloc_fetch_a_s4 && alloc_tag_a_s4 == compare_tag_b) ||
           (alloc_fetch_b_s4 && alloc_tag_b_s4 == compare_tag_b);
     end
+  end
+
+  // Fetches held by the compared request's QP, including one allocated in stage 4 this cycle
+  wire [NUM_FETCH-1:0] owner_match;
+
+  generate
+    for (entry = 0; entry < NUM_FETCH; entry = entry + 1) begin : g_owner
+      assign owner_match[entry] = fetch_busy[entry] && fetch_owner[entry] == compare_owner;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) owner_holds_s4 <= 1'b0;
+    else
+      owner_holds_s4 <= |owner_match ||
+          ((alloc_fetch_a_s4 || alloc_fetch_b_s4) && alloc_owner_s4 == compare_owner);
   end
 
   // Return stage
@@ -346,6 +359,9 @@ module vdl_mpt_miss (
       prefetch_open_s4 <= busy_count <= PREFETCH_BUSY_MAX;
     end
   end
+
+  assign spare_one_s4 = busy_count <= SPARE_ONE_BUSY_MAX;
+  assign spare_two_s4 = busy_count <= SPARE_TWO_BUSY_MAX;
 
   integer index;
 

@@ -108,7 +108,8 @@ module vdl_mpt_miss_sva (
     input logic       alloc_wait_s4,
     input logic       free_fetch_one_s4,
     input logic       free_fetch_two_s4,
-    input logic       free_wait_s4
+    input logic       free_wait_s4,
+    input logic       owner_holds_s4
 );
 
   // A returned line belongs to a fetch that was sent and not yet answered
@@ -124,6 +125,15 @@ module vdl_mpt_miss_sva (
   a_two_fetch_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       alloc_fetch_a_s4 && alloc_fetch_b_s4 |-> free_fetch_two_s4);
+
+  // A QP that holds a fetch never takes one of the last 2 free
+  a_owner_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (alloc_fetch_a_s4 || alloc_fetch_b_s4) && owner_holds_s4 |->
+      $countones(~fetch_busy) - int'(alloc_fetch_a_s4) - int'(alloc_fetch_b_s4) >= 2);
+
+  c_owner_refused :
+  cover property (@(posedge clk) owner_holds_s4 && $countones(~fetch_busy) == 2);
 
   a_wait_room :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_wait_s4 |-> free_wait_s4);

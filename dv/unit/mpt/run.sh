@@ -23,6 +23,7 @@ tests=(
   "rewrite_in_use 13"
   "rewrite_sq_busy 14"
   "zero_length 15"
+  "fetch_share 16"
 )
 
 # Named tests only

@@ -67,6 +67,7 @@ struct Expect {
   int status;
   uint64_t pa0, pa1;
   uint32_t len0;
+  int qpn = -1;
 };
 
 struct Stream {
@@ -74,6 +75,7 @@ struct Stream {
   uint64_t va;
   int qpn;
   int port;  // -1 for either port
+  uint64_t stride = 0;  // step of the address, the request length when 0
 };
 
 struct Bench {
@@ -93,6 +95,7 @@ struct Bench {
     Request req{};
     std::map<int, Expect> outstanding;
     int next_tag = 0;
+    size_t limit = 256;  // requests outstanding at once
     long accepted = 0;
     long answered = 0;
   } port[2];
@@ -105,8 +108,11 @@ struct Bench {
   bool zero_only = false;  // zero-length requests at and around both ends of a region
 
   // Page-list reads
-  struct Read { uint64_t due; int tag; uint64_t addr; };
+  struct Read { uint64_t due; int tag; uint64_t addr; int qpn; };
   std::vector<Read> reads;
+  std::map<int, int> qp_reads;       // page-list reads outstanding per QPN
+  std::map<int, int> qp_reads_most;  // and the most at once
+  std::map<int, uint64_t> qp_slowest;  // longest answer per QPN
   int lat_lo = 10, lat_hi = 60;
   double p_dma_ready = 0.8;
   long line_reads = 0;
@@ -336,7 +342,7 @@ struct Bench {
       q.len = stream_len ? stream_len : (uint32_t)pick(1, 4096);
       if (s.va + q.len > r.base + r.len) s.va = r.base;
       q.va = s.va;
-      s.va += q.len;
+      s.va += s.stride ? s.stride : q.len;
       return q;
     }
     int index = used.empty() ? 1 : used[(size_t)pick(0, used.size() - 1)];
@@ -388,7 +394,8 @@ struct Bench {
     // Request ports
     for (int p = 0; p < 2; p++) {
       Port& pt = port[p];
-      if (!pt.pending && chance(p_request) && (!cmd_busy || requests_in_command)) {
+      if (!pt.pending && pt.outstanding.size() < pt.limit && chance(p_request) &&
+          (!cmd_busy || requests_in_command)) {
         pt.req = make_request(p);
         int mask = p == 1 ? 15 : 0xFF;
         auto busy = [&](int t) { return pt.outstanding.count(t) || (p == 1 && slots[t].held); };
@@ -447,6 +454,7 @@ struct Bench {
       size_t at = due[(size_t)pick(0, due.size() - 1)];
       Read rd = reads[at];
       reads.erase(reads.begin() + at);
+      qp_reads[rd.qpn]--;
       dut->dma_mpt_pgl_rd_valid = 1;
       dut->dma_mpt_pgl_rd_first = 1;
       dut->dma_mpt_pgl_rd_last = 1;
@@ -471,6 +479,7 @@ struct Bench {
       if (!fire) continue;
       Port& pt = port[p];
       pt.outstanding[pt.req.tag] = reference(pt.req);
+      pt.outstanding[pt.req.tag].qpn = pt.req.qpn;
       pt.pending = false;
       pt.accepted++;
     }
@@ -491,7 +500,9 @@ struct Bench {
           owner_checked++;
         }
       }
-      reads.push_back({cycle + pick(lat_lo, lat_hi), dut->mpt_dma_pgl_tag, addr});
+      int owner = (int)dut->mpt_dma_pgl_qpn;
+      reads.push_back({cycle + pick(lat_lo, lat_hi), dut->mpt_dma_pgl_tag, addr, owner});
+      qp_reads_most[owner] = std::max(qp_reads_most[owner], ++qp_reads[owner]);
       line_reads++;
       if ((int)reads.size() > max_outstanding) max_outstanding = (int)reads.size();
     }
@@ -553,6 +564,7 @@ struct Bench {
             (unsigned long long)pa0, len0, (unsigned long long)pa1, (unsigned long long)e.pa0,
             e.len0, (unsigned long long)e.pa1);
     if (cycle - e.taken <= 8) fast++;
+    qp_slowest[e.qpn] = std::max(qp_slowest[e.qpn], cycle - e.taken);
     if (p == 1) {
       Slot& sl = slots[tag & 15];
       sl.held = true;
@@ -705,6 +717,35 @@ static int run(const std::string& name) {
                 answered, b.misses(), b.streams.size());
     CHECK(b.misses() <= 2 * (long)b.streams.size(), "misses after the first line of a stream");
     CHECK(b.fast * 100 >= answered * 95, "prefetch hides too few page-list reads");
+  } else if (name == "fetch_share") {
+    // QP 5 misses on a new page-list line with every request, with 8 requests outstanding, and
+    // QP 9 streams through its own page list on the other port. Line reads take 2,000 cycles.
+    // QP 5 may hold at most 6 line reads, so QP 9's misses never wait for one of QP 5's reads.
+    Region busy = b.make_region(20, false, false, 64ull << 20);
+    busy.rights = 15;
+    b.install(20, busy);
+    b.region_owner[20] = 5;
+    Region calm = b.make_region(21, false, false, 16ull << 20);
+    calm.rights = 15;
+    b.install(21, calm);
+    b.region_owner[21] = 9;
+    b.streams.push_back({20, busy.base, 5, 1, 65536});
+    b.streams.push_back({21, calm.base + 512, 9, 0, 0});
+    b.port[1].limit = 8;
+    b.p_stream = 1.0;
+    b.stream_len = 1024;
+    b.p_request = 1.0 / 16;
+    b.lat_lo = 2000;
+    b.lat_hi = 2000;
+    for (int i = 0; i < 60000; i++) b.step();
+    std::printf("  QP 5 held up to %d line reads, QP 9 up to %d, QP 9's slowest answer %llu "
+                "cycles\n",
+                b.qp_reads_most[5], b.qp_reads_most[9], (unsigned long long)b.qp_slowest[9]);
+    CHECK(b.qp_reads_most[5] == 6, "QP 5 held %d line reads at most, expected 6",
+          b.qp_reads_most[5]);
+    CHECK(b.qp_reads_most[9] >= 1, "QP 9 needed no line read");
+    CHECK(b.qp_slowest[9] <= 2300, "a request of QP 9 waited %llu cycles",
+          (unsigned long long)b.qp_slowest[9]);
   } else if (name == "zero_length") {
     // vdl_rxo checks a READ source with a zero-length request at each end of it. Such requests
     // must be checked against both bounds, read no page list, be answered from the pipeline
