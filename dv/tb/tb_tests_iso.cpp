@@ -404,10 +404,12 @@ struct Completions {
 // latency of 1,000 cycles, while eight paced QP pairs on contiguous regions carry traffic. The eight
 // run alone first and then beside the slow QP, and their goodput is compared. The slow QP sends 4 KB
 // messages of 1 KB packets, one page each, because a QP has at most 16 messages in flight and 16
-// packets would never fill b's receive buffer.
+// packets would never fill b's receive buffer. With --slow_qps=N there are N slow QPs, each with
+// its own region.
 bool test_rx_isolation(Bench& b) {
   if (!b.bring_up()) return false;
   int others = int(b.opt.num("others", 8));
+  int slow_qps = int(b.opt.num("slow_qps", 1));
   uint32_t mtu = uint32_t(b.opt.num("mtu", 1024));
   uint32_t length = uint32_t(b.opt.num("length", 1024));
   uint32_t slow_length = uint32_t(b.opt.num("slow_length", 4096));
@@ -424,7 +426,7 @@ bool test_rx_isolation(Bench& b) {
 
   Streams f(b);
   std::vector<Buffer> regions;
-  regions.reserve(size_t(others) + 1);
+  regions.reserve(size_t(others + slow_qps));
   uint64_t other_bytes = uint64_t(double(warmup + slow_warmup + 2 * cycles + 200000) * kLineBytesPerCycle / 8);
   for (int i = 0; i < others; i++) {
     Stream& s = f.add(uint32_t(10 + i), uint32_t(110 + i), mtu, quiet_class, length, 4);
@@ -440,16 +442,25 @@ bool test_rx_isolation(Bench& b) {
     s.feed = true;
     set_pacer(b, 0, s.qpn_a(), rate, burst);
   }
-  Stream& slow = f.add(40, 140, mtu, slow_class, slow_length, slow_depth);
-  regions.push_back(b.host[1]->create_region(uint64_t(b.opt.num("slow_region", 16 << 20)), 7,
-                                             VDL_RIGHT_LOCAL_WRITE | VDL_RIGHT_REMOTE_WRITE, false, 0, true));
-  slow.dst = &regions.back();
-  slow.place = [&slow, slow_length](uint64_t n) {
-    uint64_t slots = slow.dst->length / slow_length;
-    if (n >= slots) VDL_ERROR("the slow QP's region at b has only %llu slots", (unsigned long long)slots);
-    return missing_slot(*slow.dst, n % slots, slow_length);
-  };
+  std::vector<Stream*> slows;
+  for (int k = 0; k < slow_qps; k++) {
+    Stream& slow = f.add(uint32_t(40 + k), uint32_t(140 + k), mtu, slow_class, slow_length, slow_depth);
+    regions.push_back(b.host[1]->create_region(uint64_t(b.opt.num("slow_region", 16 << 20)), 7,
+                                               VDL_RIGHT_LOCAL_WRITE | VDL_RIGHT_REMOTE_WRITE, false, 0, true));
+    slow.dst = &regions.back();
+    slow.place = [&slow, slow_length](uint64_t n) {
+      uint64_t slots = slow.dst->length / slow_length;
+      if (n >= slots) VDL_ERROR("the slow QP's region at b has only %llu slots", (unsigned long long)slots);
+      return missing_slot(*slow.dst, n % slots, slow_length);
+    };
+    slows.push_back(&slow);
+  }
   if (f.failed) return false;
+  auto slow_of = [&slows](uint32_t qpn, bool at_b) -> Stream* {
+    for (Stream* s : slows)
+      if ((at_b ? s->qpn_b() : s->qpn_a()) == qpn) return s;
+    return nullptr;
+  };
 
   // Completions of every QP at a, and what the slow QP sends
   std::map<uint32_t, Completions> done;
@@ -462,17 +473,18 @@ bool test_rx_isolation(Bench& b) {
     uint64_t arrived = 0;
     bool written = true;
   };
-  std::map<uint64_t, uint64_t> slot_at;  // 1 KB line of host memory to packet
-  std::map<uint64_t, Slot> slots;
+  std::map<uint64_t, std::pair<Stream*, uint64_t>> slot_at;  // 1 KB line of host memory to packet
+  std::map<std::pair<Stream*, uint64_t>, Slot> slots;
   std::vector<std::pair<uint64_t, int>> held;
   b.board.rx_hook = [&](int side, const vdl::Packet& p, uint64_t cycle) {
-    if (side != 1 || p.qpn != slow.qpn_b() || !vdl::is_write(p.opcode)) return;
-    uint64_t n = vdl::psn_diff(p.psn, slow.lane.qp[0].send_psn);
+    Stream* slow = side == 1 && vdl::is_write(p.opcode) ? slow_of(p.qpn, true) : nullptr;
+    if (!slow) return;
+    uint64_t n = vdl::psn_diff(p.psn, slow->lane.qp[0].send_psn);
     uint64_t packets = (slow_length + mtu - 1) / mtu;
-    if (n / packets >= slow.sent.size()) return;
-    slot_at[slow.dst->translate(slow.sent[n / packets].dst + n % packets * mtu, 1)[0].phys >> 10] = n;
-    slots[n].arrived = cycle;
-    slots[n].written = false;
+    if (n / packets >= slow->sent.size()) return;
+    slot_at[slow->dst->translate(slow->sent[n / packets].dst + n % packets * mtu, 1)[0].phys >> 10] = {slow, n};
+    slots[{slow, n}].arrived = cycle;
+    slots[{slow, n}].written = false;
   };
   b.board.write_hook = [&](int side, uint64_t address, uint64_t) {
     if (side != 1) return;
@@ -485,17 +497,22 @@ bool test_rx_isolation(Bench& b) {
     held.push_back({b.world->cycle, -1});
   };
   uint64_t first_data = 0, slow_frames = 0, slow_resent = 0;
-  uint32_t slow_next = slow.lane.qp[0].send_psn, slow_acked = slow_next, most_outstanding = 0;
+  std::map<Stream*, uint32_t> slow_next, slow_acked;
+  for (Stream* s : slows) slow_next[s] = slow_acked[s] = s->lane.qp[0].send_psn;
+  uint32_t most_outstanding = 0;
   b.board.tx_hook = [&](int side, const vdl::Packet& p, uint64_t cycle) {
-    if (side == 1 && p.opcode == vdl::kAck && p.qpn == slow.qpn_a() && vdl::psn_before(slow_acked, p.psn))
-      slow_acked = p.psn;
+    if (side == 1 && p.opcode == vdl::kAck) {
+      Stream* s = slow_of(p.qpn, false);
+      if (s && vdl::psn_before(slow_acked[s], p.psn)) slow_acked[s] = p.psn;
+    }
     if (side != 0 || !vdl::is_write(p.opcode)) return;
     if (!first_data) first_data = cycle;
-    if (p.qpn != slow.qpn_b()) return;
+    Stream* s = slow_of(p.qpn, true);
+    if (!s) return;
     slow_frames++;
     if (p.flags & vdl::kFlagRetx) slow_resent++;
-    if (!vdl::psn_before(p.psn, slow_next)) slow_next = vdl::psn_add(p.psn, 1);
-    most_outstanding = std::max(most_outstanding, vdl::psn_diff(slow_next, slow_acked));
+    if (!vdl::psn_before(p.psn, slow_next[s])) slow_next[s] = vdl::psn_add(p.psn, 1);
+    most_outstanding = std::max(most_outstanding, vdl::psn_diff(slow_next[s], slow_acked[s]));
   };
 
   // The eight alone
@@ -507,7 +524,7 @@ bool test_rx_isolation(Bench& b) {
   // The eight beside the slow QP
   uint64_t hits_before = b.endpoint[1]->reg_read(VDL_REG_XLATE_HITS);
   uint64_t misses_before = b.endpoint[1]->reg_read(VDL_REG_XLATE_MISSES);
-  slow.feed = true;
+  for (Stream* s : slows) s->feed = true;
   uint64_t beside_start = alone_end + slow_warmup, beside_end = beside_start + cycles;
   if (ok) ok = f.run_to(beside_start);
   uint64_t slow_frames_start = slow_frames;
@@ -522,7 +539,7 @@ bool test_rx_isolation(Bench& b) {
   uint32_t worst_qpn = 0;
   std::printf("%-8s %-16s %-16s %-8s\n", "QP of a", "alone (Gb/s)", "beside (Gb/s)", "change");
   for (const Stream& s : f.streams) {
-    if (&s == &slow) continue;
+    if (slow_of(s.qpn_b(), true) == &s) continue;
     const Completions& c = done[s.qpn_a()];
     double alone = c.rate(alone_start, alone_end, length);
     double beside = c.rate(beside_start, beside_end, length);
@@ -535,7 +552,8 @@ bool test_rx_isolation(Bench& b) {
       worst_qpn = s.qpn_a();
     }
   }
-  double slow_rate = done[slow.qpn_a()].rate(beside_start, beside_end, slow_length);
+  double slow_rate = 0;
+  for (Stream* s : slows) slow_rate += done[s->qpn_a()].rate(beside_start, beside_end, slow_length);
   std::sort(held.begin(), held.end());
   int holding = 0, most_held = 0;
   for (auto& [cycle, step] : held) most_held = std::max(most_held, holding += step);
@@ -554,20 +572,21 @@ bool test_rx_isolation(Bench& b) {
       VDL_ERROR("b dropped %llu frames of the other QPs (class %d) with reason %s", (unsigned long long)quiet_drops[r],
                 quiet_class, kDropNames[r]);
   }
-  std::printf("slow QP %u: %llu WRITE frames sent in the window (%.1f %% of the line, %llu resent in the run), "
-              "goodput %.3f Gb/s, up to %u PSNs outstanding, at most %d of its packets taken by b and not yet written, b's drops %s, %llu NAKs, b's "
+  std::printf("%d slow QP%s from %u: %llu WRITE frames sent in the window (%.1f %% of the line, %llu resent in the run), "
+              "goodput %.3f Gb/s, up to %u PSNs outstanding, at most %d of their packets taken by b and not yet written, b's drops %s, %llu NAKs, b's "
               "translation misses %llu of %llu in the window\n",
-              slow.qpn_a(), (unsigned long long)slow_frames_window,
+              slow_qps, slow_qps > 1 ? "s" : "", slows[0]->qpn_a(), (unsigned long long)slow_frames_window,
               100.0 * double(slow_frames_window * vdl::wire_bytes(mtu + size_t(vdl::kMinFrame))) /
                   (double(cycles) * kLineBytesPerCycle),
               (unsigned long long)slow_resent,
               slow_rate * 8 * kCoreGhz, most_outstanding, most_held, slow_list.empty() ? "none" : slow_list.c_str(),
               (unsigned long long)class_counter(b, 1, slow_class, kEventNaks), (unsigned long long)misses,
               (unsigned long long)(hits + misses));
-  std::printf("TARGET %s: %d other QPs %.3f Gb/s alone and %.3f Gb/s beside the slow QP (%+.2f %%), worst QP %u "
+  std::printf("TARGET %s: %d other QPs %.3f Gb/s alone and %.3f Gb/s beside the slow QP%s (%+.2f %%), worst QP %u "
               "%+.2f %% (target within %.0f %%), b dropped %llu BUFFER_FULL and %llu POOL frames of theirs "
               "(target none), make test (%s)\n",
-              b.name.c_str(), others, alone_sum * 8 * kCoreGhz, beside_sum * 8 * kCoreGhz, total_change, worst_qpn,
+              b.name.c_str(), others, alone_sum * 8 * kCoreGhz, beside_sum * 8 * kCoreGhz, slow_qps > 1 ? "s" : "",
+              total_change, worst_qpn,
               worst, tolerance, (unsigned long long)quiet_drops[vdl::kDropBufferFull],
               (unsigned long long)quiet_drops[vdl::kDropPool], b.name.c_str());
   if (std::fabs(worst) > tolerance)
