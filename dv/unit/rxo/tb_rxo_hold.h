@@ -137,8 +137,8 @@ static void hold_two(Bench& b) {
 }
 
 // QPs 0, 1 and 2 all wait 3,000 cycles for their first translation while QPs 3 and 4 carry
-// traffic. QP 0 starts first and takes 8 waiting slots while most slots are free, then QPs 1 and
-// 2 send all their packets, and then QPs 0, 3 and 4 the rest of theirs. Each waiting QP keeps its own share, but together they keep at most
+// traffic. QP 0 starts alone and takes 8 waiting slots while most slots are free, then QPs 1 and
+// 2 send all their packets, and then QPs 3 and 4 theirs and QP 0 the rest. Each waiting QP keeps its own share, but together they keep at most
 // 12 waiting slots and 176 buffer chunks, each QP's first waiting slot aside (checked by the
 // bound assertions), so QPs 3 and 4 always find a slot. No packet waits at the head for more
 // than 1,000 cycles, QPs 3 and 4 lose nothing meanwhile, and every byte lands.
@@ -166,13 +166,13 @@ static void hold_three(Bench& b) {
   b.mpt_slow_more[2] = 1;
   b.mpt_slow_delay = held;
   size_t half = b.all_packets.size() / 2;
-  auto late = [&b](size_t i) { return b.all_packets[i].qpn == 1 || b.all_packets[i].qpn == 2; };
+  auto qp_of = [&b](size_t i) { return b.all_packets[i].qpn; };
   for (size_t i = 0; i < half; i++)
-    if (!late(i)) b.to_send.push_back((int)i);
+    if (qp_of(i) == 0) b.to_send.push_back((int)i);
   for (size_t i = 0; i < b.all_packets.size(); i++)
-    if (late(i)) b.to_send.push_back((int)i);
-  for (size_t i = half; i < b.all_packets.size(); i++)
-    if (!late(i)) b.to_send.push_back((int)i);
+    if (qp_of(i) == 1 || qp_of(i) == 2) b.to_send.push_back((int)i);
+  for (size_t i = 0; i < b.all_packets.size(); i++)
+    if (qp_of(i) > 2 || (qp_of(i) == 0 && i >= half)) b.to_send.push_back((int)i);
   for (uint64_t i = 0; i < held; i++) hold_step(b, tally);
   long drops_other = tally.drops_other, ops_other = tally.ops_other;
   CHECK(tally.longest_wait <= 1000, "a packet waited %ld cycles at the head", tally.longest_wait);
