@@ -9,8 +9,11 @@ second reading of the plan later added the R rows, and the Murphi models
 were reviewed in the same way, each by a reviewer who had no part in it and was
 given the requirements, the plan and the written change: the hold stage that
 bounds what a waiting QP keeps of the receive path (RI rows) and the cap of two
-outstanding grants with the class wait in the scheduler (RD rows). The last column names the test
-or run that covers the finding. A test marked *planned* is not in the suite yet.
+outstanding grants with the class wait in the scheduler (RD rows). The shared cap of the
+waiting QPs, the per-QP limits on completion records and line reads, and row RI-7
+came later from working the RI cases through the design while fixing them, and have not been
+read by an outside reviewer. The last column names the test or run that covers the finding. A
+test marked *planned* is not in the suite yet.
 
 .. list-table::
    :header-rows: 1
@@ -265,31 +268,44 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
        1,280 cycles and a healthy QP waits with it.
      - medium
      - A capped request that cannot be held is dropped (BUFFER_FULL) once one of
-       its QP's requests has waited 128 cycles. Three QPs waiting at once can
-       still fill all 16 places for one read, as the specification states.
-     - ``vdl_rxo`` unit test ``hold_two``
+       its QP's requests has waited 128 cycles. A request of a QP that already
+       waits takes a place only while fewer than 12 places wait and the waiting
+       and held requests of all QPs take at most 176 buffer slots, so three QPs
+       waiting at once keep 12 places and the others at least 4 (less one for
+       each further QP whose first request waits).
+     - ``vdl_rxo`` unit tests ``hold_two`` and ``hold_three``, which fails on
+       the design before the shared cap; top-level ``rx_isolation_three``,
+       which passes on both designs and so does not reach the case
    * - RI-3
      - At a 4 KB MTU the 8 waiting requests of one QP already take its 128
        buffer slots, so its ninth packet is dropped in a run with no loss.
      - medium
-     - None. A waiting QP keeps 8 packets of 4 KB, about 1,040 cycles at line
-       rate, and its further packets are recovered as losses. Taking room back
-       from the hold queue for other QPs would be needed to do better.
-     - Known issue
+     - The room of the waiting QPs is one shared budget of 176 buffer slots, so a
+       QP that waits alone keeps 8 waiting and 3 held packets of 4 KB, about
+       1,400 cycles at line rate, and the others keep 80 slots. Its line reads
+       are now capped at 6 (RI-5), which at 1,000 cycles covers about 6 pages
+       of 4 KB per read time, so a stream that misses on every page still loses
+       packets. A page-list prefetch covers a stream that goes through its pages
+       in order.
+     - Known issue for a stream that misses on every 4 KB page; not run at the
+       top level
    * - RI-4
      - One QP with a hole and 28 single-packet messages behind it takes all
        completion records but the reserve of 4, and other QPs then complete one
        message at a time. Older than the hold stage, which makes it more frequent.
      - medium
-     - None yet. A per-QP limit on completion records needs a rule in the
-       specification first.
-     - Known issue
+     - A message that is not its QP's oldest open one takes a record only while
+       more than 4 are free and its QP holds fewer than 8, so one QP keeps at
+       most 9 and the others at least 23. The rule is in the specification.
+     - ``vdl_rxo`` unit test ``records_share``
    * - RI-5
      - One QP that misses on 8 different page-list lines takes every line read of
        the translation unit for a host read, and other QPs' misses wait that long.
      - medium
-     - None yet.
-     - Known issue
+     - A QP (per side) that already has a line read out starts another only
+       while 3 or more are free, and a prefetch never takes the last 2, so one
+       QP keeps at most 6 and the last 2 go to QPs with none.
+     - ``vdl_mpt`` unit test ``fetch_share``
    * - RI-6
      - A QP is sent to ERROR, shows drained while its packets are held, and is
        reset and set up again with EPSN inside the held range, so an old packet
@@ -298,6 +314,19 @@ or run that covers the finding. A test marked *planned* is not in the suite yet.
      - When the QP that the hold queue serves leaves RTR and RTS, its held and
        arriving requests are dropped until the hold queue is empty.
      - ``vdl_rxo`` unit tests ``hold_reset`` and ``hold_error``
+   * - RI-7
+     - Found by reasoning. Three waiting QPs hold 8 line reads and have 5 more
+       translations that miss on lines of their own. Each goes round the
+       ``vdl_mpt`` pipeline again, a replay takes stage 0 ahead of new requests,
+       and one period of the loop is 5 cycles, so no translation of any other QP
+       enters until a line read returns.
+     - medium
+     - None yet. Such misses would have to wait in the miss table for a free
+       line read instead of going round. The shared cap of RI-2 still lets the
+       receive side have 12 waiting translations and more, so the case arises
+       whenever more than 12 of them miss on lines of their own.
+     - Known issue; not seen in ``rx_isolation_three``, whose other QPs keep
+       their goodput
    * - RD-1
      - A class whose only QP has 256-byte packets sits beside a class of 4 KB QPs
        at the same share. One grant per QP and room counted in descriptors give

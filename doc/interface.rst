@@ -672,7 +672,11 @@ granted and the whole range lies in [VA base, VA base + length).
 
 Page lists are read in 64-byte lines of eight entries. Every read is made for one
 QP, the QP whose packet needed the line or whose packet started it as a prefetch
-of the next line. An AXI error on the read moves that QP to ERROR. Every packet
+of the next line. At most 8 line reads are outstanding. A QP (counted apart for
+the send and receive sides) that already has one outstanding starts another only
+while at least 3 are free, and a prefetch likewise never takes the last 2, so
+one QP keeps at most 6 and the last 2 go to QPs with none outstanding. An access
+that finds no line read it may start is tried again until one is free. An AXI error on the read moves that QP to ERROR. Every packet
 that was waiting for the line, of that QP or another, fails its check with status
 AXI_ERROR and is then handled as any other failed check.
 
@@ -1066,40 +1070,80 @@ the outcome of the overlap is either order; every other byte is exact.
 A request *waits* from its arrival until its own translation or receive WQE read
 and those of every earlier request of its QP have returned, and a READ response
 until its own translation has returned (in this and the next two paragraphs READ
-responses count as requests). Up to 16 requests are checked and translated at
+responses count as requests in what follows). Up to 16 requests are checked and translated at
 once, and a waiting request keeps one of these 16 places and its slots in the
 receive buffer. A new request takes a free place if its QP has fewer than 4
 waiting requests, or fewer than 8 while more than 8 places are free, so a QP never
-has more than 8 waiting requests. Further requests of
-a QP at its cap go to a hold queue of 32 requests, in arrival order and with
-their payload left in the buffer, as long as its waiting and held requests
-together take at most 128 of the 256 buffer slots. The hold queue serves one QP
-at a time. Once a QP has a request in it, every later request of that QP goes
-there too, so the order above is kept, and a held request takes its place as
-soon as its QP is back under its cap. While one QP waits, the other QPs
-therefore always have at least 8 places and 128 buffer slots, and their frames
-never wait behind it.
+has more than 8 waiting requests. The waiting QPs are also held to a shared cap.
+A request of a QP that already has a waiting request takes a place only while
+fewer than 12 places hold waiting requests, and only while the buffer slots of
+every waiting and every held request, its own included, come to at most 176 of
+the 256. A request of a QP with no waiting request is not held to the shared cap,
+because many QPs that each wait for one translation is the normal state under
+translation misses.
 
-A request of a QP at its cap that cannot be held, because the hold queue serves
-another QP or the QP's hold room is spent, is dropped (BUFFER_FULL) before
+Further requests of a QP at either cap go to a hold queue of 32 requests, in
+arrival order and with their payload left in the buffer, as long as the buffer
+slots of every waiting and held request stay within 176. The hold queue serves
+one QP at a time. Once a QP has a request in it, every later request of that QP
+goes there too, so the order above is kept, and a held request takes its place
+as soon as its QP is back under both caps.
+
+.. list-table:: Receive resources kept by waiting QPs
+   :header-rows: 1
+
+   * - Resource
+     - One waiting QP keeps at most
+     - All waiting QPs keep at most
+   * - Places
+     - 8
+     - 12, plus the first waiting request of each QP that started to wait
+       once 12 were reached
+   * - Buffer slots
+     - 176, its waiting and held requests together
+     - 176, plus those of the same first waiting requests
+   * - Hold queue
+     - 32 requests
+     - 32 requests, of one QP
+   * - Page-list line reads (see Memory regions)
+     - 6 of 8
+     - 8, the last 2 only for QPs with none outstanding
+
+The other QPs therefore keep at least 4 places and 80 buffer slots, less what
+those first waiting requests take, and their frames never wait behind a waiting
+QP.
+
+A request of a QP at either cap that cannot be held, because the hold queue serves
+another QP or the hold room is spent, is dropped (BUFFER_FULL) before
 classification once one of the QP's requests has waited 128 cycles, which only a
 host read takes. It changes no state and is recovered as a loss. Until then it
 waits at the head of the receive queue, and so does a request of a QP under its
 cap that finds the hold room spent. For example, a QP that streams 1 KB WRITEs
 into a page that needs a page-list read of 1,000 cycles keeps 8 waiting requests
-(32 buffer slots) and 24 held ones (96 buffer slots), and its further packets are
-dropped until the read returns, while every other QP goes on as before. A second
-QP that waits at the same time keeps its own waiting requests, and its further
-packets are dropped. Three or more QPs that wait at once can fill all 16 places
-(8, 4 and 4), and the head of the receive queue then waits until the first of
-their waiting requests stops waiting. That takes up to one host read latency, or
-two for a SEND whose receive WQE read is followed by a page-list read.
+(32 buffer slots) and 32 held ones (128 buffer slots), and its further packets are
+dropped until the read returns, while every other QP goes on as before. At a 4 KB
+MTU the same QP keeps 8 waiting requests (128 buffer slots) and 3 held ones (48),
+about 1,400 cycles of line rate. A second QP that waits at the same time keeps
+its own waiting requests within the shared cap, and its further packets are
+dropped. With three QPs that wait at once, the first may keep 8 places and the
+second 4. The third then keeps only its first waiting request, which leaves 3
+places to the QPs that do not wait.
 
 When the QP that the hold queue serves moves to ERROR or RESET, its held requests
 and its later requests that reach the hold queue are dropped (QP_STATE, or
 BUFFER_FULL if the QP is no longer in ERROR) until the hold queue is empty, even
 if the QP has been set up again meanwhile. So none of them is placed on a later
 connection of the QP.
+
+The last packet of a SEND or WRITE with immediate takes one of 32 completion
+records as it is taken in, and keeps it until its receive CQE is written. A
+message that is not its QP's oldest open message takes a record only while more
+than 4 are free and its QP holds fewer than 8. The oldest open message takes any
+free record, so every QP always completes. A last packet that finds no record it
+may take is dropped (BUFFER_FULL) before classification and is recovered as a
+loss. For example, QP 3 loses one packet and 30 one-packet SENDs arrive behind
+it. It keeps records for 8 of them, the others are dropped and resent, and at
+least 23 records stay for the other QPs.
 
 Bitmap pool
 ~~~~~~~~~~~
@@ -1369,8 +1413,9 @@ slot until its payload has been read, whether or not it has payload.
 
 The receive buffer has 256 slots of 256 bytes. A request or READ response takes
 one slot per 256 bytes of payload, at least one, when its first beat arrives, and
-it is dropped (BUFFER_FULL) only if too few slots are free at that moment, or if
-its QP waits at its cap and it cannot be held (see Receiving). So up
+it is dropped (BUFFER_FULL) only if too few slots are free at that moment, if
+its QP waits at its cap and it cannot be held, or if it ends a message and finds
+no completion record it may take (see Receiving). So up
 to 256 short requests can wait for placement without a drop, for example a burst
 of READ requests whose translations all miss. An ACK or NAK takes no slot, and it
 is dropped (BUFFER_FULL) only while 16 others are waiting to be processed.

@@ -233,7 +233,7 @@ A QP's two lines are kept by the lowest bit of the line number, so the line a
 stream is in and the line after it never compete for a slot. Whenever a packet
 finds that the line after its own is neither in the QP's other slot nor in the
 cache nor already being read, it starts a read of that line for its QP, as long
-as one line read stays free for a miss. Take a 1 MB WRITE over 4 KB pages at
+as two line reads stay free afterwards. Take a 1 MB WRITE over 4 KB pages at
 4 KB MTU: the first packet misses line 0 and starts reads of lines 0 and 1. Seven
 packets later the stream enters line 1, finds it in the QP's odd slot, and starts
 the read of line 2 into the even slot, about 900 cycles at line rate before it is
@@ -249,8 +249,14 @@ a burst mostly fetches the line that another QP is about to read for itself.
 
 A packet that misses waits in the miss table without holding up later packets. A
 line read is made for the QPN of the packet that started it, so an AXI error on it
-reaches the right QP. A line returning in the cycle a packet reads the QP lines is
-seen by that packet in the cache instead, which is written in the same cycle. The
+reaches the right QP. A QP that already has a line read out (each side counted
+apart) may start another only while three or more are free, so one QP that misses
+on many lines keeps at most six and a QP with none still gets one of the last two.
+Stage 3 compares the request's QP with the owners of the busy reads, and stage 4
+gates the allocation with the registered result. A miss that may not start its
+read goes round the pipeline again, as one that finds no free read does. A line
+returning in the cycle a packet reads the QP lines is seen by that packet in the
+cache instead, which is written in the same cycle. The
 valid bits of the QP lines are flops, so a WRITE_REGION, which first waits for
 every request and line read to finish, can drop all of them in one cycle.
 ``vdl_mpt`` counts each checked page-list access once, as a hit or a miss, for
@@ -816,28 +822,41 @@ placement, which serve every QP in turn, so it does not count. The ingress hands
 the hold stage each slot's QPN, waiting bit, buffer chunk count and a long-wait
 bit, set once the slot has been unresolved for 128 cycles. A cache hit or a pipeline
 answer never takes that long, so a long wait is always a host read. The hold
-stage counts, in every cycle, the waiting slots of the QP at the queue head and of
-the QP that owns the hold queue (16 compares and a popcount, all from flops).
+stage counts, in every cycle, the waiting slots of the QP at the queue head, of
+the QP that owns the hold queue and of all QPs, and the chunks of all waiting
+slots (16 compares, popcounts and a sum of 16 five-bit counts, all from flops).
 
-.. list-table:: Share of a waiting QP
+.. list-table:: Share of waiting QPs
    :header-rows: 1
 
    * - Resource
      - One waiting QP holds at most
-     - The others keep
+     - All waiting QPs hold at most
    * - Slots
      - 8 waiting slots. A QP takes a slot with fewer than 4 waiting, or with
        fewer than 8 while more than 8 slots are free
-     - 8 slots
+     - 12 waiting slots, counted when a QP that already waits takes one
    * - Receive buffer
-     - 128 chunks in its waiting slots and held packets together
-     - 128 chunks
+     - 176 chunks
+     - 176 chunks in waiting slots and held packets together, counted likewise
    * - Hold queue
      - all 32 entries, one QP at a time
-     - the queue head, which never waits for a QP at its cap
-   * - Miss table of ``vdl_mpt``
-     - one wait per unresolved slot, so 8 from the receive side
-     - 8 waits
+     - the same
+   * - Miss table of ``vdl_mpt`` (16 waits, shared with ``vdl_sq``)
+     - one wait per unresolved slot, so 8
+     - one wait per unresolved slot, as for slots
+   * - Line reads of ``vdl_mpt``
+     - 6 of 8, as a QP that holds one never takes the last 2
+     - 8
+   * - Completion records
+     - 8 for messages behind its oldest open one, and one for that
+     - 28, the last 4 going only to oldest open messages
+
+A QP with nothing waiting always takes a free slot, so the shared counts can pass
+12 slots and 176 chunks by one slot for each QP whose first request starts to wait
+there. Keeping the last slots for QPs with nothing waiting, whatever else waits,
+would turn those away too, and under the miss load of target 3, where many QPs
+each wait for one translation, it dropped their packets (``qps_target3``).
 
 Each cycle the hold stage offers the ingress one packet: the hold queue's head if
 its owner is under its cap, otherwise the descriptor queue's head if its QP is
@@ -848,23 +867,20 @@ of a QP at its cap while the hold queue is empty, which makes that QP the owner.
 When the hold queue empties, it is free for the next QP.
 
 A packet that should be held but cannot be, because the hold queue belongs to
-another QP or has no room left (32 entries, or 128 chunks for its QP), waits at the
+another QP or has no room left (32 entries, or 176 chunks of all waiting QPs), waits at the
 head while its QP is under its cap or has no long wait, because then it is held up
 for a few cycles only. Once its QP is over its cap in a long wait, the packet is
 passed to the ingress marked as a drop instead. It takes a slot for one pass,
 outside the op order and never counted as waiting, makes no context op and is
 freed by placement as a BUFFER_FULL drop, so the requester recovers it as a loss. For example, a 1 KB stream behind a
-1,000-cycle read keeps 8 waiting slots (32 chunks) and 24 held packets (96 chunks),
+1,000-cycle read keeps 8 waiting slots (32 chunks) and 32 held packets (128 chunks),
 and packets after that are dropped until the read returns, while other QPs' packets
 pass through the free slots.
 
 The hold queue serves one QP, so a second QP in a long wait at its cap loses its
 further packets rather than holding the head. Without the long-wait test, a QP
 whose translations are merely in flight would be dropped whenever the slots are
-short under placement backpressure. A QP below 4 waiting slots always takes a free
-slot. Keeping the last slots for QPs with nothing waiting would protect more waiting
-QPs at once, but under the miss load of target 3, where many QPs each wait for one
-translation, it dropped their packets (``qps_target3``).
+short under placement backpressure.
 
 When the context announces that the owner moves to ERROR, or software moves it to
 RESET, we cut the owner off. Its held packets then leave one a cycle as drops,

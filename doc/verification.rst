@@ -1242,6 +1242,10 @@ yet written to host memory.
        goodput alone. At least half of b's translations in the second window
        must miss, or the slow QP was not slow. Every WQE completes and every
        byte is exact.
+   * - rx_isolation_three
+     - As ``rx_isolation`` with three slow QPs, each streaming 1 KB WRITEs into
+       a region of its own whose every line of page list is read on demand, so
+       that the waiting QPs together reach the shared cap of the receive path.
 
 The results on the present RTL, with JOBS=2, are below.
 
@@ -1263,12 +1267,25 @@ The results on the present RTL, with JOBS=2, are below.
        payload, 20.85 and 20.87 Gb/s on the wire.
    * - rx_isolation (seed 495)
      - Passes. b drops no frame of the eight, and their goodput is 35.34 Gb/s
-       alone and 35.29 Gb/s beside the slow QP (-0.16 %, worst QP -0.31 %).
-       The slow QP sends 34.7 % of the line with up to 64 PSNs outstanding, b
-       holds up to 33 of its packets at once and drops 275 of them with
-       BUFFER_FULL, which a resends, and 885 of b's 984 translations in the
+       alone and 35.39 Gb/s beside the slow QP (+0.15 %, worst QP +0.23 %).
+       The slow QP sends 33.3 % of the line with up to 64 PSNs outstanding, b
+       holds up to 41 of its packets at once and drops 186 of them with
+       BUFFER_FULL, which a resends, and 933 of b's 996 translations in the
        window miss. Before the receive path bounded what a waiting QP holds, the
        test failed (case I2).
+   * - rx_isolation_three (seed 496)
+     - Passes. b drops no frame of the eight, and their goodput is 35.39 Gb/s
+       alone and 35.38 Gb/s beside the slow QPs (-0.05 %, worst QP -0.10 %).
+       The three slow QPs send 26.5 % of the line with up to 16 PSNs
+       outstanding each, b holds up to 26 of their packets at once and drops
+       229 of them with BUFFER_FULL, and all 758 of b's translations in the
+       window miss. The same test on the design before the shared cap of the
+       waiting QPs and the line-read limit also passes (-0.09 %, worst QP
+       -0.17 %), so it does not reach the case that the cap removes. The
+       ``vdl_rxo`` unit case ``hold_three`` does, and fails there. The slow QPs
+       get 19.43 Gb/s now against 26.18 Gb/s before, which we put down to the
+       smaller share of line reads and waiting slots without having measured
+       the two apart.
 
 One QP of MTU 256 alone reaches 37 Gb/s on the wire, nearly four times the tenth
 of the line it is owed in ``qps_mtus_alone``, so its own packet loop is not what
@@ -1276,7 +1293,7 @@ holds it to one packet per round there. The wait behind the full transmit queue
 is, and Scheduler allows a QP with small packets to fall short in that case. The
 test holds the requirement's deficit round robin instead, so either the design
 or that sentence has to change (case S1). The three runs took 106, 39 and 41 s of
-processor time, and ``rx_isolation`` 77 s.
+processor time, ``rx_isolation`` 83 s and ``rx_isolation_three`` 95 s.
 
 Cover points
 ------------

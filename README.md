@@ -75,8 +75,11 @@ What runs in this build, as exercised by `make test`:
   prepared for sending before the rewrite is translated again (`prot_region_rewrite*`,
   `send_region_rewrite*`). Hit and miss counts are registers.
 - A QP waiting for a page-list or receive WQE read keeps a bounded share of the receive slots
-  and buffer, and its further packets wait in a hold queue, so the other QPs pass it
-  (`rx_isolation`, `hold_*` unit tests of `vdl_rxo`).
+  and buffer, and its further packets wait in a hold queue, so the other QPs pass it. The
+  waiting QPs together keep at most 12 of the 16 receive slots and 176 of the 256 buffer slots,
+  one QP at most 9 of the 32 completion records and at most 6 of the 8 page-list line reads
+  (`rx_isolation`, `rx_isolation_three`, `hold_*` and `records_share` unit tests of `vdl_rxo`,
+  `fetch_share` of `vdl_mpt`).
 - Line side: header build, payload shift-merge, IPv4 checksum and CRC-32 at 64 bytes per cycle;
   a receive parser that never stalls the MAC and drops with a counted reason.
 - Scheduler with eight exact, minimum or best-effort classes, deficit round robin among the QPs
@@ -144,7 +147,8 @@ proof now runs only when what it reads has changed. The two-core time was not me
 | READs of 64 class 3 QPs in the target 2 mix, 32 READ jobs at the responder | the test's bounds, as target 2 | 39.85/30.08/19.91/10.15 %, Jain 0.9904 to 0.9995 | `make test` (`qps_target2_reads`) |
 | Ten backlogged QPs of one minimum class alone on the line, two each at MTU 256, 512, 1,024, 2,048 and 4,096, host read latency 1 to 1,000 cycles, 200,000 cycles | Jain >= 0.98 over bytes, every QP within two quanta (8,460 bytes) of the average, line at least 95 % busy | Jain 1.0000, worst QP +2,353 bytes, line 75.7 % busy: missed (case S1) | `make test` (`qps_mtus_alone`) |
 | One and two QPs of MTU 256 alone on the line | none | one QP 31.20 packets per 1,000 cycles (37.38 Gb/s on the wire), two QPs 17.56 and 17.58 each | `make test` (`qps_mtu256_one`, `qps_mtu256_two`) |
-| Eight QPs on cached translations beside one QP whose every page needs a page-list read at 1,000 cycles of host latency | no drop of the eight, their goodput within 2 % of a run without the slow QP | no drop, 35.341 Gb/s alone and 35.279 Gb/s beside it (-0.18 %, worst QP -0.35 %) | `make test` (`rx_isolation`) |
+| Eight QPs on cached translations beside one QP whose every page needs a page-list read at 1,000 cycles of host latency | no drop of the eight, their goodput within 2 % of a run without the slow QP | no drop, 35.341 Gb/s alone and 35.394 Gb/s beside it (+0.15 %, worst QP +0.23 %) | `make test` (`rx_isolation`) |
+| The same eight beside three such QPs, each streaming 1 KB WRITEs | as above | no drop, 35.394 Gb/s alone and 35.375 Gb/s beside them (-0.05 %, worst QP -0.10 %) | `make test` (`rx_isolation_three`) |
 | Top-level tests | all pass or listed | 243 passed, 0 failed, 1 failing as a listed known issue (`qps_mtus_alone`); cover points 109 of 110 hit, `bitmap_second_resend` missed, so `bitmap_round_heavy` was added after the run (it hits the point when run alone, seeds 363 and 364) | `make test` |
 | Unit testbenches | all pass or listed | 219 passed, 0 failed in 13 suites, 3 failing as listed known issues (`share_pair`, `share_small_mtu`, `share_small_mtu_slow`) | `make test` |
 | Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +69 ps estimated before layout, 1,407,679 cells (260,916 registers), 722,306 um2, on the design before the receive hold stage, the scheduler's grant cap and the job-full NAK fix; not run again since | `make synth-top` |
@@ -164,13 +168,26 @@ Each line is a missing feature, a missed target or a failing test, with its reas
 failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 `dv/tests/failures.md`.
 
-- A QP that waits for a host read on the receive path keeps at most 8 of the 16 receive slots
-  and 128 of the 256 buffer slots, with its further packets in a hold queue of 32 and dropped as
-  BUFFER_FULL past that, so the other QPs go on (`rx_isolation`). Three QPs that wait at once
-  can still fill all 16 slots for one host read. At a 4 KB MTU the 8 waiting packets of one QP
-  already take its 128 buffer slots, so its further packets are dropped and resent even with no
-  loss on the link (review finding RI-3). One QP can still take every completion record but the
-  reserve of 4 behind a hole (RI-4), and every page-list line read of `vdl_mpt` (RI-5).
+- QPs that wait for host reads on the receive path keep at most 12 of the 16 receive slots and 176
+  of the 256 buffer slots between them, one QP at most 8 slots, with further packets in a hold
+  queue of 32 and dropped as BUFFER_FULL past that, so the other QPs go on (`rx_isolation`,
+  `rx_isolation_three`, `hold_three`). `rx_isolation_three` also passes on the design before the
+  shared cap, so only the unit case `hold_three` reaches the case the cap removes. The slow QPs of
+  `rx_isolation_three` get 19.43 Gb/s against 26.18 Gb/s before the change, which we put down to
+  the smaller share of line reads and waiting slots, not measured apart. A QP whose first request starts to wait is not held to that
+  cap, so each QP that starts to wait once it is reached takes one slot more. The waiting QPs'
+  packets that cannot be kept are dropped and resent even with no loss on the link (229 of the
+  three slow QPs in `rx_isolation_three`). A QP keeps at most 6 of the 8 page-list line reads, so
+  a 4 KB stream that misses on every page gets about 6 pages per read latency, some 80 % of the
+  line at 1,000 cycles, and its further packets are dropped (RI-3). That figure is reckoned from
+  the limits and was not run at the top level.
+- A translation that finds no line read it may start goes round the `vdl_mpt` pipeline again,
+  and replays take its first stage ahead of new requests. Five or more such requests, one per
+  pipeline stage, would keep every other translation out until a line read returns (RI-7).
+  Parking such misses in the miss table until a line read is free is needed to remove this.
+- A completion record taken for a message behind a hole is held until the hole is filled. A QP
+  keeps at most 8 such records, so its further SENDs and WRITEs with immediate behind the hole
+  are dropped and resent (`records_share`).
 - A QP that already holds a READ job may take another only while more than 8 of the 32 are
   free, so with few busy QPs up to 8 jobs can stay idle (`read_jobs_full_long` takes 11 % more
   cycles than before the rule). While a job-full NAK of a QP is held for a freed job, every
