@@ -27,6 +27,7 @@ tests=(
   "share_small_mtu|tb_sq_share|+test=share_small_mtu"
   "share_pair|tb_sq_share|+test=share_pair"
   "share_three|tb_sq_share|+test=share_three"
+  "share_away_single|tb_sq_share|+test=share_away_single"
   "responses_busy|tb_sq|+test=responses_busy"
   "error_flush_deep|tb_sq|+test=error_flush_deep"
   "rewrite_responses|tb_sq|+test=rewrite_responses"

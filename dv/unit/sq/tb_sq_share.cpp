@@ -79,6 +79,7 @@ struct Qp {
   int cls = 0;
   int mtu_code = 2;
   int log = 4;
+  uint32_t length = 0;
   uint64_t base = 0;
   uint32_t posted = 0;
   uint32_t completed = 0;
@@ -98,8 +99,11 @@ struct Config {
   int background_qps = 0;       // QPs with a 1,024-byte MTU in class 0
   int background_mtu = 2;
   double expect_share = -1;     // percent of the bytes for the measured class, when checked
+  double share_min = -1;        // least percent of the bytes for the measured class, when checked
+  double line_min = 90.0;
   int shares[8] = {255, 0, 0, 0, 0, 0, 0, 0};
   uint32_t length = 16384;      // every WQE a WRITE of this many bytes
+  uint32_t background_length = 0;  // WRITE length of the class 0 QPs, when not the same
   long warmup = 20000;
   long measure = 200000;
   int pl_min = 20;              // payload read latency, in order
@@ -259,7 +263,7 @@ void Bench::post(Qp& qp) {
   while (qp.posted - qp.completed < ring) {
     uint32_t index = qp.posted++;
     uint64_t addr = qp.base + (uint64_t)(index & (ring - 1)) * 64;
-    wqe_length_[addr] = cfg_.length;
+    wqe_length_[addr] = qp.length;
   }
   if ((qp.posted & 0xFFFF) != qp.doorbell_pi) {
     qp.doorbell_pi = qp.posted & 0xFFFF;
@@ -570,6 +574,7 @@ int Bench::run() {
     qp.cls = measured ? cfg_.measured_class : 0;
     qp.mtu_code = measured ? cfg_.mtus[i] : cfg_.background_mtu;
     qp.base = 0x200000000ull + (uint64_t)i * 0x100000ull;
+    qp.length = measured || !cfg_.background_length ? cfg_.length : cfg_.background_length;
     qp.next_psn = qp.una = range(0, 0xFFFFFF);
     qps_.push_back(qp);
     cfg_queue_.push_back(int(i));
@@ -625,8 +630,11 @@ int Bench::run() {
   if (cfg_.expect_share >= 0)
     CHECK(std::fabs(class_share - cfg_.expect_share) <= 2.0, "class %d has %.1f %% of the bytes, "
           "expected %.1f %%", cfg_.measured_class, class_share, cfg_.expect_share);
+  if (cfg_.share_min >= 0)
+    CHECK(class_share >= cfg_.share_min, "class %d has %.1f %% of the bytes, expected at least %.1f %%",
+          cfg_.measured_class, class_share, cfg_.share_min);
   if (cfg_.check_line)
-    CHECK(line > 90.0, "the line is %.1f %% busy", line);
+    CHECK(line >= cfg_.line_min, "the line is %.1f %% busy, below %.1f %%", line, cfg_.line_min);
   else
     std::printf("- line use not checked with so few QPs\n");
   if (g_errors) {
@@ -684,6 +692,24 @@ int main(int argc, char** argv) {
       cfg.pl_max = 1000;
     }
     cfg.seed = slow ? 57 : 56;
+  } else if (test == "share_away_single") {
+    // Half the line each for a class whose only QP sends single-packet 256-byte WRITEs from a
+    // full SQ and a class of four 4,096-byte QPs with long WRITEs, payload read in 500 cycles.
+    // The small QP is held by its own loop to a third of the line or so, and its slots must go
+    // to the other class, so the line stays busy and the other class takes the rest.
+    cfg.mtus = {4, 4, 4, 4};
+    cfg.measured_class = 1;
+    cfg.length = 1 << 20;
+    cfg.background_qps = 1;
+    cfg.background_mtu = 0;
+    cfg.background_length = 256;
+    cfg.shares[0] = 128;
+    cfg.shares[1] = 128;
+    cfg.share_min = 60.0;
+    cfg.line_min = 95.0;
+    cfg.pl_min = 500;
+    cfg.pl_max = 500;
+    cfg.seed = 58;
   } else if (test == "share_1024") {
     // Every QP backlogged, MTUs 256 to 4,096 bytes in turn
     for (int i = 0; i < 1024; i++) cfg.mtus.push_back(i % 5);

@@ -1085,3 +1085,39 @@ here after its fix, with its status, so that the test that found it is known.
   and 35.29 Gb/s beside the slow QP (-0.16 %, worst QP -0.31 %). b holds up to 33
   packets of the slow QP at once, taken and not yet written (8 waiting and 24
   held make 32), and drops 275 of them, which a resends.
+
+## S2: a class whose only QP sends single-packet WRITEs leaves the line idle in the unit bench (vdl_sched, vdl_sq or the unit bench)
+
+- Stimulus: `vdl_sq` unit case `share_away_single` (vdl_sq with the real
+  `vdl_sched`). Class 0 (minimum, share 128) has one QP that keeps its SQ of 16
+  WQEs full of 256-byte WRITEs at MTU 256, one packet each. Class 1 (minimum,
+  share 128) has four QPs with 1 MB WRITEs at MTU 4,096. Payload reads take
+  exactly 500 cycles, and 200,000 cycles are measured after 20,000 of warm-up.
+- Expected: a slot the chosen QP cannot use goes to the next eligible QP, and
+  Scheduler says that a QP that cannot use its turn never costs the others a
+  slot. The class 0 QP goes through grant, op and the preparation of its next
+  message for every packet, so it carries at most about a third of the line, and
+  the four class 1 QPs, eligible at nearly every decision, take the rest. The
+  test asks for the line at least 95 % busy and class 1 at least 60 % of the
+  bytes (design review RD-5).
+- Seen: the line is 74.5 % busy. Class 1 gets 92.2 % of the bytes (Jain 1.0000,
+  264 or 265 packets per QP), so the class 0 QP gets 7.8 %, and the scheduler
+  makes 2,230 grants in 220,000 cycles, about one per 98 cycles. The same case
+  with payload reads of 20 to 200 cycles, and with 64 KB WRITEs in class 1,
+  gives 74.4 % each, so neither the host latency nor the message length sets
+  it. The older case `share_small_mtu` (eight 16 KB QPs in class 1, reads of 20
+  to 200 cycles) shows the same line figure, 74.5 %, beside its share shortfall
+  (case S1).
+- The top-level test `qps_share_away_single` of the same classes runs between
+  the instances at a host latency of 500 and gets a's port 99.9 % busy, with
+  class 1 at 93.7 % and the class 0 QP at 6.3 %. The cause of the difference is
+  not known. The unit bench models the frame builder, the DMA engine and the
+  translations, so the shortfall may come from those models rather than from
+  the design.
+- Suspect: the class wait of `vdl_sched`, in which a class with deficit left
+  whose QP is away waits up to 63 decisions while 8 or more descriptors are
+  queued or claimed. In the window the class 0 QP sends about 970 packets and
+  class 1 about 1,060, so the two classes get about as many grants, one per 98
+  cycles overall, which such a wait would explain. This is not confirmed, as no
+  RTL was read.
+- Status: open.
