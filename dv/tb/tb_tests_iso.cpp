@@ -374,6 +374,122 @@ bool test_mtu_shares(Bench& b) {
   return ok;
 }
 
+// A minimum class whose only QP is held by its own loop beside a backlogged minimum class
+
+// Class 0 has one QP that keeps its SQ full of single-packet WRITEs, and class 1 has QPs with
+// long WRITEs at a large MTU, half the line each. The small QP cannot use every turn of its
+// class, and every turn it cannot use must go to class 1, so a's port stays busy and class 1
+// takes what class 0 leaves.
+bool test_class_away(Bench& b) {
+  if (!b.bring_up()) return false;
+  uint32_t small_mtu = uint32_t(b.opt.num("small_mtu", 256));
+  uint32_t small_size = uint32_t(b.opt.num("small_size", 256));
+  size_t small_depth = size_t(b.opt.num("small_depth", 1 << b.opt.num("sq_log", 6)));
+  int long_qps = int(b.opt.num("long_qps", 4));
+  uint32_t long_mtu = uint32_t(b.opt.num("long_mtu", 4096));
+  uint32_t long_size = uint32_t(b.opt.num("long_size", 65536));
+  size_t long_depth = size_t(b.opt.num("long_depth", 2));
+  std::vector<int64_t> shares = b.opt.list("shares");
+  if (shares.size() != 2) shares = {128, 128};
+  uint64_t warmup = uint64_t(b.opt.num("warmup", 10000));
+  uint64_t cycles = uint64_t(b.opt.num("measure", 40000));
+  double busy_min = b.opt.real("busy_min", 95.0);
+  double long_min = b.opt.real("long_share_min", 60.0);
+  set_class(b, 0, VDL_CLASS_MINIMUM, uint32_t(shares[0]));
+  set_class(b, 1, VDL_CLASS_MINIMUM, uint32_t(shares[1]));
+
+  // One destination region at b, handed out to the QPs in chunks
+  Streams f(b);
+  uint64_t chunk = std::max<uint64_t>(131072, 2 * uint64_t(long_size));
+  uint64_t dst_bytes =
+      uint64_t(double(warmup + cycles + 100000) * kLineBytesPerCycle) + uint64_t(long_qps + 1) * 2 * chunk;
+  Buffer dst = b.host[1]->create_region(dst_bytes, 7, VDL_RIGHT_LOCAL_WRITE | VDL_RIGHT_REMOTE_WRITE, false,
+                                        f.rng.below(4096), true);
+  uint64_t cursor = dst.va;
+  auto placed = [&](Stream& s) {
+    uint32_t length = s.length;
+    auto next = std::make_shared<uint64_t>(0);
+    auto end = std::make_shared<uint64_t>(0);
+    s.dst = &dst;
+    s.feed = true;
+    s.place = [&, next, end, length, chunk](uint64_t) {
+      if (*next + length > *end) {
+        *next = cursor;
+        *end = cursor + chunk;
+        cursor += chunk;
+        if (cursor > dst.va + dst.length) {
+          VDL_ERROR("the destination region at b is full");
+          b.world->stopped = true;
+        }
+      }
+      uint64_t at = *next;
+      *next += length;
+      return at;
+    };
+  };
+  placed(f.add(10, 110, small_mtu, 0, small_size, small_depth));
+  for (int i = 0; i < long_qps; i++) placed(f.add(uint32_t(11 + i), uint32_t(111 + i), long_mtu, 1, long_size, long_depth));
+  if (f.failed) return false;
+
+  uint64_t first_data = 0, window_start = UINT64_MAX, window_end = UINT64_MAX, line_bytes = 0;
+  b.board.tx_hook = [&](int side, const vdl::Packet& p, uint64_t cycle) {
+    if (side != 0) return;
+    if (!vdl::is_ack_or_nak(p.opcode) && !first_data) first_data = cycle;
+    if (cycle < window_start || cycle >= window_end) return;
+    uint64_t wire = vdl::wire_bytes(p.payload.size() + size_t(vdl::kMinFrame));
+    line_bytes += wire;
+    int index = f.stream_of_b(p.qpn);
+    if (index < 0 || !vdl::is_write(p.opcode)) return;
+    Stream& s = f.streams[size_t(index)];
+    s.wire_bytes += wire;
+    s.payload += p.payload.size();
+    s.frames++;
+  };
+
+  f.feed();
+  if (!b.world->run_until([&] { return first_data != 0; }, 100000, "the first data frame")) return false;
+  window_start = first_data + warmup;
+  window_end = window_start + cycles;
+  bool ok = f.run_to(window_end);
+  if (ok) ok = f.drain(uint64_t(b.opt.num("drain_limit", 600000)));
+
+  // Bytes of each class in the window
+  double class_bytes[2] = {0, 0};
+  std::vector<double> long_bytes;
+  std::printf("%-8s %-6s %-6s %-10s %-12s %-10s\n", "QP of a", "class", "MTU", "frames", "wire bytes", "Gb/s");
+  for (size_t i = 0; i < f.streams.size(); i++) {
+    const Stream& s = f.streams[i];
+    int cls = i == 0 ? 0 : 1;
+    class_bytes[cls] += double(s.wire_bytes);
+    if (cls == 1) long_bytes.push_back(double(s.wire_bytes));
+    std::printf("%-8u %-6d %-6u %-10llu %-12llu %-10.2f\n", s.qpn_a(), cls, s.lane.qp[0].mtu(),
+                (unsigned long long)s.frames, (unsigned long long)s.wire_bytes,
+                double(s.wire_bytes) * 8 * kCoreGhz / double(cycles));
+  }
+  double total = class_bytes[0] + class_bytes[1];
+  double busy = 100.0 * double(line_bytes) / (double(cycles) * kLineBytesPerCycle);
+  double long_share = total > 0 ? 100.0 * class_bytes[1] / total : 0;
+  std::printf("class_away %s: a's port %.1f %% busy (bound >= %.0f %%), class 0 %.1f %% and class 1 %.1f %% of the "
+              "bytes (bound for class 1 >= %.0f %%), Jain %.4f over class 1, window cycles %llu to %llu, make test "
+              "(%s)\n",
+              b.name.c_str(), busy, busy_min, total > 0 ? 100.0 * class_bytes[0] / total : 0, long_share, long_min,
+              jain(long_bytes), (unsigned long long)window_start, (unsigned long long)window_end, b.name.c_str());
+  if (!total) VDL_ERROR("no data frame left a in the measured window");
+  if (!f.streams.front().frames) VDL_ERROR("class 0 sent nothing in the window, so it never held a slot");
+  if (busy < busy_min) VDL_ERROR("a's port was %.1f %% busy in the window, below %.0f %%", busy, busy_min);
+  if (long_share < long_min)
+    VDL_ERROR("class 1 had %.1f %% of the bytes in the window, below %.0f %%", long_share, long_min);
+
+  f.expect_memory();
+  if (ok) {
+    for (const Stream& s : f.streams) {
+      expect_qp(b, 0, s.qpn_a(), VDL_QPS_RTS, -1);
+      expect_qp(b, 1, s.qpn_b(), VDL_QPS_RTS, -1);
+    }
+  }
+  return ok;
+}
+
 // Receive isolation
 
 // Slot n of a region whose 4 KB pages are read line by line from its page list. Consecutive slots
@@ -597,6 +713,8 @@ bool run_iso_test(const std::string& test, Bench& b, bool* ok) {
     *ok = test_mtu_shares(b);
   else if (test == "rx_isolation")
     *ok = test_rx_isolation(b);
+  else if (test == "class_away")
+    *ok = test_class_away(b);
   else
     return false;
   return true;

@@ -339,6 +339,9 @@ bool test_receive_write_error(Bench& b) {
 // a's QP sends WRITEs of its whole source region at a low pacer rate. The source region moves to
 // new pages with the same data, and its old pages go to another region and are filled with a
 // marker at once. No packet that leaves after the command may carry anything but the source data.
+// With rewrite_packets the region moves after that many data packets, and again after as many
+// more up to rewrites times, each time rewrite_delay cycles after the last packet, so that the
+// command meets packets already translated and waiting for their pacer.
 bool test_send_region_rewrite(Bench& b) {
   if (!b.bring_up() || !b.connect(5, 9)) return false;
   vdl::Rng rng = b.world->rng.fork(7);
@@ -353,10 +356,15 @@ bool test_send_region_rewrite(Bench& b) {
   vdl::Bytes data = source.read(b.endpoint[0]->memory(), source.va, size);
   set_pacer(b, 0, qpn, uint32_t(b.opt.num("pace_rate", 0x2000)), uint32_t(b.opt.num("pace_burst", 1024)));
 
-  uint64_t done_at = 0;
+  uint64_t done_at = 0, last_packet_at = 0;
   int stale = 0, resent_after = 0;
+  size_t packets = 0, packets_after = 0;
   b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t) {
-    if (side != 0 || !vdl::is_write(k.opcode) || !done_at) return;
+    if (side != 0 || !vdl::is_write(k.opcode)) return;
+    packets++;
+    last_packet_at = b.world->cycle;
+    if (!done_at) return;
+    packets_after++;
     bool same = k.offset + k.payload.size() <= data.size() &&
                 std::equal(k.payload.begin(), k.payload.end(), data.begin() + long(k.offset));
     if (!same && stale++ < 4)
@@ -372,6 +380,9 @@ bool test_send_region_rewrite(Bench& b) {
 
   size_t sent = 0;
   size_t rewrite_after = size_t(b.opt.num("rewrite_after", 2));
+  size_t rewrite_packets = size_t(b.opt.num("rewrite_packets", 0));
+  int rewrites = int(b.opt.num("rewrites", 1)), rewritten = 0;
+  uint64_t rewrite_delay = uint64_t(b.opt.num("rewrite_delay", 0));
   auto post = [&] {
     while (sent < count && b.host[0]->sq_space(qpn) > 0) {
       SendWqe w;
@@ -399,12 +410,16 @@ bool test_send_region_rewrite(Bench& b) {
   bool ok = true;
   while (ok && b.board.outstanding_total()) {
     b.world->run(64);
-    if (!done_at && b.board.outstanding(0, qpn, false) <= count - rewrite_after) {
+    bool due = rewrite_packets
+                   ? rewritten < rewrites && packets >= rewrite_packets * size_t(rewritten + 1) &&
+                         b.world->cycle >= last_packet_at + rewrite_delay
+                   : !done_at && b.board.outstanding(0, qpn, false) <= count - rewrite_after;
+    if (due) {
       std::vector<uint64_t> old = source.pages;
       move_region(b, 0, source, copy_pages(b, 0, source), source.key);
-      done_at = b.world->cycle;
+      if (!done_at) done_at = b.world->cycle;
       Buffer other = source;
-      other.index = 3600;
+      other.index = 3600 + uint32_t(rewritten++);
       other.key = (uint32_t(rng.below(1u << 20)) << 12) | other.index;
       move_region(b, 0, other, old, other.key);
       for (uint64_t page : old)
@@ -418,6 +433,8 @@ bool test_send_region_rewrite(Bench& b) {
   }
   if (ok) b.quiesce(2000);
   if (!done_at) VDL_ERROR("the source region was never rewritten");
+  if (rewritten < rewrites) VDL_ERROR("the source region was rewritten %d times, not %d", rewritten, rewrites);
+  if (done_at && !packets_after) VDL_ERROR("no data packet left a after the first rewrite");
   for (size_t i = 0; i < count; i++) {
     uint64_t at = 0;
     for (const vdl::Segment& s : dst.translate(dst.va + i * size, size)) {
@@ -425,8 +442,9 @@ bool test_send_region_rewrite(Bench& b) {
       at += s.length;
     }
   }
-  std::printf("rewrite completed at cycle %llu, %d packets after it carried other bytes, %d resends after it\n",
-              (unsigned long long)done_at, stale, resent_after);
+  std::printf("first rewrite completed at cycle %llu, %d rewrites, %zu of %zu data packets after it, %d of them "
+              "with other bytes, %d resends after it\n",
+              (unsigned long long)done_at, rewritten, packets_after, packets, stale, resent_after);
   return ok;
 }
 

@@ -203,7 +203,9 @@ bool test_protection(Bench& b) {
   size_t count = size_t(b.opt.num("count", 12));
   vdl::Rng rng = b.world->rng.fork(7);
   uint32_t qa = victim.qp[0].qpn, qb = victim.qp[1].qpn;
-  bool local = fault == "lkey" || fault == "lcross";
+  bool tail = fault == "ltail";
+  bool local = fault == "lkey" || fault == "lcross" || tail;
+  uint32_t mtu = victim.qp[0].mtu();
 
   // Bystander traffic both ways, and the victim's own messages around the bad one
   use_lane(b, bystander);
@@ -230,7 +232,7 @@ bool test_protection(Bench& b) {
   if (fault == "rights") target.rights = VDL_RIGHT_REMOTE_READ | VDL_RIGHT_LOCAL_WRITE;
   if (fault == "invalid") target.valid = false;
   bool bounds = fault == "below" || fault == "above" || fault == "cross";
-  Buffer region = write_region(b, 1, target, bounds);
+  Buffer region = write_region(b, 1, target, bounds || tail);
 
   SendWqe w;
   w.opcode = VDL_WOP_WRITE;
@@ -246,6 +248,10 @@ bool test_protection(Bench& b) {
   if (fault == "lkey") w.lkey ^= 1u << 12;
   if (fault == "lcross") w.laddr = victim.flow.src.va + victim.flow.src.length - bad_size / 2;
 
+  // The last packet alone runs past the end of the source region
+  uint32_t good_bytes = (bad_size - 1) / mtu * mtu;
+  if (tail) w.laddr = victim.flow.src.va + victim.flow.src.length - good_bytes;
+
   b.board.allow_error(0, qa);
   b.board.allow_error(1, qb);
   b.board.allow_pending_receives(1, qb);
@@ -254,19 +260,31 @@ bool test_protection(Bench& b) {
     if (side == 0 && c.qpn == qa && c.opcode < 4 && c.status) errors.cqes.push_back(c);
   };
   int naks = 0, bad_frames = 0;
-  b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t) {
+  std::vector<uint32_t> bad_offsets;
+  std::vector<uint64_t> bad_cycles;
+  b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
     if (side == 1 && k.opcode == vdl::kNak && k.qpn == qa) {
       naks++;
       if (k.syndrome != vdl::kSynRemoteAccess)
         VDL_ERROR("b NAKed with syndrome %u, expected remote access (%u)", k.syndrome, vdl::kSynRemoteAccess);
     }
-    if (side == 0 && k.qpn == qb && vdl::is_write(k.opcode) && k.raddr == w.raddr) bad_frames++;
+    if (side == 0 && k.qpn == qb && vdl::is_write(k.opcode) && k.raddr == w.raddr) {
+      bad_frames++;
+      bad_offsets.push_back(k.offset);
+      bad_cycles.push_back(cycle);
+    }
   };
 
   // The good messages before the bad one complete first, so the bad WQE is the oldest outstanding
   post_lane(b, victim, before);
   bool ok = b.world->run_until([&] { return b.board.outstanding(0, qa, false) == 0; }, 1000000,
                                "the victim's first messages");
+  // The pacer holds each packet of the bad WQE for its grant. The ACKs of the packets that left
+  // reach a's QP in ERROR and are dropped there.
+  if (tail) {
+    set_pacer(b, 0, qa, uint32_t(b.opt.num("pace_rate", 0x8000)), uint32_t(b.opt.num("pace_burst", 1024)));
+    b.drops_expected |= 1u << vdl::kDropQpState;
+  }
   uint16_t bad_index = post_one(b, victim, 0, w);
   cover("protection_" + fault);
   ok = ok && drive_lanes(b, {&victim, &bystander, &bystander_ba}, 4000000);
@@ -286,7 +304,31 @@ bool test_protection(Bench& b) {
   }
   if (ok) {
     expect_qp(b, 0, qa, VDL_QPS_ERROR, local ? VDL_ST_LOCAL_PROTECTION : VDL_ST_REMOTE_ACCESS);
-    if (local) {
+    if (tail) {
+      // Every packet ahead of the failing one leaves once, and the failing one never does
+      expect_lane_state(b, victim, 1, VDL_QPS_RTS);
+      std::string sent_at;
+      for (size_t i = 0; i < bad_offsets.size(); i++)
+        sent_at += " " + std::to_string(bad_offsets[i]) + "@" + std::to_string(bad_cycles[i]);
+      std::printf("failing WQE's packets as offset@cycle:%s\n", sent_at.empty() ? " none" : sent_at.c_str());
+      std::sort(bad_offsets.begin(), bad_offsets.end());
+      bad_offsets.erase(std::unique(bad_offsets.begin(), bad_offsets.end()), bad_offsets.end());
+      std::string seen;
+      for (uint32_t o : bad_offsets) seen += " " + std::to_string(o);
+      std::vector<uint32_t> wanted;
+      for (uint32_t o = 0; o < good_bytes; o += mtu) wanted.push_back(o);
+      if (bad_offsets != wanted)
+        VDL_ERROR("a sent the failing WQE's packets at offsets%s, expected every offset below %u and none from %u",
+                  seen.empty() ? " none" : seen.c_str(), good_bytes, good_bytes);
+      vdl::Bytes data = victim.flow.src.read(b.endpoint[0]->memory(), w.laddr, good_bytes);
+      uint64_t at = 0;
+      for (const vdl::Segment& g : region.translate(w.raddr, good_bytes)) {
+        b.board.expect_bytes(1, g.phys, vdl::Bytes(data.begin() + long(at), data.begin() + long(at + g.length)));
+        at += g.length;
+      }
+      expect_untouched(b, 1, region.translate(w.raddr + good_bytes, bad_size - good_bytes));
+      cover("protection_local_tail");
+    } else if (local) {
       expect_lane_state(b, victim, 1, VDL_QPS_RTS);
       if (bad_frames) VDL_ERROR("a sent %d frames of a WQE whose local check fails", bad_frames);
     } else {
