@@ -1278,6 +1278,91 @@ test holds the requirement's deficit round robin instead, so either the design
 or that sentence has to change (case S1). The three runs took 106, 39 and 41 s of
 processor time, and ``rx_isolation`` 77 s.
 
+Scheduling beside a slow class and translation of waiting packets
+-----------------------------------------------------------------
+
+These tests come from the review of the change that prepares each QP's next new
+packet ahead, admits grants by queued wire bytes and lets a class wait for a QP
+that is away (design review RD-5, RD-6 and RD-10). They are written from the
+requirements and the specification and run against the present design as well,
+so that a change of the transmit path is measured against the same bounds.
+
+``qps_share_away_single`` (``--test=class_away`` in ``dv/tb/tb_tests_iso.cpp``) puts
+one QP of a in class 0 and four in class 1, both minimum classes with share 128.
+The class 0 QP keeps its SQ of 64 WQEs full of single-packet 256-byte WRITEs at
+MTU 256, and each class 1 QP keeps two 64 KB WRITEs posted at MTU 4,096. Host read
+latency is exactly 500 cycles on both sides. Wire bytes are counted on a's port
+over 40,000 cycles that start 10,000 cycles after the first data frame. A QP
+whose every head is the last packet of its message goes through grant, op and
+the preparation of the next message for every packet, a loop that carries about
+a third of the line at MTU 256. The slots it cannot use must go to class 1 (a slot
+the chosen QP cannot use goes to the next eligible QP), so a's port must be at
+least 95 % busy and class 1 must get at least 60 % of the bytes. The 60 % holds
+only while the class 0 QP cannot carry more than about 35 % of the line by
+itself. A design whose loop carries more would have to be held to class 1's
+minimum instead. The class 1 WRITEs are 64 KB rather than 1 MB so that the
+drain after the window stays short. Every head of theirs except one in 16 has a
+packet after it. The ``vdl_sq`` unit case ``share_away_single``
+(``dv/unit/sq/tb_sq_share.cpp``, with the real ``vdl_sched``) runs the same
+classes for 200,000 cycles with 1 MB WRITEs, payload reads of exactly 500 cycles
+and the same two bounds.
+
+``send_region_rewrite_mtu256`` and ``send_region_rewrite_slow`` extend
+``send_region_rewrite``. a's QP sends one WRITE of its whole source region with
+its pacer at 250 cycles per 64 bytes (MTU 256, 4 KB) or 125 cycles per 64 bytes
+(MTU 1,024, 8 KB). At MTU 256 the packets leave about 1,500 cycles apart. After
+every 4 (or 3) data packets, and 500 (or 1,000) cycles after the last of them,
+the source region is moved to new pages with the same data, three times (or
+twice) in all. Each rewrite thus meets a
+packet that was translated and now waits for its pacer, and in a design that
+prepares packets ahead, a second one behind it. As in ``send_region_rewrite``,
+the old pages go to another region and are filled with a marker as soon as the
+command returns, and every data packet that leaves a after the first rewrite
+must carry the source data. Note that the test sees payload on the wire, not
+host reads, so a read of an old page whose data is never sent goes unnoticed.
+The reference model ignores the pacer, so these two have no model-only run.
+
+``local_prot_tail`` adds the case ``ltail`` to the protection test. After one
+good WRITE, a's QP is paced at 255 cycles per 64 bytes, the slowest rate that
+SET_PACER takes, with a burst of 64 bytes. It then posts a 3 KB WRITE at MTU
+1,024 whose last 1 KB lies past the end of its source region, and two more
+WRITEs. Packets 0 and 1 must leave and land at b, packet 2 must never leave,
+and the bytes after it at b must stay untouched. a's QP must end in ERROR with
+LOCAL_PROTECTION, its first error completion must be the bad WQE's, with FLUSH,
+and every WQE must complete once. The specification does not yet say which
+packets of a message leave before one fails its local check, so the test holds
+the present behaviour, in which every packet before the failing one leaves.
+``local_prot_tail_model`` runs the same case between two reference models,
+which also send packets 0 and 1.
+
+The results on the present RTL, with JOBS=2 under ``taskset -c 0-5``, are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Result
+   * - qps_share_away_single (seed 521)
+     - Passes. a's port is 99.9 % busy and class 1 gets 93.7 % of the bytes
+       (Jain 1.0000 over its four QPs). The class 0 QP sends 211 frames, 6.3 %
+       of the bytes, far below what its own loop could carry, as in
+       ``share_small_mtu`` (case S1). 22 s of processor time.
+   * - share_away_single (``vdl_sq`` unit)
+     - Fails, listed as a known issue (case S2). The line is 74.5 % busy and
+       class 1 gets 92.2 % of the bytes. With payload reads of 20 to 200 cycles
+       or 64 KB WRITEs the line is 74.4 % busy. 8 s of processor time.
+   * - send_region_rewrite_mtu256 (seed 522)
+     - Passes. 12 of the 16 data packets leave after the first of three
+       rewrites, all with the source data. 9 s of processor time.
+   * - send_region_rewrite_slow (seed 523)
+     - Passes. 5 of the 8 data packets leave after the first of two
+       rewrites, all with the source data. 6 s of processor time.
+   * - local_prot_tail (seed 524), local_prot_tail_model (seed 525)
+     - Both pass with packets at offsets 0 and 1,024 on the wire and none at
+       2,048. In the RTL run packet 1 leaves 4,512 cycles after packet 0, so it
+       waits for its pacer. 4 s of processor time for the RTL run.
+
 Cover points
 ------------
 
