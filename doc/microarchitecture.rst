@@ -301,24 +301,6 @@ grant it issues the context op, then the payload read (one DMA request per
 physical segment) and then the descriptor to ``vdl_txb``, so descriptors and
 payload data reach ``vdl_txb`` in the same order.
 
-Every QP has two rows for new packets, the head and the one prepared ahead. The
-state loop keeps the position of the head (WQE index and byte offset), and once
-the head is in translation it asks for the packet one MTU further into the same
-message, in the other row. Preparation reports that packet as past the end when
-the head is the last packet of its message or a READ request, whose op may clip
-its count, and then nothing is prepared ahead until the head has left. When the
-op of the head passes, the row prepared ahead becomes the head, and the state
-loop and ``vdl_sq_issue`` each flip the QP's head bit. A refused op leaves both
-rows as they are. A head row translated before a region rewrite is not sent and is
-prepared again in its own row, and the row ahead, if it is stale too, is found so
-when it becomes the head. In ERROR the row ahead is given up once it is out of
-translation, because the flush walk starts at the head. For example, a 16 KB
-WRITE at MTU 256 has its packet at offset 512 in translation while the packet at
-256 waits for its grant, and when the op for 256 passes, 512 is offered at once
-and 768 goes into translation. Only new packets are prepared ahead. Their PSN
-comes from the op, so a packet prepared ahead is never sent twice, and
-retransmissions keep their own row and step slots.
-
 A QP whose WQE fetch or preparation finds its queue full is kicked and passes
 through the state loop again later. Kicked QPs are taken round robin, the next
 one found a cycle ahead, so while room is short every QP gets its turn rather
@@ -508,43 +490,23 @@ write it back in the cycle the QP is released. A refused op therefore costs the
 QP nothing, and the class gets the difference between the two lengths back. The
 grant-time lengths wait in a FIFO for their charges, which return in grant order.
 
-A QP's rate is set by its deficit, not by the loop from one of its grants to the
-next, and three rules keep that loop short and keep grants from waiting where they
-would hold their QPs.
+At most two data or READ grants are out at a time, counted from the decision to
+the release that follows the charge, and a grant is made only while ``vdl_sq``
+could run its op at once (``sq_sched_room``, room in its queues and no grant
+waiting). ACK grants are subject to neither. A QP is thus chosen about when its op
+can run, and no QP is held by a grant that waits for descriptor room. With the
+earlier cap of eight and no room flag, grants waited in the grant queue of
+``vdl_sq`` while the line was the bottleneck, eight QPs were held at every
+decision, a class of ten QPs could only choose between the other two, and every
+QP sent one packet per pass whatever its packet length. In the ``vdl_sq`` unit case
+``share_mtus_alone`` (ten QPs with MTUs of 256 to 4,096 bytes alone on the line)
+that gave Jain's index 0.60, and the design now gives 1.00.
 
-First, the next new packet of a QP is prepared while the one before waits for its
-grant and op (see Transmit path). When the charge of the head releases the QP, its
-next packet is already offered, so the loop is the grant, the transmit op and the
-charge, not the grant, the charge and a whole preparation. In the ``vdl_sq`` unit
-bench the loop took about 36 cycles with the preparation in it, and it takes 16
-when the next packet is ready. In ``share_pair`` (one QP at MTU 256 and one at
-4,096 alone on the line) the 256-byte QP now gets half the bytes, within 105,
-where it got 43 %.
-
-Second, grants are admitted by bytes. ``vdl_sq`` raises ``sq_sched_room`` while the
-wire bytes queued for the frame builder stay below 48 KB and its queues have room
-for another op. 48 KB keeps the line busy for about 1,500 cycles, more than a
-payload read of 1,000 cycles. Ops in flight are not counted in bytes, because
-counting each as a 4,230-byte frame made every 256-byte packet wait for 4 KB of
-room. The slot credits bound them, so the queue holds at most a few frames more
-than the limit. The descriptor queue holds 64 packets, so the bytes run out before the
-slots unless the packets average less than 768 bytes. When room was counted in
-descriptor slots, a queue full of 4,096-byte packets freed a slot every 130 cycles
-and a QP with 256-byte packets got one packet per slot, like every other QP.
-
-Third, a class with deficit left that has no ready QP, because its QPs are granted
-or being prepared, is away, and it is waited for like a class that sits out (see
-below). Without this, a class whose only QP has 256-byte packets lost every slot
-that came free while its QP was busy.
-
-A QP still holds one grant at a time, from its grant to the release after its
-charge. Two transmit ops of one QP in the context pipeline could come back refused
-and then accepted, if an ACK opened the window between them, and the accepted one
-would take the PSN meant for the refused one. At most eight data or READ grants are
-out in all, the depth of the grant queue of ``vdl_sq`` and of the estimate FIFO
-here. The earlier cap of two is no longer needed, because a grant is made only
-while its op can run at once and admission by bytes decides how many packets wait.
-ACK grants are subject to neither.
+Room is still counted in descriptor slots. While the descriptor queue is full of
+4,096-byte packets a slot frees every 130 cycles, and a QP with short packets takes
+one slot per packet like any other. A class whose only QP is at MTU 256 beside a
+class of 4,096-byte QPs at the same share therefore gets 7.8 % of the bytes instead
+of half (``vdl_sq`` unit case ``share_small_mtu``).
 
 .. list-table:: Charge pipeline
    :header-rows: 1
@@ -588,17 +550,23 @@ with short packets has spent its deficit. While ``vdl_sq`` has a backlog
 (``sq_sched_backlog``, eight or more descriptors queued or claimed by ops in
 flight), a class whose ready QPs are all past the overdraw limit therefore sits
 the decision out while one of its QPs with deficit left is held or busy. The
-backlog keeps the line busy meanwhile, and other classes with deficit left and the
-ACK and READ slots go on. A class that sits out or is away with class deficit left
-also holds back the refill of its group, and the classes of the group that have
-spent their deficit wait with it rather than overdraw, so that none gets a quantum
-ahead of it. A class sits out or is waited for at most 63 decisions in a row,
-counted from its last data grant or round start, because a QP that has run out of
-work keeps its busy bit until the next round. For example, one QP at MTU 256 and one at 4,096 alone
+backlog keeps the line busy meanwhile, and other classes and the ACK and READ
+slots go on. A class that sits out with class deficit left also holds back the
+refill of its group, so the other classes overdraw meanwhile instead of getting a
+quantum ahead of it. A class sits out at most 63 decisions in a row, counted from its last
+data grant or round start, because a QP that has run out of work keeps its busy
+bit until the next round. For example, one QP at MTU 256 and one at 4,096 alone
 on the line sent the same number of packets before this rule, and with it the
 short QP sends 5,621 packets to the long QP's 683 with the line 78 % busy
 (``vdl_sq`` unit case ``share_pair``). Three QPs at 256, 1,024 and 4,096 bytes get
 the same bytes within 954 (``share_three``).
+
+A QP still has one grant out and its next packet is prepared only after the
+charge, so it sends at most one packet per pass of that loop. In the ``vdl_sq``
+unit bench a pass takes about 36 cycles, which at MTU 256 is a third of the line.
+A QP whose share asks for more than that gets less, and the rest of the line goes
+to the other QPs of its class. In ``share_pair`` above the 256-byte QP gets 43 % of
+the bytes.
 
 .. list-table:: State per QP
    :header-rows: 1

@@ -859,6 +859,45 @@ here after its fix, with its status, so that the test that found it is known.
   slot frees only every 130 cycles, and the small QP takes one slot per packet,
   as the others do. Admitting by the bytes queued, with a second grant per QP,
   would let it reach its share.
+- Cause of the rest, found with a trace of `share_pair` in the `vdl_sq` unit bench:
+  a pass of the 256-byte QP took 36 cycles, 10 from grant to charge and 22 from
+  the charge through preparation and translation to the next offer. The next
+  packet is prepared only after the charge, so the preparation sits inside every
+  pass. Room counted in slots adds to it in `share_small_mtu`, and so does a
+  class whose only QP is busy, which has no candidate, so the other class takes
+  every slot that comes free and gets the refills without it.
+- Tried and not merged: two rows for new packets per QP, the packet one MTU
+  ahead of the head prepared while the head waits (reported past the end after
+  the last packet of a message or a READ request), grants admitted while the wire
+  bytes queued and claimed by ops in flight stay below a limit, a descriptor queue
+  of 64, a class with deficit left whose QPs are all away waited for by the
+  classes that have spent theirs and given its part of the refill, and the grant
+  cap raised to eight. With a 36 KB limit `share_pair` gave Jain 1.0000 within
+  105 bytes, `share_small_mtu` 50.0 % with the line 92.5 % busy,
+  `share_mtus_alone`, `share_three` and the `vdl_sched` suite passed, and at the
+  top level `qps_mtus_alone` passed (Jain 1.0000, worst QP 2,737 bytes below the
+  average, port 100.0 % busy), as did `qps_target2`, `qps_target2_short`,
+  `qps_target3`, `qps_kinds`, `goodput` (96.33 Gb/s), `read_goodput`,
+  `bitmap_round`, `bitmap_round_heavy`, `loss_target_bitmap` (47.90 Gb/s),
+  `retx_causes_dupack` and the three `ack_mid_goback` runs. One QP at MTU 256 sent
+  52.06 packets per 1,000 cycles (`qps_mtu256_one`). It was not merged because
+  the `vdl_sq` unit case `responses_error` then hung (QP 5 waits on WQE 4 after
+  400,000 cycles, cause not found), `go_back` took 1.78 times the time of 128
+  new packets because new packets got faster and resends did not, `share_small_mtu_slow`
+  gave 39.2 %, and `qps_target2_mixed` passed with Jain 0.9835 in class 3, less
+  margin than before.
+- Found with it: with a 96 KB byte limit `bitmap_round_heavy` (seed 363) resent
+  PSNs 266, 268 and 275 twice within the shortest round trip of 505 cycles. A
+  single QP at MTU 1,024 then kept about 1,700 cycles of packets queued (the first
+  resend of 266 was stamped at 8,408 and left at 10,085). The round that marked
+  266 opened only on an ACK echoing a packet stamped after the previous round's
+  last resend, one transit of the queue, and the resend took another, so UNA
+  stood at 266 for about 3,700 cycles, longer than the RTO of at least 3,200. No
+  ACK before the second stamp (10,348) echoed a packet newer than the round's
+  resends, so by that reasoning the second resend came from the RTO (the run does
+  not log the cause). At 36 KB, near the 34 KB that 30 slots of 1 KB packets held,
+  the run passes. A queue deep enough for reads of 1,000 cycles must therefore not
+  be much deeper.
 - Status at the top level, measured before the grant cap, the class wait and the room flag: `qps_mtus_alone` (seed 491) runs the same ten QPs
   between the instances, four 16 KB WRITEs posted each and host read latency 1 to
   1,000 cycles, and measures 200,000 cycles on a's port. Expected: Jain's index
