@@ -599,14 +599,22 @@ module vdl_rxo (
       .qp_reset        (qp_reset)
   );
 
-  vdl_rxo_hold #(
-      .DATA_W(PKT_W)
-  ) u_hold (
+  // Input slice. The hold decision looks the arriving QP up in every slot, and without the
+  // slice that lookup would run from the QPN input to the ready output in one cycle.
+  wire in_pkt_valid;
+  wire in_pkt_ready;
+  wire [PKT_W-1:0] in_pkt;
+  wire slice_ready;
+
+  assign rxo_rxp_pkt_ready = slice_ready && enable;
+
+  vdl_skid #(
+      .WIDTH(PKT_W)
+  ) u_in_slice (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(rxp_rxo_pkt_valid),
-      .in_qpn(rxp_rxo_pkt_qpn),
-      .in_pay_len(rxp_rxo_pkt_pay_len),
+      .in_valid(rxp_rxo_pkt_valid && enable),
+      .in_ready(slice_ready),
       .in_data({
         rxp_rxo_pkt_qpn,
         rxp_rxo_pkt_opcode,
@@ -624,7 +632,21 @@ module vdl_rxo (
         rxp_rxo_pkt_pay_len,
         rxp_rxo_pkt_handle
       }),
-      .in_ready(rxo_rxp_pkt_ready),
+      .out_valid(in_pkt_valid),
+      .out_ready(in_pkt_ready),
+      .out_data(in_pkt)
+  );
+
+  vdl_rxo_hold #(
+      .DATA_W(PKT_W)
+  ) u_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(in_pkt_valid),
+      .in_qpn(in_pkt[PKT_W-1-:VDL_QPN_W]),
+      .in_pay_len(in_pkt[VDL_BUF_HANDLE_W+:VDL_DMA_LEN_W]),
+      .in_data(in_pkt),
+      .in_ready(in_pkt_ready),
       .out_valid(pkt_valid),
       .out_data({
         pkt_qpn,
