@@ -24,7 +24,31 @@ proofs=(
 names=(fifo fifo_ram skid ctx_hazard ctx_pool dma_read dma_write rxp_buf obs_snap_steady obs_snap_resets)
 
 mkdir -p "$out"
-rm -f "$out"/*.result
+rm -f "$out"/*.result "$out/proofs.tsv"
+
+# Inputs of every proof at its last pass. A proof whose inputs hash the same is not run again,
+# unless FORMAL_PROVE_ALL=1.
+recorded=$root/formal/proofs.tsv
+
+# Everything a proof reads: its folder, the files its sby file copies in, and the versions of
+# the tools. The prover gives the same answer on the same inputs.
+proof_digest() {
+  local name=$1 folder=$2 file=$3 task=$4 path
+  {
+    echo "$name $folder $file $task"
+    {
+      find "$root/formal/$folder" -type f
+      sed -n '/^\[files\]/,/^\[/{/^\[/d;/^\s*$/d;p}' "$root/formal/$folder/$file" |
+        awk '{print "'"$root/formal/$folder/"'" $NF}'
+    } | while read -r path; do realpath -m "$path"; done | sort -u | while read -r path; do
+      echo "${path#"$root"/}"
+      if [ -f "$path" ]; then sha256sum < "$path"; else echo missing; fi
+    done
+    yosys -V 2>&1
+    sby --version 2>&1
+    bitwuzla --version 2>&1
+  } | sha256sum | cut -d' ' -f1
+}
 
 # One proof: its result line goes to build/formal/NAME.result
 run_one() {
@@ -33,6 +57,8 @@ run_one() {
   local sby_file=$root/formal/$folder/$file
   local task_args=()
   [ "$task" != "-" ] && task_args=("$task")
+  local digest
+  digest=$(proof_digest "$@")
 
   # Mode, depth and engine as the file sets them for this task
   local mode depth engine
@@ -40,9 +66,13 @@ run_one() {
   depth=$(sed -n 's/^\(\('"$task"'\): \)\{0,1\}depth \(.*\)$/\3/p' "$sby_file" | head -1)
   engine=$(sed -n '/^\[engines\]/{n;p;}' "$sby_file" | head -1)
 
-  local start end status
+  local start end status note=
   start=$(date +%s)
-  if command -v sby > /dev/null; then
+  if [ "${FORMAL_PROVE_ALL:-0}" != 1 ] && [ -f "$recorded" ] &&
+    grep -q -x "$name	$digest" "$recorded"; then
+    status=PASS
+    note=" (inputs as at its recorded pass)"
+  elif command -v sby > /dev/null; then
     (cd "$root/formal/$folder" &&
       timeout "$limit" sby -f "$file" "${task_args[@]}" -d "$dir" > "$out/$name.log" 2>&1)
     local code=$?
@@ -70,12 +100,15 @@ run_one() {
     reach="depth ${depth:-20}"
   fi
 
-  printf '%-16s %-8s %-18s %-18s %5d s\n' "$name" "$status" "$engine" "$reach" \
-    $((end - start)) > "$out/$name.result"
+  printf '%-16s %-8s %-18s %-18s %5d s%s\n' "$name" "$status" "$engine" "$reach" \
+    $((end - start)) "$note" > "$out/$name.result"
+  if [ "$status" = PASS ]; then
+    printf '%s\t%s\n' "$name" "$digest" >> "$out/proofs.tsv"
+  fi
 }
 
-export -f run_one
-export root out limit
+export -f run_one proof_digest
+export root out limit recorded
 
 # The simulator runs of the concurrent forms take one job beside the proofs
 sim_log=$out/sim.txt
