@@ -267,9 +267,19 @@ than the limit on each side with UNA moving between them (see the test table
 below). They ran 2,000,000 cycles before and took over a third of the suite's
 processor time.
 
-The longest runs after them are the target runs, which keep their measured
-windows: ``loss_target_*`` (80 WRITEs of 64 KB at 1 % drop, about 210 s each),
-``qps_target3`` and ``qps_target3_short`` (about 130 s), the five
+The target 4 runs are sized by the ratio they measure. At 1 % drop, 10,240 data
+packets (40 WRITEs of 64 KB) lose about 100, so one needless resend moves the
+ratio by about 0.01 and the bound of 1.05 still allows only about five. That
+resolves the target, and the three runs print their figures on the same
+traffic. With 80 WRITEs they took about 300 s of processor time each, the most
+of any test. With 40, ``make test ONLY=loss_target`` took 155 s
+(``loss_target_bitmap``, 100 resent for 100 dropped), 176 s
+(``loss_target_dupack``) and 115 s (``loss_target_timeout``) under the coverage
+build. The model-only runs beside them (``loss_target_*_model``) cost little
+and keep 80 WRITEs.
+
+The longest runs after them are the other target runs, which keep their
+measured windows: ``qps_target3`` and ``qps_target3_short`` (about 130 s), the five
 ``qps_target2`` runs (about 110 s) and ``goodput`` (65 s). Of the rest, each
 long one is sized by what it must reach. ``qps_kinds`` (100 s) measures the
 class kinds and the pacer over the same 200,000-cycle window as target 2.
@@ -739,14 +749,15 @@ specification does not say which class they count against.
        test. The goodput of the READ responses is printed beside the WRITE
        figure. There is no stated target for it.
    * - loss_target_bitmap, _dupack, _timeout
-     - Target 4: 20,480 data packets at a 256-byte MTU in 64 KB WRITEs, with
+     - Target 4: 10,240 data packets at a 256-byte MTU in 40 WRITEs of 64 KB, with
        1 % of the data packets and 1 % of the ACKs dropped at random by the test
        itself. The tick is 128 cycles, so RTO_MIN (20 ticks) stays above two
        round trips and a timeout round costs little simulation time. The ratio
        is retransmitted data packets over dropped data packets, and the goodput
        runs from the first data beat to the last completion. The bitmap line is
        printed as ``TARGET 4`` and fails above 1.05. The other two modes print
-       the same figures. The small MTU keeps the run near 250,000 cycles in
+       the same figures. Each run fails with fewer than 10,000 data packets
+       (``--packets_min``). The small MTU keeps the run near 125,000 cycles in
        bitmap mode.
    * - tail_drop_bitmap, _dupack, _timeout
      - The first copy of the last packet of the last message is lost. The QP

@@ -137,8 +137,8 @@ proof now runs only when what it reads has changed. The two-core time was not me
 | Isolation, the target 2 mix with 5 % drop in class 0 and a class 0 QP whose ACKs never arrive, host read latency 1 to 1,000 cycles (target 3) | classes 1 to 3 as target 2, class 0 within its pool cap | classes 1 to 3 at 30.08/19.92/10.17 %, Jain 0.9915 to 0.9982, class 0 at its cap of 4 blocks (551 POOL drops in class 0) | `make test` (`qps_target3`) |
 | The same with host read latency 20 to 200 cycles | as above | classes 1 to 3 at 30.10/19.90/10.16 %, Jain 0.9968 to 0.9995, no receive-buffer drop, class 0 high-water 4 blocks | `make test` (`qps_target3_short`) |
 | Exact (20 %), paced minimum (16 QPs at 1/64 of the line each) and best-effort classes together | 20/25/55 % within 2 points, paced QP within 2 % of its rate | 20.03/25.01/54.96 %, worst paced QP -0.96 % | `make test` (`qps_kinds`) |
-| Retransmitted per dropped data packet, bitmap mode, 1 % drop, 20,480 data packets, 256-byte MTU (target 4) | at most 1.05 | 1.000 (196 resent for 196 dropped), 24.48 Gb/s | `make test` (`loss_target_bitmap`) |
-| The same in duplicate-ACK and timeout modes | none | duplicate ACK 1.167, timeout 3.829 | `make test` (`loss_target_dupack`, `loss_target_timeout`) |
+| Retransmitted per dropped data packet, bitmap mode, 1 % drop, 10,240 data packets, 256-byte MTU (target 4) | at most 1.05 | 1.000 (100 resent for 100 dropped), 24.46 Gb/s | `make test` (`loss_target_bitmap`) |
+| The same in duplicate-ACK and timeout modes | none | duplicate ACK 1.262 (154 for 122), timeout 3.989 (371 for 93) | `make test` (`loss_target_dupack`, `loss_target_timeout`) |
 | Go-back of 128 PSNs at 1 KB MTU, time over that of 128 new packets | about 1 | 1.00, with 11 WQE reads for 11 messages | `make test` (`vdl_sq` unit test `go_back`) |
 | READ goodput, one QP reading 4 x 1 MB, 4 KB MTU, no loss, host read latency up to 1,000 cycles | none | 96.63 Gb/s | `make test` (`read_goodput`) |
 | READs of 64 class 3 QPs in the target 2 mix, 32 READ jobs at the responder | the test's bounds, as target 2 | 39.85/30.08/19.91/10.15 %, Jain 0.9904 to 0.9995 | `make test` (`qps_target2_reads`) |
