@@ -22,6 +22,22 @@ together. It exits non-zero if a proof fails, is undecided, runs past its
 15-minute limit or cannot start, and if a simulator run fails or raises an
 assertion. ``make formal-sim`` runs the simulator part alone.
 
+A proof is run only when what it reads has changed since a recorded pass.
+``formal/proofs.tsv`` holds, for each proof, a SHA-256 over its name and task,
+every file in its folder of ``formal/``, every file its ``.sby`` file copies in
+from ``rtl/`` and the version lines of Yosys, SymbiYosys and Bitwuzla. The
+prover gives the same answer on the same inputs, so a proof whose hash matches
+its line is reported as a pass with "(inputs as at its recorded pass)" and 0 s,
+and every other proof runs as before. A cached pass is valid only for
+identical inputs: one changed byte in any of those files, or another tool
+version, runs the proof again. A proof that passes writes its line to
+``build/formal/proofs.tsv``, which is copied into ``formal/proofs.tsv`` by hand,
+so only a pass that was seen is ever recorded. ``FORMAL_PROVE_ALL=1`` runs
+every proof whatever its hash. The simulator runs are never cached. The lines
+now in the file come from one ``make formal`` with ``FORMAL_JOBS=1`` on this
+design, in which all ten proofs passed and took 800 s of processor time
+together (1,335 s of wall time on the loaded machine).
+
 Tracked tokens
 --------------
 
