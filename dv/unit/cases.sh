@@ -17,15 +17,15 @@ run_cases() {
     return 1
   fi
 
-  rm -f "$folder"/case_*.log
+  rm -f "$folder"/case_*.log "$folder"/case_*.status
   printf '%s\n' "${cases[@]}" | xargs -n 1 -P "$jobs" bash -c \
-    'CASE=$1 "'"$bench"'" '"$plusargs"' >"'"$folder"'/case_$1.log" 2>&1' _
+    'CASE=$1 "'"$bench"'" '"$plusargs"' >"'"$folder"'/case_$1.log" 2>&1; echo $? >"'"$folder"'/case_$1.status"' _
 
-  # A case that printed no result line, or passed nothing, has failed
+  # A case that printed no result line, passed nothing or exited non-zero has failed
   for name in "${cases[@]}"; do
     log=$folder/case_$name.log
     grep -v -E '^[0-9]+ passed, [0-9]+ failed$' "$log"
-    if grep -q -E '^1 passed, 0 failed$' "$log"; then
+    if grep -q -E '^1 passed, 0 failed$' "$log" && [ "$(cat "$folder/case_$name.status" 2>/dev/null)" = 0 ]; then
       passed=$((passed + 1))
     else
       echo "FAIL $name"

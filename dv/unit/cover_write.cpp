@@ -7,8 +7,11 @@
 #include <verilated.h>
 #include <verilated_cov.h>
 
+#include <atomic>
 #include <cerrno>
+#include <cstdio>
 #include <cstdlib>
+#include <cstring>
 #include <mutex>
 #include <set>
 #include <string>
@@ -23,6 +26,7 @@ namespace {
 std::mutex lock;
 std::set<VerilatedSyms*> live;
 int written = 0;
+std::atomic<bool> writing{false};
 
 // The counters sit in the derived symbol table, which is still in place while its base
 // destructor runs, so the write must come before the real destructor.
@@ -31,14 +35,27 @@ void write_model(VerilatedSyms* syms) {
   std::string file = std::string(folder ? folder : "build/coverage/unit") + "/" +
                      program_invocation_short_name + "_" + std::to_string(getpid()) + "_" +
                      std::to_string(written++) + ".dat";
+
+  // Verilator ends the process through exit() when a write fails, and its exit handler would
+  // wait for the lock held here. A file that cannot be opened therefore ends the process at once.
+  std::FILE* probe = std::fopen(file.c_str(), "w");
+  if (!probe) {
+    std::fprintf(stderr, "%%Error: cannot write coverage data to %s: %s\n", file.c_str(), std::strerror(errno));
+    std::fflush(nullptr);
+    std::_Exit(1);
+  }
+  std::fclose(probe);
+  writing = true;
   VerilatedCovContext* coverage = syms->_vm_contextp__->coveragep();
   coverage->write(file);
+  writing = false;
 
   // Items of a deleted model point into freed memory, so they leave the context
   coverage->clear();
 }
 
 void write_live() {
+  if (writing) return;
   std::lock_guard<std::mutex> guard(lock);
   for (VerilatedSyms* syms : live) write_model(syms);
   live.clear();

@@ -101,12 +101,16 @@ if [ "$want_rwqe" = 1 ]; then
     -f rtl/common.f rtl/rxo/vdl_rxo_rwqe.v rtl/sva/vdl_rxo_rwqe_sva.sv \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --Mdir "$out/rwqe" -o tb_rwqe dv/unit/rxo/tb_rwqe.cpp >"$out/rwqe_build.log" 2>&1; then
     "$out/rwqe/tb_rwqe" +verilator+rand+reset+2 +verilator+seed+5 >"$out/rwqe.log" 2>&1
+    rwqe_status=$?
     grep -E "^(PASS|FAIL)|mismatch" "$out/rwqe.log"
   else
     echo "FAIL rwqe build (see $out/rwqe_build.log)"
   fi
   rwqe_summary=$(tail -n 1 "$out/rwqe.log" 2>/dev/null)
-  if [[ $rwqe_summary =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$ ]]; then
+  if [ "${rwqe_status:-1}" != 0 ]; then
+    echo "FAIL rwqe (exit ${rwqe_status:-1})"
+    failed=$((failed + 1))
+  elif [[ $rwqe_summary =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$ ]]; then
     passed=$((passed + BASH_REMATCH[1]))
     failed=$((failed + BASH_REMATCH[2]))
   else
