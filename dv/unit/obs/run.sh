@@ -43,17 +43,17 @@ if ! verilator --cc --exe --build -j "$jobs" --assert --x-assign unique --x-init
 fi
 
 # One process per case of tb_obs, at most $jobs at a time
-rm -f "$out"/case_*.log
+rm -f "$out"/case_*.log "$out"/case_*.status
 if [ ${#cases[@]} -gt 0 ]; then
   printf '%s\n' "${cases[@]}" | xargs -n 1 -P "$jobs" bash -c \
-    'CASE=$1 "'"$out"'/obj/tb_obs" +verilator+rand+reset+2 +verilator+seed+7 >"'"$out"'/case_$1.log" 2>&1' _
+    'CASE=$1 "'"$out"'/obj/tb_obs" +verilator+rand+reset+2 +verilator+seed+7 >"'"$out"'/case_$1.log" 2>&1; echo $? >"'"$out"'/case_$1.status"' _
 fi
 passed=0
 failed=0
 for name in "${cases[@]}"; do
   log=$out/case_$name.log
   grep -v -E '^[0-9]+ passed, [0-9]+ failed$' "$log"
-  if grep -q -E '^1 passed, 0 failed$' "$log"; then
+  if grep -q -E '^1 passed, 0 failed$' "$log" && [ "$(cat "$out/case_$name.status" 2>/dev/null)" = 0 ]; then
     passed=$((passed + 1))
   else
     echo "FAIL $name"
@@ -66,11 +66,15 @@ if [ "$want_cover" = 1 ]; then
   if make -C "$out/obj" -f Vvdl_obs.mk -f "$PWD/dv/unit/link.mk" $optimize BENCH=tb_obs_cover \
     SOURCE="$PWD/dv/unit/obs/tb_obs_cover.cpp" MAIN=tb_obs tb_obs_cover >"$out/cover_build.log" 2>&1; then
     "$out/obj/tb_obs_cover" +verilator+rand+reset+2 +verilator+seed+7 | tee "$out/cover.log"
+    cover_status=${PIPESTATUS[0]}
   else
     tail -n 30 "$out/cover_build.log"
   fi
   cover_summary=$(tail -n 1 "$out/cover.log" 2>/dev/null)
-  if [[ $cover_summary =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$ ]]; then
+  if [ "${cover_status:-1}" != 0 ]; then
+    echo "FAIL tap cases (exit ${cover_status:-1})"
+    failed=$((failed + 1))
+  elif [[ $cover_summary =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$ ]]; then
     passed=$((passed + BASH_REMATCH[1]))
     failed=$((failed + BASH_REMATCH[2]))
   else
@@ -83,12 +87,10 @@ fi
 if [ "$want_openocd" = 1 ]; then
   bitbang_ok=0
   if command -v openocd >/dev/null &&
-    verilator --cc --exe --build -j "$jobs" -Wno-fatal "${coverage[@]}" -Irtl/include -f rtl/common.f \
-      -f rtl/obs/obs.f \
-      --top-module vdl_obs --Mdir "$out/bitbang" -o tb_obs_bitbang -MAKEFLAGS "$optimize" \
-      dv/unit/obs/tb_obs_bitbang.cpp >"$out/bitbang_build.log" 2>&1; then
+    make -C "$out/obj" -f Vvdl_obs.mk -f "$PWD/dv/unit/link.mk" $optimize BENCH=tb_obs_bitbang \
+      SOURCE="$PWD/dv/unit/obs/tb_obs_bitbang.cpp" MAIN=tb_obs tb_obs_bitbang >"$out/bitbang_build.log" 2>&1; then
     rm -f "$out/port"
-    "$out/bitbang/tb_obs_bitbang" "$out/port" >"$out/server.log" 2>&1 &
+    "$out/obj/tb_obs_bitbang" "$out/port" >"$out/server.log" 2>&1 &
     server=$!
     for _ in $(seq 100); do
       [ -s "$out/port" ] && break
@@ -97,9 +99,10 @@ if [ "$want_openocd" = 1 ]; then
     if [ -s "$out/port" ] && VDL_BITBANG_PORT=$(cat "$out/port") timeout 300 \
       openocd -f dv/unit/obs/bitbang.cfg >"$out/openocd.log" 2>&1; then
       wait "$server"
+      server_status=$?
       got=$(grep -m 1 "^SNAPSHOT" "$out/openocd.log")
       want=$(grep -m 1 "^SNAPSHOT" "$out/server.log")
-      if [ -n "$want" ] && [ "$(echo $got)" = "$(echo $want)" ]; then
+      if [ "$server_status" = 0 ] && [ -n "$want" ] && [ "$(echo $got)" = "$(echo $want)" ]; then
         bitbang_ok=1
       fi
     else
