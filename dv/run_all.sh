@@ -46,7 +46,20 @@ run_suite top dv/tests/run.sh "$jobs" 0 &
 top_pid=$!
 suites=()
 for script in dv/unit/*/run.sh; do suites+=("unit_$(basename "$(dirname "$script")") $script"); done
-printf '%s\n' "${suites[@]}" | xargs -P "$(( (jobs + 3) / 4 ))" -L 1 bash -c 'run_suite "$1" "$2" 2 10' _
+
+# Longest suite first, by its processor time in the last whole run or else in
+# dv/unit/suite_times.txt, so that no long suite starts last
+declare -A suite_time
+for file in dv/unit/suite_times.txt "$logs/suite_times.txt"; do
+  [ -f "$file" ] || continue
+  while read -r name seconds; do
+    [ -n "$name" ] && [ "${name:0:1}" != "#" ] && suite_time[$name]=$seconds
+  done <"$file"
+done
+for suite in "${suites[@]}"; do
+  echo "${suite_time[${suite%% *}]:-0} $suite"
+done | sort -k1,1nr | cut -d' ' -f2- |
+  xargs -P "$(( (jobs + 3) / 4 ))" -L 1 bash -c 'run_suite "$1" "$2" 2 10' _
 wait "$top_pid"
 
 report() {
@@ -80,6 +93,16 @@ for suite in "${suites[@]}"; do
   report "${suite%% *}"
 done
 report top
+
+# Processor time of every unit suite, the source of dv/unit/suite_times.txt
+{
+  echo "# Processor seconds of each unit suite in one run of dv/run_all.sh, longest first"
+  for suite in "${suites[@]}"; do
+    name=${suite%% *}
+    read -r _ _ cpu < "$logs/$name.status" 2>/dev/null && echo "$name $cpu"
+  done | sort -k2,2nr
+} > "$logs/suite_times.new"
+mv "$logs/suite_times.new" "$logs/suite_times.txt"
 
 # A failed test still counts towards coverage, but missing data or a part run does not
 if [ "$coverage" = 1 ]; then
