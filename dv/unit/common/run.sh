@@ -13,7 +13,6 @@ flags=(--cc --exe --assert --x-assign unique --x-initial unique --prefix Vdut -W
   -f rtl/common.f -f rtl/sva/common_sva.f
   -CFLAGS "-O0 -I$PWD/dv/unit/common" -LDFLAGS -lz)
 make_flags=(OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
-runtime=(verilated.o verilated_threads.o)
 jobs=${JOBS:-$(nproc)}
 
 # name | top | testbench | parameters | testbench defines
@@ -42,8 +41,8 @@ tests=(
   "ram_macro|tb_ram_macro|tb_ram_macro.cpp|dv/unit/common/tb_ram_macro.v +define+VDL_RAM_MACROS -y syn/models|"
 )
 
-# Every model links the same Verilator runtime, so it is compiled once and copied in. The
-# copies are newer than the generated makefile, so make takes them as built.
+# Every model links the same Verilator runtime, coverage included, so it is compiled once and
+# copied in. The copies are newer than the generated makefile, so make takes them as built.
 build() {
   local name=$1 top=$2 bench=$3 params=$4 defines=$5
   local dir=$out/$name
@@ -54,7 +53,7 @@ build() {
     verilator "${flags[@]}" --top-module "$top" $params --Mdir "$dir" -o "tb_$name" \
       -CFLAGS "$defines -DTEST_NAME=$name" "dv/unit/common/$bench" &&
       if [ -f "$out/runtime/verilated.o" ]; then
-        for object in "${runtime[@]}"; do cp "$out/runtime/$object" "$dir/"; done
+        cp "$out"/runtime/verilated*.o "$dir/"
       fi &&
       make -s -C "$dir" -f Vdut.mk "${make_flags[@]}"
   } >"$dir/build.log" 2>&1
@@ -65,7 +64,7 @@ rm -rf "$out/runtime"
 IFS='|' read -r name top bench params defines <<<"${tests[0]}"
 if build "$name" "$top" "$bench" "$params" "$defines"; then
   mkdir -p "$out/runtime"
-  for object in "${runtime[@]}"; do cp "$out/$name/$object" "$out/runtime/"; done
+  cp "$out/$name"/verilated*.o "$out/runtime/"
 fi
 
 # The rest build in parallel
