@@ -197,8 +197,9 @@ a missing result line or coverage data that are not of a whole run, fails.
      - ``make coverage COVERAGE_REUSE=1``: merges and reports the data the test
        stage wrote, without simulating again
    * - formal, mutants
-     - ``make formal`` beside ``make mutants``, so that the long tail of one
-       fills the cores the other leaves idle
+     - ``make formal`` beside ``make mutants`` and the coverage report. A
+       formal proof or a mutant proof runs only when what it reads has changed
+       since its recorded pass, so the mutant tests take most of the cores
 
 We simulate once. The test stage builds the two-instance testbench only with
 coverage, and that build runs every RTL test. The unit suites get ``COVERAGE=1``
@@ -288,6 +289,72 @@ class kinds and the pacer over the same 200,000-cycle window as target 2.
 already runs six READs on each of 48 QP pairs. These times are processor times
 of the test build from one whole ``make test`` on the loaded machine.
 
+Processor time
+~~~~~~~~~~~~~~
+
+On two cores CI is bound by its processor time, and on eight cores nearly so,
+because every test is short next to a stage. We therefore cut processor time
+and measured each change by the processor seconds (user and system) of what it
+changes, with ``/usr/bin/time`` or the runners' own ``cpu`` figures, which the
+load stretches far less than wall time. They still vary by tens of percent on
+the shared machine. The table lists what changed since the whole run below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Part
+     - Change
+     - Processor time
+   * - ``make formal``
+     - A proof runs only when its inputs changed (``doc/formal.rst``)
+     - 800 s for the ten proofs (``make formal`` with ``FORMAL_JOBS=1``),
+       23 s when every proof is recorded, with the 27 simulator runs
+   * - ``loss_target_*``
+     - 40 WRITEs in place of 80 (Run sizing)
+     - 446 s for the three (``make test ONLY=loss_target COVERAGE=1``),
+       against 911 s in the whole run
+   * - Common unit
+     - The coverage part of the Verilator runtime is compiled once, not in
+       each of the 22 models
+     - 262 s for the suite, and each model compiled 6 s of runtime before
+   * - vdl_obs unit
+     - The OpenOCD server links the unit's model in place of a second build
+     - 54 s for the suite
+   * - Unit suites
+     - Started longest first, by ``dv/unit/suite_times.txt``
+     - 1,433 s for the 13 suites, each ``run.sh`` run alone as ``make
+       test COVERAGE=1`` runs it, with ``JOBS=1``
+   * - ``make mutants``
+     - None. The proofs were already run only on changed inputs (Mutants)
+     - 1,061 s for the 20 mutant tests and the eight recorded proofs, run in
+       two halves by mutant id with ``JOBS=1``. The longest mutant took
+       112 s
+
+The coverage build of the two-instance testbench took 838 s with one compile
+unit and 856 s with four. We ran Verilator with ``--output-groups`` 1 and 4
+and the flags of ``dv/tests/run.sh``, then its makefile, without the harness
+objects. The number of compile units, which follows ``JOBS``, therefore costs
+nothing measurable and was left alone. The build of ``make test ONLY=goodput
+COVERAGE=1 JOBS=1``, harness objects included, took 552 s earlier in the day,
+which shows how far the load moves these figures.
+
+Projected times
+~~~~~~~~~~~~~~~
+
+No whole ``.ci/run`` was run after these changes. From the whole run below
+and the figures above, the stages need about these processor times: test
+7,100 s (5,650 s for the top-level suite with its coverage build, 1,430 s for
+the unit suites), lint and elab 80 s, coverage 5 s, formal 23 s and mutants
+1,061 s, together about 8,250 s or 137 minutes. On two cores that is at least
+69 minutes, and we expect about 75 with the idle time at the ends of the
+stages, under the aim of 90. On eight cores lint, elab and test need at least
+895 s (15 minutes) of processor time per core, so they still miss the aim of
+ten minutes, and the whole run should take about 20 minutes, inside the aim of
+30. The top-level figure is that of the whole run below less the saving of the
+target 4 runs, and lint and elab are taken from its wall times. These are
+projections, not measured runs.
+
 Measured times
 ~~~~~~~~~~~~~~
 
@@ -337,11 +404,7 @@ time out of most runs.
 
 The two-core run had its coverage build done after 17 minutes and was still in
 its tests when this page was written, so there is no measured two-core figure.
-From the 202 processor-minutes of the eight-core run, less the proofs, we
-estimate 90 to 100 minutes on two cores, which is over the aim of 90 and under
-the 120-minute limit of CI. This is an estimate, not a measured run. The aims
-on eight cores (ten minutes for lint, elab and test, 30 for the whole run) are
-missed as well.
+The projection under Projected times replaces the estimate made from this run.
 
 Tests
 -----
@@ -1140,9 +1203,18 @@ Each model is built once per run. Where several testbenches drive the same RTL,
 the first one is built with the model, and the others are compiled and linked
 to the same objects through ``dv/unit/link.mk``, which reads the model's own
 makefile and so keeps its compiler flags. vdl_sq has five such testbenches,
-vdl_sq_cmpl two and vdl_obs two. The WQE fetch tests drive vdl_sq_fetch alone,
-and ``openocd_snapshot`` uses a vdl_obs build without assertions, so each of
-them has a model of its own.
+vdl_sq_cmpl two and vdl_obs three, of which the remote_bitbang server of
+``openocd_snapshot`` runs with the assertions of the unit build. The WQE fetch
+tests drive vdl_sq_fetch alone, so they have a model of their own. The common
+unit builds one model per block and size, 22 in all, and compiles the Verilator
+runtime, with its coverage part, once for all of them.
+
+A unit test passes only if it printed its pass line and its program exited with
+status 0. A coverage write that fails therefore fails the test. Verilator ends
+the program through ``exit()`` when a write fails, and the exit handler of
+``dv/unit/cover_write.cpp`` then waited for the lock held by the write, so the
+program printed "Aborting..." and hung. The file is now opened first, and a
+failure ends the program at once with status 1.
 
 The unit runs are short next to their builds, so the models are compiled at
 ``-O1`` and the code that runs once (constructors and initial values) at

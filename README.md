@@ -117,12 +117,14 @@ make ci       # lint, elab, test with coverage, coverage report, formal and muta
 `make test COVERAGE=1` builds every testbench with line coverage and keeps the data of the same runs,
 and `make coverage` runs that and reports on it. `.ci/run` installs the Debian packages the tests use
 (tshark, OpenOCD, zlib and libpcap headers) and runs the stages of `make ci`: lint and elab beside
-`make test COVERAGE=1`, the coverage report on the data of that pass, then formal beside the
-mutants. It prints each stage's time and fails if any stage fails. On a clean clone of this design
-on the eight-core machine, with two of its cores shared by another run, `.ci/run` took 37 minutes:
-26 for the test stage with lint and elab beside it, then 11 for formal and the mutants. A mutant
-proof now runs only when what it reads has changed. The two-core time was not measured to its end
-(see Known issues). The tool versions and which tool runs each step are in `tools/README.rst`.
+`make test COVERAGE=1`, then the coverage report on the data of that pass beside formal and the
+mutants. It prints each stage's time and fails if any stage fails. A formal proof or a mutant proof
+runs only when what it reads has changed since its recorded pass (`formal/proofs.tsv`,
+`dv/mutants/proofs.tsv`). A recorded pass is valid only for identical inputs, because every file
+the proof reads and the prover's version are hashed with SHA-256, and any change runs the proof
+again. `FORMAL_PROVE_ALL=1` and `MUTANT_PROVE_ALL=1` run every proof. The last whole run, on an
+earlier design, took 37 minutes on eight cores, and the projection for this one is in Known issues. The tool
+versions and which tool runs each step are in `tools/README.rst`.
 
 ## Measured results
 
@@ -151,7 +153,7 @@ proof now runs only when what it reads has changed. The two-core time was not me
 | Line, branch and cover point coverage of the unit and top-level tests | 90 % each | lines 99.4 % (5,613 of 5,645), branches 98.6 % (2,454 of 2,488), from the data of the test pass itself; cover points as in the top-level row | `make coverage` |
 | Mutants (30 in the table, deliberate test bugs) | every one killed, proved equivalent or waived (at most two) | 20 killed, 8 proved equivalent, 2 waived, each mutant run against its killing test alone | `make mutants` |
 | Synthesis front end on the shipped build | no latch, combinational loop, undriven or multiply driven net | clean, no warnings | `make elab` |
-| Formal proofs and the simulator runs of their properties | all pass | 37 passed (10 proofs and 27 simulator runs) in the CI run of this design | `make formal` |
+| Formal proofs and the simulator runs of their properties | all pass | 37 passed (10 proofs and 27 simulator runs) with `FORMAL_JOBS=1`, the proofs in 800 s of processor time, recorded in `formal/proofs.tsv` | `make formal` |
 | Murphi models | under 5 minutes each | message model runs duplicate ACK 291 s (2.87 M states), bitmap 65 s (1.29 M), timeout 70 s (0.86 M) and retry limit 81 s (1.05 M), pipeline model with transmit ops and one pool block 62 s (0.47 M), all on one thread and passing | `make model` |
 
 Per-unit synthesis figures are in `syn/README.rst`, the test plan and cover points in
@@ -210,12 +212,12 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 - A READ response that places no payload carries the fence of the write before it, and its QP
   is then woken only once the newest such fence has completed, which can be a write of another
   QP. The `vdl_sq` unit test `cmplq` covers two READs that share one fence number.
-- CI runs longer than aimed at: 37 minutes for all of `.ci/run` on eight cores (aim 30) and 26
-  for lint, elab and test (aim ten), in `doc/verification.rst` (Continuous integration). A
-  two-core run was started beside it but had not finished when this was written, and
-  from processor times we estimate 90 to 100 minutes on two cores, over the aim of 90 and under
-  the 120-minute limit of CI. The coverage stage of that run failed on the cover point
-  `bitmap_second_resend`, for which `bitmap_round_heavy` was added and run alone.
+- CI has not been run whole since its processor time was cut. The last whole run took 37 minutes
+  on eight cores (aim 30) and 26 for lint, elab and test (aim ten), and its coverage stage failed
+  on the cover point `bitmap_second_resend`, for which `bitmap_round_heavy` was added and run
+  alone. From the processor time of each stage we project about 20 minutes on eight cores and 75
+  on two (aim 90), while lint, elab and test still need at least 15 minutes on eight cores (aim
+  ten). These are projections, in `doc/verification.rst` (Continuous integration).
 - Layout (`make pnr`) uses changed views of the platform's fakeram7 and fakeregfile macros,
   which `syn/macro_views.py` writes into the build folder with the M4 supply straps moved clear
   of the pin column, because the router cannot reach pins 24 nm from a strap without spacing
