@@ -99,7 +99,7 @@ report top
   echo "# Processor seconds of each unit suite in one run of dv/run_all.sh, longest first"
   for suite in "${suites[@]}"; do
     name=${suite%% *}
-    read -r _ _ cpu < "$logs/$name.status" 2>/dev/null && echo "$name $cpu"
+    [ -f "$logs/$name.status" ] && read -r _ _ cpu < "$logs/$name.status" && echo "$name $cpu"
   done | sort -k2,2nr
 } > "$logs/suite_times.new"
 mv "$logs/suite_times.new" "$logs/suite_times.txt"
