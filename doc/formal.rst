@@ -35,8 +35,9 @@ version, runs the proof again. A proof that passes writes its line to
 so only a pass that was seen is ever recorded. ``FORMAL_PROVE_ALL=1`` runs
 every proof whatever its hash. The simulator runs are never cached. The lines
 now in the file come from one ``make formal`` with ``FORMAL_JOBS=1`` on this
-design, in which all ten proofs passed and took 800 s of processor time
-together (1,335 s of wall time on the loaded machine).
+design, in which all ten proofs passed. That run took 800 s of processor time
+with its simulator runs (1,335 s of wall time on the loaded machine), and a
+run with every proof recorded took 23 s.
 
 Tracked tokens
 --------------
