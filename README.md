@@ -120,12 +120,14 @@ make ci       # lint, elab, test with coverage, coverage report, formal and muta
 `make test COVERAGE=1` builds every testbench with line coverage and keeps the data of the same runs,
 and `make coverage` runs that and reports on it. `.ci/run` installs the Debian packages the tests use
 (tshark, OpenOCD, zlib and libpcap headers) and runs the stages of `make ci`: lint and elab beside
-`make test COVERAGE=1`, the coverage report on the data of that pass, then formal beside the
-mutants. It prints each stage's time and fails if any stage fails. On a clean clone of this design
-on the eight-core machine, with two of its cores shared by another run, `.ci/run` took 37 minutes:
-26 for the test stage with lint and elab beside it, then 11 for formal and the mutants. A mutant
-proof now runs only when what it reads has changed. The two-core time was not measured to its end
-(see Known issues). The tool versions and which tool runs each step are in `tools/README.rst`.
+`make test COVERAGE=1`, then the coverage report on the data of that pass beside formal and the
+mutants. It prints each stage's time and fails if any stage fails. A formal proof or a mutant proof
+runs only when what it reads has changed since its recorded pass (`formal/proofs.tsv`,
+`dv/mutants/proofs.tsv`). A recorded pass is valid only for identical inputs, because every file
+the proof reads and the prover's version are hashed with SHA-256, and any change runs the proof
+again. `FORMAL_PROVE_ALL=1` and `MUTANT_PROVE_ALL=1` run every proof. The last whole run, on an
+earlier design, took 37 minutes on eight cores, and the projection for this one is in Known issues. The tool
+versions and which tool runs each step are in `tools/README.rst`.
 
 ## Measured results
 
@@ -140,8 +142,8 @@ proof now runs only when what it reads has changed. The two-core time was not me
 | Isolation, the target 2 mix with 5 % drop in class 0 and a class 0 QP whose ACKs never arrive, host read latency 1 to 1,000 cycles (target 3) | classes 1 to 3 as target 2, class 0 within its pool cap | classes 1 to 3 at 30.08/19.92/10.17 %, Jain 0.9915 to 0.9982, class 0 at its cap of 4 blocks (551 POOL drops in class 0) | `make test` (`qps_target3`) |
 | The same with host read latency 20 to 200 cycles | as above | classes 1 to 3 at 30.10/19.90/10.16 %, Jain 0.9968 to 0.9995, no receive-buffer drop, class 0 high-water 4 blocks | `make test` (`qps_target3_short`) |
 | Exact (20 %), paced minimum (16 QPs at 1/64 of the line each) and best-effort classes together | 20/25/55 % within 2 points, paced QP within 2 % of its rate | 20.03/25.01/54.96 %, worst paced QP -0.96 % | `make test` (`qps_kinds`) |
-| Retransmitted per dropped data packet, bitmap mode, 1 % drop, 20,480 data packets, 256-byte MTU (target 4) | at most 1.05 | 1.000 (194 resent for 194 dropped), 24.48 Gb/s | `make test` (`loss_target_bitmap`) |
-| The same in duplicate-ACK and timeout modes | none | duplicate ACK 1.029 (213 for 207, one drop on a resend), timeout 3.563 (848 for 238) | `make test` (`loss_target_dupack`, `loss_target_timeout`) |
+| Retransmitted per dropped data packet, bitmap mode, 1 % drop, 10,240 data packets, 256-byte MTU (target 4) | at most 1.05 | 1.000 (100 resent for 100 dropped), 24.46 Gb/s | `make test` (`loss_target_bitmap`) |
+| The same in duplicate-ACK and timeout modes | none | duplicate ACK 1.262 (154 for 122), timeout 3.989 (371 for 93) | `make test` (`loss_target_dupack`, `loss_target_timeout`) |
 | Go-back of 128 PSNs at 1 KB MTU, time over that of 128 new packets | about 1 | 1.00, with 11 WQE reads for 11 messages | `make test` (`vdl_sq` unit test `go_back`) |
 | READ goodput, one QP reading 4 x 1 MB, 4 KB MTU, no loss, host read latency up to 1,000 cycles | none | 96.63 Gb/s | `make test` (`read_goodput`) |
 | READs of 64 class 3 QPs in the target 2 mix, 32 READ jobs at the responder | the test's bounds, as target 2 | 39.85/30.08/19.91/10.15 %, Jain 0.9904 to 0.9995 | `make test` (`qps_target2_reads`) |
@@ -157,7 +159,7 @@ proof now runs only when what it reads has changed. The two-core time was not me
 | Line, branch and cover point coverage of the unit and top-level tests | 90 % each | lines 99.4 % (5,613 of 5,645), branches 98.6 % (2,454 of 2,488), from the data of the test pass itself; cover points as in the top-level row | `make coverage` |
 | Mutants (30 in the table, deliberate test bugs) | every one killed, proved equivalent or waived (at most two) | 20 killed, 8 proved equivalent, 2 waived, each mutant run against its killing test alone | `make mutants` |
 | Synthesis front end on the shipped build | no latch, combinational loop, undriven or multiply driven net | clean, no warnings | `make elab` |
-| Formal proofs and the simulator runs of their properties | all pass | 37 passed (10 proofs and 27 simulator runs) in the CI run of this design | `make formal` |
+| Formal proofs and the simulator runs of their properties | all pass | 37 passed (10 proofs and 27 simulator runs) with `FORMAL_JOBS=1`, the proofs in 800 s of processor time, recorded in `formal/proofs.tsv` | `make formal` |
 | Murphi models | under 5 minutes each | message model runs duplicate ACK 291 s (2.87 M states), bitmap 65 s (1.29 M), timeout 70 s (0.86 M) and retry limit 81 s (1.05 M), pipeline model with transmit ops and one pool block 62 s (0.47 M), all on one thread and passing | `make model` |
 
 Per-unit synthesis figures are in `syn/README.rst`, the test plan and cover points in
@@ -231,12 +233,12 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 - A READ response that places no payload carries the fence of the write before it, and its QP
   is then woken only once the newest such fence has completed, which can be a write of another
   QP. The `vdl_sq` unit test `cmplq` covers two READs that share one fence number.
-- CI runs longer than aimed at: 37 minutes for all of `.ci/run` on eight cores (aim 30) and 26
-  for lint, elab and test (aim ten), in `doc/verification.rst` (Continuous integration). A
-  two-core run was started beside it but had not finished when this was written, and
-  from processor times we estimate 90 to 100 minutes on two cores, over the aim of 90 and under
-  the 120-minute limit of CI. The coverage stage of that run failed on the cover point
-  `bitmap_second_resend`, for which `bitmap_round_heavy` was added and run alone.
+- CI has not been run whole since its processor time was cut. The last whole run took 37 minutes
+  on eight cores (aim 30) and 26 for lint, elab and test (aim ten), and its coverage stage failed
+  on the cover point `bitmap_second_resend`, for which `bitmap_round_heavy` was added and run
+  alone. From the processor time of each stage we project about 20 minutes on eight cores and 75
+  on two (aim 90), while lint, elab and test still need at least 15 minutes on eight cores (aim
+  ten). These are projections, in `doc/verification.rst` (Continuous integration).
 - Layout (`make pnr`) uses changed views of the platform's fakeram7 and fakeregfile macros,
   which `syn/macro_views.py` writes into the build folder with the M4 supply straps moved clear
   of the pin column, because the router cannot reach pins 24 nm from a strap without spacing
