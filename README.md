@@ -257,10 +257,6 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   side b. Each test gave the same cycle count and, byte for byte, the same packet capture as
   with RTL on both sides. No other test has run on this netlist, the tests run in two states so only the
   reset check looks for X, and later RTL changes have not run at gate level.
-- `vdl_rxo` synthesized on its own misses the clock by 433 ps, from the input
-  `rxp_rxo_pkt_qpn` to the output `rxo_rxp_pkt_ready` through `vdl_rxo_hold`, and two of its
-  internal paths then miss by 195 ps (`make synth-units`, `syn/README.rst`). The same logic
-  meets the clock inside `vdl_top`, where the path has no port budgets.
 - Two mutants (M21, M27) are waived with reasons in `dv/mutants/waivers.tsv`, and five
   proofs (M08, M14, M15, M17, M30) hold only at reduced sizes or behind a wrapper, as
   `doc/verification.rst` states (M08 also passed once at full size).
