@@ -31,6 +31,27 @@ if {[llength [get_ports -quiet tck]] > 0} {
   set_output_delay -min 0 -clock tck $jtag_outputs
 }
 
+# Port delays of a large block
+#
+# The clock tree of a die several hundred microns wide reaches the registers 800 ps or more
+# after the edge at the clock port. Its neighbours in vdl_top sit on the same top-level tree
+# and launch and sample about that late too, so in the layout of such a block (config.mk sets
+# VDL_PORT_REFERENCE) the port delays count from the clock at one of its own flops rather than
+# from the edge. Before the tree that clock is ideal and the delays are as for any other block.
+proc port_reference_pin {} {
+  set flops {}
+  foreach cell [all_registers -cells -edge_triggered -clock clk] {
+    if {![get_property [get_lib_cells -of_objects $cell] is_memory]} {
+      lappend flops [get_full_name $cell]
+    }
+  }
+  if {[llength $flops] == 0} {
+    error "no flop for the port reference"
+  }
+  set flop [lindex [lsort $flops] 0]
+  return [list -reference_pin [get_pins -of_objects [get_cells $flop] -filter "is_clock"]]
+}
+
 # Core ports
 set core_inputs {}
 foreach port [all_inputs -no_clocks] {
@@ -47,7 +68,11 @@ foreach port [all_outputs] {
 
 # A neighbouring unit drives and samples through a short path of its own, which leaves
 # 40 percent of the cycle for logic that goes straight from an input to an output.
-set_input_delay -max [expr {0.3 * $core_period}] -clock clk $core_inputs
-set_input_delay -min 100 -clock clk $core_inputs
-set_output_delay -max [expr {0.3 * $core_period}] -clock clk $core_outputs
-set_output_delay -min 0 -clock clk $core_outputs
+set port_reference {}
+if {[info exists ::env(VDL_PORT_REFERENCE)] && $::env(VDL_PORT_REFERENCE)} {
+  set port_reference [port_reference_pin]
+}
+set_input_delay -max [expr {0.3 * $core_period}] -clock clk {*}$port_reference $core_inputs
+set_input_delay -min 100 -clock clk {*}$port_reference $core_inputs
+set_output_delay -max [expr {0.3 * $core_period}] -clock clk {*}$port_reference $core_outputs
+set_output_delay -min 0 -clock clk {*}$port_reference $core_outputs
