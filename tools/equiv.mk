@@ -44,18 +44,35 @@ $(foreach block,$(SYN_COMMON),$(eval $(call equiv_block,common/$(call syn_field,
 equiv_unit_results = $(if $(EQUIV_PARTS_$(1)),$(foreach part,top $(EQUIV_PARTS_$(1)),$(EQUIV_BUILD)/$(1)/$(part)/result.txt), \
   $(EQUIV_BUILD)/$(1)/result.txt)
 
-# The routed netlist of the block that make pnr lays out, against the same reference
-EQUIV_ROUTED := $(PNR_WORK)/results/asap7/$(PNR_NICKNAME)/base/6_final.v
-EQUIV_ROUTED_TOP = $(word 2,$(subst :, ,$(filter $(notdir $(PNR_BLOCK)):%,$(SYN_COMMON))))
+# Routed netlists of make pnr, each against the reference and hints of its synthesized block.
+# A block without a routed netlist is laid out first, outside the jobserver.
+EQUIV_ROUTED_BLOCKS ?= $(PNR_BLOCKS)
+equiv_routed_netlist = $(PNR_WORK)/results/asap7/$(subst /,_,$(1))/base/6_final.v
+equiv_routed_top = $(if $(filter common/%,$(1)),$(call syn_field,$(filter $(notdir $(1)):%,$(SYN_COMMON)),2), \
+  vdl_$(subst /,_,$(1)))
+equiv_routed_clocks = $(if $(filter common/%,$(1)),clk,$(call equiv_unit_clocks,$(firstword $(subst /, ,$(1)))))
 
-$(EQUIV_ROUTED):
-	$(MAKE) --no-print-directory -j1 pnr SYN_THREADS=$(EQUIV_THREADS)
+define equiv_routed
+$(call equiv_routed_netlist,$(1)):
+	$(MAKE) --no-print-directory -j1 pnr PNR_BLOCK=$(1) SYN_THREADS=$(EQUIV_THREADS)
 
-$(EQUIV_BUILD)/$(PNR_BLOCK)-routed/result.txt: $(EQUIV_BUILD)/$(PNR_BLOCK)/result.txt $(EQUIV_ROUTED)
-	$(EQUIV_ENV) bash tools/equiv_block.sh $(PNR_BLOCK)-routed $(EQUIV_ROUTED_TOP) - - clk - $(EQUIV_ROUTED) --
+$(EQUIV_BUILD)/$(1)-routed/result.txt: $(EQUIV_BUILD)/$(1)/result.txt $(call equiv_routed_netlist,$(1))
+	$(EQUIV_ENV) bash tools/equiv_block.sh $(1)-routed $(strip $(call equiv_routed_top,$(1))) - - \
+	  $(call equiv_list,$(call equiv_routed_clocks,$(1))) - $(call equiv_routed_netlist,$(1)) --
+endef
+$(foreach block,$(EQUIV_ROUTED_BLOCKS),$(eval $(call equiv_routed,$(block))))
+EQUIV_ROUTED_RESULTS := $(foreach block,$(EQUIV_ROUTED_BLOCKS),$(EQUIV_BUILD)/$(block)-routed/result.txt)
 
 EQUIV_RESULTS := $(foreach block,$(SYN_COMMON),$(EQUIV_BUILD)/common/$(call syn_field,$(block),1)/result.txt) \
-  $(EQUIV_BUILD)/$(PNR_BLOCK)-routed/result.txt $(foreach unit,$(SYN_PRESENT),$(call equiv_unit_results,$(unit)))
+  $(EQUIV_ROUTED_RESULTS) $(foreach unit,$(SYN_PRESENT),$(call equiv_unit_results,$(unit)))
+
+# The routed netlists alone, such as make equiv-routed EQUIV_ROUTED_BLOCKS=sq/fetch
+.PHONY: equiv-routed
+equiv-routed: $(EQUIV_ROUTED_RESULTS)
+	@cat $^ > $(EQUIV_BUILD)/routed.txt
+	@cat $(EQUIV_BUILD)/routed.txt
+	@awk '$$2 == "proved" { proved++ } $$2 != "proved" { failed++ } \
+	  END { printf "%d proved, %d failed\n", proved, failed; exit failed > 0 }' $(EQUIV_BUILD)/routed.txt
 
 # One unit alone, such as make equiv-sq. A unit proved in parts also gets its whole netlist, the
 # top with each box filled by the netlist that was proved for it.

@@ -119,7 +119,9 @@ PNR_BLOCKS ?= \
   common/find_next_1024 common/ram_1p_64x1024 common/fifo_ram_512x128 loss \
   txb ctx dma tmr \
   obs rxp host common/pri_enc_1024 \
-  rxo sq/fetch sq/main
+  rxo sq/fetch sq/main sq/rdjob \
+  sq/prep sq/issue sq/cmpl sq/retx \
+  sched mpt
 
 .PHONY: pnr-summary
 pnr-summary:
