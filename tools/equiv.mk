@@ -45,7 +45,8 @@ equiv_unit_results = $(if $(EQUIV_PARTS_$(1)),$(foreach part,top $(EQUIV_PARTS_$
   $(EQUIV_BUILD)/$(1)/result.txt)
 
 # Routed netlists of make pnr, each against the reference and hints of its synthesized block.
-# A block without a routed netlist is laid out first, outside the jobserver.
+# A block without a routed netlist is laid out first, outside the jobserver. A layout that misses
+# its timing checks still gives a netlist to prove.
 EQUIV_ROUTED_BLOCKS ?= $(PNR_BLOCKS)
 equiv_routed_netlist = $(PNR_WORK)/results/asap7/$(subst /,_,$(1))/base/6_final.v
 equiv_routed_top = $(if $(filter common/%,$(1)),$(call syn_field,$(filter $(notdir $(1)):%,$(SYN_COMMON)),2), \
@@ -54,7 +55,7 @@ equiv_routed_clocks = $(if $(filter common/%,$(1)),clk,$(call equiv_unit_clocks,
 
 define equiv_routed
 $(call equiv_routed_netlist,$(1)):
-	$(MAKE) --no-print-directory -j1 pnr PNR_BLOCK=$(1) SYN_THREADS=$(EQUIV_THREADS)
+	$(MAKE) --no-print-directory -j1 pnr PNR_BLOCK=$(1) SYN_THREADS=$(EQUIV_THREADS) || test -f $$@
 
 $(EQUIV_BUILD)/$(1)-routed/result.txt: $(EQUIV_BUILD)/$(1)/result.txt $(call equiv_routed_netlist,$(1))
 	$(EQUIV_ENV) bash tools/equiv_block.sh $(1)-routed $(strip $(call equiv_routed_top,$(1))) - - \
