@@ -33,8 +33,8 @@ if {[llength [get_ports -quiet tck]] > 0} {
 
 # Port delays of a large block
 #
-# The clock tree of a die several hundred microns wide reaches the registers 800 ps or more
-# after the edge at the clock port. Its neighbours in vdl_top sit on the same top-level tree
+# The clock tree of a die several hundred microns wide reaches the registers long after the
+# edge at the clock port (578 to 995 ps in vdl_mpt). Its neighbours in vdl_top sit on the same top-level tree
 # and launch and sample about that late too, so in the layout of such a block (config.mk sets
 # VDL_PORT_REFERENCE) the port delays count from the clock at one of its own flops rather than
 # from the edge. Before the tree that clock is ideal and the delays are as for any other block.
