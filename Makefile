@@ -54,7 +54,7 @@ include tools/gls.mk
 # Release checks, outside CI like layout
 .PHONY: equiv gls
 
-# Every synthesized block and the routed block against the RTL
+# Every synthesized block and every routed block against the RTL
 equiv: $(EQUIV_RESULTS)
 	@cat $^ > $(EQUIV_BUILD)/summary.txt
 	@cat $(EQUIV_BUILD)/summary.txt

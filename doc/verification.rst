@@ -1803,7 +1803,8 @@ checker uses as hints, and gives the same netlist as ``make synth``, except for
 reference is the RTL read with ``VDL_RAM_MACROS`` defined, so each wrapper holds
 the same RAM tiles as the netlist. The tiles are boxes in both designs and are
 compared at their pins, and their contents are not modelled. The routed netlist of
-``vdl_crc32_64`` from ``make pnr`` is proved against the same reference.
+each block of the layout table from ``make pnr`` is proved against the same reference
+(``make equiv-routed``), and ``syn/README.rst`` lists the routed netlists proved so far.
 
 The claim is the one that suits datapath registers without reset. Registers
 need not pair one to one, and every power-up state of the netlist must behave
