@@ -219,8 +219,8 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 - Layout (`make pnr`) uses changed views of the platform's fakeram7 and fakeregfile macros,
   which `syn/macro_views.py` writes into the build folder with the M4 supply straps moved clear
   of the pin column, because the router cannot reach pins 24 nm from a strap without spacing
-  violations. With them, eight common blocks, eight units and `vdl_sq_fetch`, `vdl_sq_main` and
-  `vdl_sq_rdjob` close at both corners (`syn/README.rst`, `make pnr PNR_BLOCK=...`).
+  violations. With them, eight common blocks, nine units and `vdl_sq_fetch`, `vdl_sq_main`,
+  `vdl_sq_rdjob` and `vdl_sq_prep` close at both corners (`syn/README.rst`, `make pnr PNR_BLOCK=...`).
   `vdl_rxo` misses setup at WC by 359 ps on a path from `rxp_rxo_pkt_qpn` to
   `rxo_rxp_pkt_ready` that synthesis already missed, so it needs an RTL change.
   `vdl_mpt` closes at both corners (setup 251.2 ps at WC, hold 14.5 ps at BC,
@@ -231,8 +231,9 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   `vdl_sched` misses setup by 750.7 ps after placement, on a 42-level path from
   `host_cfg_class_share` to `grant_kind_q` that synthesis estimated at +4 ps. Its one layout was
   stopped for time after the clock tree with 5,596 endpoints failing, and the path needs an RTL
-  change. `vdl_sq_prep`, `vdl_sq_issue`, `vdl_sq_cmpl` and `vdl_sq_retx` have not been laid out.
-  The layout figures of `vdl_mpt` and `vdl_sched` are of the RTL of commit ee031af; the RTL of
+  change. `vdl_sq_issue`, `vdl_sq_cmpl` and `vdl_sq_retx` have not been laid out. The layout
+  figures of `vdl_mpt`, `vdl_sched`, `vdl_sq_prep` and `vdl_loss` are of the RTL of commit ee031af;
+  the RTL of
   `rtl/sched`, `rtl/sq`, `rtl/rxo` and `rtl/mpt` may have changed since.
 - `make equiv` proves the synthesized netlists of all 12 units and 8 common blocks equal to their
   RTL on this design (28 proved, 0 failed, with the routed `vdl_crc32_64`). `vdl_sq` is proved in
@@ -241,8 +242,8 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   points undecided in its budget, and `vdl_top` is checked unit by unit and not as one design.
   `make equiv` also proves the routed netlist of every block of `make pnr-summary`, and lays out
   a block first where that netlist is missing.
-  On the RTL of commit ee031af the routed netlists of `vdl_mpt` and the eight common blocks are
-  proved (`make equiv-routed`, 9 proved, 0 failed). The routed netlists of the other blocks of the
+  On the RTL of commit ee031af the routed netlists of `vdl_mpt`, `vdl_loss` and the eight common
+  blocks are proved (`make equiv-routed`, 10 proved, 0 failed). The routed netlists of the other blocks of the
   layout table have not been checked.
 - The gate-level reset check (`make gls-reset`) passes: every AXI and stream output is low in
   reset and every control output known for 4,608 cycles after it, once the output slice of
