@@ -242,8 +242,8 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   points undecided in its budget, and `vdl_top` is checked unit by unit and not as one design.
   `make equiv` also proves the routed netlist of every block of `make pnr-summary`, and lays out
   a block first where that netlist is missing.
-  On the RTL of commit ee031af the routed netlists of `vdl_mpt`, `vdl_loss` and the eight common
-  blocks are proved (`make equiv-routed`, 10 proved, 0 failed). The routed netlists of the other blocks of the
+  On the RTL of commit ee031af the routed netlists of `vdl_mpt`, `vdl_loss`, `vdl_sq_prep` and the
+  eight common blocks are proved (`make equiv-routed`, 11 proved, 0 failed). The routed netlists of the other blocks of the
   layout table have not been checked.
 - The gate-level reset check (`make gls-reset`) passes: every AXI and stream output is low in
   reset and every control output known for 4,608 cycles after it, once the output slice of
