@@ -231,8 +231,8 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   `vdl_sched` misses setup by 750.7 ps after placement, on a 42-level path from
   `host_cfg_class_share` to `grant_kind_q` that synthesis estimated at +4 ps. Its one layout was
   stopped for time after the clock tree with 5,596 endpoints failing, and the path needs an RTL
-  change. `vdl_sq_issue` and `vdl_sq_cmpl` were stopped for time before routing (`vdl_sq_cmpl`
-  missed setup by 471.1 ps after placement) and `vdl_sq_retx` was not started. The layout
+  change. `vdl_sq_issue` and `vdl_sq_cmpl` were stopped for time during global routing, with
+  timing met after the clock tree, and `vdl_sq_retx` was not started. The layout
   figures of `vdl_mpt`, `vdl_sched`, `vdl_sq_prep` and `vdl_loss` are of the RTL of commit ee031af;
   the RTL of
   `rtl/sched`, `rtl/sq`, `rtl/rxo` and `rtl/mpt` may have changed since.
