@@ -898,6 +898,36 @@ here after its fix, with its status, so that the test that found it is known.
   not log the cause). At 36 KB, near the 34 KB that 30 slots of 1 KB packets held,
   the run passes. A queue deep enough for reads of 1,000 cycles must therefore not
   be much deeper.
+- Second attempt, also not merged, on top of the one above. The `responses_error`
+  hang came from the state loop, not from the rows ahead. The busy bit of a QP fell
+  with the result of its op, but the issued event of that op reached the state loop
+  a few cycles later. A kick of the errored QP 5 in between found it quiet, so the
+  flush walk stepped past WQE 3, and the late issued event of a WQE 3 packet then
+  added its length to the offset of WQE 4. WQE 4 was stepped over as if it had
+  sent packets, never got a message entry and never completed. Holding a QP busy until
+  the state loop has taken the issued event of its op fixed it, and
+  `responses_error`, `error_flush`, `error_flush_deep` and the response cases
+  passed. A second retransmission row per QP, with `vdl_sq_retx` preparing the
+  next step once the one before is offered, took `go_back` from 5,391 to 4,243
+  cycles (1.40 times the 3,029 of 128 new packets, the test allows 1.25). A
+  retransmission still waits for the resend two steps before it to free a step
+  slot, then about 23 cycles from its retransmit op to its offer. Letting the
+  classes that have spent their deficit overdraw while a class is away (RD-2
+  restored) gave `share_away_single` the line 84.3 % busy, not 95 %, and dropped
+  `share_small_mtu` to 3.3 % and `share_small_mtu_slow` to 7.1 %, so that was
+  taken back. The `vdl_sq` unit runs above were with `dv/unit/sq/run.sh`.
+  At the top level, with the hang fix and the second retransmission row (the
+  class wait kept), 44 of the 46 runs selected with `ONLY` in `dv/tests/run.sh`
+  passed, among them `qps_mtus_alone` (Jain 1.0000, port 100.0 % busy), `goodput`
+  (96.33 Gb/s) and `qps_share_away_single` (port 100.0 % busy, class 1 94.2 %).
+  `qps_target2` (seed 301) and `qps_target3` (seed 305) met their shares but failed
+  on receive-buffer drops at b, 3 frames of class 0 in the first and 1 of class 1
+  in the second, cause not found. With the class wait kept, the unit case
+  `share_away_single` had the line 62.0 % busy. The new-packet rows already had a
+  fresh bit each, so a row ahead is not sent through an old translation (review
+  RD-6), and the retransmission rows got one each too. A checker that keeps a copy
+  of every row's epoch as a count of rewrites, and asks that a translated row that
+  passes its op was answered in the current one, held in every run above.
 - Status at the top level, measured before the grant cap, the class wait and the room flag: `qps_mtus_alone` (seed 491) runs the same ten QPs
   between the instances, four 16 KB WRITEs posted each and host read latency 1 to
   1,000 cycles, and measures 200,000 cycles on a's port. Expected: Jain's index
