@@ -9,7 +9,10 @@ second reading of the plan later added the R rows, and the Murphi models
 were reviewed in the same way, each by a reviewer who had no part in it and was
 given the requirements, the plan and the written change: the hold stage that
 bounds what a waiting QP keeps of the receive path (RI rows) and the cap of two
-outstanding grants with the class wait in the scheduler (RD rows). The shared cap of the
+outstanding grants with the class wait in the scheduler (RD-1 to RD-4). A third change,
+rows prepared ahead with grants admitted by bytes, was reviewed from its written
+description (RD-5 to RD-10) and built twice, but neither attempt passed the whole suite, so it
+is not in the tree. Its findings stay here with the tests written for them. The shared cap of the
 waiting QPs, the per-QP limits on completion records and line reads, and row RI-7
 came later from working the RI cases through the design while fixing them, and have not been
 read by an outside reviewer. The last column names the test or run that covers the finding. A
@@ -355,3 +358,66 @@ test marked *planned* is not in the suite yet.
      - None needed. The refill bit catches the wrap and a refill is capped at
        four quanta. Withdrawn.
      - None, as no fault was shown
+   * - RD-5
+     - Proposed change (not merged). Class 0 has one QP of single-packet 256-byte
+       WRITEs, class 1 four QPs of 4 KB WRITEs, both at 50 %. Nothing is prepared
+       ahead after a message's last packet, so class 0 is away nearly always, and
+       class 1, having spent its deficit, waits for it. The line is about 67 %
+       busy.
+     - high
+     - None yet. Letting spent classes overdraw again (RD-2) left the line 84 %
+       busy in the unit bench and broke ``share_small_mtu``, so the wait has to
+       be narrowed to a QP whose next packet is already prepared.
+     - ``vdl_sq`` unit test ``share_away_single``, known issue (case S2);
+       top-level ``qps_share_away_single``
+   * - RD-6
+     - Proposed change. One fresh bit per QP for two rows of new packets would let
+       the row prepared ahead be sent through a translation older than a
+       WRITE_REGION.
+     - high
+     - Withdrawn for the built change, which keeps a fresh bit per row. The
+       second attempt added a checker that a row passing its op was translated
+       after the last rewrite.
+     - Top-level ``send_region_rewrite_mtu256`` and ``send_region_rewrite_slow``
+   * - RD-7
+     - Proposed change. The specification still said two grants out and
+       preparation after the op, and did not describe the wait for an away
+       class.
+     - medium
+     - To be written with the change. The specification describes the design in
+       the tree.
+     - None, as the change is not merged
+   * - RD-8
+     - Proposed change. With 32 descriptors and a mix of 256-byte and 4 KB
+       packets, the queue runs out of slots before bytes and covers about 700
+       cycles of line, less than a 1,000-cycle payload read.
+     - low
+     - The change grows the descriptor queue to 64 entries.
+     - None, as the change is not merged
+   * - RD-9
+     - Proposed change. When the row ahead becomes the head or an op is refused,
+       the prepared bits do not change, so the scheduler is not told and the QP's
+       busy bit and prepared length can go stale.
+     - low
+     - None yet.
+     - None, as the change is not merged
+   * - RD-10
+     - Proposed change. A failed translation of the row ahead sends the QP to
+       ERROR before the head is sent, so what reaches the wire before a local
+       protection failure depends on timing.
+     - low
+     - The packets ahead of the failing one must leave, which the present
+       design does.
+     - Top-level ``local_prot_tail``
+   * - RD-11
+     - Found while building the change. A QP's busy bit drops when its op result
+       returns, but the issued event reaches the state loop of ``vdl_sq`` a few
+       cycles later. A kick of a QP in ERROR in that gap steps the flush walk
+       past a WQE, the late event then adds its length to the next WQE, and
+       that WQE never completes (``responses_error`` hung).
+     - high
+     - In the second attempt the issue stage keeps the QP busy until the state
+       loop has taken the event. The present design has the same gap and lacks
+       that fix, though no test of it has shown the hang.
+     - ``vdl_sq`` unit test ``responses_error`` passes on the present design;
+       known issue
