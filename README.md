@@ -219,6 +219,21 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   (`share_small_mtu`). At the top level the same ten QPs share evenly (`qps_mtus_alone`, Jain
   1.0000), but with two grants out and payload reads of up to 1,000 cycles a's port is only
   75.7 % busy, below the 95 % the test asks (case S1).
+  Rows prepared ahead, with grants admitted by the bytes queued, were built twice. They gave
+  `qps_mtus_alone` a port 100 % busy and `share_pair` its half, but the go-back took 1.40 times
+  the time of new packets (`go_back` allows 1.25) and `qps_target2` and `qps_target3` dropped
+  frames for want of a receive buffer, so neither attempt is in the tree (case S1, review rows
+  RD-5 to RD-10). A class whose only QP sends single-packet WRITEs leaves the line of the
+  `vdl_sq` unit bench 74.5 % busy (`share_away_single`, case S2), while at the top level the
+  port stays busy and that class gets 6 % of the bytes against its minimum of 50 %
+  (`qps_share_away_single` checks only the other class).
+- In `vdl_sq` a QP's busy bit drops when its op result returns, a few cycles before the state
+  loop takes the issued event. A kick of a QP in ERROR in that gap can step the flush walk past a
+  WQE, which then never completes. The hang was seen only with rows prepared ahead, and no test
+  of the present design has shown it (RD-11).
+- The specification does not say whether the timeout counter counts the expiry that moves a QP
+  to ERROR (the instances count the retry limit plus one, the reference model the limit), nor
+  where the CQ moderation time starts. The tests print both and check neither (cases M2, M3).
 - In duplicate-ACK mode a lost resend is brought back only by the RTO, which also resends the
   PSNs still in flight, and the duplicate ACKs sent before its copy arrived then start a second
   recovery that resends UNA once more, as the specification asks. So each lost resend costs six
