@@ -297,7 +297,7 @@ because every test is short next to a stage. We therefore cut processor time
 and measured each change by the processor seconds (user and system) of what it
 changes, with ``/usr/bin/time`` or the runners' own ``cpu`` figures, which the
 load stretches far less than wall time. They still vary by tens of percent on
-the shared machine. The table lists what changed since the whole run below.
+the shared machine. The table lists what changed since the previous whole run, which took 37 minutes 21 seconds on eight cores.
 
 .. list-table::
    :header-rows: 1
@@ -339,72 +339,60 @@ nothing measurable and was left alone. The build of ``make test ONLY=goodput
 COVERAGE=1 JOBS=1``, harness objects included, took 552 s earlier in the day,
 which shows how far the load moves these figures.
 
-Projected times
-~~~~~~~~~~~~~~~
-
-No whole ``.ci/run`` was run after these changes. From the whole run below
-and the figures above, the stages need about these processor times: test
-7,100 s (5,650 s for the top-level suite with its coverage build, 1,430 s for
-the unit suites), lint and elab 80 s, coverage 5 s, formal 23 s and mutants
-1,061 s, together about 8,250 s or 137 minutes. On two cores that is at least
-69 minutes, and we expect about 75 with the idle time at the ends of the
-stages, under the aim of 90. On eight cores lint, elab and test need at least
-895 s (15 minutes) of processor time per core, so they still miss the aim of
-ten minutes, and the whole run should take about 20 minutes, inside the aim of
-30. The top-level figure is that of the whole run below less the saving of the
-target 4 runs, and lint and elab are taken from its wall times. These are
-projections, not measured runs.
-
 Measured times
 ~~~~~~~~~~~~~~
 
 ``.ci/run`` ran on a clean clone of the present design on the eight-core
-machine, with ``JOBS`` left to the machine. A second clean clone ran beside it
-under ``taskset -c 6,7`` with ``JOBS=2``, so two of the eight cores were shared
-for the whole run, and from the formal and mutant stages on other layout and
-equivalence jobs ran on the machine as well. The times are therefore somewhat
-longer than on an idle machine.
+machine, with an empty HOME and ``JOBS`` left to the machine, while nothing else
+ran. A clean clone of a slightly earlier tree ran before it under ``taskset -c
+6,7`` with ``JOBS=2``, while other work used the remaining six cores. That tree
+lacked the receive-path bounds, the ``vdl_rxo`` input slice and the tests of the
+review findings (about 5 processor-minutes), and its formal stage proved the
+two ``vdl_ctx`` proofs again after the timeout-mode change, which the run on
+eight cores took from their recorded passes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 30 22 22 26
 
    * - Stage
-     - Wall time, eight cores
+     - Eight cores
+     - Two cores
      - Note
    * - Package install
      - 6 s
+     - 12 s
      - packages already on the machine
    * - lint, elab
-     - 67 s and 14 s
+     - 42 s and 9 s
+     - 87 s and 16 s
      - beside the test stage
    * - test, with coverage
-     - 1,578 s
-     - 462 passed, 0 failed; the top-level part took 1,320 s and 6,112 s of
-       processor time, the coverage build included
+     - 1,072 s
+     - 3,387 s
+     - 488 passed, 0 failed on eight cores (479 on two); the top-level suite
+       took 90 processor-minutes with its coverage build
    * - coverage report
-     - 4 s
-     - failed on one cover point, see below
-   * - formal, beside mutants
-     - 641 s
+     - 7 s
+     - 23 s
+     - 110 of 110 cover points hit, beside formal and mutants
+   * - formal
+     - 22 s
+     - 579 s
      - 37 passed
    * - mutants
-     - 653 s
-     - 30 passed, of which the eight proofs took 158 to 652 s each
+     - 165 s
+     - 639 s
+     - 30 passed
    * - Whole ``.ci/run``
-     - 37 min 21 s (2,235 s after the install)
-     - 194 min of user and 8 min of system processor time
+     - 20 min 42 s
+     - 67 min 18 s
+     - 133 min of user and 5 min of system processor time on eight cores
 
-The coverage report missed ``bitmap_second_resend``, because ``bitmap_round``
-no longer lost a resend a second time on this design. ``bitmap_round_heavy``
-(6 % drop) was added for it after the run, and hit the point in runs of seeds
-363 and 364 alone, but the whole run was not repeated. The mutant proofs are
-now run only when what they read has changed (see Mutants), which takes their
-time out of most runs.
-
-The two-core run had its coverage build done after 17 minutes and was still in
-its tests when this page was written, so there is no measured two-core figure.
-The projection under Projected times replaces the estimate made from this run.
+Lint, elab and test thus miss the aim of about ten minutes on eight cores,
+because the top-level suite alone needs more processor time than eight cores
+give in ten minutes. The whole run meets its aims of 30 minutes on eight cores
+and 90 on two.
 
 Tests
 -----

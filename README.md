@@ -125,8 +125,10 @@ mutants. It prints each stage's time and fails if any stage fails. A formal proo
 runs only when what it reads has changed since its recorded pass (`formal/proofs.tsv`,
 `dv/mutants/proofs.tsv`). A recorded pass is valid only for identical inputs, because every file
 the proof reads and the prover's version are hashed with SHA-256, and any change runs the proof
-again. `FORMAL_PROVE_ALL=1` and `MUTANT_PROVE_ALL=1` run every proof. The last whole run, on an
-earlier design, took 37 minutes on eight cores, and the projection for this one is in Known issues. The tool
+again. `FORMAL_PROVE_ALL=1` and `MUTANT_PROVE_ALL=1` run every proof. A whole `.ci/run` of this tree
+from a clean clone with an empty HOME took 20 minutes 42 seconds on this eight-core machine
+(138 processor-minutes), and one of a slightly earlier tree took 67 minutes on two cores
+(see Continuous integration in `doc/verification.rst`). The tool
 versions and which tool runs each step are in `tools/README.rst`.
 
 ## Measured results
@@ -135,31 +137,31 @@ versions and which tool runs each step are in `tools/README.rst`.
 |---|---|---|---|
 | Goodput, one QP, 4 KB MTU, 1 MB WRITEs, no loss, host read latency up to 1,000 cycles, 4 KB pages (target 1) | 95 Gb/s | 96.13 Gb/s | `make test` (top-level `goodput`) |
 | Class shares, four minimum classes 40/30/20/10 %, 200,000 cycles, scheduler alone | within 2 points, Jain >= 0.98 | 39.84/30.08/19.92/10.16 %, Jain 0.9991 to 0.9999 | `make test` (`vdl_sched` unit test `fair`) |
-| Class shares through the whole block, 256 QPs in four minimum classes, 1 KB MTU, host read latency 1 to 1,000 cycles (target 2) | within 2 points, Jain >= 0.98, no drop for lack of a pool block or receive buffer | 39.83/30.07/19.93/10.18 %, Jain 0.9931 to 0.9993 | `make test` (`qps_target2`) |
-| The same with host read latency 20 to 200 cycles | as above | 39.84/30.07/19.94/10.15 %, Jain 0.9985 to 0.9995, no receive-buffer drop | `make test` (`qps_target2_short`) |
-| The same at 20 to 200 cycles with messages of 64 to 6,000 bytes | as above | 39.85/30.08/19.92/10.15 %, Jain 0.9864 to 0.9994 | `make test` (`qps_target2_mixed`) |
-| The same at 20 to 200 cycles with reverse traffic | as above | 39.85/30.07/19.92/10.16 %, Jain 0.9947 to 0.9997 | `make test` (`qps_target2_reverse`) |
-| Isolation, the target 2 mix with 5 % drop in class 0 and a class 0 QP whose ACKs never arrive, host read latency 1 to 1,000 cycles (target 3) | classes 1 to 3 as target 2, class 0 within its pool cap | classes 1 to 3 at 30.08/19.92/10.17 %, Jain 0.9915 to 0.9982, class 0 at its cap of 4 blocks (551 POOL drops in class 0) | `make test` (`qps_target3`) |
-| The same with host read latency 20 to 200 cycles | as above | classes 1 to 3 at 30.10/19.90/10.16 %, Jain 0.9968 to 0.9995, no receive-buffer drop, class 0 high-water 4 blocks | `make test` (`qps_target3_short`) |
-| Exact (20 %), paced minimum (16 QPs at 1/64 of the line each) and best-effort classes together | 20/25/55 % within 2 points, paced QP within 2 % of its rate | 20.03/25.01/54.96 %, worst paced QP -0.96 % | `make test` (`qps_kinds`) |
-| Retransmitted per dropped data packet, bitmap mode, 1 % drop, 10,240 data packets, 256-byte MTU (target 4) | at most 1.05 | 1.000 (100 resent for 100 dropped), 24.46 Gb/s | `make test` (`loss_target_bitmap`) |
-| The same in duplicate-ACK and timeout modes | none | duplicate ACK 1.262 (154 for 122), timeout 3.989 (371 for 93) | `make test` (`loss_target_dupack`, `loss_target_timeout`) |
+| Class shares through the whole block, 256 QPs in four minimum classes, 1 KB MTU, host read latency 1 to 1,000 cycles (target 2) | within 2 points, Jain >= 0.98, no drop for lack of a pool block or receive buffer | 39.83/30.08/19.92/10.17 %, Jain 0.9915 to 0.9991 | `make test` (`qps_target2`) |
+| The same with host read latency 20 to 200 cycles | as above | 39.84/30.07/19.94/10.15 %, Jain 0.9968 to 0.9996, no receive-buffer drop | `make test` (`qps_target2_short`) |
+| The same at 20 to 200 cycles with messages of 64 to 6,000 bytes | as above | 39.85/30.09/19.90/10.16 %, Jain 0.9871 to 0.9994 | `make test` (`qps_target2_mixed`) |
+| The same at 20 to 200 cycles with reverse traffic | as above | 39.83/30.09/19.92/10.16 %, Jain 0.9986 to 1.0000 | `make test` (`qps_target2_reverse`) |
+| Isolation, the target 2 mix with 5 % drop in class 0 and a class 0 QP whose ACKs never arrive, host read latency 1 to 1,000 cycles (target 3) | classes 1 to 3 as target 2, class 0 within its pool cap | classes 1 to 3 at 30.09/19.93/10.14 %, Jain 0.9919 to 0.9983, class 0 at its cap of 4 blocks (535 POOL drops in class 0) | `make test` (`qps_target3`) |
+| The same with host read latency 20 to 200 cycles | as above | classes 1 to 3 at 30.10/19.90/10.16 %, Jain 0.9968 to 0.9995, no receive-buffer drop, class 0 high-water 4 blocks (626 POOL drops) | `make test` (`qps_target3_short`) |
+| Exact (20 %), paced minimum (16 QPs at 1/64 of the line each) and best-effort classes together | 20/25/55 % within 2 points, paced QP within 2 % of its rate | 20.01/25.01/54.98 %, worst paced QP -0.96 % | `make test` (`qps_kinds`) |
+| Retransmitted per dropped data packet, bitmap mode, 1 % drop, 10,240 data packets, 256-byte MTU (target 4) | at most 1.05 | 1.000 (94 resent for 94 dropped), 24.46 Gb/s | `make test` (`loss_target_bitmap`) |
+| The same in duplicate-ACK and timeout modes | none | duplicate ACK 1.048 (110 for 105), timeout 12.662 (1,646 for 130), each RTO of timeout mode resending every PSN from UNA on | `make test` (`loss_target_dupack`, `loss_target_timeout`) |
 | Go-back of 128 PSNs at 1 KB MTU, time over that of 128 new packets | about 1 | 1.00, with 11 WQE reads for 11 messages | `make test` (`vdl_sq` unit test `go_back`) |
-| READ goodput, one QP reading 4 x 1 MB, 4 KB MTU, no loss, host read latency up to 1,000 cycles | none | 96.63 Gb/s | `make test` (`read_goodput`) |
-| READs of 64 class 3 QPs in the target 2 mix, 32 READ jobs at the responder | the test's bounds, as target 2 | 39.85/30.08/19.91/10.15 %, Jain 0.9904 to 0.9995 | `make test` (`qps_target2_reads`) |
-| Ten backlogged QPs of one minimum class alone on the line, two each at MTU 256, 512, 1,024, 2,048 and 4,096, host read latency 1 to 1,000 cycles, 200,000 cycles | Jain >= 0.98 over bytes, every QP within two quanta (8,460 bytes) of the average, line at least 95 % busy | Jain 1.0000, worst QP +2,353 bytes, line 75.7 % busy: missed (case S1) | `make test` (`qps_mtus_alone`) |
-| 1,024 backlogged WRITE QPs of one minimum class alone on the line, MTUs 256 to 4,096 in turn, four rounds of the class (540,000 cycles) | Jain >= 0.98 over bytes, every QP within two quanta (8,460 bytes) of the average | Jain 0.9971, worst QP -4,449 bytes | `make test` (`qps_drr_1024`) |
-| The same on 256 QPs, 12 of them answering READs, four rounds (135,000 cycles) | as above | Jain 0.9974, worst QP +2,643 bytes, READ QPs within 2.7 % of the average | `make test` (`qps_drr_reads`) |
-| One and two QPs of MTU 256 alone on the line | none | one QP 31.20 packets per 1,000 cycles (37.38 Gb/s on the wire), two QPs 17.56 and 17.58 each | `make test` (`qps_mtu256_one`, `qps_mtu256_two`) |
-| Eight QPs on cached translations beside one QP whose every page needs a page-list read at 1,000 cycles of host latency | no drop of the eight, their goodput within 2 % of a run without the slow QP | no drop, 35.341 Gb/s alone and 35.394 Gb/s beside it (+0.15 %, worst QP +0.23 %) | `make test` (`rx_isolation`) |
-| The same eight beside three such QPs, each streaming 1 KB WRITEs | as above | no drop, 35.394 Gb/s alone and 35.375 Gb/s beside them (-0.05 %, worst QP -0.10 %) | `make test` (`rx_isolation_three`) |
-| Top-level tests | all pass or listed | 243 passed, 0 failed, 1 failing as a listed known issue (`qps_mtus_alone`); cover points 109 of 110 hit, `bitmap_second_resend` missed, so `bitmap_round_heavy` was added after the run (it hits the point when run alone, seeds 363 and 364) | `make test` |
-| Unit testbenches | all pass or listed | 219 passed, 0 failed in 13 suites, 3 failing as listed known issues (`share_pair`, `share_small_mtu`, `share_small_mtu_slow`) | `make test` |
+| READ goodput, one QP reading 4 x 1 MB, 4 KB MTU, no loss, host read latency up to 1,000 cycles | none | 96.62 Gb/s | `make test` (`read_goodput`) |
+| READs of 64 class 3 QPs in the target 2 mix, 32 READ jobs at the responder | the test's bounds, as target 2 | 39.83/30.07/19.93/10.17 %, Jain 0.9894 to 0.9999 | `make test` (`qps_target2_reads`) |
+| Ten backlogged QPs of one minimum class alone on the line, two each at MTU 256, 512, 1,024, 2,048 and 4,096, host read latency 1 to 1,000 cycles, 200,000 cycles | Jain >= 0.98 over bytes, every QP within two quanta (8,460 bytes) of the average, line at least 95 % busy | Jain 1.0000, worst QP -1,370 bytes, line 76.0 % busy: missed (case S1) | `make test` (`qps_mtus_alone`) |
+| 1,024 backlogged WRITE QPs of one minimum class alone on the line, MTUs 256 to 4,096 in turn, four rounds of the class (540,000 cycles) | Jain >= 0.98 over bytes, every QP within two quanta (8,460 bytes) of the average | Jain 0.9962, worst QP -4,467 bytes | `make test` (`qps_drr_1024`) |
+| The same on 256 QPs, 12 of them answering READs, four rounds (135,000 cycles) | as above | Jain 0.9975, worst QP +2,635 bytes | `make test` (`qps_drr_reads`) |
+| One and two QPs of MTU 256 alone on the line | none | one QP 31.24 packets per 1,000 cycles (37.43 Gb/s on the wire), two QPs 17.40 and 17.42 each | `make test` (`qps_mtu256_one`, `qps_mtu256_two`) |
+| Eight QPs on cached translations beside one QP whose every page needs a page-list read at 1,000 cycles of host latency | no drop of the eight, their goodput within 2 % of a run without the slow QP | no drop, 35.340 Gb/s alone and 35.374 Gb/s beside it (+0.10 %, worst QP +0.23 %) | `make test` (`rx_isolation`) |
+| The same eight beside three such QPs, each streaming 1 KB WRITEs | as above | no drop, 35.393 Gb/s alone and 35.384 Gb/s beside them (-0.03 %, worst QP -0.09 %) | `make test` (`rx_isolation_three`) |
+| Top-level tests | all pass or listed | 266 passed, 0 failed, 1 failing as a listed known issue (`qps_mtus_alone`); cover points 110 of 110 hit by 178 RTL runs | `make test` |
+| Unit testbenches | all pass or listed | 222 passed, 0 failed in 13 suites, 4 failing as listed known issues (`share_pair`, `share_small_mtu`, `share_small_mtu_slow`, `share_away_single`) | `make test` |
 | Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +74 ps estimated before layout, 1,420,388 cells (262,938 registers, 1,975 RAM tiles), 724,513 um2, on the RTL of commit `ee031af`; later RTL changes not synthesized | `make synth-top` |
-| Line, branch and cover point coverage of the unit and top-level tests | 90 % each | lines 99.4 % (5,613 of 5,645), branches 98.6 % (2,454 of 2,488), from the data of the test pass itself; cover points as in the top-level row | `make coverage` |
+| Line, branch and cover point coverage of the unit and top-level tests | 90 % each | lines 99.4 % (5,624 of 5,656), branches 98.6 % (2,456 of 2,490), from the data of the test pass itself; cover points as in the top-level row | `make coverage` |
 | Mutants (30 in the table, deliberate test bugs) | every one killed, proved equivalent or waived (at most two) | 20 killed, 8 proved equivalent, 2 waived, each mutant run against its killing test alone | `make mutants` |
 | Synthesis front end on the shipped build | no latch, combinational loop, undriven or multiply driven net | clean, no warnings | `make elab` |
-| Formal proofs and the simulator runs of their properties | all pass | 37 passed (10 proofs and 27 simulator runs) with `FORMAL_JOBS=1`, the proofs in 800 s of processor time, recorded in `formal/proofs.tsv` | `make formal` |
+| Formal proofs and the simulator runs of their properties | all pass | 37 passed (10 proofs and 27 simulator runs); every proof ran on its present inputs before the CI run and is recorded in `formal/proofs.tsv`, so the CI run took its recorded passes | `make formal` |
 | Murphi models | under 5 minutes each | message model runs duplicate ACK 291 s (2.87 M states), bitmap 65 s (1.29 M), timeout 70 s (0.86 M) and retry limit 81 s (1.05 M), pipeline model with transmit ops and one pool block 62 s (0.47 M), all on one thread and passing | `make model` |
 
 Per-unit synthesis figures are in `syn/README.rst`, the test plan and cover points in
@@ -248,12 +250,12 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 - A READ response that places no payload carries the fence of the write before it, and its QP
   is then woken only once the newest such fence has completed, which can be a write of another
   QP. The `vdl_sq` unit test `cmplq` covers two READs that share one fence number.
-- CI has not been run whole since its processor time was cut. The last whole run took 37 minutes
-  on eight cores (aim 30) and 26 for lint, elab and test (aim ten), and its coverage stage failed
-  on the cover point `bitmap_second_resend`, for which `bitmap_round_heavy` was added and run
-  alone. From the processor time of each stage we project about 20 minutes on eight cores and 75
-  on two (aim 90), while lint, elab and test still need at least 15 minutes on eight cores (aim
-  ten). These are projections, in `doc/verification.rst` (Continuous integration).
+- Lint, elab and test take 18 minutes on eight cores, against an aim of about ten, because the
+  top-level suite alone takes 90 processor-minutes. The whole `.ci/run` meets its aims (20
+  minutes 42 seconds on eight cores, 67 minutes on two). The two-core figure is of the tree
+  before the receive-path bounds, the `vdl_rxo` input slice and the tests of the review
+  findings, which add about 5 processor-minutes, and it ran with no cached proof for the
+  timeout-mode change of `vdl_ctx`.
 - Layout (`make pnr`) uses changed views of the platform's fakeram7 and fakeregfile macros,
   which `syn/macro_views.py` writes into the build folder with the M4 supply straps moved clear
   of the pin column, because the router cannot reach pins 24 nm from a strap without spacing
