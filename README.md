@@ -220,7 +220,7 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   only QP is at MTU 256 beside a class of 4,096-byte QPs gets 7.8 % of the bytes instead of half
   (`share_small_mtu`). At the top level the same ten QPs share evenly (`qps_mtus_alone`, Jain
   1.0000), but with two grants out and payload reads of up to 1,000 cycles a's port is only
-  75.7 % busy, below the 95 % the test asks (case S1).
+  76.0 % busy in the CI run, below the 95 % the test asks (case S1).
   Rows prepared ahead, with grants admitted by the bytes queued, were built twice. They gave
   `qps_mtus_alone` a port 100 % busy and `share_pair` its half, but the go-back took 1.40 times
   the time of new packets (`go_back` allows 1.25) and `qps_target2` and `qps_target3` dropped
