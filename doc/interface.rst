@@ -1356,7 +1356,9 @@ in the second half of the sweep are counted. ``CNT_INDEX`` selects one: bits
 (0..63), bits 5:0 event. Events: 0 packets sent, 1 packets
 received, 2-5 retransmissions by cause (duplicate ACK, bitmap round, RTO, RNR), 6
 timeouts, 7 duplicates, 8 ECN CE marks, 9 pool high-water, 10 ACKs sent, 11 NAKs
-sent, 16 + reason drops by reason. Bytes sent and received are events 32 and 33.
+sent, 16 + reason drops by reason. Bytes sent and received are events 32 and 33. A timeout is
+counted at every RTO expiry that finds PSNs outstanding, the expiry that moves the QP to
+ERROR with RETRY_EXCEEDED included, so a QP that exceeds a retry limit of n counts n + 1.
 
 A retransmission is counted once, when it is handed to the transmit path, under the
 cause of the last mark of its QP. An ACK or a sequence NAK marks with the QP's loss

@@ -670,11 +670,11 @@ void Model::tick(uint64_t cycle) {
         continue;
       }
       qp.retry_count++;
+      count_event(qpn, 6);
       if (qp.retry_count > qp.config.retry_limit) {
         to_error(qp, kStRetryExceeded);
         continue;
       }
-      count_event(qpn, 6);
       qp.mark_cause = kMarkRto;
       // A READ PSN whose response has arrived is acknowledged; UNA goes even when SACKed
       for (uint32_t psn = qp.una; psn != qp.next_psn; psn = psn_add(psn, 1)) {

@@ -515,6 +515,9 @@ static bool test_retry_live_acks(Bench& b) {
     VDL_ERROR("only %llu ACKs reached a after its first RTO, fewer than the %d backed-off waits they should span",
               (unsigned long long)acks_after_first_rto, retry);
   if (naks) VDL_ERROR("b sent %llu NAKs to QP 5, expected none", (unsigned long long)naks);
+  if (timeouts != uint64_t(retry) + 1)
+    VDL_ERROR("a counted %llu timeouts, expected %d (every expiry, the one past the retry limit included)",
+              (unsigned long long)timeouts, retry + 1);
   std::printf("%s mode, retry limit %d: ERROR %llu cycles after the first send (expected %llu to %llu), PSN %u sent "
               "%zu times and the other PSNs %llu times, %llu replays, %llu ACKs (%llu after the first RTO), retransmissions by cause "
               "dupack %llu bitmap %llu RTO %llu, timeouts counted %llu\n",

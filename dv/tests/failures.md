@@ -1239,7 +1239,10 @@ here after its fix, with its status, so that the test that found it is known.
   bind neither.
 - Suspect: the specification. One sentence in Counters decides it, and then
   the model or the RTL changes.
-- Status: open. No test fails on it.
+- Decided in the specification: Counters now says that every RTO expiry with
+  PSNs outstanding is a timeout, the one past the retry limit included, as the
+  instances count. The reference model counts the same, and `retry_live_acks_*`
+  check n + 1.
 
 ## M3: where the CQ moderation time starts (specification)
 
