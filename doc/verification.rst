@@ -813,6 +813,13 @@ ACKs, NAKs, duplicates and header bytes, and what pool high-water measures).
 Timeouts and duplicates are compared only in the counterexample tests. Drops
 that fail before the QPN lookup are summed over the classes, since the
 specification does not say which class they count against.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
    * - read_loss_first, _middle, _last, _two (each in _bitmap, _dupack,
        _timeout), read_loss_wrap
      - A READ of 9,000 bytes (nine responses) followed by a WRITE. The link
