@@ -810,7 +810,7 @@ Not checked: the pool's free block count, which no register shows (only a QP's
 own blocks show, in its snapshot), and the counters whose meaning the
 specification leaves open (whether packets and bytes sent and received include
 ACKs, NAKs, duplicates and header bytes, and what pool high-water measures).
-Timeouts and duplicates are compared only in the counterexample tests. Drops
+Timeouts are compared in the counterexample tests and ``retry_live_acks_*``, and duplicates only in the counterexample tests. Drops
 that fail before the QPN lookup are summed over the classes, since the
 specification does not say which class they count against.
 
