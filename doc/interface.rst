@@ -900,8 +900,10 @@ CQE can find the ring full while PI - CI is still below the size.
 
 Interrupt moderation: ``irq_cq[q]`` rises when the CQ is armed and either the
 number of CQEs written since the last arm reaches the moderation count, or the
-moderation time in ticks has passed since the first of them. A count or time of 0
-fires on the first CQE. A write of ``CQ_CI`` with bit 31
+moderation time has run out. The time starts when the write of the first of those
+CQEs has completed and goes down by one at every tick after that, so the interrupt
+rises more than time - 1 and at most time tick periods after that write response,
+plus 4 cycles. A count or time of 0 fires on the first CQE. A write of ``CQ_CI`` with bit 31
 clears the interrupt and arms again. A write of ``CQ_CI`` that meets a CQE write in
 the same cycle is applied first, so the full check sees the new consumer index.
 

@@ -1100,21 +1100,21 @@ model at both ends, and then between the instances, with a 1 KB MTU and a
        64), CQ 4 with a count of 0. The harness follows every CQE write
        response and samples ``irq_cq`` after every clock edge. A CQ's line may
        rise only while armed, once its CQEs written since the arm reach the
-       count or the first of them is the moderation time old, and must rise
-       within 64 cycles of either, then stay high until ``CQ_CI`` is written
+       count or its moderation time has run out (see below), and must rise
+       within 64 cycles of the count, then stay high until ``CQ_CI`` is written
        with bit 31, after which it must be low within 16 cycles. CQ 2 gets 3
        CQEs (no rise), 1 more (rise), 2 more (still high), a re-arm and 4 more
        (second rise). CQs 3 and 4 get one CQE each. ``irq_cq`` of CQs 0 and 1,
        whose interrupt is off, and ``irq_err`` must stay low throughout. b is
        the other instance, or the reference model in ``_model_peer``.
 
-Completion queues does not say whether the moderation time starts at the first
-CQE's write or at its write response, nor whether it counts tick boundaries as
-the timers of Loss recovery do (case M3). ``cq_interrupts`` therefore takes the
-earliest reading for the lower bound and the latest for the upper one. Both
-runs pass, with CQ 3's line rising 310 and 322 cycles after its CQE's write
-response (20 ticks are 320 cycles) and CQ 4's 3 cycles after, in 8 and 10 s
-of processor time.
+Completion queues states that the moderation time starts at the first CQE's
+write response and counts ticks after it (case M3). ``cq_interrupts`` therefore
+lets CQ 3's line rise only more than 19 tick periods after that response and
+requires it within 20 tick periods and 4 cycles. The count and count-of-0 rules
+keep the 64-cycle allowance above. Both runs pass, with CQ 3's line rising 310 and 322
+cycles after its CQE's write response (20 ticks are 320 cycles) and CQ 4's 3
+cycles after.
 
 The ``retx_causes`` runs use RTO_MIN of 100 ticks and RTO_INIT of 400 ticks, so
 that no RTO fires in the first round before the sequence NAK's resend has been

@@ -802,7 +802,7 @@ struct IrqRule {
   uint32_t count = 1, time = 0;
   bool armed = true, level = false, rearming = false;
   uint32_t written = 0;
-  uint64_t first_issue = 0, first = 0, count_met = 0, rises = 0, last_delay = 0;
+  uint64_t first = 0, count_met = 0, rises = 0, last_delay = 0;
 };
 
 bool test_cq_interrupts(Bench& b) {
@@ -836,17 +836,13 @@ bool test_cq_interrupts(Bench& b) {
   }
 
   // Every CQE write response of a, and the irq level after every edge
-  // The moderation time is taken from the first CQE's write request at the earliest and from its write
-  // response at the latest, because the specification does not say which of the two starts it
-  b.board.write_response_hook = [&](int side, uint64_t address, uint64_t, uint64_t issued, uint64_t cycle) {
+  // The moderation time runs down at each tick after the first CQE's write response
+  b.board.write_response_hook = [&](int side, uint64_t address, uint64_t, uint64_t, uint64_t cycle) {
     if (side != 0) return;
     for (IrqRule& r : rules) {
       uint64_t base = a.cq_base(r.cq);
       if (address < base || address >= base + (32ull << log) || !r.armed) continue;
-      if (!r.written++) {
-        r.first_issue = issued;
-        r.first = cycle;
-      }
+      if (!r.written++) r.first = cycle;
       if (r.written >= r.count && !r.count_met) r.count_met = cycle;
     }
   };
@@ -864,7 +860,7 @@ bool test_cq_interrupts(Bench& b) {
     if (rtl->irq_err() && faults++ < 8) VDL_ERROR("irq_err is high at cycle %llu", (unsigned long long)cycle);
     for (IrqRule& r : rules) {
       bool high = (bits >> r.cq) & 1;
-      bool by_time = r.written && (r.time == 0 || cycle >= r.first_issue + uint64_t(r.time) * tick);
+      bool by_time = r.written && (r.time == 0 || cycle > r.first + uint64_t(r.time - 1) * tick);
       bool by_count = r.written && (r.count == 0 || r.written >= r.count);
       if (high && !r.level) {
         if (!r.armed)
@@ -877,10 +873,10 @@ bool test_cq_interrupts(Bench& b) {
       } else if (!high && r.level && !r.rearming) {
         fault("fell without a re-arm", r, cycle);
       } else if (!high && r.armed && r.written) {
-        uint64_t due = r.count_met && (r.count == 0 || r.written >= r.count) ? r.count_met : UINT64_MAX;
-        if (r.time == 0) due = std::min(due, r.first);
-        else due = std::min(due, r.first + uint64_t(r.time + 1) * tick);
-        if (cycle > due + allowance) {
+        uint64_t due = r.count_met && (r.count == 0 || r.written >= r.count) ? r.count_met + allowance : UINT64_MAX;
+        if (r.time == 0) due = std::min(due, r.first + allowance);
+        else due = std::min(due, r.first + uint64_t(r.time) * tick + 4);
+        if (cycle > due) {
           fault("was still low past its due cycle", r, cycle);
           r.armed = false;
         }

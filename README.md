@@ -233,8 +233,6 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   loop takes the issued event. A kick of a QP in ERROR in that gap can step the flush walk past a
   WQE, which then never completes. The hang was seen only with rows prepared ahead, and no test
   of the present design has shown it (RD-11).
-- The specification does not say where the CQ moderation time starts, and `cq_interrupts`
-  takes the CQE's write request as the earliest start (case M3).
 - In duplicate-ACK mode a lost resend is brought back only by the RTO, which also resends the
   PSNs still in flight, and the duplicate ACKs sent before its copy arrived then start a second
   recovery that resends UNA once more, as the specification asks. So each lost resend costs six

@@ -1257,7 +1257,11 @@ here after its fix, with its status, so that the test that found it is known.
   response. The test takes the write request as the earliest start and passes.
 - Suspect: the specification. A sentence on the start and on tick boundaries
   lets the test bind the rise to within a tick.
-- Status: open. No test fails on it.
+- Decided in the specification: Completion queues now says that the time
+  starts when the first CQE's write has completed and goes down at every tick
+  after that, so the interrupt rises more than time - 1 and at most time tick
+  periods after that write response, plus 4 cycles, which is what the instance
+  does. `cq_interrupts` checks that window from the write response.
 
 ## S2: a class whose only QP sends single-packet WRITEs leaves the line idle in the unit bench (vdl_sched, vdl_sq or the unit bench)
 
