@@ -29,7 +29,7 @@ from ``rtl/`` and the version lines of Yosys, SymbiYosys and Bitwuzla. The
 prover gives the same answer on the same inputs, so a proof whose hash matches
 its line is reported as a pass with "(inputs as at its recorded pass)" and 0 s,
 and every other proof runs as before. A cached pass is valid only for
-identical inputs: one changed byte in any of those files, or another tool
+identical inputs, so one changed byte in any of those files, or another tool
 version, runs the proof again. A proof that passes writes its line to
 ``build/formal/proofs.tsv``, which is copied into ``formal/proofs.tsv`` by hand,
 so only a pass that was seen is ever recorded. ``FORMAL_PROVE_ALL=1`` runs
@@ -140,10 +140,10 @@ receive WQE and page-list clients moved to return by tag.
 The proofs need about 11 minutes of CPU time together and no single one more
 than about two, so on the eight cores of a CI run ``make formal`` should be
 bounded by its longest proof at about three minutes. That figure is an estimate
-from the CPU times, not a measured CI run. We therefore kept every depth as it
-was. Each step of a bounded proof costs more than the one before it (the
-eleventh step of ``rxp_buf`` takes more than half of its time), so a deeper
-bound is not cheap, and the depths in the table are the limit of what the proofs say.
+from the CPU times, not a measured CI run, so every depth was kept as it was. A
+deeper bound is not cheap either, because each step of a bounded proof costs
+more than the one before it (the eleventh step of ``rxp_buf`` takes more than
+half of its time). The depths in the table are the limit of what the proofs say.
 
 Depth is in clock cycles, except for the two snapshot proofs, which run in
 multiclock mode and count formal steps (one ``clk`` edge per step).
@@ -236,20 +236,21 @@ need more cycles, and only the simulator runs reach them.
 
 ``dma_write`` runs on ``vdl_dma_wr`` as it is, with writes of 1 to 4,096 bytes
 and write responses only for bursts whose address and last data beat were
-taken. Each write's sequence number is the count of writes accepted before it,
-``dma_wr_done_seq`` moves by at most one per cycle, and it is never ahead of,
-and at most one behind, the writes whose last response has been taken. The one
-exception is a failed write: the fence holds at it while its error request waits
-for the context, and moves to the writes answered meanwhile in the cycle after
-the context takes the request. The context's ready is left free, so the proof
-covers an error request that waits any number of cycles. Write data and strobes
+taken. We prove that each write's sequence number is the count of writes
+accepted before it, and that ``dma_wr_done_seq`` moves by at most one per cycle
+and is never ahead of, and at most one behind, the writes whose last response
+has been taken. A failed write is the one exception. The fence holds at it while
+its error request waits for the context, and moves to the writes answered
+meanwhile in the cycle after the context takes the request. The context's ready
+is left free, so the proof covers an error request that waits any number of
+cycles. Write data and strobes
 are not checked here.
 
 Receive buffer
 --------------
 
 ``rxp_buf`` runs on ``vdl_rxp_buf`` at its full 256 chunks with the data path
-cut and no reads. The parser side is modelled: frames run from a first beat to
+cut and no reads. The parser side is modelled. Frames run from a first beat to
 a last one, a frame asks for 1 to 4 chunks at its first beat, and verdicts come
 in frame order once a frame has ended. Only a whole chain is kept, with a beat
 count that matches its chunks, and up to four kept handles are freed in any
@@ -282,10 +283,8 @@ acknowledge is low, that the acknowledge rises only for a request the core has
 seen, is high only while ``ready`` is, and falls one cycle after the core sees
 the request low, and that while the TAP holds ``done`` and ``held``, which is
 when a Capture-DR of SNAP_DATA takes the core data, the data equal the snapshot
-that the core acknowledged and do not change.
-
-``obs_snap_steady`` applies the core reset only at the start.
-``obs_snap_resets`` allows it at any time. Both pass.
+that the core acknowledged and do not change. ``obs_snap_steady`` applies the
+core reset only at the start, and ``obs_snap_resets`` at any time.
 
 Findings
 --------
@@ -337,7 +336,8 @@ and ``vdl_ctx`` (real init sweep, real RAMs, eight QPs set up through modify
 QP), long request streams for the DMA, and 300 snapshots at the real clock
 ratio with TAP resets. The DMA and receive buffer drivers use the same reduced
 and modelled environments as their proofs. Every run passes on seeds 1, 2 and
-3. The two snapshot runs were repeated after the handshake change below.
+3. The two snapshot runs were repeated after the handshake changes listed under
+Findings.
 
 Not covered
 -----------
