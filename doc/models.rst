@@ -1,8 +1,8 @@
 Protocol models
 ===============
 
-We check the transport's message rules and the context pipeline with two Murphi
-models before the RTL of ``vdl_ctx`` and ``vdl_loss`` is written. The message
+We checked the transport's message rules and the context pipeline with two Murphi
+models before the RTL of ``vdl_ctx`` and ``vdl_loss`` was written. The message
 model (``model/msg.m``) plays one requester QP against one responder QP over
 links that lose, duplicate and reorder packets. The pipeline model
 (``model/ctx_pipe.m``) steps the ``vdl_ctx`` read-modify-write pipeline cycle by
@@ -73,8 +73,6 @@ The retry limit behaves the same in every mode, so we explore it in one run. In
 the other three runs the QP can never give up, and the progress check then says
 that every run can still complete.
 
-The model checks the following.
-
 .. list-table:: Message model checks
    :header-rows: 1
 
@@ -109,9 +107,9 @@ The awaited READ-response mask of DR-1 holds. Without it (``ReadMask``), the
 response for the second PSN of a READ overtakes the first, and UNA passes the
 first PSN before its data is placed (CE-1).
 
-UNA must not lose the cumulative PSN it could not use. The plan stops UNA at the
-first awaited READ PSN whatever cumulative PSN an ACK carries, and drops the
-rest. When the responses then arrive, nothing repeats that cumulative PSN. The
+UNA must not lose the cumulative PSN it could not use. The first design stopped
+UNA at the first awaited READ PSN whatever cumulative PSN an ACK carried, and
+dropped the rest. When the responses then arrive, nothing repeats that cumulative PSN. The
 PSNs after the READ are already SACKed, so neither the RTO nor any loss mode sends
 anything, and the QP stops until the retry limit (CE-2). The requester must keep
 the highest cumulative PSN it has received and move UNA up to it when the awaited
@@ -119,8 +117,8 @@ responses arrive (``KeepCumulative``). Timeout mode alone recovers, because it
 ignores SACK and resends the later PSNs.
 
 A READ request that straddles EPSN stops the QP if it is handled as a duplicate.
-The model finds it with reordering alone, no loss needed. The original request (PSNs p and p+1) is
-held in the link past the RTO, the retransmitted single-PSN request for p is
+The model finds it with reordering alone, with no loss. The original request
+(PSNs p and p+1) is held in the link past the RTO, the retransmitted single-PSN request for p is
 executed, the one for p+1 is still waiting to leave, and then the original
 arrives. Executed again as a duplicate, it sends the response for p+1, so the
 requester clears p+1 and never asks for it again, while EPSN stays at p+1 for
@@ -131,8 +129,8 @@ A lost last ACK stops the QP when UNA is already SACKed. This happens after a
 READ, because a READ response acknowledges only up to its own PSN. If the SEND
 behind the READ was SACKed and the ACK carrying the final cumulative PSN is lost,
 or a pending sequence NAK takes its place, the RTO finds nothing to send (CE-4).
-The model finds the second case with no loss at all.
-An RTO therefore always resends the PSN at UNA, SACKed or not (``ProbeUna``), and
+The model finds the second case with no loss at all. An RTO therefore always
+resends the PSN at UNA, SACKed or not (``ProbeUna``), and
 the responder answers the duplicate with an ACK.
 
 What it leaves out
@@ -203,7 +201,7 @@ it hold, and the grant stage takes a new op only when it is empty.
        none. With the free list empty the mark is dropped.
    * - PASS
      - receive
-     - EPSN has passed the block: frees it.
+     - Frees the block once EPSN has passed it.
    * - FAIL
      - timer
      - RTS to ERROR, freeing the block in the same op.
@@ -219,8 +217,8 @@ the same cycle as no grant, so it is not explored as a rule of its own. A RESET
 of an RTS QP and a FAIL of a QP in ERROR write their entries back unchanged, as
 a transmit op does. Only a MARK writes the block, because in the design only a
 receive op's ahead mark raises the pool write. We limit the pipeline to three
-ops between grant and write-back. That covers every pair of ops at every distance and the
-three ops of the DR-2 case (an old owner's last mark, its free, and the new
+ops between grant and write-back. That covers every pair of ops at every
+distance and the three ops of the DR-2 case (an old owner's last mark, its free, and the new
 owner's allocation).
 
 The model keeps a reference copy of each QP (state, whether it has a block, and
@@ -267,8 +265,7 @@ Returning a freed handle at write-back is stricter than the data needs. When the
 handle returns in modify 1 of the freeing op (``FreeAfterWriteBack``), no data is
 lost (1,078,180 states with the ownership checks removed, in a run of the
 earlier two-block model), because writes land in grant order and the new owner
-writes zeros. The handle is, however, on the free
-list for two cycles while the stored entry still names it, and a new owner's
+writes zeros. The handle is, however, on the free list for two cycles while the stored entry still names it, and a new owner's
 allocation can be in flight in that time (CE-6). That breaks the ownership
 invariants that the snapshot and the bound assertions rely on, so we keep release
 at write-back.
@@ -291,15 +288,15 @@ is still found.
 - One pool block instead of two. One block is the smallest pool on which the
   two QPs collide: the old owner's last mark, its free and the new owner's
   allocation (DR-2), a handle freed early (CE-6) and two ops of one QP that
-  both find no block (CE-5) all need only the one block. We give up two blocks live at once, so a
-  write through a wrong handle into the other QP's live block, and the choice
+  both find no block (CE-5) all need only the one block. We give up two blocks
+  live at once, so a write through a wrong handle into the other QP's live block, and the choice
   of the lowest free block, are no longer explored. With two blocks the run
   had passed 900,000 states with about 245,000 still queued when we stopped it.
 - Only a MARK carries and writes a block. Every other op leaves the block's
   marks undefined, as its real counterpart neither uses nor writes them. This
   gives up nothing that the design does today, but a change that let another
   op write the block would not be covered. It is a correction rather than a
-  cut: with two blocks it did not lower the state count, and the 900,000 states
+  cut. With two blocks it did not lower the state count, and the 900,000 states
   above include it.
 - A refused grant is not a rule of its own. It gave the same successor as no
   grant, so this saves time only, and the model asserts in every cycle that a
@@ -379,8 +376,7 @@ model``, alone on one thread while the load average of the machine was about
 16, and took 71 s with its build. Its three variants, built as ``run.sh
 variants`` builds them but on one thread and run one at a time, still give
 their counterexamples (CE-5 after 91,126 states, CE-6 after 23,260 and CE-7
-after 295,752). The
-message model runs were not repeated.
+after 295,752). The message model runs were not repeated.
 
 .. list-table:: Results of run.sh variants
    :header-rows: 1
@@ -414,7 +410,7 @@ Rules for the specification
 ---------------------------
 
 Each rule below was needed to make a model pass, or was a choice the model had to
-make that the plan left open. The specification must state each of them.
+make that the first design left open. The specification must state each of them.
 
 Message rules:
 
