@@ -8,9 +8,9 @@ its transmit stream, and places arriving data straight into host memory. Each
 queue pair (QP) talks to exactly one remote QP. The block supports 1,024 QPs, 64
 completion queues (CQs) and 4,096 memory regions.
 
-This page is what a user or a verifier sees at the ports and registers. Field
-positions and codes are also in the localparam files in ``rtl/include`` and in
-the C header ``sw/include/vdl_regs.h``, and the two always agree.
+Field positions and codes are also given in the localparam files in
+``rtl/include`` and in the C header ``sw/include/vdl_regs.h``, and the two always
+agree.
 
 Conventions
 -----------
@@ -221,8 +221,8 @@ which is byte 42 of the second beat. A frame is 110 bytes plus the payload.
      - See the opcode table
    * - 1
      - Flags
-     - Bit 0 ACK_REQ (last packet of a message, asks for an ACK now); bit 1 RETX
-       (a retransmission, informational)
+     - Bit 0 ACK_REQ (last packet of a message, asks for an ACK now). Bit 1 RETX
+       (a retransmission, informational).
    * - 2
      - Version
      - 0x01
@@ -235,14 +235,15 @@ which is byte 42 of the second beat. A frame is 110 bytes plus the payload.
      - 24 bits in bytes 5-7, byte 4 zero. Values of 1,024 and up are dropped.
    * - 8-11
      - PSN
-     - 24 bits in bytes 9-11. ACK: the cumulative PSN. NAK: the NAKed PSN.
+     - 24 bits in bytes 9-11. An ACK carries the cumulative PSN and a NAK the
+       NAKed PSN.
    * - 12-15
      - MSN
-     - 24 bits in bytes 13-15. SEND and WRITE with immediate: the number of the
-       message among the QP's SEND and WRITE-with-immediate messages, from 0.
-       Other requests: the number of the message among all the QP's messages.
-       ACK and NAK: the responder's count of completed SEND and WRITE-with-
-       immediate messages.
+     - 24 bits in bytes 13-15. A SEND or WRITE with immediate carries the
+       number of its message among the QP's SEND and WRITE-with-immediate
+       messages, from 0. Other requests carry the number of the message among
+       all the QP's messages. An ACK or NAK carries the responder's count of
+       completed SEND and WRITE-with-immediate messages.
    * - 16-19
      - Offset
      - Byte offset of this packet's payload within the message
@@ -251,9 +252,9 @@ which is byte 42 of the second beat. A frame is 110 bytes plus the payload.
      - Total bytes of the message (READ request: bytes to read)
    * - 24-31
      - Remote address
-     - Data packets: the base address of the message at the receiver; a packet's
-       data goes to remote address + offset. READ request: the address to read.
-       READ response: the requester's sink address.
+     - In a data packet, the base address of the message at the receiver, and
+       the packet's data goes to remote address + offset. In a READ request,
+       the address to read. In a READ response, the requester's sink address.
    * - 32-35
      - Remote key
      - The key for the remote address (READ response: the sink key)
@@ -274,10 +275,10 @@ which is byte 42 of the second beat. A frame is 110 bytes plus the payload.
      - ACK only. Bit i (PSN cumulative + 1 + i) is bit i mod 8 of byte 44 + i / 8.
    * - 60-63
      - Echo timestamp
-     - ACK and NAK: the timestamp of the newest request packet that arrived
-       expected, ahead or duplicate. READ response: the timestamp of the READ
-       request that the response answers, the same in every response of that
-       request
+     - In an ACK or NAK, the timestamp of the newest request packet that
+       arrived expected, ahead or duplicate. In a READ response, the timestamp
+       of the READ request that the response answers, the same in every
+       response of that request
 
 .. list-table:: Opcodes
    :header-rows: 1
@@ -358,7 +359,8 @@ Registers
      - MAC_HI
      - RW
      - 0
-     - Bits 15:0: high 16 bits of the local MAC address (byte 0 in bits 15:8)
+     - Bits 15:0 hold the high 16 bits of the local MAC address (byte 0 in bits
+       15:8)
    * - 0x0018
      - IP_ADDR
      - RW
@@ -368,7 +370,8 @@ Registers
      - UDP_PORT
      - RW
      - 0x5644
-     - Bits 15:0: UDP destination port sent, and the port accepted on receive
+     - Bits 15:0 hold the UDP destination port sent, and the port accepted on
+       receive
    * - 0x0020
      - SQ_DOORBELL
      - WO
@@ -408,7 +411,7 @@ Registers
      - IRQ_ENABLE
      - RW
      - 0
-     - Same bits; ``irq_err`` = OR of enabled status bits
+     - Same bits. ``irq_err`` is the OR of the enabled status bits.
    * - 0x0048
      - ERR_QP
      - RO
@@ -433,7 +436,7 @@ Registers
      - CMD
      - WO
      -
-     - Bits 3:0 command code; a write starts the command
+     - Bits 3:0 command code. A write starts the command.
    * - 0x0104
      - CMD_STATUS
      - RO
@@ -583,27 +586,43 @@ are left alone.
      - RESET, INIT
    * - 4
      - BASIC
-     - ARG14: bits 2:0 MTU code (0..4 for 256..4,096), 6:4 class, 13:8 send CQ,
-       21:16 receive CQ, 25:24 pool cap (0, 1 or 2 blocks; 3 is refused); ARG15 PD
+     - ARG14 bits 2:0 MTU code (0..4 for 256..4,096), 6:4 class, 13:8 send CQ,
+       21:16 receive CQ, 25:24 pool cap (0, 1 or 2 blocks, 3 is refused), and
+       ARG15 PD
      - RESET, INIT
    * - 5
      - LOSS
-     - ARG16: bits 1:0 loss mode (0 duplicate ACK, 1 bitmap, 2 timeout), 7:4
+     - ARG16 bits 1:0 loss mode (0 duplicate ACK, 1 bitmap, 2 timeout), 7:4
        duplicate-ACK threshold (1..15), 10:8 retry limit, 14:12 RNR limit, 31:16
        RNR delay in ticks
-     - any but ERROR; clears the duplicate-ACK count and recovery state
+     - any but ERROR. Writing it clears the duplicate-ACK count and recovery
+       state.
    * - 6
      - ACK
-     - ARG17: bits 4:0 coalescing count (1..16), 23:8 coalescing time in ticks
+     - ARG17 bits 4:0 coalescing count (1..16), 23:8 coalescing time in ticks
      - any but ERROR
    * - 7
      - PSN
      - ARG18 initial send PSN, ARG19 initial expected PSN
      - RESET, INIT
 
-The result words of MODIFY_QP and QUERY_QP are: RES0 bits 2:0 state, 7:4 error
-cause, bit 8 drained; RES1 next PSN; RES2 UNA; RES3 EPSN; RES4 bits 2:0 retry
-count, 6:4 class.
+MODIFY_QP and QUERY_QP return the same result words.
+
+.. list-table:: QP result words
+   :header-rows: 1
+
+   * - Word
+     - Contents
+   * - RES0
+     - Bits 2:0 state, 7:4 error cause, bit 8 drained
+   * - RES1
+     - Next PSN
+   * - RES2
+     - UNA
+   * - RES3
+     - EPSN
+   * - RES4
+     - Bits 2:0 retry count, 6:4 class
 
 Queue pair state machine
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -661,10 +680,28 @@ Memory regions
 ~~~~~~~~~~~~~~
 
 A region (index 0..4,095) has a 32-bit key, a PD, rights, a VA base and a length.
-The low 12 bits of a key select the region and the whole key must match. Rights
-(ARG3): bit 0 local read, 1 local write, 2 remote read, 3 remote write. Mode
-(ARG10): bit 0 valid, bit 1 2 MB pages (else 4 KB), bit 2 contiguous. A contiguous
-region maps VA to ``physical base + (VA - VA base)``. Otherwise ARG8-9 hold the
+The low 12 bits of a key select the region and the whole key must match.
+
+.. list-table:: WRITE_REGION rights and mode
+   :header-rows: 1
+
+   * - Word
+     - Bit 0
+     - Bit 1
+     - Bit 2
+     - Bit 3
+   * - ARG3 rights
+     - local read
+     - local write
+     - remote read
+     - remote write
+   * - ARG10 mode
+     - valid
+     - 2 MB pages (else 4 KB)
+     - contiguous
+     -
+
+A contiguous region maps VA to ``physical base + (VA - VA base)``. Otherwise ARG8-9 hold the
 address of a page list in host memory, an array of 8-byte physical page addresses
 where entry i maps the i-th page counted from the page that holds the VA base.
 An access passes when the region is valid, the key and PD match, the right is
@@ -784,8 +821,9 @@ Completion queues
 -----------------
 
 Each of the 64 CQs is a ring of 32-byte CQEs in host memory. The block writes a
-CQE and then advances ``CQ_PI``. Bit 0 of byte 31 is the phase bit: it is 1 on the
-first pass through the ring and flips on each wrap, so software can poll memory.
+CQE and then advances ``CQ_PI``. Bit 0 of byte 31 is the phase bit. It is 1 on
+the first pass through the ring and flips on each wrap, so software can poll
+memory.
 
 .. list-table:: CQE
    :header-rows: 1
@@ -898,13 +936,16 @@ being written, less CI, are the size or more. A CQE takes its slot before its
 write starts, while ``CQ_PI`` moves on only once the write has completed, so a
 CQE can find the ring full while PI - CI is still below the size.
 
-Interrupt moderation: ``irq_cq[q]`` rises when the CQ is armed and either the
+Interrupt moderation
+~~~~~~~~~~~~~~~~~~~~
+
+``irq_cq[q]`` rises when the CQ is armed and either the
 number of CQEs written since the last arm reaches the moderation count, or the
 moderation time has run out. The time starts when the write of the first of those
 CQEs has completed and goes down by one at every tick after that, so the interrupt
 rises more than time - 1 and at most time tick periods after that write response,
-plus 4 cycles. A count or time of 0 fires on the first CQE. A write of ``CQ_CI`` with bit 31
-clears the interrupt and arms again. A write of ``CQ_CI`` that meets a CQE write in
+plus 4 cycles. A count or time of 0 fires on the first CQE. A write of ``CQ_CI``
+with bit 31 clears the interrupt and arms again. A write of ``CQ_CI`` that meets a CQE write in
 the same cycle is applied first, so the full check sees the new consumer index.
 
 Transport behaviour
@@ -964,8 +1005,8 @@ then executed in order, while a WRITE of another QP whose page is cached goes on
        Without a block it is dropped (POOL) and records a sequence NAK
    * - Duplicate
      - PSN before EPSN
-     - Dropped (DUPLICATE), an ACK is requested at once; a READ request is
-       executed again
+     - Dropped (DUPLICATE), and an ACK is requested at once. A READ request
+       is executed again.
    * - Outside
      - otherwise
      - Dropped (OUTSIDE)
@@ -1032,8 +1073,9 @@ has completed, when software has already invalidated the sink region, leaves the
 QP in RTS.
 
 A request that fails its protection check (key, PD, rights, bounds) is handled by
-class. Expected or ahead: the QP records a NAK (remote access or invalid request),
-sends it and moves to ERROR. Duplicate or outside: it is only dropped.
+class. If it is expected or ahead, the QP records a NAK (remote access or invalid
+request), sends it and moves to ERROR. If it is duplicate or outside, it is only
+dropped.
 
 A READ request is checked on arrival over the whole source range it names, from
 its remote address up to the remote address plus its message length, against its
@@ -1067,12 +1109,12 @@ sends a NAK for 40.
 
 Packets of different messages of one QP may be placed in any order, because each
 packet is placed on arrival. If two messages in one window overlap in host memory,
-the outcome of the overlap is either order; every other byte is exact.
+the outcome of the overlap is either order. Every other byte is exact.
 
 A request *waits* from its arrival until its own translation or receive WQE read
 and those of every earlier request of its QP have returned, and a READ response
-until its own translation has returned (in this and the next two paragraphs READ
-responses count as requests in what follows). Up to 16 requests are checked and translated at
+until its own translation has returned. In this paragraph and the next two, READ
+responses count as requests. Up to 16 requests are checked and translated at
 once, and a waiting request keeps one of these 16 places and its slots in the
 receive buffer. A new request takes a free place if its QP has fewer than 4
 waiting requests, or fewer than 8 while more than 8 places are free, so a QP never
@@ -1153,9 +1195,10 @@ Bitmap pool
 Ahead packets are marked in a shared pool of 256 blocks of 128 bits, in an even
 and an odd bank of 128 blocks. A block holds the 128 PSNs with one value of
 PSN[23:7], and its bank is PSN[7], so a QP's window uses at most one block in each
-bank. A QP may hold at most its pool cap (0, 1 or 2) of blocks; with a cap of 0 it
-accepts in-order packets only. Class reservations and limits (``CLASS_POOL``) are
-counted per bank: a class may always take a block in a bank while it holds fewer
+bank. A QP may hold at most its pool cap (0, 1 or 2) of blocks, and with a cap of
+0 it accepts in-order packets only. Class reservations and limits
+(``CLASS_POOL``) are counted per bank. A class may always take a block in a bank
+while it holds fewer
 than its reservation there, and beyond that, up to its limit, only while that
 bank's free blocks exceed the other classes' unused reservations there. Blocks
 are returned when EPSN passes them and when the QP enters ERROR. In-order packets
@@ -1245,15 +1288,14 @@ the ACK covers is handed to the frame builder, so at most three of them start on
 arrives adds 3 cycles. For example, an ACK for PSN 320 whose last beat arrives in
 cycle 1,000 behind no other ACK or NAK lets at most three PSNs below 320 start
 after cycle 1,023, and those three were handed over before the ACK took effect. A
-SACK bit does not drop a validated retransmission. A dropped retransmission keeps the charge of its grant, since
-its class and QP were charged for it at the grant, and it is not counted as a
-retransmission. Its PSN is below UNA, so no later mark can ask for it again. A
-sequence error NAK marks its PSN. An RNR NAK resends from its PSN after the QP's RNR delay, counted against
-the RNR limit.
+SACK bit does not drop a validated retransmission. A dropped retransmission keeps
+the charge of its grant, since its class and QP were charged for it at the grant,
+and it is not counted as a retransmission. Its PSN is below UNA, so no later mark
+can ask for it again. A sequence error NAK marks its PSN. An RNR NAK resends from
+its PSN after the QP's RNR delay, counted against the RNR limit.
 
 Retransmissions of one QP leave in the order their PSNs were taken, lowest marked
-PSN first, one PSN per packet. Several marked
-PSNs of one QP are sent back to back, with the WQE read from host memory again
+PSN first, one PSN per packet. Several marked PSNs of one QP are sent back to back, with the WQE read from host memory again
 only when the retransmission moves into another message. A retransmission is
 timestamped, and times the bitmap round, when it is checked against the context
 just before it leaves. If its PSN was marked again while it was being prepared,
@@ -1262,10 +1304,10 @@ offset (PSN - first PSN of the message) x MTU, READ requests included, so a READ
 resumes at its first missing response. Retransmissions are charged to the class
 and QP like new packets.
 
-RTT and timeout: each ACK or READ response that advances UNA with a non-zero echo
-timestamp gives an RTT sample, measured in whole ticks. A QP that only READs thus
-leaves RTO_INIT after its first response, as one that WRITEs does after its first ACK. SRTT and RTTVAR follow RFC 6298 with gains
-1/8 and 1/4, and RTO = SRTT + 4 RTTVAR, clamped to [RTO_MIN, RTO_MAX] ticks, times
+Each ACK or READ response that advances UNA with a non-zero echo timestamp gives
+an RTT sample, measured in whole ticks. A QP that only READs thus leaves RTO_INIT
+after its first response, as one that WRITEs does after its first ACK. SRTT and
+RTTVAR follow RFC 6298 with gains 1/8 and 1/4, and RTO = SRTT + 4 RTTVAR, clamped to [RTO_MIN, RTO_MAX] ticks, times
 2^backoff.
 
 Timers count tick boundaries. A timer started with N ticks expires at the first
@@ -1291,7 +1333,7 @@ Scheduler
 
 Each class is exact, minimum, best effort or off, with a share in 1/256 steps.
 Exact and minimum classes share the line by weighted deficit round robin on the
-bytes actually sent (frame plus preamble, FCS and gap): each class's quantum is
+bytes actually sent (frame plus preamble, FCS and gap). Each class's quantum is
 proportional to its share, a visit sends one packet, and when no backlogged class
 has a positive deficit every backlogged class receives its quantum at once.
 Service is therefore spread evenly across each round. An exact class is also
@@ -1327,8 +1369,8 @@ class that stay backlogged receive equal bytes whatever their packet sizes.
    * - Rounds credited to a QP that was not served
      - at most 4, and a deficit never above 16,920 bytes
    * - Charge
-     - the full wire length of the packet, at the grant; a refused transmit op
-       is refunded
+     - the full wire length of the packet, at the grant. A refused transmit op
+       is refunded.
 
 Over any interval, a QP that stays backlogged receives within two quanta (8,460
 bytes) of the average of the backlogged QPs of its class, provided one packet in
@@ -1353,14 +1395,53 @@ Counters
 
 Counters are 48 bits. Reset clears them, and they count every event from 2,048
 cycles after reset, half way through the init sweep, so frames dropped NOT_READY
-in the second half of the sweep are counted. ``CNT_INDEX`` selects one: bits
-15:14 kind (0 per class, 1 per selected QP), bits 13:8 class (0..7) or slot
-(0..63), bits 5:0 event. Events: 0 packets sent, 1 packets
-received, 2-5 retransmissions by cause (duplicate ACK, bitmap round, RTO, RNR), 6
-timeouts, 7 duplicates, 8 ECN CE marks, 9 pool high-water, 10 ACKs sent, 11 NAKs
-sent, 16 + reason drops by reason. Bytes sent and received are events 32 and 33. A timeout is
-counted at every RTO expiry that finds PSNs outstanding, the expiry that moves the QP to
-ERROR with RETRY_EXCEEDED included, so a QP that exceeds a retry limit of n counts n + 1.
+in the second half of the sweep are counted. ``CNT_INDEX`` selects one counter.
+
+.. list-table:: CNT_INDEX fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 15:14
+     - Kind (0 per class, 1 per selected QP)
+   * - 13:8
+     - Class (0..7) or slot (0..63)
+   * - 5:0
+     - Event
+
+.. list-table:: Counter events
+   :header-rows: 1
+
+   * - Event
+     - Counts
+   * - 0
+     - Packets sent
+   * - 1
+     - Packets received
+   * - 2-5
+     - Retransmissions by cause (duplicate ACK, bitmap round, RTO, RNR)
+   * - 6
+     - Timeouts
+   * - 7
+     - Duplicates
+   * - 8
+     - ECN CE marks
+   * - 9
+     - Pool high-water
+   * - 10
+     - ACKs sent
+   * - 11
+     - NAKs sent
+   * - 16 + reason
+     - Drops by reason (see Drop reasons)
+   * - 32
+     - Bytes sent
+   * - 33
+     - Bytes received
+
+A timeout is counted at every RTO expiry that finds PSNs outstanding, the expiry
+that moves the QP to ERROR with RETRY_EXCEEDED included, so a QP that exceeds a
+retry limit of n counts n + 1.
 
 A retransmission is counted once, when it is handed to the transmit path, under the
 cause of the last mark of its QP. An ACK or a sequence NAK marks with the QP's loss
@@ -1421,8 +1502,8 @@ The receive buffer has 256 slots of 256 bytes. A request or READ response takes
 one slot per 256 bytes of payload, at least one, when its first beat arrives, and
 it is dropped (BUFFER_FULL) only if too few slots are free at that moment, if
 its QP waits at its cap and it cannot be held, or if it ends a message and finds
-no completion record it may take (see Receiving). So up
-to 256 short requests can wait for placement without a drop, for example a burst
+no completion record it may take (see Receiving). So up to 256 short requests can wait for placement without a
+drop, for example a burst
 of READ requests whose translations all miss. An ACK or NAK takes no slot, and it
 is dropped (BUFFER_FULL) only while 16 others are waiting to be processed.
 
@@ -1478,10 +1559,29 @@ Requests that meet
 TAP
 ---
 
-The instruction register is 4 bits. IDCODE (0001) selects a 32-bit register and
-is the instruction after a TAP reset. BYPASS is 1111. SNAP_QPN (1000) selects a
-10-bit register holding the QPN to snapshot. SNAP_DATA (1001) selects the
-1,040-bit snapshot register. Passing Update-DR with SNAP_QPN starts a snapshot of
+The instruction register is 4 bits, and IDCODE is the instruction after a TAP
+reset.
+
+.. list-table:: TAP instructions
+   :header-rows: 1
+
+   * - Instruction
+     - Code
+     - Data register
+   * - IDCODE
+     - 0001
+     - 32-bit IDCODE register
+   * - SNAP_QPN
+     - 1000
+     - 10-bit register holding the QPN to snapshot
+   * - SNAP_DATA
+     - 1001
+     - 1,040-bit snapshot register
+   * - BYPASS
+     - 1111
+     - Bypass register
+
+Passing Update-DR with SNAP_QPN starts a snapshot of
 that QP, and Capture-DR with SNAP_DATA loads the finished snapshot, bit 0
 shifting out first. The snapshot is the whole context entry and the QP's two
 bitmap blocks, taken in one update slot. The snapshot layout is the context
