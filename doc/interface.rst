@@ -122,28 +122,6 @@ A write counts as complete when its response arrives, and a write split at a 4 K
 boundary completes with its second response. The block issues no write while
 1,024 writes wait for their responses.
 
-Resets
-------
-
-``rst_n`` resets the core. While it is low, every AXI and stream output is low,
-``s_axil_*ready`` and ``rx_axis_tready`` are low, and no transfer is accepted. The
-AXI interconnect, host memory and the MAC must be reset with the core, because a
-transfer in flight is abandoned.
-
-After ``rst_n`` rises, the block clears every per-QP table and the region table
-with an init sweep of 4,096 cycles, one region table entry per cycle, because SRAM
-contents are not reset. During the sweep the AXI-Lite port works,
-``REG_STATUS.INIT_DONE`` reads 0,
-commands and doorbells are held (their write responses wait), frames that arrive
-are dropped and counted with reason NOT_READY, and nothing is sent. Every QP then
-is in RESET, every region is invalid and every CQ is disabled. Registers return
-to the reset values in the register map.
-
-``trst_n`` low, or five ``tck`` cycles with ``tms`` high, resets only the TAP. It
-does not disturb traffic. A snapshot that was in progress is abandoned by both
-sides. A core reset does not reset the TAP, and a snapshot request that is open
-across it is raised again afterwards (see TAP).
-
 Wire format
 -----------
 
@@ -501,8 +479,8 @@ Commands
 Software writes the argument words, then the command code to ``CMD``, and polls
 ``CMD_STATUS`` until BUSY is clear. A command written while BUSY is set is
 ignored, and the staging words must not change while BUSY is set. Commands are held
-until the init sweep has ended. Every command clears CMD_RES0-15 first. QPN and CQ
-numbers are taken modulo their range.
+until the init sweep has ended (see Resets). Every command clears CMD_RES0-15
+first. QPN and CQ numbers are taken modulo their range.
 
 .. list-table:: Command codes
    :header-rows: 1
@@ -1506,6 +1484,28 @@ no completion record it may take (see Receiving). So up to 256 short requests ca
 drop, for example a burst
 of READ requests whose translations all miss. An ACK or NAK takes no slot, and it
 is dropped (BUFFER_FULL) only while 16 others are waiting to be processed.
+
+Resets
+------
+
+``rst_n`` resets the core. While it is low, every AXI and stream output is low,
+``s_axil_*ready`` and ``rx_axis_tready`` are low, and no transfer is accepted. The
+AXI interconnect, host memory and the MAC must be reset with the core, because a
+transfer in flight is abandoned.
+
+After ``rst_n`` rises, the block clears every per-QP table and the region table
+with an init sweep of 4,096 cycles, one region table entry per cycle, because SRAM
+contents are not reset. During the sweep the AXI-Lite port works,
+``REG_STATUS.INIT_DONE`` reads 0,
+commands and doorbells are held (their write responses wait), frames that arrive
+are dropped and counted with reason NOT_READY, and nothing is sent. Every QP then
+is in RESET, every region is invalid and every CQ is disabled. Registers return
+to the reset values in the register map.
+
+``trst_n`` low, or five ``tck`` cycles with ``tms`` high, resets only the TAP. It
+does not disturb traffic. A snapshot that was in progress is abandoned by both
+sides. A core reset does not reset the TAP, and a snapshot request that is open
+across it is raised again afterwards (see TAP).
 
 Requests that meet
 ------------------
