@@ -1,11 +1,12 @@
 Microarchitecture
 =================
 
-This page describes how the twelve units of vidalia-rdma talk to each other. The
-ports and registers seen from outside are in ``interface.rst``. Field widths, codes
-and bit positions live in the include files under ``rtl/include`` and are not
-repeated here. Every inter-unit signal is named ``<source>_<destination>_<name>``
-and is declared once in ``rtl/vdl_top.v``, which is the reference for port lists.
+The twelve units of vidalia-rdma talk to each other over valid/ready and pulse
+interfaces. Every inter-unit signal is named ``<source>_<destination>_<name>`` and
+is declared once in ``rtl/vdl_top.v``, which is the reference for port lists. The
+ports and registers seen from outside are specified in ``interface.rst``. Field
+widths, codes and bit positions live in the include files under ``rtl/include``
+and are not repeated here.
 
 Everything runs on ``clk`` with the core reset ``core_rst_n``, which is ``rst_n``
 synchronized by ``vdl_rst_sync`` (asynchronous assert, synchronous release). Only
@@ -162,8 +163,8 @@ its own rings, in request order, which keeps its order however the ARIDs come
 back. It returns only the oldest entry, and gets its quota back as it takes each
 beat. A by-tag client takes any free entry, and the entry number also fixes its one
 beat in the buffer. It returns its complete entries round robin, starting the
-search just past the entry it returned last, and frees each as the beat is read out, so the four-beat output queue is the only other place its
-data waits. The return stage reads one beat per cycle for one client, round robin
+search just past the entry it returned last, and frees each as the beat is read
+out, so the four-beat output queue is the only other place its data waits. The return stage reads one beat per cycle for one client, round robin
 among the clients that have a complete entry and room in their output queue.
 
 Take the receive WQE client with QP 9's fetch held 20,000 cycles by host memory.
@@ -198,8 +199,8 @@ Translation
 ``vdl_sq`` (local key, local read) and ``vdl_rxo`` (remote key with remote write,
 or local key of a receive WQE with local write) ask ``vdl_mpt`` to check a key, PD,
 access rights and range, and to translate it. A response gives up to two physical
-segments: ``pa0`` for ``len0`` bytes, then ``pa1`` for the rest, which starts on a
-page boundary.
+segments, ``pa0`` for ``len0`` bytes and then ``pa1`` for the rest, which starts on
+a page boundary.
 
 A request also carries the QPN of its packet. ``vdl_mpt`` takes one request a
 cycle from either client into a six-stage pipeline: the region read, the key, PD
@@ -233,8 +234,9 @@ A QP's two lines are kept by the lowest bit of the line number, so the line a
 stream is in and the line after it never compete for a slot. Whenever a packet
 finds that the line after its own is neither in the QP's other slot nor in the
 cache nor already being read, it starts a read of that line for its QP, as long
-as two line reads stay free afterwards. Take a 1 MB WRITE over 4 KB pages at
-4 KB MTU: the first packet misses line 0 and starts reads of lines 0 and 1. Seven
+as two line reads stay free afterwards. For example, a 1 MB WRITE over 4 KB
+pages at 4 KB MTU misses line 0 with its first packet and starts reads of lines 0
+and 1. Seven
 packets later the stream enters line 1, finds it in the QP's odd slot, and starts
 the read of line 2 into the even slot, about 900 cycles at line rate before it is
 needed. With 256 QPs interleaved, each QP keeps its own pair of lines and the
@@ -256,8 +258,8 @@ Stage 3 compares the request's QP with the owners of the busy reads, and stage 4
 gates the allocation with the registered result. A miss that may not start its
 read goes round the pipeline again, as one that finds no free read does. A line
 returning in the cycle a packet reads the QP lines is seen by that packet in the
-cache instead, which is written in the same cycle. The
-valid bits of the QP lines are flops, so a WRITE_REGION, which first waits for
+cache instead, which is written in the same cycle. The valid bits of the QP
+lines are flops, so a WRITE_REGION, which first waits for
 every request and line read to finish, can drop all of them in one cycle.
 ``vdl_mpt`` counts each checked page-list access once, as a hit or a miss, for
 the XLATE_HITS and XLATE_MISSES registers.
@@ -281,9 +283,10 @@ its READ-response row. A row is fresh when its translation was answered in the
 current epoch (``mpt_sq_epoch``), and one flip clears every bit. A grant of a stale
 new packet or retransmission takes no context op. It reads its row in a cycle
 without an op response, charges zero bytes and sends the packet back to
-preparation: a new packet through the state loop, which prepares the same segment
-again, and a retransmission through a refresh queue into ``vdl_sq_prep``, which
-translates it again from the re-read WQE without involving ``vdl_sq_retx``.
+preparation. A new packet goes back through the state loop, which prepares the
+same segment again, and a retransmission goes through a refresh queue into
+``vdl_sq_prep``, which translates it again from the re-read WQE without involving
+``vdl_sq_retx``.
 READ-response rows are prepared by ``vdl_sq_rdjob``, which withdraws every row it
 offered before the flip and prepares the same response again (see READ responses),
 so the rewrite waits for a READ response only while its row is being withdrawn or
@@ -293,8 +296,9 @@ its grant is already under way, and never for a QP that is held in RTR.
 transmit op to its result, which goes through a one-bit FIFO beside the ops, and a
 payload read from its result to its last beat. The epoch travels in bit 6 of the
 payload read tag, so the last beat of a read, taken by ``vdl_sq`` on its way to
-``vdl_txb`` or dropped with a covered retransmission, tells which count to lower. ``sq_mpt_old_busy`` is high while the count of the old epoch is not zero or
-a stale READ-response row is left. It comes from registers and sees the flip a
+``vdl_txb`` or dropped with a covered retransmission, tells which count to lower.
+``sq_mpt_old_busy`` is high while the count of the old epoch is not zero or a
+stale READ-response row is left. It comes from registers and sees the flip a
 cycle late, so ``vdl_mpt`` looks at it only from the sixth cycle after the flip.
 Any rewrite makes every prepared row stale, whatever its region, which costs one
 extra translation for each packet that was prepared at that moment.
@@ -316,8 +320,8 @@ WQE fetches and payload reads come back in request order, and at a host latency 
 1 to 1,000 cycles a read keeps its ARID for the latency of that read alone. A 1 KB
 packet leaves every 35 cycles at 100 Gb/s and usually needs one WQE fetch and one
 payload read, so ``vdl_sq`` keeps up to 30 WQE fetches and 30 descriptors
-outstanding, and ``vdl_dma`` gives WQE fetches 24 ARIDs and payload 28. The descriptor gives the payload
-length, the number of segments (0, 1 or 2) and the length of the first segment.
+outstanding, and ``vdl_dma`` gives WQE fetches 24 ARIDs and payload 28. The
+descriptor gives the payload length, the number of segments (0, 1 or 2) and the length of the first segment.
 The start offset of each segment is its physical address modulo 64, which
 ``vdl_sq`` puts in bits 5:0 of the payload read tag. ``vdl_dma`` returns the tag
 with every beat, so ``vdl_txb`` finds each segment's first byte. ``vdl_txb``
@@ -333,8 +337,7 @@ the same stage in op order, so an entry pushed from a response is always in the
 queue before any update of a later op is compared. A covered retransmission at
 the head is popped without being offered to ``vdl_txb``. One that is already
 offered stays offered until taken, since a valid may not fall before its
-handshake. Its payload read was
-issued long before, so we keep one verdict per descriptor that reads payload
+handshake. Its payload read was issued long before, so we keep one verdict per descriptor that reads payload
 (passed or dropped, one or two segments) in a small queue, and the payload beats
 from ``vdl_dma`` go through ``vdl_sq``. Beats of a passed packet go straight on to
 ``vdl_txb``, and beats of a dropped one are taken and thrown away. Only a UNA
@@ -399,8 +402,7 @@ before the older one was validated, it carries an early flag, and at release it
 is dropped when its PSN equals the one the older step sent. For example, the
 older step holds PSN 70 and waits for its grant, an ACK opens a round that marks
 70 again, and the younger step takes 70. Without the flag, 70 would leave twice
-within one round trip. A cursor is
-cleared when its QP enters ERROR or its SQ is set up again, and one cursor every
+within one round trip. A cursor is cleared when its QP enters ERROR or its SQ is set up again, and one cursor every
 64 cycles ages out, because a WQE index and first PSN can come back after 2^24
 PSNs.
 
@@ -622,15 +624,15 @@ its 128-PSN window, so 32 jobs let four QPs each keep a full window of READs
 queued, or 32 QPs one request each. A request that finds no slot it may take when
 it leaves for its op still runs the op, with a flag (``VDL_A_RX_NO_JOB``) that makes
 an expected request record a sequence NAK instead of moving EPSN, and keeps a
-duplicate from being executed. The requester so resends it after one round trip,
+duplicate from being executed. The requester therefore resends it after one round trip,
 and the receive path never waits for ``vdl_sq`` to free a job. The READ requests
 of the same QP behind it arrive ahead and are dropped, and a NAK brings back only
 the first of them. ``vdl_rxo_op`` therefore keeps one bit per QP, set by a READ
 request dropped with a sequence NAK and cleared by any request accepted in order
 that is not a retransmission. While it is set, a retransmitted READ request
 carries ``VDL_A_RX_NEXT_NAK``, and once accepted in order it records a sequence
-NAK for the new EPSN as well. Jobs of one QP are linked in arrival order
-and only the oldest is served, so a QP's responses leave in PSN order while other
+NAK for the new EPSN as well. Jobs of one QP are linked in arrival order and
+only the oldest is served, so a QP's responses leave in PSN order while other
 QPs interleave with it.
 
 To keep the jobs fair among QPs, ``vdl_rxo_op`` refuses a READ request of a QP
@@ -761,8 +763,10 @@ saw in the context updates, so a request never asks for a response at UNA + 128
 or beyond. The rest of the READ goes in the next request, at the next PSN and
 offset. A request is not clipped below 8 responses, because a full window would
 otherwise be refilled one response per request, and a single QP would then need
-up to 128 jobs at the responder. ``vdl_rxo`` places each READ response through ``vdl_mpt`` with the key
-the response carries (local write). A response that fails that check is never
+up to 128 jobs at the responder.
+
+``vdl_rxo`` places each READ response through ``vdl_mpt`` with the key the
+response carries (local write). A response that fails that check is never
 placed. It is reported (``rxo_sq_rderr_*``), so that ``vdl_sq`` moves the QP to
 error with LOCAL_PROTECTION, only while its PSN is still awaited, and is otherwise
 dropped and counted as a DUPLICATE drop. A late copy of a response whose READ has
@@ -820,8 +824,8 @@ unresolved, or while an earlier unresolved slot of its QP is still in its row. A
 resolved slot with nothing unresolved before it waits only for the op stage and
 placement, which serve every QP in turn, so it does not count. The ingress hands
 the hold stage each slot's QPN, waiting bit, buffer chunk count and a long-wait
-bit, set once the slot has been unresolved for 128 cycles. A cache hit or a pipeline
-answer never takes that long, so a long wait is always a host read. The hold
+bit, set once the slot has been unresolved for 128 cycles. A cache hit or a
+pipeline answer never takes that long, so a long wait is always a host read. The hold
 stage counts, in every cycle, the waiting slots of the QP at the queue head, of
 the QP that owns the hold queue and of all QPs, and the chunks of all waiting
 slots (16 compares, popcounts and a sum of 16 five-bit counts, all from flops).
@@ -858,22 +862,22 @@ there. Keeping the last slots for QPs with nothing waiting, whatever else waits,
 would turn those away too, and under the miss load of target 3, where many QPs
 each wait for one translation, it dropped their packets (``qps_target3``).
 
-Each cycle the hold stage offers the ingress one packet: the hold queue's head if
-its owner is under its cap, otherwise the descriptor queue's head if its QP is
-neither the owner nor at its cap. In the same cycle the descriptor queue's head can
+Each cycle the hold stage offers the ingress one packet. This is the hold queue's
+head if its owner is under its cap, and otherwise the descriptor queue's head if
+its QP is neither the owner nor at its cap. In the same cycle the descriptor queue's head can
 instead be moved into the hold queue, which needs no slot. That happens to every
 packet of the owner, so that it cannot pass the ones already held, and to a packet
 of a QP at its cap while the hold queue is empty, which makes that QP the owner.
 When the hold queue empties, it is free for the next QP.
 
 A packet that should be held but cannot be, because the hold queue belongs to
-another QP or has no room left (32 entries, or 176 chunks of all waiting QPs), waits at the
-head while its QP is under its cap or has no long wait, because then it is held up
+another QP or has no room left (32 entries, or 176 chunks of all waiting QPs),
+waits at the head while its QP is under its cap or has no long wait, because then it is held up
 for a few cycles only. Once its QP is over its cap in a long wait, the packet is
 passed to the ingress marked as a drop instead. It takes a slot for one pass,
 outside the op order and never counted as waiting, makes no context op and is
-freed by placement as a BUFFER_FULL drop, so the requester recovers it as a loss. For example, a 1 KB stream behind a
-1,000-cycle read keeps 8 waiting slots (32 chunks) and 32 held packets (128 chunks),
+freed by placement as a BUFFER_FULL drop, so the requester recovers it as a
+loss. For example, a 1 KB stream behind a 1,000-cycle read keeps 8 waiting slots (32 chunks) and 32 held packets (128 chunks),
 and packets after that are dropped until the read returns, while other QPs' packets
 pass through the free slots.
 
@@ -890,8 +894,8 @@ The flush does not wait for the hold queue, because the drops need slots and the
 op stage stops while a flush is pending. A region rewrite never waits for a held
 packet, because a held packet has not been translated yet.
 
-A SEND first looks up its receive WQE in ``vdl_rxo_rwqe``,
-which caches eight WQEs. A SEND that misses, or whose QP already has a SEND
+A SEND first looks up its receive WQE in ``vdl_rxo_rwqe``, which caches eight
+WQEs. A SEND that misses, or whose QP already has a SEND
 waiting, is parked in one of 16 entries, one per packet slot, so parking never
 fills up. Parked entries read their WQEs with several reads in flight, and a
 SEND that needs a WQE already being read waits for that read instead of issuing
@@ -935,7 +939,7 @@ register, as before.
 Timers and time
 ---------------
 
-``vdl_tmr`` owns the time base: ``tmr_now_ts`` counts core cycles and ``tmr_tick``
+``vdl_tmr`` owns the time base. ``tmr_now_ts`` counts core cycles, and ``tmr_tick``
 pulses once every ``host_cfg_tick`` cycles. Timer values are in ticks.
 
 The receive op asks for the ACK timer only for the first in-order packet after an
