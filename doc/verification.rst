@@ -4,7 +4,7 @@ Verification
 The top-level testbench connects two vidalia-rdma instances, a and b, through a
 link model and checks them against a transaction-level reference model of one
 endpoint. Everything the tests know about the block comes from the interface
-specification (doc/interface.rst): the testbench and the model were written from
+specification (doc/interface.rst). The testbench and the model were written from
 it and from the top-level port list, never from the RTL. Where the two disagree,
 the specification decides, and the failing case goes into
 ``dv/tests/failures.md`` with the unit we suspect.
@@ -38,7 +38,7 @@ the handshakes that completed at that edge.
        doorbells, and CQ polling by phase bit. The driver uses the software
        header ``sw/include/vdl_regs.h``.
    * - MAC models (``tb_rtl.cpp``, ``tb_mac.h``)
-     - Transmit is paced at 100 Gb/s through ``tready``: each cycle earns 32.55
+     - Transmit is paced at 100 Gb/s through ``tready``. Each cycle earns 32.55
        bytes of credit, and a frame costs its bytes plus 24 for preamble, FCS and
        gap. Receive hands frames over one beat per cycle at the same rate, with
        ``tuser`` on the last beat of a frame whose FCS the link broke.
@@ -191,11 +191,11 @@ a missing result line or coverage data that are not of a whole run, fails.
    * - lint, elab
      - ``make lint`` and ``make elab``, one core each, beside the test stage
    * - test
-     - ``make test COVERAGE=1``: every unit testbench and the whole top-level
-       suite, each testbench built once with line coverage
+     - ``make test COVERAGE=1``, which runs every unit testbench and the whole
+       top-level suite, each testbench built once with line coverage
    * - coverage
-     - ``make coverage COVERAGE_REUSE=1``: merges and reports the data the test
-       stage wrote, without simulating again
+     - ``make coverage COVERAGE_REUSE=1``, which merges and reports the data the
+       test stage wrote, without simulating again
    * - formal, mutants
      - ``make formal`` beside ``make mutants`` and the coverage report. A
        formal proof or a mutant proof runs only when what it reads has changed
@@ -370,8 +370,8 @@ eight cores took from their recorded passes.
    * - test, with coverage
      - 1,072 s
      - 3,387 s
-     - 488 passed, 0 failed on eight cores (479 on two); the top-level suite
-       took 90 processor-minutes with its coverage build
+     - 488 passed, 0 failed on eight cores (479 on two). The top-level suite
+       took 90 processor-minutes with its coverage build.
    * - coverage report
      - 7 s
      - 23 s
@@ -590,7 +590,7 @@ window over the window's length.
      - As qps_target2_short with WRITE and WRITE with immediate of 64 to 6,000
        bytes, so QPs of one class send packets of different lengths.
    * - qps_target2_reads
-     - As qps_target2_short, but class 3 carries READs: b's QPs request and
+     - As qps_target2_short, but class 3 carries READs. b's QPs request and
        a's answer, so a's class 3 bytes are READ responses (DR-9).
    * - qps_target2_reverse
      - As qps_target2_short with every QP also sending WRITEs from b to a, so
@@ -636,7 +636,7 @@ window over the window's length.
        must end in ERROR with REMOTE_ACCESS. Every other QP must end in RTS, so
        none may have run into its retry limit (DR-14).
    * - qps_drr_1024
-     - Deficit round robin within a class at full size: 1,024 QPs in one
+     - Deficit round robin within a class at full size, with 1,024 QPs in one
        minimum class alone on the line, their MTUs 256, 512, 1,024, 2,048 and
        4,096 bytes in turn by QPN, each keeping two 4 KB WRITEs posted, on
        2 MB pages so that translation at b does not enter the figure. Over
@@ -689,7 +689,7 @@ Protection, errors, counters and the TAP
 ----------------------------------------
 
 These tests live in ``dv/tb/tb_tests_prot.cpp``. Most of them run two QP pairs
-between the instances (QPs 5 and 9, 6 and 10): one pair is the victim of the
+between the instances (QPs 5 and 9, 6 and 10). One pair is the victim of the
 fault, and the other carries traffic in both directions and must finish exactly,
 in RTS, so a fault is shown to stay with its own QP. The harness's write check
 sees every host write, so a byte that lands outside a region whose key, PD and
@@ -704,14 +704,6 @@ messages may land. For a local fault, a's QP moves to ERROR with cause
 LOCAL_PROTECTION, no frame of the bad WQE leaves, and b's QP stays in RTS. As
 in the reference model, the bad WQE and every later one complete with FLUSH and
 their own opcode and length, and the cause shows in ``QUERY_QP``.
-READ and loss recovery
-----------------------
-
-These tests live in ``dv/tb/tb_tests_readloss.cpp``. Each one runs first with the
-reference model at both ends (the same name with ``_model``), so that a failure
-between the instances points at the RTL and not at the script. Unless a line
-says otherwise they use a 1 KB MTU, a 16-cycle tick, RTO_MIN of 20 ticks and
-RTO_INIT of 100 ticks, so that timeouts come within a few thousand cycles.
 
 .. list-table::
    :header-rows: 1
@@ -738,11 +730,11 @@ RTO_INIT of 100 ticks, so that timeouts come within a few thousand cycles.
        completed, the region is rewritten with new pages, and one of its old
        pages is handed to another region. No byte may land in an old page once
        the WRITE_REGION command has completed (design review R-1). With a fresh
-       key the later WRITEs fail and both QPs go to ERROR; with the same key
+       key the later WRITEs fail and both QPs go to ERROR. With the same key
        they land in the new pages and every WRITE completes.
    * - prot_page_list_error
      - The page list of b's target region answers SLVERR. b's own QP must move
-       to ERROR with AXI_ERROR and ``ERR_QP`` must name it; QP 0 stays in RESET
+       to ERROR with AXI_ERROR and ``ERR_QP`` must name it. QP 0 stays in RESET
        and the other pair is untouched.
    * - send_blocking_other_qp
      - b posts QP 10's receive WQEs and rings its doorbell, and 5,000 cycles
@@ -790,8 +782,8 @@ RTO_INIT of 100 ticks, so that timeouts come within a few thousand cycles.
        following the TAP state on the pins (2,000 cycles are allowed for the
        block's own latency).
    * - tap_reset_trst, tap_reset_tms
-     - Three times under traffic: a snapshot request, then ``trst_n`` low or
-       five TMS-high clocks. The first DR scan after the reset must read the
+     - A snapshot request followed by ``trst_n`` low or five TMS-high clocks,
+       three times under traffic. The first DR scan after the reset must read the
        IDCODE, a new snapshot must complete, and the traffic must finish
        exactly.
    * - core_reset_tap_write, core_reset_tap_doorbell, core_reset_tap_shift
@@ -806,13 +798,23 @@ Every test also checks, in every cycle of a core reset, that no AXI, AXI-Lite or
 stream valid or ready output of the instance is high, ``bready`` and
 ``rready`` of the host port and the AXI-Lite responses included.
 
-Not checked: the pool's free block count, which no register shows (only a QP's
-own blocks show, in its snapshot), and the counters whose meaning the
+The top-level tests do not check the pool's free block count, which no register shows
+(only a QP's own blocks show, in its snapshot), or the counters whose meaning the
 specification leaves open (whether packets and bytes sent and received include
 ACKs, NAKs, duplicates and header bytes, and what pool high-water measures).
-Timeouts are compared in the counterexample tests and ``retry_live_acks_*``, and duplicates only in the counterexample tests. Drops
-that fail before the QPN lookup are summed over the classes, since the
-specification does not say which class they count against.
+Timeouts are compared in the counterexample tests and ``retry_live_acks_*``, and
+duplicates only in the counterexample tests. Drops that fail before the QPN
+lookup are summed over the classes, since the specification does not say which
+class they count against.
+
+READ and loss recovery
+----------------------
+
+These tests live in ``dv/tb/tb_tests_readloss.cpp``. Each one runs first with the
+reference model at both ends (the same name with ``_model``), so that a failure
+between the instances points at the RTL and not at the script. Unless a line
+says otherwise they use a 1 KB MTU, a 16-cycle tick, RTO_MIN of 20 ticks and
+RTO_INIT of 100 ticks, so that timeouts come within a few thousand cycles.
 
 .. list-table::
    :header-rows: 1
@@ -824,7 +826,7 @@ specification does not say which class they count against.
        _timeout), read_loss_wrap
      - A READ of 9,000 bytes (nine responses) followed by a WRITE. The link
        drops the first copy of response 0, 4 or 8, or of responses 2 and 6.
-       Every READ request a sends is checked against the message: its offset
+       Every READ request a sends is checked against the message. Its offset
        is the response index times the MTU, its read address is the source plus
        that offset, its length ends on an MTU step or at the end of the message,
        and its sink address and key are the message's own. A request that asks
@@ -972,13 +974,14 @@ Between the instances, ``retry_live_acks_dupack`` and ``_bitmap`` pass, with
 QP 5 in ERROR 11,233 and 23,924 cycles after the first send of p against
 schedules of 11,200 and 24,000 cycles (the RTO starts at the transmit op, a
 little before the frame is seen on the wire). ``retry_live_acks_timeout`` fails
-(case M1): every RTO resends p alone, so a counts 4 retransmissions by RTO
+(case M1). Every RTO resends p alone, so a counts 4 retransmissions by RTO
 instead of 32, while the model resends all eight PSNs at each expiry. The
 retry limit itself holds in every mode. The instances count one timeout more
 than the model in each mode (3, 4 and 5 against 2, 3 and 4), because they
 count the expiry that moves the QP to ERROR and the model does not. The
 specification's Counters section does not say which is meant, so the tests print
 the count and do not bind it (case M2).
+
 ``window_edge`` passes. ``mac_pause`` passes, with in-order data of b checked at
 the end of all three pauses and 6 RTO expiries at b. These runs took 5 to 23 s
 of processor time each.
@@ -1246,10 +1249,9 @@ test lets a NAK ride whenever another request of its QP came before the refusal
 since the previous reply. We read Acknowledgements, as the model does, so that a
 reply's build ends the coalescing time of the requests it covers, and a deadline
 left from them queues no ACK. The test prints two figures that would show a
-design keeping such deadlines: its ACKs that answer no request since the
+design keeping such deadlines, namely its ACKs that answer no request since the
 previous reply, and the NAKs that a deadline kept past a build could have
-carried. It also prints a closer count, in which only a request
-that asked for an ACK at once, reached the coalescing count or arrived a
+carried. It also prints a closer count, in which only a request that asked for an ACK at once, reached the coalescing count or arrived a
 coalescing time before the refusal lets the NAK ride. Every other NAK of a
 refusal waited for a freed job. At every point on b's wire those NAKs must not
 outnumber the jobs freed so far plus 32. The last responses of the next 32
@@ -1818,8 +1820,8 @@ counted over the top-level RTL runs.
      - 2,454 of 2,488, 98.6 %
 
 That run hit 109 of the 110 cover points and missed ``bitmap_second_resend``,
-so its coverage stage failed. The test added for it is described under
-Measured times. ``vdl_top.v`` holds only instances and is named as a file with
+so its coverage stage failed. The test added for it (``bitmap_round_heavy``) is
+described under READ and loss recovery. ``vdl_top.v`` holds only instances and is named as a file with
 no points. ``vdl_rxo_rdjob.v`` held its fence check in continuous assignments,
 which Verilator's line coverage does not count unless they contain a
 conditional operator, so the fence hold is written as one and counts as a line
