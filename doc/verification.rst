@@ -172,228 +172,6 @@ test does not read fails the run, so a misspelt option cannot pass silently.
 Tests named in ``dv/tests/known_issues.txt`` still run and are reported as known
 issues, with the reason from that file, and do not count as failures.
 
-Continuous integration
-----------------------
-
-``.ci/run`` installs the Debian packages that the tests use and then runs the
-stages below, each with its log in ``build/ci``. ``make ci`` runs the same
-stages without the install. At the end it prints every stage's result and wall
-time, with the end of the log of each stage that failed, and it exits non-zero
-if any stage failed. A stage that cannot run, for example for a missing tool,
-a missing result line or coverage data that are not of a whole run, fails.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Stage
-     - What runs
-   * - lint, elab
-     - ``make lint`` and ``make elab``, one core each, beside the test stage
-   * - test
-     - ``make test COVERAGE=1``, which runs every unit testbench and the whole
-       top-level suite, each testbench built once with line coverage
-   * - coverage
-     - ``make coverage COVERAGE_REUSE=1``, which merges and reports the data the
-       test stage wrote, without simulating again
-   * - formal, mutants
-     - ``make formal`` beside ``make mutants`` and the coverage report. A
-       formal proof or a mutant proof runs only when what it reads has changed
-       since its recorded pass, so the mutant tests take most of the cores
-
-We simulate once. The test stage builds the two-instance testbench only with
-coverage, and that build runs every RTL test. The unit suites get ``COVERAGE=1``
-and their own data folder in ``build/coverage/unit``. When every suite has
-written data and the whole top-level suite ran, ``dv/run_all.sh`` leaves
-``build/coverage/whole_run.txt``, and the coverage stage refuses to report
-without it. ``make coverage`` on its own runs ``make test COVERAGE=1`` first, so
-its figures also come from the whole suite.
-
-The coverage build is compiled like the test build, with ``-O2`` for the code
-that runs every cycle and ``-O0`` for the run-once code, and Verilator groups
-the generated files into one compile per job. With coverage on every file it
-ran eight times slower than the test build, for one reason we could find. Verilator turns each arm of a conditional operator
-into a counted branch, and ``rtl/common/vdl_pri_enc.v`` has one in every node of
-its search tree. The 1,024-QP searches of the timer wheel and the SQ are
-evaluated every cycle, and line 49 of that file took 68 % of all counter
-increments. ``dv/tests/coverage.vlt`` therefore turns coverage off for that file
-in the two-instance build. Its lines and branches are counted from the
-``pri_enc`` and ``find_next`` cases of the common unit testbench instead, whose
-data are merged with the rest. We ran ``loss_bitmap`` (17,591 cycles) with each
-build side by side on the loaded machine, and counted the instructions of one
-short run (10,085 cycles) under callgrind, which the load does not change. The
-compile times are processor times with three jobs, without the harness objects.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 22 22 22
-
-   * - Two-instance testbench
-     - Compile
-     - ``loss_bitmap``, against the test build beside it
-     - Short run
-   * - Test build, no coverage
-     - 724 s, measured earlier with two jobs
-     -
-     - 3.99 G instructions
-   * - Coverage on every file
-     - about 20 min
-     - 45 s against 5.5 s
-     - not run
-   * - Coverage without ``vdl_pri_enc.v`` (CI)
-     - about 15 min
-     - 8.3 s against 8.7 s
-     - 5.15 G instructions
-
-A second pair, ``link_faults``, took 14.7 s against 9.1 s, so processor times
-on the loaded machine vary by tens of percent. In the short run 0.44 G of the
-coverage build's instructions register the coverage points at start-up, so a
-cycle costs about 18 % more than in the test build. That costs less than a second build and a second simulation of the
-suite, so CI builds the testbench only with coverage.
-
-Every top-level test runs under the wall-time limit ``TEST_TIMEOUT`` (1,800 s)
-as well as its own cycle watchdog (``cycles``) and stall limit
-(``stall_limit``). The longest tests take about 210 s of processor time in the
-test build and up to 226 s under coverage, so on two cores, sharing each with a
-unit build at low priority, they keep a margin of more than five. On the loaded
-machine they got a third of a core and took about 700 s, still well inside it.
-A test cut short by the limit fails, even when it is listed as a known issue.
-
-Run sizing
-~~~~~~~~~~
-
-Each run is as long as what it must show. The three ``long_loss`` runs stop
-after 200,000 cycles with a retry limit of 3, which still gives more timeouts
-than the limit on each side with UNA moving between them (see the test table
-below). They ran 2,000,000 cycles before and took over a third of the suite's
-processor time.
-
-The target 4 runs are sized by the ratio they measure. At 1 % drop, 10,240 data
-packets (40 WRITEs of 64 KB) lose about 100, so one needless resend moves the
-ratio by about 0.01 and the bound of 1.05 still allows only about five. That
-resolves the target, and the three runs print their figures on the same
-traffic. With 80 WRITEs they took about 300 s of processor time each, the most
-of any test. With 40, ``make test ONLY=loss_target`` took 155 s
-(``loss_target_bitmap``, 100 resent for 100 dropped), 176 s
-(``loss_target_dupack``) and 115 s (``loss_target_timeout``) under the coverage
-build. The model-only runs beside them (``loss_target_*_model``) cost little
-and keep 80 WRITEs.
-
-The longest runs after them are the other target runs, which keep their
-measured windows: ``qps_target3`` and ``qps_target3_short`` (about 130 s), the five
-``qps_target2`` runs (about 110 s) and ``goodput`` (65 s). Of the rest, each
-long one is sized by what it must reach. ``qps_kinds`` (100 s) measures the
-class kinds and the pacer over the same 200,000-cycle window as target 2.
-``qps_many_acks`` (90 s) must bring up all 1,024 QPs, ``qps_pool_exhaustion``
-(70 s) must fill the bitmap pool from 256 QPs, and ``read_jobs_share`` (85 s)
-already runs six READs on each of 48 QP pairs. These times are processor times
-of the test build from one whole ``make test`` on the loaded machine.
-
-Processor time
-~~~~~~~~~~~~~~
-
-On two cores CI is bound by its processor time, and on eight cores nearly so,
-because every test is short next to a stage. We therefore cut processor time
-and measured each change by the processor seconds (user and system) of what it
-changes, with ``/usr/bin/time`` or the runners' own ``cpu`` figures, which the
-load stretches far less than wall time. They still vary by tens of percent on
-the shared machine. The table lists what changed since the previous whole run, which took 37 minutes 21 seconds on eight cores.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 40 30
-
-   * - Part
-     - Change
-     - Processor time
-   * - ``make formal``
-     - A proof runs only when its inputs changed (``doc/formal.rst``)
-     - 800 s for the ten proofs (``make formal`` with ``FORMAL_JOBS=1``),
-       23 s when every proof is recorded, with the 27 simulator runs
-   * - ``loss_target_*``
-     - 40 WRITEs in place of 80 (Run sizing)
-     - 446 s for the three (``make test ONLY=loss_target COVERAGE=1``),
-       against 911 s in the whole run
-   * - Common unit
-     - The coverage part of the Verilator runtime is compiled once, not in
-       each of the 22 models
-     - 262 s for the suite, and each model compiled 6 s of runtime before
-   * - vdl_obs unit
-     - The OpenOCD server links the unit's model in place of a second build
-     - 54 s for the suite
-   * - Unit suites
-     - Started longest first, by ``dv/unit/suite_times.txt``
-     - 1,433 s for the 13 suites, each ``run.sh`` run alone as ``make
-       test COVERAGE=1`` runs it, with ``JOBS=1``
-   * - ``make mutants``
-     - None. The proofs were already run only on changed inputs (Mutants)
-     - 1,061 s for the 20 mutant tests and the eight recorded proofs, run in
-       two halves by mutant id with ``JOBS=1``. The longest mutant took
-       112 s
-
-The coverage build of the two-instance testbench took 838 s with one compile
-unit and 856 s with four. We ran Verilator with ``--output-groups`` 1 and 4
-and the flags of ``dv/tests/run.sh``, then its makefile, without the harness
-objects. The number of compile units, which follows ``JOBS``, therefore costs
-nothing measurable and was left alone. The build of ``make test ONLY=goodput
-COVERAGE=1 JOBS=1``, harness objects included, took 552 s earlier in the day,
-which shows how far the load moves these figures.
-
-Measured times
-~~~~~~~~~~~~~~
-
-``.ci/run`` ran on a clean clone of the present design on the eight-core
-machine, with an empty HOME and ``JOBS`` left to the machine, while nothing else
-ran. A clean clone of a slightly earlier tree ran before it under ``taskset -c
-6,7`` with ``JOBS=2``, while other work used the remaining six cores. That tree
-lacked the receive-path bounds, the ``vdl_rxo`` input slice and the tests of the
-review findings (about 5 processor-minutes), and its formal stage proved the
-two ``vdl_ctx`` proofs again after the timeout-mode change, which the run on
-eight cores took from their recorded passes.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 22 22 26
-
-   * - Stage
-     - Eight cores
-     - Two cores
-     - Note
-   * - Package install
-     - 6 s
-     - 12 s
-     - packages already on the machine
-   * - lint, elab
-     - 42 s and 9 s
-     - 87 s and 16 s
-     - beside the test stage
-   * - test, with coverage
-     - 1,072 s
-     - 3,387 s
-     - 488 passed, 0 failed on eight cores (479 on two). The top-level suite
-       took 90 processor-minutes with its coverage build.
-   * - coverage report
-     - 7 s
-     - 23 s
-     - 110 of 110 cover points hit, beside formal and mutants
-   * - formal
-     - 22 s
-     - 579 s
-     - 37 passed
-   * - mutants
-     - 165 s
-     - 639 s
-     - 30 passed
-   * - Whole ``.ci/run``
-     - 20 min 42 s
-     - 67 min 18 s
-     - 133 min of user and 5 min of system processor time on eight cores
-
-Lint, elab and test thus miss the aim of about ten minutes on eight cores,
-because the top-level suite alone needs more processor time than eight cores
-give in ten minutes. The whole run meets its aims of 30 minutes on eight cores
-and 90 on two.
-
 Tests
 -----
 
@@ -1303,96 +1081,6 @@ The results on the present RTL, with JOBS=2, are in the table below.
    * - error_report_reset, _model
      - Pass, with the reset from ERROR in every round.
 
-Unit testbenches
-----------------
-
-Each unit with a testbench of its own has a ``run.sh`` in ``dv/unit/<unit>``, run
-from the repository root. It builds the unit's model under Verilator with
-``--assert`` and the unit's bound checkers, runs the tests at most ``JOBS`` at a
-time, prints each test's result and ends with ``N passed, N failed``. Test names
-given as arguments run those tests alone and build only the models they need,
-for example ``bash dv/unit/sq/run.sh go_back rdnak_axi``. A name that the suite
-does not know fails the run. ``COVERAGE=1`` adds ``-f dv/unit/coverage.vc`` to
-every build, and the counts go to ``VDL_COVERAGE_DIR``.
-
-Outside the common unit, coverage builds also read ``dv/unit/coverage_trees.vlt``,
-which switches coverage off in ``vdl_pri_enc`` and ``vdl_find_next``. Every node of
-those trees counts a branch, and with them counted the vdl_sq test ``window``
-took 16.3 s of processor time against 1.7 s without coverage. The common unit
-testbench keeps them on and counts their lines and branches.
-
-Every test runs in a process of its own, with the arguments and seeds it has in
-the whole suite, so a test named alone runs exactly as it does in ``make test``.
-The vdl_ctx, vdl_dma, vdl_host, vdl_loss, vdl_obs and vdl_tmr testbenches hold a
-table of cases in one program. Their ``run.sh`` reads the case names from that
-table and starts the program once per case with ``CASE`` set. Note that a case
-written in another form than the table's is not found, and so never runs.
-
-Each model is built once per run. Where several testbenches drive the same RTL,
-the first one is built with the model, and the others are compiled and linked
-to the same objects through ``dv/unit/link.mk``, which reads the model's own
-makefile and so keeps its compiler flags. vdl_sq has five such testbenches,
-vdl_sq_cmpl two and vdl_obs three, of which the remote_bitbang server of
-``openocd_snapshot`` runs with the assertions of the unit build. The WQE fetch
-tests drive vdl_sq_fetch alone, so they have a model of their own. The common
-unit builds one model per block and size, 22 in all, and compiles the Verilator
-runtime, with its coverage part, once for all of them.
-
-A unit test passes only if it printed its pass line and its program exited with
-status 0. A coverage write that fails therefore fails the test. Verilator ends
-the program through ``exit()`` when a write fails, and the exit handler of
-``dv/unit/cover_write.cpp`` then waited for the lock held by the write, so the
-program printed "Aborting..." and hung. The file is now opened first, and a
-failure ends the program at once with status 1.
-
-The unit runs are short next to their builds, so the models are compiled at
-``-O1`` and the code that runs once (constructors and initial values) at
-``-O0``. For vdl_sq, whose 1,024-wide priority encoders and search trees give 10
-MB of C++, ``-O2`` took 57 s of processor time on one of the two compile units
-against 18 s at ``-O1``, while all vdl_sq tests together took 51 s at ``-O2``. The
-vdl_txb sweep is the longest unit run, and ``-O2`` made it 5 % faster, which
-does not pay for its build either.
-
-No test, check or assertion was dropped to make the suites faster, and no
-measured window changed. The table gives the three longest suites of the last
-``make test`` before and after, each run alone with ``JOBS=2`` under ``taskset``
-on two cores of the shared eight-core machine, at a load of 20 to 38. The two
-vdl_sq runs overlapped in time, and the vdl_txb and vdl_tmr pairs ran one
-after the other. The long times of ``make test`` (865 s for vdl_sq, 308 s for
-vdl_txb and 271 s for vdl_tmr) come from running at low priority beside the
-top-level tests.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 22 22 42
-
-   * - Suite
-     - Before (wall, processor)
-     - After (wall, processor)
-     - What changed
-   * - vdl_sq
-     - 1,234 s, 739 s
-     - 594 s, 327 s
-     - one build of vdl_sq instead of five and of vdl_sq_cmpl instead of two,
-       ``-O0`` for run-once code, at most ``JOBS`` tests at a time
-   * - vdl_txb
-     - 111 s, 145 s
-     - 158 s, 140 s
-     - ``-O0`` for run-once code, at most ``JOBS`` runs at a time
-   * - vdl_tmr
-     - 69 s, 67 s
-     - 82 s, 73 s
-     - ``-O0`` for run-once code, one process per case
-
-Only vdl_sq got faster. It was slow because it built the same model five
-times. The vdl_txb suite spends two thirds of its time in the sweep of every
-payload length at every start offset, about 9 million cycles in eight parts,
-and vdl_tmr spends most of its time in one build, so neither has much left to
-gain without a smaller test. Their differences above are within the spread of
-the shared machine. Note that the old vdl_txb script started all 17 runs at
-once, which takes a larger share of two busy cores than two runs do, so its wall
-time there looks better than it would on free cores.
-
 Byte sharing at mixed MTUs and receive isolation
 ------------------------------------------------
 
@@ -1591,6 +1279,96 @@ The results on the present RTL, with JOBS=2 under ``taskset -c 0-5``, are below.
      - Both pass with packets at offsets 0 and 1,024 on the wire and none at
        2,048. In the RTL run packet 1 leaves 4,512 cycles after packet 0, so it
        waits for its pacer. 4 s of processor time for the RTL run.
+
+Unit testbenches
+----------------
+
+Each unit with a testbench of its own has a ``run.sh`` in ``dv/unit/<unit>``, run
+from the repository root. It builds the unit's model under Verilator with
+``--assert`` and the unit's bound checkers, runs the tests at most ``JOBS`` at a
+time, prints each test's result and ends with ``N passed, N failed``. Test names
+given as arguments run those tests alone and build only the models they need,
+for example ``bash dv/unit/sq/run.sh go_back rdnak_axi``. A name that the suite
+does not know fails the run. ``COVERAGE=1`` adds ``-f dv/unit/coverage.vc`` to
+every build, and the counts go to ``VDL_COVERAGE_DIR``.
+
+Outside the common unit, coverage builds also read ``dv/unit/coverage_trees.vlt``,
+which switches coverage off in ``vdl_pri_enc`` and ``vdl_find_next``. Every node of
+those trees counts a branch, and with them counted the vdl_sq test ``window``
+took 16.3 s of processor time against 1.7 s without coverage. The common unit
+testbench keeps them on and counts their lines and branches.
+
+Every test runs in a process of its own, with the arguments and seeds it has in
+the whole suite, so a test named alone runs exactly as it does in ``make test``.
+The vdl_ctx, vdl_dma, vdl_host, vdl_loss, vdl_obs and vdl_tmr testbenches hold a
+table of cases in one program. Their ``run.sh`` reads the case names from that
+table and starts the program once per case with ``CASE`` set. Note that a case
+written in another form than the table's is not found, and so never runs.
+
+Each model is built once per run. Where several testbenches drive the same RTL,
+the first one is built with the model, and the others are compiled and linked
+to the same objects through ``dv/unit/link.mk``, which reads the model's own
+makefile and so keeps its compiler flags. vdl_sq has five such testbenches,
+vdl_sq_cmpl two and vdl_obs three, of which the remote_bitbang server of
+``openocd_snapshot`` runs with the assertions of the unit build. The WQE fetch
+tests drive vdl_sq_fetch alone, so they have a model of their own. The common
+unit builds one model per block and size, 22 in all, and compiles the Verilator
+runtime, with its coverage part, once for all of them.
+
+A unit test passes only if it printed its pass line and its program exited with
+status 0. A coverage write that fails therefore fails the test. Verilator ends
+the program through ``exit()`` when a write fails, and the exit handler of
+``dv/unit/cover_write.cpp`` then waited for the lock held by the write, so the
+program printed "Aborting..." and hung. The file is now opened first, and a
+failure ends the program at once with status 1.
+
+The unit runs are short next to their builds, so the models are compiled at
+``-O1`` and the code that runs once (constructors and initial values) at
+``-O0``. For vdl_sq, whose 1,024-wide priority encoders and search trees give 10
+MB of C++, ``-O2`` took 57 s of processor time on one of the two compile units
+against 18 s at ``-O1``, while all vdl_sq tests together took 51 s at ``-O2``. The
+vdl_txb sweep is the longest unit run, and ``-O2`` made it 5 % faster, which
+does not pay for its build either.
+
+No test, check or assertion was dropped to make the suites faster, and no
+measured window changed. The table gives the three longest suites of the last
+``make test`` before and after, each run alone with ``JOBS=2`` under ``taskset``
+on two cores of the shared eight-core machine, at a load of 20 to 38. The two
+vdl_sq runs overlapped in time, and the vdl_txb and vdl_tmr pairs ran one
+after the other. The long times of ``make test`` (865 s for vdl_sq, 308 s for
+vdl_txb and 271 s for vdl_tmr) come from running at low priority beside the
+top-level tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 22 42
+
+   * - Suite
+     - Before (wall, processor)
+     - After (wall, processor)
+     - What changed
+   * - vdl_sq
+     - 1,234 s, 739 s
+     - 594 s, 327 s
+     - one build of vdl_sq instead of five and of vdl_sq_cmpl instead of two,
+       ``-O0`` for run-once code, at most ``JOBS`` tests at a time
+   * - vdl_txb
+     - 111 s, 145 s
+     - 158 s, 140 s
+     - ``-O0`` for run-once code, at most ``JOBS`` runs at a time
+   * - vdl_tmr
+     - 69 s, 67 s
+     - 82 s, 73 s
+     - ``-O0`` for run-once code, one process per case
+
+Only vdl_sq got faster. It was slow because it built the same model five
+times. The vdl_txb suite spends two thirds of its time in the sweep of every
+payload length at every start offset, about 9 million cycles in eight parts,
+and vdl_tmr spends most of its time in one build, so neither has much left to
+gain without a smaller test. Their differences above are within the spread of
+the shared machine. Note that the old vdl_txb script started all 17 runs at
+once, which takes a larger share of two busy cores than two runs do, so its wall
+time there looks better than it would on free cores.
 
 Cover points
 ------------
@@ -2098,6 +1876,228 @@ proofs.
      - sq
      - ``go_back_una`` of ``dv/unit/sq/run.sh``
      - killed in 153 s
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the Debian packages that the tests use and then runs the
+stages below, each with its log in ``build/ci``. ``make ci`` runs the same
+stages without the install. At the end it prints every stage's result and wall
+time, with the end of the log of each stage that failed, and it exits non-zero
+if any stage failed. A stage that cannot run, for example for a missing tool,
+a missing result line or coverage data that are not of a whole run, fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Stage
+     - What runs
+   * - lint, elab
+     - ``make lint`` and ``make elab``, one core each, beside the test stage
+   * - test
+     - ``make test COVERAGE=1``, which runs every unit testbench and the whole
+       top-level suite, each testbench built once with line coverage
+   * - coverage
+     - ``make coverage COVERAGE_REUSE=1``, which merges and reports the data the
+       test stage wrote, without simulating again
+   * - formal, mutants
+     - ``make formal`` beside ``make mutants`` and the coverage report. A
+       formal proof or a mutant proof runs only when what it reads has changed
+       since its recorded pass, so the mutant tests take most of the cores
+
+We simulate once. The test stage builds the two-instance testbench only with
+coverage, and that build runs every RTL test. The unit suites get ``COVERAGE=1``
+and their own data folder in ``build/coverage/unit``. When every suite has
+written data and the whole top-level suite ran, ``dv/run_all.sh`` leaves
+``build/coverage/whole_run.txt``, and the coverage stage refuses to report
+without it. ``make coverage`` on its own runs ``make test COVERAGE=1`` first, so
+its figures also come from the whole suite.
+
+The coverage build is compiled like the test build, with ``-O2`` for the code
+that runs every cycle and ``-O0`` for the run-once code, and Verilator groups
+the generated files into one compile per job. With coverage on every file it
+ran eight times slower than the test build, for one reason we could find. Verilator turns each arm of a conditional operator
+into a counted branch, and ``rtl/common/vdl_pri_enc.v`` has one in every node of
+its search tree. The 1,024-QP searches of the timer wheel and the SQ are
+evaluated every cycle, and line 49 of that file took 68 % of all counter
+increments. ``dv/tests/coverage.vlt`` therefore turns coverage off for that file
+in the two-instance build. Its lines and branches are counted from the
+``pri_enc`` and ``find_next`` cases of the common unit testbench instead, whose
+data are merged with the rest. We ran ``loss_bitmap`` (17,591 cycles) with each
+build side by side on the loaded machine, and counted the instructions of one
+short run (10,085 cycles) under callgrind, which the load does not change. The
+compile times are processor times with three jobs, without the harness objects.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Two-instance testbench
+     - Compile
+     - ``loss_bitmap``, against the test build beside it
+     - Short run
+   * - Test build, no coverage
+     - 724 s, measured earlier with two jobs
+     -
+     - 3.99 G instructions
+   * - Coverage on every file
+     - about 20 min
+     - 45 s against 5.5 s
+     - not run
+   * - Coverage without ``vdl_pri_enc.v`` (CI)
+     - about 15 min
+     - 8.3 s against 8.7 s
+     - 5.15 G instructions
+
+A second pair, ``link_faults``, took 14.7 s against 9.1 s, so processor times
+on the loaded machine vary by tens of percent. In the short run 0.44 G of the
+coverage build's instructions register the coverage points at start-up, so a
+cycle costs about 18 % more than in the test build. That costs less than a second build and a second simulation of the
+suite, so CI builds the testbench only with coverage.
+
+Every top-level test runs under the wall-time limit ``TEST_TIMEOUT`` (1,800 s)
+as well as its own cycle watchdog (``cycles``) and stall limit
+(``stall_limit``). The longest tests take about 210 s of processor time in the
+test build and up to 226 s under coverage, so on two cores, sharing each with a
+unit build at low priority, they keep a margin of more than five. On the loaded
+machine they got a third of a core and took about 700 s, still well inside it.
+A test cut short by the limit fails, even when it is listed as a known issue.
+
+Run sizing
+~~~~~~~~~~
+
+Each run is as long as what it must show. The three ``long_loss`` runs stop
+after 200,000 cycles with a retry limit of 3, which still gives more timeouts
+than the limit on each side with UNA moving between them (see READ and loss
+recovery). They ran 2,000,000 cycles before and took over a third of the suite's
+processor time.
+
+The target 4 runs are sized by the ratio they measure. At 1 % drop, 10,240 data
+packets (40 WRITEs of 64 KB) lose about 100, so one needless resend moves the
+ratio by about 0.01 and the bound of 1.05 still allows only about five. That
+resolves the target, and the three runs print their figures on the same
+traffic. With 80 WRITEs they took about 300 s of processor time each, the most
+of any test. With 40, ``make test ONLY=loss_target`` took 155 s
+(``loss_target_bitmap``, 100 resent for 100 dropped), 176 s
+(``loss_target_dupack``) and 115 s (``loss_target_timeout``) under the coverage
+build. The model-only runs beside them (``loss_target_*_model``) cost little
+and keep 80 WRITEs.
+
+The longest runs after them are the other target runs, which keep their
+measured windows: ``qps_target3`` and ``qps_target3_short`` (about 130 s), the five
+``qps_target2`` runs (about 110 s) and ``goodput`` (65 s). Of the rest, each
+long one is sized by what it must reach. ``qps_kinds`` (100 s) measures the
+class kinds and the pacer over the same 200,000-cycle window as target 2.
+``qps_many_acks`` (90 s) must bring up all 1,024 QPs, ``qps_pool_exhaustion``
+(70 s) must fill the bitmap pool from 256 QPs, and ``read_jobs_share`` (85 s)
+already runs six READs on each of 48 QP pairs. These times are processor times
+of the test build from one whole ``make test`` on the loaded machine.
+
+Processor time
+~~~~~~~~~~~~~~
+
+On two cores CI is bound by its processor time, and on eight cores nearly so,
+because every test is short next to a stage. We therefore cut processor time
+and measured each change by the processor seconds (user and system) of what it
+changes, with ``/usr/bin/time`` or the runners' own ``cpu`` figures, which the
+load stretches far less than wall time. They still vary by tens of percent on
+the shared machine. The table lists what changed since the previous whole run, which took 37 minutes 21 seconds on eight cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Part
+     - Change
+     - Processor time
+   * - ``make formal``
+     - A proof runs only when its inputs changed (``doc/formal.rst``)
+     - 800 s for the ten proofs (``make formal`` with ``FORMAL_JOBS=1``),
+       23 s when every proof is recorded, with the 27 simulator runs
+   * - ``loss_target_*``
+     - 40 WRITEs in place of 80 (Run sizing)
+     - 446 s for the three (``make test ONLY=loss_target COVERAGE=1``),
+       against 911 s in the whole run
+   * - Common unit
+     - The coverage part of the Verilator runtime is compiled once, not in
+       each of the 22 models
+     - 262 s for the suite, and each model compiled 6 s of runtime before
+   * - vdl_obs unit
+     - The OpenOCD server links the unit's model in place of a second build
+     - 54 s for the suite
+   * - Unit suites
+     - Started longest first, by ``dv/unit/suite_times.txt``
+     - 1,433 s for the 13 suites, each ``run.sh`` run alone as ``make
+       test COVERAGE=1`` runs it, with ``JOBS=1``
+   * - ``make mutants``
+     - None. The proofs were already run only on changed inputs (Mutants)
+     - 1,061 s for the 20 mutant tests and the eight recorded proofs, run in
+       two halves by mutant id with ``JOBS=1``. The longest mutant took
+       112 s
+
+The coverage build of the two-instance testbench took 838 s with one compile
+unit and 856 s with four. We ran Verilator with ``--output-groups`` 1 and 4
+and the flags of ``dv/tests/run.sh``, then its makefile, without the harness
+objects. The number of compile units, which follows ``JOBS``, therefore costs
+nothing measurable and was left alone. The build of ``make test ONLY=goodput
+COVERAGE=1 JOBS=1``, harness objects included, took 552 s earlier in the day,
+which shows how far the load moves these figures.
+
+Measured times
+~~~~~~~~~~~~~~
+
+``.ci/run`` ran on a clean clone of the present design on the eight-core
+machine, with an empty HOME and ``JOBS`` left to the machine, while nothing else
+ran. A clean clone of a slightly earlier tree ran before it under ``taskset -c
+6,7`` with ``JOBS=2``, while other work used the remaining six cores. That tree
+lacked the receive-path bounds, the ``vdl_rxo`` input slice and the tests of the
+review findings (about 5 processor-minutes), and its formal stage proved the
+two ``vdl_ctx`` proofs again after the timeout-mode change, which the run on
+eight cores took from their recorded passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 22 26
+
+   * - Stage
+     - Eight cores
+     - Two cores
+     - Note
+   * - Package install
+     - 6 s
+     - 12 s
+     - packages already on the machine
+   * - lint, elab
+     - 42 s and 9 s
+     - 87 s and 16 s
+     - beside the test stage
+   * - test, with coverage
+     - 1,072 s
+     - 3,387 s
+     - 488 passed, 0 failed on eight cores (479 on two). The top-level suite
+       took 90 processor-minutes with its coverage build.
+   * - coverage report
+     - 7 s
+     - 23 s
+     - 110 of 110 cover points hit, beside formal and mutants
+   * - formal
+     - 22 s
+     - 579 s
+     - 37 passed
+   * - mutants
+     - 165 s
+     - 639 s
+     - 30 passed
+   * - Whole ``.ci/run``
+     - 20 min 42 s
+     - 67 min 18 s
+     - 133 min of user and 5 min of system processor time on eight cores
+
+Lint, elab and test thus miss the aim of about ten minutes on eight cores,
+because the top-level suite alone needs more processor time than eight cores
+give in ten minutes. The whole run meets its aims of 30 minutes on eight cores
+and 90 on two.
 
 Netlist equivalence and gate-level runs
 ---------------------------------------
