@@ -48,8 +48,8 @@ What runs in this build, as exercised by `make test`:
   the counterexample runs `ce*`). An in-order READ request that finds every job taken gets a
   sequence NAK once a job is freed and leaves EPSN where it is (`read_jobs_full`). While 8
   jobs or fewer are free, a QP that holds one gets no other (`qps_target2_reads`). A QP reset
-  from RTR drops the jobs it had accepted. READ responses echo their request's timestamp, so a QP that only
-  READs takes RTT samples.
+  from RTR drops the jobs it had accepted. READ responses echo their request's timestamp, so a
+  QP that only READs takes RTT samples.
 - Loss recovery in all three per-QP modes (duplicate ACK, receiver bitmap, timeout) under drop,
   duplication, reordering up to 32 deep, corruption and pauses on the link, with a 128-PSN
   window, SACK bitmaps, the highest cumulative PSN kept apart from UNA, RTT estimation and
@@ -65,12 +65,12 @@ What runs in this build, as exercised by `make test`:
   whose placement write failed completes with FLUSH (`receive_write_error`).
 - Host side: AXI-Lite registers and commands, doorbell FIFOs, 64 completion queues with fenced
   CQE writes, ring indexes masked to each ring's size, overflow handling and interrupt
-  moderation; AXI4 master with 64 tagged reads, freed at their last beat, a 64 KB reorder
-  buffer with client quotas that returns WQE and payload reads in request order and receive
-  WQE and page-list reads as each completes (`send_blocking_other_qp`), 4 KB splitting and
-  strobed write packing.
+  moderation. The AXI4 master has 64 tagged reads, freed at their last beat, and a 64 KB
+  reorder buffer with client quotas that returns WQE and payload reads in request order and
+  receive WQE and page-list reads as each completes (`send_blocking_other_qp`). It splits at
+  4 KB and packs writes with strobes.
 - Translation with a 64-entry cache and, per QP and direction, the current and next page-list
-  lines, prefetched; WRITE_REGION completes only once every received packet checked against
+  lines, prefetched. WRITE_REGION completes only once every received packet checked against
   the old entry has been placed and every payload read through it has returned, and a packet
   prepared for sending before the rewrite is translated again (`prot_region_rewrite*`,
   `send_region_rewrite*`). Hit and miss counts are registers.
@@ -80,20 +80,21 @@ What runs in this build, as exercised by `make test`:
   one QP at most 9 of the 32 completion records and at most 6 of the 8 page-list line reads
   (`rx_isolation`, `rx_isolation_three`, `hold_*` and `records_share` unit tests of `vdl_rxo`,
   `fetch_share` of `vdl_mpt`).
-- Line side: header build, payload shift-merge, IPv4 checksum and CRC-32 at 64 bytes per cycle;
-  a receive parser that never stalls the MAC and drops with a counted reason.
+- Line side: header build, payload shift-merge, IPv4 checksum and CRC-32 at 64 bytes per cycle,
+  and a receive parser that never stalls the MAC and drops with a counted reason.
 - Scheduler with eight exact, minimum or best-effort classes, deficit round robin among the QPs
   of a class with per-QP deficits charged at the grant, per-QP pacers and the reserved slot for
-  ACKs and for READ responses whose class and QP have deficit; 1 to 1,024 QPs per instance at
-  the top level (`qps_*`).
-- Counters per class and for 64 selected QPs, retransmissions counted by cause; the JTAG TAP
-  with an atomic snapshot of one QP, read out by OpenOCD through a remote_bitbang server in the
-  `vdl_obs` testbench and in the top-level testbench while both instances carry traffic
-  (`tap_snapshot_openocd`). The IDCODE is a parameter whose default names no manufacturer.
+  ACKs and for READ responses whose class and QP have deficit. The top-level tests run 1 to
+  1,024 QPs per instance (`qps_*`).
+- Counters per class and for 64 selected QPs, with retransmissions counted by cause. The JTAG
+  TAP takes an atomic snapshot of one QP, which OpenOCD reads out through a remote_bitbang
+  server in the `vdl_obs` testbench and in the top-level testbench while both instances carry
+  traffic (`tap_snapshot_openocd`). The IDCODE is a parameter whose default names no manufacturer.
 - Region checks of key, PD, rights and bounds on received requests and of local keys on sent
   WQEs, with 4 KB, 2 MB and contiguous regions, a remote access NAK and an error of that QP
-  alone (`prot_*`); MODIFY_QP rules in every state (`modify_qp_states`); QPs sent to ERROR in
-  mid-traffic, drained and reused (`qperr_*`); TAP resets under traffic (`tap_reset_*`).
+  alone (`prot_*`). MODIFY_QP rules hold in every state (`modify_qp_states`), QPs sent to
+  ERROR in mid-traffic are drained and reused (`qperr_*`), and the TAP is reset under traffic
+  (`tap_reset_*`).
 - A core reset in mid-traffic with the peer still sending, accesses in the first cycle after it
   (`core_reset_tap_*`), and payload read errors sent with an inverted CRC-32 so the peer drops
   them.
