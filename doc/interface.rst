@@ -46,8 +46,7 @@ Ports
      - out/in
      - AXI4 master to host memory. 64-bit address, 512-bit data, 6-bit IDs.
        INCR bursts of 64-byte beats (``*size`` = 6), at most 64 beats, never
-       across a 4 KB boundary. Up to 64 reads outstanding. Every write uses
-       AWID 0.
+       across a 4 KB boundary. Up to 64 reads outstanding.
    * - ``s_axil_*``
      - in/out
      - AXI4-Lite slave, 16-bit byte address, 32-bit data. Only full-word
