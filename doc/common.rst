@@ -54,7 +54,7 @@ Modules
    * - ``vdl_crc32_64``
      - none (``LATENCY`` = 4)
      - ``out_valid`` four cycles after the ``in_last`` beat
-     - One beat per cycle, no back-pressure. Beat rules below.
+     - One beat per cycle, no backpressure. Beat rules below.
    * - ``vdl_rr_arb``
      - ``N`` (at least 2)
      - grant is combinational, the pointer moves at the clock edge
