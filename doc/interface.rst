@@ -678,7 +678,8 @@ The low 12 bits of a key select the region and the whole key must match.
      - contiguous
      -
 
-A contiguous region maps VA to ``physical base + (VA - VA base)``. Otherwise ARG8-9 hold the
+A contiguous region maps VA to ``physical base + (VA - VA base)``. Otherwise ARG8-9
+hold the
 address of a page list in host memory, an array of 8-byte physical page addresses
 where entry i maps the i-th page counted from the page that holds the VA base.
 An access passes when the region is valid, the key and PD match, the right is
@@ -922,7 +923,8 @@ moderation time has run out. The time starts when the write of the first of thos
 CQEs has completed and goes down by one at every tick after that, so the interrupt
 rises more than time - 1 and at most time tick periods after that write response,
 plus 4 cycles. A count or time of 0 fires on the first CQE. A write of ``CQ_CI``
-with bit 31 clears the interrupt and arms again. A write of ``CQ_CI`` that meets a CQE write in
+with bit 31 clears the interrupt and arms again. A write of ``CQ_CI`` that meets a
+CQE write in
 the same cycle is applied first, so the full check sees the new consumer index.
 
 Transport behaviour
@@ -1272,7 +1274,8 @@ can ask for it again. A sequence error NAK marks its PSN. An RNR NAK resends fro
 its PSN after the QP's RNR delay, counted against the RNR limit.
 
 Retransmissions of one QP leave in the order their PSNs were taken, lowest marked
-PSN first, one PSN per packet. Several marked PSNs of one QP are sent back to back, with the WQE read from host memory again
+PSN first, one PSN per packet. Several marked PSNs of one QP are sent back to back,
+with the WQE read from host memory again
 only when the retransmission moves into another message. A retransmission is
 timestamped, and times the bitmap round, when it is checked against the context
 just before it leaves. If its PSN was marked again while it was being prepared,
@@ -1284,7 +1287,8 @@ and QP like new packets.
 Each ACK or READ response that advances UNA with a non-zero echo timestamp gives
 an RTT sample, measured in whole ticks. A QP that only READs thus leaves RTO_INIT
 after its first response, as one that WRITEs does after its first ACK. SRTT and
-RTTVAR follow RFC 6298 with gains 1/8 and 1/4, and RTO = SRTT + 4 RTTVAR, clamped to [RTO_MIN, RTO_MAX] ticks, times
+RTTVAR follow RFC 6298 with gains 1/8 and 1/4, and RTO = SRTT + 4 RTTVAR, clamped to
+[RTO_MIN, RTO_MAX] ticks, times
 2^backoff.
 
 Timers count tick boundaries. A timer started with N ticks expires at the first
@@ -1479,7 +1483,8 @@ The receive buffer has 256 slots of 256 bytes. A request or READ response takes
 one slot per 256 bytes of payload, at least one, when its first beat arrives, and
 it is dropped (BUFFER_FULL) only if too few slots are free at that moment, if
 its QP waits at its cap and it cannot be held, or if it ends a message and finds
-no completion record it may take (see Receiving). So up to 256 short requests can wait for placement without a
+no completion record it may take (see Receiving). So up to 256 short requests can
+wait for placement without a
 drop, for example a burst
 of READ requests whose translations all miss. An ACK or NAK takes no slot, and it
 is dropped (BUFFER_FULL) only while 16 others are waiting to be processed.
