@@ -164,7 +164,8 @@ back. It returns only the oldest entry, and gets its quota back as it takes each
 beat. A by-tag client takes any free entry, and the entry number also fixes its one
 beat in the buffer. It returns its complete entries round robin, starting the
 search just past the entry it returned last, and frees each as the beat is read
-out, so the four-beat output queue is the only other place its data waits. The return stage reads one beat per cycle for one client, round robin
+out, so the four-beat output queue is the only other place its data waits. The
+return stage reads one beat per cycle for one client, round robin
 among the clients that have a complete entry and room in their output queue.
 
 Take the receive WQE client with QP 9's fetch held 20,000 cycles by host memory.
@@ -321,7 +322,8 @@ WQE fetches and payload reads come back in request order, and at a host latency 
 packet leaves every 35 cycles at 100 Gb/s and usually needs one WQE fetch and one
 payload read, so ``vdl_sq`` keeps up to 30 WQE fetches and 30 descriptors
 outstanding, and ``vdl_dma`` gives WQE fetches 24 ARIDs and payload 28. The
-descriptor gives the payload length, the number of segments (0, 1 or 2) and the length of the first segment.
+descriptor gives the payload length, the number of segments (0, 1 or 2) and the
+length of the first segment.
 The start offset of each segment is its physical address modulo 64, which
 ``vdl_sq`` puts in bits 5:0 of the payload read tag. ``vdl_dma`` returns the tag
 with every beat, so ``vdl_txb`` finds each segment's first byte. ``vdl_txb``
@@ -337,7 +339,8 @@ the same stage in op order, so an entry pushed from a response is always in the
 queue before any update of a later op is compared. A covered retransmission at
 the head is popped without being offered to ``vdl_txb``. One that is already
 offered stays offered until taken, since a valid may not fall before its
-handshake. Its payload read was issued long before, so we keep one verdict per descriptor that reads payload
+handshake. Its payload read was issued long before, so we keep one verdict per
+descriptor that reads payload
 (passed or dropped, one or two segments) in a small queue, and the payload beats
 from ``vdl_dma`` go through ``vdl_sq``. Beats of a passed packet go straight on to
 ``vdl_txb``, and beats of a dropped one are taken and thrown away. Only a UNA
@@ -402,7 +405,8 @@ before the older one was validated, it carries an early flag, and at release it
 is dropped when its PSN equals the one the older step sent. For example, the
 older step holds PSN 70 and waits for its grant, an ACK opens a round that marks
 70 again, and the younger step takes 70. Without the flag, 70 would leave twice
-within one round trip. A cursor is cleared when its QP enters ERROR or its SQ is set up again, and one cursor every
+within one round trip. A cursor is cleared when its QP enters ERROR or its SQ is set
+up again, and one cursor every
 64 cycles ages out, because a WQE index and first PSN can come back after 2^24
 PSNs.
 
@@ -864,7 +868,8 @@ each wait for one translation, it dropped their packets (``qps_target3``).
 
 Each cycle the hold stage offers the ingress one packet. This is the hold queue's
 head if its owner is under its cap, and otherwise the descriptor queue's head if
-its QP is neither the owner nor at its cap. In the same cycle the descriptor queue's head can
+its QP is neither the owner nor at its cap. In the same cycle the descriptor queue's
+head can
 instead be moved into the hold queue, which needs no slot. That happens to every
 packet of the owner, so that it cannot pass the ones already held, and to a packet
 of a QP at its cap while the hold queue is empty, which makes that QP the owner.
@@ -872,12 +877,14 @@ When the hold queue empties, it is free for the next QP.
 
 A packet that should be held but cannot be, because the hold queue belongs to
 another QP or has no room left (32 entries, or 176 chunks of all waiting QPs),
-waits at the head while its QP is under its cap or has no long wait, because then it is held up
+waits at the head while its QP is under its cap or has no long wait, because then it
+is held up
 for a few cycles only. Once its QP is over its cap in a long wait, the packet is
 passed to the ingress marked as a drop instead. It takes a slot for one pass,
 outside the op order and never counted as waiting, makes no context op and is
 freed by placement as a BUFFER_FULL drop, so the requester recovers it as a
-loss. For example, a 1 KB stream behind a 1,000-cycle read keeps 8 waiting slots (32 chunks) and 32 held packets (128 chunks),
+loss. For example, a 1 KB stream behind a 1,000-cycle read keeps 8 waiting slots (32
+chunks) and 32 held packets (128 chunks),
 and packets after that are dropped until the read returns, while other QPs' packets
 pass through the free slots.
 
