@@ -109,7 +109,8 @@ first PSN before its data is placed (CE-1).
 
 UNA must not lose the cumulative PSN it could not use. The first design stopped
 UNA at the first awaited READ PSN whatever cumulative PSN an ACK carried, and
-dropped the rest. When the responses then arrive, nothing repeats that cumulative PSN. The
+dropped the rest. When the responses then arrive, nothing repeats that cumulative
+PSN. The
 PSNs after the READ are already SACKed, so neither the RTO nor any loss mode sends
 anything, and the QP stops until the retry limit (CE-2). The requester must keep
 the highest cumulative PSN it has received and move UNA up to it when the awaited
@@ -118,7 +119,8 @@ ignores SACK and resends the later PSNs.
 
 A READ request that straddles EPSN stops the QP if it is handled as a duplicate.
 The model finds it with reordering alone, with no loss. The original request
-(PSNs p and p+1) is held in the link past the RTO, the retransmitted single-PSN request for p is
+(PSNs p and p+1) is held in the link past the RTO, the retransmitted single-PSN
+request for p is
 executed, the one for p+1 is still waiting to leave, and then the original
 arrives. Executed again as a duplicate, it sends the response for p+1, so the
 requester clears p+1 and never asks for it again, while EPSN stays at p+1 for
@@ -218,7 +220,8 @@ of an RTS QP and a FAIL of a QP in ERROR write their entries back unchanged, as
 a transmit op does. Only a MARK writes the block, because in the design only a
 receive op's ahead mark raises the pool write. We limit the pipeline to three
 ops between grant and write-back. That covers every pair of ops at every
-distance and the three ops of the DR-2 case (an old owner's last mark, its free, and the new
+distance and the three ops of the DR-2 case (an old owner's last mark, its free, and
+the new
 owner's allocation).
 
 The model keeps a reference copy of each QP (state, whether it has a block, and
@@ -265,7 +268,8 @@ Returning a freed handle at write-back is stricter than the data needs. When the
 handle returns in modify 1 of the freeing op (``FreeAfterWriteBack``), no data is
 lost (1,078,180 states with the ownership checks removed, in a run of the
 earlier two-block model), because writes land in grant order and the new owner
-writes zeros. The handle is, however, on the free list for two cycles while the stored entry still names it, and a new owner's
+writes zeros. The handle is, however, on the free list for two cycles while the
+stored entry still names it, and a new owner's
 allocation can be in flight in that time (CE-6). That breaks the ownership
 invariants that the snapshot and the bound assertions rely on, so we keep release
 at write-back.
@@ -289,7 +293,8 @@ is still found.
   two QPs collide: the old owner's last mark, its free and the new owner's
   allocation (DR-2), a handle freed early (CE-6) and two ops of one QP that
   both find no block (CE-5) all need only the one block. We give up two blocks
-  live at once, so a write through a wrong handle into the other QP's live block, and the choice
+  live at once, so a write through a wrong handle into the other QP's live block,
+  and the choice
   of the lowest free block, are no longer explored. With two blocks the run
   had passed 900,000 states with about 245,000 still queued when we stopped it.
 - Only a MARK carries and writes a block. Every other op leaves the block's
