@@ -1029,7 +1029,8 @@ reply's build ends the coalescing time of the requests it covers, and a deadline
 left from them queues no ACK. The test prints two figures that would show a
 design keeping such deadlines, namely its ACKs that answer no request since the
 previous reply, and the NAKs that a deadline kept past a build could have
-carried. It also prints a closer count, in which only a request that asked for an ACK at once, reached the coalescing count or arrived a
+carried. It also prints a closer count, in which only a request that asked for an
+ACK at once, reached the coalescing count or arrived a
 coalescing time before the refusal lets the NAK ride. Every other NAK of a
 refusal waited for a freed job. At every point on b's wire those NAKs must not
 outnumber the jobs freed so far plus 32. The last responses of the next 32
@@ -1599,7 +1600,8 @@ counted over the top-level RTL runs.
 
 That run hit 109 of the 110 cover points and missed ``bitmap_second_resend``,
 so its coverage stage failed. The test added for it (``bitmap_round_heavy``) is
-described under READ and loss recovery. ``vdl_top.v`` holds only instances and is named as a file with
+described under READ and loss recovery. ``vdl_top.v`` holds only instances and is
+named as a file with
 no points. ``vdl_rxo_rdjob.v`` held its fence check in continuous assignments,
 which Verilator's line coverage does not count unless they contain a
 conditional operator, so the fence hold is written as one and counts as a line
@@ -1917,7 +1919,8 @@ its figures also come from the whole suite.
 The coverage build is compiled like the test build, with ``-O2`` for the code
 that runs every cycle and ``-O0`` for the run-once code, and Verilator groups
 the generated files into one compile per job. With coverage on every file it
-ran eight times slower than the test build, for one reason we could find. Verilator turns each arm of a conditional operator
+ran eight times slower than the test build, for one reason we could find. Verilator
+turns each arm of a conditional operator
 into a counted branch, and ``rtl/common/vdl_pri_enc.v`` has one in every node of
 its search tree. The 1,024-QP searches of the timer wheel and the SQ are
 evaluated every cycle, and line 49 of that file took 68 % of all counter
@@ -1953,7 +1956,8 @@ compile times are processor times with three jobs, without the harness objects.
 A second pair, ``link_faults``, took 14.7 s against 9.1 s, so processor times
 on the loaded machine vary by tens of percent. In the short run 0.44 G of the
 coverage build's instructions register the coverage points at start-up, so a
-cycle costs about 18 % more than in the test build. That costs less than a second build and a second simulation of the
+cycle costs about 18 % more than in the test build. That costs less than a second
+build and a second simulation of the
 suite, so CI builds the testbench only with coverage.
 
 Every top-level test runs under the wall-time limit ``TEST_TIMEOUT`` (1,800 s)
@@ -2002,7 +2006,8 @@ because every test is short next to a stage. We therefore cut processor time
 and measured each change by the processor seconds (user and system) of what it
 changes, with ``/usr/bin/time`` or the runners' own ``cpu`` figures, which the
 load stretches far less than wall time. They still vary by tens of percent on
-the shared machine. The table lists what changed since the previous whole run, which took 37 minutes 21 seconds on eight cores.
+the shared machine. The table lists what changed since the previous whole run, which
+took 37 minutes 21 seconds on eight cores.
 
 .. list-table::
    :header-rows: 1
