@@ -679,10 +679,9 @@ The low 12 bits of a key select the region and the whole key must match.
      -
 
 A contiguous region maps VA to ``physical base + (VA - VA base)``. Otherwise ARG8-9
-hold the
-address of a page list in host memory, an array of 8-byte physical page addresses
-where entry i maps the i-th page counted from the page that holds the VA base.
-An access passes when the region is valid, the key and PD match, the right is
+hold the address of a page list in host memory, an array of 8-byte physical page
+addresses where entry i maps the i-th page counted from the page that holds the VA
+base. An access passes when the region is valid, the key and PD match, the right is
 granted and the whole range lies in [VA base, VA base + length).
 
 Page lists are read in 64-byte lines of eight entries. Every read is made for one
@@ -917,15 +916,14 @@ CQE can find the ring full while PI - CI is still below the size.
 Interrupt moderation
 ~~~~~~~~~~~~~~~~~~~~
 
-``irq_cq[q]`` rises when the CQ is armed and either the
-number of CQEs written since the last arm reaches the moderation count, or the
-moderation time has run out. The time starts when the write of the first of those
-CQEs has completed and goes down by one at every tick after that, so the interrupt
-rises more than time - 1 and at most time tick periods after that write response,
-plus 4 cycles. A count or time of 0 fires on the first CQE. A write of ``CQ_CI``
-with bit 31 clears the interrupt and arms again. A write of ``CQ_CI`` that meets a
-CQE write in
-the same cycle is applied first, so the full check sees the new consumer index.
+``irq_cq[q]`` rises when the CQ is armed and either the number of CQEs written since
+the last arm reaches the moderation count, or the moderation time has run out. The
+time starts when the write of the first of those CQEs has completed and goes down by
+one at every tick after that, so the interrupt rises more than time - 1 and at most
+time tick periods after that write response, plus 4 cycles. A count or time of 0
+fires on the first CQE. A write of ``CQ_CI`` with bit 31 clears the interrupt and
+arms again. A write of ``CQ_CI`` that meets a CQE write in the same cycle is applied
+first, so the full check sees the new consumer index.
 
 Transport behaviour
 -------------------
@@ -1177,11 +1175,11 @@ PSN[23:7], and its bank is PSN[7], so a QP's window uses at most one block in ea
 bank. A QP may hold at most its pool cap (0, 1 or 2) of blocks, and with a cap of
 0 it accepts in-order packets only. Class reservations and limits
 (``CLASS_POOL``) are counted per bank. A class may always take a block in a bank
-while it holds fewer
-than its reservation there, and beyond that, up to its limit, only while that
-bank's free blocks exceed the other classes' unused reservations there. Blocks
-are returned when EPSN passes them and when the QP enters ERROR. In-order packets
-never need a block, so a full pool slows a QP but cannot deadlock it.
+while it holds fewer than its reservation there, and beyond that, up to its limit,
+only while that bank's free blocks exceed the other classes' unused reservations
+there. Blocks are returned when EPSN passes them and when the QP enters ERROR.
+In-order packets never need a block, so a full pool slows a QP but cannot deadlock
+it.
 
 Acknowledgements
 ~~~~~~~~~~~~~~~~
@@ -1275,21 +1273,19 @@ its PSN after the QP's RNR delay, counted against the RNR limit.
 
 Retransmissions of one QP leave in the order their PSNs were taken, lowest marked
 PSN first, one PSN per packet. Several marked PSNs of one QP are sent back to back,
-with the WQE read from host memory again
-only when the retransmission moves into another message. A retransmission is
-timestamped, and times the bitmap round, when it is checked against the context
-just before it leaves. If its PSN was marked again while it was being prepared,
-it serves that mark too, so the PSN leaves once. A retransmitted packet has the
-offset (PSN - first PSN of the message) x MTU, READ requests included, so a READ
-resumes at its first missing response. Retransmissions are charged to the class
-and QP like new packets.
+with the WQE read from host memory again only when the retransmission moves into
+another message. A retransmission is timestamped, and times the bitmap round, when
+it is checked against the context just before it leaves. If its PSN was marked again
+while it was being prepared, it serves that mark too, so the PSN leaves once. A
+retransmitted packet has the offset (PSN - first PSN of the message) x MTU, READ
+requests included, so a READ resumes at its first missing response. Retransmissions
+are charged to the class and QP like new packets.
 
 Each ACK or READ response that advances UNA with a non-zero echo timestamp gives
 an RTT sample, measured in whole ticks. A QP that only READs thus leaves RTO_INIT
 after its first response, as one that WRITEs does after its first ACK. SRTT and
 RTTVAR follow RFC 6298 with gains 1/8 and 1/4, and RTO = SRTT + 4 RTTVAR, clamped to
-[RTO_MIN, RTO_MAX] ticks, times
-2^backoff.
+[RTO_MIN, RTO_MAX] ticks, times 2^backoff.
 
 Timers count tick boundaries. A timer started with N ticks expires at the first
 tick boundary more than N x ``TICK`` cycles after it was started, so it runs more
@@ -1484,10 +1480,9 @@ one slot per 256 bytes of payload, at least one, when its first beat arrives, an
 it is dropped (BUFFER_FULL) only if too few slots are free at that moment, if
 its QP waits at its cap and it cannot be held, or if it ends a message and finds
 no completion record it may take (see Receiving). So up to 256 short requests can
-wait for placement without a
-drop, for example a burst
-of READ requests whose translations all miss. An ACK or NAK takes no slot, and it
-is dropped (BUFFER_FULL) only while 16 others are waiting to be processed.
+wait for placement without a drop, for example a burst of READ requests whose
+translations all miss. An ACK or NAK takes no slot, and it is dropped (BUFFER_FULL)
+only while 16 others are waiting to be processed.
 
 Resets
 ------
@@ -1585,13 +1580,12 @@ reset.
      - 1111
      - Bypass register
 
-Passing Update-DR with SNAP_QPN starts a snapshot of
-that QP, and Capture-DR with SNAP_DATA loads the finished snapshot, bit 0
-shifting out first. The snapshot is the whole context entry and the QP's two
-bitmap blocks, taken in one update slot. The snapshot layout is the context
-layout in ``rtl/include/vdl_ctx.vh`` (784 bits), followed by the even and then the
-odd block. The highest cumulative PSN is held as its offset above UNA (8 bits at
-bit 776).
+Passing Update-DR with SNAP_QPN starts a snapshot of that QP, and Capture-DR with
+SNAP_DATA loads the finished snapshot, bit 0 shifting out first. The snapshot is the
+whole context entry and the QP's two bitmap blocks, taken in one update slot. The
+snapshot layout is the context layout in ``rtl/include/vdl_ctx.vh`` (784 bits),
+followed by the even and then the odd block. The highest cumulative PSN is held as
+its offset above UNA (8 bits at bit 776).
 
 The IDCODE value is the ``IDCODE`` parameter of ``vdl_top``. Its default,
 0x0564C001, has version 0, part number 0x564C, manufacturer identity 0 and bit 0
