@@ -237,12 +237,11 @@ finds that the line after its own is neither in the QP's other slot nor in the
 cache nor already being read, it starts a read of that line for its QP, as long
 as two line reads stay free afterwards. For example, a 1 MB WRITE over 4 KB
 pages at 4 KB MTU misses line 0 with its first packet and starts reads of lines 0
-and 1. Seven
-packets later the stream enters line 1, finds it in the QP's odd slot, and starts
-the read of line 2 into the even slot, about 900 cycles at line rate before it is
-needed. With 256 QPs interleaved, each QP keeps its own pair of lines and the
-cache no longer has to hold every stream, and a stream misses only on its first
-line.
+and 1. Seven packets later the stream enters line 1, finds it in the QP's odd slot,
+and starts the read of line 2 into the even slot, about 900 cycles at line rate
+before it is needed. With 256 QPs interleaved, each QP keeps its own pair of lines
+and the cache no longer has to hold every stream, and a stream misses only on its
+first line.
 
 Next-line reads are only started while at most four of the eight line reads are
 busy. Many streams can enter new lines at nearly the same time, for example 256
@@ -260,10 +259,10 @@ gates the allocation with the registered result. A miss that may not start its
 read goes round the pipeline again, as one that finds no free read does. A line
 returning in the cycle a packet reads the QP lines is seen by that packet in the
 cache instead, which is written in the same cycle. The valid bits of the QP
-lines are flops, so a WRITE_REGION, which first waits for
-every request and line read to finish, can drop all of them in one cycle.
-``vdl_mpt`` counts each checked page-list access once, as a hit or a miss, for
-the XLATE_HITS and XLATE_MISSES registers.
+lines are flops, so a WRITE_REGION, which first waits for every request and line
+read to finish, can drop all of them in one cycle. ``vdl_mpt`` counts each checked
+page-list access once, as a hit or a miss, for the XLATE_HITS and XLATE_MISSES
+registers.
 
 A region rewrite has to wait for the received packets that were checked against
 the old entry. ``vdl_mpt`` keeps a one-bit epoch that flips when the entry is
@@ -287,11 +286,11 @@ without an op response, charges zero bytes and sends the packet back to
 preparation. A new packet goes back through the state loop, which prepares the
 same segment again, and a retransmission goes through a refresh queue into
 ``vdl_sq_prep``, which translates it again from the re-read WQE without involving
-``vdl_sq_retx``.
-READ-response rows are prepared by ``vdl_sq_rdjob``, which withdraws every row it
-offered before the flip and prepares the same response again (see READ responses),
-so the rewrite waits for a READ response only while its row is being withdrawn or
-its grant is already under way, and never for a QP that is held in RTR.
+``vdl_sq_retx``. READ-response rows are prepared by ``vdl_sq_rdjob``, which
+withdraws every row it offered before the flip and prepares the same response again
+(see READ responses), so the rewrite waits for a READ response only while its row is
+being withdrawn or its grant is already under way, and never for a QP that is held
+in RTR.
 
 ``vdl_sq`` also counts its work in flight per epoch. An op counts from its
 transmit op to its result, which goes through a one-bit FIFO beside the ops, and a
@@ -323,12 +322,11 @@ packet leaves every 35 cycles at 100 Gb/s and usually needs one WQE fetch and on
 payload read, so ``vdl_sq`` keeps up to 30 WQE fetches and 30 descriptors
 outstanding, and ``vdl_dma`` gives WQE fetches 24 ARIDs and payload 28. The
 descriptor gives the payload length, the number of segments (0, 1 or 2) and the
-length of the first segment.
-The start offset of each segment is its physical address modulo 64, which
-``vdl_sq`` puts in bits 5:0 of the payload read tag. ``vdl_dma`` returns the tag
-with every beat, so ``vdl_txb`` finds each segment's first byte. ``vdl_txb``
-takes its path fields (destination MAC and IP, UDP source port, remote QPN) from
-its own table, written from ``host_qp_wr_*``.
+length of the first segment. The start offset of each segment is its physical
+address modulo 64, which ``vdl_sq`` puts in bits 5:0 of the payload read tag.
+``vdl_dma`` returns the tag with every beat, so ``vdl_txb`` finds each segment's
+first byte. ``vdl_txb`` takes its path fields (destination MAC and IP, UDP source
+port, remote QPN) from its own table, written from ``host_qp_wr_*``.
 
 The descriptor queue (``vdl_sq_txq``) makes the last check of a retransmission.
 Next to each of its 32 entries we keep the QPN, PSN, segment count and a
@@ -340,12 +338,11 @@ queue before any update of a later op is compared. A covered retransmission at
 the head is popped without being offered to ``vdl_txb``. One that is already
 offered stays offered until taken, since a valid may not fall before its
 handshake. Its payload read was issued long before, so we keep one verdict per
-descriptor that reads payload
-(passed or dropped, one or two segments) in a small queue, and the payload beats
-from ``vdl_dma`` go through ``vdl_sq``. Beats of a passed packet go straight on to
-``vdl_txb``, and beats of a dropped one are taken and thrown away. Only a UNA
-update drops an entry, because a PSN below UNA can never be marked again, while
-a SACKed PSN can be if the receiver drops it later.
+descriptor that reads payload (passed or dropped, one or two segments) in a small
+queue, and the payload beats from ``vdl_dma`` go through ``vdl_sq``. Beats of a
+passed packet go straight on to ``vdl_txb``, and beats of a dropped one are taken
+and thrown away. Only a UNA update drops an entry, because a PSN below UNA can never
+be marked again, while a SACKed PSN can be if the receiver drops it later.
 
 We also keep ``vdl_txb`` short of descriptors. A descriptor is offered only while
 fewer than two handed-over packets have not yet left the frame builder, which
@@ -406,9 +403,8 @@ is dropped when its PSN equals the one the older step sent. For example, the
 older step holds PSN 70 and waits for its grant, an ACK opens a round that marks
 70 again, and the younger step takes 70. Without the flag, 70 would leave twice
 within one round trip. A cursor is cleared when its QP enters ERROR or its SQ is set
-up again, and one cursor every
-64 cycles ages out, because a WQE index and first PSN can come back after 2^24
-PSNs.
+up again, and one cursor every 64 cycles ages out, because a WQE index and first PSN
+can come back after 2^24 PSNs.
 
 Send completions and flushes
 ----------------------------
@@ -829,8 +825,8 @@ resolved slot with nothing unresolved before it waits only for the op stage and
 placement, which serve every QP in turn, so it does not count. The ingress hands
 the hold stage each slot's QPN, waiting bit, buffer chunk count and a long-wait
 bit, set once the slot has been unresolved for 128 cycles. A cache hit or a
-pipeline answer never takes that long, so a long wait is always a host read. The hold
-stage counts, in every cycle, the waiting slots of the QP at the queue head, of
+pipeline answer never takes that long, so a long wait is always a host read. The
+hold stage counts, in every cycle, the waiting slots of the QP at the queue head, of
 the QP that owns the hold queue and of all QPs, and the chunks of all waiting
 slots (16 compares, popcounts and a sum of 16 five-bit counts, all from flops).
 
@@ -869,24 +865,21 @@ each wait for one translation, it dropped their packets (``qps_target3``).
 Each cycle the hold stage offers the ingress one packet. This is the hold queue's
 head if its owner is under its cap, and otherwise the descriptor queue's head if
 its QP is neither the owner nor at its cap. In the same cycle the descriptor queue's
-head can
-instead be moved into the hold queue, which needs no slot. That happens to every
-packet of the owner, so that it cannot pass the ones already held, and to a packet
-of a QP at its cap while the hold queue is empty, which makes that QP the owner.
-When the hold queue empties, it is free for the next QP.
+head can instead be moved into the hold queue, which needs no slot. That happens to
+every packet of the owner, so that it cannot pass the ones already held, and to a
+packet of a QP at its cap while the hold queue is empty, which makes that QP the
+owner. When the hold queue empties, it is free for the next QP.
 
 A packet that should be held but cannot be, because the hold queue belongs to
 another QP or has no room left (32 entries, or 176 chunks of all waiting QPs),
 waits at the head while its QP is under its cap or has no long wait, because then it
-is held up
-for a few cycles only. Once its QP is over its cap in a long wait, the packet is
-passed to the ingress marked as a drop instead. It takes a slot for one pass,
-outside the op order and never counted as waiting, makes no context op and is
+is held up for a few cycles only. Once its QP is over its cap in a long wait, the
+packet is passed to the ingress marked as a drop instead. It takes a slot for one
+pass, outside the op order and never counted as waiting, makes no context op and is
 freed by placement as a BUFFER_FULL drop, so the requester recovers it as a
 loss. For example, a 1 KB stream behind a 1,000-cycle read keeps 8 waiting slots (32
-chunks) and 32 held packets (128 chunks),
-and packets after that are dropped until the read returns, while other QPs' packets
-pass through the free slots.
+chunks) and 32 held packets (128 chunks), and packets after that are dropped until
+the read returns, while other QPs' packets pass through the free slots.
 
 The hold queue serves one QP, so a second QP in a long wait at its cap loses its
 further packets rather than holding the head. Without the long-wait test, a QP
@@ -902,14 +895,14 @@ op stage stops while a flush is pending. A region rewrite never waits for a held
 packet, because a held packet has not been translated yet.
 
 A SEND first looks up its receive WQE in ``vdl_rxo_rwqe``, which caches eight
-WQEs. A SEND that misses, or whose QP already has a SEND
-waiting, is parked in one of 16 entries, one per packet slot, so parking never
-fills up. Parked entries read their WQEs with several reads in flight, and a
-SEND that needs a WQE already being read waits for that read instead of issuing
-its own. Each QP's parked SENDs form a chain in arrival order and leave in that
-order, so a slow WQE read holds up the later SENDs of its own QP only. An entry
-whose QP has gone to error reads nothing and leaves as a failed lookup, and a
-QP's flush waits until none of its WQE reads is outstanding.
+WQEs. A SEND that misses, or whose QP already has a SEND waiting, is parked in one
+of 16 entries, one per packet slot, so parking never fills up. Parked entries read
+their WQEs with several reads in flight, and a SEND that needs a WQE already being
+read waits for that read instead of issuing its own. Each QP's parked SENDs form a
+chain in arrival order and leave in that order, so a slow WQE read holds up the
+later SENDs of its own QP only. An entry whose QP has gone to error reads nothing
+and leaves as a failed lookup, and a QP's flush waits until none of its WQE reads is
+outstanding.
 
 Placement takes the resolved packets in op order, one at a time, and for each
 raises the receive-buffer read, one or two placement writes (two when the
