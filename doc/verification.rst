@@ -1030,17 +1030,16 @@ left from them queues no ACK. The test prints two figures that would show a
 design keeping such deadlines, namely its ACKs that answer no request since the
 previous reply, and the NAKs that a deadline kept past a build could have
 carried. It also prints a closer count, in which only a request that asked for an
-ACK at once, reached the coalescing count or arrived a
-coalescing time before the refusal lets the NAK ride. Every other NAK of a
-refusal waited for a freed job. At every point on b's wire those NAKs must not
-outnumber the jobs freed so far plus 32. The last responses of the next 32
-frames count as freed as well, because a job is freed when its last response is
-handed to the transmit path and that response may still be queued when the NAK
-it released is built. Between two models the replay gives exactly the model's own
-counts of refusals and job-full NAKs (4,083 and 4,072 on seed 471), and its closer
-count of rides equals the model's (1, against 9 that the check lets ride). The
-refusals replayed between the instances equal b's NOT_READY count, which the test
-also requires.
+ACK at once, reached the coalescing count or arrived a coalescing time before the
+refusal lets the NAK ride. Every other NAK of a refusal waited for a freed job. At
+every point on b's wire those NAKs must not outnumber the jobs freed so far plus 32.
+The last responses of the next 32 frames count as freed as well, because a job is
+freed when its last response is handed to the transmit path and that response may
+still be queued when the NAK it released is built. Between two models the replay
+gives exactly the model's own counts of refusals and job-full NAKs (4,083 and 4,072
+on seed 471), and its closer count of rides equals the model's (1, against 9 that
+the check lets ride). The refusals replayed between the instances equal b's
+NOT_READY count, which the test also requires.
 
 The specification gives no bound on how evenly READ bandwidth is shared, so the
 window, the 40 percent and the 0.98 are ours. The window starts only when every
@@ -1601,11 +1600,10 @@ counted over the top-level RTL runs.
 That run hit 109 of the 110 cover points and missed ``bitmap_second_resend``,
 so its coverage stage failed. The test added for it (``bitmap_round_heavy``) is
 described under READ and loss recovery. ``vdl_top.v`` holds only instances and is
-named as a file with
-no points. ``vdl_rxo_rdjob.v`` held its fence check in continuous assignments,
-which Verilator's line coverage does not count unless they contain a
-conditional operator, so the fence hold is written as one and counts as a line
-and two branches. ``make coverage`` writes every missed branch to
+named as a file with no points. ``vdl_rxo_rdjob.v`` held its fence check in
+continuous assignments, which Verilator's line coverage does not count unless they
+contain a conditional operator, so the fence hold is written as one and counts as a
+line and two branches. ``make coverage`` writes every missed branch to
 ``build/coverage/missed_branches.txt``.
 
 Mutants
@@ -1920,17 +1918,17 @@ The coverage build is compiled like the test build, with ``-O2`` for the code
 that runs every cycle and ``-O0`` for the run-once code, and Verilator groups
 the generated files into one compile per job. With coverage on every file it
 ran eight times slower than the test build, for one reason we could find. Verilator
-turns each arm of a conditional operator
-into a counted branch, and ``rtl/common/vdl_pri_enc.v`` has one in every node of
-its search tree. The 1,024-QP searches of the timer wheel and the SQ are
-evaluated every cycle, and line 49 of that file took 68 % of all counter
-increments. ``dv/tests/coverage.vlt`` therefore turns coverage off for that file
-in the two-instance build. Its lines and branches are counted from the
-``pri_enc`` and ``find_next`` cases of the common unit testbench instead, whose
-data are merged with the rest. We ran ``loss_bitmap`` (17,591 cycles) with each
-build side by side on the loaded machine, and counted the instructions of one
-short run (10,085 cycles) under callgrind, which the load does not change. The
-compile times are processor times with three jobs, without the harness objects.
+turns each arm of a conditional operator into a counted branch, and
+``rtl/common/vdl_pri_enc.v`` has one in every node of its search tree. The 1,024-QP
+searches of the timer wheel and the SQ are evaluated every cycle, and line 49 of
+that file took 68 % of all counter increments. ``dv/tests/coverage.vlt`` therefore
+turns coverage off for that file in the two-instance build. Its lines and branches
+are counted from the ``pri_enc`` and ``find_next`` cases of the common unit
+testbench instead, whose data are merged with the rest. We ran ``loss_bitmap``
+(17,591 cycles) with each build side by side on the loaded machine, and counted the
+instructions of one short run (10,085 cycles) under callgrind, which the load does
+not change. The compile times are processor times with three jobs, without the
+harness objects.
 
 .. list-table::
    :header-rows: 1
@@ -1957,8 +1955,8 @@ A second pair, ``link_faults``, took 14.7 s against 9.1 s, so processor times
 on the loaded machine vary by tens of percent. In the short run 0.44 G of the
 coverage build's instructions register the coverage points at start-up, so a
 cycle costs about 18 % more than in the test build. That costs less than a second
-build and a second simulation of the
-suite, so CI builds the testbench only with coverage.
+build and a second simulation of the suite, so CI builds the testbench only with
+coverage.
 
 Every top-level test runs under the wall-time limit ``TEST_TIMEOUT`` (1,800 s)
 as well as its own cycle watchdog (``cycles``) and stall limit
