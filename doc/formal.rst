@@ -243,8 +243,7 @@ has been taken. A failed write is the one exception. The fence holds at it while
 its error request waits for the context, and moves to the writes answered
 meanwhile in the cycle after the context takes the request. The context's ready
 is left free, so the proof covers an error request that waits any number of
-cycles. Write data and strobes
-are not checked here.
+cycles. Write data and strobes are not checked here.
 
 Receive buffer
 --------------
