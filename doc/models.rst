@@ -110,20 +110,18 @@ first PSN before its data is placed (CE-1).
 UNA must not lose the cumulative PSN it could not use. The first design stopped
 UNA at the first awaited READ PSN whatever cumulative PSN an ACK carried, and
 dropped the rest. When the responses then arrive, nothing repeats that cumulative
-PSN. The
-PSNs after the READ are already SACKed, so neither the RTO nor any loss mode sends
-anything, and the QP stops until the retry limit (CE-2). The requester must keep
-the highest cumulative PSN it has received and move UNA up to it when the awaited
-responses arrive (``KeepCumulative``). Timeout mode alone recovers, because it
-ignores SACK and resends the later PSNs.
+PSN. The PSNs after the READ are already SACKed, so neither the RTO nor any loss
+mode sends anything, and the QP stops until the retry limit (CE-2). The requester
+must keep the highest cumulative PSN it has received and move UNA up to it when the
+awaited responses arrive (``KeepCumulative``). Timeout mode alone recovers, because
+it ignores SACK and resends the later PSNs.
 
 A READ request that straddles EPSN stops the QP if it is handled as a duplicate.
 The model finds it with reordering alone, with no loss. The original request
 (PSNs p and p+1) is held in the link past the RTO, the retransmitted single-PSN
-request for p is
-executed, the one for p+1 is still waiting to leave, and then the original
-arrives. Executed again as a duplicate, it sends the response for p+1, so the
-requester clears p+1 and never asks for it again, while EPSN stays at p+1 for
+request for p is executed, the one for p+1 is still waiting to leave, and then the
+original arrives. Executed again as a duplicate, it sends the response for p+1, so
+the requester clears p+1 and never asks for it again, while EPSN stays at p+1 for
 ever (CE-3). With the fix (``StraddleFix``), the request is executed and EPSN
 moves past its last PSN and every PSN already marked, and all four runs pass.
 
@@ -132,8 +130,8 @@ READ, because a READ response acknowledges only up to its own PSN. If the SEND
 behind the READ was SACKed and the ACK carrying the final cumulative PSN is lost,
 or a pending sequence NAK takes its place, the RTO finds nothing to send (CE-4).
 The model finds the second case with no loss at all. An RTO therefore always
-resends the PSN at UNA, SACKed or not (``ProbeUna``), and
-the responder answers the duplicate with an ACK.
+resends the PSN at UNA, SACKed or not (``ProbeUna``), and the responder answers the
+duplicate with an ACK.
 
 What it leaves out
 ~~~~~~~~~~~~~~~~~~
@@ -221,8 +219,7 @@ a transmit op does. Only a MARK writes the block, because in the design only a
 receive op's ahead mark raises the pool write. We limit the pipeline to three
 ops between grant and write-back. That covers every pair of ops at every
 distance and the three ops of the DR-2 case (an old owner's last mark, its free, and
-the new
-owner's allocation).
+the new owner's allocation).
 
 The model keeps a reference copy of each QP (state, whether it has a block, and
 the block's marks) to which each op is applied in grant order as it writes back.
@@ -269,10 +266,9 @@ handle returns in modify 1 of the freeing op (``FreeAfterWriteBack``), no data i
 lost (1,078,180 states with the ownership checks removed, in a run of the
 earlier two-block model), because writes land in grant order and the new owner
 writes zeros. The handle is, however, on the free list for two cycles while the
-stored entry still names it, and a new owner's
-allocation can be in flight in that time (CE-6). That breaks the ownership
-invariants that the snapshot and the bound assertions rely on, so we keep release
-at write-back.
+stored entry still names it, and a new owner's allocation can be in flight in that
+time (CE-6). That breaks the ownership invariants that the snapshot and the bound
+assertions rely on, so we keep release at write-back.
 
 A handle freed at write-back can be taken by an allocation in modify 1 of the
 same cycle, so a QP that frees its block and allocates again back to back still
@@ -294,9 +290,9 @@ is still found.
   allocation (DR-2), a handle freed early (CE-6) and two ops of one QP that
   both find no block (CE-5) all need only the one block. We give up two blocks
   live at once, so a write through a wrong handle into the other QP's live block,
-  and the choice
-  of the lowest free block, are no longer explored. With two blocks the run
-  had passed 900,000 states with about 245,000 still queued when we stopped it.
+  and the choice of the lowest free block, are no longer explored. With two blocks
+  the run had passed 900,000 states with about 245,000 still queued when we stopped
+  it.
 - Only a MARK carries and writes a block. Every other op leaves the block's
   marks undefined, as its real counterpart neither uses nor writes them. This
   gives up nothing that the design does today, but a change that let another
