@@ -2,6 +2,7 @@
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
 #include <deque>
 #include <map>
@@ -208,6 +209,12 @@ struct Qp {
   bool errored = false;
   uint32_t error_una = 0;
   long retransmitted = 0;
+  // error timed against one of the QP's own new-packet results
+  uint32_t gap_ops = 0;   // passed new-packet ops before the error is armed, 0 for none
+  int gap_error = 0;      // error update, cycles after that op's result
+  int gap_doorbell = 0;   // repeated doorbell, cycles after that op's result
+  long gap_error_at = -1;
+  long gap_doorbell_at = -1;
 };
 
 struct Config {
@@ -240,6 +247,7 @@ struct Config {
   int read_jobs = 0;           // READ requests answered by the QPs
   double job_release = 0.0;    // chance a reservation is handed back unused
   long rewrite_every = 0;      // cycles between region rewrites, 0 for none
+  bool gap = false;            // every QP goes to error next to a result of its own
 };
 
 static const double kMinBeatRate = 0.8;  // payload beats per cycle when they set the pace
@@ -500,6 +508,15 @@ void Bench::setup_qps() {
     qp.psn_start = (i % 3 == 0) ? (0xFFFFFF - range(0, 40)) : range(0, 0xFFFFFF);
     qp.next_psn = qp.psn_start;
     qp.una = qp.psn_start;
+    if (cfg_.gap) {
+      // The context sends the update of a later pass after the result of the op, so the error
+      // lands 1 to 3 cycles after the result, and the extra doorbell from 2 before to 3 after
+      // it, so that some event of the QP meets the cycles between the result and its issued
+      // event.
+      qp.gap_ops = range(3, 40);
+      qp.gap_error = range(1, 3);
+      qp.gap_doorbell = range(-2, 3);
+    }
     cfg_queue_.push_back(i);
   }
 }
@@ -751,6 +768,19 @@ void Bench::drive() {
              qp.mtu_code | (qp.cls << 4) | (qp.cq << 8));
     put_bits(d->host_qp_wr_arg, 32 * vdl::ARG_PD, 32, qp.pd);
     update_ctx_queue(qp, false);
+  }
+
+  // Gap errors, ahead of the queued context updates, and the doorbell that goes with them
+  for (auto& qp : qps_) {
+    if (qp.gap_error_at >= 0 && cycle_ >= qp.gap_error_at && !qp.errored) {
+      qp.state = vdl::QPS_ERROR;
+      qp.errored = true;
+      upd_.push_front({qp.qpn, true});
+    }
+    if (qp.gap_doorbell_at >= 0 && cycle_ >= qp.gap_doorbell_at) {
+      qp.gap_doorbell_at = -1;
+      qp.doorbell_due = true;
+    }
   }
 
   // Doorbells, one at a time, held until taken
@@ -1028,6 +1058,15 @@ void Bench::sample() {
                   qp->qpn, count, read, q.count, q.read);
           }
           qp->ops_ok++;
+          // The error goes with a packet past the first of its message, so that the message
+          // has sent packets and the QP is stepped over it when flushed.
+          if (qp->gap_ops && qp->ops_ok >= qp->gap_ops && qp->gap_error_at < 0 &&
+              qp->packets[qp->ops_ok - 1].offset != 0) {
+            qp->gap_error_at = due + qp->gap_error;
+            qp->gap_doorbell_at = due + qp->gap_doorbell;
+            TRACE("%ld gap qp %d result %ld error %ld doorbell %ld", cycle_, qp->qpn, due,
+                  qp->gap_error_at, qp->gap_doorbell_at);
+          }
           if (start) {
             qp->cur_msn = qp->msn_next++;
             if (sr) qp->cur_sr = qp->sr_next++;
@@ -1890,6 +1929,17 @@ int main(int argc, char** argv) {
     cfg.read_jobs = 120;
     cfg.error_at = 3000;
     cfg.seed = 16;
+  } else if (test.rfind("error_gap", 0) == 0) {
+    // Every QP goes to error next to the result of one of its new packets, with WQEs in
+    // flight behind it, and seeds 1 to 8 move the error and a doorbell around that result.
+    cfg.qps = 16;
+    cfg.mtu = 0;
+    cfg.ops = 3;
+    cfg.wqes = 24;
+    cfg.max_len = 3000;
+    cfg.ack_delay = 3000;
+    cfg.gap = true;
+    cfg.seed = test.size() > 9 ? std::atoi(test.c_str() + 10) : 1;
   } else if (test == "responses_busy") {
     cfg.qps = 3;
     cfg.ops = 4;
