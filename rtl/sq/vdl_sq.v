@@ -517,6 +517,9 @@ module vdl_sq (
   wire [IDX_W-1:0] flushed_index;
   wire main_db_ready;
   wire [VDL_NUM_QP-1:0] issue_busy_vec;
+  wire [VDL_NUM_QP-1:0] issue_owed_vec;
+  wire issued_applied_valid;
+  wire [VDL_QPN_W-1:0] issued_applied_qpn;
   wire [VDL_NUM_QP-1:0] retx_busy_vec;
   wire fetch_room;
   wire prep_room;
@@ -753,6 +756,8 @@ module vdl_sq (
       .issued_last(issued_last),
       .issued_count(issued_count),
       .issued_stale(issued_stale),
+      .applied_valid(issued_applied_valid),
+      .applied_qpn(issued_applied_qpn),
       .prepared_valid(done_valid && !done_retx),
       .prepared_ready(main_prepared_ready),
       .prepared_qpn(done_qpn),
@@ -777,7 +782,7 @@ module vdl_sq (
       .kick_set_valid(error_set),
       .kick_set_qpn(ctx_upd_qpn),
       .error_vec(error_vec),
-      .busy_vec(issue_busy_vec | retx_busy_vec),
+      .busy_vec(issue_busy_vec | issue_owed_vec | retx_busy_vec),
       .fetch_room(fetch_room),
       .prep_room(prep_room),
       .flush_room(flush_room),
@@ -1211,9 +1216,12 @@ module vdl_sq (
       .issued_last(issued_last),
       .issued_count(issued_count),
       .issued_stale(issued_stale),
+      .applied_valid(issued_applied_valid),
+      .applied_qpn(issued_applied_qpn),
       .resent_valid(resent_valid),
       .resent_qpn(resent_qpn),
-      .busy_vec(issue_busy_vec)
+      .busy_vec(issue_busy_vec),
+      .owed_vec(issue_owed_vec)
   );
 
   // Message table and completions

@@ -140,9 +140,12 @@ module vdl_sq_issue (
     issued_last,
     issued_count,
     issued_stale,
+    applied_valid,
+    applied_qpn,
     resent_valid,
     resent_qpn,
-    busy_vec
+    busy_vec,
+    owed_vec
 );
 
   /* verilator lint_off UNUSEDPARAM */  // the shared definitions cover every unit
@@ -339,11 +342,14 @@ module vdl_sq_issue (
   output wire issued_last;
   output wire [VDL_COUNT_W-1:0] issued_count;
   output wire issued_stale;
+  input wire applied_valid;
+  input wire [VDL_QPN_W-1:0] applied_qpn;
   output reg resent_valid;
   output reg [VDL_QPN_W-1:0] resent_qpn;
 
-  // Grants in flight
+  // Grants in flight, and new-packet results not yet applied by the state loop
   output reg [VDL_NUM_QP-1:0] busy_vec;
+  output reg [VDL_NUM_QP-1:0] owed_vec;
 
   // Op table, the few fields the transmit op needs
   wire row_wr_xlated = row_wr_data[SQ_PR_SEGS_LSB+:VDL_SEG_COUNT_W] != {VDL_SEG_COUNT_W{1'b0}};
@@ -1223,6 +1229,19 @@ module vdl_sq_issue (
     end else begin
       if (rsp_valid_s1) busy_vec[rsp_qpn_s1] <= 1'b0;
       if (grant_valid) busy_vec[grant_qpn] <= 1'b1;
+    end
+  end
+
+  // Results owed to the state loop
+  // A new-packet result keeps its QP busy until the state loop has applied its issued event.
+  // Otherwise an event of an errored QP that passes the loop in between finds it idle, and the
+  // flush walk steps over the message whose packet was just sent.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_vec <= {VDL_NUM_QP{1'b0}};
+    end else begin
+      if (applied_valid) owed_vec[applied_qpn] <= 1'b0;
+      if (rsp_valid_s1 && rsp_new) owed_vec[rsp_qpn_s1] <= 1'b1;
     end
   end
 

@@ -22,6 +22,8 @@ module vdl_sq_main (
     issued_last,
     issued_count,
     issued_stale,
+    applied_valid,
+    applied_qpn,
     prepared_valid,
     prepared_ready,
     prepared_qpn,
@@ -141,6 +143,8 @@ module vdl_sq_main (
   input wire issued_last;
   input wire [VDL_COUNT_W-1:0] issued_count;
   input wire issued_stale;
+  output wire applied_valid;
+  output wire [VDL_QPN_W-1:0] applied_qpn;
 
   // Finished translations
   input wire prepared_valid;
@@ -410,6 +414,10 @@ module vdl_sq_main (
     else if (written_valid_s3 && written_qpn_s3 == event_qpn_s1) state_fwd_s1 = written_state_s3;
     else state_fwd_s1 = state_rd_data;
   end
+
+  // Issued event applied, which ends the QP's hold in the issue stage
+  assign applied_valid = event_valid_s2 && event_kind_s2 == EV_ISSUED;
+  assign applied_qpn = event_qpn_s2;
 
   // Fields of the pass
   wire entry_valid = state_s2[ST_VALID];

@@ -1,4 +1,5 @@
-// Checkers for stale grants and old-epoch reads in vdl_sq_issue, and the kick pick of vdl_sq_main
+// Checkers for stale grants, old-epoch reads and owed results in vdl_sq_issue, and the kick pick
+// and busy hold of vdl_sq_main
 /* verilator lint_off SYNCASYNCNET */  // rst_n is sampled here only to disable the assertions
 module vdl_sq_issue_sva (
     input logic clk,
@@ -20,7 +21,12 @@ module vdl_sq_issue_sva (
     input logic rsp_epoch_s1,
     input logic pl_done_valid,
     input logic [7:0] pl_done_tag,
-    input logic epoch_in_ready
+    input logic epoch_in_ready,
+    input logic rsp_new,
+    input logic [9:0] rsp_qpn_s1,
+    input logic applied_valid,
+    input logic [9:0] applied_qpn,
+    input logic [1023:0] owed_vec
 );
 
   // One stale grant at a time, and no grant while it waits
@@ -55,6 +61,14 @@ module vdl_sq_issue_sva (
   a_flight_ceiling :
   assert property (@(posedge clk) disable iff (!rst_n) flight_0 < 7'd120 && flight_1 < 7'd120);
 
+  // One issued event owed per QP, which the state loop applies before the QP is released
+  a_owed_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid_s1 && rsp_new |-> !owed_vec[rsp_qpn_s1]);
+
+  a_applied_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) applied_valid |-> owed_vec[applied_qpn]);
+
   c_stale_grant :
   cover property (@(posedge clk) op_valid_s1 && op_stale);
 
@@ -83,7 +97,12 @@ bind vdl_sq_issue vdl_sq_issue_sva u_vdl_sq_issue_sva (
     .rsp_epoch_s1(rsp_epoch_s1),
     .pl_done_valid(pl_done_valid),
     .pl_done_tag(pl_done_tag),
-    .epoch_in_ready(epoch_in_ready)
+    .epoch_in_ready(epoch_in_ready),
+    .rsp_new(rsp_new),
+    .rsp_qpn_s1(rsp_qpn_s1),
+    .applied_valid(applied_valid),
+    .applied_qpn(applied_qpn),
+    .owed_vec(owed_vec)
 );
 
 module vdl_sq_main_sva #(
@@ -94,12 +113,21 @@ module vdl_sq_main_sva #(
     input logic rst_n,
     input logic [NUM_QP-1:0] kick_vec,
     input logic kick_found,
-    input logic [QPN_W-1:0] kick_qpn
+    input logic [QPN_W-1:0] kick_qpn,
+    input logic [NUM_QP-1:0] busy_vec,
+    input logic event_valid_s2,
+    input logic [3:0] event_kind_s2,
+    input logic [QPN_W-1:0] event_qpn_s2
 );
 
   // The registered pick always names a QP that still waits for its kick
   a_kick_pick_live :
   assert property (@(posedge clk) disable iff (!rst_n) kick_found |-> kick_vec[kick_qpn]);
+
+  // A QP stays busy until its issued event is applied, so no pass in between sees it idle
+  a_issued_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      event_valid_s2 && event_kind_s2 == 4'd1 |-> busy_vec[event_qpn_s2]);
 
 endmodule
 
@@ -111,5 +139,9 @@ bind vdl_sq_main vdl_sq_main_sva #(
     .rst_n(rst_n),
     .kick_vec(kick_vec),
     .kick_found(kick_found),
-    .kick_qpn(kick_qpn)
+    .kick_qpn(kick_qpn),
+    .busy_vec(busy_vec),
+    .event_valid_s2(event_valid_s2),
+    .event_kind_s2(event_kind_s2),
+    .event_qpn_s2(event_qpn_s2)
 );
