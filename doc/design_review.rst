@@ -416,8 +416,9 @@ test marked *planned* is not in the suite yet.
        past a WQE, the late event then adds its length to the next WQE, and
        that WQE never completes (``responses_error`` hung).
      - high
-     - In the second attempt the issue stage keeps the QP busy until the state
-       loop has taken the event. The present design has the same gap and lacks
-       that fix, though no test of it has shown the hang.
-     - ``vdl_sq`` unit test ``responses_error`` passes on the present design;
-       known issue
+     - Fixed. A new-packet result keeps its QP busy in the issue stage until the
+       state loop has applied its issued event, and the bound checker asserts
+       that the loop never applies an issued event to a QP it sees as idle. The
+       present design had the same gap before this fix.
+     - ``vdl_sq`` unit cases ``error_gap_1`` to ``error_gap_8``, seven of which
+       hung before the fix

@@ -456,9 +456,13 @@ takes the table's write port in a cycle without a message start or a row clear.
 The completion side flushes the WQE at its completion index only once that slot
 holds the WQE's entry, and only after the state loop has asked for the flush,
 which it does once none of the QP's grants, retransmission steps, WQE reads or
-translations is outstanding. For example, a QP with WQEs 10 to 14 posted, 10
-partly sent, 11 prepared and 12 to 14 still in host memory flushes 10 from its
-own slot, then 11 to 14 as their flush entries arrive, in that order. The walk
+translations is outstanding. A grant for a new packet stays outstanding until the
+state loop has applied the issued event of its op, which reaches the loop a few
+cycles after the op result. A pass of the errored QP in between would otherwise
+step the walk over the message of the packet just sent, and the late event would
+then add that packet's length to the next WQE. For example, a QP with WQEs 10 to
+14 posted, 10 partly sent, 11 prepared and 12 to 14 still in host memory
+flushes 10 from its own slot, then 11 to 14 as their flush entries arrive, in that order. The walk
 needs a free slot like any message, so at most 16 flush entries of a QP wait at
 once and a long SQ is flushed as its slots come back. Other QPs keep using the
 preparation queue and the table between the flush requests. A flushed READ

@@ -229,10 +229,6 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   `vdl_sq` unit bench 74.5 % busy (`share_away_single`, case S2), while at the top level the
   port stays busy and that class gets 6 % of the bytes against its minimum of 50 %
   (`qps_share_away_single` checks only the other class).
-- In `vdl_sq` a QP's busy bit drops when its op result returns, a few cycles before the state
-  loop takes the issued event. A kick of a QP in ERROR in that gap can step the flush walk past a
-  WQE, which then never completes. The hang was seen only with rows prepared ahead, and no test
-  of the present design has shown it (RD-11).
 - In duplicate-ACK mode a lost resend is brought back only by the RTO, which also resends the
   PSNs still in flight, and the duplicate ACKs sent before its copy arrived then start a second
   recovery that resends UNA once more, as the specification asks. So each lost resend costs six

@@ -928,6 +928,10 @@ here after its fix, with its status, so that the test that found it is known.
   RD-6), and the retransmission rows got one each too. A checker that keeps a copy
   of every row's epoch as a count of rewrites, and asks that a translated row that
   passes its op was answered in the current one, held in every run above.
+  The present design had the same busy gap, and it is now fixed there. A QP stays
+  busy until the state loop has applied the issued event of its op. The `vdl_sq`
+  unit cases `error_gap_1` to `error_gap_8` time an error and a doorbell next to
+  an op result, and seven of them hung before the fix (review RD-11).
 - Status at the top level, measured before the grant cap, the class wait and the room flag: `qps_mtus_alone` (seed 491) runs the same ten QPs
   between the instances, four 16 KB WRITEs posted each and host read latency 1 to
   1,000 cycles, and measures 200,000 cycles on a's port. Expected: Jain's index
