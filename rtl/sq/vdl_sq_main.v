@@ -417,7 +417,7 @@ module vdl_sq_main (
 
   // Issued event applied, which ends the QP's hold in the issue stage
   assign applied_valid = event_valid_s2 && event_kind_s2 == EV_ISSUED;
-  assign applied_qpn = event_qpn_s2;
+  assign applied_qpn   = event_qpn_s2;
 
   // Fields of the pass
   wire entry_valid = state_s2[ST_VALID];
