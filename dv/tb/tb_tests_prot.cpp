@@ -1049,6 +1049,7 @@ bool test_modify_qp(Bench& b) {
 struct Tally {
   std::map<uint32_t, uint64_t> acks, naks, retx;  // by local QPN of the sender
   std::map<int, uint64_t> class_acks, class_retx;
+  std::map<int, uint64_t> class_sent, class_sent_bytes, class_received, class_received_bytes;
 };
 
 uint64_t read_counter(Bench& b, int side, uint32_t index) {
@@ -1128,6 +1129,19 @@ bool test_counters(Bench& b) {
       tally[side].retx[qpn]++;
       tally[side].class_retx[c]++;
     }
+    if (!vdl::is_ack_or_nak(k.opcode)) {
+      tally[side].class_sent[c]++;
+      tally[side].class_sent_bytes[c] += uint64_t(vdl::kMinFrame) + k.payload.size();
+    }
+  };
+
+  // Every frame that reaches a QP of the lanes counts as received, ACKs, NAKs and duplicates included
+  bool receiving = true;
+  b.board.rx_hook = [&](int side, const vdl::Packet& k, uint64_t) {
+    auto it = cls.find(uint32_t(side) << 16 | k.qpn);
+    if (!receiving || it == cls.end()) return;
+    tally[side].class_received[it->second]++;
+    tally[side].class_received_bytes[it->second] += uint64_t(vdl::kMinFrame) + k.payload.size();
   };
 
   // Baselines, then traffic with a reselection half way
@@ -1140,6 +1154,13 @@ bool test_counters(Bench& b) {
     }
   for (int c = 0; c < 8; c++)
     for (int r = 0; r < 16; r++) class_drops_start[c][r] = read_counter(b, 1, VDL_CNT_INDEX_CLASS(c, 16 + r));
+  static const uint32_t packet_events[4] = {0, 1, 32, 33};
+  uint64_t packets_start[2][2][4];
+  for (int s = 0; s < 2; s++)
+    for (int c = 0; c < 2; c++)
+      for (int e = 0; e < 4; e++) packets_start[s][c][e] = read_counter(b, s, VDL_CNT_INDEX_CLASS(c, packet_events[e]));
+  uint64_t slot0_drops_start[16];
+  for (int r = 0; r < 16; r++) slot0_drops_start[r] = read_counter(b, 1, VDL_CNT_INDEX_QP(0, 16 + r));
   uint64_t slot40_start[2] = {read_counter(b, 0, VDL_CNT_INDEX_QP(40, 10)), read_counter(b, 0, VDL_CNT_INDEX_QP(40, 11))};
 
   // QP 50 is idle while slot 5 moves to it, so no event of it is in flight at the switch
@@ -1156,6 +1177,25 @@ bool test_counters(Bench& b) {
   });
   ok = ok && drive_lanes(b, {&lanes[1], &backs[1]}, 6000000);
   if (ok) b.quiesce(3000);
+
+  // Packets and bytes per class: data frames, READ requests and responses sent, every frame received
+  receiving = false;
+  static const char* const packet_names[4] = {"packets sent", "packets received", "bytes sent", "bytes received"};
+  for (int s = 0; s < 2; s++)
+    for (int c = 0; c < 2; c++) {
+      uint64_t want[4] = {tally[s].class_sent[c], tally[s].class_received[c], tally[s].class_sent_bytes[c],
+                          tally[s].class_received_bytes[c]};
+      for (int e = 0; e < 4; e++) {
+        uint64_t seen = read_counter(b, s, VDL_CNT_INDEX_CLASS(c, packet_events[e])) - packets_start[s][c][e];
+        if (seen != want[e])
+          VDL_ERROR("side %d class %d counted %llu %s, %llu at the port", s, c, (unsigned long long)seen,
+                    packet_names[e], (unsigned long long)want[e]);
+      }
+      std::printf("side %d class %d: %llu packets and %llu bytes sent, %llu packets and %llu bytes received, as at "
+                  "the port\n",
+                  s, c, (unsigned long long)want[0], (unsigned long long)want[2], (unsigned long long)want[1],
+                  (unsigned long long)want[3]);
+    }
 
   // Frames spoiled for each reason a test can cause, into b's receive MAC
   static const int reasons[] = {vdl::kDropMac,     vdl::kDropEtherType, vdl::kDropIpHeader,
@@ -1231,7 +1271,8 @@ bool test_counters(Bench& b) {
     VDL_ERROR("side b slot 5 after moving to QP 50: %llu ACKs sent, %llu left the port", (unsigned long long)acks50,
               (unsigned long long)(tally[1].acks[50] - tally50_base));
 
-  // Drops by reason, summed over the classes, since frames that fail early have no QP
+  // Drops by reason. A frame that fails before its QP is known counts under QP 0, which this test
+  // never sets up, so in class 0 and in slot 0. Later drops count in the class of their QP.
   static const char* names[] = {"NOT_READY", "FCS", "MAC", "ETHERTYPE", "IP_HEADER", "IP_CHECKSUM", "UDP_PORT",
                                 "LENGTH", "CRC", "OPCODE", "QPN", "BUFFER_FULL", "DUPLICATE", "OUTSIDE", "POOL",
                                 "QP_STATE"};
@@ -1244,6 +1285,19 @@ bool test_counters(Bench& b) {
     if (seen != want)
       VDL_ERROR("side b counted %llu %s drops over all classes, %llu such frames were sent to it", (unsigned long long)seen,
                 names[reason], (unsigned long long)want);
+    // The QP_STATE frames go to QP 7, which stays in RESET and so in class 0
+    bool early = reason != vdl::kDropOutside && reason != vdl::kDropQpState;
+    int owner = reason == vdl::kDropOutside ? lanes[1].qp[1].cls : 0;
+    uint64_t in_owner = read_counter(b, 1, VDL_CNT_INDEX_CLASS(owner, 16 + reason)) - class_drops_start[owner][reason];
+    if (in_owner != want)
+      VDL_ERROR("side b counted %llu %s drops in class %d, expected all %llu there", (unsigned long long)in_owner,
+                names[reason], owner, (unsigned long long)want);
+    if (early) {
+      uint64_t in_slot = read_counter(b, 1, VDL_CNT_INDEX_QP(0, 16 + reason)) - slot0_drops_start[reason];
+      if (in_slot != want)
+        VDL_ERROR("side b slot 0 (QP 0) counted %llu %s drops, expected %llu", (unsigned long long)in_slot,
+                  names[reason], (unsigned long long)want);
+    }
     cover("counter_drop_" + std::string(names[reason]));
   }
 
