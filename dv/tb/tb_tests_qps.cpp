@@ -720,9 +720,13 @@ bool test_shares(Bench& b, bool lossy) {
       VDL_ERROR("class %zu lost %llu frames for lack of a pool block and %llu for a full receive buffer", c,
                 (unsigned long long)pool, (unsigned long long)buffer);
   }
-  std::printf("receive-buffer drops at side 1: %llu; translation miss rate: not readable, the specification "
-              "defines no counter for it\n",
-              (unsigned long long)buffer_total);
+  // Translation counters from reset, so the rate covers setup and drain as well as the window
+  uint64_t hits = b.endpoint[1]->reg_read(VDL_REG_XLATE_HITS);
+  uint64_t misses = b.endpoint[1]->reg_read(VDL_REG_XLATE_MISSES);
+  std::printf("receive-buffer drops at side 1: %llu; translations at side 1 over the run: %llu hits, %llu misses "
+              "(%.1f %% missed)\n",
+              (unsigned long long)buffer_total, (unsigned long long)hits, (unsigned long long)misses,
+              hits + misses ? 100.0 * double(misses) / double(hits + misses) : 0.0);
   if (lossy && high_water == 2 * pool_limit) cover("pool_class_at_limit");
   if (lossy) {
     std::printf("TARGET %s class %d pool high-water %llu blocks (cap %u per bank, %u in all), %llu frames dropped "
