@@ -151,10 +151,10 @@ bool test_read_sink_write_error(Bench& b) {
 // SENDs and WRITEs meanwhile. Their CQEs wait for the READ only through the write port: a send CQE
 // appears within allowance cycles of the ACK that covers its last PSN reaching a, and a receive CQE
 // at a within allowance cycles of the later of its last packet's arrival and its last placement
-// write's response, not counting cycles in which 16 CQE writes or 1,024 writes of a wait for their
-// responses. Responses come in issue order, so those cycles follow the slow ones.
+// write's response, not counting cycles in which 16 CQE writes or 64 write bursts of a wait for
+// their responses. Responses come in issue order, so those cycles follow the slow ones.
 constexpr int kCqeWritesOpen = 16;
-constexpr int kWritesOpen = 1024;
+constexpr int kWritesOpen = 64;
 
 bool test_completion_isolation(Bench& b) {
   if (!b.bring_up()) return false;
@@ -295,7 +295,7 @@ bool test_completion_isolation(Bench& b) {
   if (!inside) VDL_ERROR("no other CQE fell due while the READ waited for its writes, so the test shows nothing");
   if (inside) cover("completion_behind_slow_read");
 
-  // Cycles in which no CQE write may start, because 16 CQE writes or 1,024 writes wait for their
+  // Cycles in which no CQE write may start, because 16 CQE writes or 64 write bursts wait for their
   // responses. A response frees its place in the cycle it arrives.
   std::map<uint64_t, std::pair<int, int>> steps;
   for (auto& [from, to] : cqe_writes) {
@@ -320,6 +320,8 @@ bool test_completion_isolation(Bench& b) {
   }
   if (most_cqes > kCqeWritesOpen)
     VDL_ERROR("%d CQE writes of a waited for their responses at once, at most %d may", most_cqes, kCqeWritesOpen);
+  if (most_writes > kWritesOpen)
+    VDL_ERROR("%d write bursts of a waited for their responses at once, at most %d may", most_writes, kWritesOpen);
 
   // Each CQE's delay, less the cycles in which its write could not start
   int late = 0, delayed_by_writes = 0;
