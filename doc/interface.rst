@@ -118,8 +118,9 @@ Host memory writes
 Placement writes and CQE writes share the write channels, and every write uses
 AWID 0, so the host returns write responses in the order the writes were issued.
 A write counts as complete when its response arrives, and a write split at a 4 KB
-boundary completes with its second response. The block issues no write while
-1,024 writes wait for their responses.
+boundary completes with its second response. At most 64 write bursts wait for their
+responses at a time, so once 64 are open the next burst is issued only after the
+oldest has its response.
 
 Wire format
 -----------
@@ -938,6 +939,20 @@ ranges. The requester acknowledges READ PSNs only by their own responses: UNA
 never passes a READ PSN whose response has not arrived, whatever cumulative PSN
 an ACK carries.
 
+Each packet that carries payload is checked against its WQE's local key, with the
+local read right, over its own bytes (the local address plus the packet's offset,
+for the packet's length), when it is prepared. A QP prepares a new packet only
+after the transmit op of the packet before it. So when packet k of a message fails,
+packets 0 to k - 1 have already been handed to the transmit path, leave as usual
+and may be placed by the peer, while packet k and every later packet of the QP never
+leave. The QP moves to ERROR with cause LOCAL_PROTECTION, and every WQE still
+outstanding completes with FLUSH (see Queue pair state machine). For example, a
+3 KB WRITE at a 1 KB MTU whose last 1 KB lies past the end of its source region
+sends its packets at offsets 0 and 1,024, and the packet at 2,048 never leaves. A
+retransmission is checked in the same way each time it is prepared. READ requests
+and messages of 0 bytes carry no payload and are not checked when sent, and a
+READ's sink is checked on each of its responses (see Receiving).
+
 A READ request of a READ with local address A, remote address R and length L at
 MTU M, sent at message offset O for n responses, carries offset O, remote address
 R + O, message length min(n x M, L - O), the remote key, and A and the local key
@@ -995,6 +1010,15 @@ and only after every placement write issued before it has completed, so it reads
 the data of an earlier WRITE on the same QP. An ahead READ request is dropped
 (OUTSIDE), records a sequence NAK and is recovered as a loss.
 
+The classes tell an old packet from a new one only within half the PSN space. A
+packet that arrives after its QP has moved 2^23 PSNs past it is no longer a
+duplicate but outside, and one that arrives nearly 2^24 PSNs late can pass as
+expected or ahead and be placed. The same holds at the requester, where an old ACK
+can fall back into the range from UNA to the next PSN. The network must therefore
+deliver or lose every packet before its QP has moved 2^23 PSNs on (EPSN at the
+responder, UNA at the requester). At line rate that takes at least 90 ms, the time
+of 2^23 frames without payload.
+
 The responder holds 32 READ jobs, shared by all its QPs, and a request keeps its
 job until its last response has been handed to the transmit path. A QP that
 already holds a job may take another only while more than 8 jobs are free, so
@@ -1021,6 +1045,13 @@ requests. For example, with 26 jobs taken, QP 5 holding one of them and EPSN 40,
 a READ request of QP 5 at 40 is refused and QP 5 waits behind QPs 7 and 9. The
 third job freed after that sends QP 5's NAK for 40, and the resent request takes a
 job if 9 or more are free when it arrives, or if QP 5 no longer holds one.
+
+Jobs are not shared out by QP. A request takes a free job whenever the rule of 8
+allows it, and a refused QP gets its NAK in order of refusal but must find a job
+free again when its resent request arrives. The block therefore gives no bound on
+how evenly READ bandwidth is shared among QPs that compete for jobs. Only a QP
+that keeps a job with responses ready is held to the scheduler's bound among the
+QPs of its class (see Scheduler).
 
 Because one NAK brings back only the first of such a run of dropped READ requests,
 the responder remembers, per QP, that a READ request was dropped with a sequence
@@ -1220,17 +1251,35 @@ Each QP has one loss mode (modify QP, LOSS).
    * - Mode
      - Retransmission
    * - Duplicate ACK
-     - The Nth ACK (N = threshold) that repeats UNA while data is outstanding
-       marks UNA. Recovery lasts until UNA passes the PSN that was last sent when
-       it began, whether an ACK or a READ response moves it, or until an RTO.
-       Each ACK that advances UNA during recovery marks the new UNA.
+     - A duplicate ACK is an ACK (not a NAK or READ response) whose cumulative
+       PSN equals UNA while PSNs are outstanding and no recovery is running. The
+       Nth of them (N = threshold) marks UNA and starts recovery. Recovery lasts
+       until UNA passes the PSN that was last sent when it began, whether an ACK
+       or a READ response moves it, or until an RTO. Each ACK that advances UNA
+       during recovery marks the new UNA, and ACKs that repeat UNA during
+       recovery are not counted.
    * - Bitmap
      - An ACK marks every PSN from UNA to the highest SACKed PSN that is not SACKed
        (READ PSNs without their response included), if its echo timestamp is not
-       older than the newest retransmission of the previous round. So each hole
-       is resent at most once per measured round trip.
+       older than the QP's round time. So each hole is resent at most once per
+       measured round trip.
    * - Timeout
      - Only the RTO resends, every PSN from UNA to the last one sent.
+
+The count of duplicate ACKs starts again from 0 when an ACK moves UNA, when
+recovery starts, at every RTO and when MODIFY_QP writes the LOSS group. A READ
+response that moves UNA leaves the count as it is. For example, with a threshold
+of 3 and UNA at 40, three ACKs for 40 mark 40 and start recovery, and further ACKs
+for 40 are not counted while it lasts.
+
+The round time of a QP in bitmap mode is the timestamp of its newest
+retransmission. A retransmission sets it when its transmit op runs and again when
+it is checked against the context just before it leaves. An echo timestamp is not
+older than the round time when the difference between the two, taken modulo 2^32,
+is below 2^31. So a round ends, and the next can begin, with the first ACK that
+echoes a packet sent at or after the round's last retransmission, about one round
+trip after it left. Until the QP's first retransmission the round time is 0 from
+the init sweep.
 
 A NAK acknowledges no PSN. It names one PSN, and UNA moves only on ACKs and READ
 responses. A READ response for PSN p acknowledges every PSN up to and including p.
@@ -1242,6 +1291,16 @@ SACKs the SEND and then both READ responses leave UNA at p+2. The SEND completes
 on the next ACK for p+3, or the RTO resends it. A READ PSN whose response has
 arrived counts as acknowledged and is never resent. ACKs and NAKs are processed
 only while the QP is in RTS.
+
+An ACK or NAK takes effect only if its PSN lies from UNA up to the next PSN (the
+PSN after the last one sent), and a READ response only if its PSN is a READ PSN
+still awaiting its response. Anything else, such as a late or duplicated ACK for a
+PSN behind UNA, or an ACK, NAK or response for a PSN beyond the next PSN, changes
+nothing at the requester: UNA, the SACK bits, the marks, the duplicate-ACK count,
+the RTT estimate and the RTO timer stay as they were. Such an ACK or NAK is not
+counted as a drop. In an ACK that takes effect, SACK bits for PSNs at or beyond
+the next PSN are ignored. For example, with UNA 100 and next PSN 120, ACKs for 99
+and for 121 are both ignored, while an ACK for 120 acknowledges every PSN sent.
 
 In every mode the RTO resends the PSN at UNA, even when it is SACKed, and every
 other unacknowledged PSN not covered by the SACK bitmap (all of them in timeout
@@ -1415,6 +1474,33 @@ in the second half of the sweep are counted. ``CNT_INDEX`` selects one counter.
      - Bytes sent
    * - 33
      - Bytes received
+
+Every event counts in the class that the QP of the event has at that moment, and
+in the lowest slot that selects the QP, if any.
+
+Packets sent (0) and bytes sent (32) count the frames of the data path: new and
+retransmitted requests, READ requests and READ responses. ACKs and NAKs count only
+under 10 and 11. Packets received (1) and bytes received (33) count every frame
+that the receive parser hands on to placement, whatever happens to it there, so
+they include ACKs, NAKs, READ responses, duplicates and frames that placement drops
+later. A frame that the parser drops counts only under its drop reason. Bytes are
+whole frames as they cross ``tx_axis`` and ``rx_axis``, 110 plus the payload,
+headers and CRC-32 trailer included, without the MAC's FCS, preamble and gap. For
+example, a 1 KB WRITE at a 1 KB MTU adds 1 packet and 1,134 bytes to the sender's
+sent counts and to the receiver's received counts. Its ACK adds 1 to the
+receiver's ACKs sent (10), and 1 packet and 110 bytes to the sender's received
+counts.
+
+A frame that the parser drops for any reason other than BUFFER_FULL (NOT_READY in
+the init sweep or with RX_ENABLE low, and reasons FCS to QPN) has no QP yet and
+counts under QP 0, in QP 0's class and in the lowest slot that selects QP 0. A
+BUFFER_FULL drop, and every drop after the parser, counts under the frame's own QP.
+
+Pool high-water (9) is taken at every allocation of a bitmap block. The blocks
+that the allocating QP's class holds in both banks after the allocation are
+compared with the counter, which keeps the larger. A slot's counter thus keeps the
+largest class total seen at its QP's own allocations, not the QP's own blocks.
+The counter never falls before a core reset.
 
 A timeout is counted at every RTO expiry that finds PSNs outstanding, the expiry
 that moves the QP to ERROR with RETRY_EXCEEDED included, so a QP that exceeds a
