@@ -181,7 +181,9 @@ accepts a request it returns the write's sequence number. Sequence numbers count
 up by one per request across both write clients and wrap at 2^16.
 ``dma_wr_done_seq`` is the number of writes completed, so a write with number
 ``s`` is complete once ``(dma_wr_done_seq - s - 1) mod 2^16 < 2^15``. Because all
-writes share one AWID, writes complete in request order.
+writes share one AWID, writes complete in request order. A burst is issued only
+when the 64-entry response queue has room for it, so at most 64 bursts wait for
+their responses at the host port.
 
 An AXI error is reported to the context before any client can see the failed
 transfer end. The ARID of a failed read is freed at its last beat like any other,
@@ -190,8 +192,10 @@ its error request, and ``dma_wr_done_seq`` stops at the number of a failed
 write until its request has been taken. So when a client has seen every read of
 a QP return and its last write pass the fence, the context already holds every
 error of those transfers, and a QP never shows drained while an error request of
-its own is still queued in ``vdl_dma``. Because the count can be held back, at
-most 1,025 writes are accepted beyond ``dma_wr_done_seq``, far inside the 2^15
+its own is still queued in ``vdl_dma``. Because the count can be held back, the
+write path stops accepting requests once 1,024 are beyond ``dma_wr_done_seq``.
+That test is taken from a register, so one more request can pass, and at most
+1,025 writes are accepted beyond ``dma_wr_done_seq``, far inside the 2^15
 distance that the fence check needs.
 
 Translation
@@ -441,8 +445,9 @@ A fence that repeats the number queued last, which happens only for a response
 that placed nothing, or that finds the queue full marks its QP late instead. Late
 QPs are woken together two cycles after the newest late fence has completed.
 This is the only case in which a QP waits for a write of another QP. The queue
-is as deep as the 1,024 writes that ``vdl_dma`` keeps open, so it fills only
-when nearly all of them are READ placements. A fence from before the READ's
+is about as deep as the 1,025 writes that ``vdl_dma`` accepts beyond
+``dma_wr_done_seq`` (see DMA clients), so it fills only when nearly all of them
+are READ placements. A fence from before the READ's
 first PSN is ignored, because a sequence number kept for more than 2^15 writes
 would read as open again.
 
