@@ -67,7 +67,7 @@ at each PSN.
      - 0 to 7
    * - READ response jobs at the responder
      - 1
-     - per the job slots in ``vdl_sq``
+     - 32, shared by every QP
 
 The retry limit behaves the same in every mode, so we explore it in one run. In
 the other three runs the QP can never give up, and the progress check then says
@@ -411,7 +411,8 @@ Rules for the specification
 ---------------------------
 
 Each rule below was needed to make a model pass, or was a choice the model had to
-make that the first design left open. The specification must state each of them.
+make that the first design left open. The specification states each of them, or
+the design's own rule where the design differs, as the rule says.
 
 Message rules:
 
@@ -442,11 +443,19 @@ Message rules:
 11. Every move of UNA, by an ACK or by a READ response, clears the retry count and
     backoff.
 12. A bitmap round ends when its last marked PSN has left or been acknowledged.
+    The design ends it by the echo timestamp instead (Loss recovery in the
+    specification), which allows fewer retransmissions.
 13. An in-order READ request that finds no free response job is dropped without
-    moving EPSN or requesting an ACK, and is recovered as a loss.
+    moving EPSN or requesting an ACK, and is recovered as a loss. This is the
+    model's rule. The design does more, as Receiving in the specification states.
+    It drops the request (NOT_READY) with EPSN left where it is, requests an ACK
+    and records a sequence NAK, which waits for a freed job or rides on an ACK
+    already queued. The requester then resends at once instead of waiting for its
+    RTO (``read_jobs_full``).
 14. The requester ignores an ACK, NAK or READ response whose PSN is behind UNA by
     at most 2^23. A cumulative PSN, SACK bit, NAK PSN or response PSN beyond next
-    PSN is dropped and counted, since a correct peer never sends one.
+    PSN is dropped and counted, since a correct peer never sends one. The design
+    ignores both kinds and counts neither (Loss recovery in the specification).
 15. The network must not hold a packet while its QP advances 2^23 PSNs, or the
     packet can be misclassified.
 
