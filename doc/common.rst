@@ -166,7 +166,9 @@ takes no arguments and must be run again if the table format changes.
      - as stage 3
 
 No stage has more than about ten XOR levels after its select, which fits the
-2.6 ns cycle. This has not yet been confirmed by synthesis.
+2.6 ns cycle. Synthesis and the layout of the block alone both meet it with
+positive slack (``syn/README.rst``, ``make synth`` and
+``make pnr PNR_BLOCK=common/crc32_64``).
 
 Arbiter and search trees
 ------------------------
