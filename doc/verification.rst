@@ -427,8 +427,8 @@ window over the window's length.
        responses take the reserved slot and the data turn beside WRITE data of
        the same class. The same two bounds hold over READ and WRITE QPs alike.
 
-The specification defines no counter for translation misses, so the target 2
-runs cannot print a miss rate. They print b's BUFFER_FULL drops.
+The target 2 and 3 runs print b's BUFFER_FULL drops and its translation miss rate
+over the whole run, from ``XLATE_HITS`` and ``XLATE_MISSES`` read after the drain.
 
 The two deficit round robin runs are sized by rounds of their class. Every QP
 earns 4,230 bytes per round, so with 1,024 QPs a round is 4,331,520 wire bytes,
@@ -451,17 +451,17 @@ would not apply to it.
    * - Run
      - Result on the present RTL
    * - qps_drr_1024 (seed 511)
-     - Passes. Jain's index 0.9971 over 1,024 QPs, worst QP (MTU 4,096) 4,449
-       bytes below the class average of 17,139, a's port 99.8 % busy, no
-       receive-buffer drop at b. The mean bytes per MTU group lie between
-       16,650 (MTU 4,096) and 17,388 (MTU 512). 250 and 305 s of processor
-       time in two runs on the shared machine, where setting up 1,024 QP pairs
-       takes the first 165,000 cycles and the drain after the window 285,000.
+     - Passes, with Jain's index and the worst QP (MTU 4,096) as in the README
+       (Measured results). The class average is 17,157 bytes, the mean bytes
+       per MTU group lie between 16,692 (MTU 4,096) and 17,388 (MTU 512), a's
+       port is 99.9 % busy, and b drops nothing for want of a receive buffer.
+       328 s of processor time, of which setting up 1,024 QP pairs takes the
+       first 165,000 cycles and the drain after the window 285,000.
    * - qps_drr_reads (seed 512)
-     - Passes. Jain's index 0.9974 over 256 QPs, worst QP (WRITE, MTU 2,048)
-       2,643 bytes above the average of 16,995, the READ QPs' means between
-       16,796 and 17,456 bytes, a's port 99.0 % busy. 58 and 86 s of processor
-       time in two runs.
+     - Passes, with Jain's index and the worst QP (a WRITE QP at MTU 2,048) as
+       in the README. The class average is 17,003 bytes, the READ QPs' means lie
+       between 16,796 and 17,456 bytes, and a's port is 99.1 % busy. 88 s of
+       processor time.
 
 Protection, errors, counters and the TAP
 ----------------------------------------
@@ -542,13 +542,15 @@ their own opcode and length, and the cause shows in ``QUERY_QP``.
        BAD_FIELD), and every byte must still arrive.
    * - counters_compare
      - Two pairs in classes 0 and 1 under 1 % drop, one after the other. ACKs
-       sent and retransmissions (events 2 to 5 together) per class, and ACKs and
-       NAKs per selected QP, must equal what left the transmit port. Slot 40 of
-       a counts QP 40 from reset, and slot 5 of b is moved to QP 50 while QP 50
-       is idle and must count it from then on. Then frames spoiled for each drop
-       reason a test can cause (QP_STATE by a QP in RESET) are sent into b, and
-       each reason's count summed over the classes must match. Old frames marked
-       CE must show in the ECN count of their class only.
+       sent, retransmissions (events 2 to 5 together) and packets and bytes sent
+       and received per class, and ACKs and NAKs per selected QP, must equal what
+       crossed the ports. Slot 40 of a counts QP 40 from reset, and slot 5 of b
+       is moved to QP 50 while QP 50 is idle and must count it from then on.
+       Then frames spoiled for each drop reason a test can cause (QP_STATE by a
+       QP in RESET) are sent into b to QP 50. Each reason's count must match,
+       with every drop before the QPN lookup in the class of QP 0 and in slot 0,
+       and the OUTSIDE drops in QP 50's class. Old frames marked CE must show in
+       the ECN count of their class only.
    * - tap_snapshot_openocd
      - OpenOCD, through the harness's remote_bitbang server, reads the IDCODE
        and shifts out snapshots of a QP under traffic and of a quiet QP, on each
@@ -576,14 +578,12 @@ Every test also checks, in every cycle of a core reset, that no AXI, AXI-Lite or
 stream valid or ready output of the instance is high, ``bready`` and
 ``rready`` of the host port and the AXI-Lite responses included.
 
-The top-level tests do not check the pool's free block count, which no register shows
-(only a QP's own blocks show, in its snapshot), or the counters whose meaning the
-specification leaves open (whether packets and bytes sent and received include
-ACKs, NAKs, duplicates and header bytes, and what pool high-water measures).
-Timeouts are compared in the counterexample tests and ``retry_live_acks_*``, and
-duplicates only in the counterexample tests. Drops that fail before the QPN
-lookup are summed over the classes, since the specification does not say which
-class they count against.
+The top-level tests do not check the pool's free block count, which no register
+shows (only a QP's own blocks show, in its snapshot). Pool high-water is bound
+only from above, in ``qps_target3``, and what it measures is checked in the
+``vdl_ctx`` and ``vdl_obs`` unit testbenches. Timeouts are compared in the
+counterexample tests and ``retry_live_acks_*``, and duplicates in the
+counterexample tests and ``prot_duplicate_invalid``.
 
 READ and loss recovery
 ----------------------
@@ -744,39 +744,25 @@ RTO_INIT of 100 ticks, so that timeouts come within a few thousand cycles.
      - 40 short messages each way on a 16-entry SQ and RQ, so that the rings
        wrap and the CQE index must follow them.
 
-Between the models, every test above passes. A test that needs the READ
-responder or the new retransmission path fails on the present RTL and is listed
-in ``dv/tests/known_issues.txt``.
-
-Between the instances, ``retry_live_acks_dupack`` and ``_bitmap`` pass, with
-QP 5 in ERROR 11,233 and 23,924 cycles after the first send of p against
-schedules of 11,200 and 24,000 cycles (the RTO starts at the transmit op, a
-little before the frame is seen on the wire). ``retry_live_acks_timeout`` fails
-(case M1). Every RTO resends p alone, so a counts 4 retransmissions by RTO
-instead of 32, while the model resends all eight PSNs at each expiry. The
-retry limit itself holds in every mode. The instances count one timeout more
-than the model in each mode (3, 4 and 5 against 2, 3 and 4), because they
-count the expiry that moves the QP to ERROR and the model does not. The
-specification's Counters section does not say which is meant, so the tests print
-the count and do not bind it (case M2).
+Every test above passes between the models and between the instances. In
+``retry_live_acks_dupack``, ``_bitmap`` and ``_timeout`` QP 5 reaches ERROR 11,233,
+23,924 and 49,727 cycles after the first send of p, against schedules of 11,200 to
+11,248, 24,000 to 24,064 and 49,600 to 49,680 cycles, which the test allows 1,000
+cycles either way, since the RTO starts at the transmit op and the frames are
+seen later on the wire. In timeout mode every RTO resends all eight PSNs, so a counts 32
+retransmissions by RTO, as the model does. It counted 4, one per expiry, until the
+fix of case M1. Each run counts n + 1 timeouts for its retry limit of n (3, 4 and
+5), the expiry that moves the QP to ERROR included, as Counters states since case
+M2 was decided, and the tests check that count.
 
 ``window_edge`` passes. ``mac_pause`` passes, with in-order data of b checked at
 the end of all three pauses and 6 RTO expiries at b. These runs took 5 to 23 s
 of processor time each.
 
-READ goodput is not printed by the suite, because the harness counts the payload
-of request frames only. We measured it by hand from the capture of one run of
-the goodput settings with READs, as the payload of the READ responses divided by
-the time from the first response to the end of the last one:
-
-.. code-block:: none
-
-   build/tb/rtl/vdl_tb --name=read_goodput --seed=99 --out=build/read_goodput \
-     --count=4 --sizes=1048576 --mtu=4096 --ops=read --lat_min=1 --lat_max=1000 \
-     --page=4k --align=zero --sq_log=4
-
-It gave 96.45 Gb/s, and the same method gives 96.35 Gb/s on the capture of the
-``goodput`` test, which prints 96.27 Gb/s.
+``read_goodput`` takes its figure on b's transmit port, as the payload of every
+READ response after the first over the time from the first response to the last.
+The figures of ``read_goodput`` and ``goodput`` are in the README (Measured
+results).
 
 READ errors, region rewrites and retransmission causes
 ------------------------------------------------------
@@ -944,27 +930,30 @@ SENDs, WRITEs and WRITEs with immediate, two of them from a and one from b.
        within 2,000 cycles of the ACK that covers its last PSN reaching a, and
        each receive CQE at a within 2,000 cycles of the later of its last
        packet's arrival and its last placement write's response. Cycles in
-       which 16 CQE writes or 1,024 writes of a wait for their responses are
-       not counted, and no more than 16 CQE writes may wait at once. At least
+       which 16 CQE writes or 64 write bursts of a wait for their responses are
+       not counted, and no more than 16 CQE writes and 64 write bursts may wait
+       at once. At least
        one such CQE must fall while the READ waits, and at least one must be
        held longer than the allowance by those limits.
 
-The 16 CQE writes and the 1,024 writes come from Completion queues and Host
-memory writes in the specification, which give no other bound on how long a
-completion may wait behind another QP's, so the 2,000-cycle allowance is ours. It
-covers ACK processing, the CQE write and the 16-cycle poll of the harness with
-room to spare, and it is well below the 30,000 cycles of the slowed writes. The
-receive CQEs at a are bounded by their own write responses, which the AXI
-ordering holds behind the slow ones.
+The 16 CQE writes come from Completion queues and the 64 write bursts from Host
+memory writes in the specification. Completion queues bounds the wait of a ready
+send CQE in passes and CQEs (Waits of a ready send CQE), not in cycles, and gives
+no such table for receive CQEs, so the 2,000-cycle allowance is ours. With the
+four QPs of a, the table allows at most three passes of other QPs and eight CQEs
+ahead, and the allowance covers them, ACK processing, the CQE write and the
+16-cycle poll of the harness with room to spare. It is well below the 30,000
+cycles of the slowed writes. The receive CQEs at a are bounded by their own write
+responses, which the AXI ordering holds behind the slow ones.
 
 ``qperr_command_requester_late_beats`` is ``qperr_command_requester`` on seed
 6322, where beats of the failed QP land after the error was visible from bursts
 requested before it, so the AW rule of the QP error tests is exercised.
 
-The three ``read_sink_write_error`` runs on their first seeds pass.
-``read_sink_write_error_462`` runs the test between the instances on seed 462,
-where an assertion of a's retransmission unit fails while every check of the
-test passes (case E1). Both ``completion_isolation`` runs pass. They failed while
+The four ``read_sink_write_error`` runs pass. ``read_sink_write_error_462`` runs
+the test between the instances on seed 462, where an assertion of a's
+retransmission unit failed while every check of the test passed, until the fix
+of case E1. Both ``completion_isolation`` runs pass. They failed while
 the test allowed no wait for the CQE write limit (case I1 in
 ``dv/tests/failures.md``).
 
@@ -1041,8 +1030,9 @@ on seed 471), and its closer count of rides equals the model's (1, against 9 tha
 the check lets ride). The refusals replayed between the instances equal b's
 NOT_READY count, which the test also requires.
 
-The specification gives no bound on how evenly READ bandwidth is shared, so the
-window, the 40 percent and the 0.98 are ours. The window starts only when every
+Receiving in the specification states that the block gives no bound on how evenly
+READ bandwidth is shared among QPs that compete for jobs, so the window, the 40
+percent and the 0.98 are ours. The window starts only when every
 QP has had a response, because at the start the first QPs take up to six jobs
 each while more than 8 are free, which the admission rule allows. The bound on
 WRITE_REGION is our reading of the specification's limit for a response held in
@@ -1156,44 +1146,46 @@ The results on the present RTL, with JOBS=2, are below.
    * - Run
      - Result
    * - qps_mtus_alone (seed 491)
-     - Fails (case S1). Jain's index 0.6298. Every QP sends 395 or 396 frames
-       in the window (360 at MTU 4,096), so the QPs at MTU 256 get 154,050 wire
-       bytes against a class average of 650,882. a's port is 100.0 % busy.
+     - Fails, listed as a known issue (case S1). Jain's index, the worst QP and
+       the port's load are in the README (Measured results). Every QP sends
+       between 493,132 and 495,482 wire bytes in the window, 1,269 frames at MTU
+       256 and 117 at MTU 4,096, so the bytes are shared evenly and only the
+       port's load misses its bound.
    * - qps_mtu256_one (seed 492)
-     - 31.16 packets per 1,000 cycles, 24.51 Gb/s of payload and 37.33 Gb/s on
-       the wire.
+     - The packet rate and the wire rate are in the README. The payload comes to
+       24.57 Gb/s.
    * - qps_mtu256_two (seed 493)
-     - 17.40 and 17.42 packets per 1,000 cycles, 13.68 and 13.70 Gb/s of
-       payload, 20.85 and 20.87 Gb/s on the wire.
+     - 17.40 and 17.42 packets per 1,000 cycles (also in the README), 13.68 and
+       13.70 Gb/s of payload, 20.85 and 20.87 Gb/s on the wire.
    * - rx_isolation (seed 495)
-     - Passes. b drops no frame of the eight, and their goodput is 35.34 Gb/s
-       alone and 35.39 Gb/s beside the slow QP (+0.15 %, worst QP +0.23 %).
-       The slow QP sends 33.3 % of the line with up to 64 PSNs outstanding, b
-       holds up to 41 of its packets at once and drops 186 of them with
-       BUFFER_FULL, which a resends, and 933 of b's 996 translations in the
+     - Passes, with the goodput of the eight alone and beside the slow QP as in
+       the README (Measured results). b drops no frame of the eight. The slow
+       QP sends 32.8 % of the line with up to 64 PSNs outstanding and gets
+       25.03 Gb/s, b holds up to 41 of its packets at once and drops 193 of them
+       with BUFFER_FULL, which a resends, and 932 of b's 986 translations in the
        window miss. Before the receive path bounded what a waiting QP holds, the
        test failed (case I2).
    * - rx_isolation_three (seed 496)
-     - Passes. b drops no frame of the eight, and their goodput is 35.39 Gb/s
-       alone and 35.38 Gb/s beside the slow QPs (-0.05 %, worst QP -0.10 %).
-       The three slow QPs send 26.5 % of the line with up to 16 PSNs
-       outstanding each, b holds up to 26 of their packets at once and drops
-       229 of them with BUFFER_FULL, and all 758 of b's translations in the
-       window miss. The same test on the design before the shared cap of the
-       waiting QPs and the line-read limit also passes (-0.09 %, worst QP
-       -0.17 %), so it does not reach the case that the cap removes. The
-       ``vdl_rxo`` unit case ``hold_three`` does, and fails there. The slow QPs
-       get 19.43 Gb/s now against 26.18 Gb/s before, which we put down to the
-       smaller share of line reads and waiting slots without having measured
-       the two apart.
+     - Passes, with the goodput of the eight as in the README. b drops no frame
+       of the eight. The three slow QPs send 26.9 % of the line with up to 16
+       PSNs outstanding each and get 19.21 Gb/s together, b holds up to 26 of
+       their packets at once and drops 244 of them with BUFFER_FULL, and all
+       750 of b's translations in the window miss. The same test on the design
+       before the shared cap of the waiting QPs and the line-read limit also
+       passed (-0.09 %, worst QP -0.17 %), so it does not reach the case that
+       the cap removes. The ``vdl_rxo`` unit case ``hold_three`` was written
+       for the cap, holds three QPs waiting at once and passes. The slow QPs
+       got 26.18 Gb/s before the cap, which we put down to the smaller share of
+       line reads and waiting slots without having measured the two apart.
 
 One QP of MTU 256 alone reaches 37 Gb/s on the wire, nearly four times the tenth
-of the line it is owed in ``qps_mtus_alone``, so its own packet loop is not what
-holds it to one packet per round there. The wait behind the full transmit queue
-is, and Scheduler allows a QP with small packets to fall short in that case. The
-test holds the requirement's deficit round robin instead, so either the design
-or that sentence has to change (case S1). The three runs took 106, 39 and 41 s of
-processor time, ``rx_isolation`` 83 s and ``rx_isolation_three`` 95 s.
+of the line it is owed in ``qps_mtus_alone``, so its own packet loop does not
+hold it back there. Since the grant cap of two and the class wait of the
+scheduler (case S1), the ten QPs share the bytes evenly. What fails is the port's
+load, because with two grants out and payload reads of up to 1,000 cycles the
+transmit path runs out of packets for about a quarter of the window. The runs
+took 80 s (``qps_mtus_alone``), 25 s (``qps_mtu256_one``), 92 s
+(``rx_isolation``) and 88 s (``rx_isolation_three``) of processor time.
 
 Scheduling beside a slow class and translation of waiting packets
 -----------------------------------------------------------------
@@ -1246,9 +1238,8 @@ SET_PACER takes, with a burst of 64 bytes. It then posts a 3 KB WRITE at MTU
 WRITEs. Packets 0 and 1 must leave and land at b, packet 2 must never leave,
 and the bytes after it at b must stay untouched. a's QP must end in ERROR with
 LOCAL_PROTECTION, its first error completion must be the bad WQE's, with FLUSH,
-and every WQE must complete once. The specification does not yet say which
-packets of a message leave before one fails its local check, so the test holds
-the present behaviour, in which every packet before the failing one leaves.
+and every WQE must complete once. This is the example of Sending in the
+specification, where every packet before the failing one leaves.
 ``local_prot_tail_model`` runs the same case between two reference models,
 which also send packets 0 and 1.
 
@@ -1543,9 +1534,14 @@ passes. The run also fails when a unit or the top-level tests write no coverage
 data, when the merge fails, and when the report meets a line it cannot parse, no
 cover point counts or no shipped RTL file.
 
-The figures below come from the CI run of the present design, whose test stage
-ran the whole suite with coverage (see Continuous integration). Cover points are
-counted over the top-level RTL runs.
+The totals of the last CI run, of commit ``684dcb9``, whose test stage ran the
+whole suite with coverage (see Continuous integration), are in the README
+(Measured results). The split by unit below comes from the whole-suite coverage
+run before it, on RTL without the last changes to ``vdl_ctx_upd_ack``,
+``vdl_mpt``, ``vdl_mpt_miss`` and ``vdl_rxo`` (the timeout-mode fix, the
+receive-path caps, the record limit and the packet input slice). The CI run
+counts 11 more lines and 2 more branches in all, and hits 11 and 2 more, and its
+split by unit was not kept. Cover points are counted over the top-level RTL runs.
 
 .. list-table::
    :header-rows: 1
@@ -1597,9 +1593,9 @@ counted over the top-level RTL runs.
      - 5,613 of 5,645, 99.4 %
      - 2,454 of 2,488, 98.6 %
 
-That run hit 109 of the 110 cover points and missed ``bitmap_second_resend``,
-so its coverage stage failed. The test added for it (``bitmap_round_heavy``) is
-described under READ and loss recovery. ``vdl_top.v`` holds only instances and is
+That earlier run hit 109 of the 110 cover points and missed
+``bitmap_second_resend``, so its coverage stage failed. ``bitmap_round_heavy``
+was added for it (READ and loss recovery). ``vdl_top.v`` holds only instances and is
 named as a file with no points. ``vdl_rxo_rdjob.v`` held its fence check in
 continuous assignments, which Verilator's line coverage does not count unless they
 contain a conditional operator, so the fence hold is written as one and counts as a
@@ -1732,150 +1728,185 @@ every other net is proved equal. It passes in 24 to 41 s at 16 QPs and 8 records
 and the same script passed once on the full-size RTL in 450 s. A control mutant that
 really differs (no read for odd QPs) leaves 42 checks open.
 
-The last whole ``make mutants`` ran with ``JOBS=3`` under ``taskset -c 0,1,2``
-while the shared machine stood at a load of 31 to 38. It took 1,845 s of wall
-time and 2,231 s of processor time. It gave 20 killed, 6 proved equivalent, 2
-waived and 2 proofs past their 900 s limit, M06 and M15, which failed the run.
-The 20 killing tests took 34 to 153 s each, 1,444 s together, nearly all of it
-in the model builds. The eight proofs took 3,917 s together, so the proofs now
-set the length of the run. Run alone afterwards, at a load of about 20, M15 was
-proved in 408 s and M06 in 485 s, and M13 was killed by ``good`` in 43 s.
+The last whole ``make mutants`` is the mutants stage of the CI run (see
+Continuous integration). It passed all 30 rows: 20 killed, 8 proved equivalent
+from their recorded passes in ``dv/mutants/proofs.tsv``, and 2 waived. The table
+below gives that result for each row and the time from the last run that timed
+every row. That run was made with ``JOBS=3`` under ``taskset -c 0,1,2`` at a load
+of 31 to 38, while the proof limit was still 900 s. It took 1,845 s of wall time
+and 2,231 s of processor time. M06 and M15 ran past that limit, which failed the
+run, and the limit is 2,400 s since. The 20 killing tests took 34 to 153 s each,
+1,444 s together, nearly all of it in the model builds. The eight proofs took
+3,917 s together, so the proofs set the length of any run that has to prove
+them. Run alone afterwards, at a load of about 20, M15 was proved in 408 s and
+M06 in 485 s, and M13 was killed by ``good`` in 43 s.
 
 The runner before this change ran every mutant against its whole unit suite and
 was never timed whole. The whole suites, already sped up as above, took 1,266 s
 for the 20 tested mutants alone in the pick run, against 1,444 s of summed test
-time now spread over three jobs. On two free cores we expect ``make mutants`` to
-take about 20 minutes, the processor time over two cores, most of it in the
-proofs.
+time now spread over three jobs. With every proof taken from its recorded pass,
+the mutants stage of CI takes a few minutes (Measured times under Continuous
+integration).
 
-.. list-table:: Mutant results of the last whole run
+.. list-table:: Mutant results
    :header-rows: 1
-   :widths: 10 10 50 30
+   :widths: 10 10 44 12 24
 
    * - Mutant
      - Unit
      - Test or proof
-     - Result
+     - CI run
+     - Timed run
    * - M01
      - ctx
      - ``random_1`` of ``dv/unit/ctx/run.sh``
-     - killed in 66 s
+     - killed
+     - 66 s
    * - M02
      - ctx
      - ``random_1`` of ``dv/unit/ctx/run.sh``
-     - killed in 73 s
+     - killed
+     - 73 s
    * - M03
      - ctx
      - ``random_1`` of ``dv/unit/ctx/run.sh``
-     - killed in 81 s
+     - killed
+     - 81 s
    * - M04
      - dma
      - ``smoke`` of ``dv/unit/dma/run.sh``
-     - killed in 67 s
+     - killed
+     - 67 s
    * - M05
      - dma
      - ``smoke`` of ``dv/unit/dma/run.sh``
-     - killed in 69 s
+     - killed
+     - 69 s
    * - M06
      - dma
      - proof, ``dv/mutants/equiv/M06/M06.eqy``
-     - proof past 900 s
+     - proved
+     - past 900 s, 485 s alone
    * - M07
      - rxo
      - ``ready_after_valid`` of ``dv/unit/rxo/run.sh``
-     - killed in 86 s
+     - killed
+     - 86 s
    * - M08
      - rxo
      - proof, ``formal/m08/run.sh``
-     - proved in 84 s
+     - proved
+     - 84 s
    * - M09
      - rxo
      - ``write_one_qp`` of ``dv/unit/rxo/run.sh``
-     - killed in 81 s
+     - killed
+     - 81 s
    * - M10
      - txb
      - ``write_ack`` of ``dv/unit/txb/run.sh``
-     - killed in 74 s
+     - killed
+     - 74 s
    * - M11
      - txb
      - ``write_ack`` of ``dv/unit/txb/run.sh``
-     - killed in 54 s
+     - killed
+     - 54 s
    * - M12
      - txb
      - ``write_ack`` of ``dv/unit/txb/run.sh``
-     - killed in 61 s
+     - killed
+     - 61 s
    * - M13
      - rxp
      - ``good`` of ``dv/unit/rxp/run.sh``
-     - killed in 43 s, run alone
+     - killed
+     - 43 s (run alone)
    * - M14
      - rxp
      - proof, ``dv/mutants/equiv/M14/M14.eqy``
-     - proved in 343 s
+     - proved
+     - 343 s
    * - M15
      - rxp
      - proof, ``dv/mutants/equiv/M15/M15.eqy``
-     - proof past 900 s
+     - proved
+     - past 900 s, 408 s alone
    * - M16
      - host
      - ``commands`` of ``dv/unit/host/run.sh``
-     - killed in 69 s
+     - killed
+     - 69 s
    * - M17
      - host
      - proof, ``dv/mutants/equiv/M17/M17.eqy``
-     - proved in 844 s
+     - proved
+     - 844 s
    * - M18
      - mpt
      - ``contig`` of ``dv/unit/mpt/run.sh``
-     - killed in 52 s
+     - killed
+     - 52 s
    * - M19
      - mpt
      - proof, ``dv/mutants/equiv/M19/M19.eqy``
-     - proved in 506 s
+     - proved
+     - 506 s
    * - M20
      - loss
      - ``random`` of ``dv/unit/loss/run.sh``
-     - killed in 34 s
+     - killed
+     - 34 s
    * - M21
      - loss
-     - whole suite, not run
+     - whole suite
      - waived
+     - not run
    * - M22
      - tmr
      - ``tick_lengths`` of ``dv/unit/tmr/run.sh``
-     - killed in 65 s
+     - killed
+     - 65 s
    * - M23
      - tmr
      - ``tick_lengths`` of ``dv/unit/tmr/run.sh``
-     - killed in 56 s
+     - killed
+     - 56 s
    * - M25
      - obs
      - proof, ``dv/mutants/equiv/M25/M25.eqy``
-     - proved in 205 s
+     - proved
+     - 205 s
    * - M27
      - sq
-     - whole suite, not run
+     - whole suite
      - waived
+     - not run
    * - M28
      - sq
      - ``go_back_una`` of ``dv/unit/sq/run.sh``
-     - killed in 145 s
+     - killed
+     - 145 s
    * - M29
      - sched
      - ``fair`` of ``dv/unit/sched/run.sh``
-     - killed in 59 s
+     - killed
+     - 59 s
    * - M30
      - sched
      - proof, ``dv/mutants/equiv/M30/M30.eqy``
-     - proved in 135 s
+     - proved
+     - 135 s
    * - M31
      - obs
      - ``tap`` of ``dv/unit/obs/run.sh``
-     - killed in 46 s
+     - killed
+     - 46 s
    * - M32
      - sq
      - ``go_back_una`` of ``dv/unit/sq/run.sh``
-     - killed in 153 s
+     - killed
+     - 153 s
 
 Continuous integration
 ----------------------
@@ -2131,8 +2162,8 @@ and the result line says so for each block where that applied. ``vdl_obs`` has
 the core clock and ``tck``, so the check's rule against glitches on clocks and
 clears is off there and the crossings between the two clocks are not checked.
 Only a proof counts: a difference, an undecided result, a run past the budget
-of 1,800 s or a tool error fails the block. The whole ``vdl_top`` (1,388,107
-cells) is not proved as one design but unit by unit, so the logic that the top
+of 1,800 s or a tool error fails the block. The whole ``vdl_top`` is not proved
+as one design but unit by unit, so the logic that the top
 adds (the reset synchronizer and the wiring between units) is not checked.
 
 ``vdl_sq`` is proved in parts, because its flat netlist (369,421 cells) is past
@@ -2444,8 +2475,8 @@ MTU 1,024, with 8 READ requests on the line in the run below), and
 ``make gls GLS_TESTS='<names>'`` runs others.
 
 The results below are from one ``make gls`` on the RTL of commit ``ee031af``,
-with the netlist of ``make synth-top`` on the same RTL (1,420,388 cells, 262,938
-registers and 1,975 RAM tiles). Changes to the RTL after that commit have not run
+with the netlist of ``make synth-top`` on the same RTL, whose size is in the
+README (Measured results). Changes to the RTL after that commit have not run
 at gate level. Times are from the shared 8-core machine, with other jobs running,
 and processor time is user and system time of the step and everything it started.
 
@@ -2496,6 +2527,49 @@ netlists ``tx_axis_tdata``, ``tx_axis_tkeep`` and ``tx_axis_tlast`` were X in
 reset and ``tx_axis_tlast`` stayed X after it. ``loss_bitmap`` also passed
 through an older netlist and was not run on this one. No other test has run
 through the netlist.
+
+Transport rules and their checks
+--------------------------------
+
+Several rules of the specification were written down after the tests above, from
+the RTL and the protocol model. The table names what checks each one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Rule (section of the specification)
+     - Checked by
+   * - Packets of a message that leave before one fails its local check
+       (Sending)
+     - ``local_prot_tail`` and ``local_prot_tail_model``, and ``prot_local_key``
+       and ``prot_local_bounds`` for a WQE whose first packet fails
+   * - At most 64 write bursts wait for their responses (Host memory writes)
+     - ``completion_isolation``, which saw at most 51, and the bound checker of
+       ``vdl_dma_wr`` in every RTL run
+   * - No packet held while its QP moves 2^23 PSNs on (Receiving)
+     - Nothing. It binds the network, and no test holds a frame for anywhere
+       near that many PSNs
+   * - No bound on how evenly READ bandwidth is shared (Receiving)
+     - ``read_jobs_share`` measures the share against bounds of its own
+   * - Duplicate ACKs only outside recovery, and when the count starts again
+       (Loss recovery)
+     - ``random_1`` to ``random_3`` of ``dv/unit/ctx/run.sh``, which compare
+       every ACK op with the bench's model of the context
+   * - Round time of bitmap mode (Loss recovery)
+     - the same ``vdl_ctx`` cases, and ``bitmap_round`` and
+       ``bitmap_round_heavy`` for the spacing of resends on the wire
+   * - ACKs, NAKs and READ responses outside UNA to the next PSN change nothing
+       (Loss recovery)
+     - the same ``vdl_ctx`` cases, which send such ops up to 3 PSNs behind UNA
+       and beyond the next PSN. At the top level only the link's duplicates and
+       reordering deliver them, with no check of their own
+   * - What packets, bytes and early drops count, and under which QP
+       (Counters)
+     - ``counters_compare``
+   * - What pool high-water measures (Counters)
+     - the ``vdl_ctx`` and ``vdl_obs`` unit testbenches, and ``qps_target3``
+       for its bound
 
 Not covered yet
 ---------------
