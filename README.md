@@ -148,7 +148,7 @@ versions and which tool runs each step are in `tools/README.rst`.
 | Retransmitted per dropped data packet, bitmap mode, 1 % drop, 10,240 data packets, 256-byte MTU (target 4) | at most 1.05 | 1.000 (94 resent for 94 dropped), 24.46 Gb/s | `make test` (`loss_target_bitmap`) |
 | The same in duplicate-ACK and timeout modes | none | duplicate ACK 1.048 (110 for 105), timeout 12.662 (1,646 for 130), each RTO of timeout mode resending every PSN from UNA on | `make test` (`loss_target_dupack`, `loss_target_timeout`) |
 | Go-back of 128 PSNs at 1 KB MTU, time over that of 128 new packets | about 1 | 1.00, with 11 WQE reads for 11 messages | `make test` (`vdl_sq` unit test `go_back`) |
-| READ goodput, one QP reading 4 x 1 MB, 4 KB MTU, no loss, host read latency up to 1,000 cycles | none | 96.62 Gb/s | `make test` (`read_goodput`) |
+| READ goodput, one QP reading 2 x 1 MB, 4 KB MTU, no loss, host read latency up to 1,000 cycles | none | 96.62 Gb/s | `make test` (`read_goodput`) |
 | READs of 64 class 3 QPs in the target 2 mix, 32 READ jobs at the responder | the test's bounds, as target 2 | 39.83/30.07/19.93/10.17 %, Jain 0.9894 to 0.9999 | `make test` (`qps_target2_reads`) |
 | Ten backlogged QPs of one minimum class alone on the line, two each at MTU 256, 512, 1,024, 2,048 and 4,096, host read latency 1 to 1,000 cycles, 200,000 cycles | Jain >= 0.98 over bytes, every QP within two quanta (8,460 bytes) of the average, line at least 95 % busy | Jain 1.0000, worst QP -1,370 bytes, line 76.0 % busy: missed (case S1) | `make test` (`qps_mtus_alone`) |
 | 1,024 backlogged WRITE QPs of one minimum class alone on the line, MTUs 256 to 4,096 in turn, four rounds of the class (540,000 cycles) | Jain >= 0.98 over bytes, every QP within two quanta (8,460 bytes) of the average | Jain 0.9962, worst QP -4,467 bytes | `make test` (`qps_drr_1024`) |
