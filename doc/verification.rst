@@ -1174,7 +1174,10 @@ The results on the present RTL, with JOBS=2, are below.
        before the shared cap of the waiting QPs and the line-read limit also
        passed (-0.09 %, worst QP -0.17 %), so it does not reach the case that
        the cap removes. The ``vdl_rxo`` unit case ``hold_three`` was written
-       for the cap, holds three QPs waiting at once and passes. The slow QPs
+       for the cap and holds three QPs waiting at once. It passes, and it also
+       passed when we ran it on the ``vdl_rxo_hold`` of the design before the
+       cap, so no test yet shows an outcome that the cap changes. The cap's
+       limits are held by the bound checker of ``vdl_rxo_hold``. The slow QPs
        got 26.18 Gb/s before the cap, which we put down to the smaller share of
        line reads and waiting slots without having measured the two apart.
 
