@@ -178,12 +178,12 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 - QPs that wait for host reads on the receive path keep at most 12 of the 16 receive slots and 176
   of the 256 buffer slots between them, one QP at most 8 slots, with further packets in a hold
   queue of 32 and dropped as BUFFER_FULL past that, so the other QPs go on (`rx_isolation`,
-  `rx_isolation_three`, `hold_three`). `rx_isolation_three` also passes on the design before the
-  shared cap, so only the unit case `hold_three` reaches the case the cap removes. The slow QPs of
-  `rx_isolation_three` get 19.43 Gb/s against 26.18 Gb/s before the change, which we put down to
-  the smaller share of line reads and waiting slots, not measured apart. A QP whose first request starts to wait is not held to that
+  `rx_isolation_three`, `hold_three`). `rx_isolation_three` and the unit case `hold_three` also
+  pass on the design before the shared cap, so no test yet reaches the case the cap removes. The
+  slow QPs of `rx_isolation_three` get 19.21 Gb/s against 26.18 Gb/s before the change, which we
+  put down to the smaller share of line reads and waiting slots, not measured apart. A QP whose first request starts to wait is not held to that
   cap, so each QP that starts to wait once it is reached takes one slot more. The waiting QPs'
-  packets that cannot be kept are dropped and resent even with no loss on the link (229 of the
+  packets that cannot be kept are dropped and resent even with no loss on the link (244 of the
   three slow QPs in `rx_isolation_three`). A QP keeps at most 6 of the 8 page-list line reads, so
   a 4 KB stream that misses on every page gets about 6 pages per read latency, some 80 % of the
   line at 1,000 cycles, and its further packets are dropped (RI-3). That figure is reckoned from
@@ -234,8 +234,9 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   PSNs still in flight, and the duplicate ACKs sent before its copy arrived then start a second
   recovery that resends UNA once more, as the specification asks. So each lost resend costs six
   to twelve more resends, and the figure of `loss_target_dupack` mostly counts how many resends
-  the link drops. The test now draws its losses per PSN and copy, so that count no longer moves
-  with the design's timing, which is what took the figure from 1.005 to 1.167 (case R1).
+  the link drops. The test once drew its losses frame by frame, so the count moved with the design's
+  timing and the figure rose from 1.005 to 1.167. It now draws them per PSN and copy and gives
+  1.048 (case R1).
 - Every write uses AWID 0 and at most 16 CQE writes wait for their responses, so once a slow
   write response has 16 CQE writes behind it, the CQEs of every QP wait for it, as the
   specification states (case I1, `completion_isolation`).
