@@ -485,7 +485,11 @@ robin over classes, the grant goes out, and a class whose ready QPs have all
 spent their deficit starts a new round. Its candidate is granted in that same
 decision, so a new round never costs a slot. Everything the decision looks at is in flops: the ready bits,
 the class membership and one positive-deficit bit and one overdraw bit per QP.
-The deficits themselves are in a RAM.
+The deficits themselves are in a RAM. The class settings (type, share and rate) are
+registered where they enter ``vdl_sched``, so a written setting takes effect one cycle later
+and the decision starts at flops. The backlog flag of ``vdl_sq`` and the time base are
+registered there too, so a class sits out on the backlog of the cycle before and the pacer
+runs one cycle behind the timer.
 
 A grant is charged in two places. The class is charged at once with the length
 ``vdl_sq`` gave with the prepared bits, so the next decisions of the class see

@@ -202,6 +202,32 @@ module vdl_sched (
     end
   end
 
+  // Registered inputs
+  // The class registers are static settings, and the backlog flag and the time base feed deep
+  // logic (the class choice and the pacer calendar), so we take all of them one cycle late and
+  // those paths start at flops rather than at a neighbouring unit.
+  reg [VDL_NUM_CLASS*VDL_CLASS_TYPE_W-1:0] class_type_q;
+  reg [VDL_NUM_CLASS*VDL_SHARE_W-1:0] class_share_q;
+  reg [VDL_NUM_CLASS*VDL_RATE_W-1:0] class_rate_q;
+  reg backlog_q;
+  reg [VDL_TS_W-1:0] now_ts_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_type_q  <= {VDL_NUM_CLASS * VDL_CLASS_TYPE_W{1'b0}};
+      class_share_q <= {VDL_NUM_CLASS * VDL_SHARE_W{1'b0}};
+      class_rate_q  <= {VDL_NUM_CLASS * VDL_RATE_W{1'b0}};
+      backlog_q     <= 1'b0;
+      now_ts_q      <= {VDL_TS_W{1'b0}};
+    end else begin
+      class_type_q  <= host_cfg_class_type;
+      class_share_q <= host_cfg_class_share;
+      class_rate_q  <= host_cfg_class_rate;
+      backlog_q     <= sq_sched_backlog;
+      now_ts_q      <= tmr_now_ts;
+    end
+  end
+
   // Grant registers
   reg grant_valid_q;
   reg [VDL_QPN_W-1:0] grant_qpn_q;
@@ -301,7 +327,7 @@ module vdl_sched (
   // the line busy meanwhile, and the limit covers a QP that ran out of work while busy.
   reg [STALL_W-1:0] stall_count[0:NUM_CLASS-1];
   reg [NUM_CLASS-1:0] stall_open;
-  wire [NUM_CLASS-1:0] stalled = {NUM_CLASS{sq_sched_backlog}} & stall_open & data_found_q &
+  wire [NUM_CLASS-1:0] stalled = {NUM_CLASS{backlog_q}} & stall_open & data_found_q &
       ~positive_q & ~usable_q & waiting_q;
   wire [NUM_CLASS-1:0] class_found = data_found_q & ~stalled;
   wire [NUM_CLASS-1:0] round_start = {NUM_CLASS{phase && enable}} & class_found & ~positive_q &
@@ -327,17 +353,17 @@ module vdl_sched (
   always @(*) begin
     for (class_loop = 0; class_loop < NUM_CLASS; class_loop = class_loop + 1) begin
       guaranteed[class_loop] =
-          host_cfg_class_type[class_loop*VDL_CLASS_TYPE_W+:VDL_CLASS_TYPE_W] == VDL_CLASS_EXACT ||
-          host_cfg_class_type[class_loop*VDL_CLASS_TYPE_W+:VDL_CLASS_TYPE_W] == VDL_CLASS_MINIMUM;
+          class_type_q[class_loop*VDL_CLASS_TYPE_W+:VDL_CLASS_TYPE_W] == VDL_CLASS_EXACT ||
+          class_type_q[class_loop*VDL_CLASS_TYPE_W+:VDL_CLASS_TYPE_W] == VDL_CLASS_MINIMUM;
       best_effort[class_loop] =
-          host_cfg_class_type[class_loop*VDL_CLASS_TYPE_W+:VDL_CLASS_TYPE_W] ==
+          class_type_q[class_loop*VDL_CLASS_TYPE_W+:VDL_CLASS_TYPE_W] ==
           VDL_CLASS_BEST_EFFORT;
       tokens_ok[class_loop] =
-          host_cfg_class_type[class_loop*VDL_CLASS_TYPE_W+:VDL_CLASS_TYPE_W] != VDL_CLASS_EXACT ||
+          class_type_q[class_loop*VDL_CLASS_TYPE_W+:VDL_CLASS_TYPE_W] != VDL_CLASS_EXACT ||
           tokens[class_loop] > 0;
       quantum[class_loop] = {
         {(DEF_W - VDL_SHARE_W - UNIT_SHIFT) {1'b0}},
-        host_cfg_class_share[class_loop*VDL_SHARE_W+:VDL_SHARE_W],
+        class_share_q[class_loop*VDL_SHARE_W+:VDL_SHARE_W],
         {UNIT_SHIFT{1'b0}}
       };
       deficit_positive[class_loop] = deficit[class_loop] > 0;
@@ -466,7 +492,7 @@ module vdl_sched (
   vdl_sched_pacer u_pacer (
       .clk          (clk),
       .rst_n        (rst_n),
-      .tmr_now_ts   (tmr_now_ts),
+      .tmr_now_ts   (now_ts_q),
       .cfg_valid    (host_sched_pacer_valid),
       .cfg_qpn      (host_sched_pacer_qpn),
       .cfg_rate     (host_sched_pacer_rate),
@@ -602,7 +628,7 @@ module vdl_sched (
         if (grant_any && grant_class == state_loop[2:0]) pointer[state_loop] <= grant_qpn;
 
         next_tokens = tokens[state_loop] +
-            $signed({8'd0, host_cfg_class_rate[state_loop*VDL_RATE_W+:VDL_RATE_W]});
+            $signed({8'd0, class_rate_q[state_loop*VDL_RATE_W+:VDL_RATE_W]});
         if (next_tokens > $signed(TOKEN_CAP)) next_tokens = $signed(TOKEN_CAP);
         next_tokens = next_tokens -
             $signed({{(TOKEN_W - DEF_W - 10) {charge_amount[DEF_W-1]}}, charge_amount, 10'd0});
