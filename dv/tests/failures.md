@@ -1298,3 +1298,26 @@ here after its fix, with its status, so that the test that found it is known.
   cycles overall, which such a wait would explain. This is not confirmed, as no
   RTL was read.
 - Status: open.
+
+## A1: a SEND longer than its receive buffer completes its RECV with FLUSH, not LOCAL_LENGTH
+
+- Stimulus: `send_too_long` (seed 612). QP 5 at a talks to QP 9 at b at a 1 KB
+  MTU, with RTO_INIT 100 ticks of 16 cycles and a retry limit of 1. b posts one
+  receive WQE (index 0) with a 3,000-byte buffer, and a posts one SEND of 5,000
+  bytes (SQ index 0) on it. A second QP pair (6 and 10) carries eight messages
+  each way.
+- Expected: Work requests says that a SEND longer than its receive buffer
+  completes with status LOCAL_LENGTH and moves the QP to ERROR. So b's receive
+  CQE for index 0 carries LOCAL_LENGTH (9), b's QP 9 is in ERROR with cause
+  LOCAL_LENGTH, and no byte lands past the buffer. The reference model does
+  exactly that (`send_too_long_model`).
+- Seen: b's receive CQE for index 0, polled at cycle 6,496, carries status
+  FLUSH (1). b's QP 9 is in ERROR with cause LOCAL_LENGTH, nothing lands past
+  the buffer, and the other pair completes exactly in RTS. a's SEND completes
+  with FLUSH, and a's QP 5 ends in ERROR with cause REMOTE_INVALID (`QUERY_QP`
+  RES0 0x154), where the model's requester ends with RETRY_EXCEEDED. The
+  specification does not say what the requester sees in this case, so the test
+  does not check it.
+- Suspect: not named. The case was written from the ports and the
+  specification, without reading the RTL.
+- Status: open, listed in `dv/tests/known_issues.txt`.
