@@ -102,10 +102,12 @@ These are checked in every run, whatever the test.
        last PSN 128 or more above that value. New PSNs must also be used in
        order, without gaps.
    * - Completions
-     - Every posted WQE completes exactly once, on its CQ, in post order per QP,
-       with the expected opcode, byte length and immediate. A test that expects
-       an error allows one failed status followed only by FLUSH. A CQE found
-       with no WQE behind it is an error.
+     - Every posted WQE completes exactly once, on its CQ, in post order per QP.
+       A CQE with status OK must carry the expected opcode, and a receive CQE
+       also the byte length and immediate. A test that expects an error allows
+       one failed status followed only by FLUSH, and the opcode and length of
+       those CQEs, like the byte length of send CQEs, are compared only by the
+       tests that say so. A CQE found with no WQE behind it is an error.
    * - Receive fence
      - When a receive CQE is issued, every placement write issued up to and
        including the last write into its message must have its response.
@@ -2492,6 +2494,393 @@ reset and ``tx_axis_tlast`` stayed X after it. ``loss_bitmap`` also passed
 through an older netlist and was not run on this one. No other test has run
 through the netlist.
 
+Requirements coverage at the top level
+--------------------------------------
+
+The table takes the requirements item by item and names the top-level tests that
+run each one through ``vdl_top`` against the reference model or the harness's
+own checkers. The third column says what those tests check, as read in their
+sources under ``dv/tb`` (the conditions of their errors), not from their names.
+The last column gives what no test checks, and a gap we closed names the test
+that now closes it. The tests added for this table are described after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 37 25
+
+   * - Item
+     - Tests
+     - What is checked
+     - Gap
+   * - 1,024 QPs
+     - ``qps_many_acks``, ``qps_drr_1024``
+     - Every QP of each side is set up and completes its WRITEs exactly.
+       WRITEs with a wrong key among them draw remote access NAKs.
+     - None.
+   * - 8 classes with guaranteed shares
+     - ``qps_target2*``, ``qps_kinds``, ``class_spread``
+     - Shares and Jain's index of classes 0 to 3, class kinds on three
+       classes. ``class_spread`` runs one QP pair in each of the 8 classes and
+       checks the DSCP of every frame.
+     - Classes 4 to 7 carried no frame before ``class_spread``. Their shares
+       are still not measured.
+   * - 128-PSN window
+     - Every test, ``window_edge``, ``read_window``
+     - No request leaves with its last PSN 128 or more above the delivered
+       cumulative ACK. With every ACK held, exactly 128 new PSNs leave.
+     - None.
+   * - Loss mode chosen per QP at run time
+     - ``loss_*``, ``long_loss_*``, ``loss_mode_change``
+     - Each mode completes exactly under loss. The LOSS group changes in RTS
+       at both ends every 3,000 cycles while traffic completes exactly.
+     - After a change, only completion and memory are checked, not which PSNs
+       the new mode resends.
+   * - A lossy or misbehaving flow takes no bandwidth or reorder state from
+       others
+     - ``qps_target3*``, ``rx_isolation*``, ``completion_isolation``,
+       ``send_blocking_other_qp``, ``error_storm*``
+     - Other classes keep the target 2 bounds with no POOL or BUFFER_FULL
+       drop. Other QPs keep their goodput beside slow QPs. QPs beside failing
+       QPs complete exactly and stay in RTS.
+     - The pool cap of the lossy class is judged by the block's own high-water
+       counter.
+   * - Ethernet, IPv4 and UDP on a configurable port
+     - Every test, ``class_spread``
+     - tshark decodes every header and checks the IPv4 checksum.
+       ``class_spread`` sets ``UDP_PORT`` to 4791 and checks every frame's
+       destination port.
+     - ``UDP_PORT`` was never changed from its reset value before
+       ``class_spread``.
+   * - Transport header: opcode, QPN, PSN, MSN, offset
+     - Every test through the model's parser, ``live_peer_*``,
+       ``read_loss_*``, ``read_response_run_*``
+     - The model peer places and answers by the header fields. Resent READ
+       requests are checked for PSN, offset, length and address.
+     - MSN is checked only through the receive WQE the model peer picks by it.
+   * - Remote address and key in every data packet
+     - ``live_peer_*``, ``read_live_peer``, ``*_model_peer``
+     - The model peer places each packet by its own address and key.
+     - None.
+   * - CRC-32 trailer
+     - Every test, ``link_faults``
+     - Each trailer equals zlib's ``crc32`` over header and payload. Corrupted
+       frames are dropped.
+     - ``read_error`` expects an inverted trailer on a payload read error,
+       which the specification does not state.
+   * - SEND/RECEIVE, WRITE, WRITE with immediate, READ
+     - ``write_*``, ``send_basic``, ``read_send_basic``, ``read_*``,
+       ``error_storm*``
+     - Completions in post order with opcode, receive byte length and
+       immediate, and memory byte for byte.
+     - The scoreboard does not compare the byte length of send CQEs, and on a
+       CQE with a failed status it compares neither opcode nor length.
+       ``error_storm`` compares both on every send CQE of its run.
+   * - AXI4 master, 64 reads outstanding, 4 KB splitting
+     - Every RTL test, ``latency_long``, ``backpressure_axi``
+     - Burst length, 4 KB boundary, at most 64 reads outstanding, AWID 0,
+       WLAST and WSTRB rules, interleaved and reordered read returns.
+     - No test shows 64 reads outstanding (the highest cover point is 16).
+   * - AXI4-Lite registers and doorbells
+     - Every test, ``core_reset``, ``modify_qp_states``, ``register_edges``
+     - Reset values, MODIFY_QP and QUERY_QP against the model in every state.
+       ``register_edges`` adds unknown command codes, QPNs modulo 1,024, a
+       TICK of 0 and unmapped and read-only addresses.
+     - BAD_COMMAND, the QPN modulo rule and writes to unmapped addresses were
+       untested before ``register_edges``.
+   * - AXI4-Stream to a MAC paced at 100 Gb/s
+     - Every test, ``backpressure_mac``, ``mac_pause``
+     - ``tkeep`` rules, receive ``tready`` high out of reset, ACKs processed
+       while the transmit MAC is paused.
+     - None.
+   * - TAP domain crossed only by the snapshot handshake
+     - ``tap_snapshot_openocd``, ``tap_reset_*``, ``core_reset_tap_*``
+     - Snapshots taken through OpenOCD under traffic lie within what the
+       ports showed. TAP resets leave traffic alone.
+     - TCK runs at a fixed ratio to the core clock (8 core cycles per half
+       period), so other phase relations are not run.
+   * - Exact, minimum and best-effort classes
+     - ``qps_kinds``
+     - Shares of 20, 25 and 55 % for an exact class held to its rate, a
+       minimum and a best-effort class, and every paced QP within 2 % of its
+       set rate.
+     - None.
+   * - Credit spread evenly across each interval
+     - ``qps_target2*``, ``qps_kinds``
+     - Shares over a 200,000-cycle window.
+     - No test measures service over intervals shorter than the window, so an
+       exact class that finished its share early in each interval would pass.
+   * - A slot the chosen QP cannot use goes to the next eligible QP
+     - ``qps_share_away_single``, ``qps_mtus_alone``
+     - The other class keeps the line busy.
+     - ``qps_mtus_alone`` fails (case S1). The hand-over in the same cycle is
+       not visible at the ports.
+   * - Deficit round robin within a class, token-bucket pacer per QP
+     - ``qps_drr_1024``, ``qps_drr_reads``, ``qps_kinds``
+     - Jain's index and every QP within two quanta of the class average, the
+       paced QP's rate.
+     - None.
+   * - One decision every two cycles, reserved ACK and READ-response slot
+     - ``goodput``, ``read_goodput``, ``mac_pause``
+     - Goodput of 95 Gb/s, ACK processing while transmit is held.
+     - The decision rate is seen only through goodput.
+   * - vdl_ctx: per-QP state machine, hazard forwarding
+     - ``modify_qp_states``, every test
+     - Every group in every state against the model.
+     - Forwarding is seen only through end-to-end results.
+   * - vdl_dma: tagged reads, in-order return per client, byte-strobe
+       packing
+     - ``write_sizes``, random alignment in most tests, ``backpressure_axi``
+     - Memory byte for byte at every alignment and size.
+     - None.
+   * - vdl_host: doorbell FIFO, CQEs in post order to 64 CQs, interrupt
+       moderation
+     - Every test, ``cq_overflow``, ``cq_interrupts``, ``class_spread``
+     - Post order and CQ number of every CQE. Interrupts by count, by time, on
+       every CQE, and after a re-arm.
+     - Only CQs 0 to 4 were used before ``class_spread``, which uses 30 CQs
+       from 0 to 63. The CQ interrupt under an overflow is untested.
+   * - vdl_sq: prefetch, segmentation at MTU 256 to 4,096, 16 messages in
+       flight, retransmissions re-read host memory
+     - ``mtu_*``, ``write_sizes``, ``send_region_rewrite*``, ``loss_*``
+     - Packet sizes at each MTU, resent payload read from the region as it is
+       after a rewrite.
+     - The specification does not state the limit of 16 messages in flight,
+       so no test can expect it at the ports.
+   * - vdl_txb: headers, IPv4 checksum, CRC-32, ACK, NAK and READ responses
+     - Every test
+     - tshark and zlib on every frame.
+     - None.
+   * - vdl_rxp: line-rate parsing, PSN classes, ECN count, drops by reason
+     - ``write_small``, ``qps_many_acks``, ``counters_compare``,
+       ``prot_duplicate_invalidated``, ``drop_order``
+     - Ten drop reasons counted as injected, duplicates, ECN CE marks per
+       class. ``drop_order`` adds LENGTH and frames with two faults.
+     - LENGTH was never injected and the order of reasons never checked
+       before ``drop_order``. The transport length rules of LENGTH are not
+       defined in the specification. No test sends back-to-back minimum
+       frames at line rate and checks that none is dropped.
+   * - vdl_mpt: 4,096 regions, key, PD, rights, bounds, 4 KB and 2 MB pages,
+       translation cache, page lists
+     - ``prot_*``, ``pages_*``, ``rx_isolation*``, ``prot_page_list_error``
+     - Each protection fault NAKs or fails locally and moves only its QP to
+       ERROR. Every write lands in a region with a matching key and PD.
+     - The specification does not give the size of the translation cache, so
+       no test checks a miss from its capacity.
+   * - vdl_rxo: out-of-order placement, SENDs by MSN, bitmap pool, in-order
+       completion
+     - ``loss_*``, ``read_write_reorder32``, ``qps_pool_exhaustion``,
+       ``qps_target3*``
+     - Memory, completion order, POOL drops per class.
+     - None.
+   * - vdl_loss: ACK coalescing, SACK, duplicate-ACK threshold 1 to 15,
+       bitmap rounds, RTT samples
+     - ``ack_by_count``, ``ack_by_time``, ``ce2_*``, ``bitmap_round*``,
+       ``loss_target_*``, ``loss_dupack_1``, ``loss_dupack_15``
+     - ACK timing bounds, no PSN resent twice within the shortest round trip.
+       Thresholds 1 and 15 complete exactly under loss.
+     - Only thresholds 2 and 3 were run before ``loss_dupack_1`` and
+       ``loss_dupack_15``, which check completion and memory but not which
+       ACK marks UNA. RTT samples and the RTO computed from them are not
+       compared with an expected value.
+   * - vdl_tmr: 1,024 RTO timers, backoff, retry limit
+     - ``retry_exceeded``, ``retry_rto_max``, ``retry_live_acks_*``,
+       ``long_loss_*``, ``core_reset``
+     - Resend gaps double from RTO_INIT and stop at ``RTO_MAX``, ERROR with
+       RETRY_EXCEEDED on time, timeouts counted.
+     - ``RTO_MAX`` was never set, so the cap on backoff was not reached before
+       ``retry_rto_max``.
+   * - vdl_obs: counters per class and for 64 selected QPs
+     - ``counters_compare``, ``retx_causes_*``, ``ce*``, ``qps_target3*``
+     - ACKs, NAKs, retransmissions by cause, timeouts, duplicates, ECN, drops
+       by reason, pool high-water, slot reselection.
+     - Packets and bytes sent and received (events 0, 1, 32 and 33) are never
+       compared, because the specification leaves open which frames they
+       count.
+   * - TAP and atomic snapshot under traffic
+     - ``tap_snapshot_openocd``, ``tap_reset_*``, ``core_reset_tap_*``,
+       ``qperr_*``, ``register_edges``
+     - IDCODE, snapshot fields within the port bounds, the not-ready pattern,
+       no bitmap block held after a drain. ``register_edges`` adds the IR
+       capture value and BYPASS.
+     - BYPASS was never shifted before ``register_edges``. Snapshots are
+       compared with bounds from the ports, not with the reference model.
+   * - Target 1, goodput
+     - ``goodput``
+     - At least 95 Gb/s.
+     - None.
+   * - Target 2, fair sharing
+     - ``qps_target2``, ``_short``, ``_mixed``, ``_reads``, ``_reverse``
+     - Each class within 2 points over 200,000 cycles, Jain's index at least
+       0.98.
+     - None.
+   * - Target 3, isolation
+     - ``qps_target3``, ``qps_target3_short``
+     - The other classes keep the target 2 bounds, and the lossy class stays
+       within its pool cap.
+     - As in the isolation row.
+   * - Target 4, recovery
+     - ``loss_target_bitmap``, ``_dupack``, ``_timeout``
+     - At most 1.05 resends per dropped packet in bitmap mode, figures printed
+       for all three.
+     - None.
+   * - Link model, host models, live peer, tshark, zlib, OpenOCD
+     - ``link_faults``, ``model_wrap_faults``, ``backpressure_*``,
+       ``live_peer_*``, ``tap_snapshot_openocd``
+     - As in the rows above.
+     - None.
+   * - Every WQE completes once in post order, memory byte for byte
+     - Every test
+     - Index order per QP and queue, CQ number, memory.
+     - See the operations row for the fields of send and failed CQEs.
+   * - No packet outside its window, no write outside a matching region
+     - Every test
+     - As in the window and protection rows.
+     - None.
+   * - PSN wrap inside an open window
+     - ``psn_wrap``, ``loss_psn_wrap``, ``window_edge``, ``read_loss_wrap``,
+       ``read_wrap_2m_*``, ``ce*_wrap``
+     - Traffic and loss recovery across the wrap.
+     - None.
+   * - An ACK for a range in mid-retransmission
+     - ``ack_mid_goback_*``
+     - At most three covered PSNs start after the bound.
+     - None.
+   * - A QP sent to ERROR with DMA reads and pool blocks outstanding
+     - ``qperr_*``, ``error_storm*``
+     - No placement write requested after the error was visible, every WQE
+       once, no block held after the drain. ``error_storm`` adds the causes
+       below, doorbells that keep coming, and opcode, length and status of
+       every send CQE.
+     - ``qperr_*`` compare opcode and length only of WQEs posted after the
+       error. ``error_storm`` does not take a snapshot.
+   * - Pool exhaustion
+     - ``qps_pool_exhaustion``
+     - POOL drops counted per class, no deadlock, every block back.
+     - None.
+   * - A lost READ response
+     - ``read_loss_*``, ``read_response_run_*``
+     - The resent request names the lost response's PSN, offset, length and
+       address.
+     - None.
+   * - Error causes RETRY_EXCEEDED, RNR_EXCEEDED, REMOTE_ACCESS,
+       LOCAL_PROTECTION, AXI_ERROR, CQ_OVERFLOW
+     - ``retry_*``, ``rnr_exceeded``, ``prot_*``, ``read_bad_*``,
+       ``read_error``, ``prot_page_list_error``, ``receive_write_error``,
+       ``cq_overflow``, ``error_storm*``
+     - Cause in ``QUERY_QP``, FLUSH completions, and ``ERR_QP`` and
+       ``IRQ_STATUS`` in several of them.
+     - None.
+   * - Error cause HOST_REQUEST
+     - ``qperr_command_*``, ``error_storm*``
+     - ``error_storm`` checks the cause after MODIFY_QP to ERROR.
+     - ``qperr_command_*`` never read the cause.
+   * - Error cause LOCAL_LENGTH
+     - ``send_too_long``
+     - The receive CQE carries LOCAL_LENGTH, b's QP moves to ERROR with that
+       cause and nothing lands past the buffer.
+     - Untested before ``send_too_long``, which fails (case A1). The
+       specification does not say what the requester sees.
+   * - Error causes REMOTE_INVALID and REMOTE_SEQUENCE
+     - None
+     - Nothing.
+     - The specification names no event that sets either, so no test can be
+       written from it.
+   * - ``irq_err`` with ``IRQ_ENABLE``
+     - ``error_storm*``
+     - Low before any fault is made, high with QP_ERROR and AXI_ERROR enabled
+       and set, low once they are cleared.
+     - Untested before ``error_storm``.
+   * - Each reset alone in mid-traffic, and an access in the first cycle after
+     - ``core_reset``, ``core_reset_tap_*``, ``tap_reset_*``
+     - Reset values, INIT_DONE, nothing from before the reset lands after it,
+       a frame, a register access, a doorbell and a TAP shift in the first
+       cycle after the reset.
+     - None.
+
+Most of the new tests are in ``dv/tb/tb_tests_storm.cpp``. Each one that the
+model can run also runs between two reference models (``_model``), which checks
+the test against the specification as the model reads it. The model's host port
+makes no read errors, so ``error_storm_model`` leaves out the ``axi`` cause.
+
+``error_storm`` opens two bystander QP pairs with traffic both ways and one victim
+pair from a to b for each cause: a WRITE with a wrong remote key, so that b NAKs
+it (``nak``), a WRITE with a wrong local key (``lkey``), a host read error on 64
+bytes of the next payload (``axi``), and MODIFY_QP to ERROR (``modify``). Each
+victim gets one WQE every 100 to 600 cycles, a random mix of all four operations,
+and its fault comes after a quarter to a half of its WQEs are posted, while at
+least two are open. Its doorbells keep coming after the fault. The host read
+latency is 1 to 1,000 cycles. Every send CQE must carry the opcode and length of
+its WQE and OK or FLUSH, and a WQE posted once the error was visible, or the
+failing one itself, must flush. Each victim must end in ERROR with its cause and
+drain, its peer must stay in RTS unless it found the fault, and no placement
+write may be requested for a victim after its error was visible. The peers are
+then moved to ERROR, and every receive WQE they held must complete. The
+specification does not say whether receive WQEs posted while a QP is in ERROR
+complete, so those are allowed to stay open. ``error_storm_dense`` runs six
+victims with a doorbell every 16 to 200 cycles. Outside the suite we ran the
+test binary on 14 more seeds: eight like ``error_storm_dense``, three more like
+it with 1 % drop and 3 % reordering on the link, and three with eight victims
+(four by MODIFY_QP, four by host read errors) at MTU 256 with a doorbell every 8
+to 64 cycles. All passed, so no run has shown the flush-walk hazard of review
+row RD-11.
+
+``send_too_long`` posts a receive buffer of 3,000 bytes under a SEND of 5,000.
+``drop_order`` puts frames with two faults each into b's receive MAC and checks
+that every frame is counted once, under the reason that comes first in the drop
+table. ``class_spread`` runs one QP pair in each class with its own CQs on UDP
+port 4791. ``register_edges`` checks unknown command codes, a QPN of 1,024 and
+up, a TICK of 0, unmapped and read-only addresses, the IR capture value and
+BYPASS, and then runs a short flow. ``retry_rto_max`` is ``retry_exceeded`` with
+``RTO_MAX`` at 300 ticks, so the resend gaps grow from 200 ticks to 300 and stay
+there. ``loss_dupack_1`` and ``loss_dupack_15`` are ``loss_dupack`` with the
+duplicate-ACK threshold at the ends of its range.
+
+The results below are from one run of these lines alone (``ONLY`` set to their
+names, ``JOBS=2``, the same runner as ``make test``) on the shared machine at a
+load of about 17. The model-only runs each took under a second of processor
+time. Together the new RTL runs add 100 processor-seconds to the suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 15 15
+
+   * - Test
+     - Result
+     - Cycles
+     - Processor s
+   * - ``error_storm`` (seeds 602, 603, 604)
+     - Pass
+     - 28,702 to 40,147
+     - 9, 13, 10
+   * - ``error_storm_dense``
+     - Pass
+     - 38,034
+     - 13
+   * - ``send_too_long``
+     - Fails, listed (case A1)
+     - 11,635
+     - 4
+   * - ``drop_order``
+     - Pass
+     - 43,839
+     - 14
+   * - ``class_spread``
+     - Pass
+     - 41,512
+     - 13
+   * - ``register_edges``
+     - Pass
+     - 11,509
+     - 4
+   * - ``retry_rto_max``
+     - Pass
+     - 31,015
+     - 10
+   * - ``loss_dupack_1``, ``loss_dupack_15``
+     - Pass
+     - 15,095 and 14,967
+     - 5, 5
+
 Not covered yet
 ---------------
 
@@ -2500,7 +2889,9 @@ without loss, and the protection, error, counter, TAP and reset tests above run
 on two QP pairs. The many-QP tests cover targets 2 and 3, class kinds, pacers,
 pool exhaustion and a burst of ACKs and NAKs, and ``loss_target_bitmap``
 measures target 4. ``cq_overflow`` covers a full CQ and ``cq_interrupts`` the
-CQ interrupts with their moderation. The CQ interrupt under a CQ overflow and
-``irq_err`` with ``IRQ_ENABLE`` set are not tested at the top level yet. The reference model keeps no class scheduler, pool reservations or class
-counters, so the many-QP tests need RTL on both sides. Failing cases, and the
+CQ interrupts with their moderation, and ``error_storm`` checks ``irq_err`` with
+``IRQ_ENABLE`` set. The CQ interrupt under a CQ overflow is not tested at the top
+level yet, and the table above lists the other gaps. The reference model keeps no
+class scheduler, pool reservations or class counters, so the many-QP tests need
+RTL on both sides. Failing cases, and the
 tests that found them, are kept in ``dv/tests/failures.md``.

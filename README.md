@@ -242,6 +242,14 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 - Every write uses AWID 0 and at most 16 CQE writes wait for their responses, so once a slow
   write response has 16 CQE writes behind it, the CQEs of every QP wait for it, as the
   specification states (case I1, `completion_isolation`).
+- A SEND longer than its receive buffer moves the receiving QP to ERROR with cause
+  LOCAL_LENGTH, but its receive CQE carries FLUSH instead of LOCAL_LENGTH (case A1,
+  `send_too_long`).
+- The specification names no event that sets REMOTE_INVALID or REMOTE_SEQUENCE, leaves open
+  which frames the packet and byte counters count, and does not state what a payload read
+  error leaves on the line, the transport length rules of the LENGTH drop, or whether receive
+  WQEs posted while a QP is in ERROR complete. The requirements coverage table in
+  `doc/verification.rst` lists these and the other gaps of the top-level tests.
 - A retransmitted packet is translated again through the `vdl_mpt` cache; only the re-read WQE
   is reused across the PSNs of one message.
 - A READ response that places no payload carries the fence of the write before it, and its QP
