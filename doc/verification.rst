@@ -2772,8 +2772,9 @@ that now closes it. The tests added for this table are described after it.
      - None.
    * - Error cause HOST_REQUEST
      - ``qperr_command_*``, ``error_storm*``
-     - ``error_storm`` checks the cause after MODIFY_QP to ERROR.
-     - ``qperr_command_*`` never read the cause.
+     - The cause after MODIFY_QP to ERROR, on both sides in ``qperr_command_*``.
+     - ``qperr_command_*`` did not read the cause before. They now do, as
+       ``qperr_remote_nak`` checks REMOTE_ACCESS on both sides.
    * - Error cause LOCAL_LENGTH
      - ``send_too_long``
      - The receive CQE carries LOCAL_LENGTH, b's QP moves to ERROR with that

@@ -821,6 +821,12 @@ bool test_qp_error(Bench& b) {
   if (!failed) VDL_ERROR("the victim QP was never sent to ERROR");
   if (!late_wqes.empty()) VDL_ERROR("%zu WQEs posted after the error never completed", late_wqes.size());
 
+  // Both sides show the cause of their own move to ERROR
+  if (ok) {
+    int cause = via == "command" ? int(VDL_ST_HOST_REQUEST) : int(VDL_ST_REMOTE_ACCESS);
+    for (int s = 0; s < 2; s++) expect_qp(b, s, qpn[s], VDL_QPS_ERROR, cause);
+  }
+
   // Both sides drain, go back to RESET and carry a clean second round on the same QPNs
   for (int s = 0; s < 2 && ok; s++) {
     if ((query_word(b, s, qpn[s]) & 7) != VDL_QPS_ERROR) b.host[s]->modify_state(qpn[s], VDL_QPS_ERROR);
