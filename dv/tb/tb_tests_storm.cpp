@@ -31,6 +31,7 @@ struct Victim {
   Lane lane;
   std::string cause;
   uint32_t expected_cause = 0;
+  uint32_t peer_cause = 0;
   size_t trigger_after = 0;
   bool triggered = false;
   uint64_t triggered_at = 0;
@@ -38,6 +39,7 @@ struct Victim {
   uint64_t visible_at[2] = {UINT64_MAX, UINT64_MAX};
   bool b_fails = false;
   size_t receives_after_error = 0;
+  std::string detail;
 };
 
 uint64_t key(int side, uint32_t qpn, uint16_t index) { return uint64_t(side) << 40 | uint64_t(qpn) << 16 | index; }
@@ -57,7 +59,7 @@ bool test_error_storm(Bench& b) {
   uint64_t gap_max = uint64_t(b.opt.num("post_gap_max", 600));
   std::vector<std::string> causes;
   {
-    std::string list = b.opt.str("causes", "nak,lkey,axi,modify");
+    std::string list = b.opt.str("causes", "nak,lkey,axi,modify,peer");
     size_t start = 0;
     while (start <= list.size()) {
       size_t comma = std::min(list.find(',', start), list.size());
@@ -82,11 +84,12 @@ bool test_error_storm(Bench& b) {
   std::vector<Lane*> bystanders = {&bystander, &bystander_ba, &second, &second_ba};
 
   std::vector<Victim> victims(causes.size());
+  int retry = b.qp[0].retry_limit, peer_retry = int(b.opt.num("peer_retry", 1));
   for (size_t v = 0; v < causes.size(); v++) {
     Victim& victim = victims[v];
     victim.cause = causes[v];
     if (victim.cause == "nak") {
-      victim.expected_cause = VDL_ST_REMOTE_ACCESS;
+      victim.expected_cause = victim.peer_cause = VDL_ST_REMOTE_ACCESS;
       victim.b_fails = true;
     } else if (victim.cause == "lkey") {
       victim.expected_cause = VDL_ST_LOCAL_PROTECTION;
@@ -98,10 +101,17 @@ bool test_error_storm(Bench& b) {
       }
     } else if (victim.cause == "modify") {
       victim.expected_cause = VDL_ST_HOST_REQUEST;
+    } else if (victim.cause == "peer") {
+      victim.expected_cause = VDL_ST_RETRY_EXCEEDED;
+      victim.peer_cause = VDL_ST_HOST_REQUEST;
+      victim.b_fails = true;
     } else {
       VDL_ERROR("unknown cause %s", victim.cause.c_str());
       return false;
     }
+    // The requester of a pair whose responder is sent to ERROR runs out of retries, so its limit
+    // is kept short
+    b.qp[0].retry_limit = victim.cause == "peer" ? peer_retry : retry;
     if (!open_lane(b, victim.lane, uint32_t(20 + v), uint32_t(40 + v), false)) return false;
     use_lane(b, victim.lane);
     victim.lane.flow = make_flow(b, 0, count, rng.fork(10 + v));
@@ -149,7 +159,13 @@ bool test_error_storm(Bench& b) {
 
   int cqe_faults = 0;
   size_t flushed = 0, ok_after_trigger = 0;
+  int64_t trace_qpn = b.opt.num("trace_qpn", -1);
   b.board.cqe_hook = [&](int side, int, const Cqe& c) {
+    Victim* traced = trace_qpn >= 0 ? find_victim(0, uint32_t(trace_qpn)) : nullptr;
+    if (traced && c.qpn == traced->lane.qp[side].qpn)
+      std::printf("cycle %llu: %c's QP %u CQE for WQE %u, opcode %u, status %u, length %u\n",
+                  (unsigned long long)b.world->cycle, side ? 'b' : 'a', c.qpn, c.wqe_index, c.opcode, c.status,
+                  c.byte_len);
     if (c.opcode >= 4) return;
     auto it = posted.find(key(side, c.qpn, c.wqe_index));
     if (it == posted.end()) {
@@ -255,6 +271,13 @@ bool test_error_storm(Bench& b) {
           uint64_t va = m.read() ? f.src.va : m.src + m.length / 2;
           uint64_t phys = f.src.translate(va, 1)[0].phys & ~63ull;
           rtl_a->inject_error(phys, phys + 64, true);
+          char text[96];
+          std::snprintf(text, sizeof text, ", read error on 64 bytes at %#llx in message %zu",
+                        (unsigned long long)phys, pick);
+          v.detail = text;
+        } else if (v.cause == "peer") {
+          b.host[1]->modify_state(v.lane.qp[1].qpn, VDL_QPS_ERROR);
+          v.visible_at[1] = b.world->cycle;
         } else {
           b.host[0]->modify_state(v.lane.qp[0].qpn, VDL_QPS_ERROR);
           v.visible_at[0] = b.world->cycle;
@@ -323,7 +346,7 @@ bool test_error_storm(Bench& b) {
     uint32_t qa = v.lane.qp[0].qpn, qb = v.lane.qp[1].qpn;
     expect_qp(b, 0, qa, VDL_QPS_ERROR, int(v.expected_cause));
     if (!wait_drained(b, 0, qa)) ok = false;
-    expect_qp(b, 1, qb, v.b_fails ? VDL_QPS_ERROR : VDL_QPS_RTS, v.b_fails ? int(v.expected_cause) : -1);
+    expect_qp(b, 1, qb, v.b_fails ? VDL_QPS_ERROR : VDL_QPS_RTS, v.b_fails ? int(v.peer_cause) : -1);
   }
 
   // The peers are then sent to ERROR, and every receive WQE they held must complete. The
@@ -379,8 +402,8 @@ bool test_error_storm(Bench& b) {
               "%d placement beats requested before an error and seen after it\n",
               victims.size(), flushed, ok_after_trigger, landed_late);
   for (Victim& v : victims)
-    std::printf("  QP %u (%s): fault at cycle %llu, ERROR seen at a %llu\n", v.lane.qp[0].qpn, v.cause.c_str(),
-                (unsigned long long)v.triggered_at, (unsigned long long)v.visible_at[0]);
+    std::printf("  QP %u (%s): fault at cycle %llu%s, ERROR seen at a %llu\n", v.lane.qp[0].qpn, v.cause.c_str(),
+                (unsigned long long)v.triggered_at, v.detail.c_str(), (unsigned long long)v.visible_at[0]);
   return ok;
 }
 

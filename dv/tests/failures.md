@@ -1321,3 +1321,40 @@ here after its fix, with its status, so that the test that found it is known.
 - Suspect: not named. The case was written from the ports and the
   specification, without reading the RTL.
 - Status: open, listed in `dv/tests/known_issues.txt`.
+
+## A2: WQEs complete OK after an earlier WQE of their QP flushed (error_storm_loss)
+
+- Stimulus: `error_storm_loss` (seed 822). Two bystander QP pairs carry traffic
+  both ways, and six victim pairs from a to b (QPs 20 to 25 at a, 40 to 45 at b)
+  each get a random mix of SEND, WRITE, WRITE with immediate and READ of up to
+  8,000 bytes, one WQE every 16 to 200 cycles, 32 per QP, at a 1 KB MTU. Host
+  read latency is 1 to 1,000 cycles, the link drops 1 % and reorders 3 % of the
+  frames in each direction, and the tick is 16 cycles with RTO_INIT 100 ticks.
+  At cycle 11,522 the host port of a starts to answer SLVERR to every read of
+  64 bytes at 0x100299180, which lie in the payload of QP 21's WQE 12 (a SEND of
+  6 bytes). The other victims are sent to ERROR by other causes at about the
+  same time. `--trace_qpn=21` added to the line prints every CQE of QP 21 at a
+  and of its peer, QP 41, at b.
+- Expected: QP 21 moves to ERROR with cause AXI_ERROR, and every WQE that has
+  not completed then completes with FLUSH, in post order (Queue pair state
+  machine). A send WQE after a READ cannot complete before it, because UNA never
+  passes a READ PSN whose response has not arrived and send completions come in
+  post order (Completion queues, Sending). So once WQE 7 has flushed, WQEs 8 and
+  later must flush too. The reference model flushes every WQE it has not
+  completed when its QP enters ERROR.
+- Seen (CQEs as polled every 16 cycles): WQEs 0 to 6 of QP 21 complete OK by
+  cycle 15,200. WQE 7, a READ of 1,162 bytes, completes with FLUSH at cycle
+  15,456, and `QUERY_QP` shows QP 21 in ERROR at cycle 15,907. WQEs 8, 9 and 10,
+  WRITEs with immediate of 45, 1,264 and 387 bytes, then complete with status OK
+  at cycles 17,776 to 17,792, and WQEs 11 to 31 with FLUSH. Opcode and length of
+  every CQE are right. At b, QP 41 completed the three RECV_IMM of those WRITEs
+  with OK at cycles 14,160 to 14,992, and the SEND of WQE 11 with OK at cycle
+  15,872, and the bytes at b are right. QP 21 ends in ERROR with cause AXI_ERROR
+  and drains. The capture is `build/tests/error_storm_loss.pcap`.
+- The same settings passed on seeds 605 and 801 to 804 without loss on the link
+  and on seed 821 with it, and seeds 701 to 708 (without loss) and 711 to 713
+  (with it) passed with a second MODIFY_QP victim in place of the one whose
+  responder is sent to ERROR.
+- Suspect: not named. The case was written from the ports and the
+  specification, without reading the RTL.
+- Status: open, listed in `dv/tests/known_issues.txt`.
