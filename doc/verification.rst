@@ -2751,8 +2751,9 @@ that now closes it. The tests added for this table are described after it.
        once, no block held after the drain. ``error_storm`` adds the causes
        below, doorbells that keep coming, and opcode, length and status of
        every send CQE.
-     - ``qperr_*`` compare opcode and length only of WQEs posted after the
-       error. ``error_storm`` does not take a snapshot.
+     - ``error_storm_loss`` fails (case A2). ``qperr_*`` compare opcode and
+       length only of WQEs posted after the error. ``error_storm`` does not
+       take a snapshot.
    * - Pool exhaustion
      - ``qps_pool_exhaustion``
      - POOL drops counted per class, no deadlock, every block back.
@@ -2806,7 +2807,9 @@ makes no read errors, so ``error_storm_model`` leaves out the ``axi`` cause.
 ``error_storm`` opens two bystander QP pairs with traffic both ways and one victim
 pair from a to b for each cause: a WRITE with a wrong remote key, so that b NAKs
 it (``nak``), a WRITE with a wrong local key (``lkey``), a host read error on 64
-bytes of the next payload (``axi``), and MODIFY_QP to ERROR (``modify``). Each
+bytes of the next payload (``axi``), MODIFY_QP to ERROR (``modify``), and
+MODIFY_QP to ERROR of the responder at b, after which a's QP, with a retry limit
+of 1, must end with RETRY_EXCEEDED (``peer``). Each
 victim gets one WQE every 100 to 600 cycles, a random mix of all four operations,
 and its fault comes after a quarter to a half of its WQEs are posted, while at
 least two are open. Its doorbells keep coming after the fault. The host read
@@ -2818,12 +2821,19 @@ write may be requested for a victim after its error was visible. The peers are
 then moved to ERROR, and every receive WQE they held must complete. The
 specification does not say whether receive WQEs posted while a QP is in ERROR
 complete, so those are allowed to stay open. ``error_storm_dense`` runs six
-victims with a doorbell every 16 to 200 cycles. Outside the suite we ran the
-test binary on 14 more seeds: eight like ``error_storm_dense``, three more like
-it with 1 % drop and 3 % reordering on the link, and three with eight victims
-(four by MODIFY_QP, four by host read errors) at MTU 256 with a doorbell every 8
-to 64 cycles. All passed, so no run has shown the flush-walk hazard of review
-row RD-11.
+victims with a doorbell every 16 to 200 cycles, and ``error_storm_loss`` the same
+with 1 % drop and 3 % reordering on the link. ``--trace_qpn=N`` prints every CQE
+of victim QP N at a and of its peer at b.
+
+``error_storm_loss`` fails (case A2): three WRITEs with immediate of a QP in
+ERROR complete OK after the READ posted before them has flushed. Outside the
+suite we ran the test binary on 24 more seeds, all of which passed: 701 to 708
+like ``error_storm_dense`` and 711 to 713 like ``error_storm_loss``, both with a
+second MODIFY_QP victim in place of ``peer``, 721 to 723 with eight victims (four
+by MODIFY_QP, four by host read errors) at MTU 256 with a doorbell every 8 to 64
+cycles, 801 to 804 like ``error_storm_dense``, 811 to 814 like ``error_storm``,
+and 821 like ``error_storm_loss``. No run showed a WQE that never completed, the
+outcome of the flush-walk hazard of review row RD-11.
 
 ``send_too_long`` posts a receive buffer of 3,000 bytes under a SEND of 5,000.
 ``drop_order`` puts frames with two faults each into b's receive MAC and checks
@@ -2839,7 +2849,8 @@ duplicate-ACK threshold at the ends of its range.
 The results below are from one run of these lines alone (``ONLY`` set to their
 names, ``JOBS=2``, the same runner as ``make test``) on the shared machine at a
 load of about 17. The model-only runs each took under a second of processor
-time. Together the new RTL runs add 100 processor-seconds to the suite.
+time. Together the new RTL runs add 112 processor-seconds to the suite. The
+error cause checks added to ``qperr_*`` are four ``QUERY_QP`` commands each.
 
 .. list-table::
    :header-rows: 1
@@ -2851,11 +2862,15 @@ time. Together the new RTL runs add 100 processor-seconds to the suite.
      - Processor s
    * - ``error_storm`` (seeds 602, 603, 604)
      - Pass
-     - 28,702 to 40,147
-     - 9, 13, 10
+     - 31,659 to 38,158
+     - 12, 10, 9
    * - ``error_storm_dense``
      - Pass
-     - 38,034
+     - 45,815
+     - 13
+   * - ``error_storm_loss``
+     - Fails, listed (case A2)
+     - 43,853
      - 13
    * - ``send_too_long``
      - Fails, listed (case A1)

@@ -245,6 +245,9 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 - A SEND longer than its receive buffer moves the receiving QP to ERROR with cause
   LOCAL_LENGTH, but its receive CQE carries FLUSH instead of LOCAL_LENGTH (case A1,
   `send_too_long`).
+- When several QPs are sent to ERROR under traffic with loss on the link, WRITEs with immediate
+  of a QP in ERROR completed OK after the READ posted before them had flushed (case A2,
+  `error_storm_loss`).
 - The specification names no event that sets REMOTE_INVALID or REMOTE_SEQUENCE, leaves open
   which frames the packet and byte counters count, and does not state what a payload read
   error leaves on the line, the transport length rules of the LENGTH drop, or whether receive
