@@ -194,6 +194,21 @@ bool test_error_storm(Bench& b) {
     posted.erase(it);
   };
 
+  // Frames of the traced pair as they leave and as they are delivered
+  if (Victim* traced = trace_qpn >= 0 ? find_victim(0, uint32_t(trace_qpn)) : nullptr) {
+    auto trace_frame = [&b, traced](const char* what, int side, const vdl::Packet& k, bool sent) {
+      if (k.qpn != traced->lane.qp[sent ? 1 - side : side].qpn) return;
+      std::printf("cycle %llu: %s %c %s flags %u syndrome %u\n", (unsigned long long)b.world->cycle, what,
+                  side ? 'b' : 'a', k.describe().c_str(), k.flags, k.syndrome);
+    };
+    b.board.tx_hook = [trace_frame](int side, const vdl::Packet& k, uint64_t) {
+      trace_frame("sent by", side, k, true);
+    };
+    b.board.rx_hook = [trace_frame](int side, const vdl::Packet& k, uint64_t) {
+      trace_frame("delivered to", side, k, false);
+    };
+  }
+
   // No placement write of a failed QP may be requested once its error is visible
   int late = 0, landed_late = 0;
   b.board.requested_write_hook = [&](int side, uint64_t address, uint64_t length, uint64_t requested_at) {
@@ -344,7 +359,13 @@ bool test_error_storm(Bench& b) {
   // fault was the peer's to find
   for (Victim& v : victims) {
     uint32_t qa = v.lane.qp[0].qpn, qb = v.lane.qp[1].qpn;
-    expect_qp(b, 0, qa, VDL_QPS_ERROR, int(v.expected_cause));
+    // A NAK lost on the link leaves the requester to run out of retries against a peer in ERROR
+    uint32_t word = query_word(b, 0, qa), cause = (word >> 4) & 15;
+    bool lost_nak_allowed = v.cause == "nak" && b.world->link[1]->config_.drop > 0;
+    if ((word & 7) != VDL_QPS_ERROR ||
+        (cause != v.expected_cause && !(lost_nak_allowed && cause == VDL_ST_RETRY_EXCEEDED)))
+      VDL_ERROR("side 0 QP %u: state %u cause %u, expected state %u cause %u%s", qa, word & 7, cause, VDL_QPS_ERROR,
+                v.expected_cause, lost_nak_allowed ? " or RETRY_EXCEEDED" : "");
     if (!wait_drained(b, 0, qa)) ok = false;
     expect_qp(b, 1, qb, v.b_fails ? VDL_QPS_ERROR : VDL_QPS_RTS, v.b_fails ? int(v.peer_cause) : -1);
   }
@@ -379,7 +400,10 @@ bool test_error_storm(Bench& b) {
     if (!rtl_a->irq_err()) VDL_ERROR("side a irq_err is low with IRQ_STATUS %08x enabled", status);
     uint32_t err_qp = b.endpoint[0]->reg_read(VDL_REG_ERR_QP);
     Victim* named = find_victim(0, err_qp & 0x3FF);
-    if (!named || ((err_qp >> 16) & 15) != named->expected_cause)
+    uint32_t named_cause = (err_qp >> 16) & 15;
+    bool lost_nak = named && named->cause == "nak" && b.world->link[1]->config_.drop > 0 &&
+                    named_cause == VDL_ST_RETRY_EXCEEDED;
+    if (!named || (named_cause != named->expected_cause && !lost_nak))
       VDL_ERROR("side a ERR_QP %08x names no victim with its cause", err_qp);
     b.endpoint[0]->reg_write(VDL_REG_IRQ_STATUS, VDL_IRQ_CQ_OVERFLOW | VDL_IRQ_QP_ERROR | VDL_IRQ_AXI_ERROR);
     b.world->run(8);
@@ -402,8 +426,10 @@ bool test_error_storm(Bench& b) {
               "%d placement beats requested before an error and seen after it\n",
               victims.size(), flushed, ok_after_trigger, landed_late);
   for (Victim& v : victims)
-    std::printf("  QP %u (%s): fault at cycle %llu%s, ERROR seen at a %llu\n", v.lane.qp[0].qpn, v.cause.c_str(),
-                (unsigned long long)v.triggered_at, v.detail.c_str(), (unsigned long long)v.visible_at[0]);
+    std::printf("  QP %u (%s): fault at cycle %llu%s, ERROR seen at a %llu, RES0 %08x at a and %08x at b\n",
+                v.lane.qp[0].qpn, v.cause.c_str(), (unsigned long long)v.triggered_at, v.detail.c_str(),
+                (unsigned long long)v.visible_at[0], query_word(b, 0, v.lane.qp[0].qpn),
+                query_word(b, 1, v.lane.qp[1].qpn));
   return ok;
 }
 

@@ -1329,7 +1329,8 @@ here after its fix, with its status, so that the test that found it is known.
   each get a random mix of SEND, WRITE, WRITE with immediate and READ of up to
   8,000 bytes, one WQE every 16 to 200 cycles, 32 per QP, at a 1 KB MTU. Host
   read latency is 1 to 1,000 cycles, the link drops 1 % and reorders 3 % of the
-  frames in each direction, and the tick is 16 cycles with RTO_INIT 100 ticks.
+  frames in each direction, and the tick is 16 cycles with RTO_INIT 100 ticks
+  and RTO_MAX 400 ticks (the run gives the same CQEs at the default RTO_MAX).
   At cycle 11,522 the host port of a starts to answer SLVERR to every read of
   64 bytes at 0x100299180, which lie in the payload of QP 21's WQE 12 (a SEND of
   6 bytes). The other victims are sent to ERROR by other causes at about the
@@ -1351,10 +1352,9 @@ here after its fix, with its status, so that the test that found it is known.
   with OK at cycles 14,160 to 14,992, and the SEND of WQE 11 with OK at cycle
   15,872, and the bytes at b are right. QP 21 ends in ERROR with cause AXI_ERROR
   and drains. The capture is `build/tests/error_storm_loss.pcap`.
-- The same settings passed on seeds 605 and 801 to 804 without loss on the link
-  and on seed 821 with it, and seeds 701 to 708 (without loss) and 711 to 713
-  (with it) passed with a second MODIFY_QP victim in place of the one whose
-  responder is sent to ERROR.
+- No other seed has shown it. The same settings passed on seeds 821, 831 to 833,
+  835, 836 and 851 to 858, and without loss on the link on 605 and 801 to 804.
+  The seeds run outside the suite are listed in the test plan.
 - Suspect: not named. The case was written from the ports and the
   specification, without reading the RTL.
 - Status: open, listed in `dv/tests/known_issues.txt`.
