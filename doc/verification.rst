@@ -2822,18 +2822,60 @@ then moved to ERROR, and every receive WQE they held must complete. The
 specification does not say whether receive WQEs posted while a QP is in ERROR
 complete, so those are allowed to stay open. ``error_storm_dense`` runs six
 victims with a doorbell every 16 to 200 cycles, and ``error_storm_loss`` the same
-with 1 % drop and 3 % reordering on the link. ``--trace_qpn=N`` prints every CQE
-of victim QP N at a and of its peer at b.
+with 1 % drop and 3 % reordering on the link. When the link drops the remote
+access NAK, the requester can only run out of retries against a peer in ERROR,
+so with loss the ``nak`` victim may also end with RETRY_EXCEEDED, and
+``error_storm_loss`` sets ``RTO_MAX`` to 400 ticks so that this ends within the
+stall limit. On seed 834 the link dropped that NAK, and at the default
+``RTO_MAX`` the backed-off retries took longer than the stall limit of 300,000
+cycles, so the run reported a hang that the specification allows.
+``--trace_qpn=N`` prints every CQE of victim QP N at a and of its peer at b, and
+every frame of the pair as it leaves and as it is delivered.
 
 ``error_storm_loss`` fails (case A2): three WRITEs with immediate of a QP in
 ERROR complete OK after the READ posted before them has flushed. Outside the
-suite we ran the test binary on 24 more seeds, all of which passed: 701 to 708
-like ``error_storm_dense`` and 711 to 713 like ``error_storm_loss``, both with a
-second MODIFY_QP victim in place of ``peer``, 721 to 723 with eight victims (four
-by MODIFY_QP, four by host read errors) at MTU 256 with a doorbell every 8 to 64
-cycles, 801 to 804 like ``error_storm_dense``, 811 to 814 like ``error_storm``,
-and 821 like ``error_storm_loss``. No run showed a WQE that never completed, the
-outcome of the flush-walk hazard of review row RD-11.
+suite we ran the test binary on 43 more seeds, listed below. Apart from the lost
+NAK of seed 834, none left a WQE without its completion, which is how the
+flush-walk hazard of review row RD-11 would show.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 60 20
+
+   * - Seeds
+     - Settings
+     - Result
+   * - 701 to 708
+     - As ``error_storm_dense``, with a second MODIFY_QP victim in place of
+       ``peer``
+     - Pass
+   * - 711 to 713
+     - As ``error_storm_loss`` at the default ``RTO_MAX``, with a second
+       MODIFY_QP victim in place of ``peer``
+     - Pass
+   * - 721 to 723
+     - Eight victims (four by MODIFY_QP, four by host read errors) at MTU 256,
+       a doorbell every 8 to 64 cycles
+     - Pass
+   * - 801 to 804
+     - As ``error_storm_dense``
+     - Pass
+   * - 811 to 814
+     - As ``error_storm``
+     - Pass
+   * - 821
+     - As ``error_storm_loss`` at the default ``RTO_MAX``
+     - Pass
+   * - 831 to 836
+     - As ``error_storm_loss`` at the default ``RTO_MAX``
+     - Pass, but for the lost NAK of 834 above
+   * - 841 to 846
+     - As ``error_storm_dense`` at MTU 4,096 with messages up to 20,000 bytes,
+       2 % drop and 5 % reordering
+     - Pass
+   * - 851 to 858
+     - As ``error_storm_loss``
+     - Pass
 
 ``send_too_long`` posts a receive buffer of 3,000 bytes under a SEND of 5,000.
 ``drop_order`` puts frames with two faults each into b's receive MAC and checks
@@ -2862,15 +2904,15 @@ error cause checks added to ``qperr_*`` are four ``QUERY_QP`` commands each.
      - Processor s
    * - ``error_storm`` (seeds 602, 603, 604)
      - Pass
-     - 31,659 to 38,158
-     - 12, 10, 9
+     - 31,939 to 38,438
+     - 11, 11, 9
    * - ``error_storm_dense``
      - Pass
-     - 45,815
+     - 46,151
      - 13
    * - ``error_storm_loss``
      - Fails, listed (case A2)
-     - 43,853
+     - 44,189
      - 13
    * - ``send_too_long``
      - Fails, listed (case A1)
