@@ -2833,7 +2833,11 @@ cycles, so the run reported a hang that the specification allows.
 every frame of the pair as it leaves and as it is delivered.
 
 ``error_storm_loss`` fails (case A2): three WRITEs with immediate of a QP in
-ERROR complete OK after the READ posted before them has flushed. Outside the
+ERROR complete OK after the READ posted before them has flushed. Their ACK
+arrived within a few tens of cycles of the QP's move to ERROR, and the
+specification does not say whether a WQE that has met its completion rule but
+waits behind an earlier one flushes, so the case may end in a change of the
+specification rather than of the design. Outside the
 suite we ran the test binary on 43 more seeds, listed below. Apart from the lost
 NAK of seed 834, none left a WQE without its completion, which is how the
 flush-walk hazard of review row RD-11 would show.

@@ -1352,6 +1352,20 @@ here after its fix, with its status, so that the test that found it is known.
   with OK at cycles 14,160 to 14,992, and the SEND of WQE 11 with OK at cycle
   15,872, and the bytes at b are right. QP 21 ends in ERROR with cause AXI_ERROR
   and drains. The capture is `build/tests/error_storm_loss.pcap`.
+- Frames of the pair (`--trace_qpn=21`, cycles at which the link hands them to
+  a): WQE 7 is the READ request at PSNs 271 and 272, and both of its responses
+  reach a, at 15,084 and 15,400. WQEs 8 to 10 are PSNs 273 to 276, and ACKs with
+  cumulative PSN 276 and 277 reach a at 15,417 and 15,425. WQE 12 is PSN 278,
+  whose frame leaves a at 15,587 and never reaches b. So the ACK that covers
+  WQEs 8 to 10 arrived within a few tens of cycles of QP 21's move to ERROR,
+  and from the ports we cannot tell which came first.
+- Open point of the specification: if the move came first, the ACK must be
+  ignored (ACKs are processed only in RTS) and OK is wrong on any reading. If
+  the ACK came first, WQEs 8 to 10 had met the completion rule but were still
+  waiting behind the READ's placement writes, and the specification does not
+  say whether such a WQE is "outstanding" and flushes. The reference model and
+  the scoreboard flush it. Either way the data of WQEs 8 to 10 reached b and
+  was acknowledged, so no data is lost or corrupted.
 - No other seed has shown it. The same settings passed on seeds 821, 831 to 833,
   835, 836 and 851 to 858, and without loss on the link on 605 and 801 to 804.
   The seeds run outside the suite are listed in the test plan.
