@@ -1302,3 +1302,77 @@ here after its fix, with its status, so that the test that found it is known.
   cycles overall, which such a wait would explain. This is not confirmed, as no
   RTL was read.
 - Status: open.
+
+## A1: a SEND longer than its receive buffer completes its RECV with FLUSH, not LOCAL_LENGTH
+
+- Stimulus: `send_too_long` (seed 612). QP 5 at a talks to QP 9 at b at a 1 KB
+  MTU, with RTO_INIT 100 ticks of 16 cycles and a retry limit of 1. b posts one
+  receive WQE (index 0) with a 3,000-byte buffer, and a posts one SEND of 5,000
+  bytes (SQ index 0) on it. A second QP pair (6 and 10) carries eight messages
+  each way.
+- Expected: Work requests says that a SEND longer than its receive buffer
+  completes with status LOCAL_LENGTH and moves the QP to ERROR. So b's receive
+  CQE for index 0 carries LOCAL_LENGTH (9), b's QP 9 is in ERROR with cause
+  LOCAL_LENGTH, and no byte lands past the buffer. The reference model does
+  exactly that (`send_too_long_model`).
+- Seen: b's receive CQE for index 0, polled at cycle 6,496, carries status
+  FLUSH (1). b's QP 9 is in ERROR with cause LOCAL_LENGTH, nothing lands past
+  the buffer, and the other pair completes exactly in RTS. a's SEND completes
+  with FLUSH, and a's QP 5 ends in ERROR with cause REMOTE_INVALID (`QUERY_QP`
+  RES0 0x154), where the model's requester ends with RETRY_EXCEEDED. The
+  specification does not say what the requester sees in this case, so the test
+  does not check it.
+- Suspect: not named. The case was written from the ports and the
+  specification, without reading the RTL.
+- Status: open, listed in `dv/tests/known_issues.txt`.
+
+## A2: WQEs complete OK after an earlier WQE of their QP flushed (error_storm_loss)
+
+- Stimulus: `error_storm_loss` (seed 822). Two bystander QP pairs carry traffic
+  both ways, and six victim pairs from a to b (QPs 20 to 25 at a, 40 to 45 at b)
+  each get a random mix of SEND, WRITE, WRITE with immediate and READ of up to
+  8,000 bytes, one WQE every 16 to 200 cycles, 32 per QP, at a 1 KB MTU. Host
+  read latency is 1 to 1,000 cycles, the link drops 1 % and reorders 3 % of the
+  frames in each direction, and the tick is 16 cycles with RTO_INIT 100 ticks
+  and RTO_MAX 400 ticks (the run gives the same CQEs at the default RTO_MAX).
+  At cycle 11,522 the host port of a starts to answer SLVERR to every read of
+  64 bytes at 0x100299180, which lie in the payload of QP 21's WQE 12 (a SEND of
+  6 bytes). The other victims are sent to ERROR by other causes at about the
+  same time. `--trace_qpn=21` added to the line prints every CQE of QP 21 at a
+  and of its peer, QP 41, at b.
+- Expected: QP 21 moves to ERROR with cause AXI_ERROR, and every WQE that has
+  not completed then completes with FLUSH, in post order (Queue pair state
+  machine). A send WQE after a READ cannot complete before it, because UNA never
+  passes a READ PSN whose response has not arrived and send completions come in
+  post order (Completion queues, Sending). So once WQE 7 has flushed, WQEs 8 and
+  later must flush too. The reference model flushes every WQE it has not
+  completed when its QP enters ERROR.
+- Seen (CQEs as polled every 16 cycles): WQEs 0 to 6 of QP 21 complete OK by
+  cycle 15,200. WQE 7, a READ of 1,162 bytes, completes with FLUSH at cycle
+  15,456, and `QUERY_QP` shows QP 21 in ERROR at cycle 15,907. WQEs 8, 9 and 10,
+  WRITEs with immediate of 45, 1,264 and 387 bytes, then complete with status OK
+  at cycles 17,776 to 17,792, and WQEs 11 to 31 with FLUSH. Opcode and length of
+  every CQE are right. At b, QP 41 completed the three RECV_IMM of those WRITEs
+  with OK at cycles 14,160 to 14,992, and the SEND of WQE 11 with OK at cycle
+  15,872, and the bytes at b are right. QP 21 ends in ERROR with cause AXI_ERROR
+  and drains. The capture is `build/tests/error_storm_loss.pcap`.
+- Frames of the pair (`--trace_qpn=21`, cycles at which the link hands them to
+  a): WQE 7 is the READ request at PSNs 271 and 272, and both of its responses
+  reach a, at 15,084 and 15,400. WQEs 8 to 10 are PSNs 273 to 276, and ACKs with
+  cumulative PSN 276 and 277 reach a at 15,417 and 15,425. WQE 12 is PSN 278,
+  whose frame leaves a at 15,587 and never reaches b. So the ACK that covers
+  WQEs 8 to 10 arrived within a few tens of cycles of QP 21's move to ERROR,
+  and from the ports we cannot tell which came first.
+- Open point of the specification: if the move came first, the ACK must be
+  ignored (ACKs are processed only in RTS) and OK is wrong on any reading. If
+  the ACK came first, WQEs 8 to 10 had met the completion rule but were still
+  waiting behind the READ's placement writes, and the specification does not
+  say whether such a WQE is "outstanding" and flushes. The reference model and
+  the scoreboard flush it. Either way the data of WQEs 8 to 10 reached b and
+  was acknowledged, so no data is lost or corrupted.
+- No other seed has shown it. The same settings passed on seeds 821, 831 to 833,
+  835, 836 and 851 to 858, and without loss on the link on 605 and 801 to 804.
+  The seeds run outside the suite are listed in the test plan.
+- Suspect: not named. The case was written from the ports and the
+  specification, without reading the RTL.
+- Status: open, listed in `dv/tests/known_issues.txt`.
