@@ -1,8 +1,9 @@
-// Top-level tests of QP errors under traffic, receive length and drop checks, classes, registers and TAP
+// Top-level tests of QP errors under traffic, receive length and drop checks, classes, counters, registers, TAP
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -750,6 +751,72 @@ bool test_register_edges(Bench& b) {
   return ok;
 }
 
+// Packets and bytes sent and received per QP (events 0, 1, 32 and 33). The specification leaves
+// open which frames they count, so each must lie between the new requests and every frame of the
+// QP, and for bytes between their payload and the wire bytes of every frame.
+bool test_counter_bounds(Bench& b) {
+  if (!b.bring_up() || !b.connect(5, 9)) return false;
+  uint32_t qpn[2] = {b.qp[0].qpn, b.qp[1].qpn};
+  auto counter = [&](int side, uint32_t event) {
+    Endpoint& e = *b.endpoint[side];
+    e.reg_write(VDL_REG_CNT_INDEX, VDL_CNT_INDEX_QP(qpn[side], event));
+    uint64_t low = e.reg_read(VDL_REG_CNT_LO);
+    return low | uint64_t(e.reg_read(VDL_REG_CNT_HI)) << 32;
+  };
+  const uint32_t events[4] = {0, 1, 32, 33};
+  uint64_t start[2][4];
+  for (int s = 0; s < 2; s++)
+    for (int i = 0; i < 4; i++) start[s][i] = counter(s, events[i]);
+
+  // Low and high bound of each event at each side, from the ports
+  struct Tally {
+    uint64_t low[4] = {};
+    uint64_t high[4] = {};
+  } tally[2];
+  std::set<uint32_t> delivered[2];
+  b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t) {
+    if (k.qpn != qpn[1 - side]) return;
+    uint64_t wire = vdl::wire_bytes(size_t(vdl::kMinFrame) + k.payload.size());
+    tally[side].high[0]++;
+    tally[side].high[2] += wire;
+    if (vdl::is_request(k.opcode) && !(k.flags & vdl::kFlagRetx)) {
+      tally[side].low[0]++;
+      tally[side].low[2] += k.payload.size();
+    }
+  };
+  b.board.rx_hook = [&](int side, const vdl::Packet& k, uint64_t) {
+    if (k.qpn != qpn[side]) return;
+    tally[side].high[1]++;
+    tally[side].high[3] += vdl::wire_bytes(size_t(vdl::kMinFrame) + k.payload.size());
+    if (vdl::is_request(k.opcode) && delivered[side].insert(k.psn).second) {
+      tally[side].low[1]++;
+      tally[side].low[3] += k.payload.size();
+    }
+  };
+
+  vdl::Rng rng = b.world->rng.fork(7);
+  size_t count = size_t(b.opt.num("count", 12));
+  Flow ab = make_flow(b, 0, count, rng.fork(1)), ba = make_flow(b, 1, count, rng.fork(2));
+  bool ok = drive_flows(b, {&ab, &ba}, 2000000);
+  if (ok) b.quiesce(3000);
+  expect_memory(b, ab, [](size_t) { return true; });
+  expect_memory(b, ba, [](size_t) { return true; });
+
+  static const char* names[4] = {"packets sent", "packets received", "bytes sent", "bytes received"};
+  for (int s = 0; s < 2; s++) {
+    for (int i = 0; i < 4; i++) {
+      uint64_t seen = counter(s, events[i]) - start[s][i];
+      std::printf("side %c QP %u %s: %llu, bounds %llu to %llu\n", s ? 'b' : 'a', qpn[s], names[i],
+                  (unsigned long long)seen, (unsigned long long)tally[s].low[i], (unsigned long long)tally[s].high[i]);
+      if (seen < tally[s].low[i] || seen > tally[s].high[i])
+        VDL_ERROR("side %d QP %u counted %llu %s, outside %llu to %llu", s, qpn[s], (unsigned long long)seen, names[i],
+                  (unsigned long long)tally[s].low[i], (unsigned long long)tally[s].high[i]);
+    }
+  }
+  cover("counter_packets_bytes");
+  return ok;
+}
+
 }  // namespace
 
 bool run_storm_test(const std::string& test, Bench& b, bool* ok) {
@@ -759,6 +826,8 @@ bool run_storm_test(const std::string& test, Bench& b, bool* ok) {
     *ok = test_send_too_long(b);
   else if (test == "class_spread")
     *ok = test_class_spread(b);
+  else if (test == "counter_bounds")
+    *ok = test_counter_bounds(b);
   else if (test == "register_edges")
     *ok = test_register_edges(b);
   else if (test == "drop_order")
