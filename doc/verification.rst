@@ -812,6 +812,8 @@ Not checked: the pool's free block count, which no register shows (only a QP's
 own blocks show, in its snapshot), and the counters whose meaning the
 specification leaves open (whether packets and bytes sent and received include
 ACKs, NAKs, duplicates and header bytes, and what pool high-water measures).
+``counter_bounds`` holds the packet and byte counters of one QP pair within the
+bounds that every reading allows.
 Timeouts are compared in the counterexample tests and ``retry_live_acks_*``, and duplicates only in the counterexample tests. Drops
 that fail before the QPN lookup are summed over the classes, since the
 specification does not say which class they count against.
@@ -2690,12 +2692,15 @@ that now closes it. The tests added for this table are described after it.
      - ``RTO_MAX`` was never set, so the cap on backoff was not reached before
        ``retry_rto_max``.
    * - vdl_obs: counters per class and for 64 selected QPs
-     - ``counters_compare``, ``retx_causes_*``, ``ce*``, ``qps_target3*``
+     - ``counters_compare``, ``retx_causes_*``, ``ce*``, ``qps_target3*``,
+       ``counter_bounds``
      - ACKs, NAKs, retransmissions by cause, timeouts, duplicates, ECN, drops
-       by reason, pool high-water, slot reselection.
-     - Packets and bytes sent and received (events 0, 1, 32 and 33) are never
-       compared, because the specification leaves open which frames they
-       count.
+       by reason, pool high-water, slot reselection. ``counter_bounds`` holds
+       packets and bytes sent and received (events 0, 1, 32 and 33) of one QP
+       pair between bounds that every reading of the specification allows.
+     - The specification leaves open which frames events 0, 1, 32 and 33
+       count, so they are checked only within bounds, and only since
+       ``counter_bounds``. Class counters of these events are not checked.
    * - TAP and atomic snapshot under traffic
      - ``tap_snapshot_openocd``, ``tap_reset_*``, ``core_reset_tap_*``,
        ``qperr_*``, ``register_edges``
@@ -2890,12 +2895,18 @@ up, a TICK of 0, unmapped and read-only addresses, the IR capture value and
 BYPASS, and then runs a short flow. ``retry_rto_max`` is ``retry_exceeded`` with
 ``RTO_MAX`` at 300 ticks, so the resend gaps grow from 200 ticks to 300 and stay
 there. ``loss_dupack_1`` and ``loss_dupack_15`` are ``loss_dupack`` with the
-duplicate-ACK threshold at the ends of its range.
+duplicate-ACK threshold at the ends of its range. ``counter_bounds`` runs a
+random mix of all four operations both ways on one QP pair and reads the four
+packet and byte events of each QP's counter slot. Packets sent must lie between
+the new requests the QP sent and every frame it sent, and bytes sent between
+their payload and the wire bytes (frame plus 24) of every frame, and the same
+for the frames delivered to it. The reference model keeps no such counters, so
+it runs only between the instances.
 
 The results below are from one run of these lines alone (``ONLY`` set to their
 names, ``JOBS=2``, the same runner as ``make test``) on the shared machine at a
 load of about 17. The model-only runs each took under a second of processor
-time. Together the new RTL runs add 112 processor-seconds to the suite. The
+time. Together the new RTL runs add 116 processor-seconds to the suite. The
 error cause checks added to ``qperr_*`` are four ``QUERY_QP`` commands each.
 
 .. list-table::
@@ -2942,6 +2953,10 @@ error cause checks added to ``qperr_*`` are four ``QUERY_QP`` commands each.
      - Pass
      - 15,095 and 14,967
      - 5, 5
+   * - ``counter_bounds``
+     - Pass
+     - 14,247
+     - 4
 
 Not covered yet
 ---------------
