@@ -2710,9 +2710,12 @@ that now closes it. The tests added for this table are described after it.
      - BYPASS was never shifted before ``register_edges``. Snapshots are
        compared with bounds from the ports, not with the reference model.
    * - Target 1, goodput
-     - ``goodput``
-     - At least 95 Gb/s.
-     - None.
+     - ``goodput``, ``goodput_unaligned``
+     - At least 95 Gb/s, with buffers aligned to 64 bytes and at random
+       offsets.
+     - ``goodput`` runs aligned buffers only, so the requirement that the beat
+       capacity covers unaligned payloads was not measured before
+       ``goodput_unaligned`` (96.05 Gb/s).
    * - Target 2, fair sharing
      - ``qps_target2``, ``_short``, ``_mixed``, ``_reads``, ``_reverse``
      - Each class within 2 points over 200,000 cycles, Jain's index at least
@@ -2901,12 +2904,13 @@ packet and byte events of each QP's counter slot. Packets sent must lie between
 the new requests the QP sent and every frame it sent, and bytes sent between
 their payload and the wire bytes (frame plus 24) of every frame, and the same
 for the frames delivered to it. The reference model keeps no such counters, so
-it runs only between the instances.
+it runs only between the instances. ``goodput_unaligned`` is ``goodput`` with
+source and destination at random offsets instead of aligned to 64 bytes.
 
 The results below are from one run of these lines alone (``ONLY`` set to their
 names, ``JOBS=2``, the same runner as ``make test``) on the shared machine at a
 load of about 17. The model-only runs each took under a second of processor
-time. Together the new RTL runs add 116 processor-seconds to the suite. The
+time. Together the new RTL runs add 146 processor-seconds to the suite. The
 error cause checks added to ``qperr_*`` are four ``QUERY_QP`` commands each.
 
 .. list-table::
@@ -2957,6 +2961,10 @@ error cause checks added to ``qperr_*`` are four ``QUERY_QP`` commands each.
      - Pass
      - 14,247
      - 4
+   * - ``goodput_unaligned``
+     - Pass, 96.05 Gb/s
+     - 4 MB of WRITEs
+     - 30
 
 Not covered yet
 ---------------

@@ -136,6 +136,7 @@ versions and which tool runs each step are in `tools/README.rst`.
 | Item | Target | Result | Measured by |
 |---|---|---|---|
 | Goodput, one QP, 4 KB MTU, 1 MB WRITEs, no loss, host read latency up to 1,000 cycles, 4 KB pages (target 1) | 95 Gb/s | 96.13 Gb/s | `make test` (top-level `goodput`) |
+| The same with source and destination at random offsets instead of aligned to 64 bytes | 95 Gb/s | 96.05 Gb/s | `make test` (`goodput_unaligned`) |
 | Class shares, four minimum classes 40/30/20/10 %, 200,000 cycles, scheduler alone | within 2 points, Jain >= 0.98 | 39.84/30.08/19.92/10.16 %, Jain 0.9991 to 0.9999 | `make test` (`vdl_sched` unit test `fair`) |
 | Class shares through the whole block, 256 QPs in four minimum classes, 1 KB MTU, host read latency 1 to 1,000 cycles (target 2) | within 2 points, Jain >= 0.98, no drop for lack of a pool block or receive buffer | 39.83/30.08/19.92/10.17 %, Jain 0.9915 to 0.9991 | `make test` (`qps_target2`) |
 | The same with host read latency 20 to 200 cycles | as above | 39.84/30.07/19.94/10.15 %, Jain 0.9968 to 0.9996, no receive-buffer drop | `make test` (`qps_target2_short`) |
