@@ -2646,8 +2646,8 @@ that now closes it. The tests added for this table are described after it.
      - ``mtu_*``, ``write_sizes``, ``send_region_rewrite*``, ``loss_*``
      - Packet sizes at each MTU, resent payload read from the region as it is
        after a rewrite.
-     - The specification does not state the limit of 16 messages in flight,
-       so no test can expect it at the ports.
+     - The specification does not state the limit of 16 messages in flight or
+       the prefetch depth of 4 WQEs, so no test can expect them at the ports.
    * - vdl_txb: headers, IPv4 checksum, CRC-32, ACK, NAK and READ responses
      - Every test
      - tshark and zlib on every frame.
@@ -2732,8 +2732,8 @@ that now closes it. The tests added for this table are described after it.
        for all three.
      - None.
    * - Link model, host models, live peer, tshark, zlib, OpenOCD
-     - ``link_faults``, ``model_wrap_faults``, ``backpressure_*``,
-       ``live_peer_*``, ``tap_snapshot_openocd``
+     - ``link_faults``, ``model_wrap_faults``, ``read_write_reorder32``,
+       ``backpressure_*``, ``live_peer_*``, ``tap_snapshot_openocd``
      - As in the rows above.
      - None.
    * - Every WQE completes once in post order, memory byte for byte
