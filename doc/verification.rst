@@ -583,7 +583,8 @@ stream valid or ready output of the instance is high, ``bready`` and
 The top-level tests do not check the pool's free block count, which no register
 shows (only a QP's own blocks show, in its snapshot). Pool high-water is bound
 only from above, in ``qps_target3``, and what it measures is checked in the
-``vdl_ctx`` and ``vdl_obs`` unit testbenches. Timeouts are compared in the
+``vdl_ctx`` and ``vdl_obs`` unit testbenches. ``counter_bounds`` holds the packet and
+byte counters of one QP pair within bounds. Timeouts are compared in the
 counterexample tests and ``retry_live_acks_*``, and duplicates in the
 counterexample tests and ``prot_duplicate_invalid``.
 
@@ -2726,8 +2727,8 @@ that now closes it. The tests added for this table are described after it.
      - ``mtu_*``, ``write_sizes``, ``send_region_rewrite*``, ``loss_*``
      - Packet sizes at each MTU, resent payload read from the region as it is
        after a rewrite.
-     - The specification does not state the limit of 16 messages in flight,
-       so no test can expect it at the ports.
+     - The specification does not state the limit of 16 messages in flight or
+       the prefetch depth of 4 WQEs, so no test can expect them at the ports.
    * - vdl_txb: headers, IPv4 checksum, CRC-32, ACK, NAK and READ responses
      - Every test
      - tshark and zlib on every frame.
@@ -2772,12 +2773,15 @@ that now closes it. The tests added for this table are described after it.
      - ``RTO_MAX`` was never set, so the cap on backoff was not reached before
        ``retry_rto_max``.
    * - vdl_obs: counters per class and for 64 selected QPs
-     - ``counters_compare``, ``retx_causes_*``, ``ce*``, ``qps_target3*``
+     - ``counters_compare``, ``retx_causes_*``, ``ce*``, ``qps_target3*``,
+       ``counter_bounds``
      - ACKs, NAKs, retransmissions by cause, timeouts, duplicates, ECN, drops
-       by reason, pool high-water, slot reselection.
-     - Packets and bytes sent and received (events 0, 1, 32 and 33) are never
-       compared, because the specification leaves open which frames they
-       count.
+       by reason, pool high-water, slot reselection. ``counter_bounds`` holds
+       packets and bytes sent and received (events 0, 1, 32 and 33) of one QP
+       pair between bounds that every reading of the specification allows.
+     - The specification leaves open which frames events 0, 1, 32 and 33
+       count, so they are checked only within bounds, and only since
+       ``counter_bounds``. Class counters of these events are not checked.
    * - TAP and atomic snapshot under traffic
      - ``tap_snapshot_openocd``, ``tap_reset_*``, ``core_reset_tap_*``,
        ``qperr_*``, ``register_edges``
@@ -2787,9 +2791,12 @@ that now closes it. The tests added for this table are described after it.
      - BYPASS was never shifted before ``register_edges``. Snapshots are
        compared with bounds from the ports, not with the reference model.
    * - Target 1, goodput
-     - ``goodput``
-     - At least 95 Gb/s.
-     - None.
+     - ``goodput``, ``goodput_unaligned``
+     - At least 95 Gb/s, with buffers aligned to 64 bytes and at random
+       offsets.
+     - ``goodput`` runs aligned buffers only, so the requirement that the beat
+       capacity covers unaligned payloads was not measured before
+       ``goodput_unaligned`` (96.05 Gb/s).
    * - Target 2, fair sharing
      - ``qps_target2``, ``_short``, ``_mixed``, ``_reads``, ``_reverse``
      - Each class within 2 points over 200,000 cycles, Jain's index at least
@@ -2806,8 +2813,8 @@ that now closes it. The tests added for this table are described after it.
        for all three.
      - None.
    * - Link model, host models, live peer, tshark, zlib, OpenOCD
-     - ``link_faults``, ``model_wrap_faults``, ``backpressure_*``,
-       ``live_peer_*``, ``tap_snapshot_openocd``
+     - ``link_faults``, ``model_wrap_faults``, ``read_write_reorder32``,
+       ``backpressure_*``, ``live_peer_*``, ``tap_snapshot_openocd``
      - As in the rows above.
      - None.
    * - Every WQE completes once in post order, memory byte for byte
@@ -2972,12 +2979,19 @@ up, a TICK of 0, unmapped and read-only addresses, the IR capture value and
 BYPASS, and then runs a short flow. ``retry_rto_max`` is ``retry_exceeded`` with
 ``RTO_MAX`` at 300 ticks, so the resend gaps grow from 200 ticks to 300 and stay
 there. ``loss_dupack_1`` and ``loss_dupack_15`` are ``loss_dupack`` with the
-duplicate-ACK threshold at the ends of its range.
+duplicate-ACK threshold at the ends of its range. ``counter_bounds`` runs a
+random mix of all four operations both ways on one QP pair and reads the four
+packet and byte events of each QP's counter slot. Packets sent must lie between
+the new requests the QP sent and every frame it sent, and bytes sent between
+their payload and the wire bytes (frame plus 24) of every frame, and the same
+for the frames delivered to it. The reference model keeps no such counters, so
+it runs only between the instances. ``goodput_unaligned`` is ``goodput`` with
+source and destination at random offsets instead of aligned to 64 bytes.
 
 The results below are from one run of these lines alone (``ONLY`` set to their
 names, ``JOBS=2``, the same runner as ``make test``) on the shared machine at a
 load of about 17. The model-only runs each took under a second of processor
-time. Together the new RTL runs add 112 processor-seconds to the suite. The
+time. Together the new RTL runs add 146 processor-seconds to the suite. The
 error cause checks added to ``qperr_*`` are four ``QUERY_QP`` commands each.
 
 .. list-table::
@@ -3024,6 +3038,14 @@ error cause checks added to ``qperr_*`` are four ``QUERY_QP`` commands each.
      - Pass
      - 15,095 and 14,967
      - 5, 5
+   * - ``counter_bounds``
+     - Pass
+     - 14,247
+     - 4
+   * - ``goodput_unaligned``
+     - Pass, 96.05 Gb/s
+     - 4 MB of WRITEs
+     - 30
 
 Not covered yet
 ---------------
