@@ -50,7 +50,8 @@ endif
 # vdl_mpt, whose 620 um die puts its flops 800 ps behind the clock port, and the blocks laid
 # out after it time their ports from the clock at one of their own flops (see constraints.sdc).
 # The blocks laid out before keep their port delays from the edge, as their figures were taken.
-VDL_PORT_REFERENCE_BLOCKS = vdl_mpt vdl_sched vdl_sq_prep vdl_sq_issue vdl_sq_cmpl vdl_sq_retx
+VDL_PORT_REFERENCE_BLOCKS = vdl_mpt vdl_sched vdl_sq_prep vdl_sq_issue vdl_sq_cmpl vdl_sq_retx \
+  vdl_rxo
 ifneq ($(filter $(VDL_PORT_REFERENCE_BLOCKS),$(DESIGN_NAME)),)
   export VDL_PORT_REFERENCE = 1
 endif
