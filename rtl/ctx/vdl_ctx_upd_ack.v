@@ -169,6 +169,7 @@ module vdl_ctx_upd_ack (
   reg recovery_over_s4;
   reg recovery_behind_s4;
   reg echo_current_s4;
+  reg nothing_left_s4;
 
   always @(posedge clk) begin
     applies_s4 <= state_s3 == VDL_QPS_RTS && in_range_s3;
@@ -184,6 +185,7 @@ module vdl_ctx_upd_ack (
     recovery_over_s4 <= recovery_offset_s3 < {{(VDL_PSN_W - OFFSET_W) {1'b0}}, move_s3};
     recovery_behind_s4 <= recovery_offset_s3 >= in_flight_s3;
     echo_current_s4 <= !echo_age_s3[VDL_TS_W-1];
+    nothing_left_s4 <= left_s3 == {OFFSET_W{1'b0}};
   end
 
   // Modify 2 fields
@@ -196,6 +198,7 @@ module vdl_ctx_upd_ack (
   wire [VDL_CX_RNR_CNT_W-1:0] rnr_cnt = entry_s4[VDL_CX_RNR_CNT_LSB+:VDL_CX_RNR_CNT_W];
   wire [VDL_CX_DUPACK_CNT_W-1:0] dupack_cnt = entry_s4[VDL_CX_DUPACK_CNT_LSB+:VDL_CX_DUPACK_CNT_W];
   wire in_recovery = entry_s4[VDL_CX_IN_RECOVERY_LSB];
+  wire round_open = entry_s4[VDL_CX_ROUND_OPEN_LSB];
   wire [VDL_WINDOW-1:0] sack = entry_s4[VDL_CX_SACK_LSB+:VDL_WINDOW];
   wire [VDL_WINDOW-1:0] retx = entry_s4[VDL_CX_RETX_LSB+:VDL_WINDOW];
   wire [VDL_WINDOW-1:0] rdresp = entry_s4[VDL_CX_RDRESP_LSB+:VDL_WINDOW];
@@ -286,8 +289,14 @@ module vdl_ctx_upd_ack (
     end
 
     // Bitmap rounds
-    if (loss_mode == VDL_LOSS_BITMAP && ack_op && echo_current_s4) begin
+    // The round time is compared only while a round is open, because timestamps wrap and a
+    // round time left from a quiet time of over 2^31 cycles would look newer than every echo.
+    // A round with nothing outstanding is over, as no packet that could close it may come.
+    if (loss_mode == VDL_LOSS_BITMAP && ack_op && (!round_open || echo_current_s4)) begin
       mark = below_high_s4 & ~done & left_mask_s4;
+    end
+    if (loss_mode == VDL_LOSS_BITMAP && (ack_op && echo_current_s4 || nothing_left_s4)) begin
+      ack_entry[VDL_CX_ROUND_OPEN_LSB] = 1'b0;
     end
 
     // NAKs

@@ -117,6 +117,7 @@ module vdl_ctx_upd_tx (
   wire new_start = arg_s4[VDL_A_NEW_MSG_START];
 
   wire rts = state == VDL_QPS_RTS;
+  wire bitmap = loss_mode == VDL_LOSS_BITMAP;
   wire outstanding = una != next_psn;
   wire [VDL_WINDOW-1:0] retx_bit = {{(VDL_WINDOW - 1) {1'b0}}, 1'b1} << retx_index_s4;
   wire [VDL_WINDOW-1:0] retx_left = retx & ~retx_bit;
@@ -167,6 +168,9 @@ module vdl_ctx_upd_tx (
         if (ok_s4) begin
           entry_out_s4[VDL_CX_RETX_LSB+:VDL_WINDOW]   = retx_left;
           entry_out_s4[VDL_CX_ROUND_TS_LSB+:VDL_TS_W] = now_s4;
+          if (bitmap) begin
+            entry_out_s4[VDL_CX_ROUND_OPEN_LSB] = 1'b1;
+          end
         end
       end
 
@@ -177,6 +181,9 @@ module vdl_ctx_upd_tx (
         if (ok_s4) begin
           entry_out_s4[VDL_CX_RETX_LSB+:VDL_WINDOW]   = retx & ~val_bit_s4;
           entry_out_s4[VDL_CX_ROUND_TS_LSB+:VDL_TS_W] = now_s4;
+          if (bitmap) begin
+            entry_out_s4[VDL_CX_ROUND_OPEN_LSB] = 1'b1;
+          end
         end
       end
 

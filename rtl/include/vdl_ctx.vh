@@ -44,6 +44,8 @@ localparam VDL_CX_BACKOFF_W = 4;
 localparam VDL_CX_DUPACK_CNT_LSB = 199;
 localparam VDL_CX_DUPACK_CNT_W = 4;
 localparam VDL_CX_IN_RECOVERY_LSB = 203;
+// Bitmap mode keeps its round-open flag in the recovery bit, which only duplicate-ACK mode uses
+localparam VDL_CX_ROUND_OPEN_LSB = 203;
 localparam VDL_CX_RECOVERY_PSN_LSB = 204;
 localparam VDL_CX_ROUND_TS_LSB = 228;
 localparam VDL_CX_SACK_LSB = 260;

@@ -59,7 +59,9 @@ module vdl_ctx_sva #(
     input logic             ackq_valid,
     input logic             to_error_s5,
     input logic             nak_pending_s5,
-    input logic             ack_pending_s5
+    input logic             ack_pending_s5,
+    input logic             bitmap_s5,
+    input logic             round_open_s5
 );
 
   // Reset
@@ -195,6 +197,15 @@ module vdl_ctx_sva #(
                    {16'd0, cum_offset_s5} <= in_flight_s5 &&
                    (cum_offset_s5 == '0 || await_una_s5));
 
+  // A bitmap round is never left open with nothing outstanding, so a QP that goes quiet never
+  // keeps a round time that the timestamps can wrap past.
+  a_round_open_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s5 && bitmap_s5 && round_open_s5 |->
+                   in_flight_s5 != '0);
+
+  c_round_open :
+  cover property (@(posedge clk) valid_s5 && bitmap_s5 && round_open_s5);
+
 endmodule
 
 bind vdl_ctx vdl_ctx_sva #(
@@ -285,5 +296,7 @@ bind vdl_ctx vdl_ctx_sva #(
     .ackq_valid(ctx_loss_ackq_valid),
     .to_error_s5(to_error_s5),
     .nak_pending_s5(entry_s5[VDL_CX_NAK_PENDING_LSB]),
-    .ack_pending_s5(entry_s5[VDL_CX_ACK_PENDING_LSB])
+    .ack_pending_s5(entry_s5[VDL_CX_ACK_PENDING_LSB]),
+    .bitmap_s5(entry_s5[VDL_CX_LOSS_MODE_LSB+:VDL_CX_LOSS_MODE_W] == VDL_LOSS_BITMAP),
+    .round_open_s5(entry_s5[VDL_CX_ROUND_OPEN_LSB])
 );

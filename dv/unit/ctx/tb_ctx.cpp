@@ -154,6 +154,8 @@ struct Model {
     bool error_nak = false;  // the last error op recorded a NAK
     bool queue_nak = false;  // and asked for an ACK slot
     bool stale_error = false;  // the last error op named a connection that is gone
+    int closed_round_acks = 0;  // bitmap ACKs older than the round time, taken with no round open
+    int open_round_acks = 0;    // and held back by an open round
 
     // Frees become visible to allocations two cycles after the freeing op's modify 2
     struct PendingFree {
@@ -288,6 +290,8 @@ struct Model {
                     r.res.set(VDL_R_RETX_MORE, 1, e.retx != 0);
                     r.res.set(VDL_R_RETX_READ, 1, bit_of(e.rdresp, i));
                     e.round_ts = now;
+                    // In bitmap mode the recovery bit holds the open round
+                    if (e.loss_mode == VDL_LOSS_BITMAP) e.in_recovery = 1;
                 }
                 break;
             }
@@ -301,6 +305,7 @@ struct Model {
                 if (r.ok) {
                     e.retx &= ~one_at(int(d));
                     e.round_ts = now;
+                    if (e.loss_mode == VDL_LOSS_BITMAP) e.in_recovery = 1;
                 }
                 break;
             }
@@ -608,7 +613,14 @@ struct Model {
                     }
                 }
             }
-            if (e.loss_mode == VDL_LOSS_BITMAP && ack && ((echo - e.round_ts) >> 31) == 0) {
+            // Outside an open round every ACK qualifies. The round closes on an ACK that
+            // echoes a packet sent at or after the round time, or once nothing is outstanding.
+            bool echo_current = ((echo - e.round_ts) >> 31) == 0;
+            if (e.loss_mode == VDL_LOSS_BITMAP && ((ack && echo_current) || left == 0))
+                n.in_recovery = 0;
+            if (e.loss_mode == VDL_LOSS_BITMAP && ack && !echo_current)
+                (e.in_recovery ? open_round_acks : closed_round_acks)++;
+            if (e.loss_mode == VDL_LOSS_BITMAP && ack && (!e.in_recovery || echo_current)) {
                 int high = 0;
                 for (int i = 0; i < 128; i++)
                     if (bit_of(ack_sack, i)) high = std::max(high, int(cum) + 1 + i);
@@ -862,6 +874,7 @@ struct Case {
     int resets;          // resets in mid-traffic
     bool tight_pool;     // small class limits, so ahead packets meet a full pool
     int errors_per_10k;  // error requests per 10,000 cycles
+    bool quiet_wrap = false;  // scripted bitmap rounds across long quiet times instead of random ops
 };
 
 static std::unique_ptr<VerilatedContext> context;
@@ -886,6 +899,7 @@ class Bench {
     uint32_t now = 0;
     int errors = 0;
     int checks = 0;
+    bool scripted = false;
 
     Op pending[9];
     bool busy[9] = {};
@@ -895,6 +909,8 @@ class Bench {
     std::deque<Evt> expect_evt;
     std::deque<uint32_t> expect_ackq;
     uint32_t tag_next[9] = {};
+    bool seen_rsp[5] = {};
+    Bits seen_res[5];
 
     // Coverage of the model's outcomes
     int op_count[16][2] = {};
@@ -1180,6 +1196,8 @@ class Bench {
     void accept_requests();
     void clear_traffic();
     void tick();
+    Bits issue(Op o);
+    void quiet_wrap();
 };
 
 void Bench::clear_traffic() {
@@ -1201,6 +1219,7 @@ void Bench::drive_requests() {
             if (c >= 6) rate = 0;
             bool go = rate > 0 && chance(rate);
             if (c >= 6 && int(rnd(10000)) < cfg.errors_per_10k) go = true;
+            if (scripted) go = false;
             if (go) {
                 pending[c] = gen(c);
                 busy[c] = true;
@@ -1285,6 +1304,8 @@ void Bench::sample_outputs() {
         Rsp e = expect_rsp[c].front();
         expect_rsp[c].pop_front();
         Bits got = read_res(*ports[c].res);
+        seen_rsp[c] = true;
+        seen_res[c] = got;
         char what[160];
         if (c < 4 && (e.qpn != ports[c].qpn || e.op != ports[c].op || e.tag != ports[c].tag)) {
             snprintf(what, sizeof(what), "%s response order (op %u tag %u, expected op %u tag %u)",
@@ -1415,6 +1436,132 @@ void Bench::tick() {
     now += 1;
 }
 
+// One op through its port, waiting for its response. The model checks it as in the random
+// cases, and the response comes back for the case's own checks.
+Bits Bench::issue(Op o) {
+    o.tag = tag_next[o.client]++ & 0xFF;
+    pending[o.client] = o;
+    busy[o.client] = true;
+    seen_rsp[o.client] = false;
+    for (int n = 0; n < 6000 && (busy[o.client] || !seen_rsp[o.client]); n++) {
+        drive_requests();
+        tick();
+    }
+    if (busy[o.client] || !seen_rsp[o.client]) {
+        fail("scripted op got no response", o.qpn);
+        return Bits(RES_WORDS);
+    }
+    return seen_res[o.client];
+}
+
+// Bitmap rounds across quiet times of more than 2^31 cycles. The timestamp input is stepped
+// ahead between the phases, as the time base would count through a long quiet time. Each phase
+// ends with a new hole whose ACK must mark it at once rather than leave it to the RTO.
+void Bench::quiet_wrap() {
+    const uint32_t qpn = 5;
+    const uint32_t long_gap = 0x80000000u + 5000;
+    uint32_t psn = 100;
+
+    auto check = [&](bool good, const char* what) {
+        checks++;
+        if (!good) fail(what, qpn);
+    };
+    auto host = [&](uint32_t mask, uint32_t target) {
+        Op o = modify(qpn, mask, target);
+        o.arg.set(VDL_A_MQ_LOSS_MODE_LSB, 2, VDL_LOSS_BITMAP);
+        o.arg.set(VDL_A_MQ_SEND_PSN_LSB, 24, psn);
+        Bits res = issue(o);
+        check(res.get(VDL_R_MQ_STATUS_LSB, 4) == VDL_CST_OK, "modify QP refused");
+    };
+    auto plain = [&](int client, uint32_t op) {
+        Op o;
+        o.client = client;
+        o.qpn = qpn;
+        o.op = op;
+        return o;
+    };
+    auto bring_up = [&]() {
+        uint32_t setup = (1 << VDL_MQ_STATE) | (1 << VDL_MQ_BASIC) | (1 << VDL_MQ_LOSS) |
+                         (1 << VDL_MQ_ACK) | (1 << VDL_MQ_PSN);
+        host(setup, VDL_QPS_INIT);
+        host(1 << VDL_MQ_STATE, VDL_QPS_RTR);
+        host(1 << VDL_MQ_STATE, VDL_QPS_RTS);
+    };
+    // Four new packets from psn, returning the timestamp of the last
+    auto send_four = [&]() {
+        uint32_t ts = 0;
+        for (int i = 0; i < 4; i++) {
+            Op o = plain(3, VDL_OP_TX_NEW);
+            o.arg.set(VDL_A_NEW_COUNT_LSB, VDL_A_NEW_COUNT_W, 1);
+            o.arg.set(VDL_A_NEW_MSG_START, 1, 1);
+            Bits res = issue(o);
+            ts = res.get(VDL_R_NEW_TS_LSB, VDL_TS_W);
+        }
+        return ts;
+    };
+    auto ack = [&](uint32_t cumulative, u128 sack, uint32_t echo) {
+        Op o = plain(1, VDL_OP_ACK_ACK);
+        o.arg.set(VDL_A_ACK_PSN_LSB, 24, cumulative);
+        o.arg.set(VDL_A_ACK_ECHO_TS_LSB, VDL_TS_W, echo);
+        o.arg.set128(VDL_A_ACK_SACK_LSB, sack);
+        return issue(o);
+    };
+    // The first of four is ACKed and the last SACKed, which leaves two holes
+    auto lose_two = [&](const char* what) {
+        uint32_t ts = send_four();
+        Bits res = ack(psn_add(psn, 1), one_at(1), ts);
+        check(res.get(VDL_R_ACK_RETX_SET, 1) == 1 && res.get(VDL_R_ACK_RETX_COUNT_LSB, 8) == 2, what);
+    };
+    auto resend = [&]() {
+        Bits res = issue(plain(3, VDL_OP_TX_RETX));
+        uint32_t resent = res.get(VDL_R_RETX_PSN_LSB, 24);
+        Op o = plain(3, VDL_OP_TX_VALIDATE);
+        o.arg.set(VDL_A_VAL_PSN_LSB, 24, resent);
+        issue(o);
+        return uint32_t(res.get(VDL_R_RETX_TS_LSB, VDL_TS_W));
+    };
+
+    // Hole and resends, then all acknowledged by an ACK that closes the round
+    now = 1000;
+    bring_up();
+    lose_two("first hole not marked");
+    uint32_t round_ts = resend();
+    resend();
+    Bits res = ack(psn_add(psn, 1), one_at(1), round_ts - 1);
+    check(res.get(VDL_R_ACK_RETX_COUNT_LSB, 8) == 0, "ACK older than the round marked a hole");
+    res = ack(psn_add(psn, 4), 0, now);
+    check(res.get(VDL_R_ACK_ALL_ACKED, 1) == 1, "resends not acknowledged");
+    psn = psn_add(psn, 4);
+
+    // Quiet time after a closed round
+    now += long_gap;
+    lose_two("hole after a quiet time not marked");
+    psn = psn_add(psn, 4);
+    res = ack(psn, 0, now);
+
+    // A resend that an ACK of older packets made needless, then a quiet time
+    uint32_t ts = send_four();
+    Bits first = ack(psn_add(psn, 1), one_at(1), ts);
+    check(first.get(VDL_R_ACK_RETX_COUNT_LSB, 8) == 2, "hole before the needless resend not marked");
+    issue(plain(3, VDL_OP_TX_RETX));
+    res = ack(psn_add(psn, 4), 0, ts);
+    check(res.get(VDL_R_ACK_ALL_ACKED, 1) == 1, "needless resend not acknowledged");
+    psn = psn_add(psn, 4);
+    now += long_gap;
+    lose_two("hole after a round left open and a quiet time not marked");
+    psn = psn_add(psn, 4);
+    ack(psn, 0, now);
+
+    // The same QP set up again more than 2^31 cycles after reset
+    host(1 << VDL_MQ_STATE, VDL_QPS_ERROR);
+    issue(plain(4, VDL_OP_MT_DRAINED));
+    host(1 << VDL_MQ_STATE, VDL_QPS_RESET);
+    now = 0x80000000u + 3000;
+    psn = 500;
+    bring_up();
+    lose_two("hole of a QP set up late not marked");
+}
+
 int Bench::run() {
     model->reset();
     config_pool();
@@ -1429,6 +1576,11 @@ int Bench::run() {
     drive_requests();
     for (int i = 0; i < 5; i++) tick();
     top->rst_n = 1;
+
+    if (cfg.quiet_wrap) {
+        scripted = true;
+        quiet_wrap();
+    }
 
     for (int n = 0; n < cfg.cycles; n++) {
         bool do_reset = false;
@@ -1482,6 +1634,12 @@ int Bench::run() {
     if (!expect_ackq.empty()) fail("ACK queue request missing", 0);
     top->final();
 
+    if (cfg.quiet_wrap) {
+        printf("%-24s %s (%d checks, %d mismatches)\n", cfg.name.c_str(), errors ? "FAIL" : "pass",
+               checks, errors);
+        return errors;
+    }
+
     // Every op must have run both ways, and the pool and hazard cases must have come up.
     static const char* op_names[16] = {"TX_NEW", "TX_RETX", "TX_VALIDATE", "TX_RDRESP",
                                        "RX_REQ", "ACK_ACK", "ACK_NAK", "ACK_RDRESP",
@@ -1510,12 +1668,17 @@ int Bench::run() {
         fail("coverage: NAKs of error reports", error_naks);
     if (cfg.errors_per_10k >= 8 && stale_errors < 1)
         fail("coverage: error reports of a QP out of RTR and RTS", stale_errors);
+    if (model->closed_round_acks < 5 || model->open_round_acks < 5)
+        fail("coverage: bitmap ACKs older than the round time, with and without a round open",
+             model->closed_round_acks);
     if (getenv("CTX_TB_VERBOSE")) {
         for (int op = 0; op < 16; op++)
             printf("  %-12s refused %6d done %6d\n", op_names[op], op_count[op][0], op_count[op][1]);
         printf("  rx classes %d %d %d %d, allocations %d (%d handed over), back to back %d, pool drops %d, sequence NAKs %d, error NAKs %d (%d queued)\n",
                rx_class[0], rx_class[1], rx_class[2], rx_class[3], allocs, model->handovers, same_qp_back_to_back,
                rx_drop[VDL_DROP_POOL], sequence_naks, error_naks, error_nak_pushes);
+        printf("  bitmap ACKs older than the round time: %d with no round open, %d held back\n",
+               model->closed_round_acks, model->open_round_acks);
     }
     printf("%-24s %s (%d checks, %d mismatches)\n", cfg.name.c_str(), errors ? "FAIL" : "pass",
            checks, errors);
@@ -1537,6 +1700,7 @@ int main(int argc, char** argv) {
         {"reset_mid_traffic", 6, 52000, 3, false, 2},
         {"reset_tight_pool", 7, 52000, 2, true, 2},
         {"error_naks", 8, 40000, 0, false, 16},
+        {"bitmap_quiet_wrap", 9, 0, 0, false, 0, true},
     };
 
     int passed = 0, failed = 0;
