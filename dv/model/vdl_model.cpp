@@ -244,6 +244,7 @@ uint32_t Model::modify_qp(Qp& qp, const std::array<uint32_t, 32>& a) {
     c.rnr_delay = int(loss >> 16);
     qp.dupack_count = 0;
     qp.recovering = false;
+    qp.round_open = false;
   }
   if (mask & VDL_MQ_ACK) {
     c.ack_count = int(ack & 31);
@@ -625,6 +626,7 @@ bool Model::next_frame(uint64_t cycle, Bytes* frame) {
           retransmissions++;
           count_event(qp.config.qpn, 2 + qp.mark_cause);
           qp.round_ts = p.ts;
+          qp.round_open = true;
         }
       }
       if (!have) {
@@ -685,6 +687,7 @@ void Model::tick(uint64_t cycle) {
       }
       qp.backoff = std::min(qp.backoff + 1, 16);
       qp.recovering = false;
+      qp.round_open = false;
       qp.dupack_count = 0;
       arm_rto(qp, cycle);
     }
@@ -1111,6 +1114,7 @@ void Model::advance_una(Qp& qp, uint32_t cumulative, const Packet& p, uint64_t c
     }
   }
   qp.rto_deadline = qp.una == qp.next_psn ? 0 : cycle + rto_cycles(qp);
+  if (qp.una == qp.next_psn) qp.round_open = false;
   complete_sends(qp);
 }
 
@@ -1172,13 +1176,18 @@ void Model::handle_ack(Qp& qp, const Packet& p, uint64_t cycle) {
         }
       }
       break;
-    case 1:
-      if (any_sack && uint32_t(p.echo_ts - qp.round_ts) < 0x80000000u) {
+    case 1: {
+      // The round time is compared only inside a round, since timestamps wrap. A round closes
+      // with an ACK that echoes a packet sent at or after its last resend.
+      bool echo_current = uint32_t(p.echo_ts - qp.round_ts) < 0x80000000u;
+      if (any_sack && (!qp.round_open || echo_current)) {
         for (uint32_t psn = qp.una; psn != highest; psn = psn_add(psn, 1)) {
           if (!qp.sacked.count(psn)) mark_retransmit(qp, psn);
         }
       }
+      if (echo_current && psn_diff(p.psn, una_before) <= psn_diff(qp.next_psn, una_before)) qp.round_open = false;
       break;
+    }
     default: break;
   }
 }

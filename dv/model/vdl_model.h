@@ -216,7 +216,7 @@ class Model {
     bool recovering = false;
     uint32_t recovery_psn = 0;
     uint32_t round_ts = 0;
-    bool round_open = true;
+    bool round_open = false;  // a bitmap round waits for an echo of its last resend
     uint64_t rto_deadline = 0;
     uint64_t rnr_until = 0;
     double srtt = 0, rttvar = 0;
