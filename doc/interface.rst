@@ -1260,9 +1260,9 @@ Each QP has one loss mode (modify QP, LOSS).
        recovery are not counted.
    * - Bitmap
      - An ACK marks every PSN from UNA to the highest SACKed PSN that is not SACKed
-       (READ PSNs without their response included), if its echo timestamp is not
-       older than the QP's round time. So each hole is resent at most once per
-       measured round trip.
+       (READ PSNs without their response included), if no round is open or its
+       echo timestamp is not older than the QP's round time. So each hole is resent
+       at most once per measured round trip.
    * - Timeout
      - Only the RTO resends, every PSN from UNA to the last one sent.
 
@@ -1273,13 +1273,17 @@ of 3 and UNA at 40, three ACKs for 40 mark 40 and start recovery, and further AC
 for 40 are not counted while it lasts.
 
 The round time of a QP in bitmap mode is the timestamp of its newest
-retransmission. A retransmission sets it when its transmit op runs and again when
-it is checked against the context just before it leaves. An echo timestamp is not
-older than the round time when the difference between the two, taken modulo 2^32,
-is below 2^31. So a round ends, and the next can begin, with the first ACK that
-echoes a packet sent at or after the round's last retransmission, about one round
-trip after it left. Until the QP's first retransmission the round time is 0 from
-the init sweep.
+retransmission. A retransmission sets it, and opens a round, when its transmit op
+runs and again when it is checked against the context just before it leaves. An
+echo timestamp is not older than the round time when the difference between the
+two, taken modulo 2^32, is below 2^31. A round ends with the first ACK that echoes
+a packet sent at or after the round's last retransmission, about one round trip
+after it left, and also when an ACK or READ response leaves no PSN outstanding, at
+an RTO and when MODIFY_QP writes the LOSS group. The echo timestamp is compared
+only while a round is open, and every ACK qualifies while none is, as it does
+after the init sweep or a reset of the QP. So a QP that has not retransmitted for
+more than 2^31 cycles (5.6 s) marks its next holes with the first ACK that SACKs
+past them, just as it would after a short quiet time.
 
 A NAK acknowledges no PSN. It names one PSN, and UNA moves only on ACKs and READ
 responses. A READ response for PSN p acknowledges every PSN up to and including p.

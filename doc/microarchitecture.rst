@@ -100,6 +100,13 @@ offset, just as the SACK, retransmit and READ masks are shifted by the move. For
 example, an ACK for p + 3 while the READ at p still waits leaves UNA at p and the
 offset at 3, and the response for p then moves UNA to p + 3 at once.
 
+In bitmap mode the recovery bit of the entry tells whether a round is open. Only
+duplicate-ACK mode uses it for recovery, and the 784-bit entry, which is also the
+snapshot layout, has no bit to spare. The retransmission and validation ops set
+it, and the ACK op compares the echo timestamp with the round time only while it
+is set. The 32-bit timestamps wrap every 11.2 s, so a round time left from a quiet
+QP would otherwise look newer than every echo for half of that time.
+
 The bitmap pool (256 blocks of 128 bits, even and odd banks) and its free list and
 class reservations are part of ``vdl_ctx``, because every allocation and free is
 done by a context op.

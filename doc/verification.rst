@@ -2562,6 +2562,14 @@ the RTL and the protocol model. The table names what checks each one.
    * - Round time of bitmap mode (Loss recovery)
      - the same ``vdl_ctx`` cases, and ``bitmap_round`` and
        ``bitmap_round_heavy`` for the spacing of resends on the wire
+   * - Rounds across a quiet time of more than 2^31 cycles (Loss recovery)
+     - ``bitmap_quiet_wrap`` of ``dv/unit/ctx/run.sh``, which steps the
+       timestamp input ahead by more than 2^31 cycles after a closed round,
+       after a round that an ACK of older packets left with nothing
+       outstanding, and before a QP is set up again, and the bound checker's
+       ``a_round_open_outstanding``. No top-level test gets near the wrap,
+       because the time base of ``vdl_tmr`` starts at 0 at reset and cannot be
+       preset
    * - ACKs, NAKs and READ responses outside UNA to the next PSN change nothing
        (Loss recovery)
      - the same ``vdl_ctx`` cases, which send such ops up to 3 PSNs behind UNA

@@ -1302,3 +1302,34 @@ here after its fix, with its status, so that the test that found it is known.
   cycles overall, which such a wait would explain. This is not confirmed, as no
   RTL was read.
 - Status: open.
+
+## W1: bitmap marking stops once the timestamps wrap past an old round time (vdl_ctx)
+
+- Stimulus: `bitmap_quiet_wrap` of `dv/unit/ctx/run.sh` (seed 9), a scripted case
+  that drives the context's timestamp input directly. QP 5 in bitmap mode sends
+  four PSNs, loses two, resends them and is acknowledged. The timestamp then
+  steps ahead by 2^31 + 5,000 cycles, and the QP sends four more PSNs and loses
+  two again. Two more phases repeat this after a resend that an ACK of older
+  packets made needless, and for the same QP set up again 2^31 + 3,000 cycles
+  after reset.
+- Expected: Loss recovery says that a round ends with the first ACK that echoes
+  a packet sent at or after its last retransmission. Each new pair of holes
+  must be marked by the ACK that SACKs past them, not left to the RTO.
+- Seen: 3 of 103 checks failed. The ACK after the quiet time, the first ACK of
+  the next phase and the ACK of the QP set up late marked nothing, because each
+  echo timestamp lay more than 2^31 cycles after the round time and so compared
+  as older.
+- Cause: the round time was compared with the echo of every ACK and was never
+  cleared, except to 0 by the init sweep or a reset of the QP. After a quiet
+  time of more than 2^31 cycles (5.6 s) every echo looks older than it until an
+  RTO resend stamps it again. A QP set up between 2^31 and 2^32 cycles after
+  reset had the same fault from its first loss.
+- Fixed in `vdl_ctx`: a retransmission in bitmap mode also sets a round-open
+  flag, kept in the recovery bit of the context entry, which only duplicate-ACK
+  mode uses. The flag is cleared by an ACK that closes the round, by an ACK or
+  READ response that leaves nothing outstanding, at an RTO and when the LOSS
+  group is written, and the echo is compared only while it is set. The bound
+  checker asserts that no round is open with nothing outstanding
+  (`a_round_open_outstanding`). The reference model kept the same round time and
+  was changed the same way. All 104 checks now pass.
+- Status: fixed.
