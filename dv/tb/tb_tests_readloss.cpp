@@ -10,6 +10,7 @@
 #include "tb_cover.h"
 #include "tb_flow.h"
 #include "tb_lanes.h"
+#include "tb_model_endpoint.h"
 
 namespace tb {
 
@@ -135,6 +136,165 @@ static bool test_read_loss(Bench& b) {
   }
   std::printf("READ of %u bytes in %u responses, lost %zu, asked again for %zu (%s mode)\n", read.length, responses,
               dropped.size(), asked_again.size(), kModes[loss_mode(b)]);
+  return ok;
+}
+
+// Late second copies of READ responses
+
+// DUPLICATE drops of one QP. The model keeps drops by reason for the whole endpoint only.
+static uint64_t duplicate_drops(Bench& b, int side, uint32_t qpn) {
+  if (auto* model = dynamic_cast<ModelEndpoint*>(b.endpoint[side].get()))
+    return model->model.drops[size_t(vdl::kDropDuplicate)];
+  return qp_counter(b, side, qpn, 16 + vdl::kDropDuplicate);
+}
+
+// a READs from b. The link keeps a copy of chosen responses (case after), holds b's first answer
+// until a's RTO has asked again and b's second answer has completed the READ (case resend), or
+// loses one response and lets copies of others in while the READ waits for it (case open). In the
+// first two cases software writes a new pattern into the sink after the CQE, and only then are the
+// copies let in. Every beat written into the sink after that point is counted.
+static bool test_read_late_copy(Bench& b) {
+  if (!b.bring_up() || !b.connect(5, 9)) return false;
+  std::string which = b.opt.str("case", "after");
+  uint32_t mtu = b.qp[0].mtu(), qa = b.qp[0].qpn, qb = b.qp[1].qpn;
+  Flow f = make_flow(b, 0, size_t(b.opt.num("count", 4)), b.world->rng.fork(7));
+  if (!f.messages[0].read() || (which != "after" && which != "resend" && which != "open")) {
+    VDL_ERROR("read_late_copy needs a READ as the first message and a case of after, resend or open");
+    return false;
+  }
+  const Message read = f.messages[0];
+  uint32_t responses = std::max<uint32_t>(1, (read.length + mtu - 1) / mtu);
+  uint32_t first = b.qp[0].send_psn;
+  uint32_t lose = uint32_t(b.opt.num("lose", 2));
+  std::set<uint32_t> copies;
+  for (int64_t index : b.opt.list("copies")) copies.insert(uint32_t(index));
+  if (copies.empty())
+    for (uint32_t i = 0; i < responses; i++) copies.insert(i);
+  if (which == "open" && (lose >= responses || copies.count(lose))) {
+    VDL_ERROR("the lost response must be one of the READ's and not one of the copies");
+    return false;
+  }
+
+  // Link from b to a
+  Link& back = *b.world->link[1];
+  std::map<uint32_t, int> sent;
+  std::vector<vdl::Packet> kept;
+  back.rule = [&](const vdl::Packet& k) {
+    uint32_t index = psn_diff(k.psn, first);
+    if (!vdl::is_read_response(k.opcode) || k.qpn != qa || index >= responses) return Verdict::kPass;
+    bool again = sent[index]++ > 0;
+    if (which == "resend") return again ? Verdict::kPass : Verdict::kPark;
+    if (which == "open" && index == lose && !again) return Verdict::kDrop;
+    if (!again && copies.count(index)) kept.push_back(k);
+    return Verdict::kPass;
+  };
+  std::set<uint32_t> delivered;
+  bool released = false, completed = false;
+  std::set<uint32_t> copy_before_end;
+  b.board.rx_hook = [&](int side, const vdl::Packet& k, uint64_t) {
+    uint32_t index = psn_diff(k.psn, first);
+    if (side != 0 || !vdl::is_read_response(k.opcode) || k.qpn != qa || index >= responses) return;
+    if (released && !completed && copies.count(index)) copy_before_end.insert(index);
+    delivered.insert(index);
+  };
+
+  // Beats written into the sink, by response, once the copies are on their way
+  std::vector<vdl::Segment> sink = f.sink.translate(read.dst, read.length);
+  std::vector<uint64_t> writes(responses, 0);
+  b.board.write_hook = [&](int side, uint64_t address, uint64_t length) {
+    if (side != 0 || !released) return;
+    uint64_t offset = 0;
+    for (const vdl::Segment& s : sink) {
+      uint64_t low = std::max(address, s.phys), high = std::min(address + length, s.phys + s.length);
+      if (low < high)
+        for (uint64_t i = (low - s.phys + offset) / mtu; i <= (high - 1 - s.phys + offset) / mtu; i++) writes[i]++;
+      offset += s.length;
+    }
+  };
+
+  post_some(b, f, 1);
+  auto release = [&] {
+    for (const vdl::Packet& k : kept) {
+      Frame frame;
+      frame.bytes = vdl::build_frame(k);
+      back.parked.push_back(frame);
+    }
+    size_t count = back.parked.size();
+    back.unpark(b.world->cycle);
+    released = true;
+    return count;
+  };
+  uint64_t drops_before = duplicate_drops(b, 0, qa);
+  size_t let_in = 0;
+
+  if (which == "open") {
+    // Copies arrive while the READ waits for its lost response
+    b.world->run_until([&] { return delivered.size() + 1 >= responses; }, 200000, "every response but the lost one");
+    let_in = release();
+    b.world->run_until([&] { return b.board.outstanding(0, qa, false) == 0; }, 400000, "completion of the READ");
+    completed = true;
+    b.world->run(2000);
+    uint64_t dropped = duplicate_drops(b, 0, qa) - drops_before;
+    if (copy_before_end.size() != let_in)
+      VDL_ERROR("copies of %zu of %zu responses arrived before the READ completed", copy_before_end.size(), let_in);
+    size_t behind = 0;
+    for (uint32_t index : copies) {
+      if (index < lose) {
+        behind++;
+        if (writes[index]) VDL_ERROR("copy of response %u, behind UNA, was placed (%llu beats written)", index,
+                                     (unsigned long long)writes[index]);
+      }
+      std::printf("copy of response %u (%s UNA): %llu beats written\n", index, index < lose ? "behind" : "at or past",
+                  (unsigned long long)writes[index]);
+    }
+    if (dropped < behind) VDL_ERROR("%llu DUPLICATE drops, expected at least %zu", (unsigned long long)dropped, behind);
+    std::printf("open READ: %zu copies, %llu counted as DUPLICATE drops\n", let_in, (unsigned long long)dropped);
+    cover("read_copy_while_open");
+  } else {
+    b.world->run_until([&] { return b.board.outstanding(0, qa, false) == 0; }, 400000, "completion of the READ");
+    completed = true;
+    vdl::Bytes want = f.rsrc.read(b.endpoint[1]->memory(), read.src, read.length);
+    vdl::Bytes seen = f.sink.read(b.endpoint[0]->memory(), read.dst, read.length);
+    if (seen != want) VDL_ERROR("the READ's sink does not hold the source at its CQE");
+    if (which == "resend") {
+      for (uint32_t i = 0; i < responses; i++)
+        if (sent[i] < 2) VDL_ERROR("b sent response %u %d times, expected an answer to the resent request", i, sent[i]);
+      if (back.parked.size() != responses)
+        VDL_ERROR("%zu responses of b's first answer held, expected %u", back.parked.size(), responses);
+    }
+
+    // Software reuses the sink, then the copies come in
+    vdl::Rng fill = b.world->rng.fork(11);
+    for (const vdl::Segment& s : sink) {
+      vdl::Bytes pattern(s.length);
+      for (auto& byte : pattern) byte = uint8_t(fill.next());
+      b.endpoint[0]->memory().write(s.phys, pattern);
+      b.board.expect_bytes(0, s.phys, pattern);
+    }
+    let_in = release();
+    b.world->run(uint64_t(b.opt.num("settle", 4000)));
+    uint64_t placed = 0;
+    for (uint64_t n : writes) placed += n;
+    if (placed) VDL_ERROR("%llu beats written into the rewritten sink after the copies came in", (unsigned long long)placed);
+    uint64_t dropped = duplicate_drops(b, 0, qa) - drops_before;
+    if (dropped != let_in)
+      VDL_ERROR("%llu DUPLICATE drops for %zu late copies", (unsigned long long)dropped, let_in);
+    std::printf("%s: %zu late copies, %llu beats written into the sink, %llu DUPLICATE drops\n", which.c_str(), let_in,
+                (unsigned long long)placed, (unsigned long long)dropped);
+    cover(which == "resend" ? "read_second_answer_late" : "read_copy_after_cqe");
+  }
+  check_qp(b, 0, qa, VDL_QPS_RTS, -1);
+  check_qp(b, 1, qb, VDL_QPS_RTS, -1);
+
+  // Later traffic is exact
+  b.board.write_hook = nullptr;
+  bool ok = drive_flows(b, {&f}, uint64_t(b.opt.num("cycles", 2000000)));
+  if (ok) b.quiesce(2000);
+  Flow checked = f;
+  if (which != "open") checked.messages[0].posted = false;
+  expect_memory(b, checked, [](size_t) { return true; });
+  check_state(b, 0, VDL_QPS_RTS);
+  check_state(b, 1, VDL_QPS_RTS);
   return ok;
 }
 
@@ -1160,6 +1320,7 @@ bool run_readloss_test(const std::string& test, Bench& b, bool* ok) {
       {"long_loss", test_long_loss},
       {"mode_change", test_mode_change},
       {"bitmap_round", test_bitmap_round},
+      {"read_late_copy", test_read_late_copy},
   };
   auto it = tests.find(test);
   if (it == tests.end()) return false;

@@ -1302,3 +1302,24 @@ here after its fix, with its status, so that the test that found it is known.
   cycles overall, which such a wait would explain. This is not confirmed, as no
   RTL was read.
 - Status: open.
+
+## D1: a late copy of a READ response is placed over a reused sink (vdl_rxo)
+
+- Stimulus: `read_late_copy_after` (seed 382) and `read_late_copy_resend` (seed
+  384). a READs 4,000 bytes from b in four responses. The link keeps a copy of
+  responses 0 and 3, or holds b's whole first answer until a's RTO has resent the
+  request and b has answered again. Once the READ's CQE is in, software writes a
+  new pattern into the sink, and then the copies are let in.
+- Expected: Receiving says that a READ response takes effect only if its PSN is
+  a READ PSN still awaiting its response, and the reference model drops any other
+  as DUPLICATE without placing it. The sink keeps the new pattern, a counts one DUPLICATE drop per copy and the QP stays in
+  RTS, as the reference model does (`read_late_copy_after_model`,
+  `read_late_copy_resend_model`).
+- Seen: every copy was placed. 33 and 67 beats were written into the rewritten
+  sink, so 1,941 and 3,989 of its bytes held the old READ data at the end, and no
+  DUPLICATE drop was counted. The QPs stayed in RTS and the later messages were
+  exact. In `read_late_copy_open` (seed 386) a copy of response 0 that came in
+  behind UNA while the READ waited for its lost response 2 was also placed again
+  (17 beats, the same bytes), and no drop was counted.
+- Suspect: vdl_rxo (placement of READ responses).
+- Status: open.
