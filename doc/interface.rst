@@ -1073,6 +1073,16 @@ executed after the QP was set up again is answered, however soon after the reset
 that happens and however many requests of the old connection are still waiting.
 WRITE_REGION never waits for a response of a reset QP.
 
+A READ response is placed only if its PSN lies from UNA up to the last PSN sent.
+Any other response is a late duplicate, which is never placed, whether its sink
+check passes or not, and is dropped (DUPLICATE). For example, when a second copy
+of a response arrives after its READ has completed and software has written new
+data into the sink, the sink keeps the new data and the QP stays in RTS. A second
+copy whose PSN is not yet below UNA can arrive only while a READ is still open.
+It is placed again, with the bytes the first copy placed unless the responder's
+source changed during the READ, takes no effect at the requester and is not
+counted as a drop.
+
 A READ response whose sink check (key, PD, local write, bounds) fails is never
 placed. If its PSN lies from UNA up to the last PSN sent, the QP moves to ERROR
 with LOCAL_PROTECTION. Otherwise it is a late duplicate and is only dropped

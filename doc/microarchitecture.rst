@@ -784,14 +784,27 @@ healthy QP alone.
 
 ``vdl_rxo`` cannot see the awaited-response mask, so it keeps its own copy of each
 QP's window from the context updates, which carry UNA and the next PSN on every
-change. A response counts as awaited when ``PSN - UNA < next PSN - UNA``, read for
-the response's QP as the response enters placement. The copy is a RAM of 1,024
-words of 48 bits (UNA and the span to the next PSN), cleared by the init sweep.
+change. A response counts as awaited when ``PSN - UNA < next PSN - UNA``. The copy
+is a RAM of 1,024 words of 48 bits (UNA and the span to the next PSN), cleared by
+the init sweep. ``vdl_rxo_place`` places a READ response only while it is awaited,
+and one that is not raises no buffer read or write, is not reported to
+``vdl_loss``, returns its buffer handle and is counted as a DUPLICATE drop. The
+window is read when the response enters placement and again in every later cycle,
+and the test is registered, so nothing of a response is raised in its first cycle.
+The repeated read is for a second copy right behind the first. It can enter
+placement before the first copy's report has moved UNA in the context, and it
+sees the move two cycles after the update. The READ's CQE follows the same update
+through ``vdl_sq`` and ``vdl_host``, and ``vdl_dma`` takes writes in order on one
+AWID. The race is narrowed, not closed. A copy whose write request was raised
+before it saw the move, and which the write port then holds until the CQE write
+request has been taken, can still land after the CQE. No test reaches that case.
+
 The test is looser than the mask in one case. A second copy of a response that
-has already arrived, for a READ that is still open, falls inside the window. Its
-sink can only have failed if software invalidated the region of a READ in
-progress, and the QP then moves to error as it would on the READ's other
-responses.
+has already arrived, for a READ that is still open, falls inside the window while
+UNA has not passed it. It is placed again with the same bytes and reported, and
+the context ignores the report. If its sink check failed, software invalidated
+the region of a READ in progress, and the QP then moves to error as it would on
+the READ's other responses.
 
 Receive path
 ------------

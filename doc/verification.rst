@@ -629,6 +629,22 @@ RTO_INIT of 100 ticks, so that timeouts come within a few thousand cycles.
        LOCAL_PROTECTION and b stays in RTS. The sink keeps its old bytes, both
        WQEs complete once in order, and QP 6 carries a full mix of traffic to
        the end and stays in RTS.
+   * - read_late_copy_after, _resend, _open
+     - a READs 4,000 bytes (four responses) from b, followed by a WRITE, a READ
+       and a SEND. In _after the link keeps a copy of responses 0 and 3. In
+       _resend it holds b's whole first answer until a's RTO has resent the
+       request and b's second answer has completed the READ. Once the READ's CQE
+       is in, software writes a new pattern into the sink, and only then are the
+       copies let in. The sink must keep the new pattern, no host write may touch
+       it, a must count one DUPLICATE drop per copy, both QPs stay in RTS and the
+       later messages are exact. In _open the link loses response 2 and lets in
+       copies of responses 0 and 3 while the READ waits for it. The copy of
+       response 0 is behind UNA and must be dropped (DUPLICATE) without a write.
+       The test prints what happens to the copy of response 3, and the sink must
+       match the source at the end. Before the fix of case D1 every copy was
+       placed. Now no beat is written into the rewritten sink, and the RTL
+       places the copy of response 3 again, as Receiving allows, where the
+       model drops it.
    * - read_goodput
      - Two 1 MB READs at a 4 KB MTU with the host settings of the goodput
        test. The goodput of the READ responses is printed beside the WRITE

@@ -197,7 +197,9 @@ module vdl_rxo_place (
   reg cut;
   reg rd_raised;
   reg pw_raised;
+  reg rdresp_raised;
   reg awaited;
+  reg stale;
 
   wire [RXO_SLOT_W-1:0] slot_p1;
   wire has_op;
@@ -219,8 +221,11 @@ module vdl_rxo_place (
   wire place;
   wire two;
   wire [VDL_DMA_LEN_W-1:0] len0;
+  wire rdresp_kind;
   wire is_rdresp;
   wire rdresp_bad;
+  wire window_hold;
+  wire late;
   wire exec_read;
   wire job_release;
   wire event_needed;
@@ -256,8 +261,9 @@ module vdl_rxo_place (
 
   // What the item does
   assign data_kind = kind == RXO_KIND_WRITE || kind == RXO_KIND_WRITE_IMM || kind == RXO_KIND_SEND;
-  assign is_rdresp = !has_op && !qp_error && kind == RXO_KIND_READ_RESP && seg_ok;
-  assign rdresp_bad = !has_op && !qp_error && kind == RXO_KIND_READ_RESP && !seg_ok;
+  assign rdresp_kind = !has_op && !qp_error && kind == RXO_KIND_READ_RESP;
+  assign is_rdresp = rdresp_kind && seg_ok;
+  assign rdresp_bad = rdresp_kind && !seg_ok;
   assign place = pay_len != 0 && (has_op ? accept && data_kind : is_rdresp);
   assign two = place && seg_len0 != 0 && seg_len0 < pay_len;
   assign len0 = two ? seg_len0 : pay_len;
@@ -265,15 +271,15 @@ module vdl_rxo_place (
   assign job_release = has_op && kind == RXO_KIND_READ_REQ && !execute && reserved;
   assign event_needed = has_op && moved;
   assign drop_reason = has_op ? op_drop : kind == RXO_KIND_DROP ? local_drop :
-      rdresp_bad ? VDL_DROP_DUPLICATE : op_drop;
+      rdresp_bad || stale ? VDL_DROP_DUPLICATE : op_drop;
 
   // Intake
   assign pq_ready = !v_p1 || retire;
   assign place_rd_en = pq_valid && pq_ready;
   assign place_rd_slot = pq_data[RXO_PQ_SLOT_LSB+:RXO_SLOT_W];
   assign seg_slot = slot_p1;
-  assign window_rd_en = place_rd_en;
-  assign window_rd_qpn = pq_data[RXO_PQ_QPN_LSB+:VDL_QPN_W];
+  assign window_rd_en = place_rd_en || v_p1;
+  assign window_rd_qpn = pq_ready ? pq_data[RXO_PQ_QPN_LSB+:VDL_QPN_W] : qpn;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -295,9 +301,10 @@ module vdl_rxo_place (
   // its buffer read just returns the handle. Otherwise its job says which writes to feed.
   assign writes_left = !pw0_done || (two && !pw1_done);
   assign abandon = cut && !rd_done && !pw0_done && !rd_raised && !pw_raised;
-  assign rd_valid = v_p1 && place && !rd_done && (rd_raised || pw0_done || !(cut || halt));
+  assign rd_valid = v_p1 && place && !rd_done &&
+      (rd_raised || pw0_done || !(cut || halt || window_hold));
   assign rd_handle = handle;
-  assign pw_valid = v_p1 && place && writes_left && (pw_raised || !(cut || halt));
+  assign pw_valid = v_p1 && place && writes_left && (pw_raised || !(cut || halt || window_hold));
   assign pw_addr = !pw0_done ? seg_pa0 : seg_pa1;
   assign pw_len = !pw0_done ? len0 : pay_len - seg_len0;
   assign pw_qpn = qpn;
@@ -328,7 +335,8 @@ module vdl_rxo_place (
     psn,
     qpn
   };
-  assign rdresp_valid = v_p1 && data_done && is_rdresp && !rdresp_done && !cut;
+  assign rdresp_valid = v_p1 && data_done && is_rdresp && !rdresp_done && !cut &&
+      (rdresp_raised || !(stale || late || window_hold));
   assign rdresp_qpn = qpn;
   assign rdresp_psn = psn;
   assign rdresp_echo_ts = place_fields[RXO_PLF_STAMP_LSB+:VDL_TS_W];
@@ -340,7 +348,8 @@ module vdl_rxo_place (
   // A dropped packet returns its handle here, in a cycle the data engine leaves free.
   assign retire = v_p1 && !first_p1 && data_done &&
       (!event_needed || ev_done || ev_fire || cut || halt) &&
-      (!exec_read || rj_done || rj_fire) && (!is_rdresp || rdresp_done || rdresp_fire || cut) &&
+      (!exec_read || rj_done || rj_fire) &&
+      (!is_rdresp || rdresp_done || rdresp_fire || cut || stale) &&
       ((place && !abandon) || !engine_free);
 
   always @(posedge clk or negedge rst_n) begin
@@ -353,13 +362,17 @@ module vdl_rxo_place (
       rj_done <= 1'b0;
       rdresp_done <= 1'b0;
       cut <= 1'b0;
+      stale <= 1'b0;
       rd_raised <= 1'b0;
       pw_raised <= 1'b0;
+      rdresp_raised <= 1'b0;
     end else begin
       if (retire || !v_p1) begin
         cut <= 1'b0;
+        stale <= 1'b0;
         rd_raised <= 1'b0;
         pw_raised <= 1'b0;
+        rdresp_raised <= 1'b0;
         rd_done <= 1'b0;
         pw0_done <= 1'b0;
         pw1_done <= 1'b0;
@@ -375,22 +388,29 @@ module vdl_rxo_place (
         if (ev_fire) ev_done <= 1'b1;
         if (rj_fire) rj_done <= 1'b1;
         if (rdresp_fire) rdresp_done <= 1'b1;
-        if (place && halt && writes_left && !job_done) cut <= 1'b1;
+        if (place && (halt || late) && writes_left && !job_done) cut <= 1'b1;
+        if (late) stale <= 1'b1;
         rd_raised <= rd_valid && !rd_ready;
         pw_raised <= pw_valid && !pw_ready;
+        rdresp_raised <= rdresp_valid && !rdresp_ready;
       end
     end
   end
 
   // Requester window check
-  // Only a READ response for a PSN still awaited may turn a failed sink check into an error. A
-  // response from UNA up to the last PSN sent counts as awaited, by the QP's window as it was
-  // when the item entered placement.
+  // A READ response counts as awaited from UNA up to the last PSN sent. Only an awaited one is
+  // placed and reported, and only an awaited one turns a failed sink check into an error. We
+  // read the window copy again in every cycle of the item, so that a second copy just behind
+  // the first still sees UNA pass it before raising a write. The check is ready from the
+  // second cycle, and nothing of a response is raised before it.
   assign window_offset = psn - window_una;
+  assign window_hold = is_rdresp && (first_p1 || !awaited);
+  assign late = is_rdresp && !first_p1 && !awaited && !rdresp_done && !rdresp_raised &&
+      (!place || writes_left);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) awaited <= 1'b0;
-    else if (first_p1) awaited <= window_offset < window_span;
+    else awaited <= window_offset < window_span;
   end
 
   assign sink_error = rdresp_bad && awaited;
@@ -436,7 +456,8 @@ module vdl_rxo_place (
   assign slot_free = slot_p1;
 
   // Duplicates and drops
-  assign obs_valid = retire && !place && !is_rdresp && !(has_op && accept) && !sink_error;
+  assign obs_valid = retire &&
+      (stale || (!place && !is_rdresp && !(has_op && accept) && !sink_error));
   assign obs_id = has_op && rx_class == VDL_RXC_DUPLICATE ? VDL_EVT_DUPLICATE :
       VDL_EVT_DROP_BASE + {2'b00, drop_reason};
   assign obs_qpn = qpn;

@@ -272,15 +272,24 @@ endmodule
 
 bind vdl_rxo_data vdl_rxo_data_sva u_vdl_rxo_data_sva (.*);
 
-// Checker for READ jobs in placement: only a request that reserved a job slot before its op
-// may deliver a job, because one that found none was NAKed by its op
+// Checker for placement: only a request that reserved a job slot before its op may deliver a
+// job, because one that found none was NAKed by its op, and a READ response whose PSN is not
+// awaited raises no buffer read or write
 module vdl_rxo_place_sva (
     input logic clk,
     input logic rst_n,
     input logic exec_read,
     input logic reserved,
     input logic v_p1,
-    input logic rj_valid
+    input logic rj_valid,
+    input logic is_rdresp,
+    input logic first_p1,
+    input logic awaited,
+    input logic rd_valid,
+    input logic rd_raised,
+    input logic pw0_done,
+    input logic pw_valid,
+    input logic pw_raised
 );
 
   a_job_reserved :
@@ -288,6 +297,14 @@ module vdl_rxo_place_sva (
 
   a_job_from_execute :
   assert property (@(posedge clk) disable iff (!rst_n) rj_valid |-> exec_read);
+
+  a_rdresp_write_awaited :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      is_rdresp && pw_valid && !pw_raised |-> awaited && !first_p1);
+
+  a_rdresp_read_awaited :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      is_rdresp && rd_valid && !rd_raised && !pw0_done |-> awaited && !first_p1);
 
 endmodule
 

@@ -254,7 +254,7 @@ struct Bench {
   int jobs_free = 4;
   std::map<std::pair<int, uint32_t>, std::deque<long>> job_expect;
   long ackq_count = 0, ackq_expect = 0, tmr_count = 0, tmr_expect = 0;
-  long dup_events = 0, drop_events = 0, late_writes = 0, late_bad = 0;
+  long dup_events = 0, drop_events = 0, late_writes = 0, late_dropped = 0;
   std::map<int, long> drop_by_id;
   long rdresp_count = 0, rdfence_count = 0, jobs_done = 0, jobs_released = 0;
   bool job_hold = false;
@@ -1250,12 +1250,12 @@ struct Bench {
     CHECK(rdresp_expect.empty(), "%zu READ response reports missing", rdresp_expect.size());
     for (auto& e : rderr_expect)
       CHECK(e.second == 0, "QP %d: %d sink check failures not reported", e.first, e.second);
-    CHECK(drop_by_id[EVT_DROP_BASE + DROP_DUPLICATE] >= late_bad,
-          "%ld late READ responses failing their sink check, %ld DUPLICATE drops", late_bad,
+    CHECK(drop_by_id[EVT_DROP_BASE + DROP_DUPLICATE] >= late_dropped,
+          "%ld late READ responses, %ld DUPLICATE drops", late_dropped,
           drop_by_id[EVT_DROP_BASE + DROP_DUPLICATE]);
     CHECK(rdfence_count == (long)read_responses.size() - rderr_total,
-          "%ld READ fences for %zu responses, %ld of them failing their sink check", rdfence_count,
-          read_responses.size(), rderr_total);
+          "%ld READ fences for %zu responses, %ld of them late or failing their sink check",
+          rdfence_count, read_responses.size(), rderr_total);
     CHECK(jobs_free == jobs_total, "READ job slots leaked (%d free)", jobs_free);
     for (int q = 0; q < num_qp; q++) {
       QpModel& m = qp[q];
@@ -1329,14 +1329,22 @@ static void traffic(Bench& b, int messages_per_qp, bool with_send, bool with_imm
     if (!b.qp[q].wqes.empty()) b.ring(q);
 }
 
+// READ responses at distinct PSNs inside their QP's window, so each is awaited
 static void read_responses(Bench& b, int count) {
+  for (int q = 0; q < b.num_qp; q++) {
+    b.qp[q].una = (uint32_t)pick(0, PSN_MASK);
+    b.qp[q].sent = (b.qp[q].una + 8 * (uint32_t)count + 8) & PSN_MASK;
+    b.upd_queue.push_back({q, false});
+  }
+  for (int i = 0; i < 40; i++) b.step();
   for (int q = 0; q < b.num_qp; q++) {
     uint64_t sink = dest_base(q) + 0xC00000;
     int r = b.add_region(b.qp[q].pd, sink, 0x200000, RIGHT_LOCAL_WRITE);
     uint32_t offset = (uint32_t)pick(0, 5000);
     for (int i = 0; i < count; i++) {
       uint32_t len = (uint32_t)pick(1, 1024);
-      b.add_read_response(q, sink, b.regions[r].key, offset, len);
+      b.add_read_response(q, sink, b.regions[r].key, offset, len,
+                          b.qp[q].una + 8 * i + (int64_t)pick(0, 7));
       offset += len + (uint32_t)pick(1, 100);
     }
   }
@@ -1350,8 +1358,8 @@ static void read_responses(Bench& b, int count) {
 
 // READ responses of which every third carries a wrong sink key: those are never placed and
 // never reported to the ACK path. One inside the requester's window (UNA up to the next PSN)
-// is reported as a sink check failure, and a late one, below UNA or past the PSNs sent, is
-// dropped as a duplicate.
+// is reported as a sink check failure. A late one, below UNA or past the PSNs sent, is never
+// placed or reported, whether its sink check passes or not, and is dropped as a duplicate.
 static void read_bad_sink(Bench& b, int count, bool late) {
   for (int q = 0; q < b.num_qp; q++) {
     b.qp[q].una = (uint32_t)pick(0, PSN_MASK);
@@ -1375,8 +1383,8 @@ static void read_bad_sink(Bench& b, int count, bool late) {
       int id = b.add_read_response(q, sink, b.regions[r].key ^ (bad ? 0x10000 : 0), offset, len,
                                    psn);
       const Packet& p = b.read_responses[id];
-      if (bad && late) {
-        b.late_bad++;
+      if (late) {
+        b.late_dropped++;
         b.rderr_total++;
       } else if (bad) {
         b.rderr_expect[q]++;
@@ -1442,7 +1450,7 @@ static int run(const std::string& name) {
     b.schedule(4, 0, 0);
     b.final_checks(b.run_to_completion(30));
   } else if (name == "read_late_sink") {
-    // Late READ responses whose sink region is gone are dropped, never an error
+    // Late READ responses are dropped, never placed and never an error
     setup_qps(b, 3, 2);
     start(b);
     traffic(b, 10, false, true, true, 4000);

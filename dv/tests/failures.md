@@ -1312,14 +1312,26 @@ here after its fix, with its status, so that the test that found it is known.
   new pattern into the sink, and then the copies are let in.
 - Expected: Receiving says that a READ response takes effect only if its PSN is
   a READ PSN still awaiting its response, and the reference model drops any other
-  as DUPLICATE without placing it. The sink keeps the new pattern, a counts one DUPLICATE drop per copy and the QP stays in
-  RTS, as the reference model does (`read_late_copy_after_model`,
-  `read_late_copy_resend_model`).
+  as DUPLICATE without placing it. The sink keeps the new pattern, a counts one
+  DUPLICATE drop per copy and the QP stays in RTS, as in the model
+  (`read_late_copy_after_model`, `read_late_copy_resend_model`). Receiving now
+  also says plainly that a response whose PSN does not lie from UNA up to the
+  last PSN sent is never placed.
 - Seen: every copy was placed. 33 and 67 beats were written into the rewritten
   sink, so 1,941 and 3,989 of its bytes held the old READ data at the end, and no
   DUPLICATE drop was counted. The QPs stayed in RTS and the later messages were
   exact. In `read_late_copy_open` (seed 386) a copy of response 0 that came in
   behind UNA while the READ waited for its lost response 2 was also placed again
   (17 beats, the same bytes), and no drop was counted.
-- Suspect: vdl_rxo (placement of READ responses).
-- Status: open.
+- Cause: `vdl_rxo_place` used its window check only to choose between an error
+  and a DUPLICATE drop for a response whose sink check failed. A response whose
+  sink check passed was placed whatever its PSN.
+- Status: fixed. A READ response is placed and reported only while its PSN lies
+  in the window copy, read again in every cycle of the item, and is otherwise
+  dropped and counted as DUPLICATE. The three cases now pass with no beat written
+  into the rewritten sink and 2 and 4 DUPLICATE drops. In the open case the copy
+  of response 0 is dropped and the copy of response 3, not yet below UNA, is
+  placed again with the same bytes. One race is left, and no test reaches it. A
+  copy right behind the first whose write request was raised before the first
+  copy's report moved UNA, and which the write port then holds until the READ's
+  CQE write has been taken, can still land after the CQE.
