@@ -720,8 +720,10 @@ module vdl_sq_cmpl (
     endcase
   end
 
+  // A WQE still here when its QP is in error flushes, even with every PSN acknowledged, so an
+  // OK completion never follows a FLUSH of its QP.
   wire [VDL_LEN_W-1:0] cqe_length = oldest_s2[SQ_MT_LEN_LSB+:VDL_LEN_W];
-  wire [VDL_ST_W-1:0] cqe_status = done_ok ? VDL_ST_OK : VDL_ST_FLUSH;
+  wire [VDL_ST_W-1:0] cqe_status = done_ok && !in_error ? VDL_ST_OK : VDL_ST_FLUSH;
   wire [VDL_WSEQ_W-1:0] cqe_fence = read_fenced ? fence_seq : dma_wr_done_seq - 1'b1;
 
   // A QP that has left the error state drops its flush limit, so a later error waits for its
@@ -754,10 +756,12 @@ module vdl_sq_cmpl (
   // Transfer errors
   // The READ fence is sent when the response's placement write is requested, and the DMA holds
   // its write count below a failed write until the context takes the error. We therefore mark
-  // the QP at that take, and every READ CQE of it still queued or queued later leaves with FLUSH.
+  // the QP at that take, a few cycles before its move to ERROR reaches error_vec. From then on
+  // every CQE of the QP still queued, whatever its opcode, leaves with FLUSH, so a READ that
+  // turns to FLUSH here is never followed by an OK CQE of its QP.
   reg [VDL_NUM_QP-1:0] failed;
   wire err_take = dma_err_valid && dma_err_ready;
-  wire read_failed;
+  wire queued_flush;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) failed <= {VDL_NUM_QP{1'b0}};
@@ -801,12 +805,12 @@ module vdl_sq_cmpl (
 
   assign {cqe_marker, sq_host_cqe_cq, sq_host_cqe_qpn, sq_host_cqe_opcode, queued_status,
           sq_host_cqe_wqe_index, sq_host_cqe_byte_len, sq_host_cqe_fence} = cqe_out_data;
-  assign sq_host_cqe_status = read_failed ? VDL_ST_FLUSH : queued_status;
+  assign sq_host_cqe_status = queued_flush ? VDL_ST_FLUSH : queued_status;
   assign sq_host_cqe_valid = cqe_out_valid && !cqe_marker;
   assign sq_host_cqe_imm = {VDL_IMM_W{1'b0}};
   assign cqe_pop = cqe_out_valid && (cqe_marker ? flushed_ready : host_sq_cqe_ready);
-  assign read_failed = sq_host_cqe_opcode == VDL_COP_READ &&
-      (failed[sq_host_cqe_qpn] || (err_take && dma_err_qpn == sq_host_cqe_qpn));
+  assign queued_flush = failed[sq_host_cqe_qpn] || error_vec[sq_host_cqe_qpn] ||
+      (err_take && dma_err_qpn == sq_host_cqe_qpn);
   assign flushed_valid = cqe_out_valid && cqe_marker;
   assign flushed_qpn = sq_host_cqe_qpn;
   assign flushed_index = sq_host_cqe_wqe_index;

@@ -20,6 +20,8 @@ module vdl_sq_cmpl_sva #(
     input logic             cfg_valid,
     input logic             cfg_sq,
     input logic [QPN_W-1:0] cfg_qpn,
+    input logic             reset_valid,
+    input logic [QPN_W-1:0] reset_qpn,
     input logic             rdfence_valid,
     input logic [     15:0] rdfence_seq,
     input logic             wake_push,
@@ -43,19 +45,36 @@ module vdl_sq_cmpl_sva #(
     return !distance[15];
   endfunction
 
-  // A waiting CQE keeps its status, except that a READ may turn to FLUSH
+  // A waiting CQE keeps its status, except that it may turn to FLUSH
   a_cqe_status_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       sq_host_cqe_valid && !host_sq_cqe_ready |=> $stable(
       sq_host_cqe_status
-  ) || (sq_host_cqe_opcode == COP_READ && sq_host_cqe_status == ST_FLUSH));
+  ) || sq_host_cqe_status == ST_FLUSH);
 
-  // A waiting READ CQE whose QP's transfer error is taken leaves with FLUSH
-  a_read_error_flush :
+  // A waiting CQE whose QP's transfer error is taken leaves with FLUSH
+  a_error_flush :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sq_host_cqe_valid && !host_sq_cqe_ready && sq_host_cqe_opcode == COP_READ &&
+      sq_host_cqe_valid && !host_sq_cqe_ready &&
       dma_err_valid && dma_err_ready && dma_err_qpn == sq_host_cqe_qpn |=>
       sq_host_cqe_status != ST_OK);
+
+  // No OK CQE of a QP follows a FLUSH CQE of it until the QP is reset or its SQ set up again
+  logic [NUM_QP-1:0] flush_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) flush_seen <= '0;
+    else begin
+      if (sq_host_cqe_valid && host_sq_cqe_ready && sq_host_cqe_status == ST_FLUSH)
+        flush_seen[sq_host_cqe_qpn] <= 1'b1;
+      if (reset_valid) flush_seen[reset_qpn] <= 1'b0;
+      if (cfg_valid && cfg_sq) flush_seen[cfg_qpn] <= 1'b0;
+    end
+  end
+
+  a_no_ok_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sq_host_cqe_valid && flush_seen[sq_host_cqe_qpn] |-> sq_host_cqe_status != ST_OK);
 
   wire cqe_fence_done = complete(dma_wr_done_seq, sq_host_cqe_fence);
   wire head_done = complete(dma_wr_done_seq, wake_out_seq);
@@ -153,6 +172,8 @@ bind vdl_sq_cmpl vdl_sq_cmpl_sva #(
     .cfg_valid(cfg_valid),
     .cfg_sq(cfg_sq),
     .cfg_qpn(cfg_qpn),
+    .reset_valid(reset_valid),
+    .reset_qpn(reset_qpn),
     .rdfence_valid(rdfence_valid),
     .rdfence_seq(rdfence_seq),
     .wake_push(wake_push),
