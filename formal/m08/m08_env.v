@@ -53,6 +53,9 @@ module m08_env (
     dma_err_valid,
     dma_err_qpn,
     dma_err_ready,
+    length_valid,
+    length_qpn,
+    length_msn,
     qp_reset,
     report_qpn,
     report_due,
@@ -127,6 +130,9 @@ module m08_env (
   input wire dma_err_valid;
   input wire [VDL_QPN_W-1:0] dma_err_qpn;
   input wire dma_err_ready;
+  input wire length_valid;
+  input wire [VDL_QPN_W-1:0] length_qpn;
+  input wire [VDL_WQE_IDX_W-1:0] length_msn;
   input wire qp_reset;
   output wire [VDL_QPN_W-1:0] report_qpn;
   input wire report_due;
@@ -205,6 +211,9 @@ module m08_env (
       .dma_err_valid   (dma_err_valid),
       .dma_err_qpn     (dma_err_qpn),
       .dma_err_ready   (dma_err_ready),
+      .length_valid    (length_valid),
+      .length_qpn      (length_qpn),
+      .length_msn      (length_msn),
       .qp_reset        (qp_reset),
       .report_qpn      (report_qpn),
       .report_due      (report_due),

@@ -500,6 +500,10 @@ module vdl_rxo (
   wire [RXO_SLOT_W-1:0] opq_slot;
   wire opq_ready;
   wire [RXO_OPF_W-1:0] op_fields;
+  wire length_valid;
+  wire [VDL_QPN_W-1:0] length_qpn;
+  wire [RXO_SLOT_W-1:0] length_slot;
+  wire [VDL_WQE_IDX_W-1:0] length_msn;
   wire hold_ops;
   wire op_idle;
   wire pq_valid;
@@ -764,6 +768,8 @@ module vdl_rxo (
       .opq_ready      (opq_ready),
       .op_slot        (opq_slot),
       .op_fields      (op_fields),
+      .msn_rd_slot    (length_slot),
+      .msn_rd_data    (length_msn),
       .place_rd_en    (place_rd_en),
       .place_rd_slot  (place_rd_slot),
       .place_fields   (place_fields),
@@ -858,6 +864,9 @@ module vdl_rxo (
       .tmr_arm_valid   (rxo_tmr_arm_valid),
       .tmr_arm_qpn     (rxo_tmr_arm_qpn),
       .tmr_arm_ticks   (rxo_tmr_arm_ticks),
+      .length_valid    (length_valid),
+      .length_qpn      (length_qpn),
+      .length_slot     (length_slot),
       .pq_valid        (pq_valid),
       .pq_data         (pq_data),
       .pq_ready        (pq_ready)
@@ -1038,6 +1047,9 @@ module vdl_rxo (
       .dma_err_valid   (dma_ctx_err_valid),
       .dma_err_qpn     (dma_ctx_err_qpn),
       .dma_err_ready   (ctx_dma_err_ready),
+      .length_valid    (length_valid),
+      .length_qpn      (length_qpn),
+      .length_msn      (length_msn),
       .qp_reset        (qp_reset),
       .report_qpn      (report_qpn),
       .report_due      (report_due),

@@ -4,7 +4,8 @@
 // that QP's records in message order while their last PSN is below the new EPSN. A flush event
 // completes every posted receive WQE left on the QP with flush status, and the first flush after
 // an error then waits for its fence and reports the QP drained. A receive CQE of a QP whose
-// transfer error the context has taken leaves with FLUSH, also from the CQE register.
+// transfer error the context has taken leaves with FLUSH, also from the CQE register. The
+// receive WQE of a SEND that ran past its buffer leaves the flush with LOCAL_LENGTH instead.
 module vdl_rxo_cmpl (
     clk,
     rst_n,
@@ -63,6 +64,9 @@ module vdl_rxo_cmpl (
     dma_err_valid,
     dma_err_qpn,
     dma_err_ready,
+    length_valid,
+    length_qpn,
+    length_msn,
     qp_reset,
     report_qpn,
     report_due,
@@ -167,6 +171,11 @@ module vdl_rxo_cmpl (
   input wire dma_err_valid;
   input wire [VDL_QPN_W-1:0] dma_err_qpn;
   input wire dma_err_ready;
+
+  // SEND longer than its receive buffer, by receive WQE count
+  input wire length_valid;
+  input wire [VDL_QPN_W-1:0] length_qpn;
+  input wire [VDL_WQE_IDX_W-1:0] length_msn;
   input wire qp_reset;
 
   // Drain reports
@@ -199,6 +208,8 @@ module vdl_rxo_cmpl (
   reg [VDL_CQ_W-1:0] scan_cq;
   reg [VDL_RING_LOG_W-1:0] scan_log;
   reg scan_failed;
+  reg scan_length;
+  reg [VDL_WQE_IDX_W-1:0] scan_length_msn;
 
   // QPs with a transfer error
   reg [VDL_NUM_QP-1:0] failed;
@@ -206,6 +217,11 @@ module vdl_rxo_cmpl (
   wire err_scan_hit;
   wire err_cqe_hit;
   wire scan_status_ok;
+
+  // QPs with a length error
+  reg [VDL_NUM_QP-1:0] length_failed;
+  wire [VDL_WQE_IDX_W-1:0] length_rd_msn;
+  wire length_hit;
 
   wire [RXO_NUM_REC-1:0] ev_has_rec;
   wire [RXO_NUM_REC-1:0] scan_match;
@@ -436,6 +452,36 @@ module vdl_rxo_cmpl (
     end
   end
 
+  // Length errors
+  // The flush walk gives LOCAL_LENGTH to the receive WQE of the SEND that ran past its buffer
+  // and FLUSH to every other one. The flag is dropped once that CQE is loaded, so a later flush
+  // of the QP never matches the same count again.
+  vdl_ram_1r1w #(
+      .WIDTH (VDL_WQE_IDX_W),
+      .DEPTH (VDL_NUM_QP),
+      .ADDR_W(VDL_QPN_W)
+  ) u_length_msn (
+      .clk    (clk),
+      .wr_en  (length_valid),
+      .wr_addr(length_qpn),
+      .wr_data(length_msn),
+      .rd_en  (ci_rd_en),
+      .rd_addr(ev_out[0+:VDL_QPN_W]),
+      .rd_data(length_rd_msn)
+  );
+
+  assign length_hit = scan_length && scan_ci == scan_length_msn;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) length_failed <= {VDL_NUM_QP{1'b0}};
+    else begin
+      if (ci_host_wr) length_failed[ci_wr_addr] <= 1'b0;
+      if (qp_reset) length_failed[host_qp_wr_qpn] <= 1'b0;
+      if (cqe_load_flush && length_hit) length_failed[scan_qpn] <= 1'b0;
+      if (length_valid) length_failed[length_qpn] <= 1'b1;
+    end
+  end
+
   // Scanner
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -449,6 +495,8 @@ module vdl_rxo_cmpl (
       scan_cq <= {VDL_CQ_W{1'b0}};
       scan_log <= {VDL_RING_LOG_W{1'b0}};
       scan_failed <= 1'b0;
+      scan_length <= 1'b0;
+      scan_length_msn <= {VDL_WQE_IDX_W{1'b0}};
     end else begin
       if (err_scan_hit) scan_failed <= 1'b1;
 
@@ -468,6 +516,8 @@ module vdl_rxo_cmpl (
           scan_cq <= flush_cq;
           scan_log <= ci_rd_data[VDL_WQE_IDX_W+:VDL_RING_LOG_W];
           scan_failed <= failed[scan_qpn] || err_scan_hit;
+          scan_length <= length_failed[scan_qpn];
+          scan_length_msn <= length_rd_msn;
           state <= scan_flush ? SC_FLUSH : SC_SCAN;
         end
         SC_SCAN: begin
@@ -513,13 +563,13 @@ module vdl_rxo_cmpl (
         cqe_cq <= scan_cq;
         cqe_qpn <= scan_qpn;
         cqe_opcode <= VDL_COP_RECV;
-        cqe_status <= VDL_ST_FLUSH;
+        cqe_status <= length_hit ? VDL_ST_LOCAL_LENGTH : VDL_ST_FLUSH;
         cqe_wqe_index <= scan_ci & scan_mask;
         cqe_byte_len <= {VDL_LEN_W{1'b0}};
         cqe_imm <= {VDL_IMM_W{1'b0}};
         cqe_fence <= scan_fence;
       end
-    end else if (err_cqe_hit) begin
+    end else if (err_cqe_hit && cqe_status == VDL_ST_OK) begin
       cqe_status <= VDL_ST_FLUSH;
     end
   end

@@ -89,6 +89,8 @@ module vdl_rxo_ingress (
     opq_ready,
     op_slot,
     op_fields,
+    msn_rd_slot,
+    msn_rd_data,
     place_rd_en,
     place_rd_slot,
     place_fields,
@@ -220,6 +222,8 @@ module vdl_rxo_ingress (
   input wire opq_ready;
   input wire [RXO_SLOT_W-1:0] op_slot;
   output wire [RXO_OPF_W-1:0] op_fields;
+  input wire [RXO_SLOT_W-1:0] msn_rd_slot;
+  output wire [VDL_WQE_IDX_W-1:0] msn_rd_data;
   input wire place_rd_en;
   input wire [RXO_SLOT_W-1:0] place_rd_slot;
   output wire [RXO_PLF_W-1:0] place_fields;
@@ -240,6 +244,7 @@ module vdl_rxo_ingress (
 
   // Slots
   reg [RXO_OPF_W-1:0] op_store[0:RXO_NUM_SLOT-1];
+  reg [VDL_WQE_IDX_W-1:0] msn_store[0:RXO_NUM_SLOT-1];
   reg [VDL_ADDR_W-1:0] pa0_store[0:RXO_NUM_SLOT-1];
   reg [VDL_DMA_LEN_W-1:0] len0_store[0:RXO_NUM_SLOT-1];
   reg [VDL_ADDR_W-1:0] pa1_store[0:RXO_NUM_SLOT-1];
@@ -626,6 +631,7 @@ module vdl_rxo_ingress (
     for (index = 0; index < RXO_NUM_SLOT; index = index + 1) begin
       if (done_i2 && {28'd0, slot_i2} == index) begin
         op_store[index]   <= op_new_i2;
+        msn_store[index]  <= msn_i2;
         pa0_store[index]  <= {VDL_ADDR_W{1'b0}};
         len0_store[index] <= {VDL_DMA_LEN_W{1'b0}};
         pa1_store[index]  <= {VDL_ADDR_W{1'b0}};
@@ -649,6 +655,7 @@ module vdl_rxo_ingress (
   end
 
   assign op_fields = op_store[op_slot];
+  assign msn_rd_data = msn_store[msn_rd_slot];
   assign seg_fields = op_store[seg_slot];
   assign seg_pa0 = pa0_store[seg_slot];
   assign seg_len0 = len0_store[seg_slot];

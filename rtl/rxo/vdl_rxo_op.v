@@ -35,6 +35,9 @@ module vdl_rxo_op (
     tmr_arm_valid,
     tmr_arm_qpn,
     tmr_arm_ticks,
+    length_valid,
+    length_qpn,
+    length_slot,
     pq_valid,
     pq_data,
     pq_ready
@@ -97,6 +100,11 @@ module vdl_rxo_op (
   output wire [VDL_QPN_W-1:0] tmr_arm_qpn;
   output wire [VDL_TICK_W-1:0] tmr_arm_ticks;
 
+  // SEND longer than its receive buffer that moved its QP to ERROR
+  output wire length_valid;
+  output wire [VDL_QPN_W-1:0] length_qpn;
+  output wire [RXO_SLOT_W-1:0] length_slot;
+
   // Placement queue
   output wire pq_valid;
   output wire [RXO_PQ_W-1:0] pq_data;
@@ -109,6 +117,7 @@ module vdl_rxo_op (
   reg [RXO_NUM_SLOT-1:0] slot_read;
   reg [RXO_NUM_SLOT-1:0] slot_retx;
   reg [RXO_NUM_SLOT-1:0] slot_no_job;
+  reg [RXO_NUM_SLOT-1:0] slot_length;
   reg [VDL_NUM_QP-1:0] read_dropped;
   wire needs_op;
   wire is_read;
@@ -200,6 +209,7 @@ module vdl_rxo_op (
       slot_read <= {RXO_NUM_SLOT{1'b0}};
       slot_retx <= {RXO_NUM_SLOT{1'b0}};
       slot_no_job <= {RXO_NUM_SLOT{1'b0}};
+      slot_length <= {RXO_NUM_SLOT{1'b0}};
     end else begin
       outstanding <= outstanding + {{RXO_SLOT_W{1'b0}}, req_fire} -
           {{RXO_SLOT_W{1'b0}}, ctx_rsp_valid};
@@ -208,6 +218,8 @@ module vdl_rxo_op (
         slot_read[opq_slot] <= is_read;
         slot_retx[opq_slot] <= is_retx;
         slot_no_job[opq_slot] <= no_job;
+        slot_length[opq_slot] <= !op_fields[RXO_OPF_CHECK_OK] &&
+            op_fields[RXO_OPF_CAUSE_LSB+:VDL_ST_W] == VDL_ST_LOCAL_LENGTH;
       end
     end
   end
@@ -225,6 +237,13 @@ module vdl_rxo_op (
   end
 
   assign idle = outstanding == 0 && !ctx_req_valid;
+
+  // Length errors
+  // Only the op that moved its QP to ERROR names the receive WQE that completes with
+  // LOCAL_LENGTH. A later failed SEND of the QP finds it in ERROR and is flushed.
+  assign length_valid = ctx_rsp_valid && ctx_rsp_res[VDL_R_RX_TO_ERROR] && slot_length[rsp_slot];
+  assign length_qpn = ctx_rsp_qpn;
+  assign length_slot = rsp_slot;
 
   // READ job holders
   // A table of 32 QPNs, one entry per job reserved here and not yet freed by vdl_sq, tells

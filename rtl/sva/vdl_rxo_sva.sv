@@ -58,7 +58,9 @@ module vdl_rxo_sva (
     input logic [1023:0] host_qp_wr_arg,
     input logic          ctx_upd_valid,
     input logic [   9:0] ctx_upd_qpn,
-    input logic          ctx_upd_to_error
+    input logic          ctx_upd_to_error,
+    input logic [   3:0] ctx_upd_err_cause,
+    input logic [   2:0] rxo_host_cqe_opcode
 );
 
   // Modify QP to RESET (state group in mask bit 0, new state in bits 2:0 of argument word 2)
@@ -168,6 +170,29 @@ module vdl_rxo_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       rxo_host_cqe_valid && !host_rxo_cqe_ready && dma_ctx_err_valid && ctx_dma_err_ready &&
       dma_ctx_err_qpn == rxo_host_cqe_qpn |=> rxo_host_cqe_status != 4'd0);
+
+  // A LOCAL_LENGTH CQE is the RECV of the SEND that moved its QP to ERROR with that cause, and
+  // there is one such CQE for each such move
+  logic [1023:0] length_due;
+  wire length_take = rxo_host_cqe_valid && host_rxo_cqe_ready && rxo_host_cqe_status == 4'd9;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) length_due <= '0;
+    else begin
+      if (to_reset) length_due[host_qp_wr_qpn] <= 1'b0;
+      if (length_take) length_due[rxo_host_cqe_qpn] <= 1'b0;
+      if (ctx_upd_valid && ctx_upd_to_error && ctx_upd_err_cause == 4'd9)
+        length_due[ctx_upd_qpn] <= 1'b1;
+    end
+  end
+
+  a_length_cqe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxo_host_cqe_valid && rxo_host_cqe_status == 4'd9 |->
+      length_due[rxo_host_cqe_qpn] && rxo_host_cqe_opcode == 3'd4);
+
+  c_length_cqe :
+  cover property (@(posedge clk) length_take);
 
   a_rdresp_held :
   assert property (@(posedge clk) disable iff (!rst_n)
