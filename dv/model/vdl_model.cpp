@@ -800,9 +800,12 @@ bool Model::place(Qp& qp, const Packet& p, uint8_t* syndrome) {
     uint32_t length = uint32_t(get_le(w + 8, 4));
     key = uint32_t(get_le(w + 12, 4));
     if (uint64_t(p.offset) + bytes > length) {
+      // Nothing lands past the buffer: an invalid request NAK, and the flush gives this WQE LOCAL_LENGTH
       auto& r = qp.receives[p.msn];
+      r.is_send = true;
       r.status = kStLocalLength;
-      return true;
+      *syndrome = kSynInvalidRequest;
+      return false;
     }
     va = buffer + p.offset;
     right = RegionTable::kLocalWrite;
@@ -918,7 +921,7 @@ void Model::handle_request(Qp& qp, const Packet& p, uint64_t cycle) {
       qp.nak_at_epsn = false;
     }
     qp.echo_ts = p.ts;
-    if (syndrome != kSynRnr) to_error(qp, syndrome == kSynInvalidRequest ? kStRemoteInvalid : kStRemoteAccess);
+    if (syndrome != kSynRnr) to_error(qp, syndrome == kSynInvalidRequest ? kStLocalLength : kStRemoteAccess);
     queue_ack(qp);
     return;
   }

@@ -434,7 +434,8 @@ bool test_error_storm(Bench& b) {
 }
 
 // A SEND longer than its receive buffer: the RECV completes with LOCAL_LENGTH, b's QP moves to
-// ERROR with that cause, nothing lands past the buffer, and the other pair goes on
+// ERROR with that cause, nothing lands past the buffer, a's QP takes the invalid request NAK and
+// flushes the SEND, and the other pair goes on
 bool test_send_too_long(Bench& b) {
   if (!b.bring_up()) return false;
   Lane victim, bystander, bystander_ba;
@@ -500,17 +501,20 @@ bool test_send_too_long(Bench& b) {
     VDL_ERROR("b wrote no receive CQE for the long SEND");
   } else {
     const Cqe& c = receives.front();
-    if (c.status != VDL_ST_LOCAL_LENGTH || c.wqe_index != rq_index)
-      VDL_ERROR("b's receive CQE, polled at cycle %llu: WQE %u status %u, expected WQE %u status LOCAL_LENGTH (%u)",
-                (unsigned long long)received_at, c.wqe_index, c.status, rq_index, VDL_ST_LOCAL_LENGTH);
+    if (c.status != VDL_ST_LOCAL_LENGTH || c.wqe_index != rq_index || c.opcode != VDL_COP_RECV || c.byte_len != 0)
+      VDL_ERROR("b's receive CQE, polled at cycle %llu: WQE %u opcode %u status %u length %u, expected WQE %u "
+                "opcode RECV status LOCAL_LENGTH (%u) length 0",
+                (unsigned long long)received_at, c.wqe_index, c.opcode, c.status, c.byte_len, rq_index,
+                VDL_ST_LOCAL_LENGTH);
+    if (receives.size() != 1) VDL_ERROR("b wrote %zu receive CQEs of QP %u, expected 1", receives.size(), qb);
   }
   expect_qp(b, 1, qb, VDL_QPS_ERROR, VDL_ST_LOCAL_LENGTH);
+  expect_qp(b, 0, qa, VDL_QPS_ERROR, VDL_ST_REMOTE_INVALID);
   if (!sends.empty() && (sends.front().wqe_index != sq_index || sends.front().opcode != VDL_COP_SEND ||
-                         sends.front().byte_len != length))
-    VDL_ERROR("a's send CQE: WQE %u opcode %u length %u, expected WQE %u opcode SEND length %u",
-              sends.front().wqe_index, sends.front().opcode, sends.front().byte_len, sq_index, length);
-  if (!sends.empty())
-    std::printf("long SEND: a's send CQE status %u, a's QP RES0 %08x\n", sends.front().status, query_word(b, 0, qa));
+                         sends.front().byte_len != length || sends.front().status != VDL_ST_FLUSH))
+    VDL_ERROR("a's send CQE: WQE %u opcode %u length %u status %u, expected WQE %u opcode SEND length %u status FLUSH",
+              sends.front().wqe_index, sends.front().opcode, sends.front().byte_len, sends.front().status, sq_index,
+              length);
   expect_memory(b, bystander.flow, [](size_t) { return true; });
   expect_memory(b, bystander_ba.flow, [](size_t) { return true; });
   expect_qp(b, 0, bystander.qp[0].qpn, VDL_QPS_RTS, -1);
