@@ -637,7 +637,14 @@ its CQs, or a protection failure of a received packet or of a READ response's
 source (see Receiving). The cause is recorded and
 ``IRQ_STATUS.QP_ERROR`` set. Every outstanding WQE of the QP then completes exactly
 once with status FLUSH, in post order, after the QP's DMA reads have returned and
-its writes have completed. The QP then shows drained. A FLUSH CQE carries the
+its writes have completed. The QP then shows drained. A send WQE stays outstanding
+until its CQE has reached the CQ write path, so a WQE whose PSNs were all
+acknowledged but whose CQE still waited behind an earlier WQE of the QP also
+completes with FLUSH. For example, if WRITEs 8 to 10 are acknowledged while READ 7
+before them waits for the placement writes of its responses and the QP then enters
+ERROR, all four complete with FLUSH. An OK send completion therefore never follows
+a FLUSH on one QP. The receive WQE of a SEND longer than its buffer is the one
+exception to FLUSH (see Work requests). A FLUSH CQE carries the
 opcode and byte length of its own WQE. WQEs that were not yet fetched when the QP
 entered ERROR, and WQEs posted while it is in ERROR, are still read from the SQ
 ring for that reason, so the ring must stay readable until the QP shows drained.
@@ -792,8 +799,17 @@ ring's producer and consumer indices to zero.
 
 A SEND names its receive WQE by its MSN: RQ index = MSN masked to the RQ size. A
 WRITE with immediate also consumes the next receive WQE, for its CQE only. A SEND
-longer than its receive buffer completes with status LOCAL_LENGTH and moves the
-QP to ERROR.
+longer than its receive buffer moves the QP to ERROR with cause LOCAL_LENGTH, and
+nothing of it lands past the buffer. A packet of the SEND that would write past
+the end is not placed and is handled as a request that fails its protection check
+(see Receiving), with an invalid request NAK for its PSN. Packets of the SEND
+accepted before it are placed as usual. In the flush that follows, the receive WQE
+of that SEND completes with status LOCAL_LENGTH and byte length 0, in its place in
+RQ order, and every other outstanding receive WQE with FLUSH. At the requester the
+NAK moves the QP to ERROR with cause REMOTE_INVALID, and the SEND completes with
+FLUSH like every other outstanding WQE. For example, a SEND of 5,000 bytes at a
+1 KB MTU into a 3,000-byte buffer has its first two packets placed, the NAK names
+the PSN of its third packet, and the RECV completes with LOCAL_LENGTH.
 
 Completion queues
 -----------------
@@ -859,7 +875,9 @@ memory.
 Every send WQE completes exactly once on the QP's send CQ, and send completions
 of one QP appear in post order. A SEND, WRITE or WRITE with immediate completes
 when every one of its PSNs has been acknowledged. A READ completes when all its
-responses have arrived and their data has been written to host memory. Receive
+responses have arrived and their data has been written to host memory. Either
+completes with OK only if its QP has not entered ERROR before its CQE reached the
+CQ write path (see Queue pair state machine). Receive
 completions (RECV, RECV_IMM) appear on the receive CQ in message order, and only
 after every byte of the message is in host memory. A receive CQE is written only
 after every placement write issued up to and including the write of the packet

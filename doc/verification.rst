@@ -2833,8 +2833,8 @@ that now closes it. The tests added for this table are described after it.
        once, no block held after the drain. ``error_storm`` adds the causes
        below, doorbells that keep coming, and opcode, length and status of
        every send CQE.
-     - ``error_storm_loss`` fails (case A2). ``qperr_*`` compare opcode and
-       length only of WQEs posted after the error. ``error_storm`` does not
+     - ``qperr_*`` compare opcode and length only of WQEs posted after the
+       error. ``error_storm`` does not
        take a snapshot.
    * - Pool exhaustion
      - ``qps_pool_exhaustion``
@@ -2860,14 +2860,19 @@ that now closes it. The tests added for this table are described after it.
        ``qperr_remote_nak`` checks REMOTE_ACCESS on both sides.
    * - Error cause LOCAL_LENGTH
      - ``send_too_long``
-     - The receive CQE carries LOCAL_LENGTH, b's QP moves to ERROR with that
-       cause and nothing lands past the buffer.
-     - Untested before ``send_too_long``, which fails (case A1). The
-       specification does not say what the requester sees.
-   * - Error causes REMOTE_INVALID and REMOTE_SEQUENCE
+     - The receive CQE carries LOCAL_LENGTH with opcode RECV and length 0,
+       b's QP moves to ERROR with that cause and nothing lands past the buffer.
+     - Untested before ``send_too_long``.
+   * - Error cause REMOTE_INVALID
+     - ``send_too_long``, ``send_too_long_model``
+     - a's QP moves to ERROR with REMOTE_INVALID on the invalid request NAK of
+       the long SEND, which completes with FLUSH.
+     - None. A SEND longer than its buffer is the only request the
+       specification NAKs as invalid.
+   * - Error cause REMOTE_SEQUENCE
      - None
      - Nothing.
-     - The specification names no event that sets either, so no test can be
+     - The specification names no event that sets it, so no test can be
        written from it.
    * - ``irq_err`` with ``IRQ_ENABLE``
      - ``error_storm*``
@@ -2914,15 +2919,13 @@ cycles, so the run reported a hang that the specification allows.
 ``--trace_qpn=N`` prints every CQE of victim QP N at a and of its peer at b, and
 every frame of the pair as it leaves and as it is delivered.
 
-``error_storm_loss`` fails (case A2): three WRITEs with immediate of a QP in
-ERROR complete OK after the READ posted before them has flushed. Their ACK
-arrived within a few tens of cycles of the QP's move to ERROR, and the
-specification does not say whether a WQE that has met its completion rule but
-waits behind an earlier one flushes, so the case may end in a change of the
-specification rather than of the design. Outside the
-suite we ran the test binary on 43 more seeds, listed below. Apart from the lost
-NAK of seed 834, none left a WQE without its completion, which is how the
-flush-walk hazard of review row RD-11 would show.
+On seed 822 ``error_storm_loss`` once saw three WRITEs with immediate of a QP in
+ERROR complete OK after the READ posted before them had flushed (case A2). Their
+ACK had arrived just before the QP's move to ERROR, while they waited behind the
+READ. The specification now says that such a WQE flushes, and the design does so.
+Outside the suite we ran the test binary on 43 more seeds, listed below, before
+that change. Apart from the lost NAK of seed 834, none left a WQE without its
+completion, which is how the flush-walk hazard of review row RD-11 would show.
 
 .. list-table::
    :header-rows: 1
@@ -2963,7 +2966,9 @@ flush-walk hazard of review row RD-11 would show.
      - As ``error_storm_loss``
      - Pass
 
-``send_too_long`` posts a receive buffer of 3,000 bytes under a SEND of 5,000.
+``send_too_long`` posts a receive buffer of 3,000 bytes under a SEND of 5,000
+and checks both ends: the LOCAL_LENGTH receive CQE and cause at b, the bytes
+past the buffer, and the FLUSH send CQE and REMOTE_INVALID cause at a.
 ``drop_order`` puts frames with two faults each into b's receive MAC and checks
 that every frame is counted once, under the reason that comes first in the drop
 table. ``class_spread`` runs one QP pair in each class with its own CQs on UDP
@@ -2979,6 +2984,8 @@ names, ``JOBS=2``, the same runner as ``make test``) on the shared machine at a
 load of about 17. The model-only runs each took under a second of processor
 time. Together the new RTL runs add 112 processor-seconds to the suite. The
 error cause checks added to ``qperr_*`` are four ``QUERY_QP`` commands each.
+The rows of ``error_storm_loss`` and ``send_too_long`` come from a later run of
+those two, in the same way, after cases A1 and A2 were fixed.
 
 .. list-table::
    :header-rows: 1
@@ -2997,13 +3004,13 @@ error cause checks added to ``qperr_*`` are four ``QUERY_QP`` commands each.
      - 46,151
      - 13
    * - ``error_storm_loss``
-     - Fails, listed (case A2)
+     - Pass
      - 44,189
-     - 13
+     - 14
    * - ``send_too_long``
-     - Fails, listed (case A1)
+     - Pass
      - 11,635
-     - 4
+     - 3
    * - ``drop_order``
      - Pass
      - 43,839

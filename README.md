@@ -240,16 +240,7 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 - Every write uses AWID 0 and at most 16 CQE writes wait for their responses, so once a slow
   write response has 16 CQE writes behind it, the CQEs of every QP wait for it, as the
   specification states (case I1, `completion_isolation`).
-- A SEND longer than its receive buffer moves the receiving QP to ERROR with cause
-  LOCAL_LENGTH, but its receive CQE carries FLUSH instead of LOCAL_LENGTH (case A1,
-  `send_too_long`).
-- When several QPs are sent to ERROR under traffic with loss on the link, three WRITEs with
-  immediate of a QP in ERROR completed OK after the READ posted before them had flushed (case
-  A2, `error_storm_loss`). Their data had reached the peer and their ACK arrived within a few
-  tens of cycles of the move to ERROR. The specification does not say whether a WQE that has
-  met its completion rule but waits behind an earlier one flushes. The reference model and
-  the scoreboard flush it.
-- The specification names no event that sets REMOTE_INVALID or REMOTE_SEQUENCE, leaves open
+- The specification names no event that sets REMOTE_SEQUENCE, leaves open
   which frames the packet and byte counters count, and does not state what a payload read
   error leaves on the line, the transport length rules of the LENGTH drop, or whether receive
   WQEs posted while a QP is in ERROR complete. The requirements coverage table in

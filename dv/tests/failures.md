@@ -1324,7 +1324,33 @@ here after its fix, with its status, so that the test that found it is known.
   does not check it.
 - Suspect: not named. The case was written from the ports and the
   specification, without reading the RTL.
-- Status: open, listed in `dv/tests/known_issues.txt`.
+- Cause: vdl_rxo_ingress marks the packet that runs past the buffer (offset
+  2,048, the third) as a failed check with an invalid request NAK and cause
+  LOCAL_LENGTH, and vdl_ctx moves the QP to ERROR with that cause. But the op
+  frees the SEND's completion record like any failed packet, so nothing keeps
+  which receive WQE overflowed, and the flush walk of vdl_rxo_cmpl writes
+  FLUSH for every receive WQE from the consumer index on, the overflowed one
+  included. The requester ends with REMOTE_INVALID because of that NAK, while
+  the model's responder accepted the packet without placing it, so its
+  requester ran out of retries against a QP in ERROR.
+- Fix: the specification now says what both ends see (Work requests). The
+  overflowing packet is handled as a failed request, with an invalid request
+  NAK for its PSN, the RECV of that SEND completes with LOCAL_LENGTH and byte
+  length 0 in its place in the flush, the other receive WQEs with FLUSH, and
+  the requester moves to ERROR with REMOTE_INVALID and flushes the SEND.
+  vdl_rxo_op notes per slot that an op failed for length, and when the context
+  answers that this op moved the QP to ERROR it passes the QP and the slot's
+  MSN (kept per slot in vdl_rxo_ingress) to vdl_rxo_cmpl. vdl_rxo_cmpl keeps
+  the MSN per QP in a 1,024-entry RAM with a flag, and its flush walk gives
+  LOCAL_LENGTH to the receive WQE whose count matches, then drops the flag. A
+  waiting CQE turns to FLUSH on a transfer error only from OK, so a
+  LOCAL_LENGTH CQE keeps its status. The model now NAKs the packet the same
+  way. The bound checker of vdl_rxo has `a_length_cqe`: a LOCAL_LENGTH CQE is
+  a RECV of a QP that moved to ERROR with cause LOCAL_LENGTH, once per move
+  (cover `c_length_cqe`). `send_too_long` also checks the requester now: a's
+  SEND completes with FLUSH and a's QP ends in ERROR with REMOTE_INVALID.
+- Status: fixed. `send_too_long` and `send_too_long_model` pass, and the
+  receive CQE carries LOCAL_LENGTH, opcode RECV, WQE 0 and length 0.
 
 ## A2: WQEs complete OK after an earlier WQE of their QP flushed (error_storm_loss)
 
@@ -1375,4 +1401,26 @@ here after its fix, with its status, so that the test that found it is known.
   The seeds run outside the suite are listed in the test plan.
 - Suspect: not named. The case was written from the ports and the
   specification, without reading the RTL.
-- Status: open, listed in `dv/tests/known_issues.txt`.
+- Cause: the ACK came first. vdl_ctx applies an ACK only to a QP in RTS, so if
+  the move had come first UNA would not have passed WQEs 8 to 10, and they
+  would have flushed. They waited behind READ 7 in post order. In vdl_sq_cmpl
+  a WQE of a QP in ERROR completes once its flush limit is armed, with status
+  OK whenever its PSNs were acknowledged (`done_ok`), so WQEs 8 to 10 were
+  written with OK when the flush reached them. WQE 7 showed FLUSH only because
+  the output of the send completion queue turned a READ CQE to FLUSH once the
+  QP's transfer error was taken, and that rule held for READs only. So a READ
+  CQE queued with OK could also turn to FLUSH while a WRITE queued behind it
+  kept OK.
+- Fix: the specification now says that a send WQE stays outstanding until its
+  CQE has reached the CQ write path, so an acknowledged WQE still waiting when
+  its QP enters ERROR completes with FLUSH (Queue pair state machine,
+  Completion queues). vdl_sq_cmpl gives OK only to a WQE whose QP is not in
+  ERROR when its completion is decided, and a CQE still in its queue leaves
+  with FLUSH once the QP's transfer error is taken or its move to ERROR has
+  reached `error_vec`, whatever its opcode. The flush walk of vdl_sq is
+  unchanged. The bound checker of vdl_sq_cmpl has `a_no_ok_after_flush`: no
+  OK CQE of a QP leaves after a FLUSH CQE of it until the QP is reset or its
+  SQ set up again. `a_cqe_status_held` and `a_error_flush` now allow and
+  require the turn to FLUSH for every opcode.
+- Status: fixed. `error_storm_loss` (seed 822) passes, with WQEs 8 to 31 of
+  QP 21 completing with FLUSH.
