@@ -479,10 +479,14 @@ placement write lands after its CQE.
 The DMA holds its write count below a failed write until the context takes the
 error, so a READ whose placement write failed is still in its slot at that take.
 We watch the take in ``vdl_sq_cmpl`` and keep one flag per QP, set at the take
-and cleared when the SQ is set up again or the QP moves to RESET. A READ CQE of
-a flagged QP leaves the queue with FLUSH, including one already waiting at its
-head because its own fence had completed before the failed write. The status is
-changed at the queue output only, so post order and the CQE count are unchanged.
+and cleared when the SQ is set up again or the QP moves to RESET. A CQE of a
+flagged QP leaves the queue with FLUSH, whatever its opcode, including a READ
+already waiting at its head because its own fence had completed before the failed
+write. A CQE of a QP whose move to ERROR has reached ``error_vec`` leaves with
+FLUSH too, and a WQE decided while its QP is in ERROR gets FLUSH even when all its
+PSNs were acknowledged. So a WRITE that waited behind a READ never completes OK
+after that READ has flushed. The status is changed at the queue output only, so
+post order and the CQE count are unchanged.
 
 Transmit scheduler
 ------------------
@@ -948,6 +952,17 @@ whose writes all landed into FLUSH when the error is taken before its CQE is
 written. The specification allows both, since the QP is then in ERROR. The scanner
 never waits for a fence, so completions of other QPs are held only by the one CQE
 register, as before.
+
+A SEND packet that runs past its receive buffer fails its check in ``vdl_rxo_ingress``
+with cause LOCAL_LENGTH, and its op moves the QP to ERROR with an invalid request
+NAK. ``vdl_rxo_op`` notes per slot that the op failed for length. When the context
+answers that this op moved the QP to ERROR, the QP and the slot's message number
+(kept per slot in ``vdl_rxo_ingress``) go to ``vdl_rxo_cmpl``, which keeps the
+number per QP in a RAM of 1,024 words with a flag beside it. The flush walk reads
+the word with the consumer count and gives LOCAL_LENGTH to the receive WQE whose
+count matches, and FLUSH to the others. The flag is cleared once that CQE is loaded,
+and a transfer error turns only an OK CQE in the register to FLUSH, so the
+LOCAL_LENGTH CQE keeps its status.
 
 Timers and time
 ---------------
