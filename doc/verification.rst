@@ -2926,6 +2926,9 @@ READ. The specification now says that such a WQE flushes, and the design does so
 Outside the suite we ran the test binary on 43 more seeds, listed below, before
 that change. Apart from the lost NAK of seed 834, none left a WQE without its
 completion, which is how the flush-walk hazard of review row RD-11 would show.
+After the change we ran seeds 821, 832 and 851 as ``error_storm_loss`` at the
+default ``RTO_MAX``, 852, 853 and 855 as ``error_storm_loss``, and 801 and 802 as
+``error_storm_dense``, and all passed.
 
 .. list-table::
    :header-rows: 1
@@ -2968,7 +2971,11 @@ completion, which is how the flush-walk hazard of review row RD-11 would show.
 
 ``send_too_long`` posts a receive buffer of 3,000 bytes under a SEND of 5,000
 and checks both ends: the LOCAL_LENGTH receive CQE and cause at b, the bytes
-past the buffer, and the FLUSH send CQE and REMOTE_INVALID cause at a.
+past the buffer, and the FLUSH send CQE and REMOTE_INVALID cause at a. Outside
+the suite it passed on seeds 901 to 906 with 30 % of the frames reordered
+(``--reorder=0.3``), and on seed 613 with the reference model at a and at b in
+turn. We did not check whether the packet that ran past the buffer arrived ahead
+in any of the reordered runs.
 ``drop_order`` puts frames with two faults each into b's receive MAC and checks
 that every frame is counted once, under the reason that comes first in the drop
 table. ``class_spread`` runs one QP pair in each class with its own CQs on UDP
