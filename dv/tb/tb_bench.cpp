@@ -1,4 +1,5 @@
 // Bench construction, bring-up and the final checks every test shares
+#include <algorithm>
 #include "tb_bench.h"
 
 #include <sys/stat.h>
@@ -60,6 +61,7 @@ bool Bench::build() {
       p.write_latency_max = uint64_t(opt.num(prefix + "wlat_max", opt.num("wlat_max", 100)));
       p.stall = opt.real(prefix + "stall", opt.real("stall", 0));
       p.mac_stall = opt.real(prefix + "mac_stall", opt.real("mac_stall", 0));
+      p.rx_paced = opt.num(prefix + "rx_unpaced", 0) == 0;
       endpoint[s].reset(make_rtl_endpoint(*world, s, p, board, seed * 31 + uint64_t(s)));
     } else if (kinds[s] == "model") {
       endpoint[s].reset(new ModelEndpoint(*world, s, seed * 31 + uint64_t(s)));
@@ -196,6 +198,20 @@ bool Bench::finish() {
   if (!c.run_tshark()) VDL_ERROR("tshark found bad or undecodable frames");
   if (clock && clock->assertion_failures()) {
     VDL_ERROR("%ld assertion failures in the RTL", clock->assertion_failures());
+  }
+  // Reads open at once on the host port, against the port's 64
+  if (opt.has("reads_min")) {
+    size_t want = size_t(opt.num("reads_min", 64)), most = 0;
+    for (int s = 0; s < 2; s++) {
+      RtlEndpointBase* r = rtl(s);
+      if (!r) continue;
+      std::printf("TARGET side %d host port: at most %zu read bursts and %zu ARIDs open at once, first at cycle %llu "
+                  "(target %zu on either side), make test (%s)\n",
+                  s, r->reads_open_peak, r->read_ids_open_peak, (unsigned long long)r->read_ids_peak_at, want,
+                  name.c_str());
+      most = std::max(most, r->read_ids_open_peak);
+    }
+    if (most < want) VDL_ERROR("at most %zu reads were open on either host port, expected %zu", most, want);
   }
   for (const std::string& key : opt.unused()) VDL_ERROR("option --%s is not used by this test", key.c_str());
 

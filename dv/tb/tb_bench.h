@@ -19,6 +19,7 @@ struct PortConfig {
   double stall = 0;      // chance per cycle that a ready or valid of the slave is held low
   double mac_stall = 0;  // extra chance per cycle that transmit tready is low
   bool interleave = false;
+  bool rx_paced = true;  // false: the receive MAC offers a beat every cycle, twice the line rate
 };
 
 class RtlEndpointBase : public Endpoint {
@@ -48,6 +49,9 @@ class RtlEndpointBase : public Endpoint {
   uint64_t first_cycle_frame_at = 0;
   uint64_t first_cycle_register_at = 0;
   uint64_t reset_released_at = 0;
+  // Most read bursts and ARIDs open at once on the host port
+  size_t reads_open_peak = 0, read_ids_open_peak = 0;
+  uint64_t read_ids_peak_at = 0;
 };
 
 // Provided by the RTL build; the model-only build returns null

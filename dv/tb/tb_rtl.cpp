@@ -212,6 +212,8 @@ class AxiMemory {
   std::vector<SlowRange> slow;
   std::vector<SlowRange> slow_writes;  // extra B latency
   uint64_t reads = 0, writes = 0, read_errors = 0, write_errors = 0;
+  size_t peak_bursts = 0, peak_ids = 0;  // read bursts and ARIDs open at once, AR handshake to RLAST
+  uint64_t peak_at = 0;
 
   void reset() {
     reads_.clear();
@@ -384,6 +386,13 @@ class AxiMemory {
     for (const SlowRange& r : slow)
       if (ar_.address < r.high && r.low < ar_.address + 64ull * uint64_t(ar_.beats)) latency += r.extra;
     reads_.push_back({ar_.id, ar_.address, std::min(ar_.beats, 64), 0, cycle + latency});
+    uint64_t ids = 0;
+    for (const Read& r : reads_) ids |= 1ull << r.id;
+    peak_bursts = std::max(peak_bursts, reads_.size());
+    if (size_t(__builtin_popcountll(ids)) > peak_ids) {
+      peak_ids = size_t(__builtin_popcountll(ids));
+      peak_at = cycle;
+    }
   }
 
   // The oldest burst of each ID may go; among those that are due, any one
@@ -565,6 +574,7 @@ class RtlEndpoint : public RtlEndpointBase {
     *p_.tck = 0;
     *p_.tms = 1;
     *p_.tdi = 0;
+    rx_.paced = config.rx_paced;
   }
 
   bool is_rtl() const override { return true; }
@@ -704,6 +714,9 @@ class RtlEndpoint : public RtlEndpointBase {
 
   void commit(uint64_t cycle) override {
     axi_.commit(cycle);
+    reads_open_peak = axi_.peak_bursts;
+    read_ids_open_peak = axi_.peak_ids;
+    read_ids_peak_at = axi_.peak_at;
     commit_lite(cycle);
     if (tx_fire_) take_tx_beat(cycle);
     if (rx_fire_ && rx_.advance()) {

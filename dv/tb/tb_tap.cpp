@@ -39,13 +39,18 @@ TapDriver::TapDriver(Bench& bench, int side) : bench_(bench), endpoint_(bench.rt
   if (!endpoint_) VDL_ERROR("the TAP driver needs side %d to be RTL", side);
 }
 
+// Core cycles of TCK low and of TCK high, from --tck_low and --tck_high
+static uint64_t tck_phase(Bench& bench, bool high) {
+  return uint64_t(bench.opt.num(high ? "tck_high" : "tck_low", kCoreCyclesPerHalfTck));
+}
+
 bool TapDriver::clock(bool tms, bool tdi) {
   if (!endpoint_) return false;
   endpoint_->set_tap(false, tms, tdi);
-  bench_.world->run(kCoreCyclesPerHalfTck);
+  bench_.world->run(tck_phase(bench_, false));
   bool out = endpoint_->tdo();
   endpoint_->set_tap(true, tms, tdi);
-  bench_.world->run(kCoreCyclesPerHalfTck);
+  bench_.world->run(tck_phase(bench_, true));
   return out;
 }
 
@@ -113,8 +118,8 @@ class BitbangSession {
     if (c >= '0' && c <= '7') {
       int value = c - '0';
       bool tck = (value >> 2) & 1;
-      // Each TCK edge waits half a TCK period of core cycles, so traffic runs alongside
-      if (tck != tck_) bench_.world->run(kCoreCyclesPerHalfTck);
+      // Each TCK edge waits out the phase before it in core cycles, so traffic runs alongside
+      if (tck != tck_) bench_.world->run(tck_phase(bench_, tck_));
       bool tms = (value >> 1) & 1, tdi = value & 1;
       if (tck && !tck_) follow(tms, tdi);
       tck_ = tck;

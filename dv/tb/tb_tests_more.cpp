@@ -679,6 +679,133 @@ bool test_read_jobs_full(Bench& b) {
 
 // CQ overflow
 
+// The small CQ's interrupt and irq_err while the CQ overflows. CQEs written are counted from their write
+// responses. A dropped CQE is not written, so with a count above the ring size only the time can fire.
+// After the overflow the CQ is re-armed with CI left at 0: the ring stays full, so irq_cq must stay low.
+class OverflowIrq {
+ public:
+  OverflowIrq(Bench& bench, int cq, int log) : b_(bench), cq_(cq), log_(log) {
+    count = uint32_t(b_.opt.num("irq_count", 0));
+    time = uint32_t(b_.opt.num("irq_time", 1000));
+    on = count > 0;
+    if (!on) return;
+    rtl_ = b_.rtl(0);
+    if (!rtl_) {
+      VDL_ERROR("the interrupt checks read a's outputs, so a must be RTL");
+      on = false;
+      return;
+    }
+    tick_ = b_.host_config[0].tick;
+    b_.endpoint[0]->reg_write(VDL_REG_IRQ_ENABLE, VDL_IRQ_CQ_OVERFLOW);
+    b_.board.write_response_hook = [this](int side, uint64_t address, uint64_t, uint64_t, uint64_t cycle) {
+      uint64_t base = b_.host[0]->cq_base(cq_);
+      if (side != 0 || address < base || address >= base + (32ull << log_)) return;
+      if (!written_++) first_ = cycle;
+      if (written_ == count) count_met_ = cycle;
+    };
+    // The ring is full once its size of CQE writes has been requested, before their responses
+    b_.board.requested_write_hook = [this](int side, uint64_t address, uint64_t, uint64_t cycle) {
+      uint64_t base = b_.host[0]->cq_base(cq_);
+      if (side != 0 || address < base || address >= base + (32ull << log_)) return;
+      if (++requested_ == (1u << log_)) full_at_ = cycle;
+    };
+    poll_ = b_.world->background;
+    b_.world->background = [this] {
+      poll_();
+      step();
+    };
+  }
+
+  // Called once CQ_OVERFLOW was read in IRQ_STATUS and the traffic settled
+  void finish() {
+    if (!level_) fault("irq_cq was low after the overflow, with no re-arm", b_.world->cycle);
+    if (!err_level_) fault("irq_err was low with CQ_OVERFLOW set and enabled", b_.world->cycle);
+    rearming_ = true;
+    b_.endpoint[0]->reg_write(VDL_REG_CQ_CI(cq_), VDL_CQ_ARM);
+    b_.world->run(16);
+    if (level_) fault("irq_cq stayed high after the re-arm", b_.world->cycle);
+    rearming_ = false;
+    armed_ = true;
+    rearmed_ = true;
+    written_after_ = written_;
+    b_.world->run(uint64_t(b_.opt.num("irq_quiet", 3000)));
+    std::printf("irq_cq[%d] (count %u, time %u ticks of %llu cycles): %u CQEs written, the ring full by requests at %llu, "
+                "rose at %llu, %llu cycles after the first CQE's write response; irq_err rose at %llu; %d faults\n",
+                cq_, count, time, (unsigned long long)tick_, written_, (unsigned long long)full_at_,
+                (unsigned long long)rose_at_, (unsigned long long)(rose_at_ - first_), (unsigned long long)err_rose_at_,
+                faults_);
+    if (rises_ != 1) VDL_ERROR("irq_cq[%d] rose %d times before the clear, expected once", cq_, rises_);
+  }
+
+  // Called before and after IRQ_STATUS is cleared by its write of ones
+  void before_clear() { clearing_ = true; }
+  void after_clear() {
+    b_.world->run(16);
+    if (err_level_) fault("irq_err stayed high after IRQ_STATUS was cleared", b_.world->cycle);
+    b_.world->background = poll_;
+    b_.board.write_response_hook = nullptr;
+    b_.board.requested_write_hook = nullptr;
+  }
+
+  bool on = false;
+  uint32_t count = 0, time = 0;
+
+ private:
+  void fault(const char* what, uint64_t cycle) {
+    if (faults_++ < 8)
+      VDL_ERROR("CQ %d: %s at cycle %llu (%u CQEs written, the first at %llu, count %u, time %u ticks)", cq_, what,
+                (unsigned long long)cycle, written_, (unsigned long long)first_, count, time);
+  }
+  void step() {
+    uint64_t cycle = b_.world->cycle, bits = rtl_->irq_cq();
+    if ((bits & ~(1ull << cq_)) && faults_++ < 8)
+      VDL_ERROR("irq_cq %#llx has a CQ other than %d high at cycle %llu", (unsigned long long)bits, cq_,
+                (unsigned long long)cycle);
+    bool high = (bits >> cq_) & 1;
+    uint32_t since = written_ - written_after_;
+    bool by_count = since && since >= count;
+    bool by_time = since && cycle > first_ + uint64_t(time - 1) * tick_;
+    if (high && !level_) {
+      if (!armed_)
+        fault("irq_cq rose while not armed", cycle);
+      else if (!by_count && !by_time)
+        fault("irq_cq rose before its count or time was reached", cycle);
+      rises_ += !rearmed_;
+      rose_at_ = cycle;
+      armed_ = false;
+    } else if (!high && level_ && !rearming_) {
+      fault("irq_cq fell without a re-arm", cycle);
+    } else if (!high && armed_ && since && !rearmed_) {
+      uint64_t due = first_ + uint64_t(time) * tick_ + 4;
+      if (by_count) due = std::min(due, count_met_ + 64);
+      if (cycle > due) {
+        fault("irq_cq was still low past its due cycle", cycle);
+        armed_ = false;
+      }
+    }
+    level_ = high;
+
+    // irq_err may rise only once the ring is full, and falls only when IRQ_STATUS is cleared
+    bool err = rtl_->irq_err();
+    if (err && !err_level_) {
+      err_rose_at_ = cycle;
+      if (!full_at_) fault("irq_err rose before the ring was full", cycle);
+    } else if (!err && err_level_ && !clearing_) {
+      fault("irq_err fell before IRQ_STATUS was cleared", cycle);
+    }
+    err_level_ = err;
+  }
+
+  Bench& b_;
+  RtlEndpointBase* rtl_ = nullptr;
+  std::function<void()> poll_;
+  int cq_, log_;
+  uint64_t tick_ = 0, first_ = 0, count_met_ = 0, full_at_ = 0, rose_at_ = 0, err_rose_at_ = 0;
+  uint32_t written_ = 0, written_after_ = 0, requested_ = 0;
+  int rises_ = 0, faults_ = 0;
+  bool armed_ = true, rearmed_ = false, rearming_ = false, clearing_ = false, level_ = false, err_level_ = false;
+};
+
 // QP 5 of a completes on a small CQ that software never reads, so its ring fills. The next CQE must be
 // dropped, the CQ marked overflowed, CQ_OVERFLOW raised and QP 5 alone moved to ERROR with that cause,
 // while QP 6 carries traffic on CQ 0. WRITE_CQ then clears the CQ, and QP 5, set up again, completes a
@@ -702,6 +829,10 @@ bool test_cq_overflow(Bench& b) {
   a.unpolled.insert(cq);
   b.qp[0].send_cq = cq;
   if (!open_lane(b, full, 5, 9, false)) return false;
+
+  // With --irq_count the small CQ also interrupts, and irq_err follows CQ_OVERFLOW alone
+  OverflowIrq watch(b, cq, log);
+  if (watch.on) a.create_cq(cq, log, watch.count, watch.time, true);
 
   // QP 5's WRITEs are posted by hand, since their CQEs are read here and not by the poller
   use_lane(b, full);
@@ -750,6 +881,7 @@ bool test_cq_overflow(Bench& b) {
                 i, cq, e[0], e[1], index, qpn, length, e[31], f.messages[i].length, i);
   }
   if (!(irq & VDL_IRQ_QP_ERROR)) VDL_ERROR("IRQ_STATUS %#x without QP_ERROR", irq);
+  if (watch.on) watch.finish();
   uint32_t err_qp = b.endpoint[0]->reg_read(VDL_REG_ERR_QP);
   if ((err_qp & 1023) != 5 || ((err_qp >> 16) & 15) != VDL_ST_CQ_OVERFLOW)
     VDL_ERROR("ERR_QP reads %#x, expected QP 5 with cause CQ_OVERFLOW", err_qp);
@@ -762,9 +894,11 @@ bool test_cq_overflow(Bench& b) {
   expect_memory(b, f, [size](size_t i) { return i <= size; });
 
   // IRQ_STATUS clears by writing ones, and WRITE_CQ clears PI, CI and the overflow bit
+  if (watch.on) watch.before_clear();
   b.endpoint[0]->reg_write(VDL_REG_IRQ_STATUS, VDL_IRQ_CQ_OVERFLOW | VDL_IRQ_QP_ERROR);
   irq = b.endpoint[0]->reg_read(VDL_REG_IRQ_STATUS);
   if (irq & (VDL_IRQ_CQ_OVERFLOW | VDL_IRQ_QP_ERROR)) VDL_ERROR("IRQ_STATUS reads %#x after its write of ones", irq);
+  if (watch.on) watch.after_clear();
   a.create_cq(cq, log);
   a.unpolled.erase(cq);
   pi = b.endpoint[0]->reg_read(VDL_REG_CQ_PI(cq));
@@ -943,6 +1077,91 @@ bool test_cq_interrupts(Bench& b) {
   return ok;
 }
 
+// Back-to-back minimum frames into b
+
+// a's request frames for single-packet WRITEs on several QPs are parked on the link until all are
+// sent, then let go at once, so b's receive MAC offers them back to back. b must take every one: no
+// drop at any class, no resend from a, and memory and completions exact. One WRITE per QP goes first,
+// unparked, so that b has every translation cached and no request of the burst waits for a host read.
+// With --drops_allowed (a receive MAC above the line rate) drops are reported and only placement and
+// the MAC's tready are checked.
+bool test_rx_min_frames(Bench& b) {
+  if (!b.bring_up()) return false;
+  size_t qps = size_t(b.opt.num("qps", 4)), per_qp = size_t(b.opt.num("count", 120));
+  std::vector<Lane> lanes(qps);
+  for (size_t i = 0; i < qps; i++)
+    if (!open_lane(b, lanes[i], uint32_t(5 + i), uint32_t(40 + i), i == 0)) return false;
+
+  bool parking = false, released = false, drops_allowed = b.opt.num("drops_allowed", 0) != 0;
+  size_t parked = 0, delivered = 0, resent = 0;
+  uint64_t first = 0, last = 0, bytes = 0;
+  b.world->link[0]->rule = [&](const vdl::Packet& k) {
+    if (!parking || !vdl::is_request(k.opcode)) return Verdict::kPass;
+    parked++;
+    return Verdict::kPark;
+  };
+  b.board.rx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
+    if (side != 1 || !vdl::is_request(k.opcode) || !released) return;
+    if (!delivered++) first = cycle;
+    last = cycle;
+    bytes += vdl::wire_bytes(k.payload.size() + size_t(vdl::kMinFrame));
+  };
+  b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t) {
+    if (side == 0 && released && vdl::is_request(k.opcode) && (k.flags & vdl::kFlagRetx)) resent++;
+  };
+
+  // One WRITE per QP to warm b's translations, then every other WRITE posted at once and parked
+  std::vector<Lane*> all;
+  for (size_t i = 0; i < qps; i++) {
+    use_lane(b, lanes[i]);
+    lanes[i].flow = make_flow(b, 0, per_qp + 1, b.world->rng.fork(300 + i));
+    lanes[i].has_flow = true;
+    post_lane(b, lanes[i], 1);
+    all.push_back(&lanes[i]);
+  }
+  if (!b.world->run_until([&] { return b.board.outstanding_total() == 0; }, 100000, "the warm-up WRITEs")) return false;
+  b.quiesce(500);
+  parking = true;
+  for (size_t i = 0; i < qps; i++) post_lane(b, lanes[i], per_qp);
+  size_t total = qps * per_qp;
+  if (!b.world->run_until([&] { return parked == total; }, uint64_t(b.opt.num("park_limit", 50000)),
+                          "every request frame parked"))
+    return false;
+  parking = false;
+  released = true;
+  b.world->link[0]->unpark(b.world->cycle);
+  bool ok = drive_lanes(b, all, uint64_t(b.opt.num("cycles", 200000)));
+  if (ok) b.quiesce(2000);
+  for (Lane& lane : lanes) expect_memory(b, lane.flow, [](size_t) { return true; });
+
+  // Drops of every reason and class at b
+  uint64_t drops = 0;
+  Endpoint& e = *b.endpoint[1];
+  for (uint32_t cls = 0; cls < 8; cls++) {
+    for (uint32_t reason = 0; reason < 16; reason++) {
+      e.reg_write(VDL_REG_CNT_INDEX, VDL_CNT_INDEX_CLASS(cls, 16 + reason));
+      uint64_t n = e.reg_read(VDL_REG_CNT_LO) | uint64_t(e.reg_read(VDL_REG_CNT_HI)) << 32;
+      if (n && !drops_allowed) VDL_ERROR("b counted %llu drops of reason %u in class %u", (unsigned long long)n, reason, cls);
+      drops += n;
+    }
+  }
+  double span = double(last - first + 1);
+  double offered = 100.0 * double(bytes) / (span * 12500.0 / 384.0);
+  std::printf("TARGET %zu request frames of %llu to %llu wire bytes delivered to b back to back in %.0f cycles "
+              "(%.1f %% of 100 Gb/s), %llu drops at b, %zu resends from a (target none), make test (%s)\n",
+              delivered, (unsigned long long)vdl::wire_bytes(size_t(vdl::kMinFrame)),
+              (unsigned long long)(bytes / std::max<size_t>(delivered, 1)), span, offered, (unsigned long long)drops,
+              resent, b.name.c_str());
+  if (delivered < total) VDL_ERROR("%zu request frames reached b, expected %zu", delivered, total);
+  if (!drops_allowed && delivered != total) VDL_ERROR("%zu request frames reached b, expected %zu", delivered, total);
+  if (resent && !drops_allowed) VDL_ERROR("a resent %zu requests, so b lost some of the burst", resent);
+  for (size_t i = 0; i < qps; i++) {
+    expect_qp(b, 0, lanes[i].qp[0].qpn, VDL_QPS_RTS, -1);
+    expect_qp(b, 1, lanes[i].qp[1].qpn, VDL_QPS_RTS, -1);
+  }
+  return ok;
+}
+
 }  // namespace
 
 bool run_more_test(const std::string& test, Bench& b, bool* ok) {
@@ -962,6 +1181,8 @@ bool run_more_test(const std::string& test, Bench& b, bool* ok) {
     *ok = test_cq_overflow(b);
   else if (test == "cq_interrupts")
     *ok = test_cq_interrupts(b);
+  else if (test == "rx_min_frames")
+    *ok = test_rx_min_frames(b);
   else
     return false;
   return true;

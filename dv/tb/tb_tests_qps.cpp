@@ -172,7 +172,7 @@ bool Fleet::setup() {
   classes.resize(types.size());
   for (size_t c = 0; c < classes.size(); c++) {
     static const std::map<std::string, uint32_t> kinds = {
-        {"exact", VDL_CLASS_EXACT}, {"min", VDL_CLASS_MINIMUM}, {"be", VDL_CLASS_BEST_EFFORT}};
+        {"exact", VDL_CLASS_EXACT}, {"min", VDL_CLASS_MINIMUM}, {"be", VDL_CLASS_BEST_EFFORT}, {"off", VDL_CLASS_OFF}};
     auto it = kinds.find(types[c]);
     if (it == kinds.end()) {
       VDL_ERROR("unknown class type %s", types[c].c_str());
@@ -706,7 +706,7 @@ bool test_shares(Bench& b, bool lossy) {
   std::vector<double> expect = expected_shares(b, f);
   std::set<int> checked;
   for (size_t c = 0; c < f.classes.size(); c++)
-    if ((!lossy || int(c) != lossy_class) && b.opt.num("bind", 1)) checked.insert(int(c));
+    if ((!lossy || int(c) != lossy_class) && f.classes[c].qps && b.opt.num("bind", 1)) checked.insert(int(c));
   f.report_shares(target, expect, checked);
 
   // Pool and receive-buffer drops at the receiver, per class
@@ -715,7 +715,7 @@ bool test_shares(Bench& b, bool lossy) {
     uint64_t pool = class_drops(f, int(c), vdl::kDropPool);
     uint64_t buffer = class_drops(f, int(c), vdl::kDropBufferFull);
     buffer_total += buffer;
-    bool protected_class = !lossy || int(c) != lossy_class;
+    bool protected_class = (!lossy || int(c) != lossy_class) && checked.count(int(c));
     if (protected_class && (pool || buffer))
       VDL_ERROR("class %zu lost %llu frames for lack of a pool block and %llu for a full receive buffer", c,
                 (unsigned long long)pool, (unsigned long long)buffer);

@@ -1,5 +1,6 @@
 // Top-level tests of READ and of loss recovery
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
@@ -401,6 +402,144 @@ static bool test_retry_exceeded(Bench& b) {
   for (size_t i = 1; i < sends.size(); i++) gaps += " " + std::to_string(sends[i] - sends[i - 1]);
   std::printf("PSN %u resent %zu times, gaps in cycles:%s\n", una, sends.size() - 1, gaps.c_str());
   if (sends.size() > 1) cover("retry_exceeded");
+  return ok;
+}
+
+// RTT estimate and the RTO it arms
+
+// Bounds of SRTT and RTTVAR in ticks over every sample sequence the ports allow. Each sample is an
+// interval, as the block's tick count of a round trip can fall either side of the cycles seen at the
+// ports. The integer forms cover a block that keeps both in whole ticks and truncates each gain.
+struct RttBounds {
+  bool have = false;
+  double srtt_lo = 0, srtt_hi = 0, var_lo = 0, var_hi = 0;
+  std::map<uint64_t, std::pair<uint64_t, uint64_t>> whole;  // constant sample R: integer SRTT, RTTVAR
+
+  void add(uint64_t lo, uint64_t hi) {
+    if (!have) {
+      srtt_lo = double(lo);
+      srtt_hi = double(hi);
+      var_lo = double(lo) / 2;
+      var_hi = double(hi) / 2;
+      for (uint64_t r = lo; r <= hi; r++) whole[r] = {r, r / 2};
+      have = true;
+      return;
+    }
+    double diff_lo = std::max({0.0, srtt_lo - double(hi), double(lo) - srtt_hi});
+    double diff_hi = std::max(srtt_hi - double(lo), double(hi) - srtt_lo);
+    var_lo = 0.75 * var_lo + 0.25 * diff_lo;
+    var_hi = 0.75 * var_hi + 0.25 * diff_hi;
+    srtt_lo = 0.875 * srtt_lo + 0.125 * double(lo);
+    srtt_hi = 0.875 * srtt_hi + 0.125 * double(hi);
+    std::map<uint64_t, std::pair<uint64_t, uint64_t>> next;
+    for (uint64_t r = lo; r <= hi; r++) {
+      auto it = whole.find(r);
+      if (it == whole.end()) continue;
+      uint64_t srtt = it->second.first, var = it->second.second;
+      uint64_t diff = srtt > r ? srtt - r : r - srtt;
+      next[r] = {srtt - (srtt >> 3) + (r >> 3), var - (var >> 2) + (diff >> 2)};
+    }
+    whole = next;
+  }
+  // RTO in ticks before the clamp, widened by one tick each way for rounding
+  std::pair<double, double> rto() const {
+    double lo = srtt_lo + 4 * var_lo, hi = srtt_hi + 4 * var_hi;
+    for (auto& [r, state] : whole) {
+      double v = double(state.first + 4 * state.second);
+      lo = std::min(lo, v);
+      hi = std::max(hi, v);
+    }
+    return {std::max(0.0, std::floor(lo) - 1), std::ceil(hi) + 1};
+  }
+};
+
+// One single-packet WRITE at a time over a link of fixed delay, each ACKed at once. The first copy of
+// the WRITEs named by --loss_at is dropped, and the gap from its send to the RTO resend must match
+// the RTO that the samples so far give.
+static bool test_rto_estimate(Bench& b) {
+  Pair pair;
+  if (!b.bring_up() || !connect_pair(b, 5, 9, &pair)) return false;
+  uint64_t tick = b.host_config[0].tick;
+  uint64_t rto_min = b.host_config[0].rto_min, rto_max = b.host_config[0].rto_max;
+  uint64_t lead = uint64_t(b.opt.num("lead", 200)), slack = uint64_t(b.opt.num("slack", 300));
+  uint64_t turnaround = uint64_t(b.opt.num("turnaround", 64));
+  std::vector<int64_t> loss_list = b.opt.list("loss_at");
+  std::set<size_t> loss_at(loss_list.begin(), loss_list.end());
+  size_t count = size_t(b.opt.num("count", 16));
+
+  // A sample is taken when an ACK moves UNA; its round trip at the ports runs from the echoed stamp
+  RttBounds bounds;
+  uint32_t una = pair.qp[0].send_psn;
+  std::vector<uint64_t> samples;
+  b.board.rx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
+    if (side != 0 || k.opcode != vdl::kAck || k.qpn != 5) return;
+    if (!psn_before(una, k.psn) || !k.echo_ts) return;
+    una = k.psn;
+    uint64_t cycles = uint64_t(uint32_t(uint32_t(cycle) - k.echo_ts));
+    samples.push_back(cycles);
+    bounds.add(cycles / tick, (cycles + turnaround) / tick + 1);
+  };
+
+  // First send and first resend of each lost PSN
+  std::map<uint32_t, uint64_t> sent, resent;
+  std::set<uint32_t> to_drop;
+  b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
+    if (side != 0 || k.qpn != 9 || !vdl::is_request(k.opcode)) return;
+    if (!(k.flags & vdl::kFlagRetx)) {
+      sent.emplace(k.psn, cycle);
+    } else {
+      resent.emplace(k.psn, cycle);
+    }
+  };
+  b.world->link[0]->rule = [&](const vdl::Packet& k) {
+    if (k.qpn == 9 && vdl::is_request(k.opcode) && to_drop.erase(k.psn)) return Verdict::kDrop;
+    return Verdict::kPass;
+  };
+
+  select_pair(b, pair);
+  Flow f = make_flow(b, 0, count, b.world->rng.fork(7));
+  uint64_t limit = uint64_t(b.opt.num("cycles", 400000));
+  int checked = 0;
+  bool ok = true;
+  for (size_t i = 0; i < count && ok; i++) {
+    uint32_t psn = psn_add(pair.qp[0].send_psn, uint32_t(i));
+    bool lost = loss_at.count(i) > 0;
+    std::pair<double, double> rto = bounds.rto();
+    bool sampled = bounds.have;
+    size_t taken = samples.size();
+    if (lost) to_drop.insert(psn);
+    post_some(b, f, 1);
+    ok = b.world->run_until([&] { return b.board.outstanding(0, 5, false) == 0; }, limit, "the WRITE's completion");
+    if (!ok || !lost) continue;
+
+    // Clamped like the block's, in cycles; with no sample yet the RTO is RTO_INIT
+    double lo = sampled ? rto.first : double(b.host_config[0].rto_init);
+    double hi = sampled ? rto.second : double(b.host_config[0].rto_init);
+    lo = std::min(std::max(lo, double(rto_min)), double(rto_max));
+    hi = std::min(std::max(hi, double(rto_min)), double(rto_max));
+    if (!sent.count(psn) || !resent.count(psn)) {
+      VDL_ERROR("PSN %u of WRITE %zu was %s", psn, i, sent.count(psn) ? "never resent" : "never sent");
+      ok = false;
+      break;
+    }
+    uint64_t gap = resent[psn] - sent[psn];
+    double want_lo = lo * double(tick) - double(lead), want_hi = (hi + 1) * double(tick) + double(slack);
+    std::printf("WRITE %zu (PSN %u) lost after %zu RTT samples: resent %llu cycles after its send, expected %.0f to "
+                "%.0f (RTO %.0f to %.0f ticks of %llu cycles)\n",
+                i, psn, taken, (unsigned long long)gap, want_lo, want_hi, lo, hi, (unsigned long long)tick);
+    if (double(gap) < want_lo || double(gap) > want_hi)
+      VDL_ERROR("PSN %u was resent %llu cycles after its send, outside %.0f to %.0f for an RTO of %.0f to %.0f ticks",
+                psn, (unsigned long long)gap, want_lo, want_hi, lo, hi);
+    checked++;
+  }
+  if (ok) b.quiesce(2000);
+  expect_memory(b, f, [](size_t) { return true; });
+  check_qp(b, 0, 5, VDL_QPS_RTS, -1);
+  check_qp(b, 1, 9, VDL_QPS_RTS, -1);
+  std::string list;
+  for (uint64_t s : samples) list += " " + std::to_string(s);
+  std::printf("round trips at the ports in cycles:%s\n", list.c_str());
+  if (checked != int(loss_at.size())) VDL_ERROR("%d of %zu losses were measured", checked, loss_at.size());
   return ok;
 }
 
@@ -1150,6 +1289,7 @@ bool run_readloss_test(const std::string& test, Bench& b, bool* ok) {
       {"read_goodput", test_read_goodput},
       {"read_protection", test_read_protection},
       {"retry_exceeded", test_retry_exceeded},
+      {"rto_estimate", test_rto_estimate},
       {"retry_live_acks", test_retry_live_acks},
       {"window_edge", test_window_edge},
       {"mac_pause", test_mac_pause},

@@ -1376,3 +1376,35 @@ here after its fix, with its status, so that the test that found it is known.
 - Suspect: not named. The case was written from the ports and the
   specification, without reading the RTL.
 - Status: open, listed in `dv/tests/known_issues.txt`.
+
+## B1: the host port did not reach 64 reads outstanding (axi_reads_64)
+
+- Stimulus: `axi_reads_64` (seed 711). 128 QP pairs in four minimum classes,
+  a to b with WRITEs and WRITEs with immediate in classes 0 and 2, SENDs in
+  classes 1 and 3 and 32 of the QPs doing READs, and b to a with WRITEs on
+  every QP. Sizes 64 to 6,000 bytes at MTU 1,024, host read latency 900 to
+  1,000 cycles at both ends, 5,000 cycles of warm-up and 20,000 measured, then
+  the drain.
+- Expected: the requirements give the host port 64 reads outstanding, and the
+  specification splits 64 ARIDs among send WQE fetches (24), transmit payload
+  (28), receive WQE fetches (4) and page-list lines (8). The test asks that
+  one side have 64 ARIDs open at once, counted at the host model from each AR
+  handshake to the last R beat of that ARID.
+- Seen: at most 60 ARIDs open at once at a, first at cycle 26,858, and 57 at b,
+  first at cycle 50,712. The read checker of each instance prints peaks of
+  24, 28, 0 and 8 ARIDs by kind at a and 24, 28, 4 and 8 at b, so every kind
+  reached its own limit at some time, but not all at once. a receives no SENDs
+  in this load, so its receive WQE fetches stay at 0 and 60 is its ceiling.
+  Every WQE completed and memory matched. A heavier load tried once outside
+  the suite (256 QPs, 64 of them READing, SENDs from b to a in place of the
+  WRITEs) reached 60 and 56. In that run two QPs of b completed their WQEs with
+  FLUSH, 818 frames were dropped BUFFER_FULL at b, and 42 WQEs were still open
+  400,000 cycles after posting stopped, with RTO backoff running on the QPs
+  that held them. We did not look into that run further, and it is not in the
+  suite.
+- Open point: whether this is a fault depends on whether a load exists that
+  keeps all four kinds full at once, which the test has not found. It is kept
+  as a missed measurement of the requirement, not as a design fault.
+- Suspect: not named. The case was written from the ports and the
+  specification, without reading the RTL.
+- Status: open, listed in `dv/tests/known_issues.txt`.
