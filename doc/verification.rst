@@ -2601,12 +2601,15 @@ that now closes it. The tests added for this table are described after it.
        WRITEs with a wrong key among them draw remote access NAKs.
      - None.
    * - 8 classes with guaranteed shares
-     - ``qps_target2*``, ``qps_kinds``, ``class_spread``
+     - ``qps_target2*``, ``qps_kinds``, ``class_spread``,
+       ``qps_classes_high``
      - Shares and Jain's index of classes 0 to 3, class kinds on three
        classes. ``class_spread`` runs one QP pair in each of the 8 classes and
-       checks the DSCP of every frame.
-     - Classes 4 to 7 carried no frame before ``class_spread``. Their shares
-       are still not measured.
+       checks the DSCP of every frame. ``qps_classes_high`` measures the shares
+       and Jain's index of classes 4 to 7, one of them exact.
+     - Classes 4 to 7 carried no frame before ``class_spread``, and their
+       shares were not measured before ``qps_classes_high``, which measures
+       them over 60,000 cycles, not the 200,000 of target 2.
    * - 128-PSN window
      - Every test, ``window_edge``, ``read_window``
      - No request leaves with its last PSN 128 or more above the delivered
@@ -2659,10 +2662,12 @@ that now closes it. The tests added for this table are described after it.
        CQE with a failed status it compares neither opcode nor length.
        ``error_storm`` compares both on every send CQE of its run.
    * - AXI4 master, 64 reads outstanding, 4 KB splitting
-     - Every RTL test, ``latency_long``, ``backpressure_axi``
+     - Every RTL test, ``latency_long``, ``backpressure_axi``, ``axi_reads_64``
      - Burst length, 4 KB boundary, at most 64 reads outstanding, AWID 0,
        WLAST and WSTRB rules, interleaved and reordered read returns.
-     - No test shows 64 reads outstanding (the highest cover point is 16).
+       ``axi_reads_64`` counts the reads open at once at the host model.
+     - No test showed more than 16 reads outstanding before ``axi_reads_64``.
+       It has not shown 64 either (case B1).
    * - AXI4-Lite registers and doorbells
      - Every test, ``core_reset``, ``modify_qp_states``, ``register_edges``
      - Reset values, MODIFY_QP and QUERY_QP against the model in every state.
@@ -2676,11 +2681,14 @@ that now closes it. The tests added for this table are described after it.
        while the transmit MAC is paused.
      - None.
    * - TAP domain crossed only by the snapshot handshake
-     - ``tap_snapshot_openocd``, ``tap_reset_*``, ``core_reset_tap_*``
+     - ``tap_snapshot_openocd``, ``tap_reset_*``, ``core_reset_tap_*``,
+       ``tap_snapshot_tck7``
      - Snapshots taken through OpenOCD under traffic lie within what the
-       ports showed. TAP resets leave traffic alone.
-     - TCK runs at a fixed ratio to the core clock (8 core cycles per half
-       period), so other phase relations are not run.
+       ports showed. TAP resets leave traffic alone. ``tap_snapshot_tck7``
+       takes them with TCK at 7 core cycles a period.
+     - TCK ran only at 16 core cycles a period before ``tap_snapshot_tck7``.
+       TCK edges still fall on core clock edges, so phases within a core
+       cycle are not run, and the TAP reset tests run at 16 only.
    * - Exact, minimum and best-effort classes
      - ``qps_kinds``
      - Shares of 20, 25 and 55 % for an exact class held to its rate, a
@@ -2717,11 +2725,14 @@ that now closes it. The tests added for this table are described after it.
      - None.
    * - vdl_host: doorbell FIFO, CQEs in post order to 64 CQs, interrupt
        moderation
-     - Every test, ``cq_overflow``, ``cq_interrupts``, ``class_spread``
+     - Every test, ``cq_overflow``, ``cq_interrupts``, ``class_spread``,
+       ``cq_overflow_irq*``
      - Post order and CQ number of every CQE. Interrupts by count, by time, on
-       every CQE, and after a re-arm.
+       every CQE, and after a re-arm. ``cq_overflow_irq*`` follow ``irq_cq``
+       and ``irq_err`` through an overflow.
      - Only CQs 0 to 4 were used before ``class_spread``, which uses 30 CQs
-       from 0 to 63. The CQ interrupt under an overflow is untested.
+       from 0 to 63. The CQ interrupt under an overflow was untested before
+       ``cq_overflow_irq`` and ``cq_overflow_irq_time``.
    * - vdl_sq: prefetch, segmentation at MTU 256 to 4,096, 16 messages in
        flight, retransmissions re-read host memory
      - ``mtu_*``, ``write_sizes``, ``send_region_rewrite*``, ``loss_*``
@@ -2735,13 +2746,14 @@ that now closes it. The tests added for this table are described after it.
      - None.
    * - vdl_rxp: line-rate parsing, PSN classes, ECN count, drops by reason
      - ``write_small``, ``qps_many_acks``, ``counters_compare``,
-       ``prot_duplicate_invalidated``, ``drop_order``
+       ``prot_duplicate_invalidated``, ``drop_order``, ``rx_min_frames*``
      - Ten drop reasons counted as injected, duplicates, ECN CE marks per
        class. ``drop_order`` adds LENGTH and frames with two faults.
      - LENGTH was never injected and the order of reasons never checked
        before ``drop_order``. The transport length rules of LENGTH are not
-       defined in the specification. No test sends back-to-back minimum
-       frames at line rate and checks that none is dropped.
+       defined in the specification. No test sent back-to-back minimum
+       frames at line rate before ``rx_min_frames``, which does so only with
+       every translation cached at b.
    * - vdl_mpt: 4,096 regions, key, PD, rights, bounds, 4 KB and 2 MB pages,
        translation cache, page lists
      - ``prot_*``, ``pages_*``, ``rx_isolation*``, ``prot_page_list_error``
@@ -2758,13 +2770,18 @@ that now closes it. The tests added for this table are described after it.
    * - vdl_loss: ACK coalescing, SACK, duplicate-ACK threshold 1 to 15,
        bitmap rounds, RTT samples
      - ``ack_by_count``, ``ack_by_time``, ``ce2_*``, ``bitmap_round*``,
-       ``loss_target_*``, ``loss_dupack_1``, ``loss_dupack_15``
+       ``loss_target_*``, ``loss_dupack_1``, ``loss_dupack_15``,
+       ``rto_estimate``
      - ACK timing bounds, no PSN resent twice within the shortest round trip.
-       Thresholds 1 and 15 complete exactly under loss.
+       Thresholds 1 and 15 complete exactly under loss. ``rto_estimate``
+       compares the first RTO resend with the RTO of the samples taken.
      - Only thresholds 2 and 3 were run before ``loss_dupack_1`` and
        ``loss_dupack_15``, which check completion and memory but not which
-       ACK marks UNA. RTT samples and the RTO computed from them are not
-       compared with an expected value.
+       ACK marks UNA. RTT samples and the RTO computed from them were not
+       compared with an expected value before ``rto_estimate``. It sees the
+       RTO only through the resend time, within a band of about 12 ticks
+       after many samples, and SRTT and RTTVAR are not read from the
+       snapshot.
    * - vdl_tmr: 1,024 RTO timers, backoff, retry limit
      - ``retry_exceeded``, ``retry_rto_max``, ``retry_live_acks_*``,
        ``long_loss_*``, ``core_reset``
@@ -3047,6 +3064,123 @@ error cause checks added to ``qperr_*`` are four ``QUERY_QP`` commands each.
      - 4 MB of WRITEs
      - 30
 
+A second set of tests closes more of the gaps in the table. Each is short and
+measures one thing, and each that the model can run also runs between two
+models or with the model as b's peer.
+
+``qps_classes_high`` is target 2 moved to classes 4 to 7, with classes 0 to 3
+off. Classes 4, 5 and 7 are minimum classes with shares of 40, 30 and 10 %, and
+class 6 is an exact class of 20 % capped at 6,667 bytes per 1,024 cycles. Each
+class has 16 QPs sending 1 KB WRITEs, and shares and Jain's index are measured
+over 60,000 cycles after a warm-up of 10,000, against the bounds of target 2.
+The reference model keeps no class scheduler, so the test runs only between the
+instances.
+
+``rto_estimate`` sends single-packet WRITEs one at a time over a link of fixed
+delay (1,500 cycles each way), with every packet acknowledged at once, at a
+``TICK`` of 64 cycles. The first copy of WRITEs 0, 1, 2 and 12 is dropped, so
+the RTO resends it. Each ACK that moves UNA gives a round trip from its echo
+timestamp to its arrival at a, which the test turns into the range of tick
+samples the block can take (the arrival may be up to 64 cycles before the
+sample). From these it keeps the range of SRTT and RTTVAR by the
+specification's formula, both in real numbers and truncated to whole ticks, and
+the resend must come within RTO ticks (widened by one tick each way) of the
+send, less 200 cycles or plus one tick and 300 cycles for the transmit and
+re-read paths. Loss 0 checks ``RTO_INIT`` and the others RTOs after 1, 2 and
+12 samples. The test does not read SRTT or RTTVAR themselves.
+
+``rx_min_frames`` sends one 16-byte WRITE on each of 32 QP pairs to warm b's
+translation cache, with regions in 2 MB pages, then posts 16 more on each and
+parks every request frame on the link until all 512 are there. They are let go
+at once, so b's receive MAC offers them back to back at 100 Gb/s (134 to 150
+wire bytes each). b must count no drop in any class, a must resend nothing, and
+memory and completions must be exact. ``rx_min_frames_stream`` does the same
+with b's receive MAC offering a beat every cycle, twice the line rate. The
+specification promises only that ``tready`` stays high, so there the drops are
+printed and not bound. A first version with 4 KB pages and no warm-up saw 12
+BUFFER_FULL drops at b in the burst. The specification allows these once a
+request has waited 128 cycles for a host read, such as a page-list read, and
+from the ports we cannot tell whether that happened, so the test now warms the
+cache and does not cover line rate with translation misses. Each QP
+carries 16 frames of the burst, since the requirements give a QP 16 messages
+in flight. A first try with 120 WRITEs on each of 4 QPs stopped at 16 per QP.
+
+``axi_reads_64`` runs 128 QP pairs both ways with WRITEs, WRITEs with immediate,
+SENDs and 32 READ streams, host latency of 900 to 1,000 cycles, and counts at
+each host model the ARIDs between their AR handshake and their last R beat. At
+least one side must reach 64. It fails (case B1).
+
+``cq_overflow_irq`` is ``cq_overflow`` with the interrupt of the small CQ
+(8 entries) enabled at a moderation count of 4 and ``IRQ_ENABLE`` set to
+CQ_OVERFLOW alone. ``irq_cq`` must rise once the fourth CQE is written, stay
+high through the overflow, and fall on a write of ``CQ_CI`` with the arm bit.
+With CI left at 0 the ring stays full, so it must then stay low. ``irq_err``
+may rise only once 8 CQE writes have been requested (the ring is full) and must
+stay high until ``IRQ_STATUS`` is cleared. ``cq_overflow_irq_time`` sets the
+count to 9, so the dropped CQE, which is not written, must not fire the
+interrupt, and it must rise by the moderation time of 200 ticks instead.
+``cq_overflow_irq_model_peer`` runs the first with the model as b.
+
+``tap_snapshot_tck7`` is ``tap_snapshot_openocd`` with TCK low for 3 core
+cycles and high for 4, instead of 8 and 8, with less traffic.
+
+The results below are from runs of these lines alone (``ONLY``, ``JOBS=2``, the
+same runner as ``make test``) on the shared machine. The model-only runs took
+under a second of processor time each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 15 15
+
+   * - Test
+     - Result
+     - Cycles
+     - Processor s
+   * - ``qps_classes_high``
+     - Pass. Shares 39.89, 30.11, 19.86 and 10.14 % for classes 4 to 7,
+       Jain's index 1.0000, 0.9998, 0.9999 and 0.9981
+     - 100,776
+     - 27
+   * - ``rto_estimate``
+     - Pass. Resends 12,956, 9,538, 7,970 and 3,666 cycles after the send,
+       for RTOs of 200, 144 to 154, 120 to 131 and 52 to 64 ticks of 64
+       cycles
+     - 85,048
+     - 24
+   * - ``rx_min_frames``
+     - Pass. 512 frames in 2,355 cycles (100.2 % of 100 Gb/s), no drop, no
+       resend
+     - 39,400
+     - 10
+   * - ``rx_min_frames_stream``
+     - Pass. 512 frames in 1,023 cycles, no drop, no resend
+     - 40,358
+     - 11
+   * - ``axi_reads_64``
+     - Fails, listed (case B1). At most 60 ARIDs open at a and 57 at b
+     - 152,496
+     - 40
+   * - ``cq_overflow_irq``
+     - Pass. ``irq_cq`` rose 75 cycles after the first CQE's write
+       response, ``irq_err`` 34 cycles after the ring was full
+     - 21,613
+     - 6
+   * - ``cq_overflow_irq_time``
+     - Pass. ``irq_cq`` rose 3,193 cycles after the first CQE's write
+       response (200 ticks are 3,200 cycles)
+     - 21,994
+     - 6
+   * - ``cq_overflow_irq_model_peer``
+     - Pass
+     - 21,007
+     - 5
+   * - ``tap_snapshot_tck7``
+     - Pass. Two OpenOCD sessions of about 24,000 core cycles each
+     - 72,357
+     - 20
+
+Together the RTL runs add 149 processor-seconds to the suite.
+
 Not covered yet
 ---------------
 
@@ -3056,8 +3190,8 @@ on two QP pairs. The many-QP tests cover targets 2 and 3, class kinds, pacers,
 pool exhaustion and a burst of ACKs and NAKs, and ``loss_target_bitmap``
 measures target 4. ``cq_overflow`` covers a full CQ and ``cq_interrupts`` the
 CQ interrupts with their moderation, and ``error_storm`` checks ``irq_err`` with
-``IRQ_ENABLE`` set. The CQ interrupt under a CQ overflow is not tested at the top
-level yet, and the table above lists the other gaps. The reference model keeps no
+``IRQ_ENABLE`` set. ``cq_overflow_irq`` and ``cq_overflow_irq_time`` add the CQ
+interrupt under a CQ overflow, and the table above lists the other gaps. The reference model keeps no
 class scheduler, pool reservations or class counters, so the many-QP tests need
 RTL on both sides. Failing cases, and the
 tests that found them, are kept in ``dv/tests/failures.md``.
