@@ -250,6 +250,9 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   tens of cycles of the move to ERROR. The specification does not say whether a WQE that has
   met its completion rule but waits behind an earlier one flushes. The reference model and
   the scoreboard flush it.
+- No test has shown the host port with 64 reads outstanding. Under 128 QP pairs both ways with
+  host reads of 900 to 1,000 cycles, at most 60 ARIDs were open at once at a and 57 at b, though
+  each kind of read reached its own share of the 64 at some time (case B1, `axi_reads_64`).
 - The specification names no event that sets REMOTE_INVALID or REMOTE_SEQUENCE, leaves open
   which frames the packet and byte counters count, and does not state what a payload read
   error leaves on the line, the transport length rules of the LENGTH drop, or whether receive
