@@ -248,6 +248,9 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 - Every write uses AWID 0 and at most 16 CQE writes wait for their responses, so once a slow
   write response has 16 CQE writes behind it, the CQEs of every QP wait for it, as the
   specification states (case I1, `completion_isolation`).
+- No test has shown the host port with 64 reads outstanding. Under 128 QP pairs both ways with
+  host reads of 900 to 1,000 cycles, at most 60 ARIDs were open at once at a and 57 at b, though
+  each kind of read reached its own share of the 64 at some time (case B1, `axi_reads_64`).
 - The specification names no event that sets REMOTE_SEQUENCE, leaves open
   which frames the packet and byte counters count, and does not state what a payload read
   error leaves on the line, the transport length rules of the LENGTH drop, or whether receive
