@@ -358,6 +358,7 @@ module vdl_top #(
   wire sq_sched_prep_retx;
   wire sq_sched_prep_rdresp;
   wire [VDL_CHARGE_W-1:0] sq_sched_prep_bytes;
+  wire sq_sched_prep_end;
 
   // Grants
   wire sched_sq_grant_valid;
@@ -1081,6 +1082,7 @@ module vdl_top #(
       .sq_sched_prep_retx(sq_sched_prep_retx),
       .sq_sched_prep_rdresp(sq_sched_prep_rdresp),
       .sq_sched_prep_bytes(sq_sched_prep_bytes),
+      .sq_sched_prep_end(sq_sched_prep_end),
       .sched_sq_grant_valid(sched_sq_grant_valid),
       .sched_sq_grant_qpn(sched_sq_grant_qpn),
       .sched_sq_grant_kind(sched_sq_grant_kind),
@@ -1233,6 +1235,7 @@ module vdl_top #(
       .sq_sched_prep_retx(sq_sched_prep_retx),
       .sq_sched_prep_rdresp(sq_sched_prep_rdresp),
       .sq_sched_prep_bytes(sq_sched_prep_bytes),
+      .sq_sched_prep_end(sq_sched_prep_end),
       .sched_sq_grant_valid(sched_sq_grant_valid),
       .sched_sq_grant_qpn(sched_sq_grant_qpn),
       .sched_sq_grant_kind(sched_sq_grant_kind),

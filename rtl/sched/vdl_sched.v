@@ -3,8 +3,8 @@
 // positive deficit from the class pointer, and the second picks the class, starts a new round
 // for a class whose ready QPs are all spent, and issues the grant.
 // Decisions alternate between a data slot and a reserved slot for ACK work and READ
-// responses, and an unused slot of either kind falls through to the other. At most two data
-// or READ grants are out, each made only while vdl_sq can run its op at once.
+// responses, and an unused slot of either kind falls through to the other. A grant is made
+// only while vdl_sq can run its op at once and has byte room, and a QP has one grant out.
 module vdl_sched (
     clk,
     rst_n,
@@ -40,6 +40,7 @@ module vdl_sched (
     sq_sched_prep_retx,
     sq_sched_prep_rdresp,
     sq_sched_prep_bytes,
+    sq_sched_prep_end,
     sched_sq_grant_valid,
     sched_sq_grant_qpn,
     sched_sq_grant_kind,
@@ -119,6 +120,7 @@ module vdl_sched (
   input wire sq_sched_prep_retx;
   input wire sq_sched_prep_rdresp;
   input wire [VDL_CHARGE_W-1:0] sq_sched_prep_bytes;
+  input wire sq_sched_prep_end;
 
   // Grants
   output wire sched_sq_grant_valid;
@@ -147,7 +149,7 @@ module vdl_sched (
   localparam TOKEN_W = 40;
   localparam UNIT_SHIFT = 6;
   localparam OUT_W = 4;
-  localparam [OUT_W-1:0] GRANT_CAP = 4'd2;
+  localparam [OUT_W-1:0] GRANT_CAP = 4'd8;
   localparam STALL_W = 6;
   localparam [STALL_W-1:0] STALL_MAX = 6'd63;
   localparam signed [DEF_W-1:0] DEF_FLOOR = -20'sd262144;
@@ -177,10 +179,14 @@ module vdl_sched (
   wire [VDL_NUM_QP-1:0] positive_ready_vec = ready_vec & positive_vec;
   wire [VDL_NUM_QP-1:0] usable_ready_vec = ready_vec & usable_vec;
 
-  // QPs with deficit left that are away only for the moment: granted, or released and not yet
-  // offered their next packet
+  // QPs away only for the moment: granted, or released and not yet offered their next packet.
+  // One that sent the last packet of a message (ended) has nothing prepared ahead, so it is
+  // not waited for, but its class still gets its part of a refill.
   reg [VDL_NUM_QP-1:0] busy_vec;
-  wire [VDL_NUM_QP-1:0] waiting_vec = positive_vec & (busy_vec | held_vec);
+  reg [VDL_NUM_QP-1:0] ended_vec;
+  wire [VDL_NUM_QP-1:0] absent_vec = busy_vec | held_vec;
+  wire [VDL_NUM_QP-1:0] coming_vec = held_vec | (busy_vec & ~ended_vec);
+  wire [VDL_NUM_QP-1:0] waiting_vec = positive_vec & coming_vec;
 
   // Class state
   reg [VDL_QPN_W-1:0] pointer[0:NUM_CLASS-1];
@@ -243,6 +249,8 @@ module vdl_sched (
   reg [NUM_CLASS-1:0] positive_q;
   reg [NUM_CLASS-1:0] usable_q;
   reg [NUM_CLASS-1:0] waiting_q;
+  reg [NUM_CLASS-1:0] away_q;
+  reg [NUM_CLASS-1:0] absent_q;
   reg [NUM_CLASS-1:0] read_found_q;
   reg [VDL_QPN_W-1:0] data_index_q[0:NUM_CLASS-1];
   reg [VDL_QPN_W-1:0] read_index_q[0:NUM_CLASS-1];
@@ -296,6 +304,8 @@ module vdl_sched (
           positive_q[class_index] <= 1'b0;
           usable_q[class_index] <= 1'b0;
           waiting_q[class_index] <= 1'b0;
+          away_q[class_index] <= 1'b0;
+          absent_q[class_index] <= 1'b0;
           read_found_q[class_index] <= 1'b0;
           data_index_q[class_index] <= {VDL_QPN_W{1'b0}};
           read_index_q[class_index] <= {VDL_QPN_W{1'b0}};
@@ -304,6 +314,8 @@ module vdl_sched (
           positive_q[class_index] <= positive_found;
           usable_q[class_index] <= usable_found;
           waiting_q[class_index] <= |(waiting_vec & member_vec[class_index]);
+          away_q[class_index] <= |(coming_vec & member_vec[class_index]);
+          absent_q[class_index] <= |(absent_vec & member_vec[class_index]);
           read_found_q[class_index] <= read_found;
           data_index_q[class_index] <= positive_found ? positive_index :
               usable_found ? usable_index : data_index;
@@ -330,6 +342,12 @@ module vdl_sched (
   wire [NUM_CLASS-1:0] stalled = {NUM_CLASS{backlog_q}} & stall_open & data_found_q &
       ~positive_q & ~usable_q & waiting_q;
   wire [NUM_CLASS-1:0] class_found = data_found_q & ~stalled;
+
+  // A class with no ready QP while one of its QPs is granted or being prepared is absent for
+  // the moment. It is waited for in the same way (away) unless that QP ended a message.
+  wire [NUM_CLASS-1:0] absent = {NUM_CLASS{backlog_q}} & stall_open & ~data_found_q &
+      absent_q;
+  wire [NUM_CLASS-1:0] away = absent & away_q;
   wire [NUM_CLASS-1:0] round_start = {NUM_CLASS{phase && enable}} & class_found & ~positive_q &
       (~waiting_q | ~usable_q);
   reg [VDL_NUM_QP-1:0] round_start_vec;
@@ -381,13 +399,22 @@ module vdl_sched (
   wire [NUM_CLASS-1:0] group_set = use_guaranteed ? guaranteed_set : best_set;
   wire [NUM_CLASS-1:0] group_positive = group_set & deficit_positive;
 
-  // A class that sits out with deficit left holds the refill back, so the others of its group
-  // overdraw instead of getting a quantum ahead of it.
-  wire [NUM_CLASS-1:0] stalled_positive = stalled & deficit_positive &
+  // A class that sits out or is away with deficit left holds the refill back, and the classes
+  // of its group that have spent theirs wait for it. Otherwise a class of few QPs with short
+  // packets would lose every slot that came while its QPs were busy, and get its bytes only
+  // when its QPs happened to be ready as room came free.
+  wire [NUM_CLASS-1:0] stalled_positive = (stalled | away) & deficit_positive &
       (use_guaranteed ? guaranteed & tokens_ok : best_effort);
-  wire refill = |group_set && !(|group_positive) && !(|stalled_positive);
+  wire hold = |stalled_positive;
+
+  // The refill also goes to a class of the group that is away, since it is as backlogged as
+  // the others and would otherwise miss the quantum of this round. The stall budget ends
+  // this for a class whose QPs have run out of work.
+  wire [NUM_CLASS-1:0] refill_set = group_set |
+      absent & (use_guaranteed ? guaranteed & tokens_ok : best_effort);
+  wire refill = |group_set && !(|group_positive) && !hold;
   wire [NUM_CLASS-1:0] data_candidates = refill ? group_set & deficit_after :
-      |group_positive ? group_positive : group_set;
+      |group_positive ? group_positive : hold ? {NUM_CLASS{1'b0}} : group_set;
   wire [NUM_CLASS-1:0] read_candidates = read_found_q & (guaranteed | best_effort) & tokens_ok &
       deficit_positive;
   reg [2:0] guaranteed_pointer;
@@ -547,6 +574,7 @@ module vdl_sched (
       rts_vec <= {VDL_NUM_QP{1'b0}};
       held_vec <= {VDL_NUM_QP{1'b0}};
       busy_vec <= {VDL_NUM_QP{1'b0}};
+      ended_vec <= {VDL_NUM_QP{1'b0}};
       for (member_loop = 0; member_loop < NUM_CLASS; member_loop = member_loop + 1)
       member_vec[member_loop] <= {VDL_NUM_QP{1'b0}};
       outstanding <= {OUT_W{1'b0}};
@@ -565,6 +593,8 @@ module vdl_sched (
       if (release_valid) held_vec[release_qpn] <= 1'b0;
       if (grant_any) held_vec[grant_qpn] <= 1'b1;
       busy_vec <= busy_next;
+      if (sq_sched_prep_valid && sq_sched_prep_end) ended_vec[sq_sched_prep_qpn] <= 1'b1;
+      if (grant_any) ended_vec[grant_qpn] <= 1'b0;
       outstanding <= outstanding + {{(OUT_W - 1) {1'b0}}, grant_any} -
           {{(OUT_W - 1) {1'b0}}, release_valid};
     end
@@ -619,7 +649,7 @@ module vdl_sched (
         charge_amount = class_charge[state_loop];
 
         next_deficit  = deficit[state_loop];
-        if (do_refill && group_set[state_loop])
+        if (do_refill && refill_set[state_loop])
           next_deficit = next_deficit + $signed(quantum[state_loop]);
         next_deficit = next_deficit - charge_amount;
         if (next_deficit < DEF_FLOOR) next_deficit = DEF_FLOOR;
@@ -642,6 +672,8 @@ module vdl_sched (
 
   // Stall budget of each class
   // Only a data grant renews it, because READ grants of the class can go on while it sits out.
+  // Only decisions that could have made a grant use it up, so a class is not given up on while
+  // vdl_sq has no room for anyone.
   integer stall_loop;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -653,7 +685,7 @@ module vdl_sched (
         if (grant_data && data_class == stall_loop[2:0] || round_start[stall_loop]) begin
           stall_count[stall_loop] <= {STALL_W{1'b0}};
           stall_open[stall_loop]  <= 1'b1;
-        end else if (decide && stalled[stall_loop]) begin
+        end else if (decide && room && (stalled[stall_loop] || absent[stall_loop])) begin
           stall_count[stall_loop] <= stall_count[stall_loop] + 1'b1;
           if (stall_count[stall_loop] == STALL_MAX - 1'b1) stall_open[stall_loop] <= 1'b0;
         end

@@ -66,6 +66,7 @@ module vdl_sq (
     sq_sched_prep_retx,
     sq_sched_prep_rdresp,
     sq_sched_prep_bytes,
+    sq_sched_prep_end,
     sched_sq_grant_valid,
     sched_sq_grant_qpn,
     sched_sq_grant_kind,
@@ -280,6 +281,7 @@ module vdl_sq (
   output wire sq_sched_prep_retx;
   output wire sq_sched_prep_rdresp;
   output wire [VDL_CHARGE_W-1:0] sq_sched_prep_bytes;
+  output wire sq_sched_prep_end;
 
   // Grants
   input wire sched_sq_grant_valid;
@@ -520,6 +522,8 @@ module vdl_sq (
   wire [VDL_NUM_QP-1:0] issue_owed_vec;
   wire issued_applied_valid;
   wire [VDL_QPN_W-1:0] issued_applied_qpn;
+  wire [VDL_NUM_QP-1:0] retx_head_vec;
+  wire [VDL_NUM_QP-1:0] retx_tail_vec;
   wire [VDL_NUM_QP-1:0] retx_busy_vec;
   wire fetch_room;
   wire prep_room;
@@ -538,6 +542,11 @@ module vdl_sq (
   wire [IDX_W-1:0] flush_pi;
   wire offer_new_valid;
   wire [VDL_QPN_W-1:0] offer_new_qpn;
+  wire offer_new_slot;
+  wire prep_slot;
+  wire prep_ahead;
+  wire done_slot;
+  wire done_past;
   wire offer_retx_valid;
   wire [VDL_QPN_W-1:0] offer_retx_qpn;
   wire drop_valid;
@@ -549,7 +558,7 @@ module vdl_sq (
   wire [VDL_QPN_W-1:0] reread_wr_addr;
   wire [SQ_WQE_W-1:0] reread_wr_data;
   wire row_wr_en;
-  wire [VDL_QPN_W:0] row_wr_addr;
+  wire [VDL_QPN_W+1:0] row_wr_addr;
   wire [SQ_PR_W-1:0] row_wr_data;
   wire msg_wr_valid;
   wire prep_flush;
@@ -762,6 +771,8 @@ module vdl_sq (
       .prepared_ready(main_prepared_ready),
       .prepared_qpn(done_qpn),
       .prepared_ok(done_ok),
+      .prepared_slot(done_slot),
+      .prepared_past(done_past),
       .fetched_valid(fetched_valid),
       .fetched_ready(fetched_ready),
       .fetched_qpn(fetched_qpn),
@@ -796,11 +807,14 @@ module vdl_sq (
       .prep_offset(prep_offset),
       .prep_mtu(prep_mtu),
       .prep_flush(prep_flush),
+      .prep_slot(prep_slot),
+      .prep_ahead(prep_ahead),
       .flush_valid(flush_valid),
       .flush_qpn(flush_qpn),
       .flush_pi(flush_pi),
       .offer_valid(offer_new_valid),
       .offer_qpn(offer_new_qpn),
+      .offer_slot(offer_new_slot),
       .drained_valid(sq_ctx_drained_valid),
       .drained_qpn(sq_ctx_drained_qpn)
   );
@@ -871,6 +885,8 @@ module vdl_sq (
       .new_offset(prep_offset),
       .new_mtu(prep_mtu),
       .new_flush(prep_flush),
+      .new_slot(prep_slot),
+      .new_ahead(prep_ahead),
       .new_room(prep_room),
       .retx_valid(refresh_valid || retx_prep_valid),
       .retx_ready(prep_retx_ready),
@@ -907,6 +923,10 @@ module vdl_sq (
       .done_refresh(done_refresh),
       .done_qpn(done_qpn),
       .done_ok(done_ok),
+      .done_slot(done_slot),
+      .done_past(done_past),
+      .retx_head_vec(retx_head_vec),
+      .retx_tail_vec(retx_tail_vec),
       .err_valid(err_valid),
       .err_ready(err_ready),
       .err_qpn(err_qpn),
@@ -1146,6 +1166,7 @@ module vdl_sq (
       .ctx_sq_rsp_tag(ctx_sq_rsp_tag),
       .offer_new_valid(offer_new_valid),
       .offer_new_qpn(offer_new_qpn),
+      .offer_new_slot(offer_new_slot),
       .offer_retx_valid(offer_retx_valid),
       .offer_retx_qpn(offer_retx_qpn),
       .clear_valid(cfg_sq),
@@ -1158,6 +1179,7 @@ module vdl_sq (
       .sq_sched_prep_retx(sq_sched_prep_retx),
       .sq_sched_prep_rdresp(sq_sched_prep_rdresp),
       .sq_sched_prep_bytes(sq_sched_prep_bytes),
+      .sq_sched_prep_end(sq_sched_prep_end),
       .sq_sched_charge_valid(sq_sched_charge_valid),
       .sq_sched_charge_qpn(sq_sched_charge_qpn),
       .sq_sched_charge_class(sq_sched_charge_class),
@@ -1221,7 +1243,9 @@ module vdl_sq (
       .resent_valid(resent_valid),
       .resent_qpn(resent_qpn),
       .busy_vec(issue_busy_vec),
-      .owed_vec(issue_owed_vec)
+      .owed_vec(issue_owed_vec),
+      .retx_head_vec(retx_head_vec),
+      .retx_tail_vec(retx_tail_vec)
   );
 
   // Message table and completions

@@ -70,6 +70,7 @@ module vdl_sq_issue (
     ctx_sq_rsp_tag,
     offer_new_valid,
     offer_new_qpn,
+    offer_new_slot,
     offer_retx_valid,
     offer_retx_qpn,
     clear_valid,
@@ -82,6 +83,7 @@ module vdl_sq_issue (
     sq_sched_prep_retx,
     sq_sched_prep_rdresp,
     sq_sched_prep_bytes,
+    sq_sched_prep_end,
     sq_sched_charge_valid,
     sq_sched_charge_qpn,
     sq_sched_charge_class,
@@ -145,7 +147,9 @@ module vdl_sq_issue (
     resent_valid,
     resent_qpn,
     busy_vec,
-    owed_vec
+    owed_vec,
+    retx_head_vec,
+    retx_tail_vec
 );
 
   /* verilator lint_off UNUSEDPARAM */  // the shared definitions cover every unit
@@ -158,7 +162,7 @@ module vdl_sq_issue (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam IDX_W = VDL_WQE_IDX_W;
-  localparam OP_W = VDL_COUNT_W + 4 + VDL_PSN_W;
+  localparam OP_W = VDL_DMA_LEN_W + VDL_COUNT_W + 4 + VDL_PSN_W;
   localparam GRANT_W = VDL_QPN_W + VDL_GRANT_W;
   localparam PL_W = 1 + VDL_QPN_W + 2 * VDL_ADDR_W + 2 * VDL_DMA_LEN_W + VDL_SEG_COUNT_W;
   localparam DESC_W = VDL_QPN_W + VDL_OPC_W + VDL_FLAGS_W + VDL_PSN_W + VDL_MSN_W +
@@ -173,9 +177,12 @@ module vdl_sq_issue (
   localparam [ROOM_W-1:0] CLIP_MIN = 8;
   localparam QUEUE_DEPTH = 8;
   localparam QUEUE_ADDR_W = 3;
-  localparam DESC_DEPTH = 32;
-  localparam DESC_ADDR_W = 5;
+  localparam DESC_DEPTH = 64;
+  localparam DESC_ADDR_W = 6;
   localparam BACKLOG_MIN = 8;
+  localparam BYTES_W = 19;
+  localparam [BYTES_W-1:0] BYTES_LIMIT = 19'd36864;
+  localparam [BYTES_W-1:0] LONGEST_FRAME = 4096 + VDL_HDR_LEN + VDL_CRC_LEN + VDL_WIRE_EXTRA;
   localparam [VDL_TAG_W-1:0] TAG_RETX_PATH = 8'h80;
   localparam [VDL_CHARGE_W-1:0] FRAME_EXTRA = VDL_HDR_LEN + VDL_CRC_LEN + VDL_WIRE_EXTRA;
 
@@ -185,7 +192,7 @@ module vdl_sq_issue (
 
   // Prepared-packet rows
   input wire row_wr_en;
-  input wire [VDL_QPN_W:0] row_wr_addr;
+  input wire [VDL_QPN_W+1:0] row_wr_addr;
   input wire [SQ_PR_W-1:0] row_wr_data;
   input wire row_wr_epoch;
 
@@ -258,6 +265,7 @@ module vdl_sq_issue (
   // Prepared bits
   input wire offer_new_valid;
   input wire [VDL_QPN_W-1:0] offer_new_qpn;
+  input wire offer_new_slot;
   input wire offer_retx_valid;
   input wire [VDL_QPN_W-1:0] offer_retx_qpn;
   input wire clear_valid;
@@ -270,6 +278,7 @@ module vdl_sq_issue (
   output reg sq_sched_prep_retx;
   output reg sq_sched_prep_rdresp;
   output wire [VDL_CHARGE_W-1:0] sq_sched_prep_bytes;
+  output reg sq_sched_prep_end;
 
   // Charges
   output reg sq_sched_charge_valid;
@@ -351,9 +360,31 @@ module vdl_sq_issue (
   output reg [VDL_NUM_QP-1:0] busy_vec;
   output reg [VDL_NUM_QP-1:0] owed_vec;
 
+  // Retransmission rows, for the row writes of vdl_sq_prep
+  output reg [VDL_NUM_QP-1:0] retx_head_vec;
+  output wire [VDL_NUM_QP-1:0] retx_tail_vec;
+
+  // Rows of new packets
+  // Every QP has two, the head and the one prepared ahead, and head_vec names the head. The
+  // scheduler holds a granted QP until its charge, so the head cannot move between the grant
+  // and the op result that consumes it.
+  reg [VDL_NUM_QP-1:0] head_vec;
+
+  // Rows of retransmissions
+  // Every QP has two as well, so the next step is prepared while the one before waits for its
+  // grant. They are used in turn from retx_head_vec, and a row is taken when it is written and
+  // given back when its resend has passed its op.
+  reg [VDL_NUM_QP-1:0] retx_taken_0;
+  reg [VDL_NUM_QP-1:0] retx_taken_1;
+  assign retx_tail_vec = retx_head_vec ^ ((retx_head_vec & retx_taken_1) | (~retx_head_vec & retx_taken_0));
+  wire row_wr_retx = row_wr_addr[VDL_QPN_W+1];
+  wire row_wr_slot = row_wr_addr[VDL_QPN_W];
+  wire [VDL_QPN_W-1:0] row_wr_qpn = row_wr_addr[VDL_QPN_W-1:0];
+
   // Op table, the few fields the transmit op needs
   wire row_wr_xlated = row_wr_data[SQ_PR_SEGS_LSB+:VDL_SEG_COUNT_W] != {VDL_SEG_COUNT_W{1'b0}};
   wire [OP_W-1:0] op_row = {
+    row_wr_data[SQ_PR_PAY_LEN_LSB+:VDL_DMA_LEN_W],
     row_wr_xlated,
     row_wr_data[SQ_PR_PSN_LSB+:VDL_PSN_W],
     row_wr_data[SQ_PR_START],
@@ -408,6 +439,17 @@ module vdl_sq_issue (
   wire [QUEUE_ADDR_W+1:0] claimed_issued = {1'b0, ops_out} + {1'b0, issued_fill};
   wire room = claimed_pl < QUEUE_DEPTH - 2 && claimed_desc < DESC_DEPTH - 2 &&
       claimed_issued < QUEUE_DEPTH - 2;
+
+  // Wire bytes queued for the header builder or claimed by granted ops. The scheduler is
+  // offered a grant only below the limit, about 1,130 cycles of line, which covers payload
+  // reads of 1,000 cycles. A deeper queue delays retransmissions: a lost packet waits for one
+  // transit before the ACK that opens its round and for another before its resend leaves, and
+  // at 96 KB the two together outlasted the RTO in bitmap_round_heavy. An op claims the length
+  // of its row, and a READ response, whose row is read only with the result, the longest frame.
+  reg [BYTES_W-1:0] queued_bytes;
+  reg [BYTES_W-1:0] flight_bytes;
+  wire [BYTES_W-1:0] claimed_bytes = queued_bytes + flight_bytes;
+  wire bytes_room = claimed_bytes < BYTES_LIMIT;
   reg stale_valid;
   wire [2:0] refresh_fill;
   wire refresh_room = refresh_fill < 3'd2;
@@ -421,17 +463,23 @@ module vdl_sq_issue (
   // Op table read
   wire [OP_W-1:0] op_rd_data;
 
+  wire [VDL_QPN_W+1:0] op_rd_addr = {
+    grant_head_retx,
+    grant_head_retx ? retx_head_vec[grant_head_qpn] : head_vec[grant_head_qpn],
+    grant_head_qpn
+  };
+
   vdl_ram_1r1w #(
       .WIDTH (OP_W),
-      .DEPTH (2 * VDL_NUM_QP),
-      .ADDR_W(VDL_QPN_W + 1)
+      .DEPTH (4 * VDL_NUM_QP),
+      .ADDR_W(VDL_QPN_W + 2)
   ) u_op_table (
       .clk    (clk),
       .wr_en  (row_wr_en),
       .wr_addr(row_wr_addr),
       .wr_data(op_row),
       .rd_en  (grant_pick),
-      .rd_addr({grant_head_retx, grant_head_qpn}),
+      .rd_addr(op_rd_addr),
       .rd_data(op_rd_data)
   );
 
@@ -516,13 +564,16 @@ module vdl_sq_issue (
   wire op_start = op_rd_data[VDL_COUNT_W+2];
   wire [VDL_PSN_W-1:0] op_psn = op_rd_data[VDL_COUNT_W+3+:VDL_PSN_W];
   wire op_xlated = op_rd_data[VDL_COUNT_W+3+VDL_PSN_W];
+  wire [VDL_DMA_LEN_W-1:0] op_pay_len = op_rd_data[OP_W-1-:VDL_DMA_LEN_W];
 
   // Rows translated in the current epoch
   // A region rewrite flips the epoch of vdl_mpt and clears every fresh bit at once. A row is
   // fresh when its translation was answered in the current epoch. Flip and clear are a cycle
   // apart, so in the cycle of the flip no row counts as fresh.
   reg [VDL_NUM_QP-1:0] new_fresh_vec;
+  reg [VDL_NUM_QP-1:0] second_fresh_vec;
   reg [VDL_NUM_QP-1:0] retx_fresh_vec;
+  reg [VDL_NUM_QP-1:0] retx_second_fresh_vec;
   reg [VDL_NUM_QP-1:0] rdresp_fresh_vec;
   reg epoch_seen;
   wire flip_now = mpt_epoch != epoch_seen;
@@ -532,19 +583,24 @@ module vdl_sq_issue (
     if (!rst_n) begin
       epoch_seen <= 1'b0;
       new_fresh_vec <= {VDL_NUM_QP{1'b0}};
+      second_fresh_vec <= {VDL_NUM_QP{1'b0}};
       retx_fresh_vec <= {VDL_NUM_QP{1'b0}};
+      retx_second_fresh_vec <= {VDL_NUM_QP{1'b0}};
       rdresp_fresh_vec <= {VDL_NUM_QP{1'b0}};
     end else begin
       epoch_seen <= mpt_epoch;
       if (flip_now) begin
         new_fresh_vec <= {VDL_NUM_QP{1'b0}};
+        second_fresh_vec <= {VDL_NUM_QP{1'b0}};
         retx_fresh_vec <= {VDL_NUM_QP{1'b0}};
+        retx_second_fresh_vec <= {VDL_NUM_QP{1'b0}};
         rdresp_fresh_vec <= {VDL_NUM_QP{1'b0}};
       end
       if (row_wr_en) begin
-        if (row_wr_addr[VDL_QPN_W])
-          retx_fresh_vec[row_wr_addr[VDL_QPN_W-1:0]] <= row_wr_epoch == mpt_epoch;
-        else new_fresh_vec[row_wr_addr[VDL_QPN_W-1:0]] <= row_wr_epoch == mpt_epoch;
+        if (row_wr_retx && row_wr_slot) retx_second_fresh_vec[row_wr_qpn] <= row_wr_epoch == mpt_epoch;
+        else if (row_wr_retx) retx_fresh_vec[row_wr_qpn] <= row_wr_epoch == mpt_epoch;
+        else if (row_wr_slot) second_fresh_vec[row_wr_qpn] <= row_wr_epoch == mpt_epoch;
+        else new_fresh_vec[row_wr_qpn] <= row_wr_epoch == mpt_epoch;
       end
       if (rdrow_wr_en)
         rdresp_fresh_vec[rdrow_wr_qpn] <= !rdrow_xlated || rdrow_wr_epoch == mpt_epoch;
@@ -555,7 +611,9 @@ module vdl_sq_issue (
   // because vdl_sq_rdjob withdraws every response row offered before the rewrite, and one
   // granted first is sent through the old translation while the rewrite waits for its read.
   wire op_rdresp = op_kind_s1 == VDL_GRANT_RDRESP;
-  wire op_fresh = op_kind_s1 == VDL_GRANT_RETX ? retx_fresh_vec[op_qpn_s1] : new_fresh_vec[op_qpn_s1];
+  wire op_fresh = op_kind_s1 == VDL_GRANT_RETX ?
+      (retx_head_vec[op_qpn_s1] ? retx_second_fresh_vec[op_qpn_s1] : retx_fresh_vec[op_qpn_s1]) :
+      head_vec[op_qpn_s1] ? second_fresh_vec[op_qpn_s1] : new_fresh_vec[op_qpn_s1];
   wire op_stale = !op_retx_engine_s1 && !op_rdresp && op_xlated && (!op_fresh || flip_now);
   wire op_counted = op_valid_s1 && !op_retx_engine_s1 && !op_stale;
   wire op_epoch = op_rdresp && (!rdresp_fresh_vec[op_qpn_s1] || flip_now) ? !mpt_epoch : mpt_epoch;
@@ -670,18 +728,22 @@ module vdl_sq_issue (
   wire [SQ_PR_W-1:0] rdresp_row;
   wire [SQ_RJ_W-1:0] rsp_job = ctx_sq_rsp_tag[VDL_GRANT_W+:SQ_RJ_W];
 
+  wire rsp_tag_retx = ctx_sq_rsp_tag[VDL_GRANT_W-1:0] == VDL_GRANT_RETX;
+
   vdl_ram_1r1w #(
       .WIDTH (SQ_PR_W),
-      .DEPTH (2 * VDL_NUM_QP),
-      .ADDR_W(VDL_QPN_W + 1)
+      .DEPTH (4 * VDL_NUM_QP),
+      .ADDR_W(VDL_QPN_W + 2)
   ) u_row_table (
       .clk    (clk),
       .wr_en  (row_wr_en),
       .wr_addr(row_wr_addr),
       .wr_data(row_wr_data),
       .rd_en  (rsp_issue || stale_read),
-      .rd_addr(rsp_issue ? {ctx_sq_rsp_tag[VDL_GRANT_W-1:0] == VDL_GRANT_RETX, ctx_sq_rsp_qpn} :
-                           {stale_retx, stale_qpn}),
+      .rd_addr(rsp_issue ?
+          {rsp_tag_retx, rsp_tag_retx ? retx_head_vec[ctx_sq_rsp_qpn] : head_vec[ctx_sq_rsp_qpn],
+           ctx_sq_rsp_qpn} :
+          {stale_retx, stale_retx ? retx_head_vec[stale_qpn] : head_vec[stale_qpn], stale_qpn}),
       .rd_data(data_row)
   );
 
@@ -860,6 +922,7 @@ module vdl_sq_issue (
   // Its depth sets how many packets wait for payload between grant and vdl_txb. At 1,000
   // cycles of host latency a 1 KB packet leaves every 35 cycles, so about 30 must wait.
   wire [DESC_W-1:0] desc_out_data;
+  wire desc_popped;
   // A clipped READ request is no longer the last of its message.
   wire [VDL_FLAGS_W-1:0] desc_flags = row_flags & ~({{(VDL_FLAGS_W - 1) {1'b0}}, request_clipped} <<
       VDL_FLAG_ACK_REQ);
@@ -894,6 +957,7 @@ module vdl_sq_issue (
       .in_retx(rsp_resend),
       .in_segs(row_segs),
       .count(desc_fill),
+      .popped(desc_popped),
       .upd_valid(upd_valid),
       .upd_qpn(upd_qpn),
       .upd_una(upd_una),
@@ -916,6 +980,28 @@ module vdl_sq_issue (
       .sq_txb_pl_rd_tag(sq_txb_pl_rd_tag),
       .txb_sq_pl_rd_ready(txb_sq_pl_rd_ready)
   );
+
+  // Bytes queued and claimed
+  wire [BYTES_W-1:0] extra_bytes = {{(BYTES_W - VDL_CHARGE_W) {1'b0}}, FRAME_EXTRA};
+  wire [BYTES_W-1:0] push_bytes = {{(BYTES_W - VDL_CHARGE_W) {1'b0}}, packet_bytes};
+  wire [BYTES_W-1:0] pop_bytes = {{(BYTES_W - VDL_DMA_LEN_W) {1'b0}}, sq_txb_desc_pay_len} +
+      extra_bytes;
+  wire op_claims = op_valid_s1 && !op_retx_engine_s1;
+  wire [BYTES_W-1:0] claim_bytes = op_rdresp ? LONGEST_FRAME :
+      {{(BYTES_W - VDL_DMA_LEN_W) {1'b0}}, op_pay_len} + extra_bytes;
+  wire [BYTES_W-1:0] release_bytes = rsp_rdresp ? LONGEST_FRAME : push_bytes;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_bytes <= {BYTES_W{1'b0}};
+      flight_bytes <= {BYTES_W{1'b0}};
+    end else begin
+      queued_bytes <= queued_bytes + (send_now ? push_bytes : {BYTES_W{1'b0}}) -
+          (desc_popped ? pop_bytes : {BYTES_W{1'b0}});
+      flight_bytes <= flight_bytes + (op_claims ? claim_bytes : {BYTES_W{1'b0}}) -
+          (rsp_valid_s1 ? release_bytes : {BYTES_W{1'b0}});
+    end
+  end
 
   assign {sq_txb_desc_qpn, sq_txb_desc_opcode, sq_txb_desc_flags, sq_txb_desc_psn,
           sq_txb_desc_msn, sq_txb_desc_offset, sq_txb_desc_msg_len, sq_txb_desc_raddr,
@@ -978,7 +1064,7 @@ module vdl_sq_issue (
       sq_sched_charge_class <= row_class;
       sq_sched_charge_bytes <= send_now ? packet_bytes : {VDL_CHARGE_W{1'b0}};
       sq_sched_backlog <= claimed_desc >= BACKLOG_MIN;
-      sq_sched_room <= room && !grant_out_valid;
+      sq_sched_room <= room && bytes_room && !grant_out_valid;
       sq_tmr_arm_valid <= send_now && !rsp_rdresp;
       sq_tmr_arm_qpn <= rsp_qpn_s1;
       msg_wr_valid <= send_now && rsp_new && row_start;
@@ -1005,12 +1091,33 @@ module vdl_sq_issue (
   // The scheduler sees a QP's bits change in the same cycle as the charge of its grant, so it
   // never grants a packet that has already left. Other changes wait in a pending vector.
   reg [VDL_NUM_QP-1:0] new_vec;
+  reg [VDL_NUM_QP-1:0] second_vec;
   reg [VDL_NUM_QP-1:0] retx_vec;
+  reg [VDL_NUM_QP-1:0] retx_second_vec;
   reg [VDL_NUM_QP-1:0] pending_vec;
   wire pending_found;
   wire [VDL_QPN_W-1:0] pending_qpn;
   wire consume_new = rsp_valid_s1 && rsp_new && (rsp_ok_s1 || rsp_stale_s1);
+  wire advance_head = rsp_valid_s1 && rsp_new && rsp_ok_s1;
+  wire rsp_head = head_vec[rsp_qpn_s1];
+  wire rsp_head_next = rsp_head ^ advance_head;
+  // Prepared bits of the two rows, new_vec for row 0 and second_vec for row 1
+  wire rsp_ready_next = advance_head ? (rsp_head ? new_vec[rsp_qpn_s1] : second_vec[rsp_qpn_s1]) :
+      !consume_new && (rsp_head ? second_vec[rsp_qpn_s1] : new_vec[rsp_qpn_s1]);
+  wire pending_ready = head_vec[pending_qpn] ? second_vec[pending_qpn] : new_vec[pending_qpn];
   wire consume_retx = rsp_valid_s1 && rsp_resend;
+  // A stale resend is prepared again in its own row, which stays the head.
+  wire advance_retx = consume_retx && !rsp_stale_s1;
+  wire rsp_retx_head = retx_head_vec[rsp_qpn_s1];
+  wire rsp_retx_head_next = rsp_retx_head ^ advance_retx;
+  wire rsp_retx_next = advance_retx ?
+      (rsp_retx_head ? retx_vec[rsp_qpn_s1] : retx_second_vec[rsp_qpn_s1]) :
+      !consume_retx && (rsp_retx_head ? retx_second_vec[rsp_qpn_s1] : retx_vec[rsp_qpn_s1]);
+  wire pending_retx = retx_head_vec[pending_qpn] ? retx_second_vec[pending_qpn] : retx_vec[pending_qpn];
+  // A new step is offered in the row it was written to, the second row taken if both are.
+  wire offer_retx_slot = retx_head_vec[offer_retx_qpn] ^
+      (retx_taken_0[offer_retx_qpn] && retx_taken_1[offer_retx_qpn]);
+  wire refresh_slot = retx_head_vec[refresh_offer_qpn];
   wire consume_rdresp = rsp_valid_s1 && rsp_rdresp;
   wire pending_send = pending_found && !rsp_valid_s1;
 
@@ -1055,7 +1162,13 @@ module vdl_sq_issue (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       new_vec <= {VDL_NUM_QP{1'b0}};
+      second_vec <= {VDL_NUM_QP{1'b0}};
+      head_vec <= {VDL_NUM_QP{1'b0}};
       retx_vec <= {VDL_NUM_QP{1'b0}};
+      retx_second_vec <= {VDL_NUM_QP{1'b0}};
+      retx_head_vec <= {VDL_NUM_QP{1'b0}};
+      retx_taken_0 <= {VDL_NUM_QP{1'b0}};
+      retx_taken_1 <= {VDL_NUM_QP{1'b0}};
       rdresp_vec <= {VDL_NUM_QP{1'b0}};
       rdclear_vec <= {VDL_NUM_QP{1'b0}};
       pending_vec <= {VDL_NUM_QP{1'b0}};
@@ -1064,11 +1177,31 @@ module vdl_sq_issue (
       sq_sched_prep_new <= 1'b0;
       sq_sched_prep_retx <= 1'b0;
       sq_sched_prep_rdresp <= 1'b0;
+      sq_sched_prep_end <= 1'b0;
     end else begin
       if (rsp_valid_s1) pending_vec[rsp_qpn_s1] <= 1'b0;
       if (pending_send) pending_vec[pending_qpn] <= 1'b0;
-      if (consume_new) new_vec[rsp_qpn_s1] <= 1'b0;
-      if (consume_retx) retx_vec[rsp_qpn_s1] <= 1'b0;
+      // The state loop gives up the row ahead of a QP in ERROR, so its bit drops here too.
+      new_vec <= new_vec & ~(error_vec & head_vec);
+      second_vec <= second_vec & ~(error_vec & ~head_vec);
+      if (consume_new) begin
+        if (rsp_head) second_vec[rsp_qpn_s1] <= 1'b0;
+        else new_vec[rsp_qpn_s1] <= 1'b0;
+      end
+      if (advance_head) head_vec[rsp_qpn_s1] <= !rsp_head;
+      if (row_wr_en && row_wr_retx) begin
+        if (row_wr_slot) retx_taken_1[row_wr_qpn] <= 1'b1;
+        else retx_taken_0[row_wr_qpn] <= 1'b1;
+      end
+      if (consume_retx) begin
+        if (rsp_retx_head) retx_second_vec[rsp_qpn_s1] <= 1'b0;
+        else retx_vec[rsp_qpn_s1] <= 1'b0;
+      end
+      if (advance_retx) begin
+        retx_head_vec[rsp_qpn_s1] <= !rsp_retx_head;
+        if (rsp_retx_head) retx_taken_1[rsp_qpn_s1] <= 1'b0;
+        else retx_taken_0[rsp_qpn_s1] <= 1'b0;
+      end
       if (rdclear_valid_r) rdclear_vec[rdclear_qpn_r] <= rdresp_vec[rdclear_qpn_r];
       if (consume_rdresp) begin
         rdresp_vec[rsp_qpn_s1]  <= 1'b0;
@@ -1084,37 +1217,53 @@ module vdl_sq_issue (
         pending_vec[rdrow_wr_qpn] <= 1'b1;
       end
       if (offer_new_valid) begin
-        new_vec[offer_new_qpn] <= 1'b1;
+        if (offer_new_slot) second_vec[offer_new_qpn] <= 1'b1;
+        else new_vec[offer_new_qpn] <= 1'b1;
         pending_vec[offer_new_qpn] <= 1'b1;
       end
       if (offer_retx_valid) begin
-        retx_vec[offer_retx_qpn] <= 1'b1;
+        if (offer_retx_slot) retx_second_vec[offer_retx_qpn] <= 1'b1;
+        else retx_vec[offer_retx_qpn] <= 1'b1;
         pending_vec[offer_retx_qpn] <= 1'b1;
       end
       if (refresh_offer_valid) begin
-        retx_vec[refresh_offer_qpn] <= 1'b1;
+        if (refresh_slot) retx_second_vec[refresh_offer_qpn] <= 1'b1;
+        else retx_vec[refresh_offer_qpn] <= 1'b1;
         pending_vec[refresh_offer_qpn] <= 1'b1;
       end
       if (drop_valid) begin
         retx_vec[drop_qpn] <= 1'b0;
+        retx_second_vec[drop_qpn] <= 1'b0;
+        retx_head_vec[drop_qpn] <= 1'b0;
+        retx_taken_0[drop_qpn] <= 1'b0;
+        retx_taken_1[drop_qpn] <= 1'b0;
         pending_vec[drop_qpn] <= 1'b1;
       end
       if (clear_valid) begin
         new_vec[clear_qpn] <= 1'b0;
+        second_vec[clear_qpn] <= 1'b0;
+        head_vec[clear_qpn] <= 1'b0;
         retx_vec[clear_qpn] <= 1'b0;
+        retx_second_vec[clear_qpn] <= 1'b0;
+        retx_head_vec[clear_qpn] <= 1'b0;
+        retx_taken_0[clear_qpn] <= 1'b0;
+        retx_taken_1[clear_qpn] <= 1'b0;
         pending_vec[clear_qpn] <= 1'b1;
       end
       sq_sched_prep_valid <= rsp_valid_s1 || pending_found;
       if (rsp_valid_s1) begin
         sq_sched_prep_qpn <= rsp_qpn_s1;
-        sq_sched_prep_new <= new_vec[rsp_qpn_s1] && !consume_new;
-        sq_sched_prep_retx <= retx_vec[rsp_qpn_s1] && !consume_retx;
+        sq_sched_prep_new <= rsp_ready_next;
+        sq_sched_prep_retx <= rsp_retx_next;
         sq_sched_prep_rdresp <= rdresp_vec[rsp_qpn_s1] && !consume_rdresp;
+        // Nothing is prepared ahead of the last packet of a message or of a READ request
+        sq_sched_prep_end <= advance_head && (row_last || row_read);
       end else begin
         sq_sched_prep_qpn <= pending_qpn;
-        sq_sched_prep_new <= new_vec[pending_qpn];
-        sq_sched_prep_retx <= retx_vec[pending_qpn];
+        sq_sched_prep_new <= pending_ready;
+        sq_sched_prep_retx <= pending_retx;
         sq_sched_prep_rdresp <= rdresp_vec[pending_qpn];
+        sq_sched_prep_end <= 1'b0;
       end
     end
   end
@@ -1122,6 +1271,8 @@ module vdl_sq_issue (
   // Wire length of each prepared row, read with the prepared bits
   wire prep_read = rsp_valid_s1 || pending_found;
   wire [VDL_QPN_W-1:0] prep_read_qpn = rsp_valid_s1 ? rsp_qpn_s1 : pending_qpn;
+  wire prep_read_slot = rsp_valid_s1 ? rsp_head_next : head_vec[pending_qpn];
+  wire prep_read_retx_slot = rsp_valid_s1 ? rsp_retx_head_next : retx_head_vec[pending_qpn];
   wire [VDL_CHARGE_W-1:0] row_wr_bytes = {
     {(VDL_CHARGE_W - VDL_DMA_LEN_W) {1'b0}}, row_wr_data[SQ_PR_PAY_LEN_LSB+:VDL_DMA_LEN_W]
   } + FRAME_EXTRA;
@@ -1130,29 +1281,29 @@ module vdl_sq_issue (
 
   vdl_ram_1r1w #(
       .WIDTH (VDL_CHARGE_W),
-      .DEPTH (VDL_NUM_QP),
-      .ADDR_W(VDL_QPN_W)
+      .DEPTH (2 * VDL_NUM_QP),
+      .ADDR_W(VDL_QPN_W + 1)
   ) u_new_bytes (
       .clk    (clk),
-      .wr_en  (row_wr_en && !row_wr_addr[VDL_QPN_W]),
-      .wr_addr(row_wr_addr[VDL_QPN_W-1:0]),
+      .wr_en  (row_wr_en && !row_wr_retx),
+      .wr_addr({row_wr_slot, row_wr_qpn}),
       .wr_data(row_wr_bytes),
       .rd_en  (prep_read),
-      .rd_addr(prep_read_qpn),
+      .rd_addr({prep_read_slot, prep_read_qpn}),
       .rd_data(new_bytes)
   );
 
   vdl_ram_1r1w #(
       .WIDTH (VDL_CHARGE_W),
-      .DEPTH (VDL_NUM_QP),
-      .ADDR_W(VDL_QPN_W)
+      .DEPTH (2 * VDL_NUM_QP),
+      .ADDR_W(VDL_QPN_W + 1)
   ) u_retx_bytes (
       .clk    (clk),
-      .wr_en  (row_wr_en && row_wr_addr[VDL_QPN_W]),
-      .wr_addr(row_wr_addr[VDL_QPN_W-1:0]),
+      .wr_en  (row_wr_en && row_wr_retx),
+      .wr_addr({row_wr_slot, row_wr_qpn}),
       .wr_data(row_wr_bytes),
       .rd_en  (prep_read),
-      .rd_addr(prep_read_qpn),
+      .rd_addr({prep_read_retx_slot, prep_read_qpn}),
       .rd_data(retx_bytes)
   );
 

@@ -28,6 +28,8 @@ module vdl_sq_main (
     prepared_ready,
     prepared_qpn,
     prepared_ok,
+    prepared_slot,
+    prepared_past,
     fetched_valid,
     fetched_ready,
     fetched_qpn,
@@ -62,11 +64,14 @@ module vdl_sq_main (
     prep_offset,
     prep_mtu,
     prep_flush,
+    prep_slot,
+    prep_ahead,
     flush_valid,
     flush_qpn,
     flush_pi,
     offer_valid,
     offer_qpn,
+    offer_slot,
     drained_valid,
     drained_qpn
 );
@@ -94,7 +99,10 @@ module vdl_sq_main (
   localparam ST_OFFSET_LSB = ST_CMPL_LSB + IDX_W;
   localparam ST_PREP_LSB = ST_OFFSET_LSB + VDL_LEN_W;
   localparam PREP_W = 3;
-  localparam ST_W = ST_PREP_LSB + PREP_W;
+  localparam ST_AHEAD_LSB = ST_PREP_LSB + PREP_W;
+  localparam ST_SLOT = ST_AHEAD_LSB + PREP_W;
+  localparam ST_PAST = ST_SLOT + 1;
+  localparam ST_W = ST_PAST + 1;
 
   // Preparation states
   localparam [PREP_W-1:0] PREP_IDLE = 3'd0;
@@ -151,6 +159,8 @@ module vdl_sq_main (
   output wire prepared_ready;
   input wire [VDL_QPN_W-1:0] prepared_qpn;
   input wire prepared_ok;
+  input wire prepared_slot;
+  input wire prepared_past;
 
   // Fetched WQEs
   input wire fetched_valid;
@@ -201,6 +211,8 @@ module vdl_sq_main (
   output reg [VDL_LEN_W-1:0] prep_offset;
   output reg [VDL_MTU_W-1:0] prep_mtu;
   output reg prep_flush;
+  output reg prep_slot;
+  output reg prep_ahead;
 
   // Flush requests
   output reg flush_valid;
@@ -210,6 +222,7 @@ module vdl_sq_main (
   // Packets ready to offer
   output reg offer_valid;
   output reg [VDL_QPN_W-1:0] offer_qpn;
+  output reg offer_slot;
 
   // Drain reports
   output reg drained_valid;
@@ -311,7 +324,7 @@ module vdl_sq_main (
     end else if (take_prepared) begin
       event_kind_s0  = EV_PREPARED;
       event_qpn_s0   = prepared_qpn;
-      event_flags_s0 = {2'b00, prepared_ok};
+      event_flags_s0 = {prepared_past, prepared_slot, prepared_ok};
     end else if (take_fetched) begin
       event_kind_s0 = EV_FETCHED;
       event_qpn_s0 = fetched_qpn;
@@ -430,6 +443,10 @@ module vdl_sq_main (
   wire [IDX_W-1:0] entry_cmpl = state_s2[ST_CMPL_LSB+:IDX_W];
   wire [VDL_LEN_W-1:0] entry_offset = state_s2[ST_OFFSET_LSB+:VDL_LEN_W];
   wire [PREP_W-1:0] entry_prep = state_s2[ST_PREP_LSB+:PREP_W];
+  wire [PREP_W-1:0] entry_ahead = state_s2[ST_AHEAD_LSB+:PREP_W];
+  wire entry_slot = state_s2[ST_SLOT];
+  wire entry_past = state_s2[ST_PAST];
+  wire prepared_head = event_flags_s2[1] == entry_slot;
 
   // A READ request that is not the last one covers as many packets as it asked responses for.
   wire [3:0] mtu_shift = 4'd8 + {1'b0, entry_mtu};
@@ -446,6 +463,9 @@ module vdl_sq_main (
   reg [IDX_W-1:0] new_cmpl;
   reg [VDL_LEN_W-1:0] new_offset;
   reg [PREP_W-1:0] new_prep;
+  reg [PREP_W-1:0] new_ahead;
+  reg new_slot;
+  reg new_past;
   reg base_fetch_reset;
 
   always @(*) begin
@@ -458,6 +478,9 @@ module vdl_sq_main (
     new_cmpl = entry_cmpl;
     new_offset = entry_offset;
     new_prep = entry_prep;
+    new_ahead = entry_ahead;
+    new_slot = entry_slot;
+    new_past = entry_past;
     base_fetch_reset = 1'b0;
     case (event_kind_s2)
       EV_SWEEP: begin
@@ -477,8 +500,12 @@ module vdl_sq_main (
       EV_ISSUED: begin
         // A stale row was not sent, so the same packet is prepared again.
         if (event_flags_s2[2] && entry_prep == PREP_READY) new_prep = PREP_IDLE;
+        // The row prepared ahead, if any, becomes the head.
         if (event_flags_s2[0]) begin
-          new_prep = PREP_IDLE;
+          new_prep  = entry_ahead;
+          new_ahead = PREP_IDLE;
+          new_slot  = !entry_slot;
+          new_past  = 1'b0;
           if (event_flags_s2[1]) begin
             new_seg = entry_seg + 1'b1;
             new_offset = {VDL_LEN_W{1'b0}};
@@ -488,11 +515,20 @@ module vdl_sq_main (
         end
       end
       EV_PREPARED: begin
-        if (entry_prep == PREP_XLATE) new_prep = event_flags_s2[0] ? PREP_READY : PREP_FAILED;
-        if (entry_prep == PREP_FLUSH) begin
-          new_prep = PREP_IDLE;
-          new_seg = entry_seg + 1'b1;
-          new_offset = {VDL_LEN_W{1'b0}};
+        // A packet asked for ahead whose head has left since comes back as the head. If it
+        // was past the end, the head is prepared again from the new position.
+        if (prepared_head) begin
+          if (entry_prep == PREP_XLATE)
+            new_prep = event_flags_s2[2] ? PREP_IDLE : event_flags_s2[0] ? PREP_READY : PREP_FAILED;
+          if (entry_prep == PREP_FLUSH) begin
+            new_prep = PREP_IDLE;
+            new_seg = entry_seg + 1'b1;
+            new_offset = {VDL_LEN_W{1'b0}};
+          end
+        end else if (entry_ahead == PREP_XLATE) begin
+          // A packet ahead of a READ request or past the end of the message is not made.
+          new_ahead = event_flags_s2[2] ? PREP_IDLE : event_flags_s2[0] ? PREP_READY : PREP_FAILED;
+          new_past = event_flags_s2[2];
         end
       end
       EV_FETCHED: begin
@@ -510,6 +546,9 @@ module vdl_sq_main (
       new_cmpl = {IDX_W{1'b0}};
       new_offset = {VDL_LEN_W{1'b0}};
       new_prep = PREP_IDLE;
+      new_ahead = PREP_IDLE;
+      new_slot = 1'b0;
+      new_past = 1'b0;
     end
   end
 
@@ -550,12 +589,29 @@ module vdl_sq_main (
       new_seg != new_fetched && message_slot;
   wire prep_go = prep_want && prep_room;
 
+  // Preparation ahead
+  // The packet after the head is prepared while the head waits for its grant and op, at the
+  // next MTU of the same message, so a QP's packet rate is not bound by a whole preparation
+  // per packet. Preparation finds out whether that packet exists and reports it as past the end
+  // otherwise. Head and ahead requests share the output, so a pass that sends the head request
+  // kicks the QP to send the ahead request in a later pass.
+  wire [VDL_LEN_W-1:0] mtu_bytes = {{(VDL_LEN_W - 1) {1'b0}}, 1'b1} << mtu_shift;
+  wire ahead_open = event_valid_s2 && new_valid && !error_now && new_ahead == PREP_IDLE &&
+      !new_past;
+  // The WQE is checked too, because the head in translation may still be an earlier request
+  // for the message before, which will come back past the end.
+  wire ahead_want = ahead_open && (new_prep == PREP_XLATE || new_prep == PREP_READY) &&
+      new_seg != new_fetched && !prep_go;
+  wire ahead_go = ahead_want && prep_room;
+  wire ahead_later = ahead_open && prep_go;
+
   // Flush walk
   // In ERROR each WQE that never sent a packet is passed through the preparation queue once,
   // which copies its opcode and length into the message table for its flush completion. A WQE
   // that has sent packets already has its entry there and is only stepped over.
   wire walk_open = event_valid_s2 && new_valid && error_now && !busy_vec[event_qpn_s2] &&
-      new_prep != PREP_XLATE && new_prep != PREP_FLUSH && new_seg != new_fetched;
+      new_prep != PREP_XLATE && new_prep != PREP_FLUSH && new_ahead != PREP_XLATE &&
+      new_seg != new_fetched;
   wire walk_skip = walk_open && new_offset != {VDL_LEN_W{1'b0}};
   wire walk_want = walk_open && new_offset == {VDL_LEN_W{1'b0}} &&
       open_messages < MSG_SLOTS[IDX_W-1:0];
@@ -563,7 +619,8 @@ module vdl_sq_main (
 
   // Flush once nothing is in flight. A QP without a configured SQ flushes too, so that it
   // still reports drained.
-  wire quiet = fetch_base == new_fetched && new_prep != PREP_XLATE && !busy_vec[event_qpn_s2];
+  wire quiet = fetch_base == new_fetched && new_prep != PREP_XLATE && new_ahead != PREP_XLATE &&
+      !busy_vec[event_qpn_s2];
   wire flush_want = event_valid_s2 && event_kind_s2 != EV_FLUSHED && error_now && quiet;
   wire flush_go = flush_want && flush_room;
 
@@ -586,7 +643,7 @@ module vdl_sq_main (
   // A full output queue must not stall the loop, because the events that drain it pass
   // through here. The QP is kicked instead and tries again once there is room.
   assign retry = fetch_want && !fetch_room || prep_want && !prep_room || flush_want && !flush_room ||
-      walk_want && !prep_room || walk_skip;
+      walk_want && !prep_room || walk_skip || ahead_want && !prep_room || ahead_later;
 
   // An errored QP flushes only once its grants and retransmission steps have ended. Their ends
   // send no event into this loop, so the fall of the QP's busy bit kicks it instead.
@@ -626,6 +683,11 @@ module vdl_sq_main (
     next_state_s2[ST_CMPL_LSB+:IDX_W] = new_cmpl;
     next_state_s2[ST_OFFSET_LSB+:VDL_LEN_W] = walk_skip ? {VDL_LEN_W{1'b0}} : new_offset;
     next_state_s2[ST_PREP_LSB+:PREP_W] = prep_go ? PREP_XLATE : walk_go ? PREP_FLUSH : new_prep;
+    // In ERROR a row prepared ahead is given up, because the flush walk starts at the head.
+    next_state_s2[ST_AHEAD_LSB+:PREP_W] = ahead_go ? PREP_XLATE :
+        error_now && new_ahead != PREP_XLATE ? PREP_IDLE : new_ahead;
+    next_state_s2[ST_SLOT] = new_slot;
+    next_state_s2[ST_PAST] = new_past;
   end
 
   always @(*) begin
@@ -647,11 +709,14 @@ module vdl_sq_main (
       prep_offset <= {VDL_LEN_W{1'b0}};
       prep_mtu <= {VDL_MTU_W{1'b0}};
       prep_flush <= 1'b0;
+      prep_slot <= 1'b0;
+      prep_ahead <= 1'b0;
       flush_valid <= 1'b0;
       flush_qpn <= {VDL_QPN_W{1'b0}};
       flush_pi <= {IDX_W{1'b0}};
       offer_valid <= 1'b0;
       offer_qpn <= {VDL_QPN_W{1'b0}};
+      offer_slot <= 1'b0;
       drained_valid <= 1'b0;
       drained_qpn <= {VDL_QPN_W{1'b0}};
     end else begin
@@ -659,18 +724,21 @@ module vdl_sq_main (
       fetch_qpn <= event_qpn_s2;
       fetch_index <= fetch_base;
       fetch_count <= fetch_amount;
-      prep_valid <= prep_go || walk_go;
+      prep_valid <= prep_go || walk_go || ahead_go;
       prep_qpn <= event_qpn_s2;
       prep_index <= new_seg;
-      prep_offset <= new_offset;
+      prep_offset <= ahead_go ? new_offset + mtu_bytes : new_offset;
       prep_mtu <= new_mtu;
       prep_flush <= walk_go;
+      prep_slot <= ahead_go ? !new_slot : new_slot;
+      prep_ahead <= ahead_go;
       flush_valid <= flush_go;
       flush_qpn <= event_qpn_s2;
       flush_pi <= new_pi;
-      offer_valid <= event_valid_s2 && event_kind_s2 == EV_PREPARED &&
-          entry_prep == PREP_XLATE && event_flags_s2[0];
+      offer_valid <= event_valid_s2 && event_kind_s2 == EV_PREPARED && event_flags_s2[0] &&
+          !event_flags_s2[2] && (prepared_head ? entry_prep == PREP_XLATE : entry_ahead == PREP_XLATE);
       offer_qpn <= event_qpn_s2;
+      offer_slot <= event_flags_s2[1];
       drained_valid <= drained_now;
       drained_qpn <= event_qpn_s2;
     end

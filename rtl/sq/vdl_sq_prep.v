@@ -24,6 +24,8 @@ module vdl_sq_prep (
     new_offset,
     new_mtu,
     new_flush,
+    new_slot,
+    new_ahead,
     new_room,
     retx_valid,
     retx_ready,
@@ -60,6 +62,10 @@ module vdl_sq_prep (
     done_refresh,
     done_qpn,
     done_ok,
+    done_slot,
+    done_past,
+    retx_head_vec,
+    retx_tail_vec,
     err_valid,
     err_ready,
     err_qpn,
@@ -79,11 +85,11 @@ module vdl_sq_prep (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam IDX_W = VDL_WQE_IDX_W;
-  localparam REQ_W = 1 + VDL_QPN_W + IDX_W + VDL_LEN_W + VDL_MTU_W;
+  localparam REQ_W = 3 + VDL_QPN_W + IDX_W + VDL_LEN_W + VDL_MTU_W;
   localparam NUM_TAG = 16;
   localparam TAG_IDX_W = 4;
-  localparam SAVED_W = 2 + VDL_QPN_W + SQ_PR_SAVED_W;
-  localparam DONE_W = 3 + VDL_QPN_W;
+  localparam SAVED_W = 4 + VDL_QPN_W + SQ_PR_SAVED_W;
+  localparam DONE_W = 5 + VDL_QPN_W;
   localparam [VDL_COUNT_W-1:0] READ_COUNT_MAX = 5'd16;
 
   input wire clk;
@@ -112,6 +118,8 @@ module vdl_sq_prep (
   input wire [VDL_LEN_W-1:0] new_offset;
   input wire [VDL_MTU_W-1:0] new_mtu;
   input wire new_flush;
+  input wire new_slot;
+  input wire new_ahead;
   output wire new_room;
 
   // Retransmitted packets
@@ -148,7 +156,7 @@ module vdl_sq_prep (
 
   // Prepared-packet table writes
   output reg row_wr_en;
-  output reg [VDL_QPN_W:0] row_wr_addr;
+  output reg [VDL_QPN_W+1:0] row_wr_addr;
   output reg [SQ_PR_W-1:0] row_wr_data;
   output reg row_wr_epoch;
 
@@ -159,6 +167,12 @@ module vdl_sq_prep (
   output wire done_refresh;
   output wire [VDL_QPN_W-1:0] done_qpn;
   output wire done_ok;
+  output wire done_slot;
+  output wire done_past;
+
+  // Retransmission rows in use
+  input wire [VDL_NUM_QP-1:0] retx_head_vec;
+  input wire [VDL_NUM_QP-1:0] retx_tail_vec;
 
   // Protection failures
   output wire err_valid;
@@ -187,7 +201,7 @@ module vdl_sq_prep (
       .rst_n    (rst_n),
       .in_valid (new_valid),
       .in_ready (new_in_ready),
-      .in_data  ({new_flush, new_qpn, new_index, new_offset, new_mtu}),
+      .in_data  ({new_ahead, new_slot, new_flush, new_qpn, new_index, new_offset, new_mtu}),
       .out_valid(new_out_valid),
       .out_ready(new_out_ready),
       .out_data (new_out_data),
@@ -208,7 +222,7 @@ module vdl_sq_prep (
   assign retx_ready = pick && retx_valid;
   assign new_out_ready = pick && !retx_valid;
 
-  wire [VDL_QPN_W-1:0] pick_qpn = retx_valid ? retx_qpn : new_out_data[REQ_W-2-:VDL_QPN_W];
+  wire [VDL_QPN_W-1:0] pick_qpn = retx_valid ? retx_qpn : new_out_data[REQ_W-4-:VDL_QPN_W];
   wire [IDX_W-1:0] pick_index = retx_valid ? retx_index : new_out_data[VDL_LEN_W+VDL_MTU_W+:IDX_W];
 
   // Tables
@@ -277,6 +291,8 @@ module vdl_sq_prep (
   reg retx_s1;
   reg refresh_s1;
   reg flush_s1;
+  reg slot_s1;
+  reg ahead_s1;
   reg [VDL_QPN_W-1:0] qpn_s1;
   reg [IDX_W-1:0] index_s1;
   reg [VDL_LEN_W-1:0] offset_s1;
@@ -290,6 +306,8 @@ module vdl_sq_prep (
       retx_s1 <= 1'b0;
       refresh_s1 <= 1'b0;
       flush_s1 <= 1'b0;
+      slot_s1 <= 1'b0;
+      ahead_s1 <= 1'b0;
       qpn_s1 <= {VDL_QPN_W{1'b0}};
       index_s1 <= {IDX_W{1'b0}};
       offset_s1 <= {VDL_LEN_W{1'b0}};
@@ -301,7 +319,9 @@ module vdl_sq_prep (
         valid_s1 <= 1'b1;
         retx_s1 <= retx_valid;
         refresh_s1 <= retx_valid && retx_refresh;
-        flush_s1 <= !retx_valid && new_out_data[REQ_W-1];
+        flush_s1 <= !retx_valid && new_out_data[REQ_W-3];
+        slot_s1 <= !retx_valid && new_out_data[REQ_W-2];
+        ahead_s1 <= !retx_valid && new_out_data[REQ_W-1];
         qpn_s1 <= pick_qpn;
         index_s1 <= pick_index;
         offset_s1 <= retx_valid ? retx_offset : new_out_data[VDL_MTU_W+:VDL_LEN_W];
@@ -345,6 +365,8 @@ module vdl_sq_prep (
   wire read_fits = retx_s1 ? left_packets <= {{(VDL_LEN_W - 1) {1'b0}}, 1'b1} :
       left_packets <= {{(VDL_LEN_W - VDL_COUNT_W) {1'b0}}, READ_COUNT_MAX};
   wire last = is_read ? read_fits : fits;
+  // A packet asked for ahead of the head exists only inside a message that is not a READ.
+  wire past = ahead_s1 && (is_read || offset_s1 >= length);
   wire [VDL_COUNT_W-1:0] read_count = retx_s1 ? 5'd1 : read_fits ?
       (left_packets == {VDL_LEN_W{1'b0}} ? 5'd1 : left_packets[VDL_COUNT_W-1:0]) : READ_COUNT_MAX;
   wire [VDL_DMA_LEN_W-1:0] pay_len = is_read ? {VDL_DMA_LEN_W{1'b0}} :
@@ -412,6 +434,7 @@ module vdl_sq_prep (
   // Translation stage
   reg [SAVED_W-1:0] saved_s2;
   reg flush_s2;
+  reg past_s2;
   reg [VDL_ADDR_W-1:0] laddr_s2;
   reg [VDL_KEY_W-1:0] lkey_s2;
   reg [VDL_PD_W-1:0] pd_s2;
@@ -421,14 +444,16 @@ module vdl_sq_prep (
       valid_s2 <= 1'b0;
       saved_s2 <= {SAVED_W{1'b0}};
       flush_s2 <= 1'b0;
+      past_s2 <= 1'b0;
       laddr_s2 <= {VDL_ADDR_W{1'b0}};
       lkey_s2  <= {VDL_KEY_W{1'b0}};
       pd_s2    <= {VDL_PD_W{1'b0}};
     end else begin
       if (advance_s1) begin
         valid_s2 <= 1'b1;
-        saved_s2 <= {retx_s1, refresh_s1, qpn_s1, saved};
+        saved_s2 <= {retx_s1, refresh_s1, slot_s1, ahead_s1, qpn_s1, saved};
         flush_s2 <= flush_s1;
+        past_s2 <= past;
         laddr_s2 <= laddr;
         lkey_s2  <= lkey;
         pd_s2    <= pd_rd_data;
@@ -440,10 +465,11 @@ module vdl_sq_prep (
 
   wire retx_s2 = saved_s2[SAVED_W-1];
   wire refresh_s2 = saved_s2[SAVED_W-2];
+  wire slot_s2 = saved_s2[SAVED_W-3];
   wire [VDL_QPN_W-1:0] qpn_s2 = saved_s2[SQ_PR_SAVED_W+:VDL_QPN_W];
   wire [VDL_DMA_LEN_W-1:0] pay_len_s2 = saved_s2[SQ_PR_PAY_LEN_LSB+:VDL_DMA_LEN_W];
   wire [VDL_LEN_W-1:0] offset_s2 = saved_s2[SQ_PR_OFFSET_LSB+:VDL_LEN_W];
-  wire needs_xlate = pay_len_s2 != {VDL_DMA_LEN_W{1'b0}};
+  wire needs_xlate = pay_len_s2 != {VDL_DMA_LEN_W{1'b0}} && !past_s2;
 
   // Tags
   reg [NUM_TAG-1:0] tag_busy;
@@ -575,22 +601,30 @@ module vdl_sq_prep (
 
   // Segments of the translated range
   wire [VDL_DMA_LEN_W-1:0] parked_pay_len = parked_rd_data[SQ_PR_PAY_LEN_LSB+:VDL_DMA_LEN_W];
+  wire parked_ahead_failed = !rsp_ok_s1 && parked_rd_data[SAVED_W-4];
   wire one_segment = rsp_len0_s1 >= parked_pay_len;
   wire [VDL_SEG_COUNT_W-1:0] segments = one_segment ? 2'd1 : 2'd2;
   wire [VDL_DMA_LEN_W-1:0] seg0_len = one_segment ? parked_pay_len : rsp_len0_s1;
 
+  // A resend goes to the free retransmission row of its QP, and a stale one prepared again goes
+  // back to the head row it came from.
+  wire [VDL_QPN_W-1:0] row_qpn = rsp_valid_s1 ? parked_rd_data[SQ_PR_SAVED_W+:VDL_QPN_W] : qpn_s2;
+  wire row_refresh = rsp_valid_s1 ? parked_rd_data[SAVED_W-2] : refresh_s2;
+  wire row_retx_slot = row_refresh ? retx_head_vec[row_qpn] : retx_tail_vec[row_qpn];
+
   always @(*) begin
     row_wr_en = 1'b0;
-    row_wr_addr = {retx_s2, qpn_s2};
+    row_wr_addr = {retx_s2, retx_s2 ? row_retx_slot : slot_s2, qpn_s2};
     row_wr_data = {{(SQ_PR_W - SQ_PR_SAVED_W) {1'b0}}, saved_s2[SQ_PR_SAVED_W-1:0]};
     row_wr_epoch = mpt_epoch;
     if (rsp_valid_s1) begin
       row_wr_epoch = rsp_epoch_s1;
       row_wr_en = rsp_ok_s1;
-      row_wr_addr = {parked_rd_data[SAVED_W-1], parked_rd_data[SQ_PR_SAVED_W+:VDL_QPN_W]};
+      row_wr_addr = {parked_rd_data[SAVED_W-1],
+                     parked_rd_data[SAVED_W-1] ? row_retx_slot : parked_rd_data[SAVED_W-3], row_qpn};
       row_wr_data = {rsp_pa1_s1, rsp_pa0_s1, seg0_len, segments, parked_rd_data[SQ_PR_SAVED_W-1:0]};
     end else if (direct_go) begin
-      row_wr_en = 1'b1;
+      row_wr_en = !past_s2;
     end
   end
 
@@ -608,8 +642,9 @@ module vdl_sq_prep (
   always @(*) begin
     done_push = rsp_valid_s1 || direct_go || flush_go;
     done_push_data = rsp_valid_s1 ?
-        {parked_rd_data[SAVED_W-1-:2], parked_rd_data[SQ_PR_SAVED_W+:VDL_QPN_W], rsp_ok_s1} :
-        {retx_s2, refresh_s2, qpn_s2, 1'b1};
+        {parked_ahead_failed, parked_rd_data[SAVED_W-1-:3], parked_rd_data[SQ_PR_SAVED_W+:VDL_QPN_W],
+         rsp_ok_s1} :
+        {past_s2 && direct_go, retx_s2, refresh_s2, slot_s2, qpn_s2, 1'b1};
   end
 
   assign done_room = done_fill < 6'd16;
@@ -630,12 +665,17 @@ module vdl_sq_prep (
       .count    (done_fill)
   );
 
-  assign done_retx = done_out_data[DONE_W-1];
-  assign done_refresh = done_out_data[DONE_W-2];
+  assign done_past = done_out_data[DONE_W-1];
+  assign done_retx = done_out_data[DONE_W-2];
+  assign done_refresh = done_out_data[DONE_W-3];
+  assign done_slot = done_out_data[DONE_W-4];
   assign done_qpn = done_out_data[1+:VDL_QPN_W];
   assign done_ok = done_out_data[0];
 
   // Protection failures
+  // A failure of a packet asked for ahead is not reported, because the head before it must
+  // still leave. It goes back as past the end, so the state loop translates it again once it
+  // is the head, and that failure is reported.
   /* verilator lint_off UNUSEDSIGNAL */  // one entry per tag at most
   wire err_in_ready;
   wire [4:0] err_fill;
@@ -648,7 +688,7 @@ module vdl_sq_prep (
   ) u_err_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (rsp_valid_s1 && !rsp_ok_s1),
+      .in_valid (rsp_valid_s1 && !rsp_ok_s1 && !parked_rd_data[SAVED_W-4]),
       .in_ready (err_in_ready),
       .in_data  (parked_rd_data[SQ_PR_SAVED_W+:VDL_QPN_W]),
       .out_valid(err_valid),

@@ -1,6 +1,8 @@
 // Retransmission preparation with a cursor per QP.
-// Each QP owns two step slots: while its oldest step is being prepared or waits for its grant,
-// the next marked PSN is already taken with a retransmit op and looked up in the message table.
+// Each QP owns two step slots and two retransmission rows of vdl_sq_issue. A step takes a
+// marked PSN with a retransmit op and looks it up in the message table in a slot, is prepared
+// into a free row, and gives the slot back once it is offered, so the next two PSNs are already
+// taken and looked up while two resends wait for their grants.
 // The cursor remembers which message the re-read WQE buffer holds, so a step of the same message
 // goes straight to translation and only a step that enters another message re-reads its WQE.
 // Up to sixteen steps of any QPs are in motion at once, which bounds every queue between them.
@@ -75,10 +77,12 @@ module vdl_sq_retx (
   localparam QUEUE_DEPTH = 16;
   localparam QUEUE_ADDR_W = 4;
   localparam [QUEUE_ADDR_W:0] MOTION_LIMIT = QUEUE_DEPTH;
-  localparam LOOKUP_W = VDL_QPN_W + 2 + VDL_PSN_W;
+  localparam LOOKUP_W = VDL_QPN_W + 3 + VDL_PSN_W;
   localparam KEY_W = IDX_W + VDL_PSN_W;
   localparam PACKET_W = VDL_LEN_W + VDL_MTU_W + VDL_PSN_W + VDL_MSN_W;
-  localparam STEP_W = KEY_W + PACKET_W + 1;
+  localparam OLDER_W = 2;
+  localparam STEP_W = KEY_W + PACKET_W + OLDER_W;
+  localparam HISTORY_W = 3 * VDL_PSN_W;
   localparam PREP_W = VDL_QPN_W + IDX_W + PACKET_W;
   localparam AGE_W = 6;
 
@@ -170,13 +174,17 @@ module vdl_sq_retx (
   reg [VDL_NUM_QP-1:0] older_vec;
   reg [VDL_NUM_QP-1:0] front_vec;
   reg [VDL_NUM_QP-1:0] front_slot_vec;
-  reg [VDL_NUM_QP-1:0] offered_vec;
+  reg [VDL_NUM_QP-1:0] rows_1_vec;
+  reg [VDL_NUM_QP-1:0] rows_2_vec;
   reg [VDL_NUM_QP-1:0] cursor_vec;
   reg [QUEUE_ADDR_W:0] motion;
 
-  assign busy_vec = used_0_vec | used_1_vec;
+  // Rows held by offered steps, one or two (rows_2_vec)
+  wire [VDL_NUM_QP-1:0] rows_vec = rows_1_vec | rows_2_vec;
+  assign busy_vec = used_0_vec | used_1_vec | rows_vec;
 
-  // The head is the older of the used slots
+  // The head is the older of the used slots. It is released once stored, while a row is free.
+  // The front flags mark the step in preparation.
   wire [VDL_NUM_QP-1:0] head_1_vec = used_1_vec & (~used_0_vec | older_vec);
   wire [VDL_NUM_QP-1:0] head_stored_vec = (head_1_vec & stored_1_vec) |
       (~head_1_vec & stored_0_vec);
@@ -228,11 +236,14 @@ module vdl_sq_retx (
   wire op_miss = op_rsp_valid && !op_rsp_ok;
   wire op_slot = op_slot_vec[op_rsp_qpn];
 
-  // A PSN taken while the QP's older step is still to be validated may have been marked again
-  // for that older step, which serves the new mark when it leaves. Such a step is flagged
-  // early and dropped at release if it names the PSN the older step sent.
-  wire op_older = op_slot ? used_0_vec[op_rsp_qpn] : used_1_vec[op_rsp_qpn];
-  wire op_early = op_older && !(resent_valid && resent_qpn == op_rsp_qpn);
+  // A PSN taken while older steps of the QP are still to be validated may have been marked
+  // again for one of them, which serves the new mark when it leaves. The step keeps how many
+  // older steps there were, up to three, and is dropped at release if it names the PSN of one
+  // of them. They are the last ones released before it.
+  wire op_older_slot = op_slot ? used_0_vec[op_rsp_qpn] : used_1_vec[op_rsp_qpn];
+  wire op_resent = resent_valid && resent_qpn == op_rsp_qpn && rows_vec[op_rsp_qpn];
+  wire [OLDER_W-1:0] op_rows = {rows_2_vec[op_rsp_qpn], rows_1_vec[op_rsp_qpn]};
+  wire [OLDER_W-1:0] op_older = op_rows - {1'b0, op_resent} + {1'b0, op_older_slot};
   /* verilator lint_off UNUSEDSIGNAL */  // the motion count bounds every queue
   wire lookup_in_ready;
   wire [QUEUE_ADDR_W:0] lookup_fill;
@@ -252,7 +263,7 @@ module vdl_sq_retx (
       .rst_n    (rst_n),
       .in_valid (op_hit),
       .in_ready (lookup_in_ready),
-      .in_data  ({op_rsp_qpn, op_slot, op_early, op_rsp_res[VDL_R_RETX_PSN_LSB+:VDL_PSN_W]}),
+      .in_data  ({op_rsp_qpn, op_slot, op_older, op_rsp_res[VDL_R_RETX_PSN_LSB+:VDL_PSN_W]}),
       .out_valid(lookup_valid),
       .out_ready(lookup_ready),
       .out_data (lookup_out_data),
@@ -262,11 +273,11 @@ module vdl_sq_retx (
   assign lookup_qpn = lookup_out_data[LOOKUP_W-1-:VDL_QPN_W];
   assign lookup_psn = lookup_out_data[VDL_PSN_W-1:0];
 
-  // The message table answers lookups in order, so slot, flag and PSN wait here for the answer.
-  wire [VDL_PSN_W+1:0] looking_out_data;
+  // The message table answers lookups in order, so slot, count and PSN wait here for the answer.
+  wire [VDL_PSN_W+2:0] looking_out_data;
 
   vdl_fifo #(
-      .WIDTH (2 + VDL_PSN_W),
+      .WIDTH (3 + VDL_PSN_W),
       .DEPTH (QUEUE_DEPTH),
       .ADDR_W(QUEUE_ADDR_W)
   ) u_looking_fifo (
@@ -274,7 +285,7 @@ module vdl_sq_retx (
       .rst_n    (rst_n),
       .in_valid (lookup_take),
       .in_ready (looking_in_ready),
-      .in_data  (lookup_out_data[VDL_PSN_W+1:0]),
+      .in_data  (lookup_out_data[VDL_PSN_W+2:0]),
       .out_valid(looking_out_valid),
       .out_ready(found_valid),
       .out_data (looking_out_data),
@@ -302,7 +313,7 @@ module vdl_sq_retx (
   reg found_hit_s1;
   reg [VDL_QPN_W-1:0] found_qpn_s1;
   reg found_slot_s1;
-  reg found_early_s1;
+  reg [OLDER_W-1:0] found_older_s1;
   reg [VDL_PSN_W-1:0] found_psn_s1;
   reg [IDX_W-1:0] found_index_s1;
   reg [VDL_PSN_W-1:0] found_first_s1;
@@ -314,7 +325,7 @@ module vdl_sq_retx (
       found_hit_s1   <= 1'b0;
       found_qpn_s1   <= {VDL_QPN_W{1'b0}};
       found_slot_s1  <= 1'b0;
-      found_early_s1 <= 1'b0;
+      found_older_s1 <= {OLDER_W{1'b0}};
       found_psn_s1   <= {VDL_PSN_W{1'b0}};
       found_index_s1 <= {IDX_W{1'b0}};
       found_first_s1 <= {VDL_PSN_W{1'b0}};
@@ -323,8 +334,8 @@ module vdl_sq_retx (
       found_valid_s1 <= found_valid;
       found_hit_s1   <= found_hit;
       found_qpn_s1   <= found_qpn;
-      found_slot_s1  <= looking_out_data[VDL_PSN_W+1];
-      found_early_s1 <= looking_out_data[VDL_PSN_W];
+      found_slot_s1  <= looking_out_data[VDL_PSN_W+2];
+      found_older_s1 <= looking_out_data[VDL_PSN_W+:OLDER_W];
       found_psn_s1   <= looking_out_data[VDL_PSN_W-1:0];
       found_index_s1 <= found_index;
       found_first_s1 <= found_first;
@@ -366,7 +377,7 @@ module vdl_sq_retx (
       .wr_en  (found_use),
       .wr_addr({found_qpn_s1, found_slot_s1}),
       .wr_data({
-        found_index_s1, found_first_s1, offset, mtu_rd_data, found_psn_s1, found_msn_s1, found_early_s1
+        found_index_s1, found_first_s1, offset, mtu_rd_data, found_psn_s1, found_msn_s1, found_older_s1
       }),
       .rd_en  (step_rd_en),
       .rd_addr({step_rd_qpn, front_slot_vec[step_rd_qpn]}),
@@ -380,7 +391,7 @@ module vdl_sq_retx (
       .N    (VDL_NUM_QP),
       .IDX_W(VDL_QPN_W)
   ) u_release_find (
-      .vec  (head_stored_vec & ~front_vec),
+      .vec  (head_stored_vec & ~front_vec & ~rows_2_vec),
       .start(release_pointer),
       .found(release_found),
       .index(release_pick)
@@ -390,9 +401,9 @@ module vdl_sq_retx (
   wire [KEY_W-1:0] cursor_rd_data;
   wire [KEY_W-1:0] step_key = step_rd_data[STEP_W-1-:KEY_W];
   wire [IDX_W-1:0] step_index = step_rd_data[STEP_W-1-:IDX_W];
-  wire [PACKET_W-1:0] step_packet = step_rd_data[PACKET_W:1];
-  wire [VDL_PSN_W-1:0] step_psn = step_rd_data[VDL_MSN_W+1+:VDL_PSN_W];
-  wire step_early = step_rd_data[0];
+  wire [PACKET_W-1:0] step_packet = step_rd_data[OLDER_W+:PACKET_W];
+  wire [VDL_PSN_W-1:0] step_psn = step_rd_data[VDL_MSN_W+OLDER_W+:VDL_PSN_W];
+  wire [OLDER_W-1:0] step_older = step_rd_data[OLDER_W-1:0];
 
   vdl_ram_1r1w #(
       .WIDTH (KEY_W),
@@ -408,21 +419,21 @@ module vdl_sq_retx (
       .rd_data(cursor_rd_data)
   );
 
-  // PSN of the step last released per QP
-  wire [VDL_PSN_W-1:0] last_psn_rd_data;
+  // PSNs of the last three steps released per QP, the newest in the low bits
+  wire [HISTORY_W-1:0] history_rd_data;
 
   vdl_ram_1r1w #(
-      .WIDTH (VDL_PSN_W),
+      .WIDTH (HISTORY_W),
       .DEPTH (VDL_NUM_QP),
       .ADDR_W(VDL_QPN_W)
-  ) u_last_psn (
+  ) u_history (
       .clk    (clk),
       .wr_en  (release_s1),
       .wr_addr(release_qpn_s1),
-      .wr_data(step_psn),
+      .wr_data({history_rd_data[0+:2*VDL_PSN_W], step_psn}),
       .rd_en  (release_read),
       .rd_addr(release_qpn),
-      .rd_data(last_psn_rd_data)
+      .rd_data(history_rd_data)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -455,7 +466,11 @@ module vdl_sq_retx (
   wire release_errored = error_vec[release_qpn_s1] ||
       error_set_valid && error_set_qpn == release_qpn_s1;
   wire release_cached = cursor_vec[release_qpn_s1] && cursor_rd_data == step_key;
-  wire release_served = step_early && step_psn == last_psn_rd_data;
+  wire [VDL_PSN_W-1:0] history_0 = history_rd_data[0+:VDL_PSN_W];
+  wire [VDL_PSN_W-1:0] history_1 = history_rd_data[VDL_PSN_W+:VDL_PSN_W];
+  wire [VDL_PSN_W-1:0] history_2 = history_rd_data[2*VDL_PSN_W+:VDL_PSN_W];
+  wire release_served = step_older >= 2'd1 && step_psn == history_0 ||
+      step_older >= 2'd2 && step_psn == history_1 || step_older == 2'd3 && step_psn == history_2;
   wire release_bad = release_s1 && (release_errored || release_served);
   wire release_direct = release_s1 && !release_bad && release_cached;
   wire release_reread = release_s1 && !release_bad && !release_cached;
@@ -519,15 +534,22 @@ module vdl_sq_retx (
   wire done_errored = error_vec[done_qpn] || error_set_valid && error_set_qpn == done_qpn;
   wire done_good = done_valid && done_ok && !done_errored;
   wire done_bad = done_valid && !done_good;
-  wire error_drop = error_set_valid && offered_vec[error_set_qpn];
+  wire error_drop = error_set_valid && rows_vec[error_set_qpn];
 
   // Front step ends: at most one per source per cycle, each naming its QP
   wire release_end = release_bad;
   wire refetch_end = refetch_bad;
   wire done_end = done_bad;
   // The op of an offer that the error pulse dropped still reports back, and is ignored
-  wire resent_end = resent_valid && offered_vec[resent_qpn];
+  wire resent_end = resent_valid && rows_vec[resent_qpn];
   wire drop_end = error_drop;
+
+  // Row counts. An offer and a resend of the same QP in one cycle leave its count as it is.
+  wire rows_same = done_good && resent_end && done_qpn == resent_qpn;
+  wire [1:0] done_rows = {rows_2_vec[done_qpn], rows_1_vec[done_qpn]};
+  wire [1:0] done_rows_next = done_rows + 2'd1;
+  wire [1:0] resent_rows = {rows_2_vec[resent_qpn], rows_1_vec[resent_qpn]};
+  wire [1:0] resent_rows_next = resent_rows - 2'd1;
 
   // Steps in motion, from start to stored and from release to done
   wire [2:0] motion_up = {2'b00, start_go} + {2'b00, release_go};
@@ -558,7 +580,8 @@ module vdl_sq_retx (
       older_vec <= {VDL_NUM_QP{1'b0}};
       front_vec <= {VDL_NUM_QP{1'b0}};
       front_slot_vec <= {VDL_NUM_QP{1'b0}};
-      offered_vec <= {VDL_NUM_QP{1'b0}};
+      rows_1_vec <= {VDL_NUM_QP{1'b0}};
+      rows_2_vec <= {VDL_NUM_QP{1'b0}};
       cursor_vec <= {VDL_NUM_QP{1'b0}};
       offer_valid <= 1'b0;
       offer_qpn <= {VDL_QPN_W{1'b0}};
@@ -598,7 +621,22 @@ module vdl_sq_retx (
         front_vec[release_pick] <= 1'b1;
         front_slot_vec[release_pick] <= head_1_vec[release_pick];
       end
-      if (done_good) offered_vec[done_qpn] <= 1'b1;
+
+      // An offered step holds a row and gives its slot back
+      if (done_good) begin
+        front_vec[done_qpn] <= 1'b0;
+        if (front_slot_vec[done_qpn]) begin
+          used_1_vec[done_qpn]   <= 1'b0;
+          stored_1_vec[done_qpn] <= 1'b0;
+        end else begin
+          used_0_vec[done_qpn]   <= 1'b0;
+          stored_0_vec[done_qpn] <= 1'b0;
+        end
+        if (!rows_same) begin
+          rows_1_vec[done_qpn] <= done_rows_next[0];
+          rows_2_vec[done_qpn] <= done_rows_next[1];
+        end
+      end
 
       // Front step ends
       if (release_end) begin
@@ -631,27 +669,14 @@ module vdl_sq_retx (
           stored_0_vec[done_qpn] <= 1'b0;
         end
       end
-      if (resent_end) begin
-        front_vec[resent_qpn]   <= 1'b0;
-        offered_vec[resent_qpn] <= 1'b0;
-        if (front_slot_vec[resent_qpn]) begin
-          used_1_vec[resent_qpn]   <= 1'b0;
-          stored_1_vec[resent_qpn] <= 1'b0;
-        end else begin
-          used_0_vec[resent_qpn]   <= 1'b0;
-          stored_0_vec[resent_qpn] <= 1'b0;
-        end
+      // Rows end with the resend that passed its op, oldest first, or all at once on an error
+      if (resent_end && !rows_same) begin
+        rows_1_vec[resent_qpn] <= resent_rows_next[0];
+        rows_2_vec[resent_qpn] <= resent_rows_next[1];
       end
       if (drop_end) begin
-        front_vec[error_set_qpn]   <= 1'b0;
-        offered_vec[error_set_qpn] <= 1'b0;
-        if (front_slot_vec[error_set_qpn]) begin
-          used_1_vec[error_set_qpn]   <= 1'b0;
-          stored_1_vec[error_set_qpn] <= 1'b0;
-        end else begin
-          used_0_vec[error_set_qpn]   <= 1'b0;
-          stored_0_vec[error_set_qpn] <= 1'b0;
-        end
+        rows_1_vec[error_set_qpn] <= 1'b0;
+        rows_2_vec[error_set_qpn] <= 1'b0;
       end
 
       // Cursor

@@ -15,6 +15,7 @@ module vdl_sq_txq #(
     in_retx,
     in_segs,
     count,
+    popped,
     upd_valid,
     upd_qpn,
     upd_una,
@@ -42,8 +43,8 @@ module vdl_sq_txq #(
   `include "vdl_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam DEPTH = 32;
-  localparam ADDR_W = 5;
+  localparam DEPTH = 64;
+  localparam ADDR_W = 6;
   localparam VERDICT_DEPTH = 8;
   localparam VERDICT_ADDR_W = 3;
   localparam FRAME_LIMIT = 2;
@@ -60,6 +61,7 @@ module vdl_sq_txq #(
   input wire in_retx;
   input wire [VDL_SEG_COUNT_W-1:0] in_segs;
   output wire [ADDR_W:0] count;
+  output wire popped;
 
   // UNA reports
   input wire upd_valid;
@@ -192,6 +194,7 @@ module vdl_sq_txq #(
   assign out_valid = queue_valid && !head_drop && builder_room && verdict_in_ready;
   assign out_data  = queue_data;
   assign queue_pop = handed || dropped;
+  assign popped = queue_pop;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -83,7 +83,7 @@ module vdl_sched_sva (
   assert property (@(posedge clk) disable iff (!rst_n) grant_read |-> positive_vec[grant_qpn]);
 
   a_outstanding_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 4'd2);
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 4'd8);
 
   // A grant is made only while vdl_sq can run its op at once
   a_grant_with_room :

@@ -26,8 +26,46 @@ module vdl_sq_issue_sva (
     input logic [9:0] rsp_qpn_s1,
     input logic applied_valid,
     input logic [9:0] applied_qpn,
-    input logic [1023:0] owed_vec
+    input logic [1023:0] owed_vec,
+    input logic row_wr_en,
+    input logic [11:0] row_wr_addr,
+    input logic row_wr_epoch,
+    input logic mpt_epoch,
+    input logic [11:0] op_rd_addr,
+    input logic op_retx_engine_s1,
+    input logic op_rdresp,
+    input logic op_xlated
 );
+
+  // Rows sent through the current translation
+  // A copy of every row's epoch is kept as a count of region rewrites, so a row answered before
+  // two flips is told apart from one answered after them. A translated row that passes its op
+  // must have been answered in the current epoch.
+  logic [7:0] flips;
+  logic epoch_last;
+  logic [8:0] row_epoch[4096];
+  logic [11:0] op_addr_s1;
+  wire [7:0] flips_now = flips + {7'd0, mpt_epoch != epoch_last};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flips <= 8'd0;
+      epoch_last <= 1'b0;
+    end else begin
+      flips <= flips_now;
+      epoch_last <= mpt_epoch;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_wr_en) row_epoch[row_wr_addr] <= {row_wr_epoch == mpt_epoch, flips_now};
+    if (grant_pick) op_addr_s1 <= op_rd_addr;
+  end
+
+  a_sent_row_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid_s1 && !op_retx_engine_s1 && !op_rdresp && op_xlated && !op_stale |->
+      row_epoch[op_addr_s1] == {1'b1, flips_now});
 
   // One stale grant at a time, and no grant while it waits
   a_stale_alone :
@@ -102,7 +140,15 @@ bind vdl_sq_issue vdl_sq_issue_sva u_vdl_sq_issue_sva (
     .rsp_qpn_s1(rsp_qpn_s1),
     .applied_valid(applied_valid),
     .applied_qpn(applied_qpn),
-    .owed_vec(owed_vec)
+    .owed_vec(owed_vec),
+    .row_wr_en(row_wr_en),
+    .row_wr_addr(row_wr_addr),
+    .row_wr_epoch(row_wr_epoch),
+    .mpt_epoch(mpt_epoch),
+    .op_rd_addr(op_rd_addr),
+    .op_retx_engine_s1(op_retx_engine_s1),
+    .op_rdresp(op_rdresp),
+    .op_xlated(op_xlated)
 );
 
 module vdl_sq_main_sva #(

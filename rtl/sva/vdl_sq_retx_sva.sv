@@ -27,7 +27,8 @@ module vdl_sq_retx_sva #(
     input logic [NUM_QP-1:0] op_slot_vec,
     input logic [NUM_QP-1:0] front_vec,
     input logic [NUM_QP-1:0] front_slot_vec,
-    input logic [NUM_QP-1:0] offered_vec,
+    input logic [NUM_QP-1:0] rows_1_vec,
+    input logic [NUM_QP-1:0] rows_2_vec,
     input logic [NUM_QP-1:0] error_vec,
     input logic resent_valid,
     input logic [QPN_W-1:0] resent_qpn,
@@ -70,22 +71,28 @@ module vdl_sq_retx_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (front_vec & ~((front_slot_vec & stored_1_vec) | (~front_slot_vec & stored_0_vec))) == '0);
 
-  a_offered_front :
-  assert property (@(posedge clk) disable iff (!rst_n) (offered_vec & ~front_vec) == '0);
+  // At most two rows per QP, and none free for a step in preparation past the second
+  wire [NUM_QP-1:0] rows_vec = rows_1_vec | rows_2_vec;
+
+  a_rows_count :
+  assert property (@(posedge clk) disable iff (!rst_n) (rows_1_vec & rows_2_vec) == '0);
+
+  a_front_row_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (front_vec & rows_2_vec) == '0);
 
   // Only an offered step is resent, or one whose offer the QP's error dropped while its op was
-  // under way, and a QP has one offer at a time
+  // under way
   a_resent_offered :
   assert property (@(posedge clk) disable iff (!rst_n)
-      resent_valid |-> offered_vec[resent_qpn] || error_vec[resent_qpn]);
+      resent_valid |-> rows_vec[resent_qpn] || error_vec[resent_qpn]);
 
   c_resent_dropped :
   cover property (@(posedge clk) disable iff (!rst_n)
-      resent_valid && !offered_vec[resent_qpn]);
+      resent_valid && !rows_vec[resent_qpn]);
 
   a_one_offer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      offer_valid |-> front_vec[offer_qpn] && offered_vec[offer_qpn]);
+      offer_valid |-> rows_vec[offer_qpn]);
 
 endmodule
 
@@ -116,7 +123,8 @@ bind vdl_sq_retx vdl_sq_retx_sva #(
     .op_slot_vec(op_slot_vec),
     .front_vec(front_vec),
     .front_slot_vec(front_slot_vec),
-    .offered_vec(offered_vec),
+    .rows_1_vec(rows_1_vec),
+    .rows_2_vec(rows_2_vec),
     .error_vec(error_vec),
     .resent_valid(resent_valid),
     .resent_qpn(resent_qpn),

@@ -3,9 +3,9 @@
 module vdl_sq_txq_sva (
     input logic clk,
     input logic rst_n,
-    input logic [4:0] write_ptr,
-    input logic [4:0] read_ptr,
-    input logic [5:0] count,
+    input logic [5:0] write_ptr,
+    input logic [5:0] read_ptr,
+    input logic [6:0] count,
     input logic in_valid,
     input logic in_retx,
     input logic queue_pop,
@@ -26,10 +26,10 @@ module vdl_sq_txq_sva (
 
   // The entry tags follow the store
   a_tags_in_step :
-  assert property (@(posedge clk) disable iff (!rst_n) count[4:0] == write_ptr - read_ptr);
+  assert property (@(posedge clk) disable iff (!rst_n) count[5:0] == write_ptr - read_ptr);
 
   a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> count < 6'd32);
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> count < 7'd64);
 
   // Only retransmissions are dropped, and a dropped one never reaches the header builder
   a_drop_retx_only :

@@ -232,6 +232,7 @@ void Bench::drive() {
   // a short queue in front of the line. The charge and the cleared prepared bit go together.
   d->sq_sched_charge_valid = 0;
   d->sq_sched_prep_valid = 0;
+  d->sq_sched_prep_end = 0;
   d->sq_sched_backlog = wire_.size() >= (size_t)cfg_.backlog_min;
   d->sq_sched_room = wire_.size() < (size_t)cfg_.queue_depth;
   charge_qpn_ = -1;
@@ -262,6 +263,8 @@ void Bench::drive() {
     d->sq_sched_prep_retx = 0;
     d->sq_sched_prep_rdresp = qp.prep_rd;
     d->sq_sched_prep_bytes = reported_bytes(qp);
+    // A QP that has run out of work has nothing on the way after this packet
+    d->sq_sched_prep_end = !refused && !qp.backlogged;
     prep_qpn_ = qp.qpn;
     qp.free_at = cycle_ + 4;
   }
@@ -281,6 +284,7 @@ void Bench::drive() {
         d->sq_sched_prep_new = qp.prep_new;
         d->sq_sched_prep_retx = 0;
         d->sq_sched_prep_rdresp = qp.prep_rd;
+        d->sq_sched_prep_end = 0;
         break;
       }
     }

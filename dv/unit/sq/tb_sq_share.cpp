@@ -429,6 +429,7 @@ void Bench::drive() {
   s->sq_sched_prep_retx = d->sq_sched_prep_retx;
   s->sq_sched_prep_rdresp = d->sq_sched_prep_rdresp;
   s->sq_sched_prep_bytes = d->sq_sched_prep_bytes;
+  s->sq_sched_prep_end = d->sq_sched_prep_end;
   s->sq_sched_charge_valid = d->sq_sched_charge_valid;
   s->sq_sched_charge_qpn = d->sq_sched_charge_qpn;
   s->sq_sched_charge_class = d->sq_sched_charge_class;
