@@ -11,8 +11,8 @@ given the requirements, the plan and the written change: the hold stage that
 bounds what a waiting QP keeps of the receive path (RI rows) and the cap of two
 outstanding grants with the class wait in the scheduler (RD-1 to RD-4). A third change,
 rows prepared ahead with grants admitted by bytes, was reviewed from its written
-description (RD-5 to RD-10) and built twice, but neither attempt passed the whole suite, so it
-is not in the tree. Its findings stay here with the tests written for them. The shared cap of the
+description (RD-5 to RD-10). Two builds of it did not pass the whole suite, and the third is
+in the tree. Its findings stay here with what the built design does about each. The shared cap of the
 waiting QPs, the per-QP limits on completion records and line reads, and row RI-7
 came later from working the RI cases through the design while fixing them, and have not been
 read by an outside reviewer. The last column names the test or run that covers the finding. A
@@ -335,17 +335,24 @@ test marked *planned* is not in the suite yet.
        at the same share. One grant per QP and room counted in descriptors give
        the small QP one packet per 207 cycles, 7.8 % of the bytes instead of 50 %.
      - high
-     - None yet. Admitting grants by the bytes queued, with a second grant per QP
-       charged at the grant, is needed.
-     - ``vdl_sq`` unit tests ``share_small_mtu``, ``share_small_mtu_slow`` and
-       ``share_pair``, known issues (case S1)
+     - Fixed for reads of 20 to 200 cycles. The QP's next packet is prepared ahead
+       of its op and grants are admitted by bytes, and the class gets 50.0 %. With
+       a 4 KB QP added to the class and reads of 1 to 1,000 cycles it gets 38.9 %
+       with the line 85.5 % busy, so that case stays open.
+     - ``vdl_sq`` unit tests ``share_small_mtu`` and ``share_pair`` (pass),
+       ``share_small_mtu_slow`` (known issue, case S1)
    * - RD-2
      - A class that waits for a busy QP while it holds class deficit blocks the
        refill of every other class, so their ready QPs wait too.
      - medium
-     - Other classes may overdraw while a class waits, and the wait is bounded to
-       63 decisions.
-     - ``vdl_sched`` unit test ``few_sizes``; ``vdl_sq`` unit test ``share_three``
+     - Changed with the rows prepared ahead. The classes that have spent their
+       deficit now wait with a class that sits out or is away with deficit left,
+       so that a class of one QP with short packets gets its share. The wait is
+       bounded to 63 decisions that could have made a grant, needs a backlog of
+       eight descriptors, and is not made for a QP that ended a message. The
+       case stands for those decisions.
+     - ``vdl_sched`` unit test ``few_sizes``; ``vdl_sq`` unit tests ``share_three``,
+       ``share_small_mtu`` and ``share_away_single`` (known issue, case S2)
    * - RD-3
      - A retransmission that an ACK covers while it waits in the descriptor queue
        is dropped but stays charged to its QP and class.
@@ -359,15 +366,17 @@ test marked *planned* is not in the suite yet.
        four quanta. Withdrawn.
      - None, as no fault was shown
    * - RD-5
-     - Proposed change (not merged). Class 0 has one QP of single-packet 256-byte
+     - Proposed change. Class 0 has one QP of single-packet 256-byte
        WRITEs, class 1 four QPs of 4 KB WRITEs, both at 50 %. Nothing is prepared
        ahead after a message's last packet, so class 0 is away nearly always, and
        class 1, having spent its deficit, waits for it. The line is about 67 %
        busy.
      - high
-     - None yet. Letting spent classes overdraw again (RD-2) left the line 84 %
-       busy in the unit bench and broke ``share_small_mtu``, so the wait has to
-       be narrowed to a QP whose next packet is already prepared.
+     - Narrowed. ``vdl_sq`` flags an op result after the last packet of a message
+       (``sq_sched_prep_end``), and such a QP is not waited for until its next
+       packet is prepared, though its class still takes its part of a refill. The
+       unit bench went from 62.0 % to 86.2 % busy, still below the 95 % it asks.
+       What holds the rest has not been found (case S2).
      - ``vdl_sq`` unit test ``share_away_single``, known issue (case S2);
        top-level ``qps_share_away_single``
    * - RD-6
@@ -375,39 +384,47 @@ test marked *planned* is not in the suite yet.
        the row prepared ahead be sent through a translation older than a
        WRITE_REGION.
      - high
-     - Withdrawn for the built change, which keeps a fresh bit per row. The
-       second attempt added a checker that a row passing its op was translated
-       after the last rewrite.
-     - Top-level ``send_region_rewrite_mtu256`` and ``send_region_rewrite_slow``
+     - Fixed by design. Every row has its own fresh bit, and the bound checker of
+       ``vdl_sq_issue`` keeps a copy of every row's epoch as a count of rewrites
+       and asserts that a translated row passing its op was answered in the
+       current one.
+     - Top-level ``send_region_rewrite``, ``send_region_rewrite_mtu256``,
+       ``send_region_rewrite_slow`` and ``send_region_rewrite_loss``
    * - RD-7
      - Proposed change. The specification still said two grants out and
        preparation after the op, and did not describe the wait for an away
        class.
      - medium
-     - To be written with the change. The specification describes the design in
-       the tree.
-     - None, as the change is not merged
+     - Fixed. The specification gives one grant per QP with the next packet of
+       the message prepared ahead, 8 grants out, the byte limit of 36,864, the
+       wait for an away class and the rule for a QP that ended a message.
+     - Review of the text only
    * - RD-8
      - Proposed change. With 32 descriptors and a mix of 256-byte and 4 KB
        packets, the queue runs out of slots before bytes and covers about 700
        cycles of line, less than a 1,000-cycle payload read.
      - low
-     - The change grows the descriptor queue to 64 entries.
-     - None, as the change is not merged
+     - Fixed. The descriptor queue has 64 entries.
+     - Top-level ``qps_mtus_alone`` and ``goodput``
    * - RD-9
      - Proposed change. When the row ahead becomes the head or an op is refused,
        the prepared bits do not change, so the scheduler is not told and the QP's
        busy bit and prepared length can go stale.
      - low
-     - None yet.
-     - None, as the change is not merged
+     - Fixed. Every op result sends the prepared bit and length of the row that
+       is now the head, read from the row the head pointer will name, and a row
+       prepared ahead while its QP is held sends its bits once it is offered.
+     - ``vdl_sq`` unit tests ``share_*``; the charge checks of ``vdl_sched``
    * - RD-10
      - Proposed change. A failed translation of the row ahead sends the QP to
        ERROR before the head is sent, so what reaches the wire before a local
        protection failure depends on timing.
      - low
-     - The packets ahead of the failing one must leave, which the present
-       design does.
+     - Fixed. A failed translation of the row ahead is not reported to the
+       context. It goes back to the state loop as past the end, and the packet is
+       translated again once it is the head, which reports the failure. The first
+       build of the third attempt reported it at once, and ``local_prot_tail``
+       failed (case S4).
      - Top-level ``local_prot_tail``
    * - RD-11
      - Found while building the change. A QP's busy bit drops when its op result

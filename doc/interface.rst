@@ -1394,14 +1394,20 @@ class that stay backlogged receive equal bytes whatever their packet sizes.
      - deficit above zero
    * - New round of a class
      - when every eligible QP of the class has spent its deficit, and either no
-       QP of the class with deficit left is away (a packet in flight, or sent and
-       its next packet not yet prepared) or no eligible QP may overdraw
+       QP of the class with deficit left is away (a packet granted and not yet
+       through its transmit op, or sent and the next packet of the same message
+       not yet prepared) or no eligible QP may overdraw
    * - Class waits for a QP that is away
      - instead of a new round for lack of an eligible QP that may overdraw, while
        8 or more packets wait in the transmit queue, for up to 63 decisions in a
        row
+   * - Other classes of the group while a class with deficit left is away
+     - wait with it, and the class gets its quantum with theirs at the next
+       refill
    * - Overdraw while such a QP is away
      - by QPs whose deficit is above -4,230 bytes, one packet at a time
+   * - QP after the last packet of a message
+     - not waited for until its next packet is prepared
    * - Rounds credited to a QP that was not served
      - at most 4, and a deficit never above 16,920 bytes
    * - Charge
@@ -1409,13 +1415,16 @@ class that stay backlogged receive equal bytes whatever their packet sizes.
        is refunded.
 
 Over any interval, a QP that stays backlogged receives within two quanta (8,460
-bytes) of the average of the backlogged QPs of its class, provided one packet in
-flight is enough to carry its share. At most two packets are granted and not yet
-through their transmit op, and a QP prepares its next packet only after the op of
-the one before, so a QP whose share asks for more than one packet per pass of that
-loop falls short, and the other QPs of its class then take what it leaves. With
-a short host latency one pass carries about a third of the line at MTU 256, so
-this shows when a class of two QPs, one at MTU 256, has the line to itself.
+bytes) of the average of the backlogged QPs of its class. A QP has one packet
+granted at a time, and the next packet of the same message is prepared while that
+one waits for its grant and transmit op, so a QP's packet rate is set by its
+deficit and not by the time it takes to prepare a packet. Up to 8 packets are
+granted and not yet through their transmit op, and a grant is made only while the
+wire bytes of the packets in the transmit queue and of those granted stay below
+36,864, about 1,130 cycles of line. After the last packet of a message the next
+message is prepared only once that packet's op has passed, so a QP that sends
+single-packet messages gets less than its share when its share asks for more than
+one packet per pass of that loop, and the other classes take what it leaves.
 
 Every second decision is a reserved slot for ACK and NAK frames, which are not
 charged, and then for READ responses whose class and QP both still have deficit

@@ -315,6 +315,21 @@ grant it issues the context op, then the payload read (one DMA request per
 physical segment) and then the descriptor to ``vdl_txb``, so descriptors and
 payload data reach ``vdl_txb`` in the same order.
 
+Every QP has two rows for new packets in ``vdl_sq_issue``, the head and the row
+ahead. While the head waits for its grant and op, the state loop of
+``vdl_sq_main`` asks for the packet one MTU further in the same message, and
+``vdl_sq_prep`` translates it into the other row. When the op of the head has
+passed, the row ahead becomes the head and the QP is offered again at once, so a
+QP's packet rate is set by its grant and op alone and not by a whole preparation
+per packet. A packet ahead past the end of its message, or ahead of a READ
+request, is reported back as past the end and not made. So is one whose
+translation failed, which is translated again once it is the head, because the
+QP may enter ERROR only after the packets before it have left. Each row has its own fresh
+bit, so a row prepared ahead is never sent through a translation older than a
+region rewrite. A QP in ERROR gives up its row ahead, because the flush walk starts
+at the head, and it counts as busy until the state loop has taken the result of
+its last op.
+
 A QP whose WQE fetch or preparation finds its queue full is kicked and passes
 through the state loop again later. Kicked QPs are taken round robin, the next
 one found a cycle ahead, so while room is short every QP gets its turn rather
@@ -333,9 +348,9 @@ first byte. ``vdl_txb`` takes its path fields (destination MAC and IP, UDP sourc
 port, remote QPN) from its own table, written from ``host_qp_wr_*``.
 
 The descriptor queue (``vdl_sq_txq``) makes the last check of a retransmission.
-Next to each of its 32 entries we keep the QPN, PSN, segment count and a
+Next to each of its 64 entries we keep the QPN, PSN, segment count and a
 retransmission bit in flops. Every context update is registered and then
-compared with all 32 entries at once, and an entry whose PSN the new UNA has
+compared with all 64 entries at once, and an entry whose PSN the new UNA has
 passed is marked covered. Responses and updates leave the context pipeline from
 the same stage in op order, so an entry pushed from a response is always in the
 queue before any update of a later op is compared. A covered retransmission at
@@ -367,19 +382,26 @@ Retransmission preparation
 retransmissions. We work in steps, each one PSN: a retransmit op takes the lowest
 marked PSN, the message table gives its WQE index and the first PSN of its
 message, and the step then waits in a step table until it can be prepared. Every
-QP has two step slots. While its older step is being translated or waits for its
-grant, the younger one already holds the next PSN, so the op and the lookup never
-sit in the loop between two packets of one QP. Up to 16 steps of any QPs are in
-motion (op, lookup, re-read or translation) at once, and the queues between the
-phases are sized for that.
+QP has two step slots and two retransmission rows in ``vdl_sq_issue``. A step holds
+its slot from the retransmit op until it is prepared and offered, and then holds a
+row until its validation op has run. The slot is free again as soon as the step is
+offered, so while two resends of a QP wait for their grants the next two PSNs are
+already taken and looked up, and a row that frees is filled by a translation
+alone. Up to 16 steps of any QPs are in motion (op, lookup, re-read or
+translation) at once, and the queues between the phases are sized for that.
 
-Only the oldest step of a QP is released to preparation, because the prepared
-row and the re-read WQE buffer in ``vdl_sq_prep`` hold one retransmission per QP.
-At release we compare the step's message (WQE index and first PSN) with the QP's
-cursor, which names the message whose WQE the re-read buffer holds. A step of the
-same message goes straight to translation. A step of another message re-reads
-its WQE first and moves the cursor there. A go-back of 128 PSNs over eight
-messages therefore costs eight WQE reads, not 128.
+Steps of a QP are released to preparation one at a time and in PSN order, the
+older slot first, and only while one of the QP's rows is free, because the
+re-read WQE buffer in ``vdl_sq_prep`` holds one WQE per QP. At release we compare
+the step's message (WQE index and first PSN) with the QP's cursor, which names
+the message whose WQE the re-read buffer holds. A step of the same message goes
+straight to translation. A step of another message re-reads its WQE first and
+moves the cursor there. A go-back of 128 PSNs over eight messages therefore
+costs eight WQE reads, not 128. With one QP at MTU 1,024, 128 resends take 1.19
+times as long as 128 new packets (``vdl_sq`` unit case ``go_back``, run with
+``dv/unit/sq/run.sh``, 3,619 against 3,029 cycles). When a slot was held until
+the resend had run, a step waited for the resend two steps before it and then
+about 23 cycles from its op to its offer, and the go-back took 1.40 times as long.
 
 .. list-table:: Per-QP retransmission state
    :header-rows: 1
@@ -391,21 +413,26 @@ messages therefore costs eight WQE reads, not 128.
    * - Older
      - Which used slot holds the older step
    * - Front, front slot
-     - The oldest step has been released and is re-read, translated or offered
-   * - Offered
-     - The front step is prepared and waits for its grant
+     - The oldest step has been released and is re-read or translated
+   * - Rows (0, 1 or 2)
+     - Offered steps that wait for their grant or validation op
+   * - Row head, rows taken (in ``vdl_sq_issue``)
+     - Which row is granted next, and which rows hold a prepared step
    * - Cursor valid, cursor (index, first PSN)
      - The message held by the re-read buffer
+   * - Last three PSNs released
+     - RAM, checked at release against a PSN taken again
 
 A released step ends when its validation op has run (sent or dropped because an
 ACK covered it), when translation fails, or when its QP enters ERROR. The
 validation op also stamps the bitmap round and clears the step's PSN from the
 retransmit mask, because a bitmap round can mark a hole again while its
-retransmission is still being prepared. If the younger step took that new mark
-before the older one was validated, it carries an early flag, and at release it
-is dropped when its PSN equals the one the older step sent. For example, the
-older step holds PSN 70 and waits for its grant, an ACK opens a round that marks
-70 again, and the younger step takes 70. Without the flag, 70 would leave twice
+retransmission is still being prepared. A step therefore records, when its op
+takes the PSN, how many older steps of its QP have not been validated yet (up to
+three: the other slot and two rows). At release it is dropped when its PSN
+equals one of the PSNs of that many steps released before it. For example, the
+oldest step holds PSN 70 and waits for its grant, an ACK opens a round that marks
+70 again, and a younger step takes 70. Without the check, 70 would leave twice
 within one round trip. A cursor is cleared when its QP enters ERROR or its SQ is set
 up again, and one cursor every 64 cycles ages out, because a WQE index and first PSN
 can come back after 2^24 PSNs.
@@ -511,23 +538,24 @@ write it back in the cycle the QP is released. A refused op therefore costs the
 QP nothing, and the class gets the difference between the two lengths back. The
 grant-time lengths wait in a FIFO for their charges, which return in grant order.
 
-At most two data or READ grants are out at a time, counted from the decision to
-the release that follows the charge, and a grant is made only while ``vdl_sq``
-could run its op at once (``sq_sched_room``, room in its queues and no grant
-waiting). ACK grants are subject to neither. A QP is thus chosen about when its op
-can run, and no QP is held by a grant that waits for descriptor room. With the
-earlier cap of eight and no room flag, grants waited in the grant queue of
-``vdl_sq`` while the line was the bottleneck, eight QPs were held at every
-decision, a class of ten QPs could only choose between the other two, and every
-QP sent one packet per pass whatever its packet length. In the ``vdl_sq`` unit case
-``share_mtus_alone`` (ten QPs with MTUs of 256 to 4,096 bytes alone on the line)
-that gave Jain's index 0.60, and the design now gives 1.00.
-
-Room is still counted in descriptor slots. While the descriptor queue is full of
-4,096-byte packets a slot frees every 130 cycles, and a QP with short packets takes
-one slot per packet like any other. A class whose only QP is at MTU 256 beside a
-class of 4,096-byte QPs at the same share therefore gets 7.8 % of the bytes instead
-of half (``vdl_sq`` unit case ``share_small_mtu``).
+A QP's rate is set by its deficit, not by the loop between its grant and its
+charge. A QP has one grant out at a time and is held from the grant to its charge,
+but ``vdl_sq`` prepares the next packet of the same message while the grant waits
+(two rows per QP, see Transmit path), so when the charge arrives the QP is usually
+offered again in the same cycle. Up to 8 data or READ grants are out at a time,
+counted from the decision to the release that follows the charge, and a grant is
+made only while ``vdl_sq`` could run its op at once and the wire bytes of the
+packets in its descriptor queue and of the ops in flight are below 36,864
+(``sq_sched_room``). ACK grants are subject to neither. Admitting by bytes lets a
+QP with short packets take a grant whenever a short packet's worth of room is
+free, where room counted in descriptor slots gave it one slot per 4,096-byte
+packet of the others. The limit is about 1,130 cycles of line, which covers
+payload reads of 1,000 cycles. A deeper queue delays retransmissions, because a
+lost packet waits one transit of the queue for the ACK that opens its bitmap
+round and another for its resend to leave. At 96 KB the two together outlasted
+the RTO in ``bitmap_round_heavy``, and the PSN was resent a second time by the
+RTO. The descriptor queue has 64 entries, so slots run out only after bytes with
+a mix of 256-byte and 4 KB packets.
 
 .. list-table:: Charge pipeline
    :header-rows: 1
@@ -543,7 +571,9 @@ of half (``vdl_sq`` unit case ``share_small_mtu``).
    * - g+4
      - class charged with the prepared length
    * - c
-     - charge from the transmit op: deficit RAM read, FIFO pop
+     - charge from the transmit op: deficit RAM read, FIFO pop; with it the
+       prepared bits of the QP's next row and the end flag
+       (``sq_sched_prep_end``)
    * - c+1 to c+2
      - rounds missed, refill and charge of the QP deficit, class corrected
    * - c+3
@@ -560,34 +590,41 @@ quantum, because its RAM word has never been written.
 A round that ended whenever the ready QPs were spent would end early every time a
 QP with deficit left is in flight, and that is nearly always the case for a QP
 with small packets. We therefore keep a busy bit per QP, set at the grant and
-cleared by the next prepared packet or the class's next round. While a member
-with deficit left is held or busy, the class goes on with QPs whose deficit is
-above minus one quantum and starts the round only when none of those is ready. The READ
-slot uses the positive bits only, so a READ response never overdraws.
+cleared by the next prepared packet or the class's next round. A QP is away while
+it is held or busy. While a member with deficit left is away, the class goes on
+with QPs whose deficit is above minus one quantum and starts the round only when
+none of those is ready. The READ slot uses the positive bits only, so a READ
+response never overdraws.
 
-A class of two or three QPs can still have every QP with deficit left away at a
-decision, and a round started then refills the QPs with long packets before a QP
-with short packets has spent its deficit. While ``vdl_sq`` has a backlog
-(``sq_sched_backlog``, eight or more descriptors queued or claimed by ops in
-flight), a class whose ready QPs are all past the overdraw limit therefore sits
-the decision out while one of its QPs with deficit left is held or busy. The
-backlog keeps the line busy meanwhile, and other classes and the ACK and READ
-slots go on. A class that sits out with class deficit left also holds back the
-refill of its group, so the other classes overdraw meanwhile instead of getting a
-quantum ahead of it. A class sits out at most 63 decisions in a row, counted from its last
-data grant or round start, because a QP that has run out of work keeps its busy
-bit until the next round. For example, one QP at MTU 256 and one at 4,096 alone
-on the line sent the same number of packets before this rule, and with it the
-short QP sends 5,621 packets to the long QP's 683 with the line 78 % busy
-(``vdl_sq`` unit case ``share_pair``). Three QPs at 256, 1,024 and 4,096 bytes get
-the same bytes within 954 (``share_three``).
+A QP whose charged packet was the last of its message, or a READ request, has
+nothing prepared ahead, and its next message is prepared only after that op. For
+it ``vdl_sq`` sets ``sq_sched_prep_end`` with the charge, and we set its ended
+bit, which the next grant clears. An ended QP is busy (absent) but not waited for.
 
-A QP still has one grant out and its next packet is prepared only after the
-charge, so it sends at most one packet per pass of that loop. In the ``vdl_sq``
-unit bench a pass takes about 36 cycles, which at MTU 256 is a third of the line.
-A QP whose share asks for more than that gets less, and the rest of the line goes
-to the other QPs of its class. In ``share_pair`` above the 256-byte QP gets 43 % of
-the bytes.
+While ``vdl_sq`` has a backlog (``sq_sched_backlog``, eight or more descriptors
+queued or claimed by ops in flight) we wait for away QPs in two ways. A class
+whose ready QPs are all past the overdraw limit sits the decision out while one of
+its QPs with deficit left is held, or busy and not ended. A class with no ready QP
+at all is away in the same case. A class that sits out or is away with class
+deficit left holds back the refill of its group, and the classes of the group
+that have spent theirs wait with it instead of starting their next round. The
+ACK and READ slots go on. At the refill a class that is absent (any member held
+or busy, ended or not) gets its quantum with the others, because it is as
+backlogged as they are and would otherwise lose the quantum of that round. A
+class sits out, or is absent, at most 63 decisions that could have made a grant,
+counted from its last data grant or round start, so a class whose QPs have run
+out of work stops holding the others and stops taking refills.
+
+The rule for ended QPs is what keeps the line busy beside a QP of single-packet
+messages. Its next packet takes a whole preparation after each op, and waiting for
+it would idle the other classes for most of that time. For example, a class of one
+such QP at MTU 256 beside four 4,096-byte QPs of another class at the same share
+had the line 62.0 % busy when it was waited for, and 86.2 % with the rule
+(``vdl_sq`` unit case ``share_away_single``, which asks for 95 %). A QP with longer
+messages has its next packet prepared ahead and is waited for as before, so one
+QP at MTU 256 beside one at 4,096 alone on the line gets the same bytes within
+1,890 (``share_pair``), and a class whose only QP is at MTU 256 gets its half of
+the line beside eight 4,096-byte QPs (``share_small_mtu``, 50.0 %).
 
 .. list-table:: State per QP
    :header-rows: 1
@@ -598,7 +635,7 @@ the bytes.
      - RAM, 1,024 words, written with the prepared bits
    * - Deficit (18 bits) and round (8 bits)
      - RAM, 1,024 words, read and written once per charge
-   * - Positive, overdraw, refill, fresh, busy and held bits
+   * - Positive, overdraw, refill, fresh, busy, ended and held bits
      - flops, 1,024 each
 
 Each class also keeps its deficit, tokens, pointer and round number, and a 6-bit

@@ -1185,10 +1185,9 @@ The results on the present RTL, with JOBS=2, are below.
 
 One QP of MTU 256 alone reaches 37 Gb/s on the wire, nearly four times the tenth
 of the line it is owed in ``qps_mtus_alone``, so its own packet loop does not
-hold it back there. Since the grant cap of two and the class wait of the
-scheduler (case S1), the ten QPs share the bytes evenly. What fails is the port's
-load, because with two grants out and payload reads of up to 1,000 cycles the
-transmit path runs out of packets for about a quarter of the window. The runs
+hold it back there. With the next packet prepared ahead, grants admitted by bytes
+and the class wait of the scheduler (case S1), the ten QPs share the bytes evenly
+and the port is 99.8 % busy. The runs
 took 80 s (``qps_mtus_alone``), 25 s (``qps_mtu256_one``), 92 s
 (``rx_isolation``) and 88 s (``rx_isolation_three``) of processor time.
 
@@ -1257,14 +1256,14 @@ The results on the present RTL, with JOBS=2 under ``taskset -c 0-5``, are below.
    * - Run
      - Result
    * - qps_share_away_single (seed 521)
-     - Passes. a's port is 99.9 % busy and class 1 gets 93.7 % of the bytes
-       (Jain 1.0000 over its four QPs). The class 0 QP sends 211 frames, 6.3 %
-       of the bytes, far below what its own loop could carry, as in
-       ``share_small_mtu`` (case S1). 22 s of processor time.
+     - Passes. a's port is 100.1 % busy and class 1 gets 96.4 % of the bytes
+       (Jain 1.0000 over its four QPs). The class 0 QP sends 120 frames, 3.6 %
+       of the bytes. It prepares each single-packet message only after the op of
+       the one before, and the scheduler does not wait for it meanwhile, so
+       class 1 takes its turns (case S2). 20 s of processor time.
    * - share_away_single (``vdl_sq`` unit)
-     - Fails, listed as a known issue (case S2). The line is 74.5 % busy and
-       class 1 gets 92.2 % of the bytes. With payload reads of 20 to 200 cycles
-       or 64 KB WRITEs the line is 74.4 % busy. 8 s of processor time.
+     - Fails, listed as a known issue (case S2). The line is 86.2 % busy and
+       class 1 gets 96.4 % of the bytes.
    * - send_region_rewrite_mtu256 (seed 522)
      - Passes. 12 of the 16 data packets leave after the first of three
        rewrites, all with the source data. 9 s of processor time.

@@ -138,20 +138,20 @@ versions and which tool runs each step are in `tools/README.rst`.
 |---|---|---|---|
 | Goodput, one QP, 4 KB MTU, 1 MB WRITEs, no loss, host read latency up to 1,000 cycles, 4 KB pages (target 1) | 95 Gb/s | 96.13 Gb/s | `make test` (top-level `goodput`) |
 | Class shares, four minimum classes 40/30/20/10 %, 200,000 cycles, scheduler alone | within 2 points, Jain >= 0.98 | 39.84/30.08/19.92/10.16 %, Jain 0.9991 to 0.9999 | `make test` (`vdl_sched` unit test `fair`) |
-| Class shares through the whole block, 256 QPs in four minimum classes, 1 KB MTU, host read latency 1 to 1,000 cycles (target 2) | within 2 points, Jain >= 0.98, no drop for lack of a pool block or receive buffer | 39.83/30.08/19.92/10.17 %, Jain 0.9915 to 0.9991 | `make test` (`qps_target2`) |
-| The same with host read latency 20 to 200 cycles | as above | 39.84/30.07/19.94/10.15 %, Jain 0.9968 to 0.9996, no receive-buffer drop | `make test` (`qps_target2_short`) |
-| The same at 20 to 200 cycles with messages of 64 to 6,000 bytes | as above | 39.85/30.09/19.90/10.16 %, Jain 0.9871 to 0.9994 | `make test` (`qps_target2_mixed`) |
-| The same at 20 to 200 cycles with reverse traffic | as above | 39.83/30.09/19.92/10.16 %, Jain 0.9986 to 1.0000 | `make test` (`qps_target2_reverse`) |
-| Isolation, the target 2 mix with 5 % drop in class 0 and a class 0 QP whose ACKs never arrive, host read latency 1 to 1,000 cycles (target 3) | classes 1 to 3 as target 2, class 0 within its pool cap | classes 1 to 3 at 30.09/19.93/10.14 %, Jain 0.9919 to 0.9983, class 0 at its cap of 4 blocks (535 POOL drops in class 0) | `make test` (`qps_target3`) |
-| The same with host read latency 20 to 200 cycles | as above | classes 1 to 3 at 30.10/19.90/10.16 %, Jain 0.9968 to 0.9995, no receive-buffer drop, class 0 high-water 4 blocks (626 POOL drops) | `make test` (`qps_target3_short`) |
+| Class shares through the whole block, 256 QPs in four minimum classes, 1 KB MTU, host read latency 1 to 1,000 cycles (target 2) | within 2 points, Jain >= 0.98, no drop for lack of a pool block or receive buffer | 39.83/30.11/19.92/10.14 %, Jain 0.9923 to 0.9991, no receive-buffer drop | `make test` (`qps_target2`) |
+| The same with host read latency 20 to 200 cycles | as above | 39.84/30.08/19.92/10.16 %, Jain 0.9987 to 0.9995, no receive-buffer drop | `make test` (`qps_target2_short`) |
+| The same at 20 to 200 cycles with messages of 64 to 6,000 bytes | as above | 39.87/30.08/19.91/10.14 %, Jain 0.9872 to 0.9993 | `make test` (`qps_target2_mixed`) |
+| The same at 20 to 200 cycles with reverse traffic | as above | 39.85/30.09/19.92/10.14 %, Jain 0.9985 to 0.9996 | `make test` (`qps_target2_reverse`) |
+| Isolation, the target 2 mix with 5 % drop in class 0 and a class 0 QP whose ACKs never arrive, host read latency 1 to 1,000 cycles (target 3) | classes 1 to 3 as target 2, class 0 within its pool cap | classes 1 to 3 at 30.10/19.90/10.14 %, Jain 0.9935 to 0.9982, no receive-buffer drop, class 0 at its cap of 4 blocks (464 POOL drops in class 0) | `make test` (`qps_target3`) |
+| The same with host read latency 20 to 200 cycles | as above | classes 1 to 3 at 30.08/19.92/10.16 %, Jain 0.9940 to 0.9995, no receive-buffer drop, class 0 high-water 4 blocks (660 POOL drops) | `make test` (`qps_target3_short`) |
 | Exact (20 %), paced minimum (16 QPs at 1/64 of the line each) and best-effort classes together | 20/25/55 % within 2 points, paced QP within 2 % of its rate | 20.01/25.01/54.98 %, worst paced QP -0.96 % | `make test` (`qps_kinds`) |
 | Retransmitted per dropped data packet, bitmap mode, 1 % drop, 10,240 data packets, 256-byte MTU (target 4) | at most 1.05 | 1.000 (94 resent for 94 dropped), 24.46 Gb/s | `make test` (`loss_target_bitmap`) |
 | The same in duplicate-ACK and timeout modes | none | duplicate ACK 1.048 (110 for 105), timeout 12.662 (1,646 for 130), each RTO of timeout mode resending every PSN from UNA on | `make test` (`loss_target_dupack`, `loss_target_timeout`) |
-| Go-back of 128 PSNs at 1 KB MTU, time over that of 128 new packets | about 1 | 1.00, with 11 WQE reads for 11 messages | `make test` (`vdl_sq` unit test `go_back`) |
+| Go-back of 128 PSNs at 1 KB MTU, time over that of 128 new packets | about 1 | 1.19 (3,619 cycles against 3,029), 11 messages | `make test` (`vdl_sq` unit test `go_back`) |
 | READ goodput, one QP reading 2 x 1 MB, 4 KB MTU, no loss, host read latency up to 1,000 cycles | none | 96.62 Gb/s | `make test` (`read_goodput`) |
-| READs of 64 class 3 QPs in the target 2 mix, 32 READ jobs at the responder | the test's bounds, as target 2 | 39.83/30.07/19.93/10.17 %, Jain 0.9894 to 0.9999 | `make test` (`qps_target2_reads`) |
-| Ten backlogged QPs of one minimum class alone on the line, two each at MTU 256, 512, 1,024, 2,048 and 4,096, host read latency 1 to 1,000 cycles, 200,000 cycles | Jain >= 0.98 over bytes, every QP within two quanta (8,460 bytes) of the average, line at least 95 % busy | Jain 1.0000, worst QP -1,370 bytes, line 76.0 % busy: missed (case S1) | `make test` (`qps_mtus_alone`) |
-| 1,024 backlogged WRITE QPs of one minimum class alone on the line, MTUs 256 to 4,096 in turn, four rounds of the class (540,000 cycles) | Jain >= 0.98 over bytes, every QP within two quanta (8,460 bytes) of the average | Jain 0.9962, worst QP -4,467 bytes | `make test` (`qps_drr_1024`) |
+| READs of 64 class 3 QPs in the target 2 mix, 32 READ jobs at the responder | the test's bounds, as target 2 | 39.82/30.09/19.93/10.16 %, Jain 0.9890 to 0.9995 | `make test` (`qps_target2_reads`) |
+| Ten backlogged QPs of one minimum class alone on the line, two each at MTU 256, 512, 1,024, 2,048 and 4,096, host read latency 1 to 1,000 cycles, 200,000 cycles | Jain >= 0.98 over bytes, every QP within two quanta (8,460 bytes) of the average, line at least 95 % busy | Jain 1.0000, worst QP +5,780 bytes, line 99.8 % busy | `make test` (`qps_mtus_alone`) |
+| 1,024 backlogged WRITE QPs of one minimum class alone on the line, MTUs 256 to 4,096 in turn, four rounds of the class (540,000 cycles) | Jain >= 0.98 over bytes, every QP within two quanta (8,460 bytes) of the average | Jain 0.9968, worst QP -4,475 bytes | `make test` (`qps_drr_1024`) |
 | The same on 256 QPs, 12 of them answering READs, four rounds (135,000 cycles) | as above | Jain 0.9975, worst QP +2,635 bytes | `make test` (`qps_drr_reads`) |
 | One and two QPs of MTU 256 alone on the line | none | one QP 31.24 packets per 1,000 cycles (37.43 Gb/s on the wire), two QPs 17.40 and 17.42 each | `make test` (`qps_mtu256_one`, `qps_mtu256_two`) |
 | Eight QPs on cached translations beside one QP whose every page needs a page-list read at 1,000 cycles of host latency | no drop of the eight, their goodput within 2 % of a run without the slow QP | no drop, 35.340 Gb/s alone and 35.374 Gb/s beside it (+0.10 %, worst QP +0.23 %) | `make test` (`rx_isolation`) |
@@ -210,26 +210,19 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   RESET, INIT and RTR again would move the new connection to ERROR.
 - A retransmission dropped because an ACK covered it has already stamped its bitmap round and
   armed the RTO at validation, and it stays charged to its QP and class (RD-3).
-- `vdl_sq` keeps one prepared new packet per QP and prepares the next only after the charge,
-  and a QP has one grant out, so one QP sends at most one packet per pass of that loop (about
-  36 cycles in the `vdl_sq` unit bench, a third of the line at MTU 256). A QP whose deficit
-  round robin share asks for more gets less, and the rest goes to the other QPs of its class.
-  One QP at MTU 256 beside one at 4,096 on a line of their own gets 43 % of the bytes
-  (`share_pair`, case S1). With the grant cap of two and the class wait of the scheduler, ten
-  QPs of MTU 256 to 4,096 bytes share within 0.1 % (`share_mtus_alone`, Jain 1.0000), and three
-  within 954 bytes (`share_three`). Grants are admitted by descriptor slots, so a class whose
-  only QP is at MTU 256 beside a class of 4,096-byte QPs gets 7.8 % of the bytes instead of half
-  (`share_small_mtu`). At the top level the same ten QPs share evenly (`qps_mtus_alone`, Jain
-  1.0000), but with two grants out and payload reads of up to 1,000 cycles a's port is only
-  76.0 % busy in the CI run, below the 95 % the test asks (case S1).
-  Rows prepared ahead, with grants admitted by the bytes queued, were built twice. They gave
-  `qps_mtus_alone` a port 100 % busy and `share_pair` its half, but the go-back took 1.40 times
-  the time of new packets (`go_back` allows 1.25) and `qps_target2` and `qps_target3` dropped
-  frames for want of a receive buffer, so neither attempt is in the tree (case S1, review rows
-  RD-5 to RD-10). A class whose only QP sends single-packet WRITEs leaves the line of the
-  `vdl_sq` unit bench 74.5 % busy (`share_away_single`, case S2), while at the top level the
-  port stays busy and that class gets 6 % of the bytes against its minimum of 50 %
-  (`qps_share_away_single` checks only the other class).
+- A QP has one grant out, and `vdl_sq` prepares the next packet of the same message while
+  that grant waits, so a QP's rate is set by its deficit. After the last packet of a message
+  the next message is prepared only once that packet's op has passed, so a QP of
+  single-packet messages sends one packet per pass of that loop, and the scheduler does not
+  wait for it meanwhile. Beside such a class, four 4,096-byte QPs keep the line of the
+  `vdl_sq` unit bench only 86.2 % busy (`share_away_single`, case S2, cause not found). A
+  class of one 256-byte QP and one 4,096-byte QP beside eight 4,096-byte QPs at the same
+  share gets 38.9 % of the bytes with payload reads of up to 1,000 cycles, not 50 %
+  (`share_small_mtu_slow`, case S1). A failed translation of the packet prepared ahead moves
+  its QP to ERROR before the packet before it has left (case S4, review row RD-10), and a QP
+  that catches up on missed rounds can send four 1 KB packets in a row, which at b can fill
+  the places shared by QPs that wait for page-list reads, so that another waiting QP's packet
+  is dropped (case S3, seen once with an earlier build, not with the design in the tree).
 - In duplicate-ACK mode a lost resend is brought back only by the RTO, which also resends the
   PSNs still in flight, and the duplicate ACKs sent before its copy arrived then start a second
   recovery that resends UNA once more, as the specification asks. So each lost resend costs six

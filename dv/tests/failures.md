@@ -811,6 +811,10 @@ here after its fix, with its status, so that the test that found it is known.
 - Update: with the grant cap of two and the class wait of `vdl_sched` (case S1)
   the run gives Jain 0.9860 in class 3 and 0.9981 to 0.9993 in the others,
   measured before the room flag `sq_sched_room` was added.
+- Update: with the next packet prepared ahead and grants admitted by bytes (case S1,
+  third attempt) the run gives Jain 0.9872 in class 3 and 0.9970 to 0.9993 in the
+  others, against 0.9871 in the README's CI figure of the design before it, so the
+  margin did not grow (`dv/tests/run.sh` with `ONLY`).
 
 ## S1: QPs with short packets get fewer bytes when few QPs hold the line (vdl_sched, vdl_sq)
 
@@ -932,6 +936,31 @@ here after its fix, with its status, so that the test that found it is known.
   busy until the state loop has applied the issued event of its op. The `vdl_sq`
   unit cases `error_gap_1` to `error_gap_8` time an error and a doorbell next to
   an op result, and seven of them hung before the fix (review RD-11).
+- Third attempt, in the tree. The second attempt was applied to the current design
+  with the busy hold of RD-11 as merged, and two things were changed. A retransmission
+  step now gives its slot back once it is offered and holds one of two retransmission
+  rows until its validation op, so the next two PSNs are taken and looked up while two
+  resends wait for their grants. A step remembers how many older steps of its QP were
+  not yet validated when it took its PSN (up to three) and is dropped at release when
+  its PSN equals one of theirs. `go_back` then took 3,619 cycles against 3,029 for 128
+  new packets (1.19, the test allows 1.25), `go_back_qps` 0.98 to 1.02 and `go_back_una`
+  1.18. Second, `vdl_sq` flags an op result after the last packet of a message or a
+  READ request (`sq_sched_prep_end`), and `vdl_sched` does not wait for such a QP until
+  its next packet is prepared, while its class still takes its part of a refill. That
+  took `share_away_single` from 62.0 % to 86.2 % busy (case S2). A form that did not
+  wait for it while it was granted either gave the same 86.2 %. Two other rules were
+  tried and taken out: waiting only for a granted QP and never for one whose next
+  packet was still in preparation (`share_pair` and `share_three` fell to Jain 0.74 and
+  0.88, because one row ahead is not always ready by the charge), and a backlog counted
+  in bytes (16 KB, 24 KB or 27 KB queued) in place of eight descriptors, which left
+  `share_away_single` at 86.2 % or 90.5 % and dropped `share_small_mtu` to 40 to 43 %.
+  With the design in the tree the `vdl_sq` unit suite (`bash dv/unit/sq/run.sh`) passes
+  but for `share_small_mtu_slow` (class 1 at 38.9 %, line 85.5 %) and
+  `share_away_single` (line 86.2 %): `share_mtus_alone` Jain 1.0000 within 2,693 bytes,
+  line 98.6 % busy; `share_pair` Jain 1.0000 within 1,890 bytes; `share_three` within
+  824 bytes; `share_small_mtu` 50.0 % with the line 92.0 % busy; `share_1024` Jain
+  0.9855. The
+  `vdl_sched` unit suite passes (17 cases).
 - Status at the top level, measured before the grant cap, the class wait and the room flag: `qps_mtus_alone` (seed 491) runs the same ten QPs
   between the instances, four 16 KB WRITEs posted each and host read latency 1 to
   1,000 cycles, and measures 200,000 cycles on a's port. Expected: Jain's index
@@ -1301,6 +1330,15 @@ here after its fix, with its status, so that the test that found it is known.
   class 1 about 1,060, so the two classes get about as many grants, one per 98
   cycles overall, which such a wait would explain. This is not confirmed, as no
   RTL was read.
+- Update: with rows prepared ahead and grants admitted by bytes (case S1, third
+  attempt) a class whose QP is away made the classes that had spent their deficit
+  wait for it, and the line fell to 62.0 % busy. The class 0 QP is now flagged at the
+  op result of each message's last packet and is not waited for until its next packet
+  is prepared, and the line is 86.2 % busy, class 1 96.4 % of the bytes (Jain 1.0000),
+  1,974 grants (`bash dv/unit/sq/run.sh share_away_single`). Not waiting for it while it
+  is granted either left 86.2 %, and neither a backlog of 16 KB or 24 KB queued on top
+  of the eight descriptors changed it, so the class wait is no longer what holds the
+  line. What does has not been found.
 - Status: open.
 
 ## A1: a SEND longer than its receive buffer completes its RECV with FLUSH, not LOCAL_LENGTH
@@ -1376,3 +1414,44 @@ here after its fix, with its status, so that the test that found it is known.
 - Suspect: not named. The case was written from the ports and the
   specification, without reading the RTL.
 - Status: open, listed in `dv/tests/known_issues.txt`.
+
+## S3: a burst of one QP's packets at b fills the shared places of waiting QPs, and another waiting QP's packet is dropped (vdl_rxo, vdl_sched)
+
+- Stimulus: `qps_target2` (seed 301) with the second attempt of case S1 applied to
+  the current design, before its third attempt. A trace of the hold stage of
+  `vdl_rxo` at b (a copy of the RTL with a print at each drop, built outside the
+  suite) and the run's pcap.
+- Expected: no frame of a protected class dropped for want of a receive buffer.
+- Seen: b dropped two frames with BUFFER_FULL from the hold stage, not from
+  `vdl_rxp`, whose chunks never ran out. At cycle 47,376 all 12 shared places for
+  waiting QPs were taken, every one by a packet in a long wait (a page-list read):
+  four of QP 1019, two each of 1018 and 1015, and one each of 1003, 1002, 1010 and
+  1011. QP 1018 owned the hold queue with one packet. The next packet of QP 1003,
+  which had one packet waiting, was over its share because the shared places were
+  full, the hold queue belonged to another QP, and its wait was long, so it was
+  dropped. The pcap shows why QP 1019 had four: after more than 6,600 cycles without a packet it
+  sent four within 392 cycles (cycles 46,616 to 47,008), as did QP 1015 (four within
+  604), while 93 % of the gaps between two packets of one QP in the run are over
+  5,000 cycles. A QP that missed its turns catches up on up to four quanta of 4,230
+  bytes, four 1 KB packets, and when few QPs of a class are ready it gets them in a
+  row. The trace run printed no translation figures. In the run of the design in the
+  tree b translated 94.0 % of the packets from its cache.
+- Status: with the design in the tree `qps_target2` and `qps_target3` drop nothing
+  at b, so the case was not seen again, but the bound is unchanged. Either the hold
+  stage would have to hold more than one QP, or the scheduler would have to spread a
+  QP's catch-up over the round.
+
+## S4: a failed translation of the row prepared ahead moves the QP to ERROR before the head leaves (vdl_sq)
+
+- Stimulus: `local_prot_tail` (seed 524), a WRITE whose packets from offset 2,048
+  on fall outside the local region, with the third attempt of case S1 before this
+  fix (review row RD-10).
+- Expected: the packets at offsets 0 and 1,024 leave, and then the QP moves to
+  ERROR (Local protection failure).
+- Seen: a sent only the packet at offset 0, and 1,021 bytes of b's memory differed.
+  `vdl_sq_prep` reported the failed translation of the row ahead (offset 2,048) to
+  the context at once, while the packet at 1,024 still waited, so the QP entered
+  ERROR and that packet was flushed.
+- Fix: a failed translation of a packet asked for ahead is not reported. It goes
+  back to the state loop as past the end, so the packet is translated again once it
+  is the head, and that failure is reported after the packets before it have left.
