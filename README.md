@@ -136,7 +136,7 @@ versions and which tool runs each step are in `tools/README.rst`.
 
 | Item | Target | Result | Measured by |
 |---|---|---|---|
-| Goodput, one QP, 4 KB MTU, 1 MB WRITEs, no loss, host read latency up to 1,000 cycles, 4 KB pages (target 1) | 95 Gb/s | 96.13 Gb/s | `make test` (top-level `goodput`) |
+| Goodput, one QP, 4 KB MTU, 1 MB WRITEs, no loss, host read latency up to 1,000 cycles, 4 KB pages (target 1) | 95 Gb/s | 96.33 Gb/s | `make test` (top-level `goodput`) |
 | Class shares, four minimum classes 40/30/20/10 %, 200,000 cycles, scheduler alone | within 2 points, Jain >= 0.98 | 39.84/30.08/19.92/10.16 %, Jain 0.9991 to 0.9999 | `make test` (`vdl_sched` unit test `fair`) |
 | Class shares through the whole block, 256 QPs in four minimum classes, 1 KB MTU, host read latency 1 to 1,000 cycles (target 2) | within 2 points, Jain >= 0.98, no drop for lack of a pool block or receive buffer | 39.83/30.11/19.92/10.14 %, Jain 0.9923 to 0.9991, no receive-buffer drop | `make test` (`qps_target2`) |
 | The same with host read latency 20 to 200 cycles | as above | 39.84/30.08/19.92/10.16 %, Jain 0.9987 to 0.9995, no receive-buffer drop | `make test` (`qps_target2_short`) |
@@ -144,16 +144,16 @@ versions and which tool runs each step are in `tools/README.rst`.
 | The same at 20 to 200 cycles with reverse traffic | as above | 39.85/30.09/19.92/10.14 %, Jain 0.9985 to 0.9996 | `make test` (`qps_target2_reverse`) |
 | Isolation, the target 2 mix with 5 % drop in class 0 and a class 0 QP whose ACKs never arrive, host read latency 1 to 1,000 cycles (target 3) | classes 1 to 3 as target 2, class 0 within its pool cap | classes 1 to 3 at 30.10/19.90/10.14 %, Jain 0.9935 to 0.9982, no receive-buffer drop, class 0 at its cap of 4 blocks (464 POOL drops in class 0) | `make test` (`qps_target3`) |
 | The same with host read latency 20 to 200 cycles | as above | classes 1 to 3 at 30.08/19.92/10.16 %, Jain 0.9940 to 0.9995, no receive-buffer drop, class 0 high-water 4 blocks (660 POOL drops) | `make test` (`qps_target3_short`) |
-| Exact (20 %), paced minimum (16 QPs at 1/64 of the line each) and best-effort classes together | 20/25/55 % within 2 points, paced QP within 2 % of its rate | 20.01/25.01/54.98 %, worst paced QP -0.96 % | `make test` (`qps_kinds`) |
-| Retransmitted per dropped data packet, bitmap mode, 1 % drop, 10,240 data packets, 256-byte MTU (target 4) | at most 1.05 | 1.000 (94 resent for 94 dropped), 24.46 Gb/s | `make test` (`loss_target_bitmap`) |
-| The same in duplicate-ACK and timeout modes | none | duplicate ACK 1.048 (110 for 105), timeout 12.662 (1,646 for 130), each RTO of timeout mode resending every PSN from UNA on | `make test` (`loss_target_dupack`, `loss_target_timeout`) |
+| Exact (20 %), paced minimum (16 QPs at 1/64 of the line each) and best-effort classes together | 20/25/55 % within 2 points, paced QP within 2 % of its rate | 19.99/25.03/54.98 %, worst paced QP -0.96 % | `make test` (`qps_kinds`) |
+| Retransmitted per dropped data packet, bitmap mode, 1 % drop, 10,240 data packets, 256-byte MTU (target 4) | at most 1.05 | 1.000 (94 resent for 94 dropped), 47.97 Gb/s | `make test` (`loss_target_bitmap`) |
+| The same in duplicate-ACK and timeout modes | none | duplicate ACK 1.000 (105 for 105), timeout 20.045 (2,666 for 133), each RTO of timeout mode resending every PSN from UNA on | `make test` (`loss_target_dupack`, `loss_target_timeout`) |
 | Go-back of 128 PSNs at 1 KB MTU, time over that of 128 new packets | about 1 | 1.19 (3,619 cycles against 3,029), 11 messages | `make test` (`vdl_sq` unit test `go_back`) |
-| READ goodput, one QP reading 2 x 1 MB, 4 KB MTU, no loss, host read latency up to 1,000 cycles | none | 96.62 Gb/s | `make test` (`read_goodput`) |
+| READ goodput, one QP reading 2 x 1 MB, 4 KB MTU, no loss, host read latency up to 1,000 cycles | none | 96.63 Gb/s | `make test` (`read_goodput`) |
 | READs of 64 class 3 QPs in the target 2 mix, 32 READ jobs at the responder | the test's bounds, as target 2 | 39.82/30.09/19.93/10.16 %, Jain 0.9890 to 0.9995 | `make test` (`qps_target2_reads`) |
 | Ten backlogged QPs of one minimum class alone on the line, two each at MTU 256, 512, 1,024, 2,048 and 4,096, host read latency 1 to 1,000 cycles, 200,000 cycles | Jain >= 0.98 over bytes, every QP within two quanta (8,460 bytes) of the average, line at least 95 % busy | Jain 1.0000, worst QP +5,780 bytes, line 99.8 % busy | `make test` (`qps_mtus_alone`) |
 | 1,024 backlogged WRITE QPs of one minimum class alone on the line, MTUs 256 to 4,096 in turn, four rounds of the class (540,000 cycles) | Jain >= 0.98 over bytes, every QP within two quanta (8,460 bytes) of the average | Jain 0.9968, worst QP -4,475 bytes | `make test` (`qps_drr_1024`) |
 | The same on 256 QPs, 12 of them answering READs, four rounds (135,000 cycles) | as above | Jain 0.9975, worst QP +2,635 bytes | `make test` (`qps_drr_reads`) |
-| One and two QPs of MTU 256 alone on the line | none | one QP 31.24 packets per 1,000 cycles (37.43 Gb/s on the wire), two QPs 17.40 and 17.42 each | `make test` (`qps_mtu256_one`, `qps_mtu256_two`) |
+| One and two QPs of MTU 256 alone on the line | none | one QP 51.32 packets per 1,000 cycles (61.49 Gb/s on the wire), two QPs 26.12 and 26.14 each | `make test` (`qps_mtu256_one`, `qps_mtu256_two`) |
 | Eight QPs on cached translations beside one QP whose every page needs a page-list read at 1,000 cycles of host latency | no drop of the eight, their goodput within 2 % of a run without the slow QP | no drop, 35.340 Gb/s alone and 35.374 Gb/s beside it (+0.10 %, worst QP +0.23 %) | `make test` (`rx_isolation`) |
 | The same eight beside three such QPs, each streaming 1 KB WRITEs | as above | no drop, 35.393 Gb/s alone and 35.384 Gb/s beside them (-0.03 %, worst QP -0.09 %) | `make test` (`rx_isolation_three`) |
 | Top-level tests | all pass or listed | 266 passed, 0 failed, 1 failing as a listed known issue (`qps_mtus_alone`); cover points 110 of 110 hit by 178 RTL runs | `make test` |
@@ -228,8 +228,10 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   recovery that resends UNA once more, as the specification asks. So each lost resend costs six
   to twelve more resends, and the figure of `loss_target_dupack` mostly counts how many resends
   the link drops. The test once drew its losses frame by frame, so the count moved with the design's
-  timing and the figure rose from 1.005 to 1.167. It now draws them per PSN and copy and gives
-  1.048 (case R1).
+  timing and the figure rose from 1.005 to 1.167. It now draws them per PSN and copy and gave
+  1.048, and 1.000 once packets were prepared ahead (case R1). In timeout mode every RTO
+  resends the PSNs in flight from UNA on, and with grants admitted by bytes more of them are
+  in flight, so `loss_target_timeout` resends 20.045 per dropped packet where it resent 12.662.
 - Every write uses AWID 0 and at most 16 CQE writes wait for their responses, so once a slow
   write response has 16 CQE writes behind it, the CQEs of every QP wait for it, as the
   specification states (case I1, `completion_isolation`).

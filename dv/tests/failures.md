@@ -960,7 +960,17 @@ here after its fix, with its status, so that the test that found it is known.
   line 98.6 % busy; `share_pair` Jain 1.0000 within 1,890 bytes; `share_three` within
   824 bytes; `share_small_mtu` 50.0 % with the line 92.0 % busy; `share_1024` Jain
   0.9855. The
-  `vdl_sched` unit suite passes (17 cases).
+  `vdl_sched` unit suite passes (17 cases). At the top level (`dv/tests/run.sh` with
+  `ONLY`, JOBS=3) 59 of 60 selected runs passed, among them `qps_mtus_alone` (Jain
+  1.0000, worst QP +5,780 bytes, port 99.8 % busy), `qps_mtu256_one` (51.32 packets per
+  1,000 cycles, 31.24 before), `goodput` (96.33 Gb/s), every `qps_target2` and
+  `qps_target3` run with no receive-buffer drop, `qps_drr_1024`, `bitmap_round`,
+  `bitmap_round_heavy`, the loss targets, `retx_causes_*`, `ack_mid_goback_*`, the error
+  runs and `qps_share_away_single` (port 100.1 % busy, class 1 96.4 %). The one failure
+  was `local_prot_tail` (case S4). With its fix 28 of 28 selected runs passed: it and its
+  model run, the 14 protection runs, the four region rewrite runs, `qps_target2`,
+  `qps_target3`, `qps_mtus_alone`, `goodput`, `qps_share_away_single`, `bitmap_round`,
+  `error_storm` and `read_error`.
 - Status at the top level, measured before the grant cap, the class wait and the room flag: `qps_mtus_alone` (seed 491) runs the same ten QPs
   between the instances, four 16 KB WRITEs posted each and host read latency 1 to
   1,000 cycles, and measures 200,000 cycles on a's port. Expected: Jain's index
