@@ -12,7 +12,9 @@ bounds what a waiting QP keeps of the receive path (RI rows) and the cap of two
 outstanding grants with the class wait in the scheduler (RD-1 to RD-4). A third change,
 rows prepared ahead with grants admitted by bytes, was reviewed from its written
 description (RD-5 to RD-10). Two builds of it did not pass the whole suite, and the third is
-in the tree. Its findings stay here with what the built design does about each. The shared cap of the
+in the tree. Its findings stay here with what the built design does about each. A second
+reading of that change as written, by another reviewer with no part in it, added RD-12 to
+RD-15, which are open. The shared cap of the
 waiting QPs, the per-QP limits on completion records and line reads, and row RI-7
 came later from working the RI cases through the design while fixing them, and have not been
 read by an outside reviewer. The last column names the test or run that covers the finding. A
@@ -439,3 +441,79 @@ test marked *planned* is not in the suite yet.
        present design had the same gap before this fix.
      - ``vdl_sq`` unit cases ``error_gap_1`` to ``error_gap_8``, seven of which
        hung before the fix
+   * - RD-12
+     - Bitmap mode, MTU 1,024. WRITE W1 holds PSNs 100 to 103 and W2 holds 104 to
+       107. Steps take 101, 105 and then 106. 101 is released, re-reads W1 and is
+       offered in row 0, then 105 is released, re-reads W2 (the cursor now names
+       W2) and is offered in row 1. The QP's pacer is closed, and a WRITE_REGION
+       of any region makes both rows stale. The grant of 101 sends it through the refresh queue
+       into ``vdl_sq_prep``, which translates it again from the re-read WQE without
+       ``vdl_sq_retx``, so with no compare against the cursor. The only re-read WQE
+       the text keeps is the per-QP buffer, which holds W2, so PSN 101 leaves with
+       W2's key and address plus 1,024. If the refresh instead reads W1 into the
+       buffer, the cursor still names W2. Then 101 is sent, row 0 frees before the
+       grant of 105, and step 106, waiting in a slot, is released, matches the
+       cursor and goes straight to translation with W1's address plus 2,048.
+       Either way the peer ACKs a packet with wrong bytes and the WRITE completes
+       OK, against the byte-for-byte invariant.
+     - high
+     - Open. Proposed: keep the step's local address, key and message offset with
+       its row, so that the refresh translates from the row and never touches the
+       re-read buffer or the cursor.
+     - Planned: top-level bitmap run with holes in two adjacent messages, the
+       QP's pacer closed while both resends are prepared, a WRITE_REGION of an
+       unrelated region, then the pacer opened, checked against the model's memory
+   * - RD-13
+     - Bitmap mode, MTU 1,024, WRITE W5 at PSNs 200 to 203 from region R1. The link
+       delays 200 to 203 behind 204 to 211, and the ACK for 200 that SACKs 204 to
+       211 marks 200 to 203. Steps take 200 and 201, and 200 waits about 900 cycles
+       for its WQE re-read. Meanwhile the originals arrive, an ACK for 212 moves UNA
+       past W5, W5 completes, and software then rewrites R1 without the local read
+       right, which Memory regions allows at any time. The re-read returns, step 200
+       is translated through the new entry and fails, and a failed translation ends
+       the step and is reported, so the QP moves to ERROR with LOCAL_PROTECTION and
+       every later WQE flushes. Loss recovery says that an ACK arriving during a
+       retransmission cancels what has not been sent, so nothing should leave and
+       the QP should stay in RTS.
+     - medium
+     - Open. Proposed: the error report of a failed retransmission carries the
+       step's PSN, and the MT_ERROR op drops it when UNA has passed that PSN, as
+       the validation op drops a covered resend.
+     - Planned: top-level bitmap run with the link holding the originals back, a
+       host WQE latency of 900 cycles and a WRITE_REGION after the CQE
+   * - RD-14
+     - Class 0 (minimum, 50 %) has one QP of single-packet 256-byte WRITEs (390 bytes
+       on the wire), and class 1 (minimum, 50 %) four QPs of 4 KB packets (4,230
+       bytes). Class 1 keeps the wire bytes at the 36,864 limit, so room opens only
+       when a 4 KB frame leaves, once per 130 cycles. The class 0 QP is ready then
+       and takes the grant, but 390 bytes leave the room open, and at the next
+       decision it is held and class 1 takes a 4 KB grant, which closes the room
+       again. It ended its message, so it is never waited for, and the deficit
+       its class is given at each refill buys nothing. Class 0 is therefore held to
+       about one packet per 4 KB frame, near 8.4 % of the bytes at most. Case S2
+       gives class 1 96.4 % of the bytes in ``share_away_single`` and
+       ``qps_share_away_single``, so class 0 gets 3.6 %. The requirements
+       guarantee a minimum class its share, and Scheduler excuses the shortfall
+       without a bound.
+     - medium
+     - Open. Proposed: let the row ahead take the first packet of the next WQE
+       already fetched, with the message table slot still opened at its op, so
+       that the QP is only held from grant to charge and is waited for as in
+       ``share_small_mtu`` (50.0 %). Scheduler then drops the exception.
+     - Planned: ``qps_share_away_single`` and ``share_away_single`` checking class
+       0 at 48 % or more of the bytes
+   * - RD-15
+     - The specification still carries figures of the design before this change. A
+       model written from Sending expects no page-list read for packet k + 1 before
+       the transmit op of packet k, while the row ahead makes that read. Loss
+       recovery bounds the wait of a resend at 32 packets, but 64 packets of 256
+       bytes hold 24,960 wire bytes, so with the 64-entry queue full a resend waits
+       behind 63. Memory regions bounds the payload reads that hold WRITE_REGION at
+       32 (the descriptor queue), which now holds 64 packets of one or two reads
+       each.
+     - low
+     - Open. Proposed: Sending says that a packet is checked when it is prepared,
+       one ahead within its message, with the failure reported only once the
+       packets before it have left. The bounds become 63 packets and the reads
+       of 64 packets.
+     - Review of the text only
