@@ -802,13 +802,26 @@ and one that is not raises no buffer read or write, is not reported to
 ``vdl_loss``, returns its buffer handle and is counted as a DUPLICATE drop. The
 window is read when the response enters placement and again in every later cycle,
 and the test is registered, so nothing of a response is raised in its first cycle.
-The repeated read is for a second copy right behind the first. It can enter
-placement before the first copy's report has moved UNA in the context, and it
-sees the move two cycles after the update. The READ's CQE follows the same update
-through ``vdl_sq`` and ``vdl_host``, and ``vdl_dma`` takes writes in order on one
-AWID. The race is narrowed, not closed. A copy whose write request was raised
-before it saw the move, and which the write port then holds until the CQE write
-request has been taken, can still land after the CQE. No test reaches that case.
+
+A report moves UNA only once the context has run it, several cycles after it left
+placement, and a second copy of the response can enter placement right behind the
+first in that time. The window copy would still await it. If the report also
+completes the READ, the CQE follows the same update through ``vdl_sq`` and
+``vdl_host``, and a write request raised by the copy that the write port held until
+the CQE write had been taken would land after the CQE. ``vdl_rxo_place`` therefore
+notes the QP of each report it sends in a table of four, in order, and clears the
+oldest entry when the context returns the result of a READ response report to
+``vdl_loss`` (``ctx_loss_rsp_*``, op ACK_RDRESP). The update that the report causes
+comes out of the context in the same cycle. A READ response raises nothing while an
+entry of its QP is open, or when the window behind its check was read before the
+result came back, so it is judged on a window that holds every earlier report. For
+example, the copy of a response at UNA waits for the first copy's result, then
+reads a UNA past its PSN and is dropped (DUPLICATE). A response whose sink check
+failed waits the same way before it is judged an error or a late duplicate. A
+response of another QP does not wait, but responses of one QP in a row each wait
+for the result of the one before. A report waits while the table is full. The
+bound checker asserts that no buffer read or write of a response is raised while
+its QP has a report open.
 
 The test is looser than the mask in one case. A second copy of a response that
 has already arrived, for a READ that is still open, falls inside the window while

@@ -1470,6 +1470,8 @@ module vdl_top #(
       .ctx_upd_epsn(ctx_upd_epsn),
       .ctx_upd_to_error(ctx_upd_to_error),
       .ctx_upd_err_cause(ctx_upd_err_cause),
+      .ctx_loss_rsp_valid(ctx_loss_rsp_valid),
+      .ctx_loss_rsp_op(ctx_loss_rsp_op),
       .rxo_dma_rwqe_valid(rxo_dma_rwqe_valid),
       .rxo_dma_rwqe_addr(rxo_dma_rwqe_addr),
       .rxo_dma_rwqe_len(rxo_dma_rwqe_len),

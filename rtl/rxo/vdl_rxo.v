@@ -53,6 +53,8 @@ module vdl_rxo (
     ctx_upd_epsn,
     ctx_upd_to_error,
     ctx_upd_err_cause,
+    ctx_loss_rsp_valid,
+    ctx_loss_rsp_op,
     rxo_dma_rwqe_valid,
     rxo_dma_rwqe_addr,
     rxo_dma_rwqe_len,
@@ -243,6 +245,10 @@ module vdl_rxo (
   input wire [VDL_PSN_W-1:0] ctx_upd_epsn;
   input wire ctx_upd_to_error;
   input wire [VDL_ST_W-1:0] ctx_upd_err_cause;
+
+  // Results of the ACK path's ops, of which READ response reports end our hold
+  input wire ctx_loss_rsp_valid;
+  input wire [VDL_OP_W-1:0] ctx_loss_rsp_op;
 
   // Receive WQE fetch
   output wire rxo_dma_rwqe_valid;
@@ -918,6 +924,7 @@ module vdl_rxo (
       .rdresp_psn     (rxo_loss_rdresp_psn),
       .rdresp_echo_ts (rxo_loss_rdresp_echo_ts),
       .rdresp_ready   (loss_rxo_rdresp_ready),
+      .report_done    (ctx_loss_rsp_valid && ctx_loss_rsp_op == VDL_OP_ACK_RDRESP),
       .rdfence_valid  (rxo_sq_rdfence_valid),
       .rdfence_qpn    (rxo_sq_rdfence_qpn),
       .rdfence_psn    (rxo_sq_rdfence_psn),

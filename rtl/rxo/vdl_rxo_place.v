@@ -59,6 +59,7 @@ module vdl_rxo_place (
     rdresp_psn,
     rdresp_echo_ts,
     rdresp_ready,
+    report_done,
     rdfence_valid,
     rdfence_qpn,
     rdfence_psn,
@@ -84,6 +85,8 @@ module vdl_rxo_place (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam JOB_W = VDL_BUF_HANDLE_W + 2 * VDL_DMA_LEN_W + 3;
+  localparam REPORTS = 4;
+  localparam REPORT_W = 2;
   localparam RJ_W = VDL_QPN_W + VDL_PSN_W + VDL_COUNT_W + 2 * VDL_ADDR_W + 2 * VDL_KEY_W +
       2 * VDL_LEN_W + VDL_WSEQ_W + VDL_TS_W;
 
@@ -165,6 +168,7 @@ module vdl_rxo_place (
   output wire [VDL_PSN_W-1:0] rdresp_psn;
   output wire [VDL_TS_W-1:0] rdresp_echo_ts;
   input wire rdresp_ready;
+  input wire report_done;
   output wire rdfence_valid;
   output wire [VDL_QPN_W-1:0] rdfence_qpn;
   output wire [VDL_PSN_W-1:0] rdfence_psn;
@@ -200,6 +204,12 @@ module vdl_rxo_place (
   reg rdresp_raised;
   reg awaited;
   reg stale;
+  reg report_seen;
+  reg current;
+  reg [VDL_QPN_W-1:0] report_qpn[0:REPORTS-1];
+  reg [REPORTS-1:0] report_open;
+  reg [REPORT_W-1:0] report_head;
+  reg [REPORT_W-1:0] report_tail;
 
   wire [RXO_SLOT_W-1:0] slot_p1;
   wire has_op;
@@ -234,6 +244,9 @@ module vdl_rxo_place (
   wire abandon;
   wire sink_error;
   wire [VDL_PSN_W-1:0] window_offset;
+  wire report_full;
+  wire report_match;
+  wire [REPORTS-1:0] report_hit;
   wire pw_fire;
   wire ev_fire;
   wire rj_fire;
@@ -336,7 +349,7 @@ module vdl_rxo_place (
     qpn
   };
   assign rdresp_valid = v_p1 && data_done && is_rdresp && !rdresp_done && !cut &&
-      (rdresp_raised || !(stale || late || window_hold));
+      (rdresp_raised || !(stale || late || window_hold || report_full));
   assign rdresp_qpn = qpn;
   assign rdresp_psn = psn;
   assign rdresp_echo_ts = place_fields[RXO_PLF_STAMP_LSB+:VDL_TS_W];
@@ -349,7 +362,7 @@ module vdl_rxo_place (
   assign retire = v_p1 && !first_p1 && data_done &&
       (!event_needed || ev_done || ev_fire || cut || halt) &&
       (!exec_read || rj_done || rj_fire) &&
-      (!is_rdresp || rdresp_done || rdresp_fire || cut || stale) &&
+      (!is_rdresp || rdresp_done || rdresp_fire || cut || stale) && (!rdresp_bad || current) &&
       ((place && !abandon) || !engine_free);
 
   always @(posedge clk or negedge rst_n) begin
@@ -404,7 +417,7 @@ module vdl_rxo_place (
   // the first still sees UNA pass it before raising a write. The check is ready from the
   // second cycle, and nothing of a response is raised before it.
   assign window_offset = psn - window_una;
-  assign window_hold = is_rdresp && (first_p1 || !awaited);
+  assign window_hold = is_rdresp && (first_p1 || !awaited || !current);
   assign late = is_rdresp && !first_p1 && !awaited && !rdresp_done && !rdresp_raised &&
       (!place || writes_left);
 
@@ -414,6 +427,50 @@ module vdl_rxo_place (
   end
 
   assign sink_error = rdresp_bad && awaited;
+
+  // Reports still at the context
+  // A report moves UNA only when the context has run it, and a second copy can enter
+  // placement before that. While a report of the item's QP is still out, the window copy may
+  // miss its move, so we hold the response until the result is back and the window read after
+  // it has been checked. Results come back in report order, one per report.
+  genvar report;
+  generate
+    for (report = 0; report < REPORTS; report = report + 1) begin : g_report
+      assign report_hit[report] = report_open[report] && report_qpn[report] == window_rd_qpn;
+    end
+  endgenerate
+
+  assign report_full = &report_open;
+  assign report_match = |report_hit || (rdresp_fire && qpn == window_rd_qpn);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_open <= {REPORTS{1'b0}};
+      report_head <= {REPORT_W{1'b0}};
+      report_tail <= {REPORT_W{1'b0}};
+    end else begin
+      if (report_done) begin
+        report_open[report_head] <= 1'b0;
+        report_head <= report_head + 1'b1;
+      end
+      if (rdresp_fire) begin
+        report_open[report_tail] <= 1'b1;
+        report_tail <= report_tail + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) if (rdresp_fire) report_qpn[report_tail] <= qpn;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_seen <= 1'b1;
+      current <= 1'b0;
+    end else begin
+      report_seen <= report_match;
+      current <= !report_seen;
+    end
+  end
 
   // Fence
   // Once our newest write is complete, the fence follows the completed count instead. Sequence

@@ -274,7 +274,8 @@ bind vdl_rxo_data vdl_rxo_data_sva u_vdl_rxo_data_sva (.*);
 
 // Checker for placement: only a request that reserved a job slot before its op may deliver a
 // job, because one that found none was NAKed by its op, and a READ response whose PSN is not
-// awaited raises no buffer read or write
+// awaited raises no buffer read or write. Nor does one while a report of its QP is still at the
+// context, or when its window was read before that report's result came back.
 module vdl_rxo_place_sva (
     input logic clk,
     input logic rst_n,
@@ -289,7 +290,14 @@ module vdl_rxo_place_sva (
     input logic rd_raised,
     input logic pw0_done,
     input logic pw_valid,
-    input logic pw_raised
+    input logic pw_raised,
+    input logic rdresp_fire,
+    input logic report_done,
+    input logic report_full,
+    input logic report_match,
+    input logic current,
+    input logic [3:0] report_open,
+    input logic [1:0] report_head
 );
 
   a_job_reserved :
@@ -305,6 +313,20 @@ module vdl_rxo_place_sva (
   a_rdresp_read_awaited :
   assert property (@(posedge clk) disable iff (!rst_n)
       is_rdresp && rd_valid && !rd_raised && !pw0_done |-> awaited && !first_p1);
+
+  a_rdresp_write_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      is_rdresp && pw_valid && !pw_raised |-> current && !report_match);
+
+  a_rdresp_read_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      is_rdresp && rd_valid && !rd_raised && !pw0_done |-> current && !report_match);
+
+  a_report_result_open :
+  assert property (@(posedge clk) disable iff (!rst_n) report_done |-> report_open[report_head]);
+
+  a_report_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rdresp_fire |-> !report_full);
 
 endmodule
 

@@ -16,6 +16,7 @@ tests=(
   "read_bad_sink 11"
   "read_late_sink 12"
   "read_no_job 15"
+  "read_copies 30"
   "read_in_order 19"
   "read_held_miss 20"
   "read_past_end 21"

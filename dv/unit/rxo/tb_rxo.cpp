@@ -30,7 +30,9 @@ enum { ST_OK = 0, ST_FLUSH = 1, ST_REMOTE_ACCESS = 4, ST_LOCAL_PROTECTION = 6 };
 enum { COP_RECV = 4, COP_RECV_IMM = 5 };
 enum { RIGHT_LOCAL_WRITE = 2, RIGHT_REMOTE_READ = 4, RIGHT_REMOTE_WRITE = 8 };
 enum { EVT_DUPLICATE = 7, EVT_DROP_BASE = 16 };
-enum { OP_RX_REQ = 4 };
+enum { OP_RX_REQ = 4, OP_ACK_RDRESP = 7 };
+// Send queue entries at or below SEND_IDLE hold the next packet back by SEND_IDLE - entry cycles
+static const int SEND_IDLE = -1000000;
 
 // RX_REQ operand and result positions
 enum {
@@ -146,6 +148,7 @@ struct QpModel {
   // Requester window, as the context announces it: UNA and the next PSN
   uint32_t una = 0;
   uint32_t sent = 0;
+  std::set<uint32_t> answered;  // READ responses reported ahead of UNA
   // Requester side
   uint32_t next_psn = 0;
   uint32_t sr_msn = 0;
@@ -215,6 +218,13 @@ struct Bench {
   // Context updates of the window or state with no op of ours behind them
   struct Update { int qpn; bool to_error; };
   std::deque<Update> upd_queue;
+  // Results of READ response reports, in report order. With report_moves_una the results also
+  // move UNA over every PSN answered from it on, as the context does.
+  struct Report { uint64_t due; int qpn; uint32_t psn; };
+  std::deque<Report> reports;
+  int report_delay_min = 2, report_delay_max = 12;
+  bool report_moves_una = false;
+  uint64_t send_idle_until = 0;
   std::map<int, uint64_t> error_at;  // cycle each QP's error was announced
   bool pw_pending = false;
   uint64_t pw_raised_at = 0;
@@ -360,6 +370,8 @@ struct Bench {
     dut->ctx_rxo_rsp_valid = 0;
     dut->ctx_upd_valid = 0;
     dut->ctx_upd_to_error = 0;
+    dut->ctx_loss_rsp_valid = 0;
+    dut->ctx_loss_rsp_op = 0;
     dut->dma_rxo_rwqe_ready = 0;
     dut->dma_rxo_rwqe_rd_valid = 0;
     dut->dma_rxo_pw_ready = 0;
@@ -590,8 +602,13 @@ struct Bench {
     dut->tmr_now_ts = (uint32_t)cycle;
     dut->tmr_tick = (cycle % 16) == 0;
 
-    // Received packets
-    if (!pkt_pending && !to_send.empty() && !free_handles.empty() && chance(0.6)) {
+    // Received packets, and idle gaps asked for by a marker in the send queue
+    while (!to_send.empty() && to_send.front() <= SEND_IDLE) {
+      send_idle_until = cycle + (uint64_t)(SEND_IDLE - to_send.front());
+      to_send.pop_front();
+    }
+    if (!pkt_pending && !to_send.empty() && !free_handles.empty() && cycle >= send_idle_until &&
+        chance(0.6)) {
       pkt_index = to_send.front();
       to_send.pop_front();
       pkt_handle = free_handles.front();
@@ -671,6 +688,20 @@ struct Bench {
       for (int w = 0; w < 8; w++) dut->ctx_rxo_rsp_res[w] = 0;
       for (int w = 0; w < 4; w++) put(dut->ctx_rxo_rsp_res, 64 * w, 64, r.res[w]);
       if (r.to_error) drive_update(r.qpn, true);
+    }
+    dut->ctx_loss_rsp_valid = 0;
+    if (!dut->ctx_upd_valid && !reports.empty() && reports.front().due <= cycle) {
+      Report r = reports.front();
+      reports.pop_front();
+      dut->ctx_loss_rsp_valid = 1;
+      dut->ctx_loss_rsp_op = OP_ACK_RDRESP;
+      if (report_moves_una) {
+        QpModel& m = qp[r.qpn];
+        uint32_t una = m.una;
+        m.answered.insert(r.psn);
+        while (m.answered.erase(m.una)) m.una = (m.una + 1) & PSN_MASK;
+        if (m.una != una) drive_update(r.qpn, false);
+      }
     }
     if (!err_updates.empty() && err_updates.front().first <= cycle) {
       upd_queue.push_back({err_updates.front().second, true});
@@ -1000,6 +1031,9 @@ struct Bench {
       CHECK(rdresp_expect.count(key), "READ response report for psn %u not expected", key.second);
       rdresp_expect.erase(key);
       rdresp_count++;
+      uint64_t due = cycle + pick(report_delay_min, report_delay_max);
+      if (!reports.empty() && reports.back().due >= due) due = reports.back().due + 1;
+      reports.push_back({due, key.first, key.second});
     }
     if (dut->rxo_sq_rdfence_valid) {
       rdfence_count++;
@@ -1190,6 +1224,7 @@ struct Bench {
 
   bool quiet() const {
     return to_send.empty() && !pkt_pending && mpt_pending.empty() && ctx_pending.empty() &&
+           reports.empty() &&
            read_queue.empty() && data_queue.empty() && writes.empty();
   }
 

@@ -209,13 +209,8 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   the context around the reset is dropped there, because the QP is then in RESET or INIT.
   Only a report still waiting at the context port after software has taken the QP through
   RESET, INIT and RTR again would move the new connection to ERROR.
-- A READ response is placed only while its PSN lies from UNA up to the last PSN sent, by a copy
-  of the window that `vdl_rxo` reads in every cycle of the response (`read_late_copy_after`,
-  `_resend`, case D1). A second copy right behind the first whose write request was raised before
-  the first copy's report moved UNA, and which the write port then holds until the READ's CQE
-  write has been taken, can still land after the CQE. This race was found by reading the RTL and
-  no test reaches it. A second copy that arrives while its READ is open and its PSN is not below
-  UNA is placed again with the same bytes (`read_late_copy_open`).
+- A second copy of a READ response that arrives while its READ is open and its PSN is not below
+  UNA is placed again with the same bytes (`read_late_copy_open`, case D1).
 - A retransmission dropped because an ACK covered it has already stamped its bitmap round and
   armed the RTO at validation, and it stays charged to its QP and class (RD-3).
 - `vdl_sq` keeps one prepared new packet per QP and prepares the next only after the charge,
