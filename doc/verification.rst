@@ -632,7 +632,7 @@ RTO_INIT of 100 ticks, so that timeouts come within a few thousand cycles.
        LOCAL_PROTECTION and b stays in RTS. The sink keeps its old bytes, both
        WQEs complete once in order, and QP 6 carries a full mix of traffic to
        the end and stays in RTS.
-   * - read_late_copy_after, _resend, _open
+   * - read_late_copy_after, _resend, _open, _behind
      - a READs 4,000 bytes (four responses) from b, followed by a WRITE, a READ
        and a SEND. In _after the link keeps a copy of responses 0 and 3. In
        _resend it holds b's whole first answer until a's RTO has resent the
@@ -648,6 +648,12 @@ RTO_INIT of 100 ticks, so that timeouts come within a few thousand cycles.
        placed. Now no beat is written into the rewritten sink, and the RTL
        places the copy of response 3 again, as Receiving allows, where the
        model drops it.
+       In _behind the MTU is 256, so the READ has 16 responses, and the link
+       delivers a copy of each right behind it. Every copy must be dropped
+       (DUPLICATE) and the sink must match the source. The copy can enter
+       placement before the result of its first copy's report is back, and
+       the ``vdl_rxo`` unit case ``read_copies`` checks the same with the
+       results held 1 to 16 cycles, so that the copy must wait for it.
    * - read_goodput
      - Two 1 MB READs at a 4 KB MTU with the host settings of the goodput
        test. The goodput of the READ responses is printed beside the WRITE

@@ -9,10 +9,12 @@ namespace tb {
 
 void Link::send(const Frame& input, uint64_t cycle) {
   Frame frame = input;
+  bool twice = false;
   if (rule) {
     vdl::Packet packet;
     if (vdl::parse_frame(frame.bytes, &packet) == vdl::ParseStatus::kGood) {
       Verdict verdict = rule(packet);
+      twice = verdict == Verdict::kTwice;
       if (verdict == Verdict::kDrop) {
         dropped++;
         return;
@@ -56,7 +58,7 @@ void Link::send(const Frame& input, uint64_t cycle) {
     enqueue(frame, cycle);
     release_due(cycle, true);
   }
-  if (rng_.chance(config_.duplicate)) {
+  if (twice || rng_.chance(config_.duplicate)) {
     duplicated++;
     cover("link_duplicate");
     enqueue(frame, cycle);

@@ -39,7 +39,8 @@ class Link {
   bool idle() const { return line_.empty() && held_.empty(); }
 
   // A test rule sees every good frame and passes, drops or parks it
-  enum class Verdict { kPass, kDrop, kPark };
+  // kTwice passes the frame with a second copy right behind it
+  enum class Verdict { kPass, kDrop, kPark, kTwice };
   std::function<Verdict(const vdl::Packet&)> rule;
   // Parked frames go on in their order when the test lets them
   void unpark(uint64_t cycle);

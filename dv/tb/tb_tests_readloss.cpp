@@ -149,8 +149,9 @@ static uint64_t duplicate_drops(Bench& b, int side, uint32_t qpn) {
 }
 
 // a READs from b. The link keeps a copy of chosen responses (case after), holds b's first answer
-// until a's RTO has asked again and b's second answer has completed the READ (case resend), or
-// loses one response and lets copies of others in while the READ waits for it (case open). In the
+// until a's RTO has asked again and b's second answer has completed the READ (case resend),
+// loses one response and lets copies of others in while the READ waits for it (case open), or
+// delivers a copy of chosen responses right behind the first (case behind). In the
 // first two cases software writes a new pattern into the sink after the CQE, and only then are the
 // copies let in. Every beat written into the sink after that point is counted.
 static bool test_read_late_copy(Bench& b) {
@@ -158,8 +159,9 @@ static bool test_read_late_copy(Bench& b) {
   std::string which = b.opt.str("case", "after");
   uint32_t mtu = b.qp[0].mtu(), qa = b.qp[0].qpn, qb = b.qp[1].qpn;
   Flow f = make_flow(b, 0, size_t(b.opt.num("count", 4)), b.world->rng.fork(7));
-  if (!f.messages[0].read() || (which != "after" && which != "resend" && which != "open")) {
-    VDL_ERROR("read_late_copy needs a READ as the first message and a case of after, resend or open");
+  if (!f.messages[0].read() ||
+      (which != "after" && which != "resend" && which != "open" && which != "behind")) {
+    VDL_ERROR("read_late_copy needs a READ as the first message and a case of after, resend, open or behind");
     return false;
   }
   const Message read = f.messages[0];
@@ -185,6 +187,7 @@ static bool test_read_late_copy(Bench& b) {
     bool again = sent[index]++ > 0;
     if (which == "resend") return again ? Verdict::kPass : Verdict::kPark;
     if (which == "open" && index == lose && !again) return Verdict::kDrop;
+    if (which == "behind") return !again && copies.count(index) ? Verdict::kTwice : Verdict::kPass;
     if (!again && copies.count(index)) kept.push_back(k);
     return Verdict::kPass;
   };
@@ -250,6 +253,21 @@ static bool test_read_late_copy(Bench& b) {
     if (dropped < behind) VDL_ERROR("%llu DUPLICATE drops, expected at least %zu", (unsigned long long)dropped, behind);
     std::printf("open READ: %zu copies, %llu counted as DUPLICATE drops\n", let_in, (unsigned long long)dropped);
     cover("read_copy_while_open");
+  } else if (which == "behind") {
+    // Each response is placed once, and UNA has passed it by the time its copy is checked
+    b.world->run_until([&] { return b.board.outstanding(0, qa, false) == 0; }, 400000, "completion of the READ");
+    completed = true;
+    b.world->run(2000);
+    vdl::Bytes want = f.rsrc.read(b.endpoint[1]->memory(), read.src, read.length);
+    vdl::Bytes seen = f.sink.read(b.endpoint[0]->memory(), read.dst, read.length);
+    if (seen != want) VDL_ERROR("the READ's sink does not hold the source");
+    uint64_t dropped = duplicate_drops(b, 0, qa) - drops_before;
+    if (dropped != copies.size())
+      VDL_ERROR("%llu DUPLICATE drops for %zu copies right behind their first", (unsigned long long)dropped,
+                copies.size());
+    std::printf("behind: %zu copies right behind their first, %llu DUPLICATE drops\n", copies.size(),
+                (unsigned long long)dropped);
+    cover("read_copy_behind");
   } else {
     b.world->run_until([&] { return b.board.outstanding(0, qa, false) == 0; }, 400000, "completion of the READ");
     completed = true;
@@ -291,7 +309,7 @@ static bool test_read_late_copy(Bench& b) {
   bool ok = drive_flows(b, {&f}, uint64_t(b.opt.num("cycles", 2000000)));
   if (ok) b.quiesce(2000);
   Flow checked = f;
-  if (which != "open") checked.messages[0].posted = false;
+  if (which == "after" || which == "resend") checked.messages[0].posted = false;
   expect_memory(b, checked, [](size_t) { return true; });
   check_state(b, 0, VDL_QPS_RTS);
   check_state(b, 1, VDL_QPS_RTS);

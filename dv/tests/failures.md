@@ -1436,7 +1436,29 @@ here after its fix, with its status, so that the test that found it is known.
   dropped and counted as DUPLICATE. The three cases now pass with no beat written
   into the rewritten sink and 2 and 4 DUPLICATE drops. In the open case the copy
   of response 0 is dropped and the copy of response 3, not yet below UNA, is
-  placed again with the same bytes. One race is left, and no test reaches it. A
-  copy right behind the first whose write request was raised before the first
-  copy's report moved UNA, and which the write port then holds until the READ's
-  CQE write has been taken, can still land after the CQE.
+  placed again with the same bytes, which Receiving allows.
+- Residual race: a second copy can enter placement right behind the first, before
+  the context has run the first copy's report and the update has moved UNA in
+  the window copy. Such a copy was judged awaited and raised its buffer read and
+  writes. If the report completed the READ and the write port held the copy's
+  write request until the CQE write had been taken, the copy landed after the CQE.
+  It was found by reading the RTL. The `vdl_rxo` unit case `read_copies` (seed
+  30) feeds two copies of each of 80 READ responses on two QPs, back to back or
+  1 to 10 cycles apart, and returns each report's result, with UNA moved past the
+  response, 1 to 16 cycles after the report. On the design before the fix the
+  second copies raised writes (6 unexpected writes and 4 unexpected reports
+  before the bench lost track). The top-level `read_late_copy_behind` (seed 388)
+  delivers a copy of each of the 16 responses of a READ at MTU 256 right behind
+  it. On the design before the fix the READ never completed within 400,000
+  cycles, no copy was counted as a DUPLICATE drop, 2,457 bytes of the sink were
+  wrong and the QP queries read state 0 at the end. We have not traced that hang.
+  No test forces the write port to hold a copy's write until the CQE.
+- Fix of the race: `vdl_rxo_place` keeps the QPs of its reports that the context
+  has not yet answered (`ctx_loss_rsp_*` with op ACK_RDRESP), and a READ response
+  of such a QP raises nothing until the result is back and a window read after it
+  has been checked. `read_copies` now passes with every second copy dropped (80
+  DUPLICATE drops) and no second write, and `read_late_copy_behind` passes with
+  16 DUPLICATE drops and an exact sink, as in the model
+  (`read_late_copy_behind_model`). The bound checker asserts that no read or
+  write of a response is raised while its QP has a report open
+  (`a_rdresp_write_reported`, `a_rdresp_read_reported`).
