@@ -221,8 +221,7 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   `vdl_sq` unit bench only 86.2 % busy (`share_away_single`, case S2, cause not found). A
   class of one 256-byte QP and one 4,096-byte QP beside eight 4,096-byte QPs at the same
   share gets 38.9 % of the bytes with payload reads of up to 1,000 cycles, not 50 %
-  (`share_small_mtu_slow`, case S1). A failed translation of the packet prepared ahead moves
-  its QP to ERROR before the packet before it has left (case S4, review row RD-10), and a QP
+  (`share_small_mtu_slow`, case S1). A QP
   that catches up on missed rounds can send four 1 KB packets in a row, which at b can fill
   the places shared by QPs that wait for page-list reads, so that another waiting QP's packet
   is dropped (case S3, seen once with an earlier build, not with the design in the tree).
