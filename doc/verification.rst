@@ -2159,7 +2159,9 @@ number of threads given, and the cell counts are those of the check's own
 synthesis. With registers free, the compare points are the block's outputs and
 the input pins of its boxes. The runs with one thread were made while other jobs
 had the machine. Most units read a constant x or a vector past its end
-somewhere, and for those the open values were taken as don't care.
+somewhere, and for those the open values were taken as don't care. The
+``vdl_sched`` row is of commit ``5dcd471``, which registers the unit's class
+settings, backlog flag and time base at its inputs.
 
 .. list-table::
    :header-rows: 1
@@ -2194,11 +2196,11 @@ somewhere, and for those the open values were taken as don't care.
      - 3
      - yes
    * - ``vdl_sched``
-     - 209,261
+     - 208,717
      - 5,854
      - proved
-     - 192
-     - 3
+     - 536
+     - 2
      - no
    * - ``vdl_txb``
      - 47,482
