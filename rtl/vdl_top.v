@@ -261,6 +261,7 @@ module vdl_top #(
   wire [VDL_ST_W-1:0] sq_ctx_err_cause;
   wire [VDL_SYN_W-1:0] sq_ctx_err_syn;
   wire [VDL_PSN_W-1:0] sq_ctx_err_psn;
+  wire sq_ctx_err_resend;
   wire ctx_sq_err_ready;
   wire host_ctx_err_valid;
   wire [VDL_QPN_W-1:0] host_ctx_err_qpn;
@@ -712,6 +713,7 @@ module vdl_top #(
       .sq_ctx_err_cause(sq_ctx_err_cause),
       .sq_ctx_err_syn(sq_ctx_err_syn),
       .sq_ctx_err_psn(sq_ctx_err_psn),
+      .sq_ctx_err_resend(sq_ctx_err_resend),
       .ctx_sq_err_ready(ctx_sq_err_ready),
       .host_ctx_err_valid(host_ctx_err_valid),
       .host_ctx_err_qpn(host_ctx_err_qpn),
@@ -1052,6 +1054,7 @@ module vdl_top #(
       .sq_ctx_err_cause(sq_ctx_err_cause),
       .sq_ctx_err_syn(sq_ctx_err_syn),
       .sq_ctx_err_psn(sq_ctx_err_psn),
+      .sq_ctx_err_resend(sq_ctx_err_resend),
       .ctx_sq_err_ready(ctx_sq_err_ready),
       .sq_ctx_req_valid(sq_ctx_req_valid),
       .sq_ctx_req_qpn(sq_ctx_req_qpn),

@@ -30,6 +30,7 @@ module vdl_ctx (
     sq_ctx_err_cause,
     sq_ctx_err_syn,
     sq_ctx_err_psn,
+    sq_ctx_err_resend,
     ctx_sq_err_ready,
     host_ctx_err_valid,
     host_ctx_err_qpn,
@@ -157,6 +158,7 @@ module vdl_ctx (
   input wire [VDL_ST_W-1:0] sq_ctx_err_cause;
   input wire [VDL_SYN_W-1:0] sq_ctx_err_syn;
   input wire [VDL_PSN_W-1:0] sq_ctx_err_psn;
+  input wire sq_ctx_err_resend;
   output wire ctx_sq_err_ready;
   input wire host_ctx_err_valid;
   input wire [VDL_QPN_W-1:0] host_ctx_err_qpn;
@@ -502,6 +504,7 @@ module vdl_ctx (
       if (sq_err_ready) begin
         grant_arg[VDL_A_ERR_SYN_LSB+:VDL_SYN_W] = sq_ctx_err_syn;
         grant_arg[VDL_A_ERR_PSN_LSB+:VDL_PSN_W] = sq_ctx_err_psn;
+        grant_arg[VDL_A_ERR_RESEND] = sq_ctx_err_resend;
       end
     end else if (drain_ready) begin
       grant_qpn = drain_qpn;

@@ -48,6 +48,7 @@ module vdl_ctx_upd_mt (
   wire [VDL_ST_W-1:0] error_cause = arg_s4[VDL_A_ERR_CAUSE_LSB+:VDL_ST_W];
   wire [VDL_SYN_W-1:0] error_syn = arg_s4[VDL_A_ERR_SYN_LSB+:VDL_SYN_W];
   wire [VDL_PSN_W-1:0] error_psn = arg_s4[VDL_A_ERR_PSN_LSB+:VDL_PSN_W];
+  wire error_resend = arg_s4[VDL_A_ERR_RESEND];
 
   // NAK of an error report
   // Only a QP that still answers requests records it. A protection NAK is always recorded
@@ -55,8 +56,12 @@ module vdl_ctx_upd_mt (
   wire ack_pending = entry_s4[VDL_CX_ACK_PENDING_LSB];
   wire error_nak = op_s4 == VDL_OP_MT_ERROR && error_syn != VDL_SYN_NONE &&
       (state == VDL_QPS_RTR || state == VDL_QPS_RTS);
-  wire stale_report = error_syn != VDL_SYN_NONE && state != VDL_QPS_RTR &&
-      state != VDL_QPS_RTS && state != VDL_QPS_ERROR;
+  // A resend whose translation failed after an ACK moved UNA past its PSN was cancelled by
+  // that ACK, so its failure is dropped and the QP stays in RTS.
+  wire [VDL_PSN_W-1:0] una_past = entry_s4[VDL_CX_UNA_LSB+:VDL_PSN_W] - error_psn;
+  wire resend_covered = error_resend && una_past != {VDL_PSN_W{1'b0}} && !una_past[VDL_PSN_W-1];
+  wire stale_report = (error_syn != VDL_SYN_NONE && state != VDL_QPS_RTR &&
+      state != VDL_QPS_RTS && state != VDL_QPS_ERROR) || resend_covered;
 
   // Transition check
   reg [VDL_CST_W-1:0] state_status;

@@ -232,6 +232,7 @@ localparam VDL_A_MQ_RING_BAD = 144;
 localparam VDL_A_ERR_CAUSE_LSB = 0;
 localparam VDL_A_ERR_SYN_LSB = 4;
 localparam VDL_A_ERR_PSN_LSB = 8;
+localparam VDL_A_ERR_RESEND = 32;
 
 // MT_MODIFY and MT_QUERY results
 localparam VDL_R_MQ_STATUS_LSB = 0;

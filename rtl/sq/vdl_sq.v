@@ -36,6 +36,7 @@ module vdl_sq (
     sq_ctx_err_cause,
     sq_ctx_err_syn,
     sq_ctx_err_psn,
+    sq_ctx_err_resend,
     ctx_sq_err_ready,
     sq_ctx_req_valid,
     sq_ctx_req_qpn,
@@ -241,6 +242,7 @@ module vdl_sq (
   output wire [VDL_ST_W-1:0] sq_ctx_err_cause;
   output wire [VDL_SYN_W-1:0] sq_ctx_err_syn;
   output wire [VDL_PSN_W-1:0] sq_ctx_err_psn;
+  output wire sq_ctx_err_resend;
   input wire ctx_sq_err_ready;
 
   // Transmit client
@@ -602,6 +604,8 @@ module vdl_sq (
   wire err_valid;
   wire [VDL_QPN_W-1:0] err_qpn;
   wire err_ready;
+  wire err_resend;
+  wire [VDL_PSN_W-1:0] err_psn;
   wire [VDL_COUNT_W-1:0] issued_count;
   wire issued_stale;
   wire row_wr_epoch;
@@ -613,6 +617,7 @@ module vdl_sq (
   wire [VDL_MTU_W-1:0] refresh_mtu;
   wire [VDL_PSN_W-1:0] refresh_psn;
   wire [VDL_MSN_W-1:0] refresh_msn;
+  wire [SQ_PR_SAVED_W-1:0] refresh_row;
   wire done_refresh;
   wire prep_retx_ready;
 
@@ -897,6 +902,7 @@ module vdl_sq (
       .retx_psn(refresh_valid ? refresh_psn : retx_prep_psn),
       .retx_msn(refresh_valid ? refresh_msn : retx_prep_msn),
       .retx_refresh(refresh_valid),
+      .retx_row(refresh_row),
       .mpt_epoch(mpt_sq_epoch),
       .sq_mpt_req_valid(prep_mpt_valid),
       .sq_mpt_req_key(prep_mpt_key),
@@ -930,6 +936,8 @@ module vdl_sq (
       .err_valid(err_valid),
       .err_ready(err_ready),
       .err_qpn(err_qpn),
+      .err_resend(err_resend),
+      .err_psn(err_psn),
       .entry_valid(entry_valid),
       .entry_qpn(entry_qpn),
       .entry_data(entry_data),
@@ -1098,7 +1106,8 @@ module vdl_sq (
       err_pick == ERR_JOB ? job_err_qpn : sink_err_qpn;
   assign sq_ctx_err_cause = err_pick == ERR_JOB ? job_err_cause : VDL_ST_LOCAL_PROTECTION;
   assign sq_ctx_err_syn = err_pick == ERR_JOB ? VDL_SYN_REMOTE_ACCESS : VDL_SYN_NONE;
-  assign sq_ctx_err_psn = job_err_psn;
+  assign sq_ctx_err_psn = err_pick == ERR_PREP ? err_psn : job_err_psn;
+  assign sq_ctx_err_resend = err_pick == ERR_PREP && err_resend;
   assign err_ready = err_pick == ERR_PREP && ctx_sq_err_ready;
   assign job_err_ready = err_pick == ERR_JOB && ctx_sq_err_ready;
   assign sink_err_ready = err_pick == ERR_SINK && ctx_sq_err_ready;
@@ -1124,6 +1133,7 @@ module vdl_sq (
       .refresh_mtu(refresh_mtu),
       .refresh_psn(refresh_psn),
       .refresh_msn(refresh_msn),
+      .refresh_row(refresh_row),
       .refresh_offer_valid(done_valid && done_refresh && done_ok && !error_vec[done_qpn]),
       .refresh_offer_qpn(done_qpn),
       .rdrow_wr_en(rdrow_wr_en),

@@ -28,6 +28,7 @@ module vdl_sq_issue (
     refresh_mtu,
     refresh_psn,
     refresh_msn,
+    refresh_row,
     refresh_offer_valid,
     refresh_offer_qpn,
     rdrow_wr_en,
@@ -169,7 +170,7 @@ module vdl_sq_issue (
       2 * VDL_LEN_W + 2 * VDL_ADDR_W + 2 * VDL_KEY_W + VDL_IMM_W + VDL_TS_W +
       2 * VDL_DMA_LEN_W + VDL_SEG_COUNT_W + VDL_CLASS_W;
   localparam ISSUED_W = VDL_QPN_W + 3 + VDL_COUNT_W;
-  localparam REFRESH_W = VDL_QPN_W + IDX_W + VDL_LEN_W + VDL_MTU_W + VDL_PSN_W + VDL_MSN_W;
+  localparam REFRESH_W = VDL_QPN_W + SQ_PR_SAVED_W;
   localparam FLIGHT_W = 7;
   localparam TAG_EPOCH = 6;
   localparam ROOM_W = 8;
@@ -211,6 +212,7 @@ module vdl_sq_issue (
   output wire [VDL_MTU_W-1:0] refresh_mtu;
   output wire [VDL_PSN_W-1:0] refresh_psn;
   output wire [VDL_MSN_W-1:0] refresh_msn;
+  output wire [SQ_PR_SAVED_W-1:0] refresh_row;
   input wire refresh_offer_valid;
   input wire [VDL_QPN_W-1:0] refresh_offer_qpn;
 
@@ -821,8 +823,8 @@ module vdl_sq_issue (
   wire [VDL_ADDR_W-1:0] row_raddr = row[SQ_PR_RADDR_LSB+:VDL_ADDR_W];
   wire [VDL_KEY_W-1:0] row_rkey = row[SQ_PR_RKEY_LSB+:VDL_KEY_W];
   wire [VDL_IMM_W-1:0] row_imm = row[SQ_PR_IMM_LSB+:VDL_IMM_W];
-  wire [VDL_ADDR_W-1:0] row_sink = row[SQ_PR_SINK_LSB+:VDL_ADDR_W];
-  wire [VDL_KEY_W-1:0] row_sink_key = row[SQ_PR_SINK_KEY_LSB+:VDL_KEY_W];
+  wire [VDL_ADDR_W-1:0] row_sink_field = row[SQ_PR_SINK_LSB+:VDL_ADDR_W];
+  wire [VDL_KEY_W-1:0] row_sink_key_field = row[SQ_PR_SINK_KEY_LSB+:VDL_KEY_W];
   wire [VDL_CLASS_W-1:0] row_class = row[SQ_PR_CLASS_LSB+:VDL_CLASS_W];
   wire [VDL_PSN_W-1:0] row_psn = row[SQ_PR_PSN_LSB+:VDL_PSN_W];
   wire [VDL_MSN_W-1:0] row_msn = row[SQ_PR_MSN_LSB+:VDL_MSN_W];
@@ -838,6 +840,12 @@ module vdl_sq_issue (
   // Op results
   wire rsp_new = rsp_kind_s1 == VDL_GRANT_NEW;
   wire rsp_resend = rsp_kind_s1 == VDL_GRANT_RETX;
+
+  // The sink fields of a resend that is not a READ hold its local address and key for a
+  // refresh. They leave as zeros, like those of a new packet.
+  wire row_sink_used = !rsp_resend || row_read;
+  wire [VDL_ADDR_W-1:0] row_sink = row_sink_used ? row_sink_field : {VDL_ADDR_W{1'b0}};
+  wire [VDL_KEY_W-1:0] row_sink_key = row_sink_used ? row_sink_key_field : {VDL_KEY_W{1'b0}};
   wire [VDL_PSN_W-1:0] new_psn = rsp_res_s1[VDL_R_NEW_PSN_LSB+:VDL_PSN_W];
   wire [VDL_TS_W-1:0] new_ts = rsp_res_s1[VDL_R_NEW_TS_LSB+:VDL_TS_W];
   wire [VDL_MSN_W-1:0] new_msn = rsp_res_s1[VDL_R_NEW_MSN_LSB+:VDL_MSN_W];
@@ -1324,15 +1332,19 @@ module vdl_sq_issue (
       .rst_n    (rst_n),
       .in_valid (rsp_valid_s1 && rsp_stale_s1 && rsp_resend),
       .in_ready (refresh_in_ready),
-      .in_data  ({rsp_qpn_s1, row_index, row_offset, row_mtu, row_psn, row_msn}),
+      .in_data  ({rsp_qpn_s1, row[SQ_PR_SAVED_W-1:0]}),
       .out_valid(refresh_valid),
       .out_ready(refresh_ready),
       .out_data (refresh_out_data),
       .count    (refresh_fill)
   );
 
-  assign {refresh_qpn, refresh_index, refresh_offset, refresh_mtu, refresh_psn, refresh_msn} =
-      refresh_out_data;
+  assign {refresh_qpn, refresh_row} = refresh_out_data;
+  assign refresh_index = refresh_row[SQ_PR_INDEX_LSB+:IDX_W];
+  assign refresh_offset = refresh_row[SQ_PR_OFFSET_LSB+:VDL_LEN_W];
+  assign refresh_mtu = refresh_row[SQ_PR_MTU_LSB+:VDL_MTU_W];
+  assign refresh_psn = refresh_row[SQ_PR_PSN_LSB+:VDL_PSN_W];
+  assign refresh_msn = refresh_row[SQ_PR_MSN_LSB+:VDL_MSN_W];
 
   // Work in flight per epoch
   // Each op counts from its transmit op to its result, and each payload read from the result

@@ -1,8 +1,9 @@
 // Packet preparation: segmentation and local translation of the next packet of a QP.
 // A request names the WQE (in the store, or the re-read copy for a retransmission) and the byte
-// offset of the packet. We derive opcode, flags and lengths, then ask for the translation of the
-// payload range and park the packet fields under the translation tag until the answer comes.
-// The finished row goes to the prepared-packet table and the QP is reported as prepared.
+// offset of the packet, and a stale resend brings its whole row instead. We derive opcode, flags
+// and lengths, then ask for the translation of the payload range and park the packet fields
+// under the translation tag until the answer comes. The finished row goes to the
+// prepared-packet table and the QP is reported as prepared.
 module vdl_sq_prep (
     clk,
     rst_n,
@@ -36,6 +37,7 @@ module vdl_sq_prep (
     retx_psn,
     retx_msn,
     retx_refresh,
+    retx_row,
     mpt_epoch,
     sq_mpt_req_valid,
     sq_mpt_req_key,
@@ -69,6 +71,8 @@ module vdl_sq_prep (
     err_valid,
     err_ready,
     err_qpn,
+    err_resend,
+    err_psn,
     entry_valid,
     entry_qpn,
     entry_data,
@@ -131,8 +135,9 @@ module vdl_sq_prep (
   input wire [VDL_MTU_W-1:0] retx_mtu;
   input wire [VDL_PSN_W-1:0] retx_psn;
   input wire [VDL_MSN_W-1:0] retx_msn;
-  // A retransmission whose translation went stale before its grant, prepared again
+  // A retransmission whose translation went stale before its grant, prepared again from its row
   input wire retx_refresh;
+  input wire [SQ_PR_SAVED_W-1:0] retx_row;
 
   // Translation
   output reg sq_mpt_req_valid;
@@ -178,6 +183,8 @@ module vdl_sq_prep (
   output wire err_valid;
   input wire err_ready;
   output wire [VDL_QPN_W-1:0] err_qpn;
+  output wire err_resend;
+  output wire [VDL_PSN_W-1:0] err_psn;
 
   // Flush entries for the message table
   output reg entry_valid;
@@ -299,6 +306,7 @@ module vdl_sq_prep (
   reg [VDL_MTU_W-1:0] mtu_s1;
   reg [VDL_PSN_W-1:0] psn_s1;
   reg [VDL_MSN_W-1:0] msn_s1;
+  reg [SQ_PR_SAVED_W-1:0] row_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -314,6 +322,7 @@ module vdl_sq_prep (
       mtu_s1 <= {VDL_MTU_W{1'b0}};
       psn_s1 <= {VDL_PSN_W{1'b0}};
       msn_s1 <= {VDL_MSN_W{1'b0}};
+      row_s1 <= {SQ_PR_SAVED_W{1'b0}};
     end else begin
       if (pick) begin
         valid_s1 <= 1'b1;
@@ -328,6 +337,7 @@ module vdl_sq_prep (
         mtu_s1 <= retx_valid ? retx_mtu : new_out_data[VDL_MTU_W-1:0];
         psn_s1 <= retx_valid ? retx_psn : {VDL_PSN_W{1'b0}};
         msn_s1 <= retx_valid ? retx_msn : {VDL_MSN_W{1'b0}};
+        row_s1 <= retx_row;
       end else if (advance_s1) begin
         valid_s1 <= 1'b0;
       end
@@ -422,14 +432,21 @@ module vdl_sq_prep (
         raddr + {{(VDL_ADDR_W - VDL_LEN_W) {1'b0}}, offset_s1} : raddr;
     saved[SQ_PR_RKEY_LSB+:VDL_KEY_W] = rkey;
     saved[SQ_PR_IMM_LSB+:VDL_IMM_W] = is_imm && last ? imm : {VDL_IMM_W{1'b0}};
-    saved[SQ_PR_SINK_LSB+:VDL_ADDR_W] = is_read ? laddr : {VDL_ADDR_W{1'b0}};
-    saved[SQ_PR_SINK_KEY_LSB+:VDL_KEY_W] = is_read ? lkey : {VDL_KEY_W{1'b0}};
+    saved[SQ_PR_SINK_LSB+:VDL_ADDR_W] = is_read || retx_s1 ? laddr : {VDL_ADDR_W{1'b0}};
+    saved[SQ_PR_SINK_KEY_LSB+:VDL_KEY_W] = is_read || retx_s1 ? lkey : {VDL_KEY_W{1'b0}};
     saved[SQ_PR_CLASS_LSB+:VDL_CLASS_W] = class_rd_data;
     saved[SQ_PR_PSN_LSB+:VDL_PSN_W] = psn_s1;
     saved[SQ_PR_MSN_LSB+:VDL_MSN_W] = msn_s1;
     saved[SQ_PR_REQ_LEN_LSB+:VDL_LEN_W] = is_read ? request_len : {VDL_LEN_W{1'b0}};
     saved[SQ_PR_MTU_LSB+:VDL_MTU_W] = mtu_s1;
   end
+
+  // A resend keeps its local address and key in the sink fields of its row. A stale one is
+  // translated again from that row, never from the re-read buffer, which by then may hold the
+  // WQE of a later message of the QP.
+  wire [SQ_PR_SAVED_W-1:0] saved_s1 = refresh_s1 ? row_s1 : saved;
+  wire [VDL_ADDR_W-1:0] source_s1 = refresh_s1 ? row_s1[SQ_PR_SINK_LSB+:VDL_ADDR_W] : laddr;
+  wire [VDL_KEY_W-1:0] source_key_s1 = refresh_s1 ? row_s1[SQ_PR_SINK_KEY_LSB+:VDL_KEY_W] : lkey;
 
   // Translation stage
   reg [SAVED_W-1:0] saved_s2;
@@ -451,11 +468,11 @@ module vdl_sq_prep (
     end else begin
       if (advance_s1) begin
         valid_s2 <= 1'b1;
-        saved_s2 <= {retx_s1, refresh_s1, slot_s1, ahead_s1, qpn_s1, saved};
+        saved_s2 <= {retx_s1, refresh_s1, slot_s1, ahead_s1, qpn_s1, saved_s1};
         flush_s2 <= flush_s1;
         past_s2 <= past;
-        laddr_s2 <= laddr;
-        lkey_s2  <= lkey;
+        laddr_s2 <= source_s1;
+        lkey_s2  <= source_key_s1;
         pd_s2    <= pd_rd_data;
       end else if (advance_s2) begin
         valid_s2 <= 1'b0;
@@ -675,14 +692,18 @@ module vdl_sq_prep (
   // Protection failures
   // A failure of a packet asked for ahead is not reported, because the head before it must
   // still leave. It goes back as past the end, so the state loop translates it again once it
-  // is the head, and that failure is reported.
+  // is the head, and that failure is reported. A resend's first failure carries its PSN, and
+  // the context drops it once UNA has passed that PSN, since an ACK has cancelled the resend.
+  // A refresh keeps its row taken, so its failure is always reported and the error frees it.
+  wire [VDL_QPN_W+VDL_PSN_W:0] err_out_data;
+
   /* verilator lint_off UNUSEDSIGNAL */  // one entry per tag at most
   wire err_in_ready;
   wire [4:0] err_fill;
   /* verilator lint_on UNUSEDSIGNAL */
 
   vdl_fifo #(
-      .WIDTH (VDL_QPN_W),
+      .WIDTH (VDL_QPN_W + VDL_PSN_W + 1),
       .DEPTH (16),
       .ADDR_W(4)
   ) u_err_fifo (
@@ -690,11 +711,17 @@ module vdl_sq_prep (
       .rst_n    (rst_n),
       .in_valid (rsp_valid_s1 && !rsp_ok_s1 && !parked_rd_data[SAVED_W-4]),
       .in_ready (err_in_ready),
-      .in_data  (parked_rd_data[SQ_PR_SAVED_W+:VDL_QPN_W]),
+      .in_data  ({
+        parked_rd_data[SAVED_W-1] && !parked_rd_data[SAVED_W-2],
+        parked_rd_data[SQ_PR_PSN_LSB+:VDL_PSN_W],
+        parked_rd_data[SQ_PR_SAVED_W+:VDL_QPN_W]
+      }),
       .out_valid(err_valid),
       .out_ready(err_ready),
-      .out_data (err_qpn),
+      .out_data (err_out_data),
       .count    (err_fill)
   );
+
+  assign {err_resend, err_psn, err_qpn} = err_out_data;
 
 endmodule

@@ -154,6 +154,7 @@ struct Model {
     bool error_nak = false;  // the last error op recorded a NAK
     bool queue_nak = false;  // and asked for an ACK slot
     bool stale_error = false;  // the last error op named a connection that is gone
+    bool covered_error = false;  // the last error op was a resend failure UNA had passed
     int closed_round_acks = 0;  // bitmap ACKs older than the round time, taken with no round open
     int open_round_acks = 0;    // and held back by an open round
 
@@ -675,6 +676,7 @@ struct Model {
         error_nak = false;
         queue_nak = false;
         stale_error = false;
+        covered_error = false;
         if (op.op == VDL_OP_MT_MODIFY) {
             const Bits& a = op.arg;
             uint32_t mask = a.get(VDL_A_MQ_MASK_LSB, 8);
@@ -782,6 +784,10 @@ struct Model {
             bool stale = syn != VDL_SYN_NONE && e.state != VDL_QPS_RTR &&
                 e.state != VDL_QPS_RTS && e.state != VDL_QPS_ERROR;
             stale_error = stale;
+            // A resend's failure is dropped once UNA has passed its PSN
+            uint32_t past = psn_sub(e.una, op.arg.get(VDL_A_ERR_PSN_LSB, VDL_PSN_W));
+            covered_error = op.arg.get(VDL_A_ERR_RESEND, 1) && past != 0 && past < (1u << 23);
+            stale = stale || covered_error;
             if (!stale) to_error(e, op.arg.get(VDL_A_ERR_CAUSE_LSB, VDL_ST_W));
             if (nak) {
                 e.nak_pending = 1;
@@ -919,6 +925,7 @@ class Bench {
     int sequence_naks = 0;
     int error_naks = 0;
     int stale_errors = 0;
+    int covered_errors = 0;
     int error_nak_pushes = 0;
     int allocs = 0;
     int same_qp_back_to_back = 0;
@@ -1184,6 +1191,16 @@ class Bench {
                             chance(70))
                             o.qpn = candidate;
                     }
+                } else if (client == 7 && chance(50)) {
+                    // A resend's failure of a QP in RTS, mostly with a PSN that UNA has
+                    // passed, so that few of them end the QP
+                    for (uint32_t candidate : qpns)
+                        if (model->entry[candidate].state == VDL_QPS_RTS && chance(70))
+                            o.qpn = candidate;
+                    const Entry& e = model->entry[o.qpn];
+                    uint32_t psn = chance(90) ? e.una - 1 - rnd(4) : e.una + rnd(4);
+                    o.arg.set(VDL_A_ERR_RESEND, 1, 1);
+                    o.arg.set(VDL_A_ERR_PSN_LSB, VDL_PSN_W, psn & PSN_MASK);
                 }
                 break;
         }
@@ -1263,6 +1280,7 @@ void Bench::drive_requests() {
     top->sq_ctx_err_cause = pending[7].arg.get(0, 4);
     top->sq_ctx_err_syn = pending[7].arg.get(VDL_A_ERR_SYN_LSB, VDL_SYN_W);
     top->sq_ctx_err_psn = pending[7].arg.get(VDL_A_ERR_PSN_LSB, VDL_PSN_W);
+    top->sq_ctx_err_resend = pending[7].arg.get(VDL_A_ERR_RESEND, 1);
     top->host_ctx_err_valid = busy[8];
     top->host_ctx_err_qpn = pending[8].qpn;
     top->host_ctx_err_cause = pending[8].arg.get(0, 4);
@@ -1416,6 +1434,7 @@ void Bench::accept_requests() {
         if (upd) expect_upd.push_back(u);
         if (o.op == VDL_OP_MT_ERROR && model->error_nak) error_naks++;
         if (o.op == VDL_OP_MT_ERROR && model->stale_error) stale_errors++;
+        if (o.op == VDL_OP_MT_ERROR && model->covered_error) covered_errors++;
         if (o.op == VDL_OP_MT_ERROR && model->queue_nak) {
             expect_ackq.push_back(o.qpn);
             error_nak_pushes++;
@@ -1668,6 +1687,8 @@ int Bench::run() {
         fail("coverage: NAKs of error reports", error_naks);
     if (cfg.errors_per_10k >= 8 && stale_errors < 1)
         fail("coverage: error reports of a QP out of RTR and RTS", stale_errors);
+    if (cfg.errors_per_10k >= 8 && covered_errors < 1)
+        fail("coverage: resend failures dropped as covered by UNA", covered_errors);
     if (model->closed_round_acks < 5 || model->open_round_acks < 5)
         fail("coverage: bitmap ACKs older than the round time, with and without a round open",
              model->closed_round_acks);

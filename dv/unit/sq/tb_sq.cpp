@@ -248,6 +248,8 @@ struct Config {
   double job_release = 0.0;    // chance a reservation is handed back unused
   long rewrite_every = 0;      // cycles between region rewrites, 0 for none
   bool gap = false;            // every QP goes to error next to a result of its own
+  bool refresh = false;        // two resends of two messages go stale while their grants wait
+  bool covered = false;        // a resend fails translation after an ACK has covered its PSN
 };
 
 static const double kMinBeatRate = 0.8;  // payload beats per cycle when they set the pace
@@ -276,6 +278,8 @@ class Bench {
   void go_back_drive();
   void go_back_sample();
   void go_back_report();
+  void refresh_drive();
+  void refresh_report();
   void update_ctx_queue(Qp& qp, bool to_error);
   void ack_advance(Qp& qp);
   bool done();
@@ -412,6 +416,18 @@ class Bench {
   std::map<uint32_t, long> go_validated_;  // PSN and cycle its validation result was driven
   std::deque<Ack> held_acks_;
   long clipped_ = 0;
+  // refresh case: 0 new packets, 1 marked with grants held, 2 rewrite, 3 grants open, 4 ACKs
+  int refresh_phase_ = 0;
+  long refresh_at_ = 0;
+  long refresh_quiet_ = 0;
+  long refresh_xlates_ = 0;  // payload translations between the marks and the rewrite
+  std::set<uint32_t> refresh_marked_;
+  // covered case: 0 new packets, 1 marked, 2 ACKs released, and reports dropped as covered
+  int covered_phase_ = 0;
+  long covered_quiet_ = 0;
+  long covered_drops_ = 0;
+  long covered_reports_ = 0;
+  void covered_drive();
   // READ-response jobs
   std::deque<ReadJob> jobs_waiting_;
   struct JobDelivery {
@@ -578,8 +594,9 @@ void Bench::post_wqes() {
     uint32_t ring = 1u << qp.log;
     if ((int)qp.posted.size() >= cfg_.wqes) continue;
     if (qp.posted.size() - qp.completed >= ring) continue;
-    if (cfg_.go_back == 0 && !chance(0.05)) continue;
-    int burst = cfg_.go_back ? cfg_.wqes : range(1, 6);
+    bool directed = cfg_.refresh || cfg_.covered;
+    if (cfg_.go_back == 0 && !directed && !chance(0.05)) continue;
+    int burst = cfg_.go_back || directed ? cfg_.wqes : range(1, 6);
     for (int b = 0; b < burst; b++) {
       if ((int)qp.posted.size() >= cfg_.wqes || qp.posted.size() - qp.completed >= ring) break;
       Wqe w{};
@@ -601,6 +618,12 @@ void Bench::post_wqes() {
       if (cfg_.min_len) w.length = range(cfg_.min_len, cfg_.max_len);
       w.laddr = 0x7000000000ull + (uint64_t)range(0, 1 << 20) * 8 + (uint64_t)qp.qpn * 0x10000000ull;
       w.lkey = rng_();
+      if (directed) {
+        // Four-packet WRITEs in regions far apart, so a VA names its message
+        w.op = vdl::WOP_WRITE;
+        w.length = 4 * mtu;
+        w.laddr = 0x7000000000ull + 0x100000ull * qp.posted.size();
+      }
       if (cfg_.bad_qp >= 0 && &qp == &qps_[cfg_.bad_qp] && qp.posted.size() >= 5) {
         if (bad_key_ == 0) bad_key_ = w.lkey | 1;
         w.lkey = bad_key_;
@@ -941,7 +964,8 @@ void Bench::drive() {
 
   // Scheduler stand-in: one grant every second cycle, eight outstanding at most
   d->sched_sq_grant_valid = 0;
-  if (cycle_ - last_grant_ >= 2 && grants_out_ < 8) {
+  bool grants_held = cfg_.refresh && (refresh_phase_ == 1 || refresh_phase_ == 2);
+  if (cycle_ - last_grant_ >= 2 && grants_out_ < 8 && !grants_held) {
     std::vector<Qp*> ready;
     for (auto& qp : qps_) {
       if (qp.held || qp.state != vdl::QPS_RTS) continue;
@@ -1124,6 +1148,9 @@ void Bench::sample() {
     r.tag = d->sq_mpt_req_tag;
     r.ok = true;
     if (cfg_.bad_qp >= 0 && d->sq_mpt_req_key == bad_key_) r.ok = false;
+    if (cfg_.covered && covered_phase_ >= 1 && !qps_.empty() && !qps_[0].posted.empty() &&
+        d->sq_mpt_req_key == qps_[0].posted[0].lkey)
+      r.ok = false;
     uint64_t va = d->sq_mpt_req_va;
     uint32_t len = d->sq_mpt_req_len;
     bool job_tag = d->sq_mpt_req_tag & 0x80;
@@ -1136,12 +1163,21 @@ void Bench::sample() {
     r.len0 = len < room ? len : room;
     r.pa1 = va + r.len0 + base;
     mpt_rsp_.push_back(r);
+    Qp* qp = find_qp(qps_, d->sq_mpt_req_qpn);
+    if (cfg_.refresh && !job_tag && qp) {
+      if (refresh_phase_ == 1) refresh_xlates_++;
+      const Wqe* owner = nullptr;
+      for (const Wqe& w : qp->posted)
+        if (va >= w.laddr && va < w.laddr + w.length) owner = &w;
+      CHECK(owner && d->sq_mpt_req_key == owner->lkey, "translation of %llx with key %x",
+            (unsigned long long)va, d->sq_mpt_req_key);
+    }
   }
 
   // WQE reads
   if (d->sq_dma_wqe_valid && d->dma_sq_wqe_ready) {
     WqeRead r{};
-    r.due = cycle_ + range(5, 60);
+    r.due = cycle_ + (cfg_.covered && covered_phase_ >= 1 ? 900 : range(5, 60));
     if (!wqe_reads_.empty() && wqe_reads_.back().due > r.due) r.due = wqe_reads_.back().due;
     r.addr = d->sq_dma_wqe_addr;
     r.beats = d->sq_dma_wqe_len / 64;
@@ -1184,8 +1220,9 @@ void Bench::sample() {
   // Region rewrites
   // The translation port drains first, as vdl_mpt does, then the epoch flips, and the rewrite
   // completes once the old-epoch level has been low for a cycle, no sooner than the sixth cycle.
-  if (cfg_.rewrite_every > 0) {
-    if (!rewrite_draining_ && rewrite_flip_ < 0 && cycle_ % cfg_.rewrite_every == 0)
+  if (cfg_.rewrite_every > 0 || cfg_.refresh) {
+    if (cfg_.rewrite_every > 0 && !rewrite_draining_ && rewrite_flip_ < 0 &&
+        cycle_ % cfg_.rewrite_every == 0)
       rewrite_draining_ = true;
     if (rewrite_draining_ && mpt_rsp_.empty()) {
       rewrite_draining_ = false;
@@ -1378,7 +1415,8 @@ void Bench::sample() {
         } else {
           long due = cycle_ + range(20, cfg_.ack_delay);
           for (uint32_t k = 0; k < p.count; k++) {
-            if (cfg_.go_back && go_phase_ < 2)
+            if ((cfg_.go_back && go_phase_ < 2) || (cfg_.refresh && refresh_phase_ < 4) ||
+                (cfg_.covered && covered_phase_ < 2))
               held_acks_.push_back({due, qp->qpn, psn_add(psn, k)});
             else
               acks_.push_back({due, qp->qpn, psn_add(psn, k)});
@@ -1444,10 +1482,17 @@ void Bench::sample() {
   // Error requests move the QP to error, as the context would
   if (d->sq_ctx_err_valid && d->ctx_sq_err_ready) {
     Qp* qp = find_qp(qps_, d->sq_ctx_err_qpn);
-    bool expected = cfg_.bad_qp >= 0 && qp == &qps_[cfg_.bad_qp];
+    covered_reports_++;
+    // The context drops the failure of a resend whose PSN UNA has passed
+    if (qp && d->sq_ctx_err_resend && psn_before(d->sq_ctx_err_psn, qp->una)) {
+      TRACE("%ld covered resend failure qp %d psn %u", cycle_, qp->qpn, d->sq_ctx_err_psn);
+      covered_drops_++;
+      qp = nullptr;
+    }
+    bool expected = qp == nullptr || (cfg_.bad_qp >= 0 && qp == &qps_[cfg_.bad_qp]);
     CHECK(expected, "unexpected error request for QP %d", d->sq_ctx_err_qpn);
     CHECK(d->sq_ctx_err_cause == vdl::ST_LOCAL_PROTECTION, "error cause %d", d->sq_ctx_err_cause);
-    if (expected && qp->state == vdl::QPS_RTS) {
+    if (expected && qp && qp->state == vdl::QPS_RTS) {
       protection_errors_++;
       qp->state = vdl::QPS_ERROR;
       qp->errored = true;
@@ -1477,6 +1522,7 @@ void Bench::sample() {
 }
 
 bool Bench::done() {
+  if (cfg_.covered && covered_reports_ == 0) return false;
   if (jobs_made_ < cfg_.read_jobs || !jobs_waiting_.empty() || !jobs_due_.empty()) return false;
   if (!pl_seen_.empty() || !pl_expected_.empty() || !pl_returns_.empty() || grants_out_ > 0)
     return false;
@@ -1493,6 +1539,8 @@ void Bench::step() {
   dut_->eval();
   drive();
   if (cfg_.go_back) go_back_drive();
+  if (cfg_.refresh) refresh_drive();
+  if (cfg_.covered) covered_drive();
   dut_->eval();
   sample();
   if (cfg_.go_back) go_back_sample();
@@ -1620,6 +1668,15 @@ int Bench::run() {
   long retx = 0;
   for (auto& qp : qps_) retx += qp.retransmitted;
   if (cfg_.go_back) go_back_report();
+  if (cfg_.refresh) refresh_report();
+  if (cfg_.covered) {
+    std::printf("- %ld resend failures dropped as covered, %ld resends\n", covered_drops_,
+                qps_[0].retransmitted);
+    CHECK(covered_phase_ == 2, "the covered case stopped in phase %d", covered_phase_);
+    CHECK(covered_drops_ == 1 && qps_[0].retransmitted == 0 && !qps_[0].errored,
+          "covered resend: %ld failures dropped, %ld resends", covered_drops_,
+          qps_[0].retransmitted);
+  }
   if (cfg_.min_rate > 0) {
     // Payload beats pass at one per cycle at most, so with short packets the beats, not the
     // descriptors, set the pace.
@@ -1809,6 +1866,79 @@ void Bench::go_back_report() {
         "%ld WQE re-reads for %ld messages", go_rereads_, messages);
 }
 
+// Refresh case
+// With the ACKs held, PSN 1 of the first WRITE and PSNs 5 and 6 of the second are marked, so the
+// first two steps fill both retransmission rows from two WQE re-reads and the third waits in a
+// slot. A region rewrite then makes both rows stale before any grant, and every resend must
+// still leave with the address, key and offset of its own message.
+void Bench::refresh_drive() {
+  Qp& qp = qps_[0];
+  if (refresh_phase_ == 0) {
+    if (qp.packets.empty() || qp.next_packet < qp.packets.size()) return;
+    if (++refresh_quiet_ < 200) return;
+    for (uint32_t k : {1u, 5u, 6u}) {
+      uint32_t psn = psn_add(qp.psn_start, k);
+      qp.retx_marks.insert(psn);
+      refresh_marked_.insert(psn);
+    }
+    update_ctx_queue(qp, false);
+    refresh_phase_ = 1;
+    refresh_at_ = cycle_;
+  } else if (refresh_phase_ == 1 && cycle_ >= refresh_at_ + 600) {
+    rewrite_draining_ = true;
+    refresh_phase_ = 2;
+  } else if (refresh_phase_ == 2 && rewrites_done_ > 0) {
+    refresh_phase_ = 3;
+    refresh_quiet_ = 0;
+  } else if (refresh_phase_ == 3) {
+    if (!qp.retx_marks.empty() || qp.retransmitted < 3 || grants_out_ > 0) return;
+    if (++refresh_quiet_ < 300) return;
+    refresh_phase_ = 4;
+    for (Ack a : held_acks_) {
+      a.due = cycle_ + range(20, 200);
+      acks_.push_back(a);
+    }
+    held_acks_.clear();
+    std::sort(acks_.begin(), acks_.end(), [](const Ack& a, const Ack& b) { return a.due < b.due; });
+  }
+}
+
+// Covered case
+// PSN 1 of the first WRITE is marked with the ACKs held. Once its retransmit op has taken it,
+// every ACK is released, so UNA passes the whole window and all four WRITEs complete while the
+// step waits 900 cycles for its WQE re-read. The region of the first WRITE has meanwhile lost
+// its local read right, so the step fails translation, and that failure must not move the
+// healthy QP to ERROR.
+void Bench::covered_drive() {
+  Qp& qp = qps_[0];
+  if (covered_phase_ == 0) {
+    if (qp.packets.empty() || qp.next_packet < qp.packets.size()) return;
+    if (++covered_quiet_ < 200) return;
+    qp.retx_marks.insert(psn_add(qp.psn_start, 1));
+    update_ctx_queue(qp, false);
+    covered_phase_ = 1;
+  } else if (covered_phase_ == 1 && qp.retx_marks.empty()) {
+    covered_phase_ = 2;
+    for (Ack a : held_acks_) {
+      a.due = cycle_ + range(20, 60);
+      acks_.push_back(a);
+    }
+    held_acks_.clear();
+    std::sort(acks_.begin(), acks_.end(), [](const Ack& a, const Ack& b) { return a.due < b.due; });
+  }
+}
+
+void Bench::refresh_report() {
+  std::printf("- %ld translations before the rewrite, %ld stale grants, %ld resends\n",
+              refresh_xlates_, grants_total_ - grant_ops_, qps_[0].retransmitted);
+  CHECK(refresh_phase_ == 4, "the refresh case stopped in phase %d", refresh_phase_);
+  CHECK(refresh_xlates_ == 2, "%ld resends prepared before the rewrite, want both rows",
+        refresh_xlates_);
+  CHECK(grants_total_ - grant_ops_ >= 2, "only %ld grants met a stale row",
+        grants_total_ - grant_ops_);
+  CHECK(qps_[0].retransmitted == 3, "%ld resends for 3 marks", qps_[0].retransmitted);
+}
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   std::string test = "one_qp";
@@ -1979,6 +2109,17 @@ int main(int argc, char** argv) {
     cfg.busy = 0.3;
     cfg.rewrite_every = 700;
     cfg.seed = 40;
+  } else if (test == "retx_refresh") {
+    cfg.mtu = 2;
+    cfg.wqes = 4;
+    cfg.refresh = true;
+    cfg.seed = 42;
+  } else if (test == "retx_covered") {
+    cfg.mtu = 2;
+    cfg.wqes = 4;
+    cfg.covered = true;
+    cfg.cycles = 20000;
+    cfg.seed = 43;
   } else if (test == "rewrite_responses") {
     // the same with READ responses prepared as well
     cfg.qps = 4;
