@@ -14,7 +14,8 @@ rows prepared ahead with grants admitted by bytes, was reviewed from its written
 description (RD-5 to RD-10). Two builds of it did not pass the whole suite, and the third is
 in the tree. Its findings stay here with what the built design does about each. A second
 reading of that change as written, by another reviewer with no part in it, added RD-12 to
-RD-15, which are open. The shared cap of the
+RD-15. RD-12, RD-13 and RD-15 were then checked against the RTL and fixed, and RD-14 is
+open. The shared cap of the
 waiting QPs, the per-QP limits on completion records and line reads, and row RI-7
 came later from working the RI cases through the design while fixing them, and have not been
 read by an outside reviewer. The last column names the test or run that covers the finding. A
@@ -457,12 +458,17 @@ test marked *planned* is not in the suite yet.
        Either way the peer ACKs a packet with wrong bytes and the WRITE completes
        OK, against the byte-for-byte invariant.
      - high
-     - Open. Proposed: keep the step's local address, key and message offset with
-       its row, so that the refresh translates from the row and never touches the
-       re-read buffer or the cursor.
-     - Planned: top-level bitmap run with holes in two adjacent messages, the
-       QP's pacer closed while both resends are prepared, a WRITE_REGION of an
-       unrelated region, then the pacer opened, checked against the model's memory
+     - Fixed. The first case was real: the refresh queue carried only index,
+       offset, MTU, PSN and MSN, and ``vdl_sq_prep`` read the WQE of a refresh
+       from the per-QP re-read buffer. The second was not, because only a
+       re-read answer writes the cursor (``u_cursor`` in ``vdl_sq_retx.v``), never
+       a refresh. The row of a resend now keeps its local address and key in
+       its sink fields, the refresh queue carries the whole row, and
+       ``vdl_sq_prep`` translates a refresh from the row alone (``saved_s1``). The
+       sink fields of a resend that is not a READ leave as zeros. Case S5.
+     - ``vdl_sq`` unit case ``retx_refresh``, which failed before the fix.
+       Planned: the top-level bitmap run of the same sequence, checked against
+       the model's memory
    * - RD-13
      - Bitmap mode, MTU 1,024, WRITE W5 at PSNs 200 to 203 from region R1. The link
        delays 200 to 203 behind 204 to 211, and the ACK for 200 that SACKs 204 to
@@ -476,11 +482,20 @@ test marked *planned* is not in the suite yet.
        retransmission cancels what has not been sent, so nothing should leave and
        the QP should stay in RTS.
      - medium
-     - Open. Proposed: the error report of a failed retransmission carries the
-       step's PSN, and the MT_ERROR op drops it when UNA has passed that PSN, as
-       the validation op drops a covered resend.
-     - Planned: top-level bitmap run with the link holding the originals back, a
-       host WQE latency of 900 cycles and a WRITE_REGION after the CQE
+     - Fixed for a resend's first preparation. The failure report from
+       ``u_err_fifo`` in ``vdl_sq_prep.v`` carried only the QPN, and MT_ERROR in
+       ``vdl_ctx_upd_mt.v`` moved the QP to ERROR with no regard to UNA. The
+       report now carries the PSN and a resend flag (MT_ERROR argument bit 32),
+       and MT_ERROR drops it once UNA has passed the PSN. Case S6. Still open: a
+       failed refresh (a stale resend prepared again, for example after the same
+       rewrite) is always reported, because its row stays taken until the error
+       retracts it, and a PSN covered only by a SACK is not recognized.
+     - ``vdl_sq`` unit case ``retx_covered``, which failed before the fix, with
+       the context's drop modelled by the bench, and ``vdl_ctx`` unit case
+       ``error_naks``, whose resend reports name PSNs on both sides of UNA and
+       whose model drops the covered ones. Planned: the top-level bitmap
+       run with the originals held back, a WQE latency of 900 cycles and a
+       WRITE_REGION after the CQE
    * - RD-14
      - Class 0 (minimum, 50 %) has one QP of single-packet 256-byte WRITEs (390 bytes
        on the wire), and class 1 (minimum, 50 %) four QPs of 4 KB packets (4,230
@@ -512,8 +527,12 @@ test marked *planned* is not in the suite yet.
        32 (the descriptor queue), which now holds 64 packets of one or two reads
        each.
      - low
-     - Open. Proposed: Sending says that a packet is checked when it is prepared,
-       one ahead within its message, with the failure reported only once the
-       packets before it have left. The bounds become 63 packets and the reads
-       of 64 packets.
-     - Review of the text only
+     - Fixed in the specification. Sending says that the next packet and the one
+       after it within its message are prepared ahead, with a failure reported
+       only once the failing packet is next. Loss recovery bounds the wait at 63
+       packets (61 admitted to the descriptor queue by ``claimed_desc`` below
+       ``DESC_DEPTH - 2`` in ``vdl_sq_issue.v`` and two in the frame builder,
+       ``FRAME_LIMIT`` in ``vdl_sq_txq.v``), fewer with long packets because of
+       ``BYTES_LIMIT`` (36,864). Memory regions bounds the reads at those of 64
+       packets, one or two each.
+     - Review of the text against the RTL only

@@ -742,8 +742,9 @@ handed to another region, and the packet's payload is read from page B.
 
 The send side holds WRITE_REGION only for work that finishes by itself. READ
 responses prepared before the change are withdrawn within 128 cycles of it. Then
-only the payload reads of packets granted before the change remain, at most 32
-(the transmit path's descriptor queue), and they take the host read latency and
+only the payload reads of packets granted before the change remain. They belong
+to at most 64 packets (62 admitted to the descriptor queue and two handed to the
+frame builder), each with one or two reads, and they take the host read latency and
 the time the transmit path needs to take their data. No QP state, pacer, window or
 grant can lengthen the wait. For example, a READ response prepared for a QP that software
 keeps in RTR no longer holds the command, and it leaves once the QP reaches RTS.
@@ -959,15 +960,21 @@ an ACK carries.
 
 Each packet that carries payload is checked against its WQE's local key, with the
 local read right, over its own bytes (the local address plus the packet's offset,
-for the packet's length), when it is prepared. A QP prepares a new packet only
-after the transmit op of the packet before it. So when packet k of a message fails,
-packets 0 to k - 1 have already been handed to the transmit path, leave as usual
+for the packet's length), when it is prepared. A QP prepares its next packet and,
+within the same message unless it is a READ, the one after it before their
+transmit ops, but a failure
+is reported only once the failing packet is the next one to be sent. So when
+packet k of a message fails, packets 0 to k - 1 have already been handed to the
+transmit path, leave as usual
 and may be placed by the peer, while packet k and every later packet of the QP never
 leave. The QP moves to ERROR with cause LOCAL_PROTECTION, and every WQE still
 outstanding completes with FLUSH (see Queue pair state machine). For example, a
 3 KB WRITE at a 1 KB MTU whose last 1 KB lies past the end of its source region
 sends its packets at offsets 0 and 1,024, and the packet at 2,048 never leaves. A
-retransmission is checked in the same way each time it is prepared. READ requests
+retransmission is checked in the same way each time it is prepared. When its
+first check fails after an ACK has moved UNA past its PSN, the failure is
+ignored and the QP stays in RTS, because the ACK cancelled the retransmission.
+READ requests
 and messages of 0 bytes carry no payload and are not checked when sent, and a
 READ's sink is checked on each of its responses (see Receiving).
 
@@ -1390,7 +1397,10 @@ with the new RTO, and an ACK that leaves nothing outstanding stops it. An expiry
 that leaves PSNs outstanding starts it again at once with the doubled timeout, so
 expiries of a QP that gets no ACK are RTO, 2 RTO, 4 RTO and so on apart, to within
 one tick. The resend each expiry causes is a transmit op that comes after the WQE
-re-read, and its frame then waits in the transmit queue behind up to 32 packets.
+re-read, and its frame then waits in the transmit queue behind up to 63 packets
+(61 in the descriptor queue and two in the frame builder). With long packets it
+waits behind fewer, because a grant is admitted only while the wire bytes queued
+and granted stay below 36,864.
 Resends of one PSN on the wire are therefore 2^backoff RTO apart only to within the
 difference of those two waits. For example, with an RTO of 1,600 cycles a resend
 that waited 500 cycles longer behind another QP's packets than the next resend is

@@ -296,8 +296,14 @@ new packet or retransmission takes no context op. It reads its row in a cycle
 without an op response, charges zero bytes and sends the packet back to
 preparation. A new packet goes back through the state loop, which prepares the
 same segment again, and a retransmission goes through a refresh queue into
-``vdl_sq_prep``, which translates it again from the re-read WQE without involving
-``vdl_sq_retx``. READ-response rows are prepared by ``vdl_sq_rdjob``, which
+``vdl_sq_prep`` without involving ``vdl_sq_retx``. The queue carries the whole row,
+and the row of a resend keeps the local address and key of its message in its sink
+fields, which leave as zeros for anything but a READ. ``vdl_sq_prep`` translates
+the refresh from that row alone, so it never reads the re-read WQE buffer or moves
+the cursor. The buffer may hold another message by then. With PSN 101 of W1 in
+row 0 and PSN 105 of W2 in row 1, the buffer holds W2, and a refresh of 101 built
+from it would carry W2's address, key and remote address (``vdl_sq`` unit case
+``retx_refresh``). READ-response rows are prepared by ``vdl_sq_rdjob``, which
 withdraws every row it offered before the flip and prepares the same response again
 (see READ responses), so the rewrite waits for a READ response only while its row is
 being withdrawn or its grant is already under way, and never for a QP that is held
@@ -431,7 +437,11 @@ about 23 cycles from its op to its offer, and the go-back took 1.40 times as lon
      - RAM, checked at release against a PSN taken again
 
 A released step ends when its validation op has run (sent or dropped because an
-ACK covered it), when translation fails, or when its QP enters ERROR. The
+ACK covered it), when translation fails, or when its QP enters ERROR. A failed
+translation is reported to the context with the step's PSN and a resend flag, and
+the MT_ERROR op drops the report once UNA has passed that PSN, because the ACK has
+cancelled the resend. A failed refresh is always reported, since its row stays
+taken until the move to ERROR retracts it. The
 validation op also stamps the bitmap round and clears the step's PSN from the
 retransmit mask, because a bitmap round can mark a hole again while its
 retransmission is still being prepared. A step therefore records, when its op

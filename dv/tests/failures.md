@@ -1609,3 +1609,42 @@ here after its fix, with its status, so that the test that found it is known.
 - Fix: a failed translation of a packet asked for ahead is not reported. It goes
   back to the state loop as past the end, so the packet is translated again once it
   is the head, and that failure is reported after the packets before it have left.
+
+## S5: a stale resend is prepared again from the WQE of another message (vdl_sq)
+
+- Stimulus: `vdl_sq` unit case `retx_refresh` (`dv/unit/sq/run.sh retx_refresh`,
+  seed 42). One QP at MTU 1,024 with four 4 KB WRITEs W0 to W3 and the ACKs held.
+  PSN 1 of W0 and PSNs 5 and 6 of W1 are marked while grants are held, so the
+  first two steps fill both retransmission rows from two WQE re-reads and the third
+  waits in a slot. A region rewrite then makes both rows stale before either grant
+  (review row RD-12).
+- Expected: every resend carries the offset, remote address and key of its own
+  message, and its payload is read from its own message's local address.
+- Seen: PSN 1 left with W1's remote address and key, and its payload was read
+  from W1's local address plus 1,024 (0x7000100400 instead of 0x7000000400).
+  `vdl_sq_prep` prepared the refresh from the per-QP re-read buffer, which held W1
+  since the step of PSN 5 had re-read it.
+- Fix: the row of a resend keeps the local address and key of its message in its
+  sink fields, the refresh queue carries the whole row, and `vdl_sq_prep`
+  translates a refresh from that row alone. The sink fields of a resend that is
+  not a READ leave the queue as zeros.
+- Status: fixed.
+
+## S6: a resend whose PSN an ACK has covered moves the QP to ERROR when its translation fails (vdl_sq, vdl_ctx)
+
+- Stimulus: `vdl_sq` unit case `retx_covered` (`dv/unit/sq/run.sh retx_covered`,
+  seed 43). One QP at MTU 1,024 with four 4 KB WRITEs and the ACKs held. PSN 1 is
+  marked, and once its retransmit op has taken it every ACK is released, so all
+  four WRITEs complete while the step waits 900 cycles for its WQE re-read. The
+  first WRITE's region has meanwhile lost the local read right (review row RD-13).
+- Expected: the QP stays in RTS, because the ACK cancelled the resend.
+- Seen: after the four CQEs the failed translation was reported to the context as
+  a plain local protection error, with no PSN, and the context model moved the
+  healthy QP to ERROR.
+- Fix: the failure report of a resend's first preparation carries its PSN and a
+  resend flag (argument bit 32 of MT_ERROR), and the MT_ERROR op drops it when
+  UNA has passed that PSN. A refresh's failure is still always reported (see
+  RD-13 in the design review).
+- Status: fixed for a resend's first preparation. The drop in `vdl_ctx` is
+  checked by the `vdl_ctx` unit case `error_naks` and is not yet run by a
+  top-level test.
