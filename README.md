@@ -60,9 +60,14 @@ What runs in this build, as exercised by `make test`:
   line later than 23 cycles after the ACK's last beat (`ack_mid_goback_*`).
 - 1,024 QP contexts in a read-modify-write pipeline with per-QPN hazard detection and forwarding,
   the bitmap pool with per-bank class reservations, the QP state machine with error flush and the
-  drained flag. Flushed WQEs complete with their own opcode and length, no placement write
-  of a QP is raised once its move to ERROR has been reported, and a receive message or READ
-  whose placement write failed completes with FLUSH (`receive_write_error`).
+  drained flag. Flushed WQEs complete with their own opcode and length, no OK send completion
+  follows a FLUSH on one QP, no placement write of a QP is raised once its move to ERROR has
+  been reported, and a receive message or READ whose placement write failed completes with
+  FLUSH (`receive_write_error`). A SEND longer than its buffer completes its RECV with
+  LOCAL_LENGTH and the requester with a remote invalid-request NAK (`send_too_long`). QPs sent
+  to ERROR by every cause while doorbells keep coming complete every WQE (`error_storm*`). A
+  READ response that is no longer awaited, such as a late or duplicated copy, is never placed
+  (`read_late_copy_*`).
 - Host side: AXI-Lite registers and commands, doorbell FIFOs, 64 completion queues with fenced
   CQE writes, ring indexes masked to each ring's size, overflow handling and interrupt
   moderation. The AXI4 master has 64 tagged reads, freed at their last beat, and a 64 KB
@@ -84,8 +89,11 @@ What runs in this build, as exercised by `make test`:
   and a receive parser that never stalls the MAC and drops with a counted reason.
 - Scheduler with eight exact, minimum or best-effort classes, deficit round robin among the QPs
   of a class with per-QP deficits charged at the grant, per-QP pacers and the reserved slot for
-  ACKs and for READ responses whose class and QP have deficit. The top-level tests run 1 to
-  1,024 QPs per instance (`qps_*`).
+  ACKs and for READ responses whose class and QP have deficit. `vdl_sq` prepares a QP's next
+  packet while its grant waits and grants are admitted by the wire bytes queued, so a QP's
+  rate is set by its deficit and not by the loop latency (`qps_mtus_alone`, ten QPs of MTU 256
+  to 4,096, and `qps_drr_1024`). The top-level tests run 1 to 1,024 QPs per instance
+  (`qps_*`).
 - Counters per class and for 64 selected QPs, with retransmissions counted by cause. The JTAG
   TAP takes an atomic snapshot of one QP, which OpenOCD reads out through a remote_bitbang
   server in the `vdl_obs` testbench and in the top-level testbench while both instances carry
