@@ -225,14 +225,25 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   that grant waits, so a QP's rate is set by its deficit. After the last packet of a message
   the next message is prepared only once that packet's op has passed, so a QP of
   single-packet messages sends one packet per pass of that loop, and the scheduler does not
-  wait for it meanwhile. Beside such a class, four 4,096-byte QPs keep the line of the
-  `vdl_sq` unit bench only 86.2 % busy (`share_away_single`, case S2, cause not found). A
-  class of one 256-byte QP and one 4,096-byte QP beside eight 4,096-byte QPs at the same
-  share gets 38.9 % of the bytes with payload reads of up to 1,000 cycles, not 50 %
-  (`share_small_mtu_slow`, case S1). A QP
-  that catches up on missed rounds can send four 1 KB packets in a row, which at b can fill
-  the places shared by QPs that wait for page-list reads, so that another waiting QP's packet
-  is dropped (case S3, seen once with an earlier build, not with the design in the tree).
+  wait for it meanwhile. A minimum class whose only QP sends such messages therefore gets far
+  less than its share beside a class of 4,096-byte QPs: 3.6 % of the bytes against a minimum of
+  50 % in `qps_share_away_single`, which checks only the other class (review row RD-14, open).
+  In the `vdl_sq` unit bench the same mix keeps the line only 86.2 % busy
+  (`share_away_single`, case S2, cause not found). A class of one 256-byte QP and one
+  4,096-byte QP beside eight 4,096-byte QPs at the same share gets 38.9 % of the bytes with
+  payload reads of up to 1,000 cycles, not 50 % (`share_small_mtu_slow`, case S1). A QP that
+  catches up on missed rounds can send four 1 KB packets in a row, which at b can fill the
+  places shared by QPs that wait for page-list reads, so that another waiting QP's packet is
+  dropped (case S3, seen once with an earlier build, not with the design in the tree).
+- A resend whose translation fails is ignored once UNA has passed its PSN, but a stale resend
+  prepared again after a region rewrite still reports its failure, and a PSN covered only by a
+  SACK is not recognised, so such a failure can still move a healthy QP to ERROR (review row
+  RD-13). The fixes of RD-12 and RD-13 are checked by `vdl_sq` and `vdl_ctx` unit cases
+  (`retx_refresh`, `retx_covered`, `error_naks`), not yet by a top-level test.
+- A READ response waits while an earlier report of its QP is at the context, so that a copy
+  right behind its original is judged after UNA has moved. This costs a context round trip
+  per response of one QP. At 4 KB MTU `read_goodput` is unchanged, and READs at small MTUs
+  were not measured.
 - In duplicate-ACK mode a lost resend is brought back only by the RTO, which also resends the
   PSNs still in flight, and the duplicate ACKs sent before its copy arrived then start a second
   recovery that resends UNA once more, as the specification asks. So each lost resend costs six
