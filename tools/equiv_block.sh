@@ -20,7 +20,11 @@ start=$SECONDS
 result() {
   local verdict=$1
   shift
-  echo "$name $verdict $((SECONDS - start)) s${*:+ ($*)}" | tee "$dir/result.txt"
+  local line="$name $verdict $((SECONDS - start)) s${*:+ ($*)}"
+  echo "$line"
+
+  # An empty result.txt would pass make equiv and never be redone, so a failed write (a full disk) stops here
+  echo "$line" >"$dir/result.txt" || { rm -f "$dir/result.txt"; exit 1; }
   exit 0
 }
 
