@@ -29,6 +29,10 @@ ASAP7, and serves 1,024 queue pairs with a 128-PSN selective-repeat window.
                                           vdl_obs: counters and the JTAG TAP snapshot
 ```
 
+This tree is release 1.0 of vidalia-rdma. `.ci/run` passed on commit f2e5af7, and the last
+RTL change after it passed the runs named under Known issues. What was run and what was not is
+given with each result below.
+
 Every unit is described in `doc/microarchitecture.rst`. What is seen at the ports and
 registers is specified in `doc/interface.rst`, and software uses `sw/include/vdl_regs.h`.
 
@@ -134,10 +138,10 @@ mutants. It prints each stage's time and fails if any stage fails. A formal proo
 runs only when what it reads has changed since its recorded pass (`formal/proofs.tsv`,
 `dv/mutants/proofs.tsv`). A recorded pass is valid only for identical inputs, because every file
 the proof reads and the prover's version are hashed with SHA-256, and any change runs the proof
-again. `FORMAL_PROVE_ALL=1` and `MUTANT_PROVE_ALL=1` run every proof. A whole `.ci/run` of this tree
-from a clean clone with an empty HOME took 20 minutes 42 seconds on this eight-core machine
-(138 processor-minutes), and one of a slightly earlier tree took 67 minutes on two cores
-(see Continuous integration in `doc/verification.rst`). The tool
+again. `FORMAL_PROVE_ALL=1` and `MUTANT_PROVE_ALL=1` run every proof. The last whole `.ci/run`, of commit
+f2e5af7 from a clean clone with an empty HOME, passed in 56 minutes 45 seconds on this
+eight-core machine while other heavy jobs shared it (see Known issues and Continuous
+integration in `doc/verification.rst`). The tool
 versions and which tool runs each step are in `tools/README.rst`.
 
 ## Measured results
@@ -258,9 +262,10 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 - Every write uses AWID 0 and at most 16 CQE writes wait for their responses, so once a slow
   write response has 16 CQE writes behind it, the CQEs of every QP wait for it, as the
   specification states (case I1, `completion_isolation`).
-- No test has shown the host port with 64 reads outstanding. Under 128 QP pairs both ways with
-  host reads of 900 to 1,000 cycles, at most 60 ARIDs were open at once at a and 57 at b, though
-  each kind of read reached its own share of the 64 at some time (case B1, `axi_reads_64`).
+- `axi_reads_64` asks for 64 host reads open at once on either side. In the last CI run, of
+  commit f2e5af7, b reached 64 and a 60, its ceiling in that load because a receives no SENDs,
+  so the test passed. It stays listed (case B1) because it has not run on the RTL changes made
+  after that commit.
 - The specification names no event that sets REMOTE_SEQUENCE, leaves open
   which frames the packet and byte counters count, and does not state what a payload read
   error leaves on the line, the transport length rules of the LENGTH drop, or whether receive
@@ -271,50 +276,44 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 - A READ response that places no payload carries the fence of the write before it, and its QP
   is then woken only once the newest such fence has completed, which can be a write of another
   QP. The `vdl_sq` unit test `cmplq` covers two READs that share one fence number.
-- Lint, elab and test take 18 minutes on eight cores, against an aim of about ten, because the
-  top-level suite alone takes 90 processor-minutes. The whole `.ci/run` meets its aims (20
-  minutes 42 seconds on eight cores, 67 minutes on two). The two-core figure is of the tree
-  before the receive-path bounds, the `vdl_rxo` input slice and the tests of the review
-  findings, which add about 5 processor-minutes, and it ran with no cached proof for the
-  timeout-mode change of `vdl_ctx`.
+- The last `.ci/run` (commit f2e5af7, clean clone, empty HOME) passed in 56 minutes 45 seconds
+  on this eight-core machine while three layouts, a full-size synthesis and other test runs
+  shared it (load of 15 to 22), so that time is not a measure of CI on its own. The top-level
+  suite now takes about 91 processor-minutes. On an idle machine an earlier tree took 20 minutes
+  42 seconds on eight cores and 67 minutes on two, and lint, elab and test took 18 minutes
+  against an aim of about ten.
+- After that CI run the RTL of `vdl_sq` and `vdl_ctx` changed once more (the per-row sources of
+  stale resends and the covered-resend check, review rows RD-12 and RD-13). For that change the
+  `vdl_sq` and `vdl_ctx` unit suites and 65 top-level runs of the error, protection, region
+  rewrite, loss, target 2 and 3, goodput and `qps_mtus_alone` tests passed, and the gate-level
+  run below is of it. The rest of the suite has not run on it.
 - Layout (`make pnr`) uses changed views of the platform's fakeram7 and fakeregfile macros,
   which `syn/macro_views.py` writes into the build folder with the M4 supply straps moved clear
   of the pin column, because the router cannot reach pins 24 nm from a strap without spacing
-  violations. With them, eight common blocks, nine units and `vdl_sq_fetch`, `vdl_sq_main`,
-  `vdl_sq_rdjob` and `vdl_sq_prep` close at both corners (`syn/README.rst`, `make pnr PNR_BLOCK=...`).
-  `vdl_rxo` missed setup at WC by 359 ps on a path from `rxp_rxo_pkt_qpn` to
-  `rxo_rxp_pkt_ready`. A register slice at its packet input now cuts that path (synthesis
-  +7 ps), and its layout has not been run again.
-  `vdl_mpt` closes at both corners (setup 251.2 ps at WC, hold 14.5 ps at BC,
-  `make pnr PNR_BLOCK=mpt`) now that its port delays count from the clock at one of its own
-  flops, because its clock tree reaches the flops 578 to 995 ps after the edge. With the delays
-  counted from the edge, its first layout missed hold by 846 ps. Its ports must be timed again
+  violations. With them, eight common blocks, ten units and all seven parts of `vdl_sq`
+  close at WC and BC with no open or DRC violation (`syn/README.rst`,
+  `make pnr PNR_BLOCK=...`). `vdl_sched` does not. After its class settings were registered, its
+  second layout met timing after the clock tree but ended with 196 router violations when the
+  disk filled, and its third, of the prepared-row grant loop, stopped in global routing for
+  congestion (2,014,588 tracks of overflow, 45 % of the die over capacity). Each class runs four
+  searches over the 1,024 QP bits, so every ready bit reaches 32 search trees across the die,
+  and the RTL must cut that wiring before the unit can be laid out. Several rows are of older
+  commits than the final RTL (the table in `syn/README.rst` names each): `vdl_sq_issue`,
+  `vdl_sq_retx`, `vdl_sq_main` and `vdl_sq_prep` predate the last changes of the grant loop or
+  of RD-12, and `vdl_rxp` and `vdl_host` are of a commit the table does not record. Large
+  blocks count their port delays from one of their own flops, so their ports must be timed again
   against the real neighbours when `vdl_top` is laid out whole.
-  `vdl_sched` misses setup by 750.7 ps after placement, on a 42-level path from
-  `host_cfg_class_share` to `grant_kind_q` that synthesis estimated at +4 ps. Its one layout was
-  stopped for time after the clock tree with 5,596 endpoints failing, and the path needs an RTL
-  change. `vdl_sq_issue` and `vdl_sq_cmpl` were stopped for time during global routing, with
-  timing met after the clock tree, and `vdl_sq_retx` was not started. The layout
-  figures of `vdl_mpt`, `vdl_sched`, `vdl_sq_prep` and `vdl_loss` are of the RTL of commit ee031af;
-  the RTL of
-  `rtl/sched`, `rtl/sq`, `rtl/rxo` and `rtl/mpt` may have changed since.
 - `make equiv` proves the synthesized netlists of all 12 units and 8 common blocks equal to their
-  RTL on this design (28 proved, 0 failed, with the routed `vdl_crc32_64`). `vdl_sq` is proved in
-  parts, its top with its seven children as black boxes and each child alone, so what is proved is
-  a netlist built of those parts. The flat `vdl_sq` netlist of `make synth` still leaves compare
-  points undecided in its budget, and `vdl_top` is checked unit by unit and not as one design.
-  `make equiv` also proves the routed netlist of every block of `make pnr-summary`, and lays out
-  a block first where that netlist is missing.
-  On the RTL of commit ee031af the routed netlists of `vdl_mpt`, `vdl_loss`, `vdl_sq_prep` and the
-  eight common blocks are proved (`make equiv-routed`, 11 proved, 0 failed). The routed netlists
-  of the other blocks of the layout table have not been checked.
-- `make gls` was run on the netlist of `make synth-top` for the RTL of commit `ee031af`, and
-  passed: the reset check from X (every AXI and stream output low in reset, every control
-  output known for 4,608 cycles after it) and `write_basic`, `write_both` and
-  `read_send_basic` (WRITE, SEND and READ both ways) with the netlist as side a and RTL as
-  side b. Each test gave the same cycle count and, byte for byte, the same packet capture as
-  with RTL on both sides. No other test has run on this netlist, the tests run in two states so
-  only the reset check looks for X, and later RTL changes have not run at gate level.
+  RTL. `vdl_sq` is proved in parts, its top with its seven children as black boxes and each child
+  alone, and `vdl_top` is checked unit by unit and not as one design. The routed netlists of
+  every laid-out block except `vdl_rxp` and `vdl_host` are proved equal to their RTL, each on
+  the commit of its layout (`make equiv-routed`, table in `syn/README.rst`). None of the routed
+  netlists has run in a test.
+- `make gls` on the netlist of `make synth-top` for commit e4bcceb passed: the reset check from
+  X (every AXI and stream output low in reset, every control output known for 4,608 cycles after
+  it) and `write_basic`, `write_both` and `read_send_basic` (WRITE, SEND and READ both ways)
+  with the netlist as side a and RTL as side b. No other test has run on this netlist, and the
+  tests run in two states, so only the reset check looks for X.
 - Two mutants (M21, M27) are waived with reasons in `dv/mutants/waivers.tsv`, and five
   proofs (M08, M14, M15, M17, M30) hold only at reduced sizes or behind a wrapper, as
   `doc/verification.rst` states (M08 also passed once at full size).
