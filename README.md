@@ -300,7 +300,10 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   and the RTL must cut that wiring before the unit can be laid out. Several rows are of older
   commits than the final RTL (the table in `syn/README.rst` names each): `vdl_sq_issue`,
   `vdl_sq_retx`, `vdl_sq_main` and `vdl_sq_prep` predate the last changes of the grant loop or
-  of RD-12, and `vdl_rxp` and `vdl_host` are of a commit the table does not record. Large
+  of RD-12, and `vdl_rxp` and `vdl_host` are of a commit the table does not record. A
+  layout of `vdl_sq_issue` on commit f2e5af7 (180,286 cells with the prepared rows) also passed,
+  with setup slack of 56.5 ps at WC and 493.1 ps at BC and hold slack of 35.7 and 22.9 ps, but
+  its routed netlist was not proved and its row still gives the layout of commit 35cd196. Large
   blocks count their port delays from one of their own flops, so their ports must be timed again
   against the real neighbours when `vdl_top` is laid out whole.
 - `make equiv` proves the synthesized netlists of all 12 units and 8 common blocks equal to their
