@@ -26,7 +26,8 @@ Modules
        reset.
    * - ``vdl_ram_1p``
      - ``WIDTH``, ``DEPTH``, ``ADDR_W``
-     - ``rd_data`` one cycle after ``en`` with ``wr_en`` low
+     - ``rd_data`` one cycle after ``en`` with ``wr_en`` low, held until the
+       next ``en``
      - ``rd_data`` is undefined after a write until the next read. Contents are
        not reset.
    * - ``vdl_fifo``

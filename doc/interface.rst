@@ -220,8 +220,8 @@ which is byte 42 of the second beat. A frame is 110 bytes plus the payload.
      - 24 bits in bytes 13-15. A SEND or WRITE with immediate carries the
        number of its message among the QP's SEND and WRITE-with-immediate
        messages, from 0. Other requests carry the number of the message among
-       all the QP's messages. An ACK or NAK carries the responder's count of
-       completed SEND and WRITE-with-immediate messages.
+       all the QP's messages. An ACK or NAK carries the number of SEND and
+       WRITE-with-immediate messages whose last PSN EPSN has passed.
    * - 16-19
      - Offset
      - Byte offset of this packet's payload within the message
@@ -321,8 +321,9 @@ Registers
      - CTRL
      - RW
      - 0
-     - Bit 0 TX_ENABLE, bit 1 RX_ENABLE. With RX_ENABLE low, frames are dropped
-       and counted (NOT_READY).
+     - Bit 0 TX_ENABLE, bit 1 RX_ENABLE. With TX_ENABLE low nothing is granted
+       and no frame is started, ACKs and NAKs included. A frame under way
+       finishes. With RX_ENABLE low, frames are dropped and counted (NOT_READY).
    * - 0x0008
      - STATUS
      - RO
@@ -530,7 +531,10 @@ A refused command changes nothing. MODIFY_QP checks the state transition first,
 then which groups may change in the present state, then the values, and reports
 the first failure. Ring sizes count as values, so a MODIFY_QP of a QP in RTS
 that sets SQ with a log2 size of 13 returns BAD_FIELD, and the same in INIT
-returns BAD_ARG.
+returns BAD_ARG. WRITE_REGION returns BAD_ARG for an index of 4,096 or more
+and, for a valid region, for a key whose low 12 bits differ from the index, a
+range that wraps the address space, or a page-list address that is not 64-byte
+aligned.
 
 Modify QP
 ~~~~~~~~~
@@ -627,10 +631,17 @@ Queue pair state machine
      - Sends and receives.
    * - ERROR (4)
      - RESET once drained
-     - Nothing is placed or sent. Frames for the QP are dropped (QP_STATE).
+     - Nothing is granted. A packet granted before the move leaves once its
+       payload has been read, before the QP shows drained. Frames for the QP
+       are dropped (QP_STATE).
 
-A move from RTR to RESET drops the READ requests the QP has executed and not
-yet answered (see Receiving). Any state may also move to ERROR by MODIFY_QP. A QP enters ERROR on its own on a
+A move to RESET ends the QP's outstanding WQEs and the READ requests it has
+executed. Once the command has completed, none of them completes and nothing of
+them is used, placed or sent, on this connection or on the one the QP is later
+set up for. After a move to RESET, software must write the SQ and RQ groups
+again before it rings a doorbell of the QP.
+
+Any state may also move to ERROR by MODIFY_QP. A QP enters ERROR on its own on a
 retry or RNR limit, a NAK for remote access or invalid request, a local
 protection failure, an AXI error on one of its transfers, an overflow of one of
 its CQs, or a protection failure of a received packet or of a READ response's
@@ -644,10 +655,11 @@ completes with FLUSH. For example, if WRITEs 8 to 10 are acknowledged while READ
 before them waits for the placement writes of its responses and the QP then enters
 ERROR, all four complete with FLUSH. An OK send completion therefore never follows
 a FLUSH on one QP. The receive WQE of a SEND longer than its buffer is the one
-exception to FLUSH (see Work requests). A FLUSH CQE carries the
-opcode and byte length of its own WQE. WQEs that were not yet fetched when the QP
+exception to FLUSH (see Work requests). The FLUSH CQE of a send WQE carries the
+opcode and byte length of its WQE. WQEs that were not yet fetched when the QP
 entered ERROR, and WQEs posted while it is in ERROR, are still read from the SQ
 ring for that reason, so the ring must stay readable until the QP shows drained.
+A receive WQE flushed without a message completes as RECV with byte length 0.
 
 Once the block has recorded a QP's move to ERROR, no new placement write of the
 QP is requested, so a write lands after ``QUERY_QP`` shows ERROR only if it was
@@ -804,13 +816,14 @@ longer than its receive buffer moves the QP to ERROR with cause LOCAL_LENGTH, an
 nothing of it lands past the buffer. A packet of the SEND that would write past
 the end is not placed and is handled as a request that fails its protection check
 (see Receiving), with an invalid request NAK for its PSN. Packets of the SEND
-accepted before it are placed as usual. In the flush that follows, the receive WQE
+accepted before it are placed only where their placement writes were requested
+before the move to ERROR was recorded. In the flush that follows, the receive WQE
 of that SEND completes with status LOCAL_LENGTH and byte length 0, in its place in
 RQ order, and every other outstanding receive WQE with FLUSH. At the requester the
 NAK moves the QP to ERROR with cause REMOTE_INVALID, and the SEND completes with
 FLUSH like every other outstanding WQE. For example, a SEND of 5,000 bytes at a
-1 KB MTU into a 3,000-byte buffer has its first two packets placed, the NAK names
-the PSN of its third packet, and the RECV completes with LOCAL_LENGTH.
+1 KB MTU into a 3,000-byte buffer has at most its first two packets placed, the
+NAK names the PSN of its third packet, and the RECV completes with LOCAL_LENGTH.
 
 Completion queues
 -----------------
@@ -857,7 +870,8 @@ memory.
    * - 3
      - RNR_EXCEEDED
    * - 4
-     - REMOTE_ACCESS: the peer NAKed a protection failure
+     - REMOTE_ACCESS: a protection failure, NAKed by the peer or found in a
+       request or READ response source at this responder
    * - 5
      - REMOTE_INVALID: the peer NAKed an invalid request
    * - 6
@@ -1088,15 +1102,14 @@ is back, and the first new request accepted in order ends it. A NAK that names a
 PSN the requester has not sent yet marks nothing there.
 
 A READ request executed while its QP is in RTR keeps its job, and its responses
-wait until the QP reaches RTS. If the QP is moved to RESET instead, every READ
-request it has executed is dropped. None of their responses is sent, on this
-connection or on the one the QP is later set up for, and their jobs are free again
-within a bounded time, whether the request had a job yet or was still waiting for
-earlier placement writes. The same holds for a QP moved to ERROR, after which
-only responses already handed to the transmit path can leave. A READ request
-executed after the QP was set up again is answered, however soon after the reset
-that happens and however many requests of the old connection are still waiting.
-WRITE_REGION never waits for a response of a reset QP.
+wait until the QP reaches RTS. If the QP is moved to RESET instead, the requests
+it has executed end with the move (see Queue pair state machine), and their jobs
+are free again within a bounded time, whether the request had a job yet or was
+still waiting for earlier placement writes. A move to ERROR frees the jobs in the
+same way. A READ request executed after the QP was set up again is answered,
+however soon after the reset that happens and however many requests of the old
+connection are still waiting. WRITE_REGION never waits for a response of a reset
+QP.
 
 A READ response is placed only if its PSN lies from UNA up to the last PSN sent.
 Any other response is a late duplicate, which is never placed, whether its sink
@@ -1140,7 +1153,8 @@ ERROR with cause REMOTE_ACCESS, or AXI_ERROR when a page-list read failed, as a
 failed request would. The NAK is meaningful to the requester, since UNA passes a
 READ PSN only on that PSN's own response. It moves its QP to ERROR with
 REMOTE_ACCESS and flushes, and the responses that arrived before the NAK are placed
-as usual. For example, software moves a region to new pages under a fresh key
+only where their placement writes were requested before the move to ERROR was
+recorded. For example, software moves a region to new pages under a fresh key
 while a request at PSN 200 for 16 responses is being answered. If response 203
 has left and 204 is checked after the change, the responder sends a NAK for 204.
 
@@ -1243,7 +1257,8 @@ bank. A QP may hold at most its pool cap (0, 1 or 2) of blocks, and with a cap o
 (``CLASS_POOL``) are counted per bank. A class may always take a block in a bank
 while it holds fewer than its reservation there, and beyond that, up to its limit,
 only while that bank's free blocks exceed the other classes' unused reservations
-there. Blocks are returned when EPSN passes them and when the QP enters ERROR.
+there. Blocks are returned when EPSN passes them and when the QP enters ERROR or
+RESET.
 In-order packets never need a block, so a full pool slows a QP but cannot deadlock
 it.
 
@@ -1415,10 +1430,12 @@ bytes actually sent (frame plus preamble, FCS and gap). Each class's quantum is
 proportional to its share, a visit sends one packet, and when no backlogged class
 has a positive deficit every backlogged class receives its quantum at once.
 Service is therefore spread evenly across each round. An exact class is also
-capped at its rate. Best-effort classes are served only when no exact or minimum
-class can send. A QP is eligible when it is in RTS, its pacer allows it, and it
-has a retransmission or a READ response ready, or a new packet ready and its
-window open. A QP that cannot use its turn never costs the others a slot.
+capped at its rate. Best-effort classes share what the exact and minimum classes
+leave by the same deficit round robin, with quanta from their shares.
+A class of share 0 SHARE0_RULE.
+A QP is eligible when it is in RTS, its pacer allows it, and it has a
+retransmission or a READ response ready, or a new packet ready and its window
+open. A QP that cannot use its turn never costs the others a slot.
 
 Within a class, QPs are served by deficit round robin on the same bytes. Each QP
 has a deficit and receives a quantum of 4,230 bytes (the longest frame on the
@@ -1582,14 +1599,16 @@ DUPLICATE.
    * - 3
      - ETHERTYPE
    * - 4
-     - IP_HEADER (version, IHL, protocol, total length, destination not
-       ``IP_ADDR``)
+     - IP_HEADER (version, IHL, protocol, destination not ``IP_ADDR``)
    * - 5
      - IP_CHECKSUM
    * - 6
      - UDP_PORT
    * - 7
-     - LENGTH (UDP length or transport length rules)
+     - LENGTH (a frame shorter than 110 bytes, an IPv4 total length or UDP
+       length that disagrees with the frame, or a payload rule: no payload on a
+       READ request, ACK or NAK, a payload on the FIRST and MIDDLE packets of a
+       SEND, WRITE or READ response, and at most 4,096 bytes)
    * - 8
      - CRC
    * - 9
@@ -1608,7 +1627,7 @@ DUPLICATE.
      - QP_STATE
 
 When a frame fails several checks, the reason counted is the first in the order of
-this table, except that payload length rules (LENGTH) are checked after OPCODE
+this table, except that the payload rules of LENGTH are checked after OPCODE
 and before QPN. Every request frame handed on to placement holds a receive buffer
 slot until its payload has been read, whether or not it has payload.
 
@@ -1680,10 +1699,10 @@ Requests that meet
        change unless its grant was already under way. Every payload read through
        the old entry has returned its data before the command completes (see
        Memory regions).
-   * - MODIFY_QP from RTR to RESET and READ requests the QP has executed
-     - Every one of them is dropped, including a request still waiting for earlier
-       placement writes, and none of its responses is sent. A request executed
-       after the QP is set up again is answered (see Receiving).
+   * - MODIFY_QP to RESET and the QP's outstanding WQEs and executed READ
+       requests
+     - They end with the move (see Queue pair state machine). A READ request
+       executed after the QP is set up again is answered (see Receiving).
    * - ``CQ_CI`` write and a CQE write to that CQ
      - The consumer index is applied first.
    * - Two QPs and one bitmap block (one frees it, the other takes it)
@@ -1732,11 +1751,12 @@ manufacturer. A chip that carries a JEDEC identity sets the parameter.
 The request crosses to the core clock and the completion back by a four-phase
 handshake. A capture returns all ones in the low 32 bits and zeros elsewhere (the
 not-ready pattern) until the snapshot has finished, and the same snapshot on every
-later capture until the next Update-DR of SNAP_QPN. The TAP never captures data
-from a snapshot that did not finish:
+later capture until the next Update-DR of SNAP_QPN or one of the resets below.
+The TAP never captures data from a snapshot that did not finish:
 
 * A TAP reset drops the request. The core side completes the op it started but
-  never hands its result over.
+  never hands its result over. A TAP reset also withdraws a finished snapshot, so
+  captures return the not-ready pattern until the next snapshot has finished.
 * A core reset keeps the last finished snapshot in the core's snapshot register,
   so a capture in the first two ``tck`` cycles after it returns that snapshot or
   the not-ready pattern. Later captures return the not-ready pattern.
