@@ -53,5 +53,7 @@ bool run_rdadmit_test(const std::string& test, Bench& b, bool* ok);
 bool run_iso_test(const std::string& test, Bench& b, bool* ok);
 // Tests of tb_tests_storm.cpp
 bool run_storm_test(const std::string& test, Bench& b, bool* ok);
+// Tests of tb_tests_share0.cpp
+bool run_share0_test(const std::string& test, Bench& b, bool* ok);
 
 }  // namespace tb
