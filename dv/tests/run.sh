@@ -88,10 +88,20 @@ build_rtl() {
     echo "RTL testbench build failed, see $mdir.log"
 }
 
-declare -A known
+# Known issues: name, "pattern", reason. A line of another form fails the run.
+declare -A known known_pattern
+bad_known=0
 if [ -f dv/tests/known_issues.txt ]; then
-  while read -r name reason; do
-    [ -n "$name" ] && [ "${name:0:1}" != "#" ] && known[$name]=$reason
+  row_form='^([^[:space:]]+)[[:space:]]+"([^"]+)"[[:space:]]+(.+)$'
+  while IFS= read -r row; do
+    [[ $row =~ ^[[:space:]]*(#|$) ]] && continue
+    if [[ $row =~ $row_form ]]; then
+      known[${BASH_REMATCH[1]}]=${BASH_REMATCH[3]}
+      known_pattern[${BASH_REMATCH[1]}]=${BASH_REMATCH[2]}
+    else
+      echo "FAIL dv/tests/known_issues.txt: unparsed line: $row"
+      bad_known=$((bad_known + 1))
+    fi
   done <dv/tests/known_issues.txt
 fi
 
@@ -171,31 +181,46 @@ wait "$build_pid"
 for line in "${ordered[@]}"; do model_only "$line" || printf '%s\n' "$line"; done |
   xargs -P "$jobs" -I{} bash -c 'run_one {}'
 
+# A listed test is a known issue only when the testbench itself gave the verdict, every error
+# it printed was printed (at most 20 are) and every one matches the listed pattern
+known_failure() {
+  local name=$1 log=$2 pattern=${known_pattern[$1]} verdict count printed
+  verdict=$(grep -m 1 -E "^FAIL $name \(seed [0-9]+, [0-9]+ errors\)$" "$log") || return 1
+  count=$(sed -E 's/.*, ([0-9]+) errors\)$/\1/' <<<"$verdict")
+  printed=$(grep -c '^ERROR ' "$log")
+  [ "$count" -gt 0 ] && [ "$count" = "$printed" ] || return 1
+  ! grep '^ERROR ' "$log" | grep -q -v -E -- "$pattern"
+}
+
 passed=0
-failed=0
+failed=$bad_known
 issues=0
 for line in "${lines[@]}"; do
   read -r name _ <<<"$line"
   log=$out/$name.log
   time=$(grep -o '^time [0-9]* s' "$log" 2>/dev/null | tail -n 1 | cut -d' ' -f2)
   grep -h -E '^(goodput|TARGET|recovery)' "$log" 2>/dev/null
+  reason=$(grep -m 1 -E '^(ERROR|FAIL)' "$log" 2>/dev/null)
   if grep -q "^FAIL $name (time-out" "$log" 2>/dev/null; then
     failed=$((failed + 1))
     echo "FAIL $name (${time:-?} s) cut short after $limit s of wall time"
   elif grep -q "^PASS $name" "$log" 2>/dev/null && ! grep -q "^FAIL $name" "$log"; then
-    passed=$((passed + 1))
     if [ -n "${known[$name]+x}" ]; then
-      echo "PASS $name (${time:-?} s, listed as a known issue)"
+      failed=$((failed + 1))
+      echo "FAIL $name (${time:-?} s) passes, so its line in dv/tests/known_issues.txt must go"
     else
+      passed=$((passed + 1))
       echo "PASS $name (${time:-?} s)"
     fi
-  elif [ -n "${known[$name]+x}" ]; then
+  elif [ -n "${known[$name]+x}" ] && known_failure "$name" "$log"; then
     issues=$((issues + 1))
-    reason=$(grep -m 1 -E '^(ERROR|FAIL)' "$log" 2>/dev/null)
-    echo "KNOWN $name: ${known[$name]} (first: ${reason:-no result line})"
+    echo "KNOWN $name: ${known[$name]} (first: $reason)"
+  elif [ -n "${known[$name]+x}" ]; then
+    failed=$((failed + 1))
+    unmatched=$(grep '^ERROR ' "$log" 2>/dev/null | grep -m 1 -v -E -- "${known_pattern[$name]}")
+    echo "FAIL $name (${time:-?} s) listed as a known issue, but not for this failure: ${unmatched:-${reason:-no result line}}"
   else
     failed=$((failed + 1))
-    reason=$(grep -m 1 -E '^(ERROR|FAIL)' "$log" 2>/dev/null)
     echo "FAIL $name (${time:-?} s) ${reason:-no result line}"
   fi
 done

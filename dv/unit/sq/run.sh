@@ -189,20 +189,46 @@ for entry in "${tests[@]}"; do
 done | xargs -d '\n' -n 1 -P "$jobs" bash -c \
   'set -- $1; name=$1; shift; "$@" +verilator+rand+reset+2 +verilator+seed+5 >"'"$out"'/$name.log" 2>&1; echo $? >"'"$out"'/$name.status"' _
 
-# Results in list order. A case listed in dv/tests/known_issues.txt that fails is reported as
-# known, as in the top-level suite.
+# Results in list order. A case listed in dv/tests/known_issues.txt (name, "pattern", reason) is a
+# known issue only when it ends with its own FAIL line, every mismatch it counted was printed (at
+# most 12 are) and every one matches the pattern. Any other failure of it, or a pass, fails the run.
+row_form='^([^[:space:]]+)[[:space:]]+"([^"]+)"[[:space:]]+(.+)$'
+declare -A known known_pattern
+while IFS= read -r row; do
+  [[ $row =~ $row_form ]] || continue
+  known[${BASH_REMATCH[1]}]=${BASH_REMATCH[3]}
+  known_pattern[${BASH_REMATCH[1]}]=${BASH_REMATCH[2]}
+done <dv/tests/known_issues.txt
+known_failure() {
+  local name=$1 log=$2 verdict count printed
+  verdict=$(grep -m 1 -E "^FAIL $name \([0-9]+ mismatches\)$" "$log") || return 1
+  count=$(sed -E 's/.*\(([0-9]+) mismatches\)$/\1/' <<<"$verdict")
+  printed=$(grep -c '^  mismatch at ' "$log")
+  [ "$count" -gt 0 ] && [ "$count" = "$printed" ] || return 1
+  ! grep '^  mismatch at ' "$log" | grep -q -v -E -- "${known_pattern[$name]}"
+}
+
 passed=0
 failed=0
 for entry in "${tests[@]}"; do
   name=${entry%%|*}
+  log=$out/$name.log
   if [ "$(cat "$out/$name.status" 2>/dev/null)" = 0 ]; then
-    passed=$((passed + 1))
-  elif grep -q "^$name " dv/tests/known_issues.txt; then
-    echo "KNOWN $name: $(grep "^$name " dv/tests/known_issues.txt | sed "s/^$name *//")"
+    if [ -n "${known[$name]+x}" ]; then
+      failed=$((failed + 1))
+      echo "FAIL $name passes, so its line in dv/tests/known_issues.txt must go"
+    else
+      passed=$((passed + 1))
+    fi
+  elif [ -n "${known[$name]+x}" ] && known_failure "$name" "$log"; then
+    echo "KNOWN $name: ${known[$name]}"
+  elif [ -n "${known[$name]+x}" ]; then
+    failed=$((failed + 1))
+    echo "FAIL $name is listed as a known issue, but not for this failure"
   else
     failed=$((failed + 1))
   fi
-  tail -n 14 "$out/$name.log"
+  tail -n 14 "$log"
 done
 
 echo "$passed passed, $failed failed"
