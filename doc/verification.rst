@@ -171,8 +171,17 @@ counts are left out, and counts left over from earlier runs are never read.
 
 A test line is a name, a seed and ``--key=value`` arguments. An argument that the
 test does not read fails the run, so a misspelt option cannot pass silently.
-Tests named in ``dv/tests/known_issues.txt`` still run and are reported as known
-issues, with the reason from that file, and do not count as failures.
+Tests named in ``dv/tests/known_issues.txt`` still run. Each row there holds the
+test's name, a pattern in double quotes (an extended regular expression) and the
+reason. A listed test that fails is reported as KNOWN, and not counted as a
+failure, only when the testbench printed its own ``FAIL`` line, every error it
+counted was printed (the log keeps the first 20), and every ``ERROR`` line matches
+the pattern. Any other failure of a listed test fails the run, and so does a pass,
+because the row must then go. For example, ``msn_after_hole`` is known while each
+of its errors is an ACK whose MSN is one short, and a memory mismatch in the same
+run fails it. The vdl_sq unit runner reads its listed cases from the same file and
+applies the same rule to the ``mismatch`` lines of its benches, which print the
+first 12.
 
 Tests
 -----
@@ -1297,6 +1306,75 @@ The results on the present RTL, with JOBS=2 under ``taskset -c 0-5``, are below.
      - Both pass with packets at offsets 0 and 1,024 on the wire and none at
        2,048. In the RTL run packet 1 leaves 4,512 cycles after packet 0, so it
        waits for its pacer. 4 s of processor time for the RTL run.
+
+Classes of share 0 and the ACK message count
+--------------------------------------------
+
+These tests live in ``dv/tb/tb_tests_share0.cpp``. The share-0 tests turn every
+class off at both ends (``CLASS_CFG`` = 3) and then set only the classes they
+use, with one QP pair per class at MTU 1,024. Every data frame that a sends is
+charged its wire length on a's port, as in the many-QP tests. Data and
+completions are checked by the scoreboard as in every test, exactly for the QPs
+whose WQEs all completed and as old or new bytes for the others.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - share0_be_alone
+     - Class 0 best effort of share 0 is the only class on. Its QP posts four
+       3,000-byte WRITEs on an idle line. The first frame must leave within
+       20,000 cycles of the doorbell and all four must complete.
+   * - share0_be_beside
+     - Class 0 best effort of share 0, class 1 exact of share 64 capped at 6,667
+       bytes per 1,024 cycles, and class 2 minimum of share 128 whose QP is paced
+       at 2,517 (cycles per 64 bytes in 8.8). Each caps its class near 20 % of
+       the line. Every QP keeps four 16 KB WRITEs posted. Over 30,000 cycles from
+       5,000 cycles after the first data frame, a's port must be at least 95 %
+       busy and class 0 must send at least 50 % of the line, since the two capped
+       classes leave it about 60 %.
+   * - share0_min_blocks
+     - Class 0 minimum of share 0 and class 1 best effort of share 64. The
+       class 1 QP sends four 3,000-byte WRITEs alone. Then the class 0 QP posts
+       four and, 3,000 cycles later, the class 1 QP four more. Each QP must send
+       a frame within 20,000 cycles of its own doorbell (17,000 for the second
+       class 1 batch) and every WRITE must complete.
+   * - msn_after_hole, msn_after_hole_model
+     - a sends a 100-byte WRITE at PSN p and a 100-byte SEND at p+1, and the
+       link drops the first copy of the WRITE, so the SEND arrives ahead. After
+       the resend, a WRITE, a SEND and a WRITE follow one at a time, 2,000
+       cycles apart. Every ACK of b must carry the number of SEND and
+       WRITE-with-immediate messages whose last PSN lies below its cumulative
+       PSN, which is 1 at p+2 and p+3 and 2 at p+4 and p+5. The model run checks
+       the same values between two reference models.
+
+The share of 0 has no rule of its own in the specification yet. The tests take
+the reading that such a class is served whenever its turn would otherwise be
+lost, because a QP that cannot use its turn never costs the others a slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Result on the present RTL
+   * - share0_be_alone (seed 741)
+     - Fails, listed (case Z1). No frame leaves in 20,000 cycles. 5 s of
+       processor time.
+   * - share0_be_beside (seed 742)
+     - Fails, listed (case Z1). a's port is 40.2 % busy, of which class 0 gets
+       0.0 %, the exact class 20.0 % and the paced class 20.2 %. 23 s of
+       processor time.
+   * - share0_min_blocks (seed 743)
+     - Fails, listed (case Z2). Neither QP sends after the class 0 doorbell.
+       4 s of processor time.
+   * - msn_after_hole (seed 752)
+     - Fails, listed (case Z3). b's ACKs carry MSN 0 at p+2 and p+3 and 1 at
+       p+4 and p+5. 3 s of processor time.
+   * - msn_after_hole_model (seed 751)
+     - Passes, with MSN 1 at p+3 and 2 at p+5.
 
 Unit testbenches
 ----------------
@@ -2697,8 +2775,8 @@ that now closes it. The tests added for this table are described after it.
      - Burst length, 4 KB boundary, at most 64 reads outstanding, AWID 0,
        WLAST and WSTRB rules, interleaved and reordered read returns.
        ``axi_reads_64`` counts the reads open at once at the host model.
-     - No test showed more than 16 reads outstanding before ``axi_reads_64``.
-       It has not shown 64 either (case B1).
+     - No test showed more than 16 reads outstanding before ``axi_reads_64``,
+       which reaches 64 at b and 60 at a.
    * - AXI4-Lite registers and doorbells
      - Every test, ``core_reset``, ``modify_qp_states``, ``register_edges``
      - Reset values, MODIFY_QP and QUERY_QP against the model in every state.
@@ -3153,7 +3231,8 @@ in flight. A first try with 120 WRITEs on each of 4 QPs stopped at 16 per QP.
 ``axi_reads_64`` runs 128 QP pairs both ways with WRITEs, WRITEs with immediate,
 SENDs and 32 READ streams, host latency of 900 to 1,000 cycles, and counts at
 each host model the ARIDs between their AR handshake and their last R beat. At
-least one side must reach 64. It fails (case B1).
+least one side must reach 64. a receives no SENDs in this load, so its receive
+WQE fetches stay idle and 60 is its ceiling.
 
 ``cq_overflow_irq`` is ``cq_overflow`` with the interrupt of the small CQ
 (8 entries) enabled at a moderation count of 4 and ``IRQ_ENABLE`` set to
@@ -3202,9 +3281,9 @@ under a second of processor time each.
      - 40,358
      - 11
    * - ``axi_reads_64``
-     - Fails, listed (case B1). At most 60 ARIDs open at a and 57 at b
-     - 152,496
-     - 40
+     - Pass. At most 64 ARIDs open at b, first at cycle 45,723, and 60 at a
+     - 170,720
+     - 33
    * - ``cq_overflow_irq``
      - Pass. ``irq_cq`` rose 75 cycles after the first CQE's write
        response, ``irq_err`` 34 cycles after the ring was full
@@ -3224,7 +3303,7 @@ under a second of processor time each.
      - 72,357
      - 20
 
-Together the RTL runs add 149 processor-seconds to the suite.
+Together the RTL runs add 142 processor-seconds to the suite.
 
 Not covered yet
 ---------------
