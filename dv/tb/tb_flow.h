@@ -53,5 +53,7 @@ bool run_rdadmit_test(const std::string& test, Bench& b, bool* ok);
 bool run_iso_test(const std::string& test, Bench& b, bool* ok);
 // Tests of tb_tests_storm.cpp
 bool run_storm_test(const std::string& test, Bench& b, bool* ok);
+// Tests of tb_tests_reset.cpp
+bool run_reset_test(const std::string& test, Bench& b, bool* ok);
 
 }  // namespace tb

@@ -675,7 +675,7 @@ int run_test(const Options& opt) {
     else if (!run_protection_test(test, bench, &ok) && !run_readloss_test(test, bench, &ok) &&
                !run_more_test(test, bench, &ok) && !run_err2_test(test, bench, &ok) &&
                !run_rdadmit_test(test, bench, &ok) && !run_iso_test(test, bench, &ok) &&
-               !run_storm_test(test, bench, &ok)) {
+               !run_storm_test(test, bench, &ok) && !run_reset_test(test, bench, &ok)) {
       VDL_ERROR("unknown test %s", test.c_str());
       ok = false;
     }
