@@ -66,7 +66,8 @@ Listed listed_region(Bench& b, int side, uint64_t length, uint32_t rights, uint6
                                                      {VDL_WR_ARG_PHYS_LO, uint32_t(l.list)},
                                                      {VDL_WR_ARG_PHYS_HI, uint32_t(l.list >> 32)},
                                                      {VDL_WR_ARG_MODE, VDL_REGION_VALID}});
-  if (result.status != VDL_CST_OK) VDL_ERROR("side %d WRITE_REGION %u returned status %u", side, r.index, result.status);
+  if (result.status != VDL_CST_OK)
+    VDL_ERROR("side %d WRITE_REGION %u returned status %u", side, r.index, result.status);
   if (writable)
     for (const vdl::Segment& s : r.translate(r.va, length)) b.board.allow_writes(side, s.phys, s.phys + s.length);
   return l;
@@ -83,8 +84,8 @@ Buffer sink_region(Bench& b, int side, uint64_t length, uint32_t rights) {
   return b.host[side]->create_region(length, b.qp[side].pd, rights, false, b.world->rng.below(4096), true);
 }
 
-// Expected bytes of [va, va + length) of a region: what the pages held, with the listed pieces
-// (offset from va, data) written over it
+// Expected bytes of [va, va + length) of a region, which are what the pages held with the listed
+// pieces (offset from va, data) written over it
 void expect_range(Bench& b, int side, const Buffer& region, uint64_t va, uint64_t length,
                   const std::vector<std::pair<uint64_t, vdl::Bytes>>& pieces = {}) {
   std::vector<vdl::Segment> segments = region.translate(va, length);
@@ -204,8 +205,8 @@ bool reconnect(Bench& b, Lane& lane) {
   return b.host[0]->setup_qp(lane.qp[0]) == VDL_CST_OK;
 }
 
-// Frames a's QP sends. Before the reset they are kept; once MODIFY_QP to RESET has completed every
-// data frame must be one of the new connection's, by PSN, kind, remote address and key.
+// Data frames that a's QP sends are kept until MODIFY_QP to RESET has completed. After that each
+// must be one of the new connection's, by PSN, kind, remote address and key.
 struct Allowed {
   uint32_t psn = 0;
   uint32_t count = 0;
@@ -490,6 +491,7 @@ bool test_drain_send_read(Bench& b, bool page_list) {
   b.board.allow_error(0, qpn);
   b.drops_expected |= 1u << vdl::kDropQpState;
 
+  // Old WRITE and its held read
   Listed listed;
   Buffer src;
   if (page_list) {
@@ -518,6 +520,7 @@ bool test_drain_send_read(Bench& b, bool page_list) {
   c.qpn = qpn;
   collect(b, c);
 
+  // Error, then RESET once drained
   uint64_t posted_at = b.world->cycle;
   uint16_t old_index = post_one(b, lane, 0, wqe(VDL_WOP_WRITE, length, src, src_va, &dst, dst_va));
   b.world->run(error_after);
@@ -528,16 +531,21 @@ bool test_drain_send_read(Bench& b, bool page_list) {
   if (!reset_when_drained(b, qpn, earliest, error_at, &refused)) return false;
   arm(b, w);
   uint64_t reset_after = b.world->cycle - error_at;
+  size_t left_before = w.before.size();
+
+  // The peer keeps the old connection a little longer, to take what left before the reset. The
+  // flush CQE may still be on its way to memory when drained shows, so it is looked for after that.
+  b.world->run(1000);
   b.host[0]->poll();
   check_flushed(c, {old_index}, !port);
   c.reset_done = true;
-  size_t left_before = w.before.size();
 
-  // The peer keeps the old connection a little longer, to take what left before the reset
-  b.world->run(1000);
+  // New connection
   if (!reconnect(b, lane)) return false;
   NewWork n = post_new_requests(b, lane, w);
   bool ok = settle(b, "new WRITE and SEND");
+
+  // Completions and memory
   check_new_sends(c, {{VDL_COP_WRITE, n.write_length}, {VDL_COP_SEND, n.send_length}});
   expect_new_requests(b, n);
   expect_old_write(b, w, src, src_va, dst, dst_va, length);
@@ -570,6 +578,7 @@ bool test_drain_rdresp_read(Bench& b, bool page_list) {
   b.board.allow_error(1, peer);
   b.drops_expected |= 1u << vdl::kDropQpState;
 
+  // Old READ and its held read
   Listed listed;
   Buffer rsrc;
   if (page_list) {
@@ -600,6 +609,7 @@ bool test_drain_rdresp_read(Bench& b, bool page_list) {
   c.qpn = qpn;
   collect(b, c);
 
+  // Error of both QPs, then RESET of a once drained
   post_one(b, lane, 1, wqe(VDL_WOP_READ, length, sink, sink_va, &rsrc, rsrc_va));
   if (!b.world->run_until([&] { return request_at != 0; }, 20000, "the READ request at a")) return false;
   b.world->run(error_after);
@@ -616,6 +626,7 @@ bool test_drain_rdresp_read(Bench& b, bool page_list) {
   c.reset_done = true;
   size_t left_before = w.before.size();
 
+  // New connection
   if (!reconnect(b, lane)) return false;
   uint32_t new_length = uint32_t(b.opt.num("new_read", 1500));
   uint32_t write_length = uint32_t(b.opt.num("new_write", 1000));
@@ -628,6 +639,8 @@ bool test_drain_rdresp_read(Bench& b, bool page_list) {
   post_one(b, lane, 1, wqe(VDL_WOP_READ, new_length, new_sink, new_sink.va, &new_rsrc, new_rsrc.va));
   post_one(b, lane, 1, wqe(VDL_WOP_WRITE, write_length, peer_src, peer_src.va, &new_dst, new_dst.va));
   bool ok = settle(b, "new READ and WRITE of b");
+
+  // Completions and memory
 
   if (!c.after.empty()) VDL_ERROR("QP %u of a, which posted nothing, gave %zu send CQEs", qpn, c.after.size());
   if (port) {
@@ -692,6 +705,7 @@ bool test_drain_receive_pgl(Bench& b) {
   c.qpn = qpn;
   collect(b, c);
 
+  // Error of both QPs, then RESET of a once drained
   post_one(b, lane, 1, wqe(VDL_WOP_WRITE, length, peer_src, peer_src.va, &dst.region, dst.region.va));
   if (!b.world->run_until([&] { return arrived_at != 0; }, 20000, "the WRITE at a")) return false;
   b.world->run(error_after);
@@ -712,10 +726,13 @@ bool test_drain_receive_pgl(Bench& b) {
   } else {
     expect_unchanged(b, 0, dst.region, dst.region.va, dst.region.length);
   }
+  // New connection
   if (!reconnect(b, lane)) return false;
   Buffer new_dst = sink_region(b, 0, new_length + 4096, VDL_RIGHT_REMOTE_WRITE | VDL_RIGHT_LOCAL_WRITE);
   post_one(b, lane, 1, wqe(VDL_WOP_WRITE, new_length, peer_src, peer_src.va + length, &new_dst, new_dst.va));
   bool ok = settle(b, "new WRITE of b");
+
+  // Completions and memory
 
   if (!c.before.empty() || !c.after.empty())
     VDL_ERROR("QP %u of a, which posted nothing, gave %zu CQEs", qpn, c.before.size() + c.after.size());
@@ -770,6 +787,7 @@ bool test_reset_rwqe_read(Bench& b) {
     if (side == 0 && k.qpn == qpn && vdl::is_request(k.opcode)) arrived++;
   };
 
+  // Old SEND and WRITE, waiting for the held reads
   post_receive(b, lane, old_buffer.region, old_buffer.region.va, send_length + 64, send_length, true);
   b.host[0]->ring_rq(qpn);
   post_one(b, lane, 1, wqe(VDL_WOP_SEND, send_length, peer_src, peer_src.va));
@@ -779,6 +797,7 @@ bool test_reset_rwqe_read(Bench& b) {
   if (!b.world->run_until([&] { return arrived >= packets; }, 20000, "the SEND and WRITE at a")) return false;
   b.world->run(reset_after);
 
+  // RTR to RESET
   uint64_t reset_at = b.world->cycle;
   if (b.host[0]->modify_state(qpn, VDL_QPS_RESET) != VDL_CST_OK) return false;
   arm(b, w);
@@ -789,13 +808,16 @@ bool test_reset_rwqe_read(Bench& b) {
   // yet, while the model, which holds no read, may have placed both messages before the reset.
   size_t placed_before = written(b, 0, old_buffer.region, old_buffer.region.va, old_buffer.region.length) +
                          written(b, 0, old_dst, old_dst.va, old_dst.length);
-  if (port && placed_before) VDL_ERROR("%zu bytes of the old requests landed while their reads were held", placed_before);
+  if (port && placed_before)
+    VDL_ERROR("%zu bytes of the old requests landed while their reads were held", placed_before);
   expect_unchanged(b, 0, old_buffer.region, old_buffer.region.va, old_buffer.region.length);
   expect_unchanged(b, 0, old_dst, old_dst.va, old_dst.length);
-  vdl::Bytes old_before = old_buffer.region.read(b.endpoint[0]->memory(), old_buffer.region.va, old_buffer.region.length);
+  const Buffer& old_region = old_buffer.region;
+  vdl::Bytes old_before = old_region.read(b.endpoint[0]->memory(), old_region.va, old_region.length);
   if (!reconnect(b, lane)) return false;
   uint64_t setup_cycles = b.world->cycle - reset_at;
 
+  // New connection
   Buffer new_buffer = sink_region(b, 0, 2 * 2048 + 4096, VDL_RIGHT_LOCAL_WRITE);
   post_receive(b, lane, new_buffer, new_buffer.va, 2048, new_length, true);
   post_receive(b, lane, new_buffer, new_buffer.va + 2048, 2048, 0, false);
@@ -805,18 +827,20 @@ bool test_reset_rwqe_read(Bench& b) {
   post_one(b, lane, 1, wqe(VDL_WOP_SEND, new_length, peer_src, new_va));
   bool ok = settle(b, "SEND on the new connection");
 
+  // Buffers and completions
   vdl::Bytes new_data = peer_src.read(b.endpoint[1]->memory(), new_va, new_length);
   size_t missing = differing(b, 0, new_buffer, new_buffer.va, new_data);
-  size_t stray = differing(b, 0, old_buffer.region, old_buffer.region.va, old_before);
+  size_t stray = differing(b, 0, old_region, old_region.va, old_before);
   if (missing)
-    VDL_ERROR("%zu of the %u bytes of the new SEND are not in the new ring's first receive buffer", missing, new_length);
+    VDL_ERROR("%zu of the %u bytes of the new SEND are not in the new ring's first receive buffer", missing,
+              new_length);
   if (stray) VDL_ERROR("%zu bytes were written into the old ring's receive buffer after the reset", stray);
   if (port && !c.before.empty()) VDL_ERROR("QP %u of a gave %zu CQEs before the reset", qpn, c.before.size());
   expect_range(b, 0, new_buffer, new_buffer.va, new_buffer.length, {{0, new_data}});
   expect_qp(b, 0, qpn, VDL_QPS_RTS, -1);
-  std::printf("%s: RESET %llu cycles after the old requests arrived, set up again in %llu cycles, %zu bytes of the new "
-              "SEND missing from its buffer, %zu bytes written into the old buffer after the reset, %zu receive CQEs after "
-              "it\n",
+  std::printf("%s: RESET %llu cycles after the old requests arrived, set up again in %llu cycles, %zu bytes of the "
+              "new SEND missing from its buffer, %zu bytes written into the old buffer after the reset, %zu receive "
+              "CQEs after it\n",
               b.name.c_str(), (unsigned long long)reset_after, (unsigned long long)setup_cycles, missing, stray,
               c.after.size());
   return ok;
@@ -853,6 +877,7 @@ bool test_reset_sq_fetch(Bench& b) {
   c.qpn = qpn;
   collect(b, c);
 
+  // Old WRITE, then RESET while its fetch is held
   post_one(b, lane, 0, wqe(VDL_WOP_WRITE, length, src, src.va, &dst, dst.va));
   b.world->run(reset_after);
   if (b.host[0]->modify_state(qpn, VDL_QPS_RESET) != VDL_CST_OK) return false;
@@ -860,12 +885,16 @@ bool test_reset_sq_fetch(Bench& b) {
   b.host[0]->poll();
   c.reset_done = true;
   if (!c.before.empty()) VDL_ERROR("QP %u of a gave %zu send CQEs before the reset", qpn, c.before.size());
-  if (!w.before.empty()) VDL_ERROR("QP %u of a sent %s while in %s", qpn, w.before.front().describe().c_str(), from.c_str());
-  if (!reconnect(b, lane)) return false;
+  if (!w.before.empty())
+    VDL_ERROR("QP %u of a sent %s while in %s", qpn, w.before.front().describe().c_str(), from.c_str());
 
+  // New connection
+  if (!reconnect(b, lane)) return false;
   NewWork n = post_new_requests(b, lane, w);
   uint64_t done = 0;
   bool ok = settle(b, "new WRITE and SEND", &done);
+
+  // Completions and memory
   check_new_sends(c, {{VDL_COP_WRITE, n.write_length}, {VDL_COP_SEND, n.send_length}});
   expect_new_requests(b, n);
   expect_range(b, 1, dst, dst.va, dst.length);
@@ -940,12 +969,14 @@ bool test_reset_recv_cqe(Bench& b) {
       }
   };
 
+  // Old SEND, placed with its write response held
   post_receive(b, lane, old_buffer, old_buffer.va, length + 64, length, true);
   b.host[0]->ring_rq(qpn);
   post_one(b, lane, 1, wqe(VDL_WOP_SEND, length, peer_src, peer_src.va));
   if (!b.world->run_until([&] { return landed >= length; }, 20000, "the placement of b's SEND at a")) return false;
   b.world->run(reset_after);
 
+  // RTR to RESET
   uint64_t reset_at = b.world->cycle;
   if (b.host[0]->modify_state(qpn, VDL_QPS_RESET) != VDL_CST_OK) return false;
   uint64_t command_cycles = b.world->cycle - reset_at;
@@ -960,6 +991,7 @@ bool test_reset_recv_cqe(Bench& b) {
   size_t old_before = c.before.size();
   if (!reconnect(b, lane)) return false;
 
+  // New connection
   Buffer new_buffer = sink_region(b, 0, 2048 + 4096, VDL_RIGHT_LOCAL_WRITE);
   post_receive(b, lane, new_buffer, new_buffer.va, 2048, new_length, true);
   b.host[0]->ring_rq(qpn);
@@ -968,7 +1000,9 @@ bool test_reset_recv_cqe(Bench& b) {
   post_one(b, lane, 1, wqe(VDL_WOP_SEND, new_length, peer_src, new_va));
   bool ok = settle(b, "SEND on the new connection");
 
-  if (c.after.size() != 1) VDL_ERROR("QP %u of a gave %zu receive CQEs after the reset, expected 1", qpn, c.after.size());
+  // Completions and buffers
+  if (c.after.size() != 1)
+    VDL_ERROR("QP %u of a gave %zu receive CQEs after the reset, expected 1", qpn, c.after.size());
   vdl::Bytes new_data = peer_src.read(b.endpoint[1]->memory(), new_va, new_length);
   size_t missing = differing(b, 0, new_buffer, new_buffer.va, new_data);
   if (missing)
