@@ -1298,6 +1298,142 @@ The results on the present RTL, with JOBS=2 under ``taskset -c 0-5``, are below.
        2,048. In the RTL run packet 1 leaves 4,512 cycles after packet 0, so it
        waits for its pacer. 4 s of processor time for the RTL run.
 
+Drained and transfers across a QP reset
+---------------------------------------
+
+These tests live in ``dv/tb/tb_tests_reset.cpp``. a is an instance, and its host
+port holds one transfer of QP 5 (a read, or the response of one placement
+write). b is the reference model, whose QP 9 is the peer. The test then moves
+QP 5 to ERROR and on to RESET as soon as MODIFY_QP takes it, or straight from
+INIT or RTR to RESET, and sets both QPs up again on the same path with new rings.
+The new PSNs are the old ones with bit 23 flipped, so a frame of the old
+connection is outside at the peer and can never pass for new work. The ``_model``
+runs put the model at a as well. Its host port holds nothing, so they check the
+test and the model, not the hold.
+
+The tests hold the block to these rules of Queue pair state machine in the
+specification:
+
+* The QP shows drained only after its DMA reads have returned and its writes
+  have completed, and until then MODIFY_QP from ERROR to RESET returns
+  NOT_DRAINED.
+* In ERROR nothing is granted. A packet granted before the move leaves once its
+  payload has been read, before the QP shows drained.
+* Once MODIFY_QP to RESET has completed, none of the QP's outstanding WQEs
+  completes, and nothing of them is used, placed or sent.
+
+A held read is issued no earlier than the cycle in which the test posts its WQE,
+or sees the request that needs it arrive at a. It therefore returns no earlier
+than that cycle plus the hold plus the minimum host latency of 20 cycles, and
+before then QUERY_QP must not show drained and MODIFY_QP to RESET must be
+refused. The test tries the command every 500 cycles. After the reset every data
+frame of QP 5 must belong to the new work by PSN, opcode, remote address plus
+offset, and key. A frame counts when its last beat leaves, because the transmit
+stream can start a frame and then wait for its payload.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - drain_payload_read, _model
+     - a posts a 3,000-byte WRITE at MTU 1 KB, whose first payload read is held
+       for 20,000 cycles, and QP 5 goes to ERROR 2,000 cycles later. Drained and
+       NOT_DRAINED as above. The WRITE completes with FLUSH. The packets that
+       left before the reset are placed by b exactly, and the rest of the old
+       destination is untouched. No old frame leaves after the reset. A new
+       2,500-byte WRITE and 700-byte SEND complete OK with their own opcode,
+       index and length, and land exactly.
+   * - drain_pgl_read_send, _model
+     - The same, with the page-list line read of the WRITE's source held
+       instead.
+   * - drain_rdresp_read, _model
+     - b READs 2,000 bytes from QP 5, and the payload read of a's first
+       response is held for 12,000 cycles. Both QPs go to ERROR 2,000 cycles
+       after the request reaches a. Drained and NOT_DRAINED as above. b's old
+       sink is untouched and no response of the old READ leaves after the
+       reset. On the new connection b READs 1,500 bytes and WRITEs 1,000, and
+       both land exactly.
+   * - drain_pgl_read, _model
+     - The same, with the page-list line read of the response's source held.
+   * - drain_pgl_read_receive, _model
+     - b WRITEs 3,000 bytes into a page-list region of a whose line read is
+       held for 20,000 cycles. Both QPs go to ERROR 1,000 cycles after the
+       WRITE reaches a. Drained and NOT_DRAINED as above. Nothing of the old
+       WRITE lands, and b's new 2,500-byte WRITE lands exactly.
+   * - reset_rwqe_read, _model
+     - QP 5 is in RTR with one receive WQE. The read of its RQ ring and the
+       page-list read of its buffer's region are held for 8,000 cycles while b
+       sends a 1,500-byte SEND and a 1,200-byte WRITE. 1,000 cycles after they
+       arrive, QP 5 goes from RTR to RESET and gets a new RQ ring with two
+       receive WQEs. b's new 1,000-byte SEND must land in the first of them,
+       its CQE (RECV, OK, index 0, length 1,000) must be the only receive CQE,
+       and nothing may land in the old buffers after the reset (nothing at all
+       while the reads are held).
+   * - reset_sq_fetch_init, _rtr, _model
+     - QP 5 in INIT or RTR posts a 2,000-byte WRITE whose SQ ring read is held
+       for 8,000 cycles, and goes to RESET 1,000 cycles later. No CQE or frame
+       of the old WRITE. On the new ring a 2,500-byte WRITE and a 700-byte SEND
+       complete OK, in order, with their own opcode and length. They are the
+       only requests a sends, and they land exactly.
+   * - reset_recv_cqe, _model
+     - b's 500-byte SEND is placed into QP 5's only receive WQE in RTR, and the
+       response of that placement write is held for 8,000 cycles. QP 5 goes
+       from RTR to RESET 200 cycles after the data landed. Its CQE (RECV, OK,
+       index 0, length 500) may be in the CQ when the command has completed,
+       and must never appear after that. The only later receive CQE is that of
+       b's 800-byte SEND on the new ring (OK, index 0, length 800), whose data
+       lands exactly.
+
+The hold lengths, the delays before each move and the message sizes are ours.
+They keep the held transfer open well past the move, and the peer is set up
+again 1,000 cycles after the reset so that it takes what left before it.
+
+The results on the present RTL (``ONLY='drain_.*|reset_.*' JOBS=3 bash
+dv/tests/run.sh``) are below. Every ``_model`` run passes. The first error of
+each failing run is given. Every failing test also fails on seeds 3 to 5 with the
+same first error, except ``reset_sq_fetch_init``, which hangs there as
+``reset_sq_fetch_rtr`` does, and ``drain_pgl_read_send`` passes on them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Result
+   * - drain_payload_read (seed 842)
+     - Fails. QP 5 shows drained 66 cycles after ERROR, 18,017 cycles before
+       the held read can return, and RESET is accepted at 100 cycles. The old
+       WRITE_FIRST, WRITE_MIDDLE and WRITE_LAST (PSN 256 to 258) then leave
+       18,165 cycles after the reset, and the WRITE_FIRST once more.
+   * - drain_pgl_read_send (seed 856)
+     - Passes. RESET is refused 33 times and accepted 18,642 cycles after
+       ERROR.
+   * - drain_rdresp_read (seed 844)
+     - Fails. Drained 72 cycles after ERROR, 10,019 cycles before the read can
+       return, and four responses of the old READ leave after the reset.
+   * - drain_pgl_read (seed 846)
+     - Fails. Drained 72 cycles after ERROR, 10,019 cycles before the read can
+       return.
+   * - drain_pgl_read_receive (seed 858)
+     - Fails. Drained 72 cycles after ERROR, 19,019 cycles before the read can
+       return.
+   * - reset_rwqe_read (seed 848)
+     - Fails. 995 of the 1,000 bytes of the new SEND are not in its buffer,
+       and 999 bytes land in the old ring's buffer after the reset, while the
+       new WQE's CQE says OK, index 0, length 1,000.
+   * - reset_sq_fetch_init (seed 850)
+     - Fails. 7,544 cycles after the reset QP 5 sends READ requests that no
+       WQE posted (PSN 8,388,868 on), b NAKs them, and the new SEND never
+       completes.
+   * - reset_sq_fetch_rtr (seed 852)
+     - Fails. Neither new WQE completes (no progress for 100,000 cycles), and
+       QP 5 ends in ERROR with LOCAL_PROTECTION.
+   * - reset_recv_cqe (seed 854)
+     - Fails. The old CQE (OK, index 0, length 500) is written 7,856 cycles
+       after the reset.
+
 Unit testbenches
 ----------------
 
@@ -2607,6 +2743,13 @@ the RTL and the protocol model. The table names what checks each one.
    * - What pool high-water measures (Counters)
      - the ``vdl_ctx`` and ``vdl_obs`` unit testbenches, and ``qps_target3``
        for its bound
+   * - Drained only after the QP's reads have returned and its writes
+       completed, and nothing granted in ERROR (Queue pair state machine)
+     - ``drain_payload_read``, ``drain_rdresp_read``, ``drain_pgl_read*``
+   * - Nothing of the outstanding WQEs completes, is placed or is sent once
+       MODIFY_QP to RESET has completed (Queue pair state machine)
+     - ``drain_*`` from ERROR, ``reset_rwqe_read``, ``reset_sq_fetch_*`` and
+       ``reset_recv_cqe`` from INIT or RTR
 
 Requirements coverage at the top level
 --------------------------------------
@@ -2883,14 +3026,17 @@ that now closes it. The tests added for this table are described after it.
      - At most three covered PSNs start after the bound.
      - None.
    * - A QP sent to ERROR with DMA reads and pool blocks outstanding
-     - ``qperr_*``, ``error_storm*``
+     - ``qperr_*``, ``error_storm*``, ``drain_*``, ``reset_*``
      - No placement write requested after the error was visible, every WQE
        once, no block held after the drain. ``error_storm`` adds the causes
        below, doorbells that keep coming, and opcode, length and status of
-       every send CQE.
+       every send CQE. ``drain_*`` hold one read of the QP across the error,
+       and drained and RESET must wait for it. ``drain_*`` and ``reset_*``
+       allow no frame, placement or CQE of the old connection after the reset.
      - ``qperr_*`` compare opcode and length only of WQEs posted after the
        error. ``error_storm`` does not
-       take a snapshot.
+       take a snapshot. No read was held across the error before
+       ``drain_*``, and no transfer across a reset before ``reset_*``.
    * - Pool exhaustion
      - ``qps_pool_exhaustion``
      - POOL drops counted per class, no deadlock, every block back.
