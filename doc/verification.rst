@@ -1387,8 +1387,9 @@ stream can start a frame and then wait for its payload.
        lands exactly.
 
 The hold lengths, the delays before each move and the message sizes are ours.
-They keep the held transfer open well past the move, and the peer is set up
-again 1,000 cycles after the reset so that it takes what left before it.
+They keep the held transfer open well past the move. In ``drain_payload_read``
+and ``drain_pgl_read_send`` the peer stays on the old connection for 1,000
+cycles after the reset, so that it takes what left before it.
 
 The results on the present RTL (``ONLY='drain_.*|reset_.*' JOBS=3 bash
 dv/tests/run.sh``) are below. Every ``_model`` run passes. The first error of
