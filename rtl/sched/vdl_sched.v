@@ -217,7 +217,9 @@ module vdl_sched (
   reg [VDL_NUM_CLASS*VDL_RATE_W-1:0] class_rate_q;
   reg backlog_q;
   reg [VDL_TS_W-1:0] now_ts_q;
+  reg [NUM_CLASS-1:0] share_zero_q;
 
+  integer share_loop;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       class_type_q  <= {VDL_NUM_CLASS * VDL_CLASS_TYPE_W{1'b0}};
@@ -225,12 +227,16 @@ module vdl_sched (
       class_rate_q  <= {VDL_NUM_CLASS * VDL_RATE_W{1'b0}};
       backlog_q     <= 1'b0;
       now_ts_q      <= {VDL_TS_W{1'b0}};
+      share_zero_q  <= {NUM_CLASS{1'b0}};
     end else begin
       class_type_q  <= host_cfg_class_type;
       class_share_q <= host_cfg_class_share;
       class_rate_q  <= host_cfg_class_rate;
       backlog_q     <= sq_sched_backlog;
       now_ts_q      <= tmr_now_ts;
+      for (share_loop = 0; share_loop < NUM_CLASS; share_loop = share_loop + 1)
+      share_zero_q[share_loop] <=
+          host_cfg_class_share[share_loop*VDL_SHARE_W+:VDL_SHARE_W] == {VDL_SHARE_W{1'b0}};
     end
   end
 
@@ -390,12 +396,21 @@ module vdl_sched (
   end
 
   // Class choice, second cycle of a decision
-  // Best-effort classes are looked at only when no exact or minimum class can send. When no
+  // Best-effort classes are looked at only when no exact or minimum class can send, and the
+  // classes of share 0 (spare) only when no class of a share above 0 can send. When no
   // candidate of the group has deficit left, the whole group gets its quantum in this same
-  // decision, so the refill never costs a slot.
-  wire [NUM_CLASS-1:0] guaranteed_set = class_found & guaranteed & tokens_ok;
-  wire [NUM_CLASS-1:0] best_set = class_found & best_effort;
+  // decision, so the refill never costs a slot. Spare classes take turns one packet at a time
+  // and keep no deficit, since a quantum of zero would never bring them a turn.
+  wire [NUM_CLASS-1:0] guaranteed_kind = guaranteed & tokens_ok & ~share_zero_q;
+  wire [NUM_CLASS-1:0] best_kind = best_effort & ~share_zero_q;
+  wire [NUM_CLASS-1:0] spare_kind = (guaranteed & tokens_ok | best_effort) & share_zero_q;
+  wire [NUM_CLASS-1:0] guaranteed_set = class_found & guaranteed_kind;
+  wire [NUM_CLASS-1:0] best_set = class_found & best_kind;
+  wire [NUM_CLASS-1:0] spare_set = class_found & spare_kind;
   wire use_guaranteed = |guaranteed_set;
+  wire use_best = !use_guaranteed && |best_set;
+  wire use_spare = !use_guaranteed && !(|best_set);
+  wire [NUM_CLASS-1:0] group_kind = use_guaranteed ? guaranteed_kind : best_kind;
   wire [NUM_CLASS-1:0] group_set = use_guaranteed ? guaranteed_set : best_set;
   wire [NUM_CLASS-1:0] group_positive = group_set & deficit_positive;
 
@@ -403,22 +418,22 @@ module vdl_sched (
   // of its group that have spent theirs wait for it. Otherwise a class of few QPs with short
   // packets would lose every slot that came while its QPs were busy, and get its bytes only
   // when its QPs happened to be ready as room came free.
-  wire [NUM_CLASS-1:0] stalled_positive = (stalled | away) & deficit_positive &
-      (use_guaranteed ? guaranteed & tokens_ok : best_effort);
+  wire [NUM_CLASS-1:0] stalled_positive = (stalled | away) & deficit_positive & group_kind;
   wire hold = |stalled_positive;
 
   // The refill also goes to a class of the group that is away, since it is as backlogged as
   // the others and would otherwise miss the quantum of this round. The stall budget ends
   // this for a class whose QPs have run out of work.
-  wire [NUM_CLASS-1:0] refill_set = group_set |
-      absent & (use_guaranteed ? guaranteed & tokens_ok : best_effort);
+  wire [NUM_CLASS-1:0] refill_set = group_set | absent & group_kind;
   wire refill = |group_set && !(|group_positive) && !hold;
-  wire [NUM_CLASS-1:0] data_candidates = refill ? group_set & deficit_after :
-      |group_positive ? group_positive : hold ? {NUM_CLASS{1'b0}} : group_set;
+  wire [NUM_CLASS-1:0] data_candidates = use_spare ? spare_set :
+      refill ? group_set & deficit_after : |group_positive ? group_positive :
+      hold ? {NUM_CLASS{1'b0}} : group_set;
   wire [NUM_CLASS-1:0] read_candidates = read_found_q & (guaranteed | best_effort) & tokens_ok &
       deficit_positive;
   reg [2:0] guaranteed_pointer;
   reg [2:0] best_pointer;
+  reg [2:0] spare_pointer;
   reg [2:0] read_pointer;
   wire data_class_found;
   wire [2:0] data_class;
@@ -430,7 +445,7 @@ module vdl_sched (
       .IDX_W(3)
   ) u_data_class (
       .vec  (data_candidates),
-      .start(use_guaranteed ? guaranteed_pointer : best_pointer),
+      .start(use_guaranteed ? guaranteed_pointer : use_best ? best_pointer : spare_pointer),
       .found(data_class_found),
       .index(data_class)
   );
@@ -643,6 +658,7 @@ module vdl_sched (
       end
       guaranteed_pointer <= 3'd0;
       best_pointer <= 3'd0;
+      spare_pointer <= 3'd0;
       read_pointer <= 3'd0;
     end else begin
       for (state_loop = 0; state_loop < NUM_CLASS; state_loop = state_loop + 1) begin
@@ -653,6 +669,7 @@ module vdl_sched (
           next_deficit = next_deficit + $signed(quantum[state_loop]);
         next_deficit = next_deficit - charge_amount;
         if (next_deficit < DEF_FLOOR) next_deficit = DEF_FLOOR;
+        if (share_zero_q[state_loop]) next_deficit = {DEF_W{1'b0}};
         deficit[state_loop] <= next_deficit;
 
         if (grant_any && grant_class == state_loop[2:0]) pointer[state_loop] <= grant_qpn;
@@ -665,7 +682,8 @@ module vdl_sched (
         tokens[state_loop] <= next_tokens;
       end
       if (grant_data && use_guaranteed) guaranteed_pointer <= data_class + 1'b1;
-      if (grant_data && !use_guaranteed) best_pointer <= data_class + 1'b1;
+      if (grant_data && use_best) best_pointer <= data_class + 1'b1;
+      if (grant_data && use_spare) spare_pointer <= data_class + 1'b1;
       if (grant_read) read_pointer <= read_class + 1'b1;
     end
   end

@@ -22,7 +22,15 @@ module vdl_sched_sva (
     input logic          decide,
     input logic [   7:0] stalled,
     input logic [   7:0] round_start,
-    input logic          sq_sched_room
+    input logic          sq_sched_room,
+    input logic          room,
+    input logic          grant_data,
+    input logic [   2:0] data_class,
+    input logic [   7:0] share_zero,
+    input logic [   7:0] guaranteed_set,
+    input logic [   7:0] best_set,
+    input logic [   7:0] spare_set,
+    input logic          use_spare
 );
 
   // Reset
@@ -96,6 +104,18 @@ module vdl_sched_sva (
   c_class_stalled :
   cover property (@(posedge clk) disable iff (!rst_n) decide && |stalled);
 
+  // Classes of share 0 come last, and one that can send never leaves a data slot empty
+  a_spare_last :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_data && share_zero[data_class] |->
+                   guaranteed_set == 8'd0 && best_set == 8'd0);
+
+  a_spare_served :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide && room && use_spare && spare_set != 8'd0 && !loss_sched_ack_req |-> grant_any);
+
+  c_spare_grant :
+  cover property (@(posedge clk) disable iff (!rst_n) grant_data && share_zero[data_class]);
+
   // Every charge releases its QP through the pacer three cycles later
   a_release_held :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> held_vec[release_qpn]);
@@ -127,5 +147,13 @@ bind vdl_sched vdl_sched_sva u_vdl_sched_sva (
     .decide(decide),
     .stalled(stalled),
     .round_start(round_start),
-    .sq_sched_room(sq_sched_room)
+    .sq_sched_room(sq_sched_room),
+    .room(room),
+    .grant_data(grant_data),
+    .data_class(data_class),
+    .share_zero(share_zero_q),
+    .guaranteed_set(guaranteed_set),
+    .best_set(best_set),
+    .spare_set(spare_set),
+    .use_spare(use_spare)
 );

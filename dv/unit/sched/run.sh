@@ -9,7 +9,8 @@ coverage=()
 [ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc dv/unit/coverage_trees.vlt)
 
 tests=(fair fair_mixed fair_read fair_sizes few_sizes one_qp one_qp_small qp_1024 all_kinds read_deficit refund
-  exact best_effort best_effort_only pacer ack_slots disable_reset)
+  exact best_effort best_effort_only pacer ack_slots disable_reset share_zero_alone
+  share_zero_minimum share_zero_beside share_zero_below share_zero_pair)
 
 # Named tests only
 if [ $# -gt 0 ]; then

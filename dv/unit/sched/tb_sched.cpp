@@ -764,6 +764,104 @@ int main(int argc, char** argv) {
     fair_mix(bench, 1024, false);
     bench.cfg_.ack_load = true;
     bench.cfg_.check_shares = false;
+  } else if (test == "share_zero_alone") {
+    // one best-effort class of share 0 and nothing else: it has the whole line
+    bench.classes[2].type = vdl::CLASS_BEST_EFFORT;
+    bench.classes[2].share = 0;
+    for (int i = 0; i < 4; i++) {
+      QpModel& qp = bench.qps_[60 + 9 * i];
+      qp.active = true;
+      qp.cls = 2;
+    }
+    bench.cfg_.expect_set = true;
+    bench.cfg_.expect[2] = 100;
+  } else if (test == "share_zero_minimum") {
+    // a minimum class of share 0 beside a best-effort class of share 64 whose eight QPs are
+    // paced to 40 % of the line: the best-effort QPs get their rate, the minimum class the rest
+    bench.classes[0].type = vdl::CLASS_MINIMUM;
+    bench.classes[0].share = 0;
+    bench.classes[5].type = vdl::CLASS_BEST_EFFORT;
+    bench.classes[5].share = 64;
+    for (int i = 0; i < 8; i++) {
+      QpModel& paced = bench.qps_[500 + i];
+      paced.active = true;
+      paced.cls = 5;
+      paced.rate = (uint32_t)(64.0 / (0.05 * kLineBytesPerCycle) * 256.0);
+      paced.burst = 2 * 1158;
+      QpModel& open = bench.qps_[10 + 100 * i];
+      open.active = true;
+      open.cls = 0;
+    }
+    bench.cfg_.expect_set = true;
+    bench.cfg_.expect[0] = 60;
+    bench.cfg_.expect[5] = 40;
+  } else if (test == "share_zero_beside") {
+    // an exact class capped at 30 % and a minimum class paced to 25 % leave 45 % of the line
+    // to a best-effort class of share 0
+    bench.classes[1].type = vdl::CLASS_EXACT;
+    bench.classes[1].share = 77;
+    bench.classes[1].rate = (uint32_t)(0.3 * kLineBytesPerCycle * 1024);
+    bench.classes[3].type = vdl::CLASS_MINIMUM;
+    bench.classes[3].share = 100;
+    bench.classes[6].type = vdl::CLASS_BEST_EFFORT;
+    bench.classes[6].share = 0;
+    for (int i = 0; i < 8; i++) {
+      QpModel& exact = bench.qps_[200 + i];
+      exact.active = true;
+      exact.cls = 1;
+      QpModel& paced = bench.qps_[300 + i];
+      paced.active = true;
+      paced.cls = 3;
+      paced.rate = (uint32_t)(64.0 / (0.25 / 8 * kLineBytesPerCycle) * 256.0);
+      paced.burst = 2 * 1158;
+    }
+    for (int i = 0; i < 4; i++) {
+      QpModel& spare = bench.qps_[900 + i];
+      spare.active = true;
+      spare.cls = 6;
+    }
+    bench.cfg_.expect_set = true;
+    bench.cfg_.expect[1] = 30;
+    bench.cfg_.expect[3] = 25;
+    bench.cfg_.expect[6] = 45;
+  } else if (test == "share_zero_below") {
+    // a backlogged best-effort class of share 100 keeps a minimum and a best-effort class of
+    // share 0 off the line
+    bench.classes[4].type = vdl::CLASS_BEST_EFFORT;
+    bench.classes[4].share = 100;
+    bench.classes[0].type = vdl::CLASS_MINIMUM;
+    bench.classes[0].share = 0;
+    bench.classes[7].type = vdl::CLASS_BEST_EFFORT;
+    bench.classes[7].share = 0;
+    for (int i = 0; i < 64; i++) {
+      QpModel& qp = bench.qps_[128 + 3 * i];
+      qp.active = true;
+      qp.cls = 4;
+    }
+    for (int i = 0; i < 8; i++) {
+      QpModel& minimum = bench.qps_[700 + i];
+      minimum.active = true;
+      minimum.cls = 0;
+      QpModel& best = bench.qps_[800 + i];
+      best.active = true;
+      best.cls = 7;
+    }
+    bench.cfg_.expect_set = true;
+    bench.cfg_.expect[4] = 100;
+  } else if (test == "share_zero_pair") {
+    // two classes of share 0, one minimum and one best effort, alone on the line take turns
+    bench.classes[5].type = vdl::CLASS_BEST_EFFORT;
+    bench.classes[5].share = 0;
+    bench.classes[6].type = vdl::CLASS_MINIMUM;
+    bench.classes[6].share = 0;
+    for (int i = 0; i < 16; i++) {
+      QpModel& qp = bench.qps_[400 + 11 * i];
+      qp.active = true;
+      qp.cls = i % 2 ? 5 : 6;
+    }
+    bench.cfg_.expect_set = true;
+    bench.cfg_.expect[5] = 50;
+    bench.cfg_.expect[6] = 50;
   } else {
     std::printf("FAIL unknown test %s\n", test.c_str());
     return 1;
