@@ -66,7 +66,9 @@ module vdl_mpt (
     rxo_mpt_free_valid,
     rxo_mpt_free_tag,
     rxo_mpt_fence,
-    dma_wr_done_seq
+    dma_wr_done_seq,
+    ctx_mpt_drain_qpn,
+    mpt_ctx_drain_busy
 );
 
   // Shared definitions, of which each module uses a few
@@ -154,6 +156,12 @@ module vdl_mpt (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [VDL_WSEQ_W-1:0] rxo_mpt_fence;
   input wire [VDL_WSEQ_W-1:0] dma_wr_done_seq;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [VDL_QPN_W-1:0] ctx_mpt_drain_qpn;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire mpt_ctx_drain_busy;
+
+  assign mpt_ctx_drain_busy = 1'b0;
 
   // Region entry
   localparam RG_KEY_LSB = 0;
