@@ -273,6 +273,8 @@ module vdl_top #(
   wire [VDL_QPN_W-1:0] sq_ctx_drained_qpn;
   wire rxo_ctx_drained_valid;
   wire [VDL_QPN_W-1:0] rxo_ctx_drained_qpn;
+  wire [VDL_QPN_W-1:0] ctx_mpt_drain_qpn;
+  wire mpt_ctx_drain_busy;
 
   // Transmit client
   wire sq_ctx_req_valid;
@@ -692,6 +694,8 @@ module vdl_top #(
       .sq_ctx_drained_qpn(sq_ctx_drained_qpn),
       .rxo_ctx_drained_valid(rxo_ctx_drained_valid),
       .rxo_ctx_drained_qpn(rxo_ctx_drained_qpn),
+      .ctx_mpt_drain_qpn(ctx_mpt_drain_qpn),
+      .mpt_ctx_drain_busy(mpt_ctx_drain_busy),
       .ctx_init_done(ctx_init_done),
       .tmr_now_ts(tmr_now_ts),
       .tmr_tick(tmr_tick),
@@ -1424,7 +1428,9 @@ module vdl_top #(
       .mpt_rxo_rsp_pa0(mpt_rxo_rsp_pa0),
       .mpt_rxo_rsp_len0(mpt_rxo_rsp_len0),
       .mpt_rxo_rsp_pa1(mpt_rxo_rsp_pa1),
-      .dma_wr_done_seq(dma_wr_done_seq)
+      .dma_wr_done_seq(dma_wr_done_seq),
+      .ctx_mpt_drain_qpn(ctx_mpt_drain_qpn),
+      .mpt_ctx_drain_busy(mpt_ctx_drain_busy)
   );
 
   vdl_rxo u_rxo (

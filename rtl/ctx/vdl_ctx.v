@@ -9,6 +9,8 @@ module vdl_ctx (
     sq_ctx_drained_qpn,
     rxo_ctx_drained_valid,
     rxo_ctx_drained_qpn,
+    ctx_mpt_drain_qpn,
+    mpt_ctx_drain_busy,
     ctx_init_done,
     tmr_now_ts,
     tmr_tick,
@@ -125,6 +127,10 @@ module vdl_ctx (
   input wire [VDL_QPN_W-1:0] sq_ctx_drained_qpn;
   input wire rxo_ctx_drained_valid;
   input wire [VDL_QPN_W-1:0] rxo_ctx_drained_qpn;
+
+  // Page-list reads of a drained QP, asked of vdl_mpt
+  output wire [VDL_QPN_W-1:0] ctx_mpt_drain_qpn;
+  input wire mpt_ctx_drain_busy;
 
   // Init sweep
   output wire ctx_init_done;
@@ -394,8 +400,12 @@ module vdl_ctx (
   reg  [     VDL_QPN_W-1:0] rxo_report_qpn;
   reg  [    VDL_NUM_QP-1:0] sq_drained_vec;
   reg  [    VDL_NUM_QP-1:0] rxo_drained_vec;
+  reg  [    VDL_NUM_QP-1:0] deferred_vec;
   wire                      drain_found;
   wire [     VDL_QPN_W-1:0] drain_found_qpn;
+  reg                       check_valid;
+  reg                       check_sampled;
+  reg                       check_busy;
   reg                       drain_valid;
   reg  [     VDL_QPN_W-1:0] drain_qpn;
   wire                      from_error_s4;
@@ -910,19 +920,31 @@ module vdl_ctx (
     end
   end
 
+  // A QP with both reports is first checked with vdl_mpt, which answers in the same cycle
+  // whether a page-list line read of the QP is still out. A busy QP keeps its reports and is
+  // deferred, so the search passes over it to the other QPs. Once no other QP is waiting the
+  // deferred bits are dropped together and every busy QP is checked again.
   vdl_pri_enc #(
       .N    (VDL_NUM_QP),
       .IDX_W(VDL_QPN_W)
   ) u_drain_enc (
-      .vec  (sq_drained_vec & rxo_drained_vec),
+      .vec  (sq_drained_vec & rxo_drained_vec & ~deferred_vec),
       .found(drain_found),
       .index(drain_found_qpn)
   );
+
+  assign ctx_mpt_drain_qpn = drain_qpn;
+
+  wire drain_idle = !check_valid && !drain_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sq_drained_vec <= {VDL_NUM_QP{1'b0}};
       rxo_drained_vec <= {VDL_NUM_QP{1'b0}};
+      deferred_vec <= {VDL_NUM_QP{1'b0}};
+      check_valid <= 1'b0;
+      check_sampled <= 1'b0;
+      check_busy <= 1'b0;
       drain_valid <= 1'b0;
       drain_qpn <= {VDL_QPN_W{1'b0}};
     end else begin
@@ -932,18 +954,29 @@ module vdl_ctx (
       end
       if (sq_report_valid) sq_drained_vec[sq_report_qpn] <= 1'b1;
       if (rxo_report_valid) rxo_drained_vec[rxo_report_qpn] <= 1'b1;
-      if (from_error_s5) begin
-        sq_drained_vec[qpn_s5]  <= 1'b0;
-        rxo_drained_vec[qpn_s5] <= 1'b0;
-      end
 
-      // The request is loaded only while none is waiting, so a granted pair is cleared before
-      // the encoder is read again.
-      if (drain_ready) begin
-        drain_valid <= 1'b0;
-      end else if (!drain_valid && drain_found) begin
-        drain_valid <= 1'b1;
+      // Check with vdl_mpt
+      // A QP is looked at only while none is being checked or waiting for its op, so a
+      // granted pair is cleared before the encoder is read again.
+      check_sampled <= check_valid && !check_sampled;
+      check_busy <= mpt_ctx_drain_busy;
+      if (drain_idle && drain_found) begin
+        check_valid <= 1'b1;
         drain_qpn   <= drain_found_qpn;
+      end else if (drain_idle) begin
+        deferred_vec <= {VDL_NUM_QP{1'b0}};
+      end
+      if (check_sampled) begin
+        check_valid <= 1'b0;
+        if (check_busy) deferred_vec[drain_qpn] <= 1'b1;
+        else drain_valid <= 1'b1;
+      end
+      if (drain_ready) drain_valid <= 1'b0;
+
+      if (from_error_s5) begin
+        sq_drained_vec[qpn_s5] <= 1'b0;
+        rxo_drained_vec[qpn_s5] <= 1'b0;
+        deferred_vec[qpn_s5] <= 1'b0;
       end
     end
   end

@@ -61,7 +61,10 @@ module vdl_ctx_sva #(
     input logic             nak_pending_s5,
     input logic             ack_pending_s5,
     input logic             bitmap_s5,
-    input logic             round_open_s5
+    input logic             round_open_s5,
+    input logic             check_valid,
+    input logic             check_sampled,
+    input logic             check_busy
 );
 
   // Reset
@@ -156,6 +159,25 @@ module vdl_ctx_sva #(
                    valid[9] && $stable(
       drain_qpn
   ));
+
+  // A drained QP is put forward only after vdl_mpt showed no page-list read of it, and the
+  // QP asked about holds while the answer is taken
+  a_drain_checked :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      valid[9]
+  ) |-> $past(
+      check_sampled && !check_busy
+  ));
+
+  a_drain_query_held :
+  assert property (@(posedge clk) disable iff (!rst_n) check_valid && $past(
+      check_valid
+  ) |-> $stable(
+      drain_qpn
+  ));
+
+  c_drain_deferred :
+  cover property (@(posedge clk) disable iff (!rst_n) check_sampled && check_busy);
 
   // Pipeline
   a_one_response :
@@ -298,5 +320,8 @@ bind vdl_ctx vdl_ctx_sva #(
     .nak_pending_s5(entry_s5[VDL_CX_NAK_PENDING_LSB]),
     .ack_pending_s5(entry_s5[VDL_CX_ACK_PENDING_LSB]),
     .bitmap_s5(entry_s5[VDL_CX_LOSS_MODE_LSB+:VDL_CX_LOSS_MODE_W] == VDL_LOSS_BITMAP),
-    .round_open_s5(entry_s5[VDL_CX_ROUND_OPEN_LSB])
+    .round_open_s5(entry_s5[VDL_CX_ROUND_OPEN_LSB]),
+    .check_valid(check_valid),
+    .check_sampled(check_sampled),
+    .check_busy(check_busy)
 );

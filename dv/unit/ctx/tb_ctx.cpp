@@ -881,6 +881,7 @@ struct Case {
     bool tight_pool;     // small class limits, so ahead packets meet a full pool
     int errors_per_10k;  // error requests per 10,000 cycles
     bool quiet_wrap = false;  // scripted bitmap rounds across long quiet times instead of random ops
+    bool drain_busy = false;  // scripted drain reports of a QP that vdl_mpt still shows busy
 };
 
 static std::unique_ptr<VerilatedContext> context;
@@ -906,6 +907,8 @@ class Bench {
     int errors = 0;
     int checks = 0;
     bool scripted = false;
+    int busy_qpn = -1;  // vdl_mpt has a page-list read of this QP out
+    int busy_checks = 0;  // cycles in which the busy QP was asked about
 
     Op pending[9];
     bool busy[9] = {};
@@ -1215,6 +1218,7 @@ class Bench {
     void tick();
     Bits issue(Op o);
     void quiet_wrap();
+    void drain_busy();
 };
 
 void Bench::clear_traffic() {
@@ -1448,6 +1452,8 @@ void Bench::tick() {
     top->eval();
     sample_outputs();
     accept_requests();
+    top->mpt_ctx_drain_busy = busy_qpn >= 0 && top->ctx_mpt_drain_qpn == uint32_t(busy_qpn);
+    busy_checks += top->mpt_ctx_drain_busy;
     top->clk = 1;
     top->eval();
     context->timeInc(1);
@@ -1581,6 +1587,75 @@ void Bench::quiet_wrap() {
     lose_two("hole of a QP set up late not marked");
 }
 
+// Drain reports of two QPs in ERROR while vdl_mpt still has a page-list read of the first one
+// out. The first QP must stay undrained, and RESET refused, until the read is back, and the
+// second QP, reported later, must not wait behind it.
+void Bench::drain_busy() {
+    const uint32_t first = 5, second = 6;
+
+    auto check = [&](bool good, const char* what, uint32_t qpn) {
+        checks++;
+        if (!good) fail(what, qpn);
+    };
+    auto host = [&](uint32_t qpn, uint32_t mask, uint32_t target) {
+        return issue(modify(qpn, mask, target)).get(VDL_R_MQ_STATUS_LSB, 4);
+    };
+    auto query = [&](uint32_t qpn) {
+        Op o;
+        o.client = 4;
+        o.qpn = qpn;
+        o.op = VDL_OP_MT_QUERY;
+        return issue(o);
+    };
+    auto report = [&](uint32_t qpn) {
+        top->sq_ctx_drained_valid = 1;
+        top->sq_ctx_drained_qpn = qpn;
+        top->rxo_ctx_drained_valid = 1;
+        top->rxo_ctx_drained_qpn = qpn;
+        drive_requests();
+        tick();
+        top->sq_ctx_drained_valid = 0;
+        top->rxo_ctx_drained_valid = 0;
+    };
+    auto wait = [&](int cycles) {
+        for (int n = 0; n < cycles; n++) {
+            drive_requests();
+            tick();
+        }
+    };
+
+    uint32_t setup = (1 << VDL_MQ_STATE) | (1 << VDL_MQ_BASIC) | (1 << VDL_MQ_LOSS) |
+                     (1 << VDL_MQ_ACK) | (1 << VDL_MQ_PSN);
+    for (uint32_t qpn : {first, second}) {
+        check(host(qpn, setup, VDL_QPS_INIT) == VDL_CST_OK, "set up refused", qpn);
+        check(host(qpn, 1 << VDL_MQ_STATE, VDL_QPS_RTR) == VDL_CST_OK, "RTR refused", qpn);
+        check(host(qpn, 1 << VDL_MQ_STATE, VDL_QPS_RTS) == VDL_CST_OK, "RTS refused", qpn);
+        check(host(qpn, 1 << VDL_MQ_STATE, VDL_QPS_ERROR) == VDL_CST_OK, "ERROR refused", qpn);
+    }
+
+    // Both sides report the first QP while its read is out, then the second QP
+    busy_qpn = first;
+    report(first);
+    wait(40);
+    report(second);
+    wait(40);
+    model->entry[second].drained = 1;
+    check(query(second).get(VDL_R_MQ_DRAINED, 1) == 1, "QP reported later waited behind a busy one",
+          second);
+    check(query(first).get(VDL_R_MQ_DRAINED, 1) == 0, "drained with a page-list read out", first);
+    check(host(first, 1 << VDL_MQ_STATE, VDL_QPS_RESET) == VDL_CST_NOT_DRAINED,
+          "RESET taken with a page-list read out", first);
+    check(busy_checks > 4, "busy QP not asked about again", first);
+
+    // The read returns
+    busy_qpn = -1;
+    wait(20);
+    model->entry[first].drained = 1;
+    check(query(first).get(VDL_R_MQ_DRAINED, 1) == 1, "not drained once the read was back", first);
+    check(host(first, 1 << VDL_MQ_STATE, VDL_QPS_RESET) == VDL_CST_OK, "RESET refused", first);
+    check(host(second, 1 << VDL_MQ_STATE, VDL_QPS_RESET) == VDL_CST_OK, "RESET refused", second);
+}
+
 int Bench::run() {
     model->reset();
     config_pool();
@@ -1599,6 +1674,10 @@ int Bench::run() {
     if (cfg.quiet_wrap) {
         scripted = true;
         quiet_wrap();
+    }
+    if (cfg.drain_busy) {
+        scripted = true;
+        drain_busy();
     }
 
     for (int n = 0; n < cfg.cycles; n++) {
@@ -1653,7 +1732,7 @@ int Bench::run() {
     if (!expect_ackq.empty()) fail("ACK queue request missing", 0);
     top->final();
 
-    if (cfg.quiet_wrap) {
+    if (cfg.quiet_wrap || cfg.drain_busy) {
         printf("%-24s %s (%d checks, %d mismatches)\n", cfg.name.c_str(), errors ? "FAIL" : "pass",
                checks, errors);
         return errors;
@@ -1722,6 +1801,7 @@ int main(int argc, char** argv) {
         {"reset_tight_pool", 7, 52000, 2, true, 2},
         {"error_naks", 8, 40000, 0, false, 16},
         {"bitmap_quiet_wrap", 9, 0, 0, false, 0, true},
+        {"drain_page_list_busy", 10, 0, 0, false, 0, false, true},
     };
 
     int passed = 0, failed = 0;
