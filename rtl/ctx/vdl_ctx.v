@@ -264,6 +264,8 @@ module vdl_ctx (
   localparam [CLIENT_W-1:0] CLIENT_SNAP = 3'd5;
   localparam INDEX_W = VDL_POOL_BLOCK_W - 1;
   localparam [VDL_PSN_W-1:0] WINDOW_SIZE = VDL_WINDOW;
+  localparam END_COUNTS_W = VDL_END_GROUPS * VDL_END_GROUP_W;
+  localparam END_SUM_W = VDL_END_GROUP_W + 5;
 
   // Grant
   wire                      arb_enable;
@@ -338,6 +340,9 @@ module vdl_ctx (
   reg                       ok_s4;
   wire [ VDL_POOL_BITS-1:0] block_even_s4;
   wire [ VDL_POOL_BITS-1:0] block_odd_s4;
+  wire [ VDL_POOL_BITS-1:0] end_even_s4;
+  wire [ VDL_POOL_BITS-1:0] end_odd_s4;
+  wire [  END_COUNTS_W-1:0] end_counts_s4;
   wire                      changed_s4;
   wire                      to_error_s4;
   wire [               1:0] free_en_s4;
@@ -349,6 +354,8 @@ module vdl_ctx (
   reg  [     VDL_QPN_W-1:0] qpn_s5;
   reg  [     VDL_TAG_W-1:0] tag_s5;
   reg  [      VDL_CX_W-1:0] entry_s5;
+  reg  [  END_COUNTS_W-1:0] end_counts_s5;
+  reg  [      VDL_CX_W-1:0] writeback_entry_s5;
   reg  [ VDL_CTX_RES_W-1:0] res_s5;
   reg                       ok_s5;
   reg                       changed_s5;
@@ -390,6 +397,7 @@ module vdl_ctx (
   wire                      pool_wr_bank_s4;
   wire [       INDEX_W-1:0] pool_wr_index_s4;
   wire [ VDL_POOL_BITS-1:0] pool_wr_data_s4;
+  wire [ VDL_POOL_BITS-1:0] pool_wr_end_s4;
   wire                      pool_evt_valid;
   wire [VDL_POOL_BLOCK_W:0] pool_evt_count;
 
@@ -556,7 +564,7 @@ module vdl_ctx (
       .clk    (clk),
       .wr_en  (init_wr_en || valid_s5),
       .wr_addr(init_wr_en ? init_wr_addr : qpn_s5),
-      .wr_data(init_wr_en ? {VDL_CX_W{1'b0}} : entry_s5),
+      .wr_data(init_wr_en ? {VDL_CX_W{1'b0}} : writeback_entry_s5),
       .rd_en  (valid_s1 && !hold_s1),
       .rd_addr(qpn_s1),
       .rd_data(ram_entry_s2)
@@ -601,7 +609,7 @@ module vdl_ctx (
     tag_s3 <= tag_s2;
     ts_s3 <= ts_s2;
     if (valid_s5 && qpn_s5 == qpn_s2) begin
-      read_entry_s3 <= entry_s5;
+      read_entry_s3 <= writeback_entry_s5;
     end else if (valid_s6 && qpn_s6 == qpn_s2) begin
       read_entry_s3 <= entry_s6;
     end else begin
@@ -609,7 +617,7 @@ module vdl_ctx (
     end
   end
 
-  assign entry_s3 = forward_s3 ? entry_s5 : read_entry_s3;
+  assign entry_s3 = forward_s3 ? writeback_entry_s5 : read_entry_s3;
 
   // Modify 1 into modify 2
   always @(posedge clk or negedge rst_n) begin
@@ -654,6 +662,8 @@ module vdl_ctx (
       .active_s4          (valid_s4),
       .block_even_s4      (block_even_s4),
       .block_odd_s4       (block_odd_s4),
+      .end_even_s4        (end_even_s4),
+      .end_odd_s4         (end_odd_s4),
       .alloc_allowed_s4   (alloc_allowed_s4),
       .alloc_index_even_s4(alloc_index_even_s4),
       .alloc_index_odd_s4 (alloc_index_odd_s4),
@@ -663,6 +673,8 @@ module vdl_ctx (
       .wr_bank_s4         (pool_wr_bank_s4),
       .wr_index_s4        (pool_wr_index_s4),
       .wr_data_s4         (pool_wr_data_s4),
+      .wr_end_s4          (pool_wr_end_s4),
+      .end_counts_s4      (end_counts_s4),
       .entry_out_s4       (rx_entry_s4),
       .res_s4             (rx_res_s4),
       .ok_s4              (rx_ok_s4)
@@ -748,6 +760,8 @@ module vdl_ctx (
       .index_odd_s4       (entry_s4[VDL_CX_BLOCK_ODD_LSB+1+:INDEX_W]),
       .block_even_s4      (block_even_s4),
       .block_odd_s4       (block_odd_s4),
+      .end_even_s4        (end_even_s4),
+      .end_odd_s4         (end_odd_s4),
       .alloc_class_s4     (entry_s4[VDL_CX_CLASS_LSB+:VDL_CX_CLASS_W]),
       .alloc_allowed_s4   (alloc_allowed_s4),
       .alloc_index_even_s4(alloc_index_even_s4),
@@ -758,6 +772,7 @@ module vdl_ctx (
       .wr_bank_s4         (pool_wr_bank_s4),
       .wr_index_s4        (pool_wr_index_s4),
       .wr_data_s4         (pool_wr_data_s4),
+      .wr_end_s4          (pool_wr_end_s4),
       .free_en_s5         (free_en_s5),
       .free_index_even_s5 (free_index_even_s5),
       .free_index_odd_s5  (free_index_odd_s5),
@@ -781,8 +796,10 @@ module vdl_ctx (
       from_error_s5 <= 1'b0;
       free_en_s5 <= 2'b00;
       entry_s5 <= {VDL_CX_W{1'b0}};
+      end_counts_s5 <= {END_COUNTS_W{1'b0}};
     end else begin
       valid_s5 <= valid_s4;
+      end_counts_s5 <= end_counts_s4;
       changed_s5 <= valid_s4 && changed_s4;
       to_error_s5 <= valid_s4 && to_error_s4;
       from_error_s5 <= valid_s4 && from_error_s4;
@@ -801,6 +818,35 @@ module vdl_ctx (
     end
   end
 
+  // Message count
+  // The ends that a receive op's EPSN move passed are added here rather than in modify 2,
+  // where the count would lengthen the gap search. Every reader of the entry takes it from
+  // this point, the RAM write and both forwarding paths included, and the count is used only
+  // from modify 2 on, so a following op on the QP never sees the entry without it.
+  reg [END_SUM_W-1:0] end_sum_s5;
+
+  integer end_loop;
+  always @(*) begin : end_total
+    reg [VDL_END_GROUP_W:0] half[0:VDL_END_GROUPS/2-1];
+    reg [VDL_END_GROUP_W+1:0] quarter[0:VDL_END_GROUPS/4-1];
+    reg [VDL_END_GROUP_W+2:0] eighth[0:VDL_END_GROUPS/8-1];
+    reg [VDL_END_GROUP_W+3:0] sixteenth[0:VDL_END_GROUPS/16-1];
+    for (end_loop = 0; end_loop < VDL_END_GROUPS / 2; end_loop = end_loop + 1)
+    half[end_loop] = {1'b0, end_counts_s5[2*end_loop*VDL_END_GROUP_W+:VDL_END_GROUP_W]} +
+        {1'b0, end_counts_s5[(2*end_loop+1)*VDL_END_GROUP_W+:VDL_END_GROUP_W]};
+    for (end_loop = 0; end_loop < VDL_END_GROUPS / 4; end_loop = end_loop + 1)
+    quarter[end_loop] = {1'b0, half[2*end_loop]} + {1'b0, half[2*end_loop+1]};
+    for (end_loop = 0; end_loop < VDL_END_GROUPS / 8; end_loop = end_loop + 1)
+    eighth[end_loop] = {1'b0, quarter[2*end_loop]} + {1'b0, quarter[2*end_loop+1]};
+    for (end_loop = 0; end_loop < VDL_END_GROUPS / 16; end_loop = end_loop + 1)
+    sixteenth[end_loop] = {1'b0, eighth[2*end_loop]} + {1'b0, eighth[2*end_loop+1]};
+    end_sum_s5 = {1'b0, sixteenth[0]} + {1'b0, sixteenth[1]};
+
+    writeback_entry_s5 = entry_s5;
+    writeback_entry_s5[VDL_CX_RX_MSN_LSB+:VDL_MSN_W] = entry_s5[VDL_CX_RX_MSN_LSB+:VDL_MSN_W] +
+        {{(VDL_MSN_W - END_SUM_W) {1'b0}}, end_sum_s5};
+  end
+
   always @(posedge clk) begin
     free_index_even_s5 <= entry_s4[VDL_CX_BLOCK_EVEN_LSB+1+:INDEX_W];
     free_index_odd_s5  <= entry_s4[VDL_CX_BLOCK_ODD_LSB+1+:INDEX_W];
@@ -816,7 +862,7 @@ module vdl_ctx (
 
   always @(posedge clk) begin
     qpn_s6   <= qpn_s5;
-    entry_s6 <= entry_s5;
+    entry_s6 <= writeback_entry_s5;
   end
 
   // Responses

@@ -1,8 +1,10 @@
 // Bitmap pool: two banks of 128 blocks, free lists and per-class accounting.
-// Blocks are read in modify 1 and arrive in modify 2, where we forward the two writes that the
-// RAM has not yet shown. Each bank's free list is a bitmap with one bit per block, and the
-// lowest free block is handed out. Allocation is decided in modify 2 and frees are applied at
-// write-back, so a freed block is only handed out again after the freeing op has written back.
+// Each block holds the receive marks of 128 PSNs and beside them a bit per PSN that ends a
+// SEND or WRITE-with-immediate message. Blocks are read in modify 1 and arrive in modify 2,
+// where we forward the two writes that the RAM has not yet shown. Each bank's free list is a
+// bitmap with one bit per block, and the lowest free block is handed out. Allocation is decided
+// in modify 2 and frees are applied at write-back, so a freed block is only handed out again
+// after the freeing op has written back.
 module vdl_ctx_pool (
     clk,
     rst_n,
@@ -15,6 +17,8 @@ module vdl_ctx_pool (
     index_odd_s4,
     block_even_s4,
     block_odd_s4,
+    end_even_s4,
+    end_odd_s4,
     alloc_class_s4,
     alloc_allowed_s4,
     alloc_index_even_s4,
@@ -25,6 +29,7 @@ module vdl_ctx_pool (
     wr_bank_s4,
     wr_index_s4,
     wr_data_s4,
+    wr_end_s4,
     free_en_s5,
     free_index_even_s5,
     free_index_odd_s5,
@@ -45,6 +50,7 @@ module vdl_ctx_pool (
   localparam INDEX_W = VDL_POOL_BLOCK_W - 1;
   localparam BANK_SIZE = VDL_NUM_POOL_BLOCK / 2;
   localparam COUNT_W = VDL_POOL_BLOCK_W;
+  localparam WORD_W = 2 * VDL_POOL_BITS;
 
   input wire clk;
   input wire rst_n;
@@ -59,6 +65,8 @@ module vdl_ctx_pool (
   input wire [INDEX_W-1:0] index_odd_s4;
   output wire [VDL_POOL_BITS-1:0] block_even_s4;
   output wire [VDL_POOL_BITS-1:0] block_odd_s4;
+  output wire [VDL_POOL_BITS-1:0] end_even_s4;
+  output wire [VDL_POOL_BITS-1:0] end_odd_s4;
 
   // Allocation
   input wire [VDL_CLASS_W-1:0] alloc_class_s4;
@@ -73,6 +81,7 @@ module vdl_ctx_pool (
   input wire wr_bank_s4;
   input wire [INDEX_W-1:0] wr_index_s4;
   input wire [VDL_POOL_BITS-1:0] wr_data_s4;
+  input wire [VDL_POOL_BITS-1:0] wr_end_s4;
 
   // Frees at write-back
   input wire [1:0] free_en_s5;
@@ -87,14 +96,16 @@ module vdl_ctx_pool (
   reg                            wr_en_s5;
   reg                            wr_bank_s5;
   reg     [         INDEX_W-1:0] wr_index_s5;
-  reg     [   VDL_POOL_BITS-1:0] wr_data_s5;
+  reg     [          WORD_W-1:0] wr_word_s5;
   reg                            wr_en_s6;
   reg                            wr_bank_s6;
   reg     [         INDEX_W-1:0] wr_index_s6;
-  reg     [   VDL_POOL_BITS-1:0] wr_data_s6;
+  reg     [          WORD_W-1:0] wr_word_s6;
 
-  wire    [   VDL_POOL_BITS-1:0] ram_even;
-  wire    [   VDL_POOL_BITS-1:0] ram_odd;
+  wire    [          WORD_W-1:0] ram_even;
+  wire    [          WORD_W-1:0] ram_odd;
+  wire    [          WORD_W-1:0] word_even;
+  wire    [          WORD_W-1:0] word_odd;
 
   reg     [       BANK_SIZE-1:0] free_map       [                0:1];
   reg     [         COUNT_W-1:0] free_count     [                0:1];
@@ -113,28 +124,28 @@ module vdl_ctx_pool (
 
   // Block RAMs
   vdl_ram_1r1w #(
-      .WIDTH (VDL_POOL_BITS),
+      .WIDTH (WORD_W),
       .DEPTH (BANK_SIZE),
       .ADDR_W(INDEX_W)
   ) u_even_ram (
       .clk    (clk),
       .wr_en  (wr_en_s5 && !wr_bank_s5),
       .wr_addr(wr_index_s5),
-      .wr_data(wr_data_s5),
+      .wr_data(wr_word_s5),
       .rd_en  (rd_en_s3),
       .rd_addr(rd_index_even_s3),
       .rd_data(ram_even)
   );
 
   vdl_ram_1r1w #(
-      .WIDTH (VDL_POOL_BITS),
+      .WIDTH (WORD_W),
       .DEPTH (BANK_SIZE),
       .ADDR_W(INDEX_W)
   ) u_odd_ram (
       .clk    (clk),
       .wr_en  (wr_en_s5 && wr_bank_s5),
       .wr_addr(wr_index_s5),
-      .wr_data(wr_data_s5),
+      .wr_data(wr_word_s5),
       .rd_en  (rd_en_s3),
       .rd_addr(rd_index_odd_s3),
       .rd_data(ram_odd)
@@ -154,19 +165,24 @@ module vdl_ctx_pool (
   always @(posedge clk) begin
     wr_bank_s5  <= wr_bank_s4;
     wr_index_s5 <= wr_index_s4;
-    wr_data_s5  <= wr_data_s4;
+    wr_word_s5  <= {wr_end_s4, wr_data_s4};
     wr_bank_s6  <= wr_bank_s5;
     wr_index_s6 <= wr_index_s5;
-    wr_data_s6  <= wr_data_s5;
+    wr_word_s6  <= wr_word_s5;
   end
 
   // The read was issued a cycle ago, so the write-back of this cycle and of the last one are
   // not in the RAM data yet.
-  assign block_even_s4 = wr_en_s5 && !wr_bank_s5 && wr_index_s5 == index_even_s4 ? wr_data_s5 :
-      wr_en_s6 && !wr_bank_s6 && wr_index_s6 == index_even_s4 ? wr_data_s6 : ram_even;
+  assign word_even = wr_en_s5 && !wr_bank_s5 && wr_index_s5 == index_even_s4 ? wr_word_s5 :
+      wr_en_s6 && !wr_bank_s6 && wr_index_s6 == index_even_s4 ? wr_word_s6 : ram_even;
 
-  assign block_odd_s4 = wr_en_s5 && wr_bank_s5 && wr_index_s5 == index_odd_s4 ? wr_data_s5 :
-      wr_en_s6 && wr_bank_s6 && wr_index_s6 == index_odd_s4 ? wr_data_s6 : ram_odd;
+  assign word_odd = wr_en_s5 && wr_bank_s5 && wr_index_s5 == index_odd_s4 ? wr_word_s5 :
+      wr_en_s6 && wr_bank_s6 && wr_index_s6 == index_odd_s4 ? wr_word_s6 : ram_odd;
+
+  assign block_even_s4 = word_even[VDL_POOL_BITS-1:0];
+  assign block_odd_s4 = word_odd[VDL_POOL_BITS-1:0];
+  assign end_even_s4 = word_even[WORD_W-1:VDL_POOL_BITS];
+  assign end_odd_s4 = word_odd[WORD_W-1:VDL_POOL_BITS];
 
   // Class configuration
   always @(posedge clk or negedge rst_n) begin

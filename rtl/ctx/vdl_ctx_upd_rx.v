@@ -2,7 +2,9 @@
 // The two pool blocks of a QP are laid out as one 256-bit window that starts at the 128-PSN
 // boundary below EPSN, with the block of EPSN's own bank in the low half. Modify 1 classifies
 // the PSN and builds the masks, and modify 2, where the blocks arrive, moves EPSN past the
-// marked PSNs, marks an ahead PSN (allocating its block if needed) and builds the SACK.
+// marked PSNs, marks an ahead PSN (allocating its block if needed) and builds the SACK. An
+// ahead packet that ends a SEND or WRITE-with-immediate also sets its end bit, and the end
+// bits that EPSN passes are counted here and added to the message count at write-back.
 module vdl_ctx_upd_rx (
     clk,
     entry_s3,
@@ -13,6 +15,8 @@ module vdl_ctx_upd_rx (
     active_s4,
     block_even_s4,
     block_odd_s4,
+    end_even_s4,
+    end_odd_s4,
     alloc_allowed_s4,
     alloc_index_even_s4,
     alloc_index_odd_s4,
@@ -22,6 +26,8 @@ module vdl_ctx_upd_rx (
     wr_bank_s4,
     wr_index_s4,
     wr_data_s4,
+    wr_end_s4,
+    end_counts_s4,
     entry_out_s4,
     res_s4,
     ok_s4
@@ -43,6 +49,7 @@ module vdl_ctx_upd_rx (
   localparam [VDL_PSN_W-1:0] WINDOW_SIZE = VDL_WINDOW;
   localparam [VDL_PSN_W-1:0] SPAN_SIZE = SPAN;
   localparam [VDL_CX_PKT_SINCE_ACK_W-1:0] PKT_MAX = {VDL_CX_PKT_SINCE_ACK_W{1'b1}};
+  localparam PREFIX_LEVELS = SPAN_INDEX_W;
 
   input wire clk;
   /* verilator lint_off UNUSEDSIGNAL */  // each op reads its own fields and operand bits
@@ -55,6 +62,8 @@ module vdl_ctx_upd_rx (
   input wire active_s4;
   input wire [VDL_POOL_BITS-1:0] block_even_s4;
   input wire [VDL_POOL_BITS-1:0] block_odd_s4;
+  input wire [VDL_POOL_BITS-1:0] end_even_s4;
+  input wire [VDL_POOL_BITS-1:0] end_odd_s4;
   input wire [1:0] alloc_allowed_s4;
   input wire [INDEX_W-1:0] alloc_index_even_s4;
   input wire [INDEX_W-1:0] alloc_index_odd_s4;
@@ -64,6 +73,8 @@ module vdl_ctx_upd_rx (
   output wire wr_bank_s4;
   output wire [INDEX_W-1:0] wr_index_s4;
   output wire [VDL_POOL_BITS-1:0] wr_data_s4;
+  output wire [VDL_POOL_BITS-1:0] wr_end_s4;
+  output wire [VDL_END_GROUPS*VDL_END_GROUP_W-1:0] end_counts_s4;
   output reg [VDL_CX_W-1:0] entry_out_s4;
   output reg [VDL_CTX_RES_W-1:0] res_s4;
   output reg ok_s4;
@@ -174,6 +185,11 @@ module vdl_ctx_upd_rx (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [VDL_POOL_BITS-1:0] sack = window_shifted[VDL_POOL_BITS-1:0];
 
+  // Message ends in the same layout
+  wire [VDL_POOL_BITS-1:0] ends_even = block_valid[0] ? end_even_s4 : {VDL_POOL_BITS{1'b0}};
+  wire [VDL_POOL_BITS-1:0] ends_odd = block_valid[1] ? end_odd_s4 : {VDL_POOL_BITS{1'b0}};
+  wire [SPAN-1:0] end_window = epsn_bank ? {ends_even, ends_odd} : {ends_odd, ends_even};
+
   // Ahead PSN and its block
   wire ahead_bank = psn[BLOCK_OFFSET_W];
   wire [BLOCK_OFFSET_W-1:0] ahead_bit = psn[BLOCK_OFFSET_W-1:0];
@@ -194,6 +210,7 @@ module vdl_ctx_upd_rx (
   wire ahead_try = state_ok && is_ahead && check_ok && !read && !rnr && !ahead_marked;
   wire ahead_alloc = ahead_try && !ahead_held && alloc_allowed_s4[ahead_bank] && cap_room;
   wire ahead_mark = ahead_try && (ahead_held || ahead_alloc);
+  wire epsn_moves = rx_op && state_ok && is_expected && check_ok && !rnr && !(read && no_job);
 
   assign alloc_en_s4 = rx_op && ahead_alloc;
   assign alloc_bank_s4 = ahead_bank;
@@ -201,6 +218,42 @@ module vdl_ctx_upd_rx (
   assign wr_bank_s4 = ahead_bank;
   assign wr_index_s4 = ahead_held ? held_index : free_index;
   assign wr_data_s4 = ahead_block | ({{(VDL_POOL_BITS - 1) {1'b0}}, 1'b1} << ahead_bit);
+
+  wire [VDL_POOL_BITS-1:0] ahead_ends = ahead_bank ? ends_odd : ends_even;
+  assign wr_end_s4 = ahead_ends | ({{(VDL_POOL_BITS - 1) {1'b0}}, sr_end} << ahead_bit);
+
+  // Message ends that EPSN passes
+  // EPSN passes every PSN from the end of the packet up to the first unmarked one. We take
+  // them as a prefix AND of the marks, built side by side with the gap search so the count
+  // adds no depth after it, and count the ends among them per group of eight PSNs.
+  wire [SPAN-1:0] settled = window | ~scan_mask_s4;
+  wire [SPAN-1:0] run[0:PREFIX_LEVELS];
+
+  assign run[0] = settled;
+
+  genvar level;
+  generate
+    for (level = 0; level < PREFIX_LEVELS; level = level + 1) begin : g_prefix
+      assign run[level+1] = run[level] & ((run[level] << (1 << level)) |
+          {{(SPAN - (1 << level)) {1'b0}}, {(1 << level) {1'b1}}});
+    end
+  endgenerate
+
+  wire [SPAN-1:0] ends_passed = end_window & run[PREFIX_LEVELS] & scan_mask_s4 & {SPAN{epsn_moves}};
+
+  genvar group;
+  generate
+    for (group = 0; group < VDL_END_GROUPS; group = group + 1) begin : g_end_count
+      wire [VDL_END_GROUP-1:0] bits = ends_passed[group*VDL_END_GROUP+:VDL_END_GROUP];
+      wire [1:0] pair0 = {1'b0, bits[0]} + {1'b0, bits[1]};
+      wire [1:0] pair1 = {1'b0, bits[2]} + {1'b0, bits[3]};
+      wire [1:0] pair2 = {1'b0, bits[4]} + {1'b0, bits[5]};
+      wire [1:0] pair3 = {1'b0, bits[6]} + {1'b0, bits[7]};
+      wire [2:0] quad0 = {1'b0, pair0} + {1'b0, pair1};
+      wire [2:0] quad1 = {1'b0, pair2} + {1'b0, pair3};
+      assign end_counts_s4[group*VDL_END_GROUP_W+:VDL_END_GROUP_W] = {1'b0, quad0} + {1'b0, quad1};
+    end
+  endgenerate
 
   // Receive request
   reg accept;
@@ -362,7 +415,6 @@ module vdl_ctx_upd_rx (
       res_s4[VDL_R_RX_DROP_LSB+:VDL_DROP_W] = accept ? VDL_DROP_NOT_READY : drop;
       res_s4[VDL_R_RX_EPSN_OLD_LSB+:VDL_PSN_W] = epsn;
       res_s4[VDL_R_RX_EPSN_NEW_LSB+:VDL_PSN_W] = rx_entry[VDL_CX_EPSN_LSB+:VDL_PSN_W];
-      res_s4[VDL_R_RX_MSN_LSB+:VDL_MSN_W] = rx_entry[VDL_CX_RX_MSN_LSB+:VDL_MSN_W];
       res_s4[VDL_R_RX_ACK_TIME_LSB+:VDL_CX_ACK_TIME_W] = ack_time;
       res_s4[VDL_R_RX_STATE_LSB+:VDL_QPS_W] = rx_entry[VDL_CX_STATE_LSB+:VDL_CX_STATE_W];
     end

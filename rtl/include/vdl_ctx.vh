@@ -71,6 +71,12 @@ localparam VDL_CX_CUM_OFFSET_LSB = 776;
 localparam VDL_CX_CUM_OFFSET_W = 8;
 localparam VDL_CX_W = 784;
 
+// Message ends that an EPSN move passes, counted in modify 2 per group of eight PSNs of the
+// two-block window and summed at write-back
+localparam VDL_END_GROUP = 8;
+localparam VDL_END_GROUPS = 32;
+localparam VDL_END_GROUP_W = 4;
+
 // Clients
 localparam VDL_CLIENT_RX = 0;
 localparam VDL_CLIENT_ACK = 1;
@@ -154,7 +160,6 @@ localparam VDL_R_RX_TO_ERROR = 7;
 localparam VDL_R_RX_DROP_LSB = 8;
 localparam VDL_R_RX_EPSN_OLD_LSB = 12;
 localparam VDL_R_RX_EPSN_NEW_LSB = 36;
-localparam VDL_R_RX_MSN_LSB = 60;
 localparam VDL_R_RX_ACK_TIME_LSB = 84;
 localparam VDL_R_RX_STATE_LSB = 100;
 

@@ -2,10 +2,11 @@
 /* verilator lint_off SYNCASYNCNET */  // rst_n is sampled here only to disable the assertions
 module vdl_ctx_sva #(
     parameter QPN_W = 10,
-    parameter OP_W  = 4,
+    parameter OP_W = 4,
     parameter ARG_W = 256,
     parameter TAG_W = 8,
-    parameter ST_W  = 4
+    parameter ST_W = 4,
+    parameter [OP_W-1:0] OP_RX_REQ = 4'h4
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -64,7 +65,10 @@ module vdl_ctx_sva #(
     input logic             round_open_s5,
     input logic             check_valid,
     input logic             check_sampled,
-    input logic             check_busy
+    input logic             check_busy,
+    input logic [ OP_W-1:0] op_s5,
+    input logic             ok_s5,
+    input logic [      8:0] end_sum_s5
 );
 
   // Reset
@@ -225,6 +229,14 @@ module vdl_ctx_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) valid_s5 && bitmap_s5 && round_open_s5 |->
                    in_flight_s5 != '0);
 
+  // Message ends are counted only by an accepted receive op, which is the op that moves EPSN
+  a_end_count_rx :
+  assert property (@(posedge clk) disable iff (!rst_n) end_sum_s5 != '0 |-> valid_s5 &&
+                   op_s5 == OP_RX_REQ && ok_s5);
+
+  c_end_count :
+  cover property (@(posedge clk) disable iff (!rst_n) end_sum_s5 > 9'd1);
+
   c_round_open :
   cover property (@(posedge clk) valid_s5 && bitmap_s5 && round_open_s5);
 
@@ -232,10 +244,11 @@ endmodule
 
 bind vdl_ctx vdl_ctx_sva #(
     .QPN_W(VDL_QPN_W),
-    .OP_W (VDL_OP_W),
+    .OP_W(VDL_OP_W),
     .ARG_W(VDL_CTX_ARG_W),
     .TAG_W(VDL_TAG_W),
-    .ST_W (VDL_ST_W)
+    .ST_W(VDL_ST_W),
+    .OP_RX_REQ(VDL_OP_RX_REQ)
 ) u_vdl_ctx_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -323,5 +336,8 @@ bind vdl_ctx vdl_ctx_sva #(
     .round_open_s5(entry_s5[VDL_CX_ROUND_OPEN_LSB]),
     .check_valid(check_valid),
     .check_sampled(check_sampled),
-    .check_busy(check_busy)
+    .check_busy(check_busy),
+    .op_s5(op_s5),
+    .ok_s5(ok_s5),
+    .end_sum_s5(end_sum_s5)
 );

@@ -145,6 +145,7 @@ struct Evt {
 struct Model {
     Entry entry[VDL_NUM_QP];
     u128 block[2][64 * 2];
+    u128 ends[2][64 * 2];  // PSNs that end a SEND or WRITE with immediate
     bool free_block[2][128];
     int used[VDL_NUM_CLASS][2];
     int resv[VDL_NUM_CLASS];
@@ -176,6 +177,7 @@ struct Model {
             for (int i = 0; i < 128; i++) {
                 free_block[b][i] = true;
                 block[b][i] = 0;
+                ends[b][i] = 0;
             }
         memset(used, 0, sizeof(used));
         memset(owner, 0xff, sizeof(owner));
@@ -232,6 +234,13 @@ struct Model {
     bool marked(const Entry& e, uint32_t psn) {
         int bank = (psn >> 7) & 1;
         return bit_of(held_block(e, bank), psn & 127);
+    }
+
+    bool end_marked(const Entry& e, uint32_t psn) {
+        int bank = (psn >> 7) & 1;
+        if (!((e.block_valid >> bank) & 1)) return false;
+        int index = (bank ? e.block_odd : e.block_even) >> 1;
+        return bit_of(ends[bank][index], psn & 127);
     }
 
     void to_error(Entry& e, uint32_t cause) {
@@ -435,7 +444,12 @@ struct Model {
                 for (uint32_t x = e.epsn + 1; x < base + 256; x++)
                     if (marked(e, x & PSN_MASK)) filled = true;
                 uint32_t next = psn_add(psn, count);
-                while (psn_sub(next, base) < 256 && marked(e, next)) next = psn_add(next, 1);
+                // Every SEND or WRITE with immediate whose last PSN EPSN passes is counted
+                uint32_t passed_ends = 0;
+                while (psn_sub(next, base) < 256 && marked(e, next)) {
+                    passed_ends += end_marked(e, next);
+                    next = psn_add(next, 1);
+                }
                 if (psn_sub(next, base) >= 256) next = psn_add(base, 256);
                 if ((next >> 7) != (e.epsn >> 7)) e.block_valid &= ~(1u << ((e.epsn >> 7) & 1));
                 e.epsn = next;
@@ -445,7 +459,7 @@ struct Model {
                 else
                     ack_timer = e.pkt_since_ack == 0;
                 e.pkt_since_ack = pkt_next;
-                e.rx_msn = psn_add(e.rx_msn, sr_end);
+                e.rx_msn = psn_add(e.rx_msn, sr_end + passed_ends);
             }
         } else if (cls == VDL_RXC_AHEAD) {
             echo = ack_request = true;
@@ -481,6 +495,7 @@ struct Model {
                     if (owner[bank][index] >= 0 && owner[bank][index] != int(op.qpn)) handovers++;
                     owner[bank][index] = op.qpn;
                     block[bank][index] = 0;
+                    ends[bank][index] = 0;
                     if (bank)
                         e.block_odd = (index << 1) | 1;
                     else
@@ -490,6 +505,7 @@ struct Model {
                 }
                 int index = (bank ? e.block_odd : e.block_even) >> 1;
                 block[bank][index] |= one_at(psn & 127);
+                if (sr_end) ends[bank][index] |= one_at(psn & 127);
             }
             if (sequence && !protection) {
                 nak = true;
@@ -519,7 +535,6 @@ struct Model {
         r.res.set(VDL_R_RX_DROP_LSB, VDL_DROP_W, accept ? VDL_DROP_NOT_READY : drop);
         r.res.set(VDL_R_RX_EPSN_OLD_LSB, 24, epsn_old);
         r.res.set(VDL_R_RX_EPSN_NEW_LSB, 24, e.epsn);
-        r.res.set(VDL_R_RX_MSN_LSB, 24, e.rx_msn);
         r.res.set(VDL_R_RX_ACK_TIME_LSB, 16, e.ack_time);
         r.res.set(VDL_R_RX_STATE_LSB, VDL_QPS_W, e.state);
     }
@@ -882,6 +897,7 @@ struct Case {
     int errors_per_10k;  // error requests per 10,000 cycles
     bool quiet_wrap = false;  // scripted bitmap rounds across long quiet times instead of random ops
     bool drain_busy = false;  // scripted drain reports of a QP that vdl_mpt still shows busy
+    bool msn_ahead = false;   // scripted messages that end ahead of EPSN, then the ACK's count
 };
 
 static std::unique_ptr<VerilatedContext> context;
@@ -1219,6 +1235,7 @@ class Bench {
     Bits issue(Op o);
     void quiet_wrap();
     void drain_busy();
+    void msn_ahead();
 };
 
 void Bench::clear_traffic() {
@@ -1656,6 +1673,65 @@ void Bench::drain_busy() {
     check(host(second, 1 << VDL_MQ_STATE, VDL_QPS_RESET) == VDL_CST_OK, "RESET refused", second);
 }
 
+// SEND and WRITE-with-immediate messages whose last packet arrives ahead of EPSN count once
+// EPSN passes them. The PSNs start just below 2^24, so the window wraps and crosses a block.
+void Bench::msn_ahead() {
+    const uint32_t qpn = 5;
+    const uint32_t first = PSN_MASK - 1;
+
+    auto check = [&](bool good, const char* what) {
+        checks++;
+        if (!good) fail(what, qpn);
+    };
+    auto host = [&](uint32_t mask, uint32_t target) {
+        Op o = modify(qpn, mask, target);
+        o.arg.set(VDL_A_MQ_POOL_CAP_LSB, 2, 2);
+        o.arg.set(VDL_A_MQ_RECV_PSN_LSB, 24, first);
+        check(issue(o).get(VDL_R_MQ_STATUS_LSB, 4) == VDL_CST_OK, "modify QP refused");
+    };
+    // One packet, ending a message or not
+    auto packet = [&](uint32_t offset, bool end) {
+        Op o;
+        o.client = 0;
+        o.qpn = qpn;
+        o.op = VDL_OP_RX_REQ;
+        o.arg.set(VDL_A_RX_PSN_LSB, 24, psn_add(first, offset));
+        o.arg.set(VDL_A_RX_TS_LSB, 32, now);
+        o.arg.set(VDL_A_RX_COUNT_LSB, 5, 1);
+        o.arg.set(VDL_A_RX_MSG_END, 1, 1);
+        o.arg.set(VDL_A_RX_SR_END, 1, end);
+        o.arg.set(VDL_A_RX_CHECK_OK, 1, 1);
+        check(issue(o).get(VDL_R_RX_ACCEPT, 1) == 1, "packet not accepted");
+    };
+    auto acked_msn = [&]() {
+        Op o;
+        o.client = 1;
+        o.qpn = qpn;
+        o.op = VDL_OP_ACK_BUILD;
+        return uint32_t(issue(o).get(VDL_R_AB_MSN_LSB, 24));
+    };
+
+    uint32_t setup = (1 << VDL_MQ_STATE) | (1 << VDL_MQ_BASIC) | (1 << VDL_MQ_LOSS) |
+                     (1 << VDL_MQ_ACK) | (1 << VDL_MQ_PSN);
+    host(setup, VDL_QPS_INIT);
+    host(1 << VDL_MQ_STATE, VDL_QPS_RTR);
+    host(1 << VDL_MQ_STATE, VDL_QPS_RTS);
+
+    // A WRITE is lost and the SEND behind it arrives ahead, then the WRITE is resent
+    packet(1, true);
+    packet(0, false);
+    check(acked_msn() == 1, "SEND that arrived ahead not counted");
+    packet(2, true);
+    check(acked_msn() == 2, "count behind after a SEND in order");
+
+    // Three messages, two of them ahead and across the 2^24 wrap, passed at once
+    packet(4, true);
+    packet(5, false);
+    packet(6, true);
+    packet(3, true);
+    check(acked_msn() == 5, "messages passed together not all counted");
+}
+
 int Bench::run() {
     model->reset();
     config_pool();
@@ -1678,6 +1754,10 @@ int Bench::run() {
     if (cfg.drain_busy) {
         scripted = true;
         drain_busy();
+    }
+    if (cfg.msn_ahead) {
+        scripted = true;
+        msn_ahead();
     }
 
     for (int n = 0; n < cfg.cycles; n++) {
@@ -1732,7 +1812,7 @@ int Bench::run() {
     if (!expect_ackq.empty()) fail("ACK queue request missing", 0);
     top->final();
 
-    if (cfg.quiet_wrap || cfg.drain_busy) {
+    if (cfg.quiet_wrap || cfg.drain_busy || cfg.msn_ahead) {
         printf("%-24s %s (%d checks, %d mismatches)\n", cfg.name.c_str(), errors ? "FAIL" : "pass",
                checks, errors);
         return errors;
@@ -1802,6 +1882,7 @@ int main(int argc, char** argv) {
         {"error_naks", 8, 40000, 0, false, 16},
         {"bitmap_quiet_wrap", 9, 0, 0, false, 0, true},
         {"drain_page_list_busy", 10, 0, 0, false, 0, false, true},
+        {"msn_ahead_ends", 11, 0, 0, false, 0, false, false, true},
     };
 
     int passed = 0, failed = 0;
