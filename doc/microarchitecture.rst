@@ -72,8 +72,13 @@ asserted, and its design must guarantee room for them.
        a repeated command only updates that flag.
    * - ``sq_ctx_drained_*``, ``rxo_ctx_drained_*``
      - Sent once per QP in ERROR, when the unit has completed every WQE of the QP
-       with FLUSH and has nothing of it outstanding. When both have arrived, the
-       context sets the QP's drained flag with an MT_DRAINED op.
+       with FLUSH and has nothing of it outstanding. When both have arrived and
+       ``vdl_mpt`` has no page-list line read of the QP out, the context sets the
+       QP's drained flag with an MT_DRAINED op.
+   * - ``ctx_mpt_drain_qpn``, ``mpt_ctx_drain_busy``
+     - A query without handshake. The QPN comes from a flop of ``vdl_ctx``, and
+       ``vdl_mpt`` answers in the same cycle whether a page-list line read started
+       for that QP has not yet returned. The context registers the answer.
    * - ``rxo_rxp_free_*``
      - Returns a receive buffer handle. Handles are returned in any order, at the
        earliest in the cycle of the last beat of the handle's read.
@@ -109,7 +114,32 @@ QP would otherwise look newer than every echo for half of that time.
 
 The bitmap pool (256 blocks of 128 bits, even and odd banks) and its free list and
 class reservations are part of ``vdl_ctx``, because every allocation and free is
-done by a context op.
+done by a context op. Beside its 128 receive marks a block word holds 128 end bits,
+so each bank RAM is 256 bits wide. An ahead packet that ends a SEND or
+WRITE-with-immediate message sets its end bit along with its mark.
+
+The responder's message count (the MSN of every ACK and NAK) counts the SEND and
+WRITE-with-immediate messages whose last PSN EPSN has passed. A receive op that
+moves EPSN adds one for its own packet when that packet ends such a message, and
+one for every end bit among the marked PSNs it passes. For example, with EPSN at p,
+a SEND ONLY marked ahead at p + 1 and the WRITE at p then arriving, EPSN moves to
+p + 2 and the count goes up by one. Counting those bits in modify 2 after the gap
+search would not fit the cycle, so we split it. Modify 2 finds the passed PSNs as a
+prefix AND of the marks, side by side with the gap search, and counts the end bits
+among them in 32 groups of eight. Write-back adds the groups to the count in the
+entry. The RAM write and both forwarding paths take the entry after that add, and
+no op reads the count before modify 2, so an op that follows on the same QP always
+sees it.
+
+The context sets a QP's drained flag only after both drain reports have arrived
+and ``vdl_mpt`` has no page-list line read of the QP out, because such a read
+would otherwise outlive the QP's return to RESET. A QP with both reports is put on
+``ctx_mpt_drain_qpn``, the answer is registered the next cycle, and in the cycle
+after that the QP is either handed to the arbiter as an MT_DRAINED op or, when the
+answer was busy, marked deferred. Deferred QPs keep their reports and are skipped
+by the search, so a busy QP never holds up the others. When the search finds no
+other QP, the deferred marks are cleared together and every busy QP is asked
+again, about once every four cycles while it is the only one waiting.
 
 The init sweep steps once per cycle through the 4,096 entries of the region table
 in ``vdl_mpt``, the longest table, and clears a context entry in each of its first
@@ -549,6 +579,19 @@ registered where they enter ``vdl_sched``, so a written setting takes effect one
 and the decision starts at flops. The backlog flag of ``vdl_sq`` and the time base are
 registered there too, so a class sits out on the backlog of the cycle before and the pacer
 runs one cycle behind the timer.
+
+Classes of share 0 (spare classes) are served after all others. The exact and
+minimum classes with a share above 0 come first, then the best-effort classes with
+a share above 0, and the spare classes only when no class of either group has a
+candidate in the decision. Spare classes take turns one packet at a time in their
+own class order, whatever their type, and an exact spare class is still held to its
+rate. A spare class keeps no class deficit, since a quantum of zero would never
+give it one. Its deficit is held at zero, so a share written later starts the
+class from zero. Its QPs still share its turns by the deficits of their own, and
+a READ response of a spare class waits for the class's data turn, because the
+reserved slot asks for class deficit. For example, a minimum class of share 0
+beside a best-effort class of share 64 whose QPs are paced to 40 % of the line
+gets the other 60 % (``vdl_sched`` unit case ``share_zero_minimum``).
 
 A grant is charged in two places. The class is charged at once with the length
 ``vdl_sq`` gave with the prepared bits, so the next decisions of the class see
