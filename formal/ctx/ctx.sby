@@ -19,7 +19,7 @@ cutpoint ctx_check/dut.drain_valid ctx_check/dut.drain_qpn
 cutpoint ctx_check/dut.ram_entry_s2 ctx_check/dut.u_pool.ram_even ctx_check/dut.u_pool.ram_odd
 hazard: cutpoint ctx_check/dut.tx_entry_s4 ctx_check/dut.tx_res_s4 ctx_check/dut.tx_ok_s4 ctx_check/dut.rx_entry_s4 ctx_check/dut.rx_res_s4 ctx_check/dut.rx_ok_s4
 hazard: cutpoint ctx_check/dut.ack_entry_s4 ctx_check/dut.ack_res_s4 ctx_check/dut.ack_ok_s4 ctx_check/dut.mt_entry_s4 ctx_check/dut.mt_res_s4 ctx_check/dut.mt_ok_s4
-hazard: cutpoint ctx_check/dut.alloc_en_s4 ctx_check/dut.alloc_bank_s4 ctx_check/dut.pool_wr_en_s4 ctx_check/dut.pool_wr_bank_s4 ctx_check/dut.pool_wr_index_s4 ctx_check/dut.pool_wr_data_s4
+hazard: cutpoint ctx_check/dut.alloc_en_s4 ctx_check/dut.alloc_bank_s4 ctx_check/dut.pool_wr_en_s4 ctx_check/dut.pool_wr_bank_s4 ctx_check/dut.pool_wr_index_s4 ctx_check/dut.pool_wr_data_s4 ctx_check/dut.pool_wr_end_s4 ctx_check/dut.end_counts_s4
 prep -top ctx_check
 
 [files]

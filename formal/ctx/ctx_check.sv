@@ -125,6 +125,8 @@ module ctx_check (
       .sq_ctx_drained_qpn   (sq_ctx_drained_qpn),
       .rxo_ctx_drained_valid(rxo_ctx_drained_valid),
       .rxo_ctx_drained_qpn  (rxo_ctx_drained_qpn),
+      .ctx_mpt_drain_qpn    (),
+      .mpt_ctx_drain_busy   (1'b0),
       .ctx_init_done       (ctx_init_done),
       .tmr_now_ts          (tmr_now_ts),
       .tmr_tick            (1'b0),
@@ -293,11 +295,11 @@ module ctx_check (
   assign valid_s5         = dut.valid_s5;
   assign qpn_s5           = dut.qpn_s5;
   assign tag_s5           = dut.tag_s5;
-  assign entry_s5         = dut.entry_s5;
+  assign entry_s5         = dut.writeback_entry_s5;
   assign pool_write       = dut.u_pool.wr_en_s5;
   assign pool_write_bank  = dut.u_pool.wr_bank_s5;
   assign pool_write_index = dut.u_pool.wr_index_s5;
-  assign pool_write_data  = dut.u_pool.wr_data_s5;
+  assign pool_write_data  = dut.u_pool.wr_word_s5[VDL_POOL_BITS-1:0];
   assign alloc            = dut.alloc_en_s4;
   assign alloc_bank       = dut.alloc_bank_s4;
   assign alloc_index      = alloc_bank ? dut.alloc_index_odd_s4 : dut.alloc_index_even_s4;
@@ -471,7 +473,7 @@ module ctx_check (
 
   assign entry_write      = dut.valid_s5;
   assign entry_write_qpn  = dut.qpn_s5;
-  assign entry_write_data = dut.entry_s5;
+  assign entry_write_data = dut.writeback_entry_s5;
   assign entry_read       = dut.valid_s1 && !dut.hold_s1;
   assign entry_read_qpn   = dut.qpn_s1;
   assign block_read       = dut.valid_s3;
@@ -530,7 +532,8 @@ module ctx_check (
     end
     if (entry_read_tracked) assume (dut.ram_entry_s2 == entry_read_data);
     if (block_read_tracked) begin
-      assume ((track_bank ? dut.u_pool.ram_odd : dut.u_pool.ram_even) == block_read_data);
+      assume ((track_bank ? dut.u_pool.ram_odd[VDL_POOL_BITS-1:0] :
+               dut.u_pool.ram_even[VDL_POOL_BITS-1:0]) == block_read_data);
     end
   end
 
