@@ -1432,7 +1432,10 @@ has a positive deficit every backlogged class receives its quantum at once.
 Service is therefore spread evenly across each round. An exact class is also
 capped at its rate. Best-effort classes share what the exact and minimum classes
 leave by the same deficit round robin, with quanta from their shares.
-A class of share 0 SHARE0_RULE.
+A class of share 0 is served only when no class with a share above 0 can send.
+Such classes then take turns one packet at a time, whatever their type, and an
+exact one is still capped at its rate. They keep no deficit, so their READ
+responses wait for a data turn.
 A QP is eligible when it is in RTS, its pacer allows it, and it has a
 retransmission or a READ response ready, or a new packet ready and its window
 open. A QP that cannot use its turn never costs the others a slot.

@@ -1350,9 +1350,8 @@ whose WQEs all completed and as old or new bytes for the others.
        PSN, which is 1 at p+2 and p+3 and 2 at p+4 and p+5. The model run checks
        the same values between two reference models.
 
-The share of 0 has no rule of its own in the specification yet. The tests take
-the reading that such a class is served whenever its turn would otherwise be
-lost, because a QP that cannot use its turn never costs the others a slot.
+The specification serves a class of share 0 only when no class with a share above
+0 can send, so in each test the share-0 class must take what the others leave.
 
 Drained and transfers across a QP reset
 ---------------------------------------
