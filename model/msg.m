@@ -20,6 +20,7 @@ const
   KeepCumulative: true;   -- the highest cumulative PSN is kept apart from UNA
   StraddleFix: true;      -- a READ request that straddles EPSN advances EPSN
   ProbeUna: true;         -- an RTO resends UNA even when it is SACKed
+  MsnCountsPassed: true;  -- the MSN counts every SEND that EPSN passes
 
 type
   RunChoice: FirstRun..LastRun;
@@ -75,6 +76,7 @@ var
   nakPending: boolean;
   job: ResponseJob;
   rDone: MsgCount;
+  msn: MsgCount;              -- the MSN an ACK or NAK is built with
 
   -- links
   fwd: array [FwdSlot] of Packet;
@@ -465,7 +467,9 @@ begin
   endif;
 end;
 
-procedure PassPsn();
+-- The old MSN rule counted a SEND only when its own last packet arrived as
+-- the expected one, and missed a SEND that arrived ahead of a hole.
+procedure PassPsn(arrived: boolean);
 begin
   if !IsRead(epsn) then
     assert !isundefined(placed[epsn]) & placed[epsn] = MsgOf(epsn) "EPSN passed a PSN whose data was not placed";
@@ -477,6 +481,9 @@ begin
     if MsgFirst(rDone) + MsgLen(rDone) > epsn then
       return;
     endif;
+    if MsgKind(rDone) = SEND & (MsnCountsPassed | arrived) then
+      msn := msn + 1;
+    endif;
     rDone := rDone + 1;
   endwhile;
 end;
@@ -486,10 +493,10 @@ procedure AdvanceEpsn(target: Pos);
 begin
   while epsn < target do
     assert !bitmap[SlotOf(PsnOf(epsn))] "marked PSN inside a READ";
-    PassPsn();
+    PassPsn(true);
   endwhile;
   while epsn < T & bitmap[SlotOf(PsnOf(epsn))] do
-    PassPsn();
+    PassPsn(false);
     ackPending := true;
   endwhile;
 end;
@@ -592,6 +599,18 @@ begin
   endif;
 end;
 
+function SendsPassed(): MsgCount;
+var n: MsgCount;
+begin
+  n := 0;
+  for m: MsgId do
+    if MsgKind(m) = SEND & MsgFirst(m) + MsgLen(m) <= epsn then
+      n := n + 1;
+    endif;
+  endfor;
+  return n;
+end;
+
 -- Properties used by rules
 function AllDone(): boolean;
 begin
@@ -642,6 +661,7 @@ ruleset c: RunChoice do
     ackPending := false;
     nakPending := false;
     rDone := 0;
+    msn := 0;
     faults := 0;
   endstartstate;
 endruleset;
@@ -865,6 +885,9 @@ invariant "EPSN never passes next PSN"
 
 invariant "no send completion ahead of the responder"
   qState = ERR | qDone <= rDone;
+
+invariant "the MSN counts every SEND whose last PSN EPSN has passed"
+  msn = SendsPassed();
 
 liveness "every run completes or ends in error"
   AllDone() | qState = ERR;

@@ -113,17 +113,27 @@ case $mode in
     run_group msg.m msg_timeout:1:FirstRun=3,LastRun=3
     run_group msg.m msg_retry_limit:1:FirstRun=4,LastRun=4
     run_group ctx_pipe.m ctx_pipe:1:
+    run_group reset.m reset:1:
     ;;
   variants)
     run_group msg.m \
       msg_no_read_mask:2:ReadMask=false,FirstRun=3,LastRun=3 \
       msg_no_cumulative:2:KeepCumulative=false,FirstRun=1,LastRun=1 \
       msg_no_straddle_fix:2:StraddleFix=false,FirstRun=3,LastRun=3 \
-      msg_no_probe:2:ProbeUna=false,FirstRun=1,LastRun=1
+      msg_no_probe:2:ProbeUna=false,FirstRun=1,LastRun=1 \
+      msg_old_msn:2:MsnCountsPassed=false,FirstRun=3,LastRun=3
     run_group ctx_pipe.m \
       ctx_no_wait:2:WaitOneCycle=false \
       ctx_free_in_modify:2:FreeAfterWriteBack=false \
       ctx_no_zero_fill:2:ZeroOnAllocate=false
+    run_group reset.m \
+      reset_drain_payload:1:DrainWaitsForPayload=false \
+      reset_drain_response:1:DrainWaitsForResponse=false \
+      reset_drain_line:1:DrainWaitsForLine=false \
+      reset_stale_fetch:1:DropStaleSendFetch=false \
+      reset_stale_rwqe:1:DropStaleReceiveRead=false \
+      reset_parked_send:1:DropParkedSends=false \
+      reset_old_completion:1:DropOldCompletions=false
     ;;
   *)
     echo "usage: $0 [design|variants]"
