@@ -6,12 +6,14 @@ models before the RTL of ``vdl_ctx`` and ``vdl_loss`` was written. The message
 model (``model/msg.m``) plays one requester QP against one responder QP over
 links that lose, duplicate and reorder packets. The pipeline model
 (``model/ctx_pipe.m``) steps the ``vdl_ctx`` read-modify-write pipeline cycle by
-cycle, with a bitmap pool shared by two QPs. Both are written for rumur and run by
-``make model``, which is not part of CI.
+cycle, with a bitmap pool shared by two QPs. The lifecycle model
+(``model/reset.m``) follows one QP through ERROR or RESET and a second set-up
+while DMA transfers of its first connection are still in flight. All three are
+written for rumur and run by ``make model``, which is not part of CI.
 
 Each model has one constant per design rule that it checks, true in the design.
 Setting one to false must give a counterexample, and each counterexample is kept
-as a directed test in ``dv/tests/cases/model_counterexamples.rst`` (CE-1 to CE-7
+as a directed test in ``dv/tests/cases/model_counterexamples.rst`` (CE-1 to CE-15
 below).
 
 Message model
@@ -91,6 +93,9 @@ that every run can still complete.
        check uses unwrapped counts, so a wrap error shows.
    * - Pointers
      - UNA <= highest cumulative PSN <= EPSN <= next PSN.
+   * - Message count
+     - The responder's MSN, which every ACK and NAK is built with, equals the
+       number of SENDs whose last PSN EPSN has passed.
    * - Unexpected messages
      - A cumulative PSN, SACK bit, NAK PSN or READ response beyond next PSN, a
        READ response for a PSN that is not a READ, a packet of the wrong kind at
@@ -133,10 +138,18 @@ The model finds the second case with no loss at all. An RTO therefore always
 resends the PSN at UNA, SACKed or not (``ProbeUna``), and the responder answers the
 duplicate with an ACK.
 
+The MSN must count every SEND whose last PSN EPSN passes, also when EPSN passes
+it because a hole before it was filled (``MsnCountsPassed``). If the count is
+raised only when the expected packet itself ends a SEND, reordering alone loses
+one. The READ request for PSNs p and p+1 is overtaken by the SEND at p+2, which
+is marked ahead. The READ request then moves EPSN to p+3, past the SEND, and
+the MSN stays at 0 for the rest of the connection (CE-8).
+
 What it leaves out
 ~~~~~~~~~~~~~~~~~~
 
 - More than one QP, RNR and protection NAKs, receive WQEs and CQ overflow.
+- WRITE with immediate. Its message counts in the MSN the same way as a SEND.
 - Host memory, placement writes and their fences (DR-6).
 - Time. Backoff values and RTT samples are not modelled. A bitmap round ends when
   its last marked PSN has left, and the next ACK may open the next round without
@@ -319,6 +332,179 @@ What it leaves out
 - The entry fields owned by transmit and ACK ops, and the notifications to
   ``vdl_sched`` and ``vdl_sq``.
 
+Lifecycle model
+---------------
+
+The model starts one QP in INIT on its first connection. MODIFY_QP can move it
+to ERROR from INIT, RTR or RTS, and to RESET from INIT, from RTR or from ERROR
+once drained. From RESET the QP is set up again as the second connection, which
+goes through INIT and RTR to RTS and must then finish its work. On each
+connection the host posts one WRITE and one receive WQE, and the peer sends one
+SEND and one READ request. Every message is one packet. The link is not
+modelled, so a packet is checked as it leaves, and the peer's SEND, READ request
+and ACK each arrive in one step.
+
+The QP has at most one DMA transfer of each kind in flight, which is the
+smallest number at which a transfer of the first connection can meet work of
+the second. Each transfer carries the number of the connection it was started
+for, so the model can tell when something of the first connection is used on
+the second. A transfer can return at any time, before or after any command.
+
+.. list-table:: Transfers in flight
+   :header-rows: 1
+
+   * - Transfer
+     - Started
+     - On return
+   * - Send WQE fetch (SQ ring line)
+     - For a posted WQE not yet fetched, in any state but RESET
+     - The WQE goes into the SQ cache.
+   * - WRITE payload read
+     - When the WRITE packet is granted, in RTS
+     - The packet leaves.
+   * - READ response payload read
+     - When the response is granted, in RTS
+     - The response leaves.
+   * - Receive WQE read (RQ ring line)
+     - When a received SEND finds no WQE for RQ index 0 in the cache, in RTR or
+       RTS
+     - The WQE goes into the cache.
+   * - Page-list line read
+     - When a SEND has its WQE and needs a translation, in RTR or RTS
+     - Every SEND waiting for a line can be placed.
+   * - Placement write
+     - When a SEND is placed, in RTR or RTS
+     - The receive CQE is written.
+
+A move to ERROR drops the READ requests not yet granted and the SENDs not yet
+requested of the write path. In ERROR, the FLUSH CQEs are written and drained
+shows once the design's drain condition holds. ERROR to RESET before that is
+refused (NOT_DRAINED) and changes nothing. A move to RESET clears the caches
+and the READ requests of the QP and leaves every transfer in flight. The set-up
+that follows writes new SQ and RQ groups, so both rings start again at index 0.
+
+.. list-table:: Lifecycle model sizes
+   :header-rows: 1
+
+   * - Parameter
+     - Model
+     - Design
+   * - Connections of the QP
+     - 2
+     - any
+   * - Transfers of each kind in flight
+     - 1
+     - 64 DMA reads and 8 page-list line reads, shared by every QP
+   * - WQEs per ring
+     - 1
+     - 2 to 4,096
+   * - Packets per message
+     - 1
+     - any
+   * - Peer requests per connection
+     - one SEND and one READ
+     - any
+
+.. list-table:: Lifecycle model checks
+   :header-rows: 1
+
+   * - Property
+     - How it is checked
+   * - Ownership
+     - A send WQE is granted only on its own connection. A SEND takes only a
+       receive WQE of the connection it arrived on.
+   * - Data
+     - A WRITE packet or READ response leaves only in RTS or ERROR and only for
+       the QP's present connection. A SEND is placed only in a buffer of its own
+       connection, and a SEND of the first connection is never placed after the
+       move to RESET.
+   * - Completion
+     - No CQE of the first connection is written once the move to RESET has
+       completed, and no WQE completes twice.
+   * - Drained
+     - Drained shows only when no transfer of the QP is in flight and no SEND or
+       READ request of it is waiting.
+   * - Progress
+     - From every reachable state the second connection can reach RTS with its
+       WRITE acknowledged, its receive WQE completed, the peer's READ answered
+       and nothing in flight (rumur's liveness check). A state with no enabled
+       rule also fails.
+
+Findings
+~~~~~~~~
+
+Drained must wait for the payload read of a granted WRITE
+(``DrainWaitsForPayload``, CE-9), for that of a granted READ response
+(``DrainWaitsForResponse``, CE-10) and for page-list line reads
+(``DrainWaitsForLine``, CE-11). Each fails the drained check as soon as the
+FLUSH CQEs are written. With that check taken out, the first two go on to send
+the old WRITE packet or READ response on the second connection. The third finds
+nothing more, because a page-list line holds no data of a connection and the
+SEND that waited for it was dropped at the move to ERROR. We keep the rule all
+the same. A line read that outlives RESET still counts as one of the QP's line
+reads, and an AXI error on it would move the QP to ERROR.
+
+A send WQE fetch that returns after RESET must be discarded
+(``DropStaleSendFetch``). Otherwise it lands in the new ring as its first WQE,
+and the second connection sends the first connection's WRITE (CE-12). A move
+from INIT is enough, since WQEs are fetched in INIT.
+
+The same holds for a receive WQE read (``DropStaleReceiveRead``). The old WQE
+fills the cache at RQ index 0, which is also the index that the second
+connection's first SEND (MSN 0) looks up, so that SEND is placed in the first
+connection's buffer (CE-13).
+
+A SEND of the first connection that waits for its receive WQE or its page-list
+line must be dropped at the move to RESET (``DropParkedSends``). Kept, it reads
+the second connection's ring and takes its first WQE (CE-14), or is placed when
+its line returns.
+
+A SEND whose placement write is in flight at the move to RESET must lose its
+completion record (``DropOldCompletions``). Kept, its receive CQE is written
+after the command, and software takes it for the completion of the second
+connection's first receive WQE (CE-15).
+
+Choices made in the model
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The move to RESET is one step. The rules are about what may happen once the
+  command has completed, so the model checks them from that point, and the
+  cycles of the command are left to the testbench.
+- A late return is recognized by the connection number its transfer carries.
+  The design may use a generation bit or a count instead, as long as it
+  recognizes every return of a transfer started before the move.
+- A second transfer of a kind starts only after the first has returned. DMA
+  returns each client's reads in order, so the second could not return first.
+- "Placed" means requested of the write path, as for the move to ERROR. A
+  placement write requested before the move to RESET may still land in the
+  first connection's buffer afterwards.
+- Drained is a condition, not a latch. A send WQE posted in ERROR after drained
+  shows lowers it again until the WQE has been fetched and flushed. The
+  specification says that WQEs posted in ERROR are still read, but not whether
+  drained can fall.
+- A page-list line is not data of a connection, so a line that returns after
+  RESET may serve a SEND of the second connection.
+- WRITE packets and READ responses are granted in RTS only, since READ
+  responses wait in RTR (Receiving in the specification). A move to RESET from
+  INIT or RTR therefore never leaves a payload read in flight.
+- Receive WQEs are read when a SEND needs one, never ahead.
+
+What it leaves out
+~~~~~~~~~~~~~~~~~~
+
+- AXI error responses. An error on a transfer of the first connection that
+  returns after RESET must not move the second connection to ERROR, and this is
+  not checked.
+- More than one WQE per ring, messages of more than one packet, CQE order and
+  WRITE with immediate.
+- Page-list reads on the send side, and the translation cache.
+- Packets of the first connection that arrive after the second is set up. The
+  model assumes that the new PSNs keep them out (rule 15).
+- RNR. The peer sends its SEND only once a receive WQE is posted.
+- A second move to RESET, and errors on the second connection.
+- Other QPs, DMA tags and the limits on line reads and READ jobs.
+- Time, so hold times and the cycles of each command.
+
 Running the models
 ------------------
 
@@ -333,10 +519,9 @@ five-minute limit. A failed run leaves its trace in ``build/model/<run>.log``.
 ``bash model/run.sh variants`` builds each model once per design rule with that
 rule switched off, and passes only if every build finds its counterexample.
 
-The figures below are from runs made the way ``make model`` makes them, one at a
-time on one thread, on the 8-core build machine while other jobs were running, so
-the times vary from run to run. The duplicate-ACK run was made after the last change
-to the message model and was not repeated.
+The figures below are from one run of ``make model`` on the 8-core build
+machine while other jobs were running (load average between 10 and 18), so the
+times vary from run to run. It took 5 min 18 s in all, builds included.
 
 .. list-table:: Results of make model
    :header-rows: 1
@@ -349,63 +534,105 @@ to the message model and was not repeated.
    * - Message
      - duplicate ACK
      - 2,867,709
-     - 291 s
+     - 128 s
      - pass
    * - Message
      - bitmap
      - 1,285,238
-     - 65 s
+     - 52 s
      - pass
    * - Message
      - timeout
      - 858,887
-     - 70 s
+     - 33 s
      - pass
    * - Message
      - timeout with retry limit
      - 1,054,804
-     - 81 s
+     - 37 s
      - pass
    * - Pipeline
      - with transmit ops
      - 468,280
-     - 62 s
+     - 48 s
+     - pass
+   * - Lifecycle
+     - two connections
+     - 1,804
+     - under 0.1 s
      - pass
 
-The pipeline run was made after the cuts above with the steps of ``make
-model``, alone on one thread while the load average of the machine was about
-16, and took 71 s with its build. Its three variants, built as ``run.sh
-variants`` builds them but on one thread and run one at a time, still give
-their counterexamples (CE-5 after 91,126 states, CE-6 after 23,260 and CE-7
-after 295,752). The message model runs were not repeated.
+``bash model/run.sh variants`` took 1 min 47 s, and every build gave its
+counterexample. Built on one thread and run one at a time, the variants stop
+after the states below.
 
 .. list-table:: Results of run.sh variants
    :header-rows: 1
 
    * - Switch set to false
      - Run
+     - States
      - Counterexample
    * - ``ReadMask``
      - timeout
+     - 2,605
      - CE-1, UNA passes a READ PSN without its response
    * - ``KeepCumulative``
      - duplicate ACK
+     - 2,099,985
      - CE-2, liveness fails
    * - ``StraddleFix``
      - timeout
+     - 27,979
      - CE-3, UNA passes EPSN
    * - ``ProbeUna``
      - duplicate ACK
+     - 2,850,129
      - CE-4, liveness fails
    * - ``WaitOneCycle``
      - pipeline
+     - 91,126
      - CE-5, written entry differs from the reference
    * - ``FreeAfterWriteBack``
      - pipeline
+     - 23,260
      - CE-6, a free block is named
    * - ``ZeroOnAllocate``
      - pipeline
+     - 295,752
      - CE-7, written entry differs from the reference
+   * - ``MsnCountsPassed``
+     - timeout
+     - 2,553
+     - CE-8, the MSN misses a SEND that EPSN has passed
+   * - ``DrainWaitsForPayload``
+     - lifecycle
+     - 217
+     - CE-9, drained with a WRITE payload read in flight
+   * - ``DrainWaitsForResponse``
+     - lifecycle
+     - 65
+     - CE-10, drained with a READ response payload read in flight
+   * - ``DrainWaitsForLine``
+     - lifecycle
+     - 326
+     - CE-11, drained with a page-list line read in flight
+   * - ``DropStaleSendFetch``
+     - lifecycle
+     - 284
+     - CE-12, a send WQE of the first connection is used on the second
+   * - ``DropStaleReceiveRead``
+     - lifecycle
+     - 578
+     - CE-13, a SEND takes a receive WQE of another connection
+   * - ``DropParkedSends``
+     - lifecycle
+     - 501
+     - CE-14, a SEND takes a receive WQE of another connection
+   * - ``DropOldCompletions``
+     - lifecycle
+     - 542
+     - CE-15, a receive CQE of the first connection after RESET
 
 Rules for the specification
 ---------------------------
@@ -475,3 +702,28 @@ Pipeline rules:
     the same cycle.
 21. An op never waits two cycles in a row, so every op writes back within eight
     cycles of its grant.
+
+Message count rule:
+
+22. The MSN of an ACK or NAK is the number of SEND and WRITE-with-immediate
+    messages whose last PSN EPSN has passed. A message counts when EPSN passes
+    its last PSN, whether that packet arrived as the expected one or ahead.
+
+Lifecycle rules:
+
+23. A QP in ERROR writes its FLUSH CQEs and shows drained only once every DMA
+    read started for it has returned (WQE fetches, payload reads of granted
+    packets and of READ responses, receive WQE reads and page-list line reads),
+    its placement writes have had their responses and its granted packets have
+    left. ERROR to RESET is refused until then.
+24. INIT and RTR may move to RESET with reads in flight. A read of the QP that
+    returns after the move to RESET has completed is discarded, and nothing of
+    it is cached, used, placed or sent. A page-list line is the exception, since
+    it holds no data of a connection and may serve the new one.
+25. The move to RESET drops every SEND of the QP that waits for a receive WQE or
+    a page-list line, and every completion of the old connection not yet
+    written. No CQE of the old connection is written once the command has
+    completed.
+26. Drained falls again when a send WQE is posted in ERROR, until that WQE has
+    been fetched and flushed. This is the model's rule, and the specification
+    should say whether the design does the same.
