@@ -423,6 +423,7 @@ module vdl_rxo (
   wire report_due;
   wire report_take;
   wire qp_reset;
+  wire [RXO_NUM_SLOT-1:0] slot_stale;
   wire enable;
   wire [VDL_QPN_W-1:0] place_qpn;
   wire place_halt;
@@ -609,6 +610,10 @@ module vdl_rxo (
       .qp_reset        (qp_reset)
   );
 
+  // A reset or a new RQ ends the QP's old connection. Whatever of it is still inside is marked
+  // stale and dropped, so nothing of it is placed or completed on the new one.
+  wire restart = qp_reset || (host_qp_wr_valid && host_qp_wr_mask[VDL_MQ_RQ]);
+
   // Input slice. The hold decision looks the arriving QP up in every slot, and without the
   // slice that lookup would run from the QPN input to the ready output in one cycle.
   wire in_pkt_valid;
@@ -693,6 +698,8 @@ module vdl_rxo (
       .clk            (clk),
       .rst_n          (rst_n),
       .enable         (enable),
+      .restart_valid  (restart),
+      .restart_qpn    (host_qp_wr_qpn),
       .pkt_valid      (pkt_valid),
       .pkt_qpn        (pkt_qpn),
       .pkt_opcode     (pkt_opcode),
@@ -790,7 +797,8 @@ module vdl_rxo (
       .slot_wait      (slot_wait),
       .slot_long      (slot_long),
       .slot_qpns      (slot_qpns),
-      .slot_chunks    (slot_chunks)
+      .slot_chunks    (slot_chunks),
+      .slot_stale     (slot_stale)
   );
 
   vdl_rxo_rwqe u_rwqe (
@@ -798,6 +806,8 @@ module vdl_rxo (
       .rst_n           (rst_n),
       .host_qp_wr_valid(host_qp_wr_valid),
       .host_qp_wr_qpn  (host_qp_wr_qpn),
+      .restart_valid   (restart),
+      .slot_stale      (slot_stale),
       .req_valid       (wqe_valid),
       .req_slot        (wqe_slot),
       .req_qpn         (wqe_qpn),
@@ -843,6 +853,7 @@ module vdl_rxo (
       .opq_slot        (opq_slot),
       .opq_ready       (opq_ready),
       .op_fields       (op_fields),
+      .op_stale        (slot_stale[opq_slot]),
       .qp_error        (op_err),
       .rdjob_avail     (sq_rxo_rdjob_avail),
       .rdjob_reserve   (rxo_sq_rdjob_reserve),
@@ -878,6 +889,9 @@ module vdl_rxo (
       .pq_ready        (pq_ready)
   );
 
+  // Placement stops for a QP in error and for a packet of a reset connection.
+  wire place_stop = place_halt || slot_stale[seg_slot] || (restart && host_qp_wr_qpn == place_qpn);
+
   vdl_rxo_place u_place (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -888,7 +902,7 @@ module vdl_rxo (
       .pq_data        (pq_data),
       .pq_ready       (pq_ready),
       .item_qpn       (place_qpn),
-      .halt           (place_halt),
+      .halt           (place_stop),
       .window_rd_en   (window_rd_en),
       .window_rd_qpn  (window_rd_qpn),
       .window_una     (window_una),
@@ -1058,6 +1072,7 @@ module vdl_rxo (
       .length_qpn      (length_qpn),
       .length_msn      (length_msn),
       .qp_reset        (qp_reset),
+      .restart_valid   (restart),
       .report_qpn      (report_qpn),
       .report_due      (report_due),
       .report_take     (report_take),

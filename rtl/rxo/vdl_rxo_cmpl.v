@@ -5,7 +5,9 @@
 // completes every posted receive WQE left on the QP with flush status, and the first flush after
 // an error then waits for its fence and reports the QP drained. A receive CQE of a QP whose
 // transfer error the context has taken leaves with FLUSH, also from the CQE register. The
-// receive WQE of a SEND that ran past its buffer leaves the flush with LOCAL_LENGTH instead.
+// receive WQE of a SEND that ran past its buffer leaves the flush with LOCAL_LENGTH instead. A QP
+// reset or a new RQ makes the QP's records, queued events and scan stale, and none of them
+// loads a CQE afterwards.
 module vdl_rxo_cmpl (
     clk,
     rst_n,
@@ -68,6 +70,7 @@ module vdl_rxo_cmpl (
     length_qpn,
     length_msn,
     qp_reset,
+    restart_valid,
     report_qpn,
     report_due,
     report_take,
@@ -178,6 +181,9 @@ module vdl_rxo_cmpl (
   input wire [VDL_WQE_IDX_W-1:0] length_msn;
   input wire qp_reset;
 
+  // QP reset or new RQ of the written QP
+  input wire restart_valid;
+
   // Drain reports
   output wire [VDL_QPN_W-1:0] report_qpn;
   input wire report_due;
@@ -188,6 +194,11 @@ module vdl_rxo_cmpl (
   // Records
   reg [RXO_NUM_REC-1:0] rec_busy;
   reg [RXO_NUM_REC-1:0] rec_armed;
+  reg [RXO_NUM_REC-1:0] rec_stale;
+  wire [RXO_NUM_REC-1:0] rec_restart_hit;
+  wire [RXO_NUM_REC-1:0] rec_gone;
+  wire alloc_gone;
+  wire [RXO_NUM_REC-1:0] rec_release;
   reg [VDL_QPN_W-1:0] rec_qpn_store[0:RXO_NUM_REC-1];
   reg [VDL_WQE_IDX_W-1:0] rec_msn_store[0:RXO_NUM_REC-1];
   reg [VDL_PSN_W-1:0] rec_psn_store[0:RXO_NUM_REC-1];
@@ -210,6 +221,8 @@ module vdl_rxo_cmpl (
   reg scan_failed;
   reg scan_length;
   reg [VDL_WQE_IDX_W-1:0] scan_length_msn;
+  reg scan_stale;
+  wire scan_gone;
 
   // QPs with a transfer error
   reg [VDL_NUM_QP-1:0] failed;
@@ -297,8 +310,12 @@ module vdl_rxo_cmpl (
   genvar entry;
   generate
     for (entry = 0; entry < RXO_NUM_REC; entry = entry + 1) begin : g_rec
-      assign ev_has_rec[entry] = rec_busy[entry] && rec_qpn_store[entry] == ev_qpn;
-      assign qpn_armed[entry]  = rec_armed[entry] && rec_qpn_store[entry] == scan_qpn;
+      assign ev_has_rec[entry] = rec_busy[entry] && !rec_stale[entry] &&
+          rec_qpn_store[entry] == ev_qpn;
+      assign qpn_armed[entry] = rec_armed[entry] && !rec_stale[entry] &&
+          rec_qpn_store[entry] == scan_qpn;
+      assign rec_restart_hit[entry] = restart_valid && rec_busy[entry] &&
+          rec_qpn_store[entry] == host_qp_wr_qpn;
       assign scan_match[entry] = qpn_armed[entry] && rec_msn_store[entry] == scan_ci;
 
       // Last PSN below EPSN in 24-bit serial order, worked out for every record at once
@@ -318,22 +335,36 @@ module vdl_rxo_cmpl (
 
   assign scan_ready = scan_found && |(scan_match & scan_passed);
   assign cqe_free = !cqe_valid || cqe_ready;
-  assign cqe_load_scan = state == SC_SCAN && scan_ready && cqe_free;
-  assign cqe_load_flush = state == SC_FLUSH && scan_ci != scan_pi && cqe_free;
+  assign cqe_load_scan = state == SC_SCAN && scan_ready && cqe_free && !scan_gone;
+  assign cqe_load_flush = state == SC_FLUSH && scan_ci != scan_pi && cqe_free && !scan_gone;
+
+  // Stale records
+  // A record of the old connection is freed once no placement item names it any more, that is,
+  // at once if it is armed, and otherwise when placement settles it.
+  assign rec_gone = rec_stale | rec_restart_hit;
+  assign alloc_gone = restart_valid && rec_qpn == host_qp_wr_qpn;
+  assign rec_release = (state == SC_FREE && !scan_gone ? qpn_armed : {RXO_NUM_REC{1'b0}}) |
+      (rec_stale & rec_armed);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rec_stale <= {RXO_NUM_REC{1'b0}};
+    else begin
+      rec_stale <= rec_gone;
+      if (rec_alloc) rec_stale[rec_index] <= alloc_gone;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_busy  <= {RXO_NUM_REC{1'b0}};
       rec_armed <= {RXO_NUM_REC{1'b0}};
     end else begin
-      // The flush clears whole vectors, so it comes first and an arm of another QP's record in
-      // the same cycle still lands.
-      if (state == SC_FREE) begin
-        rec_busy  <= rec_busy & ~qpn_armed;
-        rec_armed <= rec_armed & ~qpn_armed;
-      end
+      // The flush and the stale records clear whole vectors, so they come first and an arm of
+      // another QP's record in the same cycle still lands.
+      rec_busy  <= rec_busy & ~rec_release;
+      rec_armed <= rec_armed & ~rec_release;
       if (rec_done_valid) begin
-        if (rec_done_arm) rec_armed[rec_done_index] <= 1'b1;
+        if (rec_done_arm && !rec_gone[rec_done_index]) rec_armed[rec_done_index] <= 1'b1;
         else rec_busy[rec_done_index] <= 1'b0;
       end
       if (cqe_load_scan) begin
@@ -393,12 +424,48 @@ module vdl_rxo_cmpl (
 
   assign ev_out_ready = state == SC_IDLE;
 
+  // Stale events
+  // The queue keeps a copy of each event's QPN, so a reset can mark the events of its QP that are
+  // still queued. The scan such an event starts loads nothing and writes nothing back.
+  reg [VDL_QPN_W-1:0] ev_qpn_copy[0:EV_DEPTH-1];
+  reg [EV_DEPTH-1:0] ev_stale;
+  reg [EV_ADDR_W-1:0] ev_wr_ptr;
+  reg [EV_ADDR_W-1:0] ev_rd_ptr;
+  wire ev_in_fire = ev_push && ev_in_ready;
+  wire ev_out_fire = ev_out_valid && ev_out_ready;
+  wire [VDL_QPN_W-1:0] ev_in_qpn = ev_in[0+:VDL_QPN_W];
+  wire ev_out_stale = ev_stale[ev_rd_ptr] ||
+      (restart_valid && ev_out[0+:VDL_QPN_W] == host_qp_wr_qpn);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_stale  <= {EV_DEPTH{1'b0}};
+      ev_wr_ptr <= {EV_ADDR_W{1'b0}};
+      ev_rd_ptr <= {EV_ADDR_W{1'b0}};
+    end else begin
+      for (index = 0; index < EV_DEPTH; index = index + 1) begin
+        if (restart_valid && ev_qpn_copy[index] == host_qp_wr_qpn) ev_stale[index] <= 1'b1;
+      end
+      if (ev_in_fire) begin
+        ev_stale[ev_wr_ptr] <= restart_valid && ev_in_qpn == host_qp_wr_qpn;
+        ev_wr_ptr <= ev_wr_ptr + 1'b1;
+      end
+      if (ev_out_fire) ev_rd_ptr <= ev_rd_ptr + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ev_in_fire) ev_qpn_copy[ev_wr_ptr] <= ev_in_qpn;
+  end
+
+  assign scan_gone = scan_stale || (restart_valid && host_qp_wr_qpn == scan_qpn);
+
   // Consumer index per QP
   assign ci_rd_en = ev_out_valid && ev_out_ready;
   assign flush_rd_valid = ci_rd_en;
   assign flush_rd_qpn = ev_out[0+:VDL_QPN_W];
   assign ci_host_wr = !sweep_done || (host_qp_wr_valid && host_qp_wr_mask[VDL_MQ_RQ]);
-  assign scan_write = state == SC_WRITE && !ci_host_wr;
+  assign scan_write = state == SC_WRITE && !ci_host_wr && !scan_gone;
   assign ci_wr_en = ci_host_wr || scan_write;
   assign ci_wr_addr = !sweep_done ? sweep_qpn : ci_host_wr ? host_qp_wr_qpn : scan_qpn;
   // The RQ size rides with the consumer index, for the ring index of flush CQEs.
@@ -497,12 +564,15 @@ module vdl_rxo_cmpl (
       scan_failed <= 1'b0;
       scan_length <= 1'b0;
       scan_length_msn <= {VDL_WQE_IDX_W{1'b0}};
+      scan_stale <= 1'b0;
     end else begin
       if (err_scan_hit) scan_failed <= 1'b1;
+      if (state != SC_IDLE && scan_gone) scan_stale <= 1'b1;
 
       case (state)
         SC_IDLE: begin
           if (ev_out_valid) begin
+            scan_stale <= ev_out_stale;
             scan_qpn <= ev_out[0+:VDL_QPN_W];
             scan_epsn <= ev_out[VDL_QPN_W+:VDL_PSN_W];
             scan_fence <= ev_out[VDL_QPN_W+VDL_PSN_W+:VDL_WSEQ_W];
@@ -518,19 +588,24 @@ module vdl_rxo_cmpl (
           scan_failed <= failed[scan_qpn] || err_scan_hit;
           scan_length <= length_failed[scan_qpn];
           scan_length_msn <= length_rd_msn;
-          state <= scan_flush ? SC_FLUSH : SC_SCAN;
+          state <= scan_gone ? SC_IDLE : scan_flush ? SC_FLUSH : SC_SCAN;
         end
         SC_SCAN: begin
           if (cqe_load_scan) scan_ci <= scan_ci + 1'b1;
+          else if (scan_gone) state <= SC_IDLE;
           else if (!scan_ready) state <= SC_WRITE;
         end
         SC_FLUSH: begin
           if (cqe_load_flush) scan_ci <= scan_ci + 1'b1;
+          else if (scan_gone) state <= SC_IDLE;
           else if (scan_ci == scan_pi) state <= SC_FREE;
         end
-        SC_FREE:  state <= SC_WRITE;
-        SC_WRITE: if (scan_write) state <= scan_flush ? SC_DRAIN : SC_IDLE;
-        SC_DRAIN: if (drain_ready) state <= SC_IDLE;
+        SC_FREE:  state <= scan_gone ? SC_IDLE : SC_WRITE;
+        SC_WRITE: begin
+          if (scan_gone) state <= SC_IDLE;
+          else if (scan_write) state <= scan_flush ? SC_DRAIN : SC_IDLE;
+        end
+        SC_DRAIN: if (drain_ready || scan_gone) state <= SC_IDLE;
         default:  state <= SC_IDLE;
       endcase
     end
@@ -578,7 +653,7 @@ module vdl_rxo_cmpl (
   // The flush fence covers every write of the QP, since the flush waited for placement to empty.
   // The last flush CQE has left once the CQE register is empty, as the scanner loads no more.
   assign fence_gap   = done_seq - scan_fence - 1'b1;
-  assign drain_ready = state == SC_DRAIN && !cqe_valid && !fence_gap[VDL_WSEQ_W-1];
+  assign drain_ready = state == SC_DRAIN && !cqe_valid && !fence_gap[VDL_WSEQ_W-1] && !scan_gone;
   assign report_qpn  = scan_qpn;
   assign report_take = drain_ready && report_due;
 

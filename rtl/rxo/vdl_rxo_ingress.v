@@ -8,6 +8,8 @@ module vdl_rxo_ingress (
     clk,
     rst_n,
     enable,
+    restart_valid,
+    restart_qpn,
     pkt_valid,
     pkt_qpn,
     pkt_opcode,
@@ -105,7 +107,8 @@ module vdl_rxo_ingress (
     slot_wait,
     slot_long,
     slot_qpns,
-    slot_chunks
+    slot_chunks,
+    slot_stale
 );
 
   // Shared definitions, of which each module uses a few
@@ -121,6 +124,10 @@ module vdl_rxo_ingress (
   input wire clk;
   input wire rst_n;
   input wire enable;
+
+  // QP reset or new RQ, which makes every packet of the QP in a slot stale
+  input wire restart_valid;
+  input wire [VDL_QPN_W-1:0] restart_qpn;
 
   // Received packets
   input wire pkt_valid;
@@ -242,6 +249,9 @@ module vdl_rxo_ingress (
   output wire [RXO_NUM_SLOT*VDL_QPN_W-1:0] slot_qpns;
   output wire [RXO_NUM_SLOT*RXO_CHUNK_W-1:0] slot_chunks;
 
+  // Slots of an old connection, which take no op and place nothing
+  output reg [RXO_NUM_SLOT-1:0] slot_stale;
+
   // Slots
   reg [RXO_OPF_W-1:0] op_store[0:RXO_NUM_SLOT-1];
   reg [VDL_WQE_IDX_W-1:0] msn_store[0:RXO_NUM_SLOT-1];
@@ -303,6 +313,7 @@ module vdl_rxo_ingress (
   reg sr_end_i2;
   reg rnr_i2;
   reg head_i2;
+  reg stale_i2;
   reg rec_qp_full_i2;
   reg [VDL_PD_W-1:0] pd_i2;
   reg [VDL_MTU_W-1:0] mtu_i2;
@@ -334,6 +345,7 @@ module vdl_rxo_ingress (
   wire mreq_open;
   wire mreq_next;
   wire mreq_from_send;
+  wire send_stale;
   wire mreq_from_i2;
   wire direct_send;
   wire direct_i2;
@@ -442,6 +454,26 @@ module vdl_rxo_ingress (
     else if (done_i2) v_i2 <= 1'b0;
   end
 
+  // Stale slots
+  // A reset marks every slot of its QP, including one taken in the same cycle. The flags come
+  // from flops everywhere else, and the stage i2 copy keeps the mark off the dispatch path.
+  wire [RXO_NUM_SLOT-1:0] restart_hit;
+  wire [RXO_NUM_SLOT-1:0] slot_gone = slot_stale | restart_hit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slot_stale <= {RXO_NUM_SLOT{1'b0}};
+    else begin
+      slot_stale <= slot_stale | restart_hit;
+      if (accept_i0) slot_stale[slot_next] <= restart_valid && pkt_qpn == restart_qpn;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stale_i2 <= 1'b0;
+    else if (adv_i1) stale_i2 <= slot_gone[slot_i1];
+    else if (restart_valid && qpn_i2 == restart_qpn) stale_i2 <= 1'b1;
+  end
+
   always @(posedge clk) begin
     if (adv_i1) begin
       slot_i2 <= slot_i1;
@@ -493,12 +525,12 @@ module vdl_rxo_ingress (
       count_full_i2[VDL_COUNT_W-1:0];
 
   // The completion record is taken before the op, so an accepted last packet always has one.
-  assign want_rec_i2 = sr_end_i2 && !rnr_i2 &&
+  assign want_rec_i2 = sr_end_i2 && !rnr_i2 && !stale_i2 &&
       (kind_i2 == RXO_KIND_SEND || kind_i2 == RXO_KIND_WRITE_IMM);
   assign rec_ok_i2 = rec_free && (head_i2 || (rec_spare && !rec_qp_full_i2));
   assign no_rec_i2 = want_rec_i2 && !rec_ok_i2;
-  assign kind_final_i2 = no_rec_i2 ? RXO_KIND_DROP : kind_i2;
-  assign drop_final_i2 = no_rec_i2 ? VDL_DROP_BUFFER_FULL : drop_i2;
+  assign kind_final_i2 = no_rec_i2 || stale_i2 ? RXO_KIND_DROP : kind_i2;
+  assign drop_final_i2 = stale_i2 ? VDL_DROP_QP_STATE : no_rec_i2 ? VDL_DROP_BUFFER_FULL : drop_i2;
 
   assign to_wqe_i2 = kind_final_i2 == RXO_KIND_SEND && !rnr_i2;
   assign to_mpt_i2 = !rnr_i2 && (
@@ -510,7 +542,8 @@ module vdl_rxo_ingress (
   // The upper check of a READ request follows its lower one from the request register itself.
   assign mreq_next = mpt_req_valid && mpt_req_ready && mreq_second;
   assign mreq_open = !mpt_req_valid || (mpt_req_ready && !mreq_second);
-  assign mreq_from_send = send_valid && send_ok && mreq_open;
+  assign send_stale = slot_stale[send_slot];
+  assign mreq_from_send = send_valid && send_ok && !send_stale && mreq_open;
   assign mreq_from_i2 = v_i2 && to_mpt_i2 && mreq_open && !mreq_from_send;
   assign mreq_load = mreq_from_send || mreq_from_i2;
 
@@ -519,9 +552,9 @@ module vdl_rxo_ingress (
   assign rsp_slot = mpt_rsp_tag[RXO_SLOT_W-1:0];
   assign rsp_final = rsp_fire && (!check_two[rsp_slot] || check_first[rsp_slot]);
   assign direct_i2 = v_i2 && to_direct_i2;
-  assign direct_send = send_valid && !send_ok;
+  assign direct_send = send_valid && (!send_ok || send_stale);
 
-  assign send_ready = send_ok ? mreq_from_send : direct_send;
+  assign send_ready = send_ok && !send_stale ? mreq_from_send : direct_send;
   assign wqe_valid = v_i2 && to_wqe_i2;
   assign done_i2 = v_i2 && (to_wqe_i2 ? wqe_ready : to_mpt_i2 ? mreq_from_i2 : 1'b1);
   assign rec_alloc = done_i2 && want_rec_i2 && rec_ok_i2;
@@ -701,7 +734,9 @@ module vdl_rxo_ingress (
     for (slot = 0; slot < RXO_NUM_SLOT; slot = slot + 1) begin : g_order
       localparam [RXO_SLOT_W-1:0] SLOT = slot;
 
-      assign same_qp_i0[slot] = waiting[slot] && slot_qpn[slot] == pkt_qpn;
+      // A new packet never waits for a stale slot of its QP, which may wait long for a read.
+      assign same_qp_i0[slot] = waiting[slot] && !slot_stale[slot] && slot_qpn[slot] == pkt_qpn;
+      assign restart_hit[slot] = restart_valid && slot_busy[slot] && slot_qpn[slot] == restart_qpn;
       assign blocked[slot] = |behind[slot];
       assign resolve_set[slot] = (rsp_final && rsp_slot == SLOT) ||
           (direct_i2 && slot_i2 == SLOT) || (direct_send && send_slot == SLOT);

@@ -8,6 +8,7 @@ module vdl_rxo_op (
     opq_slot,
     opq_ready,
     op_fields,
+    op_stale,
     qp_error,
     rdjob_avail,
     rdjob_reserve,
@@ -63,6 +64,7 @@ module vdl_rxo_op (
   input wire [RXO_SLOT_W-1:0] opq_slot;
   output wire opq_ready;
   input wire [RXO_OPF_W-1:0] op_fields;
+  input wire op_stale;
   input wire qp_error;
 
   // READ job slots
@@ -161,8 +163,10 @@ module vdl_rxo_op (
   assign no_job = is_read && (!rdjob_avail || holds_job && !jobs_plenty);
 
   // Issue
-  assign load = opq_valid && !hold && needs_op && (!ctx_req_valid || ctx_req_ready);
-  assign skip = opq_valid && !hold && !needs_op && !ctx_rsp_valid;
+  // A packet of a connection that has since been reset skips its op, which would otherwise run
+  // on the new connection's context.
+  assign load = opq_valid && !hold && needs_op && !op_stale && (!ctx_req_valid || ctx_req_ready);
+  assign skip = opq_valid && !hold && (!needs_op || op_stale) && !ctx_rsp_valid;
   assign opq_ready = load || skip;
   assign rdjob_reserve = load && is_read && !no_job;
   assign req_fire = ctx_req_valid && ctx_req_ready;
@@ -360,11 +364,11 @@ module vdl_rxo_op (
   // A READ response has no op to find its QP in error, so the flag goes with it to placement.
   assign skip_item = {
     op_fields[RXO_OPF_QPN_LSB+:VDL_QPN_W],
-    qp_error,
+    qp_error || op_stale,
     1'b0,
     {VDL_PSN_W{1'b0}},
     1'b0,
-    qp_error ? VDL_DROP_QP_STATE : VDL_DROP_NOT_READY,
+    qp_error || op_stale ? VDL_DROP_QP_STATE : VDL_DROP_NOT_READY,
     VDL_RXC_EXPECTED,
     1'b0,
     1'b0,

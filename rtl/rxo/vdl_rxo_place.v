@@ -489,10 +489,11 @@ module vdl_rxo_place (
     end else if (!settle_gap[VDL_WSEQ_W-1]) settled <= 1'b1;
   end
 
-  // Records are settled on the first cycle, ahead of any event that could complete them.
-  assign rec_done_valid = v_p1 && first_p1 && has_op && place_fields[RXO_PLF_HAS_REC];
+  // Records are settled on the first cycle, ahead of any event that could complete them. A
+  // packet of a reset connection skips its op, and its record is freed here.
+  assign rec_done_valid = v_p1 && first_p1 && place_fields[RXO_PLF_HAS_REC];
   assign rec_done_index = place_fields[RXO_PLF_REC_LSB+:RXO_REC_W];
-  assign rec_done_arm = accept;
+  assign rec_done_arm = has_op && accept;
 
   // Retire pulses
   assign free_valid = retire && (!place || abandon);

@@ -3,12 +3,16 @@
 // SEND is parked, and parked entries fetch their WQEs with several reads in flight. There is an
 // entry for each of the 16 packet slots, so parking never fills up, and a miss holds up only the
 // later SENDs of its own QP, which wait behind it in a chain. Cache entries are keyed by QP and
-// the full 16-bit RQ index, so a reused ring slot never hits an old WQE.
+// the full 16-bit RQ index, so a reused ring slot never hits an old WQE. A SEND whose slot went
+// stale in a QP reset reads nothing more and leaves as a failed lookup, and a read of it that is
+// still out fills neither the cache nor a SEND of the new connection when it returns.
 module vdl_rxo_rwqe (
     clk,
     rst_n,
     host_qp_wr_valid,
     host_qp_wr_qpn,
+    restart_valid,
+    slot_stale,
     req_valid,
     req_slot,
     req_qpn,
@@ -76,6 +80,10 @@ module vdl_rxo_rwqe (
   // QP reset drops its cached WQEs
   input wire host_qp_wr_valid;
   input wire [VDL_QPN_W-1:0] host_qp_wr_qpn;
+
+  // QP reset or new RQ of the written QP, and the slots it has made stale
+  input wire restart_valid;
+  input wire [RXO_NUM_SLOT-1:0] slot_stale;
 
   // SEND packets
   input wire req_valid;
@@ -205,6 +213,9 @@ module vdl_rxo_rwqe (
   wire [NUM_PARK-1:0] head_qp_parked;
   wire [NUM_PARK-1:0] head_qp_tail;
   wire [NUM_PARK-1:0] head_msg_open;
+  wire [NUM_PARK-1:0] park_gone;
+  wire [NUM_PARK-1:0] gone_done;
+  wire return_gone;
   wire [NUM_PARK-1:0] busy_match;
   wire [NUM_PARK-1:0] need_vec;
   wire [NUM_PARK-1:0] ready_vec;
@@ -230,19 +241,29 @@ module vdl_rxo_rwqe (
     for (entry = 0; entry < NUM_PARK; entry = entry + 1) begin : g_park
       localparam [PARK_W-1:0] ID = entry;
 
-      assign head_qp_parked[entry] = park_valid[entry] && park_qpn[entry] == head_qpn;
+      // Stale entries are left out of every chain, so a SEND of the new connection never waits
+      // behind them or follows their reads.
+      assign park_gone[entry] = slot_stale[park_slot[entry]];
+      assign head_qp_parked[entry] = park_valid[entry] && !park_gone[entry] &&
+          park_qpn[entry] == head_qpn;
       assign head_qp_tail[entry] = head_qp_parked[entry] && park_tail[entry];
       assign head_msg_open[entry] = head_qp_parked[entry] && park_msn[entry] == head_msn &&
           park_state[entry] != PK_DONE;
       assign busy_match[entry] = park_valid[entry] && park_qpn[entry] == busy_qpn &&
           park_state[entry] != PK_DONE;
-      assign need_vec[entry] = park_valid[entry] && park_state[entry] == PK_NEED;
+      assign need_vec[entry] = park_valid[entry] && !park_gone[entry] && park_state[entry] == PK_NEED;
       assign free_vec[entry] = !park_valid[entry];
+
+      // A stale entry with no read of its own out is finished at once. One whose read request is
+      // already raised keeps it up until taken, and waits for the answer like the rest.
+      assign gone_done[entry] = park_valid[entry] && park_gone[entry] &&
+          (park_state[entry] == PK_FOLLOW ||
+           (park_state[entry] == PK_NEED && !(issue_valid && issue_index == ID)));
 
       // The answer also serves every entry that follows the same WQE.
       assign answered[entry] = rwqe_rd_valid && park_valid[entry] &&
           park_qpn[entry] == return_qpn && park_msn[entry] == return_msn &&
-          (park_state[entry] == PK_FOLLOW || return_index == ID);
+          ((park_state[entry] == PK_FOLLOW && !return_gone) || return_index == ID);
       assign issued[entry] = issue_take && issue_index == ID;
 
       // An entry whose QP went to error while it waited reads nothing, and neither do the
@@ -291,8 +312,10 @@ module vdl_rxo_rwqe (
   assign skip_msn = park_msn[need_index];
   assign read_qpn = skip_qpn;
 
-  // Reads come back in any order, each named by the entry that issued it.
+  // Reads come back in any order, each named by the entry that issued it. A reset in the cycle of
+  // the return is checked here too, because the stale flag of the slot is only set at its end.
   assign return_index = rwqe_rd_tag[PARK_W-1:0];
+  assign return_gone = park_gone[return_index] || (restart_valid && return_qpn == host_qp_wr_qpn);
 
   // A 32-byte WQE is one half of the beat, chosen by address bit 5.
   /* verilator lint_off UNUSEDSIGNAL */  // 16 bytes of fields in each 32-byte WQE
@@ -316,9 +339,12 @@ module vdl_rxo_rwqe (
   wire calc_open = !calc_valid || calc_move;
   assign from_park = ready_found && calc_open;
   wire qp_parked = |head_qp_parked;
-  wire head_direct = head_valid && !from_park && calc_open && (fetch_err || (hit && !qp_parked));
-  wire head_park = head_valid && !fetch_err && (!hit || qp_parked) && free_found;
-  wire return_head = rwqe_rd_valid && return_qpn == head_qpn && return_msn == head_msn;
+  wire head_gone = slot_stale[head_slot];
+  wire head_fail = fetch_err || head_gone;
+  wire head_direct = head_valid && !from_park && calc_open && (head_fail || (hit && !qp_parked));
+  wire head_park = head_valid && !head_fail && (!hit || qp_parked) && free_found;
+  wire return_head = rwqe_rd_valid && !return_gone && return_qpn == head_qpn &&
+      return_msn == head_msn;
 
   assign head_pop = head_direct || head_park;
   assign fetch_qpn = head_qpn;
@@ -365,7 +391,7 @@ module vdl_rxo_rwqe (
       for (index = 0; index < NUM_PARK; index = index + 1) begin
         if (issued[index]) park_state[index] <= PK_WAIT;
 
-        if (answered[index] || skipped[index]) park_state[index] <= PK_DONE;
+        if (answered[index] || skipped[index] || gone_done[index]) park_state[index] <= PK_DONE;
 
         // The entry that leaves is the oldest of its QP, so only the next one waited on it.
         if (from_park && park_ahead[index] == ready_index) park_behind[index] <= 1'b0;
@@ -395,7 +421,8 @@ module vdl_rxo_rwqe (
         park_wqe[index] <= fetched;
         park_err[index] <= rwqe_rd_err;
       end
-      if (skipped[index]) park_err[index] <= 1'b1;
+      if (skipped[index] || gone_done[index]) park_err[index] <= 1'b1;
+      if (answered[index] && return_gone) park_err[index] <= 1'b1;
     end
 
     if (head_park) begin
@@ -412,13 +439,15 @@ module vdl_rxo_rwqe (
   end
 
   // Cache fill
+  wire cache_fill = rwqe_rd_valid && !rwqe_rd_err && !return_gone;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cache_valid <= {NUM_ENTRY{1'b0}};
       rotate <= {ENTRY_W{1'b0}};
     end else begin
       if (host_qp_wr_valid) cache_valid <= cache_valid & ~cache_qp_match;
-      if (rwqe_rd_valid && !rwqe_rd_err) begin
+      if (cache_fill) begin
         cache_valid[rotate] <= 1'b1;
         rotate <= rotate + 1'b1;
       end
@@ -426,7 +455,7 @@ module vdl_rxo_rwqe (
   end
 
   always @(posedge clk) begin
-    if (rwqe_rd_valid && !rwqe_rd_err) begin
+    if (cache_fill) begin
       cache_qpn[rotate] <= return_qpn;
       cache_msn[rotate] <= return_msn;
       cache_wqe[rotate] <= fetched;
@@ -473,7 +502,7 @@ module vdl_rxo_rwqe (
       calc_offset <= head_offset;
       calc_pay_len <= head_pay_len;
       calc_wqe <= cache_wqe[hit_index];
-      calc_err <= fetch_err;
+      calc_err <= head_fail;
     end
 
     if (calc_move) begin

@@ -1,18 +1,21 @@
 // Checker for the op order of vdl_rxo_ingress
 /* verilator lint_off SYNCASYNCNET */  // rst_n is sampled here only to disable the assertions
 module vdl_rxo_ingress_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       accept_i0,
-    input logic [3:0] slot_next,
-    input logic [9:0] pkt_qpn,
-    input logic [7:0] pkt_opcode,
-    input logic       pkt_drop,
-    input logic       opq_valid,
-    input logic       opq_ready,
-    input logic [3:0] opq_slot,
-    input logic       slot_free_valid,
-    input logic [3:0] slot_free
+    input logic        clk,
+    input logic        rst_n,
+    input logic        accept_i0,
+    input logic [ 3:0] slot_next,
+    input logic [ 9:0] pkt_qpn,
+    input logic [ 7:0] pkt_opcode,
+    input logic        pkt_drop,
+    input logic        opq_valid,
+    input logic        opq_ready,
+    input logic [ 3:0] opq_slot,
+    input logic        slot_free_valid,
+    input logic [ 3:0] slot_free,
+    input logic [15:0] slot_stale,
+    input logic        restart_valid,
+    input logic [ 9:0] restart_qpn
 );
 
   // Our own record of each slot: its QPN, its arrival number and whether it has gone to its op.
@@ -50,15 +53,18 @@ module vdl_rxo_ingress_sva (
     end
   end
 
-  // Slots that arrived before the taken one and have not gone yet, and those of its QP
+  // Slots that arrived before the taken one and have not gone yet, and those of its QP. A slot
+  // of a reset connection may be overtaken by the new connection's packets.
   logic [NUM_SLOT-1:0] passed;
   logic [NUM_SLOT-1:0] overtaken;
+  logic [NUM_SLOT-1:0] qpn_match;
 
   always_comb begin
     for (int slot = 0; slot < NUM_SLOT; slot++) begin
       passed[slot] = live[slot] && ordered[slot] && !gone[slot] && ordered[opq_slot] &&
           arrival[slot] < arrival[opq_slot];
-      overtaken[slot] = passed[slot] && qpn[slot] == qpn[opq_slot];
+      overtaken[slot] = passed[slot] && !slot_stale[slot] && qpn[slot] == qpn[opq_slot];
+      qpn_match[slot] = qpn[slot] == restart_qpn;
     end
   end
 
@@ -81,6 +87,12 @@ module vdl_rxo_ingress_sva (
       opq_slot
   ));
 
+  // Every slot of a QP that was busy at its reset is stale from the next cycle on
+  a_reset_marks :
+  assert property (@(posedge clk) disable iff (!rst_n) restart_valid |=> (slot_stale | ~$past(
+      live & ~gone & qpn_match
+  )) == '1);
+
   // A request that passes an earlier one of another QP
   c_pass_other_qp :
   cover property (@(posedge clk) take && passed != '0);
@@ -99,5 +111,8 @@ bind vdl_rxo_ingress vdl_rxo_ingress_sva u_vdl_rxo_ingress_sva (
     .opq_ready      (opq_ready),
     .opq_slot       (opq_slot),
     .slot_free_valid(slot_free_valid),
-    .slot_free      (slot_free)
+    .slot_free      (slot_free),
+    .slot_stale     (slot_stale),
+    .restart_valid  (restart_valid),
+    .restart_qpn    (restart_qpn)
 );

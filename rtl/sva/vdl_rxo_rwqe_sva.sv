@@ -16,7 +16,9 @@ module vdl_rxo_rwqe_sva #(
     input logic [         7:0] rwqe_rd_tag,
     input logic [NUM_PARK-1:0] park_valid,
     input logic [NUM_PARK-1:0] ready_vec,
-    input logic                from_park
+    input logic                from_park,
+    input logic [NUM_PARK-1:0] park_gone,
+    input logic                cache_fill
 );
 
   // Handshakes
@@ -68,6 +70,11 @@ module vdl_rxo_rwqe_sva #(
       rwqe_valid && rwqe_ready |-> !tag_open[rwqe_tag[3:0]] ||
       (rwqe_rd_valid && rwqe_rd_tag == rwqe_tag));
 
+  // A read of a SEND of a reset connection never fills the cache
+  a_stale_not_cached :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rwqe_rd_valid && park_gone[rwqe_rd_tag[3:0]] |-> !cache_fill);
+
   // An entry leaves only when it is finished and the oldest of its QP
   a_leave_ready :
   assert property (@(posedge clk) disable iff (!rst_n) from_park |-> ready_vec != 0);
@@ -90,5 +97,7 @@ bind vdl_rxo_rwqe vdl_rxo_rwqe_sva #(
     .rwqe_rd_tag(rwqe_rd_tag),
     .park_valid(park_valid),
     .ready_vec(ready_vec),
-    .from_park(from_park)
+    .from_park(from_park),
+    .park_gone(park_gone),
+    .cache_fill(cache_fill)
 );

@@ -60,7 +60,9 @@ module vdl_rxo_sva (
     input logic [   9:0] ctx_upd_qpn,
     input logic          ctx_upd_to_error,
     input logic [   3:0] ctx_upd_err_cause,
-    input logic [   2:0] rxo_host_cqe_opcode
+    input logic [   2:0] rxo_host_cqe_opcode,
+    input logic [  15:0] slot_stale,
+    input logic [   3:0] seg_slot
 );
 
   // Modify QP to RESET (state group in mask bit 0, new state in bits 2:0 of argument word 2)
@@ -94,6 +96,13 @@ module vdl_rxo_sva (
       pw_waiting <= rxo_dma_pw_valid && !dma_rxo_pw_ready;
     end
   end
+
+  // Nothing of a reset connection is placed: no new write request for a stale slot, and none
+  // for the QP in the cycle of its reset
+  a_no_write_stale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxo_dma_pw_valid && !pw_waiting |-> !slot_stale[seg_slot] &&
+      !(to_reset && rxo_dma_pw_qpn == host_qp_wr_qpn));
 
   // Reset
   // Checked from the second edge in reset, because a reset held from time zero has no falling
@@ -243,6 +252,29 @@ module vdl_rxo_sva (
 endmodule
 
 bind vdl_rxo vdl_rxo_sva u_vdl_rxo_sva (.*);
+
+// Checker for the completion records of vdl_rxo_cmpl
+module vdl_rxo_cmpl_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        cqe_load_scan,
+    input logic        cqe_load_flush,
+    input logic [ 4:0] scan_index,
+    input logic [31:0] rec_stale,
+    input logic        scan_gone
+);
+
+  // A record of a reset connection never completes, and a stale scan loads no CQE
+  a_stale_record_out :
+  assert property (@(posedge clk) disable iff (!rst_n) cqe_load_scan |-> !rec_stale[scan_index]);
+
+  a_stale_scan_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_gone |-> !cqe_load_scan && !cqe_load_flush);
+
+endmodule
+
+bind vdl_rxo_cmpl vdl_rxo_cmpl_sva u_vdl_rxo_cmpl_sva (.*);
 
 // Checker for the queues inside vdl_rxo that take pulses and so must never be full
 module vdl_rxo_queue_sva (

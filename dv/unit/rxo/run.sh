@@ -38,6 +38,8 @@ tests=(
   "write_error_reset 18"
   "ring_wrap 14"
   "reset 8"
+  "reset_rwqe 31"
+  "reset_record 32"
 )
 
 # Named tests only, rwqe for the receive WQE lookup

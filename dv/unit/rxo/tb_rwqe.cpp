@@ -38,13 +38,17 @@ struct Wqe {
   uint32_t key;
 };
 
-// Receive WQEs in host memory, a pure function of QP and RQ index
-Wqe wqe_of(uint32_t qpn, uint32_t msn) {
-  uint64_t mix = (uint64_t(qpn) * 0x9E3779B97F4A7C15ull) ^ (uint64_t(msn) * 0xC2B2AE3D27D4EB4Full);
+// Receive WQEs in host memory, a pure function of QP, ring and RQ index. A QP set up again gets a
+// new ring (ring 0 to 3), at its own address and with its own WQEs.
+Wqe wqe_of(uint32_t qpn, uint32_t msn, uint32_t ring = 0) {
+  uint64_t index = msn | (uint64_t(ring) << 8);
+  uint64_t mix = (uint64_t(qpn) * 0x9E3779B97F4A7C15ull) ^ (index * 0xC2B2AE3D27D4EB4Full);
   return {mix & 0xFFFFFFFFFFC0ull, uint32_t(256 + (mix >> 40) % 8192), uint32_t(mix >> 13)};
 }
 
-uint64_t wqe_address(uint32_t qpn, uint32_t msn) { return 0x100000000ull + uint64_t(qpn) * 0x10000 + (msn & 0xFF) * 32; }
+uint64_t wqe_address(uint32_t qpn, uint32_t msn, uint32_t ring = 0) {
+  return 0x100000000ull + uint64_t(qpn) * 0x10000 + uint64_t(ring) * 0x4000 + (msn & 0xFF) * 32;
+}
 
 struct Packet {
   int slot;
@@ -55,6 +59,8 @@ struct Packet {
   uint32_t pay_len;
   bool qp_error;
   bool read_error;
+  bool stale;
+  uint32_t ring;
   uint64_t serial;
 };
 
@@ -95,7 +101,10 @@ class Bench {
   int reads_issued = 0;
   std::map<uint32_t, int> reads_of;  // reads issued per QP
   std::map<uint32_t, bool> late_error;  // QPs sent to error with SENDs in flight
+  std::map<uint32_t, uint32_t> ring_of;  // present ring of each QP
+  int reset_qpn = -1;  // QP reset in the next cycle
   std::vector<Packet> done;  // in output order
+  int stale_done = 0;
   std::map<int, Packet> open;
   std::deque<Packet> to_send;
 
@@ -108,6 +117,7 @@ class Bench {
     p.pd = uint32_t(rng_() & 0xFFFF);
     p.offset = offset;
     p.pay_len = pay_len;
+    p.ring = ring_of[qpn];
     p.serial = serial_++;
     to_send.push_back(p);
   }
@@ -139,6 +149,8 @@ class Bench {
     auto& d = *dut_;
     d.host_qp_wr_valid = 0;
     d.host_qp_wr_qpn = 0;
+    d.restart_valid = 0;
+    d.slot_stale = 0;
     d.req_valid = 0;
     d.send_ready = 0;
     d.rwqe_ready = 0;
@@ -168,7 +180,7 @@ class Bench {
       d.req_slot = free_slots_.front();
       d.req_qpn = p.qpn;
       d.req_msn = p.msn;
-      d.req_addr = wqe_address(p.qpn, p.msn);
+      d.req_addr = wqe_address(p.qpn, p.msn, p.ring);
       d.req_pd = p.pd;
       d.req_offset = p.offset;
       d.req_pay_len = p.pay_len;
@@ -176,6 +188,15 @@ class Bench {
       d.req_valid = 0;
     }
     d.send_ready = chance(send_ready_rate);
+
+    // QP reset, which the ingress answers by marking the QP's slots stale from the next cycle
+    d.host_qp_wr_valid = reset_qpn >= 0;
+    d.restart_valid = reset_qpn >= 0;
+    d.host_qp_wr_qpn = reset_qpn >= 0 ? uint32_t(reset_qpn) : 0;
+    uint32_t stale = 0;
+    for (const auto& entry : open)
+      if (entry.second.stale) stale |= 1u << entry.first;
+    d.slot_stale = stale;
     d.busy_qpn = open.empty() ? 0 : std::next(open.begin(), pick(0, int(open.size()) - 1))->second.qpn;
     d.rwqe_ready = chance(fetch_ready_rate);
 
@@ -195,7 +216,8 @@ class Bench {
         uint64_t a = line + half * 32;
         uint32_t qpn = uint32_t((a - 0x100000000ull) / 0x10000);
         uint32_t index = uint32_t((a >> 5) & 0xFF);
-        Wqe w = wqe_of(qpn, index);
+        uint32_t ring = uint32_t((a >> 14) & 3);
+        Wqe w = wqe_of(qpn, index, ring);
         int base = half * 8;
         d.rwqe_rd_data[base + 0] = uint32_t(w.addr);
         d.rwqe_rd_data[base + 1] = uint32_t(w.addr >> 32);
@@ -235,6 +257,12 @@ class Bench {
     tick();
     cycle++;
 
+    if (reset_qpn >= 0) {
+      for (auto& entry : open)
+        if (entry.second.qpn == uint32_t(reset_qpn)) entry.second.stale = true;
+      ring_of[uint32_t(reset_qpn)]++;
+      reset_qpn = -1;
+    }
     if (req_take) {
       Packet p = to_send.front();
       to_send.pop_front();
@@ -246,7 +274,8 @@ class Bench {
     if (fetch_take) {
       reads_issued++;
       reads_of[fetch_qpn]++;
-      CHECK(fetch_addr == wqe_address(fetch_qpn, uint32_t((fetch_addr >> 5) & 0xFF)),
+      CHECK(fetch_addr == wqe_address(fetch_qpn, uint32_t((fetch_addr >> 5) & 0xFF),
+                                      uint32_t((fetch_addr >> 14) & 3)),
             "read of %llx for QP %u", static_cast<unsigned long long>(fetch_addr), fetch_qpn);
       uint64_t due = cycle + pick(fetch_min, fetch_max);
       fetches_.push_back({due, fetch_addr, fetch_qpn, fetch_tag});
@@ -258,12 +287,14 @@ class Bench {
         Packet p = it->second;
         open.erase(it);
         free_slots_.push_back(p.slot);
-        Wqe w = wqe_of(p.qpn, p.msn & 0xFF);
+        Wqe w = wqe_of(p.qpn, p.msn & 0xFF, p.ring);
         bool failed = p.qp_error || bad_read.count({p.qpn, p.msn & 0xFF});
         bool fits = uint64_t(p.offset) + p.pay_len <= w.len;
-        bool either = late_error.count(p.qpn) && !send_ok;
-        CHECK(either || send_ok == (!failed && fits), "QP %u msn %u: ok %d", p.qpn, p.msn, send_ok);
-        if (send_ok) {
+        bool either = (late_error.count(p.qpn) || p.stale) && !send_ok;
+        CHECK(p.stale || either || send_ok == (!failed && fits), "QP %u msn %u: ok %d", p.qpn, p.msn,
+              send_ok);
+        if (p.stale) stale_done++;
+        if (send_ok && !p.stale) {
           CHECK(send_va == w.addr + p.offset, "QP %u msn %u: address %llx", p.qpn, p.msn,
                 static_cast<unsigned long long>(send_va));
           CHECK(send_key == w.key, "QP %u msn %u: key %x", p.qpn, p.msn, send_key);
@@ -276,10 +307,11 @@ class Bench {
   }
 };
 
-// Per-QP output order follows arrival order
+// Per-QP output order follows arrival order, apart from SENDs of a reset connection
 void check_order(const Bench& b) {
   std::map<uint32_t, uint64_t> last;
   for (const Packet& p : b.done) {
+    if (p.stale) continue;
     if (last.count(p.qpn)) CHECK(p.serial > last[p.qpn], "QP %u: SEND %llu overtook an older one", p.qpn,
                                  static_cast<unsigned long long>(p.serial));
     last[p.qpn] = p.serial;
@@ -337,6 +369,44 @@ bool test_error_while_parked(Bench& b) {
   return g_errors == 0;
 }
 
+// A QP reset while SENDs of the old connection wait for their WQE reads. The old SENDs keep their
+// entries until the reads return and then leave as failed lookups. The new connection's SEND for
+// the same message number gets its own read and the new ring's WQE without waiting for them, and
+// the old WQEs never enter the cache.
+bool test_reset_in_flight(Bench& b) {
+  b.fetch_min = 3000;
+  b.fetch_max = 3000;
+  b.push(7, 0, 0, 1000);
+  b.push(7, 1, 0, 1000);
+  b.push(12, 4, 0, 200);
+  b.run(100);
+  CHECK(b.reads_of[7] == 2, "%d WQE reads of QP 7 before the reset", b.reads_of[7]);
+  b.reset_qpn = 7;
+  b.run(2);
+  b.fetch_min = 20;
+  b.fetch_max = 20;
+  b.push(7, 0, 0, 1000);
+  b.run(400);
+  bool new_done = false;
+  for (const Packet& p : b.done)
+    if (p.qpn == 7 && p.ring == 1) new_done = true;
+  CHECK(new_done, "the new connection's SEND waited for the old connection's read");
+  CHECK(b.stale_done == 0, "%d old SENDs left while their reads were out", b.stale_done);
+  CHECK(b.run_until_idle(5000), "lookups still open");
+  CHECK(b.stale_done == 2, "%d of 2 old SENDs left", b.stale_done);
+
+  // The old reads have returned, so a second packet of message 0 must find the new WQE.
+  int reads = b.reads_of[7];
+  b.push(7, 0, 1000, 24);
+  b.push(7, 1, 0, 64);
+  CHECK(b.run_until_idle(2000), "lookups still open after the old reads returned");
+  CHECK(b.reads_of[7] == reads + 1, "%d WQE reads of QP 7 for one cached and one new message",
+        b.reads_of[7] - reads);
+  CHECK(b.done.size() == 6, "%zu of 6 SENDs resolved", b.done.size());
+  check_order(b);
+  return g_errors == 0;
+}
+
 // Hits, misses, shared WQEs, read errors and QPs in error under backpressure
 bool test_random(Bench& b, double send_ready_rate, int qps) {
   std::mt19937_64 rng(99);
@@ -372,6 +442,7 @@ int main(int argc, char** argv) {
   const std::vector<Case> cases = {
       {"rwqe_miss_blocks_own_qp", 1, test_miss_blocks_own_qp},
       {"rwqe_error_while_parked", 5, test_error_while_parked},
+      {"rwqe_reset_in_flight", 6, test_reset_in_flight},
       {"rwqe_random_few_qps", 2, [](Bench& b) { return test_random(b, 1.0, 6); }},
       {"rwqe_random_backpressure", 3, [](Bench& b) { return test_random(b, 0.4, 24); }},
       {"rwqe_random_many_qps", 4, [](Bench& b) { return test_random(b, 0.8, kQps); }},

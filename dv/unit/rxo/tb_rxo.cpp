@@ -246,6 +246,10 @@ struct Bench {
   std::map<std::pair<int, uint32_t>, int> msg_writes_left;
   struct RwqeRsp { uint64_t due; uint64_t addr; uint8_t tag; };
   std::deque<RwqeRsp> rwqe_pending;
+  // Receive WQE reads held back by an extra delay, which then return in any order
+  uint64_t rwqe_slow_delay = 0;
+  bool rwqe_any_order = false;
+  bool cqe_hold = false;  // the host takes no receive CQE
 
   // Write error: the first write of one message gets SLVERR. The count of completed writes
   // stops below it until the context takes the error, and the context announces the QP's
@@ -722,10 +726,13 @@ struct Bench {
     dut->ctx_dma_err_ready = chance(0.3);
     dut->dma_rxo_rwqe_ready = chance(p_ready);
     dut->dma_rxo_rwqe_rd_valid = 0;
-    if (!rwqe_pending.empty() && rwqe_pending.front().due <= cycle) {
-      uint64_t line = rwqe_pending.front().addr & ~63ull;
-      uint8_t tag = rwqe_pending.front().tag;
-      rwqe_pending.pop_front();
+    size_t rwqe_due = 0;
+    if (rwqe_any_order)
+      while (rwqe_due < rwqe_pending.size() && rwqe_pending[rwqe_due].due > cycle) rwqe_due++;
+    if (rwqe_due < rwqe_pending.size() && rwqe_pending[rwqe_due].due <= cycle) {
+      uint64_t line = rwqe_pending[rwqe_due].addr & ~63ull;
+      uint8_t tag = rwqe_pending[rwqe_due].tag;
+      rwqe_pending.erase(rwqe_pending.begin() + (long)rwqe_due);
       dut->dma_rxo_rwqe_rd_valid = 1;
       dut->dma_rxo_rwqe_rd_first = 1;
       dut->dma_rxo_rwqe_rd_last = 1;
@@ -742,7 +749,7 @@ struct Bench {
     }
 
     // Host, loss, sq
-    dut->host_rxo_cqe_ready = chance(p_ready);
+    dut->host_rxo_cqe_ready = !cqe_hold && chance(p_ready);
     dut->loss_rxo_rdresp_ready = chance(p_ready);
     dut->sq_rxo_rdjob_avail = jobs_free > 0;
     dut->sq_rxo_rdjob_free_valid = !free_queue.empty();
@@ -1002,7 +1009,8 @@ struct Bench {
     // Receive WQE reads
     if (dut->rxo_dma_rwqe_valid && dut->dma_rxo_rwqe_ready) {
       CHECK(dut->rxo_dma_rwqe_len == 32, "receive WQE read of %u bytes", dut->rxo_dma_rwqe_len);
-      rwqe_pending.push_back({cycle + pick(5, 40), dut->rxo_dma_rwqe_addr, uint8_t(dut->rxo_dma_rwqe_tag)});
+      rwqe_pending.push_back({cycle + pick(5, 40) + rwqe_slow_delay, dut->rxo_dma_rwqe_addr,
+                              uint8_t(dut->rxo_dma_rwqe_tag)});
     }
 
     // ACK work
@@ -1438,6 +1446,7 @@ static void read_bad_sink(Bench& b, int count, bool late) {
 #include "tb_rxo_werr.h"
 #include "tb_rxo_admit.h"
 #include "tb_rxo_hold.h"
+#include "tb_rxo_reset.h"
 
 static int run(const std::string& name) {
   Bench b(name);
@@ -1496,6 +1505,7 @@ static int run(const std::string& name) {
   } else if (admit_case(b, name)) {
   } else if (hold_case(b, name)) {
   } else if (order_case(b, name)) {
+  } else if (reset_case(b, name)) {
   } else if (write_error_case(b, name)) {
   } else if (name == "error_late") {
     // QP 1 goes to error while its packets wait for placement behind held write requests
