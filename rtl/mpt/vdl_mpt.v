@@ -66,7 +66,9 @@ module vdl_mpt (
     rxo_mpt_free_valid,
     rxo_mpt_free_tag,
     rxo_mpt_fence,
-    dma_wr_done_seq
+    dma_wr_done_seq,
+    ctx_mpt_drain_qpn,
+    mpt_ctx_drain_busy
 );
 
   // Shared definitions, of which each module uses a few
@@ -154,6 +156,10 @@ module vdl_mpt (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [VDL_WSEQ_W-1:0] rxo_mpt_fence;
   input wire [VDL_WSEQ_W-1:0] dma_wr_done_seq;
+
+  // Page-list line reads of a QP in ERROR, which keep its drained flag low
+  input wire [VDL_QPN_W-1:0] ctx_mpt_drain_qpn;
+  output wire mpt_ctx_drain_busy;
 
   // Region entry
   localparam RG_KEY_LSB = 0;
@@ -933,6 +939,8 @@ module vdl_mpt (
       .fill_valid         (fill_valid),
       .fill_data          (fill_data),
       .idle               (miss_idle),
+      .drain_qpn          (ctx_mpt_drain_qpn),
+      .drain_busy         (mpt_ctx_drain_busy),
       .rsp_valid          (miss_rsp_valid),
       .rsp_taken          (miss_rsp_taken),
       .rsp_tag            (miss_rsp_tag),

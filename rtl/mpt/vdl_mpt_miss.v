@@ -47,6 +47,8 @@ module vdl_mpt_miss (
     fill_valid,
     fill_data,
     idle,
+    drain_qpn,
+    drain_busy,
     rsp_valid,
     rsp_taken,
     rsp_tag,
@@ -144,6 +146,10 @@ module vdl_mpt_miss (
   output wire fill_valid;
   output wire [VDL_DATA_W-1:0] fill_data;
   output wire idle;
+
+  // Line reads of one QP, either side, still to come back
+  input wire [VDL_QPN_W-1:0] drain_qpn;
+  output wire drain_busy;
 
   // Finished requests, one per port
   output wire [NUM_PORT-1:0] rsp_valid;
@@ -534,5 +540,19 @@ module vdl_mpt_miss (
   assign taken_vec = taken_port_vec[NUM_WAIT-1:0] | taken_port_vec[2*NUM_WAIT-1:NUM_WAIT];
 
   assign idle = wait_busy == {NUM_WAIT{1'b0}} && fetch_busy == {NUM_FETCH{1'b0}} && !ret_valid;
+
+  // Drain query
+  // A fetch is busy from its allocation until the cycle after its line has come back, so the
+  // query never misses a read that is out. It compares flops only.
+  wire [NUM_FETCH-1:0] drain_match;
+
+  generate
+    for (entry = 0; entry < NUM_FETCH; entry = entry + 1) begin : g_drain
+      assign drain_match[entry] = fetch_busy[entry] &&
+          fetch_owner[entry][VDL_QPN_W-1:0] == drain_qpn;
+    end
+  endgenerate
+
+  assign drain_busy = |drain_match;
 
 endmodule

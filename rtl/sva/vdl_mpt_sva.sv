@@ -109,7 +109,13 @@ module vdl_mpt_miss_sva (
     input logic       free_fetch_one_s4,
     input logic       free_fetch_two_s4,
     input logic       free_wait_s4,
-    input logic       owner_holds_s4
+    input logic       owner_holds_s4,
+    input logic       pgl_valid,
+    input logic       pgl_ready,
+    input logic [7:0] pgl_tag,
+    input logic [9:0] pgl_qpn,
+    input logic [9:0] drain_qpn,
+    input logic       drain_busy
 );
 
   // A returned line belongs to a fetch that was sent and not yet answered
@@ -140,6 +146,33 @@ module vdl_mpt_miss_sva (
 
   c_eight_fetches :
   cover property (@(posedge clk) fetch_busy == 8'hFF);
+
+  // Line reads out at the host, by tag, with the QP they were made for. The drain query must
+  // show busy for a QP with any of them out.
+  logic [7:0] read_out;
+  logic [9:0] read_qpn[8];
+  logic [7:0] read_match;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) read_out <= '0;
+    else begin
+      if (pgl_rd_valid) read_out[pgl_rd_tag[2:0]] <= 1'b0;
+      if (pgl_valid && pgl_ready) begin
+        read_out[pgl_tag[2:0]] <= 1'b1;
+        read_qpn[pgl_tag[2:0]] <= pgl_qpn;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int tag = 0; tag < 8; tag++) read_match[tag] = read_out[tag] && read_qpn[tag] == drain_qpn;
+  end
+
+  a_drain_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) read_match != '0 |-> drain_busy);
+
+  c_drain_busy :
+  cover property (@(posedge clk) drain_busy);
 
 endmodule
 

@@ -24,6 +24,7 @@ tests=(
   "rewrite_sq_busy 14"
   "zero_length 15"
   "fetch_share 16"
+  "drain_query 17"
 )
 
 # Named tests only

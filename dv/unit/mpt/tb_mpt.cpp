@@ -116,6 +116,11 @@ struct Bench {
   int lat_lo = 10, lat_hi = 60;
   double p_dma_ready = 0.8;
   long line_reads = 0;
+  // Drain query: the QPN asked about, and how often a read of it was out when asked. It draws
+  // from its own generator, so the other cases see the same traffic as without it.
+  std::mt19937_64 drain_rng{17};
+  double p_drain_busy_qpn = 0.5;
+  long drain_busy_checked = 0;
   int max_outstanding = 0;
   long fast = 0;
   std::map<int, long> by_status;  // 0 one segment, 100 two segments, else the failure status
@@ -170,6 +175,7 @@ struct Bench {
     dut->rxo_mpt_fence = 0xFFFF;
     dut->dma_wr_done_seq = 0;
     dut->sq_mpt_old_busy = 0;
+    dut->ctx_mpt_drain_qpn = 0;
   }
 
   // Reset, with a request offered from the first cycle after it to check the sweep holds it
@@ -468,7 +474,21 @@ struct Bench {
       }
     }
 
+    // Drain query, mostly about a QP with a read out
+    uint64_t draw = drain_rng();
+    if (!reads.empty() && (draw % 1000) < p_drain_busy_qpn * 1000)
+      dut->ctx_mpt_drain_qpn = reads[(draw >> 10) % reads.size()].qpn;
+    else
+      dut->ctx_mpt_drain_qpn = (uint32_t)((draw >> 10) % 1024);
+
     dut->eval();
+
+    // A QP with a page-list read out, of either side, shows busy
+    bool drain_out = false;
+    for (auto& r : reads) drain_out = drain_out || r.qpn == (int)dut->ctx_mpt_drain_qpn;
+    CHECK(!drain_out || dut->mpt_ctx_drain_busy, "QPN %d has a page-list read out but is not busy",
+          (int)dut->ctx_mpt_drain_qpn);
+    drain_busy_checked += drain_out;
 
     // Handshakes
     bool sq_fire = dut->sq_mpt_req_valid && dut->mpt_sq_req_ready;
@@ -766,6 +786,18 @@ static int run(const std::string& name) {
     CHECK(b.fast == answered, "%ld of %ld zero-length requests answered late", answered - b.fast,
           answered);
     CHECK(passed > 100 && failed > 100, "too few passing or failing checks");
+  } else if (name == "drain_query") {
+    // Page-list reads held up to 2,000 cycles while the drain query asks about their QPs. A QP
+    // with a read out must show busy for as long as the read is out.
+    install_mix(b, 24, false, false, 0.1);
+    b.lat_lo = 200;
+    b.lat_hi = 2000;
+    b.p_dma_ready = 0.6;
+    b.p_drain_busy_qpn = 0.8;
+    for (int i = 0; i < 20000; i++) b.step();
+    std::printf("  %ld drain queries about a QP with a page-list read out\n",
+                b.drain_busy_checked);
+    CHECK(b.drain_busy_checked > 1000, "too few drain queries with a read out");
   } else if (name == "errors_qpn") {
     // Each page-list region is used by one QPN, and its page list has read errors. Every line
     // read must be charged to that QPN and every failing request answered with AXI_ERROR.
