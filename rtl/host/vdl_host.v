@@ -443,6 +443,9 @@ module vdl_host (
   wire [VDL_TICK_W-1:0] cq_cfg_mod_time;
   wire cq_cfg_irq_enable;
   wire cq_cfg_done;
+  wire cq_hold_valid;
+  wire [VDL_QPN_W-1:0] cq_hold_qpn;
+  wire cq_hold_clear;
 
   vdl_host_cmd u_cmd (
       .clk              (clk),
@@ -479,7 +482,10 @@ module vdl_host (
       .cq_cfg_mod_count (cq_cfg_mod_count),
       .cq_cfg_mod_time  (cq_cfg_mod_time),
       .cq_cfg_irq_enable(cq_cfg_irq_enable),
-      .cq_cfg_done      (cq_cfg_done)
+      .cq_cfg_done      (cq_cfg_done),
+      .cq_hold_valid    (cq_hold_valid),
+      .cq_hold_qpn      (cq_hold_qpn),
+      .cq_hold_clear    (cq_hold_clear)
   );
 
   // Completion queues
@@ -541,7 +547,10 @@ module vdl_host (
       .cw_data_ready (dma_host_cw_data_ready),
       .done_seq      (dma_wr_done_seq),
       .overflow      (cq_overflow),
-      .irq_cq        (irq_cq)
+      .irq_cq        (irq_cq),
+      .hold_valid    (cq_hold_valid),
+      .hold_qpn      (cq_hold_qpn),
+      .hold_clear    (cq_hold_clear)
   );
 
   // Read data, each block returns zero outside its own addresses

@@ -1,7 +1,8 @@
 // Command engine. A write of CMD runs one command from the staging words: context commands
 // go to the maintenance port of vdl_ctx, region and CQ writes wait for their owners to finish,
 // and a pacer write is a single pulse. The command holds BUSY until its answer is back and
-// then fills CMD_STATUS and the result words.
+// then fills CMD_STATUS and the result words. A move to RESET also waits until the CQ path holds
+// no CQE of the QP that is still to be written.
 module vdl_host_cmd (
     clk,
     rst_n,
@@ -37,7 +38,10 @@ module vdl_host_cmd (
     cq_cfg_mod_count,
     cq_cfg_mod_time,
     cq_cfg_irq_enable,
-    cq_cfg_done
+    cq_cfg_done,
+    cq_hold_valid,
+    cq_hold_qpn,
+    cq_hold_clear
 );
 
   // The shared include files hold every project constant, and a module uses few of them.
@@ -94,6 +98,11 @@ module vdl_host_cmd (
   output wire cq_cfg_irq_enable;
   input wire cq_cfg_done;
 
+  // CQEs of a QP being reset
+  output wire cq_hold_valid;
+  output wire [VDL_QPN_W-1:0] cq_hold_qpn;
+  input wire cq_hold_clear;
+
   localparam NUM_RES = 5;
   localparam ARG_INDEX_W = $clog2(VDL_CMD_NUM_ARG);
   localparam RES_INDEX_W = $clog2(VDL_CMD_NUM_RES);
@@ -108,17 +117,19 @@ module vdl_host_cmd (
   localparam RES4_CLASS_LSB = 4;
 
   // Command states
-  localparam STATE_W = 2;
-  localparam [STATE_W-1:0] ST_IDLE = 2'd0;
-  localparam [STATE_W-1:0] ST_CTX = 2'd1;
-  localparam [STATE_W-1:0] ST_REGION = 2'd2;
-  localparam [STATE_W-1:0] ST_CQ = 2'd3;
+  localparam STATE_W = 3;
+  localparam [STATE_W-1:0] ST_IDLE = 3'd0;
+  localparam [STATE_W-1:0] ST_CTX = 3'd1;
+  localparam [STATE_W-1:0] ST_REGION = 3'd2;
+  localparam [STATE_W-1:0] ST_CQ = 3'd3;
+  localparam [STATE_W-1:0] ST_CQE = 3'd4;
 
   reg [VDL_AXIL_DATA_W-1:0] args[0:VDL_CMD_NUM_ARG-1];
   reg [VDL_AXIL_DATA_W-1:0] results[0:NUM_RES-1];
   reg [VDL_CST_W-1:0] status;
   reg [STATE_W-1:0] state;
   reg modify;
+  reg cq_release;
   reg [VDL_CTX_ARG_W-1:0] modify_arg;
 
   wire wr_arg = wr_en && wr_addr >= VDL_REG_CMD_ARG0 && wr_addr < ARG_END;
@@ -135,6 +146,7 @@ module vdl_host_cmd (
   wire rq_log_bad = args[VDL_MQ_ARG_RQ_LOG] < RING_LOG_MIN || args[VDL_MQ_ARG_RQ_LOG] > RING_LOG_MAX;
   wire ring_bad = (mask[VDL_MQ_SQ] && sq_log_bad) || (mask[VDL_MQ_RQ] && rq_log_bad);
   wire cq_log_bad = args[VDL_WC_ARG_LOG] > CQ_LOG_MAX;
+  wire to_reset = mask[VDL_MQ_STATE] && args[VDL_MQ_ARG_STATE][VDL_QPS_W-1:0] == VDL_QPS_RESET;
   wire [VDL_CST_W-1:0] rsp_status = ctx_rsp_res[VDL_R_MQ_STATUS_LSB+:VDL_CST_W];
 
   integer index;
@@ -184,6 +196,7 @@ module vdl_host_cmd (
       busy <= 1'b0;
       status <= VDL_CST_OK;
       modify <= 1'b0;
+      cq_release <= 1'b0;
       ctx_req_valid <= 1'b0;
       ctx_req_qpn <= {VDL_QPN_W{1'b0}};
       ctx_req_op <= {VDL_OP_W{1'b0}};
@@ -199,6 +212,7 @@ module vdl_host_cmd (
       qp_wr_valid  <= 1'b0;
       mpt_wr_valid <= 1'b0;
       pacer_valid  <= 1'b0;
+      cq_release   <= 1'b0;
 
       case (state)
         ST_IDLE: begin
@@ -251,11 +265,13 @@ module vdl_host_cmd (
 
         ST_CTX: begin
           if (ctx_req_ready) ctx_req_valid <= 1'b0;
+          // A reset the context has taken waits for the CQEs of the QP that are still in
+          // the CQ path, so none of them is written after the command completes.
           if (ctx_rsp_valid) begin
-            state <= ST_IDLE;
-            busy <= 1'b0;
+            state <= modify && rsp_status == VDL_CST_OK && to_reset ? ST_CQE : ST_IDLE;
+            busy <= modify && rsp_status == VDL_CST_OK && to_reset;
             status <= rsp_status;
-            qp_wr_valid <= modify && rsp_status == VDL_CST_OK;
+            qp_wr_valid <= modify && rsp_status == VDL_CST_OK && !to_reset;
             results[0] <= {
               {(VDL_AXIL_DATA_W - RES0_DRAINED - 1) {1'b0}},
               ctx_rsp_res[VDL_R_MQ_DRAINED],
@@ -289,13 +305,25 @@ module vdl_host_cmd (
           end
         end
 
-        default: begin
+        ST_CQ: begin
           if (cq_cfg_done) begin
             state <= ST_IDLE;
             busy <= 1'b0;
             status <= VDL_CST_OK;
             cq_cfg_valid <= 1'b0;
           end
+        end
+        ST_CQE: begin
+          if (cq_hold_clear) begin
+            state <= ST_IDLE;
+            busy <= 1'b0;
+            qp_wr_valid <= 1'b1;
+            cq_release <= 1'b1;
+          end
+        end
+        default: begin
+          state <= ST_IDLE;
+          busy  <= 1'b0;
         end
       endcase
     end
@@ -315,6 +343,10 @@ module vdl_host_cmd (
   end
 
   // Command operands
+  // The hold lasts into the cycle of the QP table write, in which the receive side learns of the
+  // reset, so a CQE it loaded just before that is still caught at the port.
+  assign cq_hold_valid = state == ST_CQE || cq_release;
+  assign cq_hold_qpn = ctx_req_qpn;
   assign qp_wr_qpn = ctx_req_qpn;
   assign qp_wr_mask = mask;
   assign pacer_qpn = args[VDL_SP_ARG_QPN][VDL_QPN_W-1:0];

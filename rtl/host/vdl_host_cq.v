@@ -2,7 +2,8 @@
 // complete, then enter one in-order pipeline: the CQ's ring setup and the QP's WQE ring size are
 // read, the ring is checked for room, the address is formed and the 32-byte CQE is written
 // through vdl_dma. CQ_PI moves on when that write is complete, and the same event drives the
-// interrupt moderation.
+// interrupt moderation. While a QP is being reset, its receive CQEs are taken and dropped, and
+// the command is told once every other CQE of the QP in the path has been written.
 module vdl_host_cq (
     clk,
     rst_n,
@@ -61,7 +62,10 @@ module vdl_host_cq (
     cw_data_ready,
     done_seq,
     overflow,
-    irq_cq
+    irq_cq,
+    hold_valid,
+    hold_qpn,
+    hold_clear
 );
 
   // The shared include files hold every project constant, and a module uses few of them.
@@ -148,6 +152,11 @@ module vdl_host_cq (
   // Events
   output reg overflow;
   output wire [VDL_NUM_CQ-1:0] irq_cq;
+
+  // QP reset
+  input wire hold_valid;
+  input wire [VDL_QPN_W-1:0] hold_qpn;
+  output reg hold_clear;
 
   localparam IDX_W = VDL_WQE_IDX_W;
   localparam MOD_W = VDL_TICK_W;
@@ -288,7 +297,8 @@ module vdl_host_cq (
   wire [IDX_W-1:0] s1_used = s1_alloc - s1_ci;
   wire [IDX_W:0] s1_size = {{IDX_W{1'b0}}, 1'b1} << s1_log;
   wire [SLOT_W-1:0] s1_mask = s1_size[SLOT_W-1:0] - 1'b1;
-  wire s1_skip = !configured_all[s1_cq] || s1_log == {VDL_RING_LOG_W{1'b0}};
+  reg s1_gone;
+  wire s1_skip = s1_gone || !configured_all[s1_cq] || s1_log == {VDL_RING_LOG_W{1'b0}};
   wire s1_full = {1'b0, s1_used} >= s1_size;
   wire [VDL_RING_LOG_W-1:0] s1_wqe_log = s1_receive ? rq_log_s1 : sq_log_s1;
   wire [IDX_W-1:0] s1_wqe_mask = ~({IDX_W{1'b1}} << s1_wqe_log);
@@ -375,6 +385,7 @@ module vdl_host_cq (
     if (take) begin
       s1_cqe <= take_cqe;
       s1_receive <= grant_index;
+      s1_gone <= grant_index && rxo_drop;
     end
 
     if (s1_advance && s1_write) begin
@@ -464,6 +475,52 @@ module vdl_host_cq (
       .out_data (flight_head),
       .count    (flight_count)
   );
+
+  // Reset hold
+  // A receive CQE of the QP that waits at the port when the reset is taken, or arrives while it
+  // is held, belongs to the old connection. It still waits for its fence, so the port handshake
+  // is unchanged, and is then taken and dropped. The flag is set from the port, and a CQE taken
+  // in its first cycle is simply written before the command completes. Send CQEs of the QP are
+  // written, and the hold ends once none is left before the write request and the newest write
+  // of the QP has completed.
+  reg rxo_drop;
+  reg hold_seen;
+  reg hold_fence_wait;
+  reg [VDL_WSEQ_W-1:0] hold_fence;
+  reg [VDL_WSEQ_W-1:0] newest_seq;
+  wire [VDL_QPN_W-1:0] s2_qpn = s2_body[BODY_W-2-:VDL_QPN_W];
+  wire [VDL_QPN_W-1:0] take_qpn = take_cqe[CQE_W-VDL_CQ_W-1-:VDL_QPN_W];
+  wire hold_left = (s1_valid && !s1_gone && s1_qpn == hold_qpn) ||
+      (s2_valid && s2_qpn == hold_qpn) || (s3_valid && cw_qpn == hold_qpn) ||
+      (take && take_qpn == hold_qpn) || (sq_valid && sq_qpn == hold_qpn);
+  wire hold_written = !hold_fence_wait || write_complete(done_seq, hold_fence);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxo_drop <= 1'b0;
+      hold_seen <= 1'b0;
+      hold_fence_wait <= 1'b0;
+      hold_fence <= {VDL_WSEQ_W{1'b0}};
+      newest_seq <= {VDL_WSEQ_W{1'b0}};
+      hold_clear <= 1'b0;
+    end else begin
+      rxo_drop <= !(rxo_valid && rxo_ready) &&
+          (rxo_drop || (hold_valid && rxo_valid && rxo_qpn == hold_qpn));
+      hold_seen <= hold_valid;
+      if (s3_advance) newest_seq <= cw_seq;
+
+      // Writes already requested when the hold starts are covered by the newest one.
+      if (hold_valid && !hold_seen) begin
+        hold_fence_wait <= flight_count != {(FLIGHT_ADDR_W + 1) {1'b0}} || s3_advance;
+        hold_fence <= s3_advance ? cw_seq : newest_seq;
+      end else if (s3_advance && cw_qpn == hold_qpn) begin
+        hold_fence_wait <= 1'b1;
+        hold_fence <= cw_seq;
+      end
+
+      hold_clear <= hold_valid && hold_seen && !hold_left && hold_written;
+    end
+  end
 
   // Overflow requests to the context
 

@@ -16,7 +16,13 @@ module vdl_host_cq_sva (
     input logic        s3_valid,
     input logic [15:0] pi_all      [64],
     input logic [15:0] alloc_all   [64],
-    input logic [63:0] irq_cq
+    input logic [63:0] irq_cq,
+    input logic        s1_gone,
+    input logic        hold_valid,
+    input logic [ 9:0] hold_qpn,
+    input logic        rxo_drop,
+    input logic        rxo_valid,
+    input logic [ 9:0] rxo_qpn
 );
 
   // Setup only meets an empty pipeline
@@ -57,6 +63,21 @@ module vdl_host_cq_sva (
     end
   endgenerate
 
+  // A receive CQE of a reset connection is dropped, and the flag set while the hold is on stays
+  // with the CQE at the port until it is taken
+  a_gone_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_advance |-> !(s1_gone && s1_write));
+
+  a_drop_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) rxo_drop && rxo_valid && !take |=> rxo_drop);
+
+  a_drop_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_valid && rxo_valid && rxo_qpn == hold_qpn && !take |=> rxo_drop);
+
+  c_rxo_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) take && rxo_drop);
+
   c_irq :
   cover property (@(posedge clk) disable iff (!rst_n) irq_cq != 64'd0);
 
@@ -81,5 +102,11 @@ bind vdl_host_cq vdl_host_cq_sva u_vdl_host_cq_sva (
     .s3_valid(s3_valid),
     .pi_all(pi_all),
     .alloc_all(alloc_all),
-    .irq_cq(irq_cq)
+    .irq_cq(irq_cq),
+    .s1_gone(s1_gone),
+    .hold_valid(hold_valid),
+    .hold_qpn(hold_qpn),
+    .rxo_drop(rxo_drop),
+    .rxo_valid(rxo_valid),
+    .rxo_qpn(rxo_qpn)
 );

@@ -1246,6 +1246,52 @@ bool test_fence_bypass(Bench& b) {
   return drain(b, {4, 5});
 }
 
+// MODIFY_QP to RESET and the CQEs of the QP in the CQ path. A receive CQE of the old connection
+// that waits at the port for its fence when the command completes is dropped, and the receive
+// CQE behind it is written. A send CQE of the QP already taken in is written before the command
+// completes, so the command stays busy while the write request is held.
+bool test_reset_cqe(Bench& b) {
+  b.reset();
+  b.run(30);
+  configure_rings(b);
+  b.setup_cq(6, 0x60000, 4, 1, 0, false);
+  uint32_t old_qp = b.ring_qps[2];
+  uint32_t other_qp = b.ring_qps[3];
+  const std::map<int, uint32_t> to_reset = {{0, old_qp}, {1, 1}, {2, 0}};
+
+  uint64_t slow = b.placement(3000);
+  Cqe stale = random_cqe(b, 6, 1);
+  stale.qpn = old_qp;
+  stale.fence = int64_t(slow);
+  b.sources[1].push_back(stale);
+  Cqe next = random_cqe(b, 6, 1);
+  next.qpn = other_qp;
+  next.fence = int64_t(slow);
+  b.post(next);
+  b.run(50);
+  uint32_t status = b.command(kCmdModify, to_reset);
+  if ((status & 15) != kCstOk) b.error("MODIFY_QP to RESET returned %u", status & 15);
+  if (!b.taken[1].empty()) b.error("receive CQE taken before its fence");
+  settle(b);
+  if (b.taken[1].size() != 2) b.error("%zu of 2 receive CQEs taken", b.taken[1].size());
+  if (b.cqs[6].pi != 1) b.error("%u CQEs written, expected only the other QP's", b.cqs[6].pi);
+
+  b.cw_ready_rate = 0.0;
+  Cqe send = random_cqe(b, 6, 0);
+  send.qpn = old_qp;
+  b.post(send);
+  b.run(20);
+  if (b.taken[0].size() != 1) b.error("send CQE not taken");
+  for (auto& [index, value] : to_reset) b.write(kRegCmdArg0 + 4 * index, value);
+  b.write(kRegCmd, kCmdModify);
+  b.run(400);
+  if (!(b.read(kRegCmdStatus) & kBusy)) b.error("RESET completed with a CQE of the QP not written");
+  b.cw_ready_rate = 1.0;
+  b.run_until([&] { return !(b.read(kRegCmdStatus) & kBusy); }, 200, "command completion");
+  if (b.cqs[6].completed != 2) b.error("RESET completed with %u of 2 CQE writes done", b.cqs[6].completed);
+  return drain(b, {6});
+}
+
 // Full ring: drop, overflow bit, interrupt status and error request
 bool test_overflow(Bench& b) {
   b.reset();
@@ -1491,6 +1537,7 @@ int main(int argc, char** argv) {
       {"wqe_index", 12, test_wqe_index},
       {"moderation", 10, test_moderation},
       {"reset", 11, test_reset},
+      {"reset_cqe", 13, test_reset_cqe},
   };
   int passed = 0, failed = 0;
   for (const Case& c : cases) {
