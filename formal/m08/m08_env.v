@@ -57,6 +57,7 @@ module m08_env (
     length_qpn,
     length_msn,
     qp_reset,
+    restart_valid,
     report_qpn,
     report_due,
     report_take,
@@ -134,6 +135,7 @@ module m08_env (
   input wire [VDL_QPN_W-1:0] length_qpn;
   input wire [VDL_WQE_IDX_W-1:0] length_msn;
   input wire qp_reset;
+  input wire restart_valid;
   output wire [VDL_QPN_W-1:0] report_qpn;
   input wire report_due;
   output wire report_take;
@@ -215,6 +217,7 @@ module m08_env (
       .length_qpn      (length_qpn),
       .length_msn      (length_msn),
       .qp_reset        (qp_reset),
+      .restart_valid   (restart_valid),
       .report_qpn      (report_qpn),
       .report_due      (report_due),
       .report_take     (report_take),
