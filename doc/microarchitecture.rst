@@ -36,7 +36,8 @@ asserted, and its design must guarantee room for them.
      - Sent after every op that changes state, class, UNA, next PSN, EPSN or the
        retransmit mask, with the values after the op. At most one per cycle.
    * - ``host_qp_wr_*``
-     - Sent once after the context accepted a modify QP. Each unit copies the
+     - Sent once after the context accepted a modify QP, and for a move to RESET
+       only once the CQ path holds no CQE of the QP. Each unit copies the
        argument words it owns (SQ and path fields, PD, MTU, class, CQ numbers).
    * - ``mpt_<client>_rsp_*``
      - One response per accepted request. Responses may come back out of request
@@ -262,7 +263,12 @@ a burst mostly fetches the line that another QP is about to read for itself.
 
 A packet that misses waits in the miss table without holding up later packets. A
 line read is made for the QPN of the packet that started it, so an AXI error on it
-reaches the right QP. A QP that already has a line read out (each side counted
+reaches the right QP. The same owner answers the drain query of the context:
+``mpt_ctx_drain_busy`` is high while any line read made for QP
+``ctx_mpt_drain_qpn``, on either side, is busy. A read counts from its allocation
+until the cycle after its line returns. The answer compares the eight owners with
+the query and reads no RAM, and ``vdl_ctx`` registers it before the MT_DRAINED op
+uses it. A QP that already has a line read out (each side counted
 apart) may start another only while three or more are free, so one QP that misses
 on many lines keeps at most six and a QP with none still gets one of the last two.
 Stage 3 compares the request's QP with the owners of the busy reads, and stage 4
@@ -995,7 +1001,8 @@ A SEND first looks up its receive WQE in ``vdl_rxo_rwqe``, which caches eight
 WQEs. A SEND that misses, or whose QP already has a SEND waiting, is parked in one
 of 16 entries, one per packet slot, so parking never fills up. Parked entries read
 their WQEs with several reads in flight, and a SEND that needs a WQE already being
-read waits for that read instead of issuing its own. Each QP's parked SENDs form a
+read waits for that read instead of issuing its own, unless that read belongs to a
+reset connection. Each QP's parked SENDs form a
 chain in arrival order and leave in that order, so a slow WQE read holds up the
 later SENDs of its own QP only. An entry whose QP has gone to error reads nothing
 and leaves as a failed lookup, and a QP's flush waits until none of its WQE reads is
@@ -1043,6 +1050,42 @@ the word with the consumer count and gives LOCAL_LENGTH to the receive WQE whose
 count matches, and FLUSH to the others. The flag is cleared once that CQE is loaded,
 and a transfer error turns only an OK CQE in the register to FLUSH, so the
 LOCAL_LENGTH CQE keeps its status.
+
+A move to RESET, or a new RQ, ends the QP's receive connection, and nothing of the
+old connection may be placed or completed after the command. Packets of it can
+still be inside, waiting for a translation, a page-list line or a receive WQE, or
+already past their op. The QP table write (``host_qp_wr_*``) therefore marks every
+busy slot of the QP stale, with a compare of the 16 slot QPNs. A stale slot skips
+its op and leaves placement as a QP_STATE drop, and placement raises no new write
+for it. A new packet of the QP does not wait for a stale slot in the op order, so
+the new connection is not held up by a read of the old one.
+
+A stale SEND in ``vdl_rxo_rwqe`` reads nothing more. One whose WQE read is already
+out keeps its entry until the read returns, because the entry number is the read
+tag, and then leaves as a failed lookup. Such a read fills neither the WQE cache
+nor a SEND of the new connection, and new SENDs never follow it or wait behind it
+in their QP's chain. Take QP 7 with the read for message 0 of ring A out when it is
+reset and set up with ring B. Message 0 of ring B gets its own read and lands in
+ring B's first WQE, and when the read of ring A returns its WQE is dropped
+(``vdl_rxo`` unit cases ``reset_rwqe`` and ``rwqe_reset_in_flight``).
+
+The completion side is marked in the same cycle. Records of the QP become stale and
+are freed without a CQE, the armed ones at once and the others when placement
+settles them. The event queue keeps a copy of each event's QPN, so queued events of
+the QP are marked too, and a scan of the QP in progress stops. A stale scan loads
+no CQE and writes no consumer count back (unit case ``reset_record``). A receive
+CQE of the QP can still wait in the CQE register for its fence. ``vdl_host``
+handles it, because the port must hold it until it is taken.
+
+In ``vdl_host`` a move to RESET that the context has accepted keeps the command
+busy until the CQ path holds no CQE of the QP before its write request, no send CQE
+of the QP waits at the port and the newest CQE write issued up to then has
+completed. So every CQE of the QP that was taken in is written before the command
+completes. From the first cycle of this hold to the cycle of the QP table write,
+a receive CQE of the QP at the port is marked. It waits for its fence as usual and
+is then taken and dropped. In the cycle of the table write ``vdl_rxo`` loads no CQE
+of the QP, so no CQE of the old connection reaches the port later (``vdl_host``
+unit case ``reset_cqe``).
 
 Timers and time
 ---------------
