@@ -298,6 +298,7 @@ module vdl_host_cq (
   wire [IDX_W:0] s1_size = {{IDX_W{1'b0}}, 1'b1} << s1_log;
   wire [SLOT_W-1:0] s1_mask = s1_size[SLOT_W-1:0] - 1'b1;
   reg s1_gone;
+  reg rxo_drop;
   wire s1_skip = s1_gone || !configured_all[s1_cq] || s1_log == {VDL_RING_LOG_W{1'b0}};
   wire s1_full = {1'b0, s1_used} >= s1_size;
   wire [VDL_RING_LOG_W-1:0] s1_wqe_log = s1_receive ? rq_log_s1 : sq_log_s1;
@@ -483,7 +484,6 @@ module vdl_host_cq (
   // in its first cycle is simply written before the command completes. Send CQEs of the QP are
   // written, and the hold ends once none is left before the write request and the newest write
   // of the QP has completed.
-  reg rxo_drop;
   reg hold_seen;
   reg hold_fence_wait;
   reg [VDL_WSEQ_W-1:0] hold_fence;
