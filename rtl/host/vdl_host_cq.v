@@ -299,7 +299,7 @@ module vdl_host_cq (
   wire [SLOT_W-1:0] s1_mask = s1_size[SLOT_W-1:0] - 1'b1;
   reg s1_gone;
   reg rxo_drop;
-  wire s1_skip = s1_gone || !configured_all[s1_cq] || s1_log == {VDL_RING_LOG_W{1'b0}};
+  wire s1_skip = !configured_all[s1_cq] || s1_log == {VDL_RING_LOG_W{1'b0}};
   wire s1_full = {1'b0, s1_used} >= s1_size;
   wire [VDL_RING_LOG_W-1:0] s1_wqe_log = s1_receive ? rq_log_s1 : sq_log_s1;
   wire [IDX_W-1:0] s1_wqe_mask = ~({IDX_W{1'b1}} << s1_wqe_log);
@@ -343,8 +343,10 @@ module vdl_host_cq (
   assign cfg_apply = cfg_valid && !cfg_done && pipe_empty;
   assign intake_open = alive && !cfg_valid && (!s1_valid || s1_advance);
 
-  assign s1_drop = s1_valid && !s1_skip && s1_full;
-  assign s1_write = s1_valid && !s1_skip && !s1_full;
+  // A dropped CQE moves on like one that is written, which keeps it off the path to the port
+  // readies, and neither takes a slot nor counts as an overflow.
+  assign s1_drop = s1_valid && !s1_skip && s1_full && !s1_gone;
+  assign s1_write = s1_valid && !s1_skip && !s1_full && !s1_gone;
   assign s1_advance = s1_valid && (s1_skip || (s1_full ? err_in_ready : !s2_valid || s2_advance));
   // Stage 3 is refilled only once empty, which keeps the DMA ready off the path to the sources.
   assign s2_advance = s2_valid && !s3_valid;
