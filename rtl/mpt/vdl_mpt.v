@@ -156,12 +156,10 @@ module vdl_mpt (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [VDL_WSEQ_W-1:0] rxo_mpt_fence;
   input wire [VDL_WSEQ_W-1:0] dma_wr_done_seq;
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [VDL_QPN_W-1:0] ctx_mpt_drain_qpn;
-  /* verilator lint_on UNUSEDSIGNAL */
-  output wire mpt_ctx_drain_busy;
 
-  assign mpt_ctx_drain_busy = 1'b0;
+  // Page-list line reads of a QP in ERROR, which keep its drained flag low
+  input wire [VDL_QPN_W-1:0] ctx_mpt_drain_qpn;
+  output wire mpt_ctx_drain_busy;
 
   // Region entry
   localparam RG_KEY_LSB = 0;
@@ -941,6 +939,8 @@ module vdl_mpt (
       .fill_valid         (fill_valid),
       .fill_data          (fill_data),
       .idle               (miss_idle),
+      .drain_qpn          (ctx_mpt_drain_qpn),
+      .drain_busy         (mpt_ctx_drain_busy),
       .rsp_valid          (miss_rsp_valid),
       .rsp_taken          (miss_rsp_taken),
       .rsp_tag            (miss_rsp_tag),
