@@ -3234,6 +3234,14 @@ each host model the ARIDs between their AR handshake and their last R beat. At
 least one side must reach 64. a receives no SENDs in this load, so its receive
 WQE fetches stay idle and 60 is its ceiling.
 
+``axi_reads_64_heavy`` doubles that load to 256 QP pairs, 64 of them doing READs,
+and replaces the WRITEs from b to a by SENDs, so both sides fetch receive WQEs
+at 900 to 1,000 cycles of host latency. The option ``--reverse_ops`` sets the
+operation of the reverse streams. The link loses nothing, so every WQE must
+complete with OK and every QP must stay in RTS. Reads open at once are not bound
+here. The drain may take 600,000 cycles, because receive WQE fetches share four
+ARIDs and a SEND that waits for one holds its QP's later packets.
+
 ``cq_overflow_irq`` is ``cq_overflow`` with the interrupt of the small CQ
 (8 entries) enabled at a moderation count of 4 and ``IRQ_ENABLE`` set to
 CQ_OVERFLOW alone. ``irq_cq`` must rise once the fourth CQE is written, stay
@@ -3284,6 +3292,11 @@ under a second of processor time each.
      - Pass. At most 64 ARIDs open at b, first at cycle 45,723, and 60 at a
      - 170,720
      - 33
+   * - ``axi_reads_64_heavy``
+     - Fails, listed (case B2). QPs 845 and 983 of b flush their four SENDs
+       each at about cycle 500,000, and the run stops as a hang
+     - 626,904
+     - 98
    * - ``cq_overflow_irq``
      - Pass. ``irq_cq`` rose 75 cycles after the first CQE's write
        response, ``irq_err`` 34 cycles after the ring was full
@@ -3303,7 +3316,7 @@ under a second of processor time each.
      - 72,357
      - 20
 
-Together the RTL runs add 142 processor-seconds to the suite.
+Together the RTL runs add 240 processor-seconds to the suite.
 
 Not covered yet
 ---------------

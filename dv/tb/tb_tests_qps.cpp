@@ -288,13 +288,14 @@ bool Fleet::setup() {
 
   for (size_t i = 0; i < streams.size(); i++) streams[i].src_base = lanes[0].src.va + i * kSlice;
 
-  // With reverse traffic every QP also carries WRITEs from b to a, unmeasured
+  // With reverse traffic every QP also carries WRITEs (or reverse_ops) from b to a, unmeasured
   if (reverse) {
+    std::string reverse_ops = b.opt.str("reverse_ops", "write");
     size_t n = streams.size();
     for (size_t i = 0; i < n; i++) {
       Stream s = streams[i];
       s.data_from = 1;
-      s.ops = "write";
+      s.ops = reverse_ops;
       s.src_base = lanes[1].src.va + i * kSlice;
       streams.push_back(s);
     }

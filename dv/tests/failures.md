@@ -1577,19 +1577,54 @@ here after its fix, with its status, so that the test that found it is known.
   24, 28, 0 and 8 ARIDs by kind at a and 24, 28, 4 and 8 at b, so every kind
   reached its own limit at some time, but not all at once. a receives no SENDs
   in this load, so its receive WQE fetches stay at 0 and 60 is its ceiling.
-  Every WQE completed and memory matched. A heavier load tried once outside
-  the suite (256 QPs, 64 of them READing, SENDs from b to a in place of the
-  WRITEs) reached 60 and 56. In that run two QPs of b completed their WQEs with
-  FLUSH, 818 frames were dropped BUFFER_FULL at b, and 42 WQEs were still open
-  400,000 cycles after posting stopped, with RTO backoff running on the QPs
-  that held them. We did not look into that run further, and it is not in the
-  suite.
-- Open point: whether this is a fault depends on whether a load exists that
-  keeps all four kinds full at once, which the test has not found. It is kept
-  as a missed measurement of the requirement, not as a design fault.
-- Suspect: not named. The case was written from the ports and the
-  specification, without reading the RTL.
-- Status: open, listed in `dv/tests/known_issues.txt`.
+  Every WQE completed and memory matched.
+- Status: closed. On the present RTL `axi_reads_64` passes with 64 ARIDs open
+  at once at b (first at cycle 45,723) and 60 at a, so it is off the known-issue
+  list. The heavier load is now the test `axi_reads_64_heavy` (case B2).
+
+## B2: with no link loss, QPs of b run into their retry limit because a never takes their first SEND (vdl_rxo or vdl_dma)
+
+- Stimulus: `axi_reads_64_heavy` (seed 712). 256 QP pairs in four minimum
+  classes. From a to b the traffic of `axi_reads_64` (WRITEs and WRITEs with
+  immediate in classes 0 and 2, SENDs in classes 1 and 3, 64 QPs doing READs),
+  and from b to a SENDs on every QP. Sizes 64 to 6,000 bytes at MTU 1,024, host
+  read latency 900 to 1,000 cycles at both ends, RTO_INIT 100 and RTO_MIN 20
+  ticks of 16 cycles, retry limit 7, no link fault. Each QP keeps four WQEs
+  posted until 20,000 cycles after the warm-up, and the drain may take 600,000
+  cycles.
+- Expected: with nothing lost on the link every WQE completes with OK and every
+  QP stays in RTS. Receiving allows BUFFER_FULL drops under load, and each one is
+  recovered as a loss, so it may cost time but never a QP.
+- Seen: b's QP 845 completes its four WQEs (all four SENDs of its stream) with
+  FLUSH at cycle 499,039, and QP 983 at 500,927. Nothing moves after that, and
+  the hang check stops the run at cycle 626,769 with the eight receive WQEs of
+  the peers at a (QPs 178 and 40) open. b counted 1,064 BUFFER_FULL drops over
+  the run. The 3,605 destination bytes at a that differ all lie in the buffers of
+  those eight SENDs, where only some packets that arrived ahead were placed.
+  Every other WQE completed and its data matched. The two QPs are in the same
+  places in every run of the line.
+- Trace: a run of the same line with two counter slots selected at setup moved
+  the timing, and there QP 973 of b failed instead, at cycle 498,367. `ERR_QP` of
+  b showed QP 973 with RETRY_EXCEEDED, and QUERY_QP showed its UNA at PSN 762 and
+  a's QP 50 with EPSN 762, both otherwise in RTS. PSN 762 is b's first SEND on
+  that QP (SEND ONLY, MSN 0, 112 bytes). It reached a's receive port at cycles
+  91,643, 100,534, 110,225, 121,064, 143,140, 194,117 and 295,701, and its later
+  PSNs 763 to 766 three times each. a counted 18 BUFFER_FULL drops for QP 50 and
+  sent it only two ACKs after the SEND arrived (cycles 205,225 and 300,797), both
+  with cumulative PSN 762. a read the RQ ring line of QP 50 that holds WQE 0 only
+  at cycle 202,637, 111,000 cycles after the SEND first arrived, and the read
+  returned at 203,614. Even after that the copy at 295,701 did not move EPSN. b
+  counted 8 timeouts and 15 RTO resends for QP 973, so its backoff ran out at
+  the eighth timeout. At a, receive WQE reads waited 252,615 cycles in all for one
+  of their four ARIDs (the read checker's figure).
+- Status: a design fault. One QP's receive side at a stops taking its expected
+  SEND with nothing lost on the link, which is a hang of that QP and ends in
+  RETRY_EXCEEDED and FLUSH at its peer. Open, listed in
+  `dv/tests/known_issues.txt`.
+- Suspect: the wait of a SEND for its receive WQE read at a (vdl_rxo, and the
+  receive WQE client of vdl_dma). The resends are dropped as BUFFER_FULL as if an
+  earlier request of the QP were still waiting, and the receive WQE read is made
+  long after the SEND arrived. Not confirmed, as no RTL was read.
 
 ## S3: a burst of one QP's packets at b fills the shared places of waiting QPs, and another waiting QP's packet is dropped (vdl_rxo, vdl_sched)
 
@@ -1670,3 +1705,69 @@ here after its fix, with its status, so that the test that found it is known.
 - Status: fixed for a resend's first preparation. The drop in `vdl_ctx` is
   checked by the `vdl_ctx` unit case `error_naks` and is not yet run by a
   top-level test.
+
+## Z1: a best-effort class of share 0 is never served (vdl_sched)
+
+- Stimulus: `share0_be_alone` (seed 741). At both ends classes 1 to 7 are off
+  (`CLASS_CFG` = 3) and class 0 is best effort of share 0 (`CLASS_CFG` = 2).
+  One QP pair (5 to 9) in class 0 at MTU 1,024, four 3,000-byte WRITEs from a,
+  and nothing else on the line.
+- Stimulus: `share0_be_beside` (seed 742). Class 0 as above, class 1 exact of
+  share 64 capped at 6,667 bytes per 1,024 cycles (20 % of the line), and class
+  2 minimum of share 128 with its one QP paced at 2,517 (about 20 % of the line).
+  One QP per class keeps four 16 KB WRITEs posted. a's port is measured over
+  30,000 cycles from 5,000 cycles after the first data frame.
+- Expected: `CLASS_CFG` takes any share from 0 to 255. Scheduler says that
+  best-effort classes are served when no exact or minimum class can send, and
+  that a QP that cannot use its turn never costs the others a slot. Alone, the
+  WRITEs must start within 20,000 cycles and complete. Beside the two capped
+  classes, class 0 must take what they leave: a's port at least 95 % busy and
+  class 0 at least 50 % of the line.
+- Seen: alone, no frame leaves a within 20,000 cycles of the doorbell and the
+  four WRITEs never complete. Beside the other two, a's port is 40.2 % busy
+  (exact 20.0 %, paced minimum 20.2 %, class 0 0.0 %), and class 0's four WQEs
+  are still open 100,000 cycles after the last post.
+- Suspect: vdl_sched. Scheduler makes a class's quantum proportional to its
+  share, so a class of share 0 may never get a positive deficit. The
+  specification does not say what share 0 means.
+- Status: open, listed in `dv/tests/known_issues.txt`.
+
+## Z2: a backlogged minimum class of share 0 stops the transmit side (vdl_sched)
+
+- Stimulus: `share0_min_blocks` (seed 743). Classes 2 to 7 off, class 0 minimum
+  of share 0 (`CLASS_CFG` = 1) and class 1 best effort of share 64, one QP pair
+  in each at MTU 1,024. QP 6 (class 1) first sends four 3,000-byte WRITEs alone,
+  which complete. Then QP 5 (class 0) posts four, and 3,000 cycles later QP 6
+  posts four more.
+- Expected: both QPs send within 20,000 cycles of their doorbells, and all
+  twelve WRITEs complete. A minimum class that cannot send must not keep the
+  best-effort class off the line.
+- Seen: neither QP sends a frame, QP 5 within 20,000 cycles of its doorbell and
+  QP 6 within 17,000 cycles of its second one. Eight WQEs stay open.
+- Suspect: vdl_sched. The class of share 0 counts as able to send while it has
+  work, so best effort waits, and it is itself never served (case Z1).
+- Status: open, listed in `dv/tests/known_issues.txt`.
+
+## Z3: the MSN of ACKs misses a SEND whose packet arrived ahead (vdl_ctx or vdl_rxo)
+
+- Stimulus: `msn_after_hole` (seed 752). One QP pair at MTU 1,024 in bitmap
+  mode. a posts a 100-byte WRITE (PSN p = 0x100) and a 100-byte SEND (p+1)
+  together, and the link drops the first copy of the WRITE, so the SEND arrives
+  ahead. Once both have completed and 2,000 more cycles have passed, a sends a
+  WRITE (p+2), a SEND (p+3) and a WRITE (p+4), each after the one before has
+  completed and 2,000 cycles apart. `msn_after_hole_model` runs the same between
+  two reference models.
+- Expected: the transport header says that an ACK carries the responder's count
+  of completed SEND and WRITE-with-immediate messages. The test counts those
+  whose last PSN lies below the ACK's cumulative PSN, so ACKs of cumulative PSN
+  p+2 and p+3 carry MSN 1, and p+4 and p+5 carry 2. Counting receive CQEs
+  written gives the same values here, because b wrote the SEND's CQE with OK
+  once the resend filled the hole. The model run gives 1 and 2.
+- Seen: b's ACKs carry MSN 0 at p+2 (cycle 6,395) and p+3 (cycle 9,249), and 1 at
+  p+4 (12,249) and p+5 (14,967). Data and completions are otherwise exact. The
+  count stays one short for the rest of the connection.
+- Suspect: the responder's message count, which seems to count a message only
+  when its last packet is the expected one as it arrives, so a message whose last
+  packet was marked ahead and then passed when the hole is filled is never
+  counted.
+- Status: open, listed in `dv/tests/known_issues.txt`.
