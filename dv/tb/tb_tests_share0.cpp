@@ -87,13 +87,10 @@ uint64_t wire_of(const LineCount& count, const Lane& lane) {
   return it == count.wire.end() ? 0 : it->second;
 }
 
-bool lane_done(Bench& b, const Lane& lane) {
-  return lane.flow.done() && b.board.outstanding(0, lane.qp[0].qpn, false) == 0;
-}
-
-// Data of a lane checked exactly when all its WQEs completed, else old or new bytes
+// Data of a lane checked exactly when every WQE it posted completed, else old or new bytes
 void expect_lane(Bench& b, const Lane& lane) {
-  bool complete = lane_done(b, lane);
+  bool complete =
+      b.board.outstanding(0, lane.qp[0].qpn, false) == 0 && b.board.outstanding(1, lane.qp[1].qpn, true) == 0;
   expect_memory(b, lane.flow, [complete](size_t) { return complete; });
 }
 
