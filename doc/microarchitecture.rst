@@ -507,7 +507,8 @@ takes the table's write port in a cycle without a message start or a row clear.
 The completion side flushes the WQE at its completion index only once that slot
 holds the WQE's entry, and only after the state loop has asked for the flush,
 which it does once none of the QP's grants, retransmission steps, WQE reads or
-translations is outstanding. A grant for a new packet stays outstanding until the
+translations is outstanding and none of its packets is left between its op result
+and the end of its frame. A grant for a new packet stays outstanding until the
 state loop has applied the issued event of its op, which reaches the loop a few
 cycles after the op result. A pass of the errored QP in between would otherwise
 step the walk over the message of the packet just sent, and the late event would
@@ -520,6 +521,21 @@ preparation queue and the table between the flush requests. A flushed READ
 whose responses were placed in part waits for its fence like any READ, so no
 placement write lands after its CQE.
 
+A packet granted before the move to ERROR still leaves, and it may wait a long
+time for its payload. Its op result is the last event the state loop sees of it,
+so the loop asks ``vdl_sq_txq`` instead. In every pass the QPN of stage 1 is
+compared with the 64 descriptor entries, the eight payload verdicts and the two
+frames handed to ``vdl_txb``, each of which keeps its QPN and a live bit in
+flops, and with the descriptor being written in that cycle. The registered
+answer reaches stage 2 with the pass. A QP that is quiet apart from such packets
+kicks itself, so it passes the loop again whenever no other event is waiting and
+flushes in the first pass after its last packet has left. For example, a WRITE
+whose first payload read the host holds for 20,000 cycles keeps its QP from
+flushing and from reporting drained until that read has returned and its frames
+have left the frame builder (``vdl_sq`` unit cases ``error_held_write`` and
+``error_held_response``). This covers new packets, retransmissions and READ
+responses alike.
+
 The DMA holds its write count below a failed write until the context takes the
 error, so a READ whose placement write failed is still in its slot at that take.
 We watch the take in ``vdl_sq_cmpl`` and keep one flag per QP, set at the take
@@ -531,6 +547,29 @@ FLUSH too, and a WQE decided while its QP is in ERROR gets FLUSH even when all i
 PSNs were acknowledged. So a WRITE that waited behind a READ never completes OK
 after that READ has flushed. The status is changed at the queue output only, so
 post order and the CQE count are unchanged.
+
+SQ set-up
+---------
+
+Writing the SQ group of a QP resets its ring indices in the state loop, while WQE
+fetches and translations asked for by the old ring may still be in flight. We
+mark those as stale when the set-up pass reaches stage 2 of the loop. The fetch
+request and outstanding queues, the preparation request and done queues, the two
+preparation stages and the 16 translation tags each keep the QPN and a stale bit
+of every entry in flops, and the set-up compares its QPN with all of them at once.
+A request still leaving the loop from an older pass enters its queue in the same
+cycle or earlier, so it is marked too. No event is taken while the set-up pass is
+in stage 1 or 2, which makes every result taken after it a result the marks have
+seen.
+
+A stale fetch writes nothing into the WQE store, and its completion passes the
+loop without moving the fetched index. A stale translation writes no row and
+reports no protection failure, and its done entry is dropped by the loop. So
+with the old ring's WQE read held by the host for 8,000 cycles, the new ring's
+WQEs are fetched, prepared and sent at once, and the old read is thrown away when
+it returns (``vdl_sq`` unit case ``fetch_setup``). Retransmission re-reads and
+translations are not marked, because a QP can only be set up again from RESET or
+INIT, and a QP reaches those from RTS only through ERROR and a drain.
 
 Transmit scheduler
 ------------------

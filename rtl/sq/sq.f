@@ -1,5 +1,6 @@
 +incdir+rtl/sq
 rtl/sq/vdl_sq_main.v
+rtl/sq/vdl_sq_marks.v
 rtl/sq/vdl_sq_fetch.v
 rtl/sq/vdl_sq_prep.v
 rtl/sq/vdl_sq_txq.v

@@ -508,6 +508,9 @@ module vdl_sq (
   wire [VDL_QPN_W-1:0] fetched_qpn;
   wire [2:0] fetched_count;
   wire fetched_err;
+  wire fetched_stale;
+  wire setup_valid;
+  wire [VDL_QPN_W-1:0] setup_qpn;
   wire refetched_valid;
   wire [VDL_QPN_W-1:0] refetched_qpn;
   wire refetched_err;
@@ -522,6 +525,8 @@ module vdl_sq (
   wire main_db_ready;
   wire [VDL_NUM_QP-1:0] issue_busy_vec;
   wire [VDL_NUM_QP-1:0] issue_owed_vec;
+  wire [VDL_QPN_W-1:0] probe_qpn;
+  wire probe_busy;
   wire issued_applied_valid;
   wire [VDL_QPN_W-1:0] issued_applied_qpn;
   wire [VDL_NUM_QP-1:0] retx_head_vec;
@@ -549,6 +554,7 @@ module vdl_sq (
   wire prep_ahead;
   wire done_slot;
   wire done_past;
+  wire done_stale;
   wire offer_retx_valid;
   wire [VDL_QPN_W-1:0] offer_retx_qpn;
   wire drop_valid;
@@ -778,11 +784,13 @@ module vdl_sq (
       .prepared_ok(done_ok),
       .prepared_slot(done_slot),
       .prepared_past(done_past),
+      .prepared_stale(done_stale),
       .fetched_valid(fetched_valid),
       .fetched_ready(fetched_ready),
       .fetched_qpn(fetched_qpn),
       .fetched_count(fetched_count),
       .fetched_err(fetched_err),
+      .fetched_stale(fetched_stale),
       .credit_valid(credit_valid),
       .credit_ready(credit_ready),
       .credit_qpn(credit_qpn),
@@ -799,6 +807,8 @@ module vdl_sq (
       .kick_set_qpn(ctx_upd_qpn),
       .error_vec(error_vec),
       .busy_vec(issue_busy_vec | issue_owed_vec | retx_busy_vec),
+      .probe_qpn(probe_qpn),
+      .probe_busy(probe_busy),
       .fetch_room(fetch_room),
       .prep_room(prep_room),
       .flush_room(flush_room),
@@ -821,7 +831,9 @@ module vdl_sq (
       .offer_qpn(offer_new_qpn),
       .offer_slot(offer_new_slot),
       .drained_valid(sq_ctx_drained_valid),
-      .drained_qpn(sq_ctx_drained_qpn)
+      .drained_qpn(sq_ctx_drained_qpn),
+      .setup_valid(setup_valid),
+      .setup_qpn(setup_qpn)
   );
 
   // WQE reads
@@ -832,6 +844,8 @@ module vdl_sq (
       .cfg_qpn(host_qp_wr_qpn),
       .cfg_base({word_sq_hi, word_sq_lo}),
       .cfg_log(cfg_log),
+      .setup_valid(setup_valid),
+      .setup_qpn(setup_qpn),
       .req_valid(fetch_valid),
       .req_qpn(fetch_qpn),
       .req_index(fetch_index),
@@ -863,6 +877,7 @@ module vdl_sq (
       .fetched_qpn(fetched_qpn),
       .fetched_count(fetched_count),
       .fetched_err(fetched_err),
+      .fetched_stale(fetched_stale),
       .refetched_valid(refetched_valid),
       .refetched_qpn(refetched_qpn),
       .refetched_err(refetched_err)
@@ -878,6 +893,8 @@ module vdl_sq (
       .class_valid(cfg_basic),
       .class_qpn(host_qp_wr_qpn),
       .class_value(cfg_class),
+      .setup_valid(setup_valid),
+      .setup_qpn(setup_qpn),
       .store_wr_en(store_wr_en),
       .store_wr_addr(store_wr_addr),
       .store_wr_data(store_wr_data),
@@ -931,6 +948,7 @@ module vdl_sq (
       .done_ok(done_ok),
       .done_slot(done_slot),
       .done_past(done_past),
+      .done_stale(done_stale),
       .retx_head_vec(retx_head_vec),
       .retx_tail_vec(retx_tail_vec),
       .err_valid(err_valid),
@@ -1254,6 +1272,8 @@ module vdl_sq (
       .resent_qpn(resent_qpn),
       .busy_vec(issue_busy_vec),
       .owed_vec(issue_owed_vec),
+      .probe_qpn(probe_qpn),
+      .probe_busy(probe_busy),
       .retx_head_vec(retx_head_vec),
       .retx_tail_vec(retx_tail_vec)
   );

@@ -9,6 +9,8 @@ module vdl_sq_fetch (
     cfg_qpn,
     cfg_base,
     cfg_log,
+    setup_valid,
+    setup_qpn,
     req_valid,
     req_qpn,
     req_index,
@@ -40,6 +42,7 @@ module vdl_sq_fetch (
     fetched_qpn,
     fetched_count,
     fetched_err,
+    fetched_stale,
     refetched_valid,
     refetched_qpn,
     refetched_err
@@ -70,6 +73,10 @@ module vdl_sq_fetch (
   input wire [VDL_QPN_W-1:0] cfg_qpn;
   input wire [VDL_ADDR_W-1:0] cfg_base;
   input wire [VDL_RING_LOG_W-1:0] cfg_log;
+
+  // Set-up of a QP's SQ, as the state loop applies it
+  input wire setup_valid;
+  input wire [VDL_QPN_W-1:0] setup_qpn;
 
   // Prefetch requests
   input wire req_valid;
@@ -113,6 +120,7 @@ module vdl_sq_fetch (
   output reg [VDL_QPN_W-1:0] fetched_qpn;
   output reg [FETCH_COUNT_W-1:0] fetched_count;
   output reg fetched_err;
+  output reg fetched_stale;
   output reg refetched_valid;
   output reg [VDL_QPN_W-1:0] refetched_qpn;
   output reg refetched_err;
@@ -161,6 +169,26 @@ module vdl_sq_fetch (
 
   assign req_room = req_in_ready && req_fill <= 4'd4;
 
+  // A read asked for before the QP's SQ was set up again belongs to the old ring. Its entries
+  // are marked here and in the outstanding queue, and its data is dropped when it returns.
+  wire req_stale;
+
+  vdl_sq_marks #(
+      .DEPTH (8),
+      .ADDR_W(3)
+  ) u_req_marks (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(req_valid),
+      .push_qpn(req_qpn),
+      .push_stale(1'b0),
+      .push_exempt(1'b0),
+      .pop(req_out_ready),
+      .mark_valid(setup_valid),
+      .mark_qpn(setup_qpn),
+      .head_stale(req_stale)
+  );
+
   // Outstanding reads
   /* verilator lint_off UNUSEDSIGNAL */  // room is reserved before a read is issued
   wire out_in_ready;
@@ -193,6 +221,7 @@ module vdl_sq_fetch (
   // take it, counting the one already in the lookup stage.
   reg lookup_valid_s1;
   reg lookup_retx_s1;
+  reg lookup_stale_s1;
   reg [REQ_W-1:0] lookup_req_s1;
   wire issue_free = !sq_dma_wqe_valid || dma_sq_wqe_ready;
   wire outstanding_room = out_fill < OUT_DEPTH - 2;
@@ -211,12 +240,14 @@ module vdl_sq_fetch (
     if (!rst_n) begin
       lookup_valid_s1 <= 1'b0;
       lookup_retx_s1  <= 1'b0;
+      lookup_stale_s1 <= 1'b0;
       lookup_req_s1   <= {REQ_W{1'b0}};
     end else begin
       lookup_valid_s1 <= pick;
       if (pick) begin
-        lookup_retx_s1 <= retx_valid;
-        lookup_req_s1  <= retx_valid ? {retx_qpn, retx_index, 3'd1} : req_out_data;
+        lookup_retx_s1  <= retx_valid;
+        lookup_stale_s1 <= !retx_valid && req_stale;
+        lookup_req_s1   <= retx_valid ? {retx_qpn, retx_index, 3'd1} : req_out_data;
       end
     end
   end
@@ -256,6 +287,24 @@ module vdl_sq_fetch (
     out_push_data = {lookup_retx_s1, lookup_req_s1};
   end
 
+  wire out_stale;
+
+  vdl_sq_marks #(
+      .DEPTH (OUT_DEPTH),
+      .ADDR_W(OUT_ADDR_W)
+  ) u_out_marks (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(out_push),
+      .push_qpn(out_push_data[REQ_W-1-:VDL_QPN_W]),
+      .push_stale(lookup_stale_s1),
+      .push_exempt(lookup_retx_s1),
+      .pop(out_pop),
+      .mark_valid(setup_valid),
+      .mark_qpn(setup_qpn),
+      .head_stale(out_stale)
+  );
+
   // Returned beats
   wire out_retx = out_data[OUT_W-1];
   wire [VDL_QPN_W-1:0] out_qpn = out_data[REQ_W-1-:VDL_QPN_W];
@@ -272,7 +321,7 @@ module vdl_sq_fetch (
   assign beat_last = dma_sq_wqe_rd_last;
   assign out_pop = beat_take && beat_last;
 
-  assign store_wr_en = beat_take && !out_retx;
+  assign store_wr_en = beat_take && !out_retx && !out_stale;
   assign store_wr_addr = {out_qpn, beat_slot};
   assign store_wr_data = dma_sq_wqe_rd_data[WQE_W-1:0];
   assign retx_wr_en = beat_take && out_retx && beat == 2'd0;
@@ -287,11 +336,13 @@ module vdl_sq_fetch (
       fetched_qpn <= {VDL_QPN_W{1'b0}};
       fetched_count <= {FETCH_COUNT_W{1'b0}};
       fetched_err <= 1'b0;
+      fetched_stale <= 1'b0;
       refetched_valid <= 1'b0;
       refetched_qpn <= {VDL_QPN_W{1'b0}};
       refetched_err <= 1'b0;
     end else begin
       if (fetched_valid && fetched_ready) fetched_valid <= 1'b0;
+      if (fetched_valid && setup_valid && fetched_qpn == setup_qpn) fetched_stale <= 1'b1;
       refetched_valid <= 1'b0;
       if (beat_take) begin
         beat <= beat_last ? 2'd0 : beat + 1'b1;
@@ -302,6 +353,7 @@ module vdl_sq_fetch (
         fetched_qpn   <= out_qpn;
         fetched_count <= out_count;
         fetched_err   <= beat_err || dma_sq_wqe_rd_err;
+        fetched_stale <= out_stale;
       end
       if (out_pop && out_retx) begin
         refetched_valid <= 1'b1;

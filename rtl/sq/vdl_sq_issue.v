@@ -149,6 +149,8 @@ module vdl_sq_issue (
     resent_qpn,
     busy_vec,
     owed_vec,
+    probe_qpn,
+    probe_busy,
     retx_head_vec,
     retx_tail_vec
 );
@@ -361,6 +363,10 @@ module vdl_sq_issue (
   // Grants in flight, and new-packet results not yet applied by the state loop
   output reg [VDL_NUM_QP-1:0] busy_vec;
   output reg [VDL_NUM_QP-1:0] owed_vec;
+
+  // Packets of a QP between the op result and the end of its frame
+  input wire [VDL_QPN_W-1:0] probe_qpn;
+  output wire probe_busy;
 
   // Retransmission rows, for the row writes of vdl_sq_prep
   output reg [VDL_NUM_QP-1:0] retx_head_vec;
@@ -969,6 +975,8 @@ module vdl_sq_issue (
       .upd_valid(upd_valid),
       .upd_qpn(upd_qpn),
       .upd_una(upd_una),
+      .probe_qpn(probe_qpn),
+      .probe_busy(probe_busy),
       .out_valid(sq_txb_desc_valid),
       .out_ready(txb_sq_desc_ready),
       .out_data(desc_out_data),

@@ -30,11 +30,13 @@ module vdl_sq_main (
     prepared_ok,
     prepared_slot,
     prepared_past,
+    prepared_stale,
     fetched_valid,
     fetched_ready,
     fetched_qpn,
     fetched_count,
     fetched_err,
+    fetched_stale,
     credit_valid,
     credit_ready,
     credit_qpn,
@@ -51,6 +53,8 @@ module vdl_sq_main (
     kick_set_qpn,
     error_vec,
     busy_vec,
+    probe_qpn,
+    probe_busy,
     fetch_room,
     prep_room,
     flush_room,
@@ -73,7 +77,9 @@ module vdl_sq_main (
     offer_qpn,
     offer_slot,
     drained_valid,
-    drained_qpn
+    drained_qpn,
+    setup_valid,
+    setup_qpn
 );
 
   /* verilator lint_off UNUSEDPARAM */  // the shared definitions cover every unit
@@ -161,6 +167,7 @@ module vdl_sq_main (
   input wire prepared_ok;
   input wire prepared_slot;
   input wire prepared_past;
+  input wire prepared_stale;
 
   // Fetched WQEs
   input wire fetched_valid;
@@ -168,6 +175,7 @@ module vdl_sq_main (
   input wire [VDL_QPN_W-1:0] fetched_qpn;
   input wire [FETCH_COUNT_W-1:0] fetched_count;
   input wire fetched_err;
+  input wire fetched_stale;
 
   // Freed message slots
   input wire credit_valid;
@@ -192,6 +200,10 @@ module vdl_sq_main (
   input wire [VDL_QPN_W-1:0] kick_set_qpn;
   input wire [VDL_NUM_QP-1:0] error_vec;
   input wire [VDL_NUM_QP-1:0] busy_vec;
+
+  // Packets of the QP in the pass before this one still on their way to the wire
+  output wire [VDL_QPN_W-1:0] probe_qpn;
+  input wire probe_busy;
 
   // Room in the output queues
   input wire fetch_room;
@@ -227,6 +239,10 @@ module vdl_sq_main (
   // Drain reports
   output reg drained_valid;
   output reg [VDL_QPN_W-1:0] drained_qpn;
+
+  // SQ set-ups, which make the QP's fetches and preparations in flight stale
+  output wire setup_valid;
+  output wire [VDL_QPN_W-1:0] setup_qpn;
 
   // Kick vector
   // The next kick is picked one cycle ahead, round robin from the QP after the current pick,
@@ -269,7 +285,7 @@ module vdl_sq_main (
   reg [EV_W-1:0] event_kind_s0;
   reg [VDL_QPN_W-1:0] event_qpn_s0;
   reg [ARG_W-1:0] event_arg_s0;
-  reg [2:0] event_flags_s0;
+  reg [3:0] event_flags_s0;
   wire take_issued;
   wire take_prepared;
   wire take_fetched;
@@ -280,7 +296,12 @@ module vdl_sq_main (
   wire work_open;
   wire retry;
 
-  assign work_open = !sweep_active && !cfg_valid;
+  // No event is taken while an SQ set-up is on its way through the pass, so every fetch and
+  // preparation result taken after it is also seen by the stale marks it sets.
+  wire setup_s1;
+  wire setup_s2;
+
+  assign work_open = !sweep_active && !cfg_valid && !setup_s1 && !setup_s2;
   assign take_issued = work_open && issued_valid;
   assign take_prepared = work_open && !issued_valid && prepared_valid;
   assign take_fetched = work_open && !issued_valid && !prepared_valid && fetched_valid;
@@ -306,7 +327,7 @@ module vdl_sq_main (
     event_kind_s0  = EV_KICK;
     event_qpn_s0   = kick_qpn;
     event_arg_s0   = {ARG_W{1'b0}};
-    event_flags_s0 = 3'b000;
+    event_flags_s0 = 4'b0000;
     if (sweep_active) begin
       event_kind_s0 = EV_SWEEP;
       event_qpn_s0  = sweep_qpn;
@@ -315,21 +336,21 @@ module vdl_sq_main (
       event_qpn_s0 = cfg_qpn;
       event_arg_s0[VDL_RING_LOG_W-1:0] = cfg_log;
       event_arg_s0[ARG_MTU_LSB+:VDL_MTU_W] = cfg_mtu;
-      event_flags_s0 = {1'b0, cfg_basic, cfg_sq};
+      event_flags_s0 = {2'b00, cfg_basic, cfg_sq};
     end else if (take_issued) begin
       event_kind_s0 = EV_ISSUED;
       event_qpn_s0 = issued_qpn;
       event_arg_s0[VDL_COUNT_W-1:0] = issued_count;
-      event_flags_s0 = {issued_stale, issued_last, issued_ok};
+      event_flags_s0 = {1'b0, issued_stale, issued_last, issued_ok};
     end else if (take_prepared) begin
       event_kind_s0  = EV_PREPARED;
       event_qpn_s0   = prepared_qpn;
-      event_flags_s0 = {prepared_past, prepared_slot, prepared_ok};
+      event_flags_s0 = {prepared_stale, prepared_past, prepared_slot, prepared_ok};
     end else if (take_fetched) begin
       event_kind_s0 = EV_FETCHED;
       event_qpn_s0 = fetched_qpn;
       event_arg_s0[FETCH_COUNT_W-1:0] = fetched_count;
-      event_flags_s0 = {2'b00, fetched_err};
+      event_flags_s0 = {2'b00, fetched_stale, fetched_err};
     end else if (take_credit) begin
       event_kind_s0 = EV_CREDIT;
       event_qpn_s0 = credit_qpn;
@@ -372,12 +393,12 @@ module vdl_sq_main (
   reg [EV_W-1:0] event_kind_s1;
   reg [VDL_QPN_W-1:0] event_qpn_s1;
   reg [ARG_W-1:0] event_arg_s1;
-  reg [2:0] event_flags_s1;
+  reg [3:0] event_flags_s1;
   reg event_valid_s2;
   reg [EV_W-1:0] event_kind_s2;
   reg [VDL_QPN_W-1:0] event_qpn_s2;
   reg [ARG_W-1:0] event_arg_s2;
-  reg [2:0] event_flags_s2;
+  reg [3:0] event_flags_s2;
   reg [ST_W-1:0] state_s2;
   reg written_valid_s3;
   reg [VDL_QPN_W-1:0] written_qpn_s3;
@@ -391,12 +412,12 @@ module vdl_sq_main (
       event_kind_s1 <= EV_KICK;
       event_qpn_s1 <= {VDL_QPN_W{1'b0}};
       event_arg_s1 <= {ARG_W{1'b0}};
-      event_flags_s1 <= 3'b000;
+      event_flags_s1 <= 4'b0000;
       event_valid_s2 <= 1'b0;
       event_kind_s2 <= EV_KICK;
       event_qpn_s2 <= {VDL_QPN_W{1'b0}};
       event_arg_s2 <= {ARG_W{1'b0}};
-      event_flags_s2 <= 3'b000;
+      event_flags_s2 <= 4'b0000;
       state_s2 <= {ST_W{1'b0}};
       written_valid_s3 <= 1'b0;
       written_qpn_s3 <= {VDL_QPN_W{1'b0}};
@@ -419,6 +440,11 @@ module vdl_sq_main (
     end
   end
 
+  assign setup_s1 = event_valid_s1 && event_kind_s1 == EV_CFG && event_flags_s1[0];
+  assign setup_s2 = event_valid_s2 && event_kind_s2 == EV_CFG && event_flags_s2[0];
+  assign setup_valid = setup_s2;
+  assign setup_qpn = event_qpn_s2;
+
   // Forwarding
   // The RAM returns the old word when it is written in the cycle it is read, so a pass reading
   // the QP that the previous pass wrote takes the written copy instead.
@@ -428,9 +454,11 @@ module vdl_sq_main (
     else state_fwd_s1 = state_rd_data;
   end
 
+  assign probe_qpn = event_qpn_s1;
+
   // Issued event applied, which ends the QP's hold in the issue stage
   assign applied_valid = event_valid_s2 && event_kind_s2 == EV_ISSUED;
-  assign applied_qpn   = event_qpn_s2;
+  assign applied_qpn = event_qpn_s2;
 
   // Fields of the pass
   wire entry_valid = state_s2[ST_VALID];
@@ -516,24 +544,30 @@ module vdl_sq_main (
       end
       EV_PREPARED: begin
         // A packet asked for ahead whose head has left since comes back as the head. If it
-        // was past the end, the head is prepared again from the new position.
-        if (prepared_head) begin
-          if (entry_prep == PREP_XLATE)
-            new_prep = event_flags_s2[2] ? PREP_IDLE : event_flags_s2[0] ? PREP_READY : PREP_FAILED;
-          if (entry_prep == PREP_FLUSH) begin
-            new_prep = PREP_IDLE;
-            new_seg = entry_seg + 1'b1;
-            new_offset = {VDL_LEN_W{1'b0}};
+        // was past the end, the head is prepared again from the new position. A result of the
+        // ring before an SQ set-up changes nothing.
+        if (!event_flags_s2[3]) begin
+          if (prepared_head) begin
+            if (entry_prep == PREP_XLATE)
+              new_prep = event_flags_s2[2] ? PREP_IDLE : event_flags_s2[0] ? PREP_READY : PREP_FAILED;
+            if (entry_prep == PREP_FLUSH) begin
+              new_prep = PREP_IDLE;
+              new_seg = entry_seg + 1'b1;
+              new_offset = {VDL_LEN_W{1'b0}};
+            end
+          end else if (entry_ahead == PREP_XLATE) begin
+            // A packet ahead of a READ request or past the end of the message is not made.
+            new_ahead = event_flags_s2[2] ? PREP_IDLE : event_flags_s2[0] ? PREP_READY : PREP_FAILED;
+            new_past = event_flags_s2[2];
           end
-        end else if (entry_ahead == PREP_XLATE) begin
-          // A packet ahead of a READ request or past the end of the message is not made.
-          new_ahead = event_flags_s2[2] ? PREP_IDLE : event_flags_s2[0] ? PREP_READY : PREP_FAILED;
-          new_past = event_flags_s2[2];
         end
       end
+      // Likewise a fetch of the old ring
       EV_FETCHED: begin
-        new_fetched = entry_fetched + {{(IDX_W - FETCH_COUNT_W) {1'b0}}, event_arg_s2[FETCH_COUNT_W-1:0]};
-        if (event_flags_s2[0]) new_prep = PREP_FAILED;
+        if (!event_flags_s2[1]) begin
+          new_fetched = entry_fetched + {{(IDX_W - FETCH_COUNT_W) {1'b0}}, event_arg_s2[FETCH_COUNT_W-1:0]};
+          if (event_flags_s2[0]) new_prep = PREP_FAILED;
+        end
       end
       EV_CREDIT: new_cmpl = event_arg_s2[IDX_W-1:0];
       EV_DOORBELL: if (entry_valid) new_pi = event_arg_s2[IDX_W-1:0];
@@ -618,9 +652,12 @@ module vdl_sq_main (
   wire walk_go = walk_want && prep_room;
 
   // Flush once nothing is in flight. A QP without a configured SQ flushes too, so that it
-  // still reports drained.
-  wire quiet = fetch_base == new_fetched && new_prep != PREP_XLATE && new_ahead != PREP_XLATE &&
+  // still reports drained. Granted packets must also have read their payload and left, and
+  // since their leaving sends no event here, a QP that waits only for them keeps kicking itself.
+  wire idle = fetch_base == new_fetched && new_prep != PREP_XLATE && new_ahead != PREP_XLATE &&
       !busy_vec[event_qpn_s2];
+  wire quiet = idle && !probe_busy;
+  wire pipe_wait = event_valid_s2 && error_now && idle && probe_busy;
   wire flush_want = event_valid_s2 && event_kind_s2 != EV_FLUSHED && error_now && quiet;
   wire flush_go = flush_want && flush_room;
 
@@ -643,7 +680,7 @@ module vdl_sq_main (
   // A full output queue must not stall the loop, because the events that drain it pass
   // through here. The QP is kicked instead and tries again once there is room.
   assign retry = fetch_want && !fetch_room || prep_want && !prep_room || flush_want && !flush_room ||
-      walk_want && !prep_room || walk_skip || ahead_want && !prep_room || ahead_later;
+      walk_want && !prep_room || walk_skip || ahead_want && !prep_room || ahead_later || pipe_wait;
 
   // An errored QP flushes only once its grants and retransmission steps have ended. Their ends
   // send no event into this loop, so the fall of the QP's busy bit kicks it instead.
@@ -736,7 +773,7 @@ module vdl_sq_main (
       flush_qpn <= event_qpn_s2;
       flush_pi <= new_pi;
       offer_valid <= event_valid_s2 && event_kind_s2 == EV_PREPARED && event_flags_s2[0] &&
-          !event_flags_s2[2] && (prepared_head ? entry_prep == PREP_XLATE : entry_ahead == PREP_XLATE);
+          !event_flags_s2[2] && !event_flags_s2[3] && (prepared_head ? entry_prep == PREP_XLATE : entry_ahead == PREP_XLATE);
       offer_qpn <= event_qpn_s2;
       offer_slot <= event_flags_s2[1];
       drained_valid <= drained_now;

@@ -13,6 +13,8 @@ module vdl_sq_prep (
     class_valid,
     class_qpn,
     class_value,
+    setup_valid,
+    setup_qpn,
     store_wr_en,
     store_wr_addr,
     store_wr_data,
@@ -66,6 +68,7 @@ module vdl_sq_prep (
     done_ok,
     done_slot,
     done_past,
+    done_stale,
     retx_head_vec,
     retx_tail_vec,
     err_valid,
@@ -106,6 +109,11 @@ module vdl_sq_prep (
   input wire class_valid;
   input wire [VDL_QPN_W-1:0] class_qpn;
   input wire [VDL_CLASS_W-1:0] class_value;
+
+  // SQ set-ups. New packets of the QP asked for before one are stale: they write no row and
+  // report no failure, and their done entries are marked for the state loop to drop.
+  input wire setup_valid;
+  input wire [VDL_QPN_W-1:0] setup_qpn;
 
   // WQE store and re-read buffer writes
   input wire store_wr_en;
@@ -174,6 +182,7 @@ module vdl_sq_prep (
   output wire done_ok;
   output wire done_slot;
   output wire done_past;
+  output wire done_stale;
 
   // Retransmission rows in use
   input wire [VDL_NUM_QP-1:0] retx_head_vec;
@@ -216,6 +225,24 @@ module vdl_sq_prep (
   );
 
   assign new_room = new_in_ready && new_fill <= 4'd4;
+
+  wire new_stale;
+
+  vdl_sq_marks #(
+      .DEPTH (8),
+      .ADDR_W(3)
+  ) u_new_marks (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(new_valid),
+      .push_qpn(new_qpn),
+      .push_stale(1'b0),
+      .push_exempt(1'b0),
+      .pop(new_out_ready),
+      .mark_valid(setup_valid),
+      .mark_qpn(setup_qpn),
+      .head_stale(new_stale)
+  );
 
   // Stage control
   reg  valid_s1;
@@ -296,6 +323,7 @@ module vdl_sq_prep (
 
   // Request held while the tables are read
   reg retx_s1;
+  reg stale_s1;
   reg refresh_s1;
   reg flush_s1;
   reg slot_s1;
@@ -312,6 +340,7 @@ module vdl_sq_prep (
     if (!rst_n) begin
       valid_s1 <= 1'b0;
       retx_s1 <= 1'b0;
+      stale_s1 <= 1'b0;
       refresh_s1 <= 1'b0;
       flush_s1 <= 1'b0;
       slot_s1 <= 1'b0;
@@ -327,6 +356,7 @@ module vdl_sq_prep (
       if (pick) begin
         valid_s1 <= 1'b1;
         retx_s1 <= retx_valid;
+        stale_s1 <= !retx_valid && new_stale;
         refresh_s1 <= retx_valid && retx_refresh;
         flush_s1 <= !retx_valid && new_out_data[REQ_W-3];
         slot_s1 <= !retx_valid && new_out_data[REQ_W-2];
@@ -338,11 +368,14 @@ module vdl_sq_prep (
         psn_s1 <= retx_valid ? retx_psn : {VDL_PSN_W{1'b0}};
         msn_s1 <= retx_valid ? retx_msn : {VDL_MSN_W{1'b0}};
         row_s1 <= retx_row;
-      end else if (advance_s1) begin
-        valid_s1 <= 1'b0;
+      end else begin
+        if (advance_s1) valid_s1 <= 1'b0;
+        if (hit_s1) stale_s1 <= 1'b1;
       end
     end
   end
+
+  wire hit_s1 = setup_valid && !retx_s1 && qpn_s1 == setup_qpn;
 
   // WQE fields
   /* verilator lint_off UNUSEDSIGNAL */  // WQE flags and reserved bytes are not used
@@ -450,6 +483,7 @@ module vdl_sq_prep (
 
   // Translation stage
   reg [SAVED_W-1:0] saved_s2;
+  reg stale_s2;
   reg flush_s2;
   reg past_s2;
   reg [VDL_ADDR_W-1:0] laddr_s2;
@@ -460,6 +494,7 @@ module vdl_sq_prep (
     if (!rst_n) begin
       valid_s2 <= 1'b0;
       saved_s2 <= {SAVED_W{1'b0}};
+      stale_s2 <= 1'b0;
       flush_s2 <= 1'b0;
       past_s2 <= 1'b0;
       laddr_s2 <= {VDL_ADDR_W{1'b0}};
@@ -469,13 +504,15 @@ module vdl_sq_prep (
       if (advance_s1) begin
         valid_s2 <= 1'b1;
         saved_s2 <= {retx_s1, refresh_s1, slot_s1, ahead_s1, qpn_s1, saved_s1};
+        stale_s2 <= stale_s1 || hit_s1;
         flush_s2 <= flush_s1;
         past_s2 <= past;
         laddr_s2 <= source_s1;
         lkey_s2  <= source_key_s1;
         pd_s2    <= pd_rd_data;
-      end else if (advance_s2) begin
-        valid_s2 <= 1'b0;
+      end else begin
+        if (advance_s2) valid_s2 <= 1'b0;
+        if (hit_s2) stale_s2 <= 1'b1;
       end
     end
   end
@@ -487,6 +524,8 @@ module vdl_sq_prep (
   wire [VDL_DMA_LEN_W-1:0] pay_len_s2 = saved_s2[SQ_PR_PAY_LEN_LSB+:VDL_DMA_LEN_W];
   wire [VDL_LEN_W-1:0] offset_s2 = saved_s2[SQ_PR_OFFSET_LSB+:VDL_LEN_W];
   wire needs_xlate = pay_len_s2 != {VDL_DMA_LEN_W{1'b0}} && !past_s2;
+  wire hit_s2 = setup_valid && !retx_s2 && qpn_s2 == setup_qpn;
+  wire dead_s2 = stale_s2 || hit_s2;
 
   // Tags
   reg [NUM_TAG-1:0] tag_busy;
@@ -530,7 +569,7 @@ module vdl_sq_prep (
       entry_qpn <= {VDL_QPN_W{1'b0}};
       entry_data <= {SQ_MT_W{1'b0}};
     end else begin
-      entry_valid <= flush_go;
+      entry_valid <= flush_go && !dead_s2;
       entry_qpn <= qpn_s2;
       entry_data <= flush_entry;
     end
@@ -616,6 +655,38 @@ module vdl_sq_prep (
     end
   end
 
+  // Stale marks of the translations in flight
+  reg [NUM_TAG-1:0] tag_stale;
+  reg [NUM_TAG-1:0] tag_retx;
+  reg [VDL_QPN_W-1:0] tag_qpn[0:NUM_TAG-1];
+  reg [NUM_TAG-1:0] tag_hit;
+  integer tag;
+
+  always @(*) begin
+    for (tag = 0; tag < NUM_TAG; tag = tag + 1) begin
+      tag_hit[tag] = setup_valid && !tag_retx[tag] && tag_qpn[tag] == setup_qpn;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_stale <= {NUM_TAG{1'b0}};
+      tag_retx  <= {NUM_TAG{1'b0}};
+    end else begin
+      tag_stale <= tag_stale | tag_hit;
+      if (xlate_go) begin
+        tag_stale[tag_free] <= dead_s2;
+        tag_retx[tag_free]  <= retx_s2;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (xlate_go) tag_qpn[tag_free] <= qpn_s2;
+  end
+
+  wire rsp_stale = tag_stale[rsp_tag_s1] || tag_hit[rsp_tag_s1];
+
   // Segments of the translated range
   wire [VDL_DMA_LEN_W-1:0] parked_pay_len = parked_rd_data[SQ_PR_PAY_LEN_LSB+:VDL_DMA_LEN_W];
   wire parked_ahead_failed = !rsp_ok_s1 && parked_rd_data[SAVED_W-4];
@@ -636,12 +707,12 @@ module vdl_sq_prep (
     row_wr_epoch = mpt_epoch;
     if (rsp_valid_s1) begin
       row_wr_epoch = rsp_epoch_s1;
-      row_wr_en = rsp_ok_s1;
+      row_wr_en = rsp_ok_s1 && !rsp_stale;
       row_wr_addr = {parked_rd_data[SAVED_W-1],
                      parked_rd_data[SAVED_W-1] ? row_retx_slot : parked_rd_data[SAVED_W-3], row_qpn};
       row_wr_data = {rsp_pa1_s1, rsp_pa0_s1, seg0_len, segments, parked_rd_data[SQ_PR_SAVED_W-1:0]};
     end else if (direct_go) begin
-      row_wr_en = !past_s2;
+      row_wr_en = !past_s2 && !dead_s2;
     end
   end
 
@@ -689,6 +760,22 @@ module vdl_sq_prep (
   assign done_qpn = done_out_data[1+:VDL_QPN_W];
   assign done_ok = done_out_data[0];
 
+  vdl_sq_marks #(
+      .DEPTH (32),
+      .ADDR_W(5)
+  ) u_done_marks (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(done_push),
+      .push_qpn(done_push_data[1+:VDL_QPN_W]),
+      .push_stale(rsp_valid_s1 ? rsp_stale : dead_s2),
+      .push_exempt(done_push_data[DONE_W-2]),
+      .pop(done_valid && done_ready),
+      .mark_valid(setup_valid),
+      .mark_qpn(setup_qpn),
+      .head_stale(done_stale)
+  );
+
   // Protection failures
   // A failure of a packet asked for ahead is not reported, because the head before it must
   // still leave. It goes back as past the end, so the state loop translates it again once it
@@ -709,7 +796,7 @@ module vdl_sq_prep (
   ) u_err_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (rsp_valid_s1 && !rsp_ok_s1 && !parked_rd_data[SAVED_W-4]),
+      .in_valid (rsp_valid_s1 && !rsp_ok_s1 && !parked_rd_data[SAVED_W-4] && !rsp_stale),
       .in_ready (err_in_ready),
       .in_data  ({
         parked_rd_data[SAVED_W-1] && !parked_rd_data[SAVED_W-2],

@@ -19,6 +19,8 @@ module vdl_sq_txq #(
     upd_valid,
     upd_qpn,
     upd_una,
+    probe_qpn,
+    probe_busy,
     out_valid,
     out_ready,
     out_data,
@@ -67,6 +69,10 @@ module vdl_sq_txq #(
   input wire upd_valid;
   input wire [VDL_QPN_W-1:0] upd_qpn;
   input wire [VDL_PSN_W-1:0] upd_una;
+
+  // Packets of one QP still in the queue, its verdicts or the header builder
+  input wire [VDL_QPN_W-1:0] probe_qpn;
+  output reg probe_busy;
 
   // Descriptors to the header builder
   output wire out_valid;
@@ -117,6 +123,7 @@ module vdl_sq_txq #(
   // Entry tags, kept in step with the store
   reg [ADDR_W-1:0] write_ptr;
   reg [ADDR_W-1:0] read_ptr;
+  reg [DEPTH-1:0] entry_live;
   reg [DEPTH-1:0] entry_retx;
   reg [DEPTH-1:0] entry_covered;
   reg [VDL_QPN_W-1:0] entry_qpn[0:DEPTH-1];
@@ -159,12 +166,15 @@ module vdl_sq_txq #(
     if (!rst_n) begin
       write_ptr <= {ADDR_W{1'b0}};
       read_ptr <= {ADDR_W{1'b0}};
+      entry_live <= {DEPTH{1'b0}};
       entry_retx <= {DEPTH{1'b0}};
       entry_covered <= {DEPTH{1'b0}};
     end else begin
       entry_covered <= entry_covered | covers;
+      if (queue_pop) entry_live[read_ptr] <= 1'b0;
       if (in_valid) begin
         write_ptr <= write_ptr + 1'b1;
+        entry_live[write_ptr] <= 1'b1;
         entry_retx[write_ptr] <= in_retx;
         entry_covered[write_ptr] <= 1'b0;
       end
@@ -214,6 +224,7 @@ module vdl_sq_txq #(
   /* verilator lint_off UNUSEDSIGNAL */  // occupancy not needed
   wire [VERDICT_ADDR_W:0] verdict_fill;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire verdict_push = queue_pop && head_segs != 2'd0;
 
   vdl_fifo #(
       .WIDTH (2),
@@ -222,7 +233,7 @@ module vdl_sq_txq #(
   ) u_verdicts (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (queue_pop && head_segs != 2'd0),
+      .in_valid (verdict_push),
       .in_ready (verdict_in_ready),
       .in_data  ({dropped, head_segs == 2'd2}),
       .out_valid(verdict_valid),
@@ -252,6 +263,79 @@ module vdl_sq_txq #(
       second_segment <= 1'b0;
     end else if (beat_take && dma_sq_pl_rd_last) begin
       second_segment <= verdict_two && !second_segment;
+    end
+  end
+
+  // QPNs of the verdicts and of the frames handed to the header builder, in queue order
+  reg [VERDICT_ADDR_W-1:0] verdict_write;
+  reg [VERDICT_ADDR_W-1:0] verdict_read;
+  reg [VERDICT_DEPTH-1:0] verdict_live;
+  reg [VDL_QPN_W-1:0] verdict_qpn[0:VERDICT_DEPTH-1];
+  reg frame_write;
+  reg frame_read;
+  reg [FRAME_LIMIT-1:0] frame_live;
+  reg [VDL_QPN_W-1:0] frame_qpn[0:FRAME_LIMIT-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verdict_write <= {VERDICT_ADDR_W{1'b0}};
+      verdict_read <= {VERDICT_ADDR_W{1'b0}};
+      verdict_live <= {VERDICT_DEPTH{1'b0}};
+      frame_write <= 1'b0;
+      frame_read <= 1'b0;
+      frame_live <= {FRAME_LIMIT{1'b0}};
+    end else begin
+      if (verdict_pop) begin
+        verdict_read <= verdict_read + 1'b1;
+        verdict_live[verdict_read] <= 1'b0;
+      end
+      if (verdict_push) begin
+        verdict_write <= verdict_write + 1'b1;
+        verdict_live[verdict_write] <= 1'b1;
+      end
+      if (frame_done) begin
+        frame_read <= !frame_read;
+        frame_live[frame_read] <= 1'b0;
+      end
+      if (handed) begin
+        frame_write <= !frame_write;
+        frame_live[frame_write] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (verdict_push) verdict_qpn[verdict_write] <= entry_qpn[read_ptr];
+    if (handed) frame_qpn[frame_write] <= entry_qpn[read_ptr];
+  end
+
+  // QP probe
+  // The state loop asks whether a QP still has packets here a cycle before it decides to flush.
+  // The descriptor written in the probe cycle is counted too, because its op is no longer busy
+  // by the time the answer is used. A packet that leaves in the probe cycle still counts, which
+  // only delays the flush.
+  reg [DEPTH-1:0] entry_hit;
+  reg [VERDICT_DEPTH-1:0] verdict_hit;
+  reg [FRAME_LIMIT-1:0] frame_hit;
+  integer index;
+
+  always @(*) begin
+    for (index = 0; index < DEPTH; index = index + 1) begin
+      entry_hit[index] = entry_live[index] && entry_qpn[index] == probe_qpn;
+    end
+    for (index = 0; index < VERDICT_DEPTH; index = index + 1) begin
+      verdict_hit[index] = verdict_live[index] && verdict_qpn[index] == probe_qpn;
+    end
+    for (index = 0; index < FRAME_LIMIT; index = index + 1) begin
+      frame_hit[index] = frame_live[index] && frame_qpn[index] == probe_qpn;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_busy <= 1'b0;
+    end else begin
+      probe_busy <= |entry_hit || |verdict_hit || |frame_hit || in_valid && in_qpn == probe_qpn;
     end
   end
 

@@ -6,3 +6,4 @@ rtl/sva/vdl_sq_issue_sva.sv
 rtl/sva/vdl_sq_txq_sva.sv
 rtl/sva/vdl_sq_rdrow_sva.sv
 rtl/sva/vdl_sq_cmpl_sva.sv
+rtl/sva/vdl_sq_setup_sva.sv

@@ -21,7 +21,11 @@ module vdl_sq_txq_sva (
     input logic beat_valid,
     input logic beat_taken,
     input logic beat_passed,
-    input logic txb_valid
+    input logic txb_valid,
+    input logic [63:0] entry_live,
+    input logic [7:0] verdict_live,
+    input logic [3:0] verdict_fill,
+    input logic [1:0] frame_live
 );
 
   // The entry tags follow the store
@@ -50,6 +54,16 @@ module vdl_sq_txq_sva (
 
   a_frames_limit :
   assert property (@(posedge clk) disable iff (!rst_n) handed |-> frames_open < 2'd2);
+
+  // The probe sees exactly the packets still held here
+  a_entries_live :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(entry_live) == count);
+
+  a_verdicts_live :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(verdict_live) == verdict_fill);
+
+  a_frames_live :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(frame_live) == frames_open);
 
   // Verdicts and payload beats
   a_verdict_room :
@@ -97,5 +111,9 @@ bind vdl_sq_txq vdl_sq_txq_sva u_vdl_sq_txq_sva (
     .beat_valid(dma_sq_pl_rd_valid),
     .beat_taken(beat_take),
     .beat_passed(sq_txb_pl_rd_valid && txb_sq_pl_rd_ready),
-    .txb_valid(sq_txb_pl_rd_valid)
+    .txb_valid(sq_txb_pl_rd_valid),
+    .entry_live(entry_live),
+    .verdict_live(verdict_live),
+    .verdict_fill(verdict_fill),
+    .frame_live(frame_live)
 );

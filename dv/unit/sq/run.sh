@@ -30,6 +30,8 @@ tests=(
   "share_away_single|tb_sq_share|+test=share_away_single"
   "responses_busy|tb_sq|+test=responses_busy"
   "error_flush_deep|tb_sq|+test=error_flush_deep"
+  "error_held_response|tb_sq|+test=error_held_response"
+  "error_held_write|tb_sq|+test=error_held_write"
   "rewrite_responses|tb_sq|+test=rewrite_responses"
   "responses|tb_sq|+test=responses"
   "responses_error|tb_sq|+test=responses_error"
@@ -67,6 +69,7 @@ tests=(
   "one_qp|tb_sq|+test=one_qp"
   "fetch_deep|tb_sq_fetch|+test=fetch_deep"
   "fetch_mixed|tb_sq_fetch|+test=fetch_mixed"
+  "fetch_setup|tb_sq_fetch|+test=fetch_setup"
   "rdreset|tb_sq_rdreset|"
   "rdnak_past_end|tb_sq_rdnak|+test=past_end"
   "rdnak_rewrite|tb_sq_rdnak|+test=rewrite"
@@ -159,7 +162,7 @@ build_cmpl() {
 build_fetch() {
   wants tb_sq_fetch || return 0
   rm -rf "$out/fetch_obj"
-  "${verilate[@]}" --prefix Vfetch rtl/sq/vdl_sq_fetch.v --top-module vdl_sq_fetch \
+  "${verilate[@]}" --prefix Vfetch rtl/sq/vdl_sq_marks.v rtl/sq/vdl_sq_fetch.v --top-module vdl_sq_fetch \
     --Mdir "$out/fetch_obj" -o tb_sq_fetch dv/unit/sq/tb_sq_fetch.cpp
 }
 

@@ -215,6 +215,7 @@ struct Qp {
   int gap_doorbell = 0;   // repeated doorbell, cycles after that op's result
   long gap_error_at = -1;
   long gap_doorbell_at = -1;
+  long drained_at = -1;   // cycle the send side reported the QP drained
 };
 
 struct Config {
@@ -250,6 +251,8 @@ struct Config {
   bool gap = false;            // every QP goes to error next to a result of its own
   bool refresh = false;        // two resends of two messages go stale while their grants wait
   bool covered = false;        // a resend fails translation after an ACK has covered its PSN
+  int hold_read = 0;           // cycles the first payload read of QP 0 after cycle 3000 is held,
+                               // with QP 0 sent to error 200 cycles after that read
 };
 
 static const double kMinBeatRate = 0.8;  // payload beats per cycle when they set the pace
@@ -361,9 +364,14 @@ class Bench {
     int passed;
     int tag;
     int epoch;
+    bool held;
   };
   std::deque<PlReturn> pl_returns_;
   std::deque<long> frames_due_;
+  std::deque<int> frames_due_qpns_;
+  std::deque<int> frames_waiting_qpns_;
+  long hold_at_ = -1;       // cycle the held payload read was issued
+  long held_back_at_ = -1;  // cycle its last beat was taken
   long pl_discarded_ = 0;
   long busy_beats_ = 0;
   long last_frame_due_ = 0;
@@ -439,6 +447,11 @@ class Bench {
   long jobs_made_ = 0;
   long responses_ = 0;
   void make_read_job();
+  long reads_of(int qpn) const {
+    long reads = 0;
+    for (const PlReturn& r : pl_returns_) reads += r.read.qpn == qpn;
+    return reads;
+  }
 };
 
 void Bench::clear_inputs() {
@@ -957,6 +970,7 @@ void Bench::drive() {
   d->txb_obs_evt_valid = 0;
   if (!frames_due_.empty() && frames_due_.front() <= cycle_) {
     frames_due_.pop_front();
+    frames_due_qpns_.pop_front();
     d->txb_obs_evt_valid = 1;
     d->txb_obs_evt_id = 0;
   }
@@ -1207,7 +1221,14 @@ void Bench::sample() {
     PlRead read = {addr, d->sq_dma_pl_len, d->sq_dma_pl_qpn};
     int beats = int(((read.addr & 63) + read.len + 63) / 64);
     long due = cycle_ + (cfg_.pl_latency ? range(cfg_.pl_latency / 2, cfg_.pl_latency) : range(2, 40));
-    pl_returns_.push_back({read, due, beats, 0, 0, int(d->sq_dma_pl_tag), epoch});
+    bool hold = cfg_.hold_read && hold_at_ < 0 && cycle_ >= 3000 && read.qpn == qps_[0].qpn;
+    if (hold) {
+      due = cycle_ + cfg_.hold_read;
+      hold_at_ = cycle_;
+      cfg_.error_at = cycle_ + 200;
+      TRACE("%ld payload read %llx of qp %d held", cycle_, (unsigned long long)read.addr, read.qpn);
+    }
+    pl_returns_.push_back({read, due, beats, 0, 0, int(d->sq_dma_pl_tag), epoch, hold});
     CHECK((d->sq_dma_pl_tag & 63) == (d->sq_dma_pl_addr & 63), "payload tag offset");
     // After a rewrite has completed, no read may use the translation from before it
     if (rewrite_flip_ < 0 && rewrites_done_ > 0 && epoch != region_epoch_) {
@@ -1258,6 +1279,7 @@ void Bench::sample() {
     if (r.taken == r.beats) {
       CHECK(r.passed == 0 || r.passed == r.beats, "payload read %llx partly discarded",
             (unsigned long long)r.read.addr);
+      if (r.held) held_back_at_ = cycle_;
       if (r.passed) {
         pl_seen_.push_back(r.read);
       } else {
@@ -1296,9 +1318,12 @@ void Bench::sample() {
   if (d->sq_txb_desc_valid && d->txb_sq_desc_ready) {
     descriptors_++;
     frames_waiting_.push_back(d->sq_txb_desc_seg_count);
+    frames_waiting_qpns_.push_back(d->sq_txb_desc_qpn);
     if (cycle_ >= 3000 && cycle_ < 13000) busy_packets_++;
     Qp* qp = find_qp(qps_, d->sq_txb_desc_qpn);
     CHECK(qp != nullptr, "descriptor for unknown QP");
+    CHECK(!qp || qp->drained_at < 0, "QP %d descriptor PSN %u at cycle %ld, after it was reported drained",
+          d->sq_txb_desc_qpn, d->sq_txb_desc_psn, cycle_);
     int opcode = d->sq_txb_desc_opcode;
     bool response = opcode >= vdl::OPC_READ_RESP_FIRST && opcode <= vdl::OPC_READ_RESP_ONLY;
     long response_op = -1;
@@ -1414,6 +1439,8 @@ void Bench::sample() {
           qp->lost.insert(psn);
         } else {
           long due = cycle_ + range(20, cfg_.ack_delay);
+          // A frame stuck behind the held read reaches the peer only after it
+          if (hold_at_ >= 0 && held_back_at_ < 0) due += cfg_.hold_read;
           for (uint32_t k = 0; k < p.count; k++) {
             if ((cfg_.go_back && go_phase_ < 2) || (cfg_.refresh && refresh_phase_ < 4) ||
                 (cfg_.covered && covered_phase_ < 2))
@@ -1471,11 +1498,29 @@ void Bench::sample() {
           }
         } else {
           CHECK(d->sq_host_cqe_status == vdl::ST_FLUSH, "CQE status %d", d->sq_host_cqe_status);
+          CHECK(reads_of(qp->qpn) == 0, "QP %d WQE %u flushed at cycle %ld with %ld payload reads out",
+                qp->qpn, index, cycle_, reads_of(qp->qpn));
           CHECK(qp->errored, "flush on a healthy QP %d", qp->qpn);
           CHECK(!acked, "acknowledged WQE flushed");
         }
       }
       qp->completed++;
+    }
+  }
+
+  // Drained only once every payload read of the QP has returned and its frames have left
+  if (d->sq_ctx_drained_valid) {
+    Qp* qp = find_qp(qps_, d->sq_ctx_drained_qpn);
+    CHECK(qp && qp->errored, "drained report for QP %d, which is not in error", d->sq_ctx_drained_qpn);
+    if (qp) {
+      long frames = 0;
+      for (int q : frames_waiting_qpns_) frames += q == qp->qpn;
+      for (int q : frames_due_qpns_) frames += q == qp->qpn;
+      CHECK(reads_of(qp->qpn) == 0 && frames == 0,
+            "QP %d reported drained at cycle %ld with %ld payload reads out and %ld frames open",
+            qp->qpn, cycle_, reads_of(qp->qpn), frames);
+      TRACE("%ld drained qp %d", cycle_, qp->qpn);
+      qp->drained_at = cycle_;
     }
   }
 
@@ -1504,6 +1549,8 @@ void Bench::sample() {
   // the one before it
   while (!frames_waiting_.empty() && frames_waiting_.front() <= 0) {
     frames_waiting_.pop_front();
+    frames_due_qpns_.push_back(frames_waiting_qpns_.front());
+    frames_waiting_qpns_.pop_front();
     long due = cycle_ + range(1, 3);
     if (cfg_.frame_cycles) due = std::max(cycle_, last_frame_due_) + cfg_.frame_cycles;
     last_frame_due_ = due;
@@ -1581,6 +1628,8 @@ int Bench::run() {
       rewrite_flip_ = -1;
       frames_due_.clear();
       frames_waiting_.clear();
+      frames_due_qpns_.clear();
+      frames_waiting_qpns_.clear();
       last_frame_due_ = 0;
       cfg_queue_.clear();
       grants_out_ = 0;
@@ -1688,6 +1737,13 @@ int Bench::run() {
           rate, cfg_.min_rate, beat_rate, kMinBeatRate);
   }
   if (cfg_.bad_qp >= 0) CHECK(protection_errors_ == 1, "protection errors %ld", protection_errors_);
+  if (cfg_.hold_read) {
+    std::printf("- payload read held from cycle %ld to %ld, error at %d, drained at %ld\n", hold_at_,
+                held_back_at_, cfg_.error_at, qps_[0].drained_at);
+    CHECK(hold_at_ >= 0 && held_back_at_ >= 0, "no payload read of QP 0 was held");
+    CHECK(qps_[0].drained_at > held_back_at_, "QP 0 drained at %ld, before its held read returned at %ld",
+          qps_[0].drained_at, held_back_at_);
+  }
   if (cfg_.ignore_window > 0) CHECK(refused_ > 0, "the window never refused an op");
   if (cfg_.rewrite_every > 0) {
     std::printf("- %ld region rewrites, %ld grants of stale rows prepared again\n", rewrites_done_,
@@ -2018,6 +2074,18 @@ int main(int argc, char** argv) {
     cfg.busy = 0.2;
     cfg.error_at = 1500;
     cfg.seed = 31;
+  } else if (test == "error_held_write" || test == "error_held_response") {
+    // One payload read of QP 0 is held for 6,000 cycles and the QP goes to error meanwhile,
+    // with WRITEs behind it, or with READ responses once its own few WQEs are done
+    bool writes = test == "error_held_write";
+    cfg.qps = 2;
+    cfg.mtu = 2;
+    cfg.ops = writes ? 1 : 3;
+    cfg.wqes = writes ? 40 : 2;
+    cfg.max_len = 3000;
+    cfg.read_jobs = writes ? 0 : 60;
+    cfg.hold_read = 6000;
+    cfg.seed = writes ? 51 : 52;
   } else if (test == "window") {
     // slow ACKs close the window, and the stand-in sometimes grants anyway
     cfg.qps = 2;

@@ -33,6 +33,7 @@ struct Request {
   int index;
   int count;
   bool retx;
+  bool stale;
 };
 
 struct Read {
@@ -48,6 +49,7 @@ struct Config {
   double p_request = 1.0;
   double p_retx = 0.0;
   double p_stall = 0.0;
+  double p_setup = 0.0;  // chance of an SQ set-up of a random QP in a cycle
   int requests = 4000;
   int min_peak = 0;
   unsigned seed = 1;
@@ -69,6 +71,11 @@ class Bench {
     CHECK(peak_ >= cfg_.min_peak, "at most %d reads outstanding, expected %d", peak_, cfg_.min_peak);
     std::printf("%s: %d requests, %ld WQEs stored, peak %d reads outstanding, %llu cycles\n",
                 cfg_.name.c_str(), issued_, stored_, peak_, (unsigned long long)cycle_);
+    if (cfg_.p_setup > 0) {
+      std::printf("%s: %ld set-ups, %ld beats of stale reads dropped\n", cfg_.name.c_str(), setups_,
+                  stale_beats_);
+      CHECK(stale_beats_ > 0, "no read went stale");
+    }
     std::printf("%s %s\n", g_errors ? "FAIL" : "PASS", cfg_.name.c_str());
     return g_errors ? 1 : 0;
   }
@@ -86,6 +93,7 @@ class Bench {
 
   void clear_inputs() {
     dut_.cfg_valid = 0;
+    dut_.setup_valid = 0;
     dut_.req_valid = 0;
     dut_.retx_valid = 0;
     dut_.dma_sq_wqe_ready = 0;
@@ -123,7 +131,7 @@ class Bench {
     // Requests
     bool want = issued_ < cfg_.requests && chance(cfg_.p_request);
     bool retx = want && chance(cfg_.p_retx);
-    Request r{pick(0, kQps - 1), pick(0, 0xFFFF), pick(1, kStoreSlots), retx};
+    Request r{pick(0, kQps - 1), pick(0, 0xFFFF), pick(1, kStoreSlots), retx, false};
     if (retx) r.count = 1;
     dut_.req_valid = want && !retx && dut_.req_room;
     dut_.req_qpn = r.qpn;
@@ -144,6 +152,10 @@ class Bench {
       dut_.dma_sq_wqe_rd_last = beat_ + 1 == dma_.front().beats;
     }
     dut_.fetched_ready = !chance(cfg_.p_stall);
+    bool setup = chance(cfg_.p_setup);
+    int setup_qpn = pick(0, kQps - 1);
+    dut_.setup_valid = setup;
+    dut_.setup_qpn = setup_qpn;
     dut_.eval();
 
     // Sample before the edge
@@ -154,11 +166,19 @@ class Bench {
     bool fetched_take = dut_.fetched_valid && dut_.fetched_ready;
     if (ar_take) check_read();
     if (beat_take) check_beat();
-    if (fetched_take) check_done(false, dut_.fetched_qpn, dut_.fetched_count, dut_.fetched_err);
-    if (dut_.refetched_valid) check_done(true, dut_.refetched_qpn, 1, dut_.refetched_err);
+    if (fetched_take)
+      check_done(false, dut_.fetched_qpn, dut_.fetched_count, dut_.fetched_err, dut_.fetched_stale);
+    if (dut_.refetched_valid) check_done(true, dut_.refetched_qpn, 1, dut_.refetched_err, false);
     if (req_take) queued_.push_back(r);
     if (retx_take) retx_.push_back(r);
     if (req_take || retx_take) issued_++;
+
+    // A set-up makes every prefetch of its QP taken so far stale, up to its completion
+    if (setup) {
+      for (Request& q : queued_) q.stale = q.stale || q.qpn == setup_qpn;
+      for (Request& q : expect_) q.stale = q.stale || (!q.retx && q.qpn == setup_qpn);
+      setups_++;
+    }
     if (beat_take) {
       if (dut_.dma_sq_wqe_rd_last) {
         dma_.pop_front();
@@ -204,6 +224,12 @@ class Bench {
             dut_.retx_wr_addr, r.qpn);
       return;
     }
+    bool stale = r.stale || (dut_.setup_valid && r.qpn == int(dut_.setup_qpn));
+    if (stale) {
+      CHECK(!dut_.store_wr_en && !dut_.retx_wr_en, "beat of a stale read of QP %d stored", r.qpn);
+      stale_beats_++;
+      return;
+    }
     uint32_t slot = uint32_t(r.index + beat_) & (kStoreSlots - 1);
     uint32_t where = (uint32_t(r.qpn) << 2) | slot;
     uint64_t data = uint64_t(dut_.store_wr_data[0]) | (uint64_t(dut_.store_wr_data[1]) << 32);
@@ -214,7 +240,7 @@ class Bench {
     stored_++;
   }
 
-  void check_done(bool retx, uint32_t qpn, uint32_t count, bool err) {
+  void check_done(bool retx, uint32_t qpn, uint32_t count, bool err, bool stale) {
     if (expect_.empty()) {
       CHECK(false, "completion for QP %u with no read outstanding", qpn);
       return;
@@ -226,6 +252,8 @@ class Bench {
     CHECK(qpn == uint32_t(r.qpn), "completion for QP %u, expected %d", qpn, r.qpn);
     CHECK(retx || count == uint32_t(r.count), "completion of %u WQEs, expected %d", count, r.count);
     CHECK(!err, "completion with an error");
+    CHECK(stale == r.stale, "completion for QP %u %s, expected %s", qpn, stale ? "stale" : "live",
+          r.stale ? "stale" : "live");
   }
 
   Config cfg_;
@@ -236,6 +264,8 @@ class Bench {
   int peak_ = 0;
   int beat_ = 0;
   long stored_ = 0;
+  long setups_ = 0;
+  long stale_beats_ = 0;
   std::deque<Request> queued_;
   std::deque<Request> retx_;
   std::deque<Request> expect_;
@@ -262,6 +292,14 @@ int main(int argc, char** argv) {
     cfg.p_stall = 0.3;
     cfg.lat_hi = 300;
     cfg.seed = 2;
+  } else if (test == "fetch_setup") {
+    // SQ set-ups of random QPs while their prefetches wait in every queue
+    cfg.p_request = 0.7;
+    cfg.p_retx = 0.1;
+    cfg.p_stall = 0.2;
+    cfg.p_setup = 0.01;
+    cfg.lat_hi = 600;
+    cfg.seed = 3;
   } else {
     std::printf("unknown test %s\n", test.c_str());
     return 2;
