@@ -567,7 +567,8 @@ loop without moving the fetched index. A stale translation writes no row and
 reports no protection failure, and its done entry is dropped by the loop. So
 with the old ring's WQE read held by the host for 8,000 cycles, the new ring's
 WQEs are fetched, prepared and sent at once, and the old read is thrown away when
-it returns (``vdl_sq`` unit case ``fetch_setup``). Retransmission re-reads and
+it returns (``vdl_sq`` unit cases ``setup_held_fetch``, and ``fetch_setup`` for
+``vdl_sq_fetch`` alone). Retransmission re-reads and
 translations are not marked, because a QP can only be set up again from RESET or
 INIT, and a QP reaches those from RTS only through ERROR and a drain.
 

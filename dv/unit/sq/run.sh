@@ -32,6 +32,7 @@ tests=(
   "error_flush_deep|tb_sq|+test=error_flush_deep"
   "error_held_response|tb_sq|+test=error_held_response"
   "error_held_write|tb_sq|+test=error_held_write"
+  "setup_held_fetch|tb_sq|+test=setup_held_fetch"
   "rewrite_responses|tb_sq|+test=rewrite_responses"
   "responses|tb_sq|+test=responses"
   "responses_error|tb_sq|+test=responses_error"

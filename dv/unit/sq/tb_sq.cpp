@@ -251,6 +251,8 @@ struct Config {
   bool gap = false;            // every QP goes to error next to a result of its own
   bool refresh = false;        // two resends of two messages go stale while their grants wait
   bool covered = false;        // a resend fails translation after an ACK has covered its PSN
+  bool setup_again = false;    // QP 0's SQ is set up again on a new ring while its first WQE read
+                               // is held
   int hold_read = 0;           // cycles the first payload read of QP 0 after cycle 3000 is held,
                                // with QP 0 sent to error 200 cycles after that read
 };
@@ -370,6 +372,9 @@ class Bench {
   std::deque<long> frames_due_;
   std::deque<int> frames_due_qpns_;
   std::deque<int> frames_waiting_qpns_;
+  long held_fetch_at_ = -1;  // cycle the held WQE read was issued
+  long setup_at_ = -1;       // cycle QP 0 is set up again on a new ring
+  bool setup_done_ = false;
   long hold_at_ = -1;       // cycle the held payload read was issued
   long held_back_at_ = -1;  // cycle its last beat was taken
   long pl_discarded_ = 0;
@@ -819,6 +824,28 @@ void Bench::drive() {
     }
   }
 
+  // QP 0 set up again on a new ring while its held WQE read is out. Nothing of it has been
+  // sent, so the model starts the QP over with its PSNs where they are.
+  if (setup_at_ >= 0 && cycle_ >= setup_at_ && !setup_done_ &&
+      !(d->host_sq_db_valid && (int)d->host_sq_db_qpn == qps_[0].qpn)) {
+    Qp& qp = qps_[0];
+    CHECK(qp.next_packet == 0 && qp.completed == 0, "QP 0 sent before its held WQE read returned");
+    qp.base += 0x8000000ull;
+    qp.posted.clear();
+    qp.first_psn.clear();
+    qp.psn_count.clear();
+    qp.fence.clear();
+    qp.packets.clear();
+    qp.messages = 0;
+    qp.sr_messages = 0;
+    qp.psn_total = 0;
+    qp.expected_charge = qp.charged;
+    qp.doorbell_pi = 0;
+    qp.doorbell_due = false;
+    cfg_queue_.push_back(0);
+    setup_done_ = true;
+  }
+
   // Doorbells, one at a time, held until taken
   if (db_taken_) d->host_sq_db_valid = 0;
   if (!d->host_sq_db_valid) {
@@ -1195,6 +1222,12 @@ void Bench::sample() {
     if (!wqe_reads_.empty() && wqe_reads_.back().due > r.due) r.due = wqe_reads_.back().due;
     r.addr = d->sq_dma_wqe_addr;
     r.beats = d->sq_dma_wqe_len / 64;
+    if (cfg_.setup_again && held_fetch_at_ < 0 && (int)d->sq_dma_wqe_qpn == qps_[0].qpn) {
+      r.due = cycle_ + 3000;
+      held_fetch_at_ = cycle_;
+      setup_at_ = cycle_ + 100;
+      TRACE("%ld WQE read %llx of qp %d held", cycle_, (unsigned long long)r.addr, qps_[0].qpn);
+    }
     CHECK(r.addr % 64 == 0 && d->sq_dma_wqe_len % 64 == 0 && r.beats >= 1 && r.beats <= 4,
           "WQE read %llx len %d", (unsigned long long)r.addr, d->sq_dma_wqe_len);
     Qp* qp = find_qp(qps_, d->sq_dma_wqe_qpn);
@@ -1737,6 +1770,10 @@ int Bench::run() {
           rate, cfg_.min_rate, beat_rate, kMinBeatRate);
   }
   if (cfg_.bad_qp >= 0) CHECK(protection_errors_ == 1, "protection errors %ld", protection_errors_);
+  if (cfg_.setup_again) {
+    std::printf("- WQE read held from cycle %ld, SQ set up again at %ld\n", held_fetch_at_, setup_at_);
+    CHECK(setup_done_, "QP 0 was never set up again");
+  }
   if (cfg_.hold_read) {
     std::printf("- payload read held from cycle %ld to %ld, error at %d, drained at %ld\n", hold_at_,
                 held_back_at_, cfg_.error_at, qps_[0].drained_at);
@@ -2086,6 +2123,13 @@ int main(int argc, char** argv) {
     cfg.read_jobs = writes ? 0 : 60;
     cfg.hold_read = 6000;
     cfg.seed = writes ? 51 : 52;
+  } else if (test == "setup_held_fetch") {
+    // QP 0's first WQE read is held for 3,000 cycles and its SQ set up again on a new ring
+    cfg.qps = 3;
+    cfg.ops = 4;
+    cfg.wqes = 30;
+    cfg.setup_again = true;
+    cfg.seed = 53;
   } else if (test == "window") {
     // slow ACKs close the window, and the stand-in sometimes grants anyway
     cfg.qps = 2;
