@@ -298,8 +298,8 @@ module vdl_sq_main (
 
   // No event is taken while an SQ set-up is on its way through the pass, so every fetch and
   // preparation result taken after it is also seen by the stale marks it sets.
-  wire setup_s1;
-  wire setup_s2;
+  reg setup_s1;
+  reg setup_s2;
 
   assign work_open = !sweep_active && !cfg_valid && !setup_s1 && !setup_s2;
   assign take_issued = work_open && issued_valid;
@@ -440,8 +440,17 @@ module vdl_sq_main (
     end
   end
 
-  assign setup_s1 = event_valid_s1 && event_kind_s1 == EV_CFG && event_flags_s1[0];
-  assign setup_s2 = event_valid_s2 && event_kind_s2 == EV_CFG && event_flags_s2[0];
+  // Set-up passes, kept in their own flops for the wide compares they drive
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_s1 <= 1'b0;
+      setup_s2 <= 1'b0;
+    end else begin
+      setup_s1 <= !sweep_active && cfg_valid && cfg_sq;
+      setup_s2 <= setup_s1;
+    end
+  end
+
   assign setup_valid = setup_s2;
   assign setup_qpn = event_qpn_s2;
 
