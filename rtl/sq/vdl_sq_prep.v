@@ -335,6 +335,7 @@ module vdl_sq_prep (
   reg [VDL_PSN_W-1:0] psn_s1;
   reg [VDL_MSN_W-1:0] msn_s1;
   reg [SQ_PR_SAVED_W-1:0] row_s1;
+  wire hit_s1 = setup_valid && !retx_s1 && qpn_s1 == setup_qpn;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -374,8 +375,6 @@ module vdl_sq_prep (
       end
     end
   end
-
-  wire hit_s1 = setup_valid && !retx_s1 && qpn_s1 == setup_qpn;
 
   // WQE fields
   /* verilator lint_off UNUSEDSIGNAL */  // WQE flags and reserved bytes are not used
@@ -486,6 +485,7 @@ module vdl_sq_prep (
   reg stale_s2;
   reg flush_s2;
   reg past_s2;
+  wire hit_s2;
   reg [VDL_ADDR_W-1:0] laddr_s2;
   reg [VDL_KEY_W-1:0] lkey_s2;
   reg [VDL_PD_W-1:0] pd_s2;
@@ -524,7 +524,7 @@ module vdl_sq_prep (
   wire [VDL_DMA_LEN_W-1:0] pay_len_s2 = saved_s2[SQ_PR_PAY_LEN_LSB+:VDL_DMA_LEN_W];
   wire [VDL_LEN_W-1:0] offset_s2 = saved_s2[SQ_PR_OFFSET_LSB+:VDL_LEN_W];
   wire needs_xlate = pay_len_s2 != {VDL_DMA_LEN_W{1'b0}} && !past_s2;
-  wire hit_s2 = setup_valid && !retx_s2 && qpn_s2 == setup_qpn;
+  assign hit_s2 = setup_valid && !retx_s2 && qpn_s2 == setup_qpn;
   wire dead_s2 = stale_s2 || hit_s2;
 
   // Tags
