@@ -560,7 +560,8 @@ of every entry in flops, and the set-up compares its QPN with all of them at onc
 A request still leaving the loop from an older pass enters its queue in the same
 cycle or earlier, so it is marked too. No event is taken while the set-up pass is
 in stage 1 or 2, which makes every result taken after it a result the marks have
-seen.
+seen. The same pass clears the QP's prepared bits in ``vdl_sq_issue``, so an offer
+made by a pass ahead of it cannot leave an old row offered.
 
 A stale fetch writes nothing into the WQE store, and its completion passes the
 loop without moving the fetched index. A stale translation writes no row and

@@ -1131,6 +1131,8 @@ module vdl_sq (
   assign sink_err_ready = err_pick == ERR_SINK && ctx_sq_err_ready;
 
   // Grants, transmit ops and descriptors
+  // The prepared bits are cleared by the set-up pass of the state loop, not by the write
+  // itself, because an offer from a pass ahead of it could otherwise set them again.
   vdl_sq_issue u_issue (
       .clk(clk),
       .rst_n(rst_n),
@@ -1197,8 +1199,8 @@ module vdl_sq (
       .offer_new_slot(offer_new_slot),
       .offer_retx_valid(offer_retx_valid),
       .offer_retx_qpn(offer_retx_qpn),
-      .clear_valid(cfg_sq),
-      .clear_qpn(host_qp_wr_qpn),
+      .clear_valid(setup_valid),
+      .clear_qpn(setup_qpn),
       .drop_valid(drop_valid),
       .drop_qpn(drop_qpn),
       .sq_sched_prep_valid(sq_sched_prep_valid),
