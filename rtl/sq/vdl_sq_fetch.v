@@ -172,6 +172,9 @@ module vdl_sq_fetch (
   // A read asked for before the QP's SQ was set up again belongs to the old ring. Its entries
   // are marked here and in the outstanding queue, and its data is dropped when it returns.
   wire req_stale;
+  /* verilator lint_off UNUSEDSIGNAL */  // a request is only passed on, never stored
+  wire req_marked;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   vdl_sq_marks #(
       .DEPTH (8),
@@ -186,7 +189,8 @@ module vdl_sq_fetch (
       .pop(req_out_ready),
       .mark_valid(setup_valid),
       .mark_qpn(setup_qpn),
-      .head_stale(req_stale)
+      .head_stale(req_stale),
+      .head_marked(req_marked)
   );
 
   // Outstanding reads
@@ -288,6 +292,7 @@ module vdl_sq_fetch (
   end
 
   wire out_stale;
+  wire out_marked;
 
   vdl_sq_marks #(
       .DEPTH (OUT_DEPTH),
@@ -302,7 +307,8 @@ module vdl_sq_fetch (
       .pop(out_pop),
       .mark_valid(setup_valid),
       .mark_qpn(setup_qpn),
-      .head_stale(out_stale)
+      .head_stale(out_stale),
+      .head_marked(out_marked)
   );
 
   // Returned beats
@@ -321,7 +327,9 @@ module vdl_sq_fetch (
   assign beat_last = dma_sq_wqe_rd_last;
   assign out_pop = beat_take && beat_last;
 
-  assign store_wr_en = beat_take && !out_retx && !out_stale;
+  // A beat taken in the cycle of a set-up may still be stored, which keeps the compare off the
+  // store write. Its slot is written again by the new ring's own fetch before any use.
+  assign store_wr_en = beat_take && !out_retx && !out_marked;
   assign store_wr_addr = {out_qpn, beat_slot};
   assign store_wr_data = dma_sq_wqe_rd_data[WQE_W-1:0];
   assign retx_wr_en = beat_take && out_retx && beat == 2'd0;

@@ -12,7 +12,8 @@ module vdl_sq_marks #(
     pop,
     mark_valid,
     mark_qpn,
-    head_stale
+    head_stale,
+    head_marked
 );
 
   /* verilator lint_off UNUSEDPARAM */  // the shared definitions cover every unit
@@ -33,8 +34,9 @@ module vdl_sq_marks #(
   input wire mark_valid;
   input wire [VDL_QPN_W-1:0] mark_qpn;
 
-  // Mark of the entry at the FIFO head, including a set-up in this cycle
+  // Mark of the entry at the FIFO head, with and without a set-up in this cycle
   output wire head_stale;
+  output wire head_marked;
 
   reg [ADDR_W-1:0] write_ptr;
   reg [ADDR_W-1:0] read_ptr;
@@ -52,7 +54,8 @@ module vdl_sq_marks #(
     end
   end
 
-  assign head_stale = stale[read_ptr] || hit[read_ptr];
+  assign head_marked = stale[read_ptr];
+  assign head_stale = head_marked || hit[read_ptr];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -227,6 +227,10 @@ module vdl_sq_prep (
   assign new_room = new_in_ready && new_fill <= 4'd4;
 
   wire new_stale;
+  /* verilator lint_off UNUSEDSIGNAL */  // requests and done entries use the marks of this cycle
+  wire new_marked;
+  wire done_marked;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   vdl_sq_marks #(
       .DEPTH (8),
@@ -241,7 +245,8 @@ module vdl_sq_prep (
       .pop(new_out_ready),
       .mark_valid(setup_valid),
       .mark_qpn(setup_qpn),
-      .head_stale(new_stale)
+      .head_stale(new_stale),
+      .head_marked(new_marked)
   );
 
   // Stage control
@@ -685,7 +690,21 @@ module vdl_sq_prep (
     if (xlate_go) tag_qpn[tag_free] <= qpn_s2;
   end
 
-  wire rsp_stale = tag_stale[rsp_tag_s1] || tag_hit[rsp_tag_s1];
+  // The row write uses the marks registered with the answer, without a set-up in its own
+  // cycle, to keep the compare off the write enables. Such a row is never offered, and the new
+  // ring writes its own row before it offers one.
+  reg rsp_marked_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_marked_s1 <= 1'b0;
+    end else begin
+      rsp_marked_s1 <= tag_stale[mpt_sq_rsp_tag[TAG_IDX_W-1:0]] ||
+          tag_hit[mpt_sq_rsp_tag[TAG_IDX_W-1:0]];
+    end
+  end
+
+  wire rsp_stale = rsp_marked_s1 || tag_hit[rsp_tag_s1];
 
   // Segments of the translated range
   wire [VDL_DMA_LEN_W-1:0] parked_pay_len = parked_rd_data[SQ_PR_PAY_LEN_LSB+:VDL_DMA_LEN_W];
@@ -707,12 +726,12 @@ module vdl_sq_prep (
     row_wr_epoch = mpt_epoch;
     if (rsp_valid_s1) begin
       row_wr_epoch = rsp_epoch_s1;
-      row_wr_en = rsp_ok_s1 && !rsp_stale;
+      row_wr_en = rsp_ok_s1 && !rsp_marked_s1;
       row_wr_addr = {parked_rd_data[SAVED_W-1],
                      parked_rd_data[SAVED_W-1] ? row_retx_slot : parked_rd_data[SAVED_W-3], row_qpn};
       row_wr_data = {rsp_pa1_s1, rsp_pa0_s1, seg0_len, segments, parked_rd_data[SQ_PR_SAVED_W-1:0]};
     end else if (direct_go) begin
-      row_wr_en = !past_s2 && !dead_s2;
+      row_wr_en = !past_s2 && !stale_s2;
     end
   end
 
@@ -773,7 +792,8 @@ module vdl_sq_prep (
       .pop(done_valid && done_ready),
       .mark_valid(setup_valid),
       .mark_qpn(setup_qpn),
-      .head_stale(done_stale)
+      .head_stale(done_stale),
+      .head_marked(done_marked)
   );
 
   // Protection failures

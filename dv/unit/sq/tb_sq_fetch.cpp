@@ -224,12 +224,14 @@ class Bench {
             dut_.retx_wr_addr, r.qpn);
       return;
     }
-    bool stale = r.stale || (dut_.setup_valid && r.qpn == int(dut_.setup_qpn));
-    if (stale) {
+    // A beat in the cycle of the set-up may be stored or not, since the new ring's own fetch
+    // writes its slot again before any use
+    if (r.stale) {
       CHECK(!dut_.store_wr_en && !dut_.retx_wr_en, "beat of a stale read of QP %d stored", r.qpn);
       stale_beats_++;
       return;
     }
+    if (dut_.setup_valid && r.qpn == int(dut_.setup_qpn)) return;
     uint32_t slot = uint32_t(r.index + beat_) & (kStoreSlots - 1);
     uint32_t where = (uint32_t(r.qpn) << 2) | slot;
     uint64_t data = uint64_t(dut_.store_wr_data[0]) | (uint64_t(dut_.store_wr_data[1]) << 32);
