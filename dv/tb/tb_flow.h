@@ -57,5 +57,7 @@ bool run_storm_test(const std::string& test, Bench& b, bool* ok);
 bool run_share0_test(const std::string& test, Bench& b, bool* ok);
 // Tests of tb_tests_reset.cpp
 bool run_reset_test(const std::string& test, Bench& b, bool* ok);
+// Tests of tb_tests_ce.cpp
+bool run_ce_test(const std::string& test, Bench& b, bool* ok);
 
 }  // namespace tb
