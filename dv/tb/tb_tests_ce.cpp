@@ -411,13 +411,14 @@ bool test_msn_read_ahead(Bench& b) {
   return ok;
 }
 
-// CE-12: new ring posted while the old fetch is held
+// CE-12: send WQE fetch held across RESET
 
 // a's QP in INIT or RTR posts a 2,000-byte WRITE whose SQ ring read is held, and goes to RESET.
 // It is set up again with a new SQ ring and PSNs, and posts a 1,000-byte WRITE and a 500-byte
-// SEND while the old read is still held. Those two must be the only requests a sends and complete
-// OK. Once the old read is back, a third WRITE must follow them as if nothing had been held.
-bool test_fetch_new_ring_early(Bench& b) {
+// SEND while the old read is still held (early) or once it is back (late). Those two must be the
+// only requests a sends and complete OK. After the old read is back, a third WRITE must follow
+// them as if nothing had been held.
+bool test_fetch_new_ring(Bench& b) {
   if (!b.bring_up() || !b.connect(20, 120)) return false;
   RtlEndpointBase* port = b.rtl(0);
   uint64_t hold = uint64_t(b.opt.num("hold", 20000));
@@ -426,8 +427,13 @@ bool test_fetch_new_ring_early(Bench& b) {
   uint32_t write_length = uint32_t(b.opt.num("new_write", 1000));
   uint32_t send_length = uint32_t(b.opt.num("new_send", 500));
   std::string from = b.opt.str("from", "init");
+  bool early = b.opt.str("post", "early") == "early";
   if (from != "init" && from != "rtr") {
     VDL_ERROR("--from is init or rtr, not %s", from.c_str());
+    return false;
+  }
+  if (!early && b.opt.str("post", "") != "late") {
+    VDL_ERROR("--post is early or late, not %s", b.opt.str("post", "").c_str());
     return false;
   }
   Lane lane;
@@ -480,8 +486,9 @@ bool test_fetch_new_ring_early(Bench& b) {
   if (old_cqes) VDL_ERROR("QP %u of a gave %d send CQEs before the reset", qpn, old_cqes);
   uint64_t back = port ? held_until(b, posted_at, hold) : 0;
 
-  // New ring, posted while the old fetch is held
+  // New ring, posted while the old fetch is held or after it is back
   if (!set_up_again(b, lane)) return false;
+  if (!early && b.world->cycle < back + 2000) b.world->run(back + 2000 - b.world->cycle);
   if (lane.qp[0].send_psn != psn) VDL_ERROR("new send PSN %06x, expected %06x", lane.qp[0].send_psn, psn);
   RecvWqe r;
   r.addr = recv.va;
@@ -498,7 +505,7 @@ bool test_fetch_new_ring_early(Bench& b) {
   b.board.expect(1, peer, true, e);
   b.host[1]->ring_rq(peer);
   uint64_t new_posted_at = b.world->cycle;
-  if (port && new_posted_at >= back)
+  if (port && early && new_posted_at >= back)
     VDL_ERROR("the new WQEs were posted at cycle %llu, after the held fetch could return (%llu), so this is not "
               "the early case",
               (unsigned long long)new_posted_at, (unsigned long long)back);
@@ -549,9 +556,9 @@ bool test_fetch_new_ring_early(Bench& b) {
   expect_region(b, 1, recv, 0, part(old_length + write_length, send_length));
   expect_region(b, 1, old_dst);
   expect_qp(b, 0, qpn, VDL_QPS_RTS, -1);
-  std::printf("%s: RESET from %s, new WQEs posted %lld cycles before the held fetch could return and completed "
+  std::printf("%s: RESET from %s, new WQEs posted %lld cycles after the held fetch could return and completed "
               "%llu cycles after posting, %d stray frames\n",
-              b.name.c_str(), from.c_str(), port ? (long long)back - (long long)new_posted_at : 0LL,
+              b.name.c_str(), from.c_str(), port ? (long long)new_posted_at - (long long)back : 0LL,
               (unsigned long long)(done_at - new_posted_at), watch.stale);
   b.board.cqe_hook = nullptr;
   b.board.tx_hook = nullptr;
@@ -741,8 +748,8 @@ bool test_send_waiting_at_reset(Bench& b) {
 bool run_ce_test(const std::string& test, Bench& b, bool* ok) {
   if (test == "msn_read_ahead")
     *ok = test_msn_read_ahead(b);
-  else if (test == "fetch_new_ring_early")
-    *ok = test_fetch_new_ring_early(b);
+  else if (test == "fetch_new_ring")
+    *ok = test_fetch_new_ring(b);
   else if (test == "send_waiting_at_reset")
     *ok = test_send_waiting_at_reset(b);
   else
