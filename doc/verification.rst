@@ -276,6 +276,9 @@ destination alignment, host read latency is 20 to 200 cycles and the MTU is
        reference models (``_model``), which checks the scripts and the model
        against the same rules. The table below lists what each case checks on
        top of the invariants.
+   * - ce8_*, ce12_*, ce14_*
+     - The counterexamples CE-8, CE-12 and CE-14 of the lifecycle and timeout
+       models, described in Counterexamples across a QP reset below.
    * - goodput
      - Target 1: four 1 MB WRITEs on one QP at a 4 KB MTU, no loss, host read
        latency 1 to 1,000 cycles, 4 KB pages. It prints the goodput line and
@@ -317,7 +320,52 @@ a 64-byte WRITE at p-1 in the NAK variant of CE-4.
        and READ request have reached it, so its sequence NAK is built naming
        p+3 in place of the last ACK. a must resend the SEND at UNA.
 
-CE-5 to CE-7 are unit tests of vdl_ctx and are not part of this suite.
+CE-5 to CE-7 are unit tests of vdl_ctx and are not part of this suite. The
+later cases are replayed by the tests below. Where a test departs from the case
+as written, the last column says how.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 50
+
+   * - Case
+     - Tests
+     - Departure from the case
+   * - CE-8
+     - ``ce8_msn_read_ahead``, ``_bitmap``, ``_wrap``, ``_peer``, ``_model``
+     - None. The runs cover the duplicate-ACK, bitmap and timeout modes.
+   * - CE-9
+     - ``drain_payload_read``, ``_model``
+     - ERROR comes 2,000 cycles after the post, and the new work is a
+       2,500-byte WRITE and a 700-byte SEND.
+   * - CE-10
+     - ``drain_rdresp_read``, ``_model``
+     - ERROR comes 2,000 cycles after the request reaches a, and b's new work
+       is a 1,500-byte READ and a 1,000-byte WRITE.
+   * - CE-11
+     - ``drain_pgl_read_receive``, ``_model``
+     - A 3,000-byte WRITE into a page-list region, held for 20,000 cycles,
+       takes the place of the SEND into a receive WQE.
+       ``drain_pgl_read_send`` and ``drain_pgl_read`` hold the line reads of
+       the send side and of a READ response.
+   * - CE-12
+     - ``ce12_fetch_new_ring_late_init``, ``_late_rtr`` (first run),
+       ``ce12_fetch_new_ring_early_init``, ``_early_rtr`` (second run), and
+       their ``_model`` runs
+     - The old read is held for 20,000 cycles, and a third WRITE follows once
+       it is back. ``reset_sq_fetch_*`` is a further early run with other
+       sizes.
+   * - CE-13
+     - ``reset_rwqe_read``, ``_model``
+     - The page-list read of A's region is held as well, b also sends a
+       1,200-byte WRITE, and the new ring has a second receive WQE (C).
+   * - CE-14
+     - ``ce14_send_waiting_at_reset``, ``ce14_send_waiting_pgl``, ``_model``
+     - None.
+   * - CE-15
+     - ``reset_recv_cqe``, ``_model``
+     - b sends an 800-byte SEND on the new connection to show that the new
+       receive WQE completes.
 
 Goodput is measured at the sender's transmit port, as the payload of every data
 frame sent once, divided by the time from the first beat of the first data frame
@@ -1506,6 +1554,92 @@ same first error, except ``reset_sq_fetch_init``, which hangs there as
    * - reset_recv_cqe (seed 854)
      - Fails. The old CQE (OK, index 0, length 500) is written 7,856 cycles
        after the reset.
+
+Counterexamples across a QP reset
+---------------------------------
+
+These tests live in ``dv/tb/tb_tests_ce.cpp`` and replay CE-8, CE-12 and CE-14 of
+``dv/tests/cases/model_counterexamples.rst``. CE-8 runs between the instances,
+with a as the requester. The CE-12 and CE-14 tests are set up as the tests of
+the previous section. a is an instance whose host port holds one read of QP 5,
+b is the reference model with QP 9, and the new connection uses the old PSNs
+with bit 23 flipped. After MODIFY_QP to RESET has returned, every frame that QP 5
+sends must belong to the new connection by PSN, opcode, remote address and key.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ce8_msn_read_ahead, _bitmap, _wrap, _peer, _model
+     - a posts a 2 KB READ (PSNs p and p+1) and a 64-byte SEND (p+2). The link
+       holds the READ request until the SEND has reached b and b has answered
+       it. Then a posts a 64-byte WRITE (p+3), and once it has completed a
+       64-byte SEND (p+4) and a 64-byte WRITE (p+5). Every ACK and sequence NAK
+       of b must carry the number of SENDs whose last PSN lies below its PSN.
+       There must be an answer of PSN p with MSN 0, an ACK of p+4 with MSN 1
+       and one of p+6 with MSN 2. The runs use duplicate-ACK mode (threshold
+       3), bitmap mode, and timeout mode with p at 2^24 - 1. ``_peer`` puts the
+       reference model at a.
+   * - ce12_fetch_new_ring_early_init, _early_rtr, _early_model
+     - QP 5 in INIT or RTR posts a 2,000-byte WRITE whose SQ ring read is held
+       for 20,000 cycles, and goes to RESET 1,000 cycles later. It is set up
+       again with a new SQ ring and posts a 1,000-byte WRITE and a 500-byte
+       SEND before the held read can return (the test fails if it cannot).
+       Once the held read can have returned, it posts a third 1,000-byte
+       WRITE. No CQE of the old WRITE may appear, the three new WQEs complete
+       OK in order with their own opcode, index and length, the first two are
+       the only first transmissions before the third, nothing else leaves
+       after the held read is back, and every byte lands exactly.
+   * - ce12_fetch_new_ring_late_init, _late_rtr, _late_model
+     - The same, with the new WRITE and SEND posted 2,000 cycles after the held
+       read can have returned.
+   * - ce14_send_waiting_at_reset, _model
+     - QP 5 in RTR has one receive WQE (buffer A), and the read of its RQ ring
+       is held for 8,000 cycles while b sends a 1,500-byte SEND. 1,000 cycles
+       after the SEND has arrived, QP 5 goes from RTR to RESET and gets a new
+       RQ ring with one receive WQE (buffer B). b sends nothing until 20,000
+       cycles after the held read is back, and then a 500-byte SEND. A must
+       never be written, B must not be written and no receive CQE may appear
+       before that SEND arrives, and afterwards B holds its 500 bytes and its
+       CQE (RECV, OK, index 0, length 500) is the only one.
+   * - ce14_send_waiting_pgl, _model
+     - The same, with A in a page-list region of 4 KB pages and the SEND's
+       page-list line read held instead of the ring read.
+
+A held read is back at the latest by the cycle its request reached a plus the
+hold plus the longest host read latency (200 cycles), and the CE-14 tests count
+their 20,000 quiet cycles from there. With the model at a nothing is held, so
+the ``_model`` runs check only the test and the model, and they allow the old
+SEND to land in A and complete before the reset.
+
+The results on the present RTL (``ONLY='ce8_.*|ce12_.*|ce14_.*' JOBS=3 bash
+dv/tests/run.sh``) are below. Every ``_model`` run passes, and so do the CE-8
+runs between the instances.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Result on the present RTL
+   * - ce8_msn_read_ahead, _bitmap, _wrap, _peer
+     - Pass. In duplicate-ACK mode b gives four answers, one of PSN p with the
+       SEND SACKed and MSN 0.
+   * - ce12_fetch_new_ring_early_init, _early_rtr
+     - Fail, listed (case C1). The new WQEs are posted 18,746 cycles before the
+       held read can return. Nothing leaves after the reset, nothing completes
+       for 100,000 cycles, and QP 5 ends in ERROR with cause 6.
+   * - ce12_fetch_new_ring_late_init, _late_rtr
+     - Fail, listed (case C1). The old 2,000-byte WRITE leaves at the new PSN
+       about 19,300 cycles after the reset and completes as new WQE 0, and the
+       new WQEs never complete.
+   * - ce14_send_waiting_at_reset
+     - Fails, listed (case C2). The new SEND is written into A, and B stays
+       empty while its CQE says OK, index 0, length 500.
+   * - ce14_send_waiting_pgl
+     - Passes.
 
 Unit testbenches
 ----------------

@@ -1670,3 +1670,40 @@ here after its fix, with its status, so that the test that found it is known.
 - Status: fixed for a resend's first preparation. The drop in `vdl_ctx` is
   checked by the `vdl_ctx` unit case `error_naks` and is not yet run by a
   top-level test.
+
+## C1: a send WQE fetch held across RESET is used on the new SQ ring (vdl_sq)
+
+- Stimulus: `ce12_fetch_new_ring_late_init` (seed 884) and `_late_rtr` (885).
+  QP 5 of a in INIT or RTR posts a 2,000-byte WRITE whose SQ ring read the host
+  holds for 20,000 cycles, goes to RESET 1,000 cycles later and is set up again
+  with a new SQ ring and PSNs (bit 23 flipped). 2,000 cycles after the held read
+  can have returned, it posts a 1,000-byte WRITE and a 500-byte SEND.
+- Expected: the held WQE is discarded (Queue pair state machine). Only the new
+  WRITE and SEND leave, and they complete OK as WQEs 0 and 1.
+- Seen: about 19,300 cycles after the reset a sends the old WRITE (WRITE_FIRST
+  and WRITE_LAST, length 2,000) at the new PSN 8,388,864, b places it at the
+  old address, and it completes OK as new WQE 0 with length 2,000. The new
+  WQEs never complete. In `ce12_fetch_new_ring_early_init` and `_early_rtr`
+  (seeds 877, 878), which post before the held read can return, no frame leaves
+  after the reset, nothing completes for 100,000 cycles, and QP 5 ends in ERROR
+  with cause 6.
+- Suspect: the WQE prefetch of vdl_sq keeps a fetch issued before RESET.
+- Status: open on the present RTL. With the vdl_sq repair merged the four runs
+  pass.
+
+## C2: a receive WQE read held across RESET places the new SEND into the old buffer (vdl_rxo)
+
+- Stimulus: `ce14_send_waiting_at_reset` (seed 880). QP 5 of a in RTR has one
+  receive WQE (buffer A), and the host holds its RQ ring read for 8,000 cycles
+  while b sends a 1,500-byte SEND. QP 5 goes from RTR to RESET and gets a new
+  RQ ring with one receive WQE (buffer B). b sends a 500-byte SEND 20,000
+  cycles after the held read is back.
+- Expected: A is never written, and the new SEND lands in B, whose CQE (RECV,
+  OK, index 0, length 500) is the only one.
+- Seen: the new SEND is written into A, 499 of its 500 bytes are missing from B,
+  and the one receive CQE says OK, index 0, length 500. Nothing is written
+  before the new SEND arrives. `reset_rwqe_read` fails the same way.
+- Suspect: the receive WQE cache of vdl_rxo keeps the old ring read at RQ index
+  0.
+- Status: open on the present RTL. The vdl_rxo repair could not be run, because
+  it does not yet build against the present vdl_mpt drain ports.
