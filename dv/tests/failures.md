@@ -1792,8 +1792,8 @@ here after its fix, with its status, so that the test that found it is known.
   after the reset, nothing completes for 100,000 cycles, and QP 5 ends in ERROR
   with cause 6.
 - Suspect: the WQE prefetch of vdl_sq keeps a fetch issued before RESET.
-- Status: open on the present RTL. With the vdl_sq repair merged the four runs
-  pass.
+- Status: fixed. A set-up of the SQ marks the QP's fetches and translations in
+  flight stale in vdl_sq, and the four runs pass.
 
 ## C2: a receive WQE read held across RESET places the new SEND into the old buffer (vdl_rxo)
 
@@ -1809,5 +1809,5 @@ here after its fix, with its status, so that the test that found it is known.
   before the new SEND arrives. `reset_rwqe_read` fails the same way.
 - Suspect: the receive WQE cache of vdl_rxo keeps the old ring read at RQ index
   0.
-- Status: open on the present RTL. The vdl_rxo repair could not be run, because
-  it does not yet build against the present vdl_mpt drain ports.
+- Status: fixed. A move to RESET marks the QP's parked SENDs and receive WQE
+  reads stale in vdl_rxo, and both CE-14 runs pass.
