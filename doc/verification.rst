@@ -1494,66 +1494,14 @@ They keep the held transfer open well past the move. In ``drain_payload_read``
 and ``drain_pgl_read_send`` the peer stays on the old connection for 1,000
 cycles after the reset, so that it takes what left before it.
 
-The results on the present RTL (``ONLY='drain_.*|reset_.*' JOBS=3 bash
-dv/tests/run.sh``) are below. Every ``_model`` run passes. The first error of
-each failing run is given. Every failing test also fails on seeds 3 to 5 with the
-same first error, except ``reset_sq_fetch_init``, which hangs there as
-``reset_sq_fetch_rtr`` does, and ``drain_pgl_read_send`` passes on them.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Run
-     - Result on the present RTL
-   * - share0_be_alone (seed 741)
-     - Fails, listed (case Z1). No frame leaves in 20,000 cycles. 5 s of
-       processor time.
-   * - share0_be_beside (seed 742)
-     - Fails, listed (case Z1). a's port is 40.2 % busy, of which class 0 gets
-       0.0 %, the exact class 20.0 % and the paced class 20.2 %. 23 s of
-       processor time.
-   * - share0_min_blocks (seed 743)
-     - Fails, listed (case Z2). Neither QP sends after the class 0 doorbell.
-       4 s of processor time.
-   * - msn_after_hole (seed 752)
-     - Fails, listed (case Z3). b's ACKs carry MSN 0 at p+2 and p+3 and 1 at
-       p+4 and p+5. 3 s of processor time.
-   * - msn_after_hole_model (seed 751)
-     - Passes, with MSN 1 at p+3 and 2 at p+5.
-
-     - Result
-   * - drain_payload_read (seed 842)
-     - Fails. QP 5 shows drained 66 cycles after ERROR, 18,017 cycles before
-       the held read can return, and RESET is accepted at 100 cycles. The old
-       WRITE_FIRST, WRITE_MIDDLE and WRITE_LAST (PSN 256 to 258) then leave
-       18,165 cycles after the reset, and the WRITE_FIRST once more.
-   * - drain_pgl_read_send (seed 856)
-     - Passes. RESET is refused 33 times and accepted 18,642 cycles after
-       ERROR.
-   * - drain_rdresp_read (seed 844)
-     - Fails. Drained 72 cycles after ERROR, 10,019 cycles before the read can
-       return, and four responses of the old READ leave after the reset.
-   * - drain_pgl_read (seed 846)
-     - Fails. Drained 72 cycles after ERROR, 10,019 cycles before the read can
-       return.
-   * - drain_pgl_read_receive (seed 858)
-     - Fails. Drained 72 cycles after ERROR, 19,019 cycles before the read can
-       return.
-   * - reset_rwqe_read (seed 848)
-     - Fails. 995 of the 1,000 bytes of the new SEND are not in its buffer,
-       and 999 bytes land in the old ring's buffer after the reset, while the
-       new WQE's CQE says OK, index 0, length 1,000.
-   * - reset_sq_fetch_init (seed 850)
-     - Fails. 7,544 cycles after the reset QP 5 sends READ requests that no
-       WQE posted (PSN 8,388,868 on), b NAKs them, and the new SEND never
-       completes.
-   * - reset_sq_fetch_rtr (seed 852)
-     - Fails. Neither new WQE completes (no progress for 100,000 cycles), and
-       QP 5 ends in ERROR with LOCAL_PROTECTION.
-   * - reset_recv_cqe (seed 854)
-     - Fails. The old CQE (OK, index 0, length 500) is written 7,856 cycles
-       after the reset.
+Every run of this section and of the share-0 and message-count tests passes on the
+present RTL (``ONLY='share0_.*|msn_.*|drain_.*|reset_.*' bash dv/tests/run.sh``).
+Each RTL run failed on the design before the repairs of ``vdl_sq``, ``vdl_rxo``,
+``vdl_mpt``, ``vdl_host``, ``vdl_ctx`` and ``vdl_sched`` for the defect it names,
+except ``drain_pgl_read_send``, which the earlier design already passed. In
+``drain_pgl_read_send`` RESET is refused until the held read can have returned.
+``share0_be_beside`` keeps a's port 100.1 % busy, with 59.9 % of the line for the
+class of share 0.
 
 Counterexamples across a QP reset
 ---------------------------------
