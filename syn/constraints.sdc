@@ -1,4 +1,4 @@
-# Timing constraints for vdl_top and for each unit synthesized on its own (ASAP7, times in ps)
+# Timing constraints for vdl_top and for each unit synthesized on its own (ASAP7, ps and fF)
 
 set core_period 2604
 set tck_period 40000
@@ -19,11 +19,23 @@ set jtag_inputs [get_ports -quiet {trst_n tms tdi}]
 set jtag_outputs [get_ports -quiet {tdo tdo_en}]
 if {[llength [get_ports -quiet tck]] > 0} {
   create_clock -name tck -period $tck_period [get_ports tck]
+  # TCK comes from a probe cable, so its setup uncertainty is 1 percent of its period
+  set_clock_uncertainty -setup 400 [get_clocks tck]
+  set_clock_uncertainty -hold 10 [get_clocks tck]
 
-  # The two clocks meet only in the snapshot handshake. Its request and acknowledge pass
-  # through synchronizers and its data is held stable until the other side has taken it, so no
-  # path between the clocks is timed.
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
+  # Clock crossing
+  #
+  # The clocks meet only in the snapshot handshake. The QPN is loaded a tck cycle before the
+  # request rises and the data is held from the acknowledge to the next request, but neither
+  # bus has a synchronizer, so each must reach the other side well before the two-flop
+  # synchronizer passes its request or acknowledge. We therefore bound every path between the
+  # clocks to one core period, measured from the launching flop without clock latency
+  # (-ignore_clock_latency is the SDC form of a datapath-only delay). The hold checks of these
+  # paths are cut, because the two edges have no fixed relation.
+  set_max_delay -ignore_clock_latency $core_period -from [get_clocks clk] -to [get_clocks tck]
+  set_max_delay -ignore_clock_latency $core_period -from [get_clocks tck] -to [get_clocks clk]
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks tck]
+  set_false_path -hold -from [get_clocks tck] -to [get_clocks clk]
 
   set_input_delay -max [expr {0.3 * $tck_period}] -clock tck $jtag_inputs
   set_input_delay -min [expr {0.02 * $tck_period}] -clock tck $jtag_inputs
@@ -76,3 +88,11 @@ set_input_delay -max [expr {0.3 * $core_period}] -clock clk {*}$port_reference $
 set_input_delay -min 100 -clock clk {*}$port_reference $core_inputs
 set_output_delay -max [expr {0.3 * $core_period}] -clock clk {*}$port_reference $core_outputs
 set_output_delay -min 0 -clock clk {*}$port_reference $core_outputs
+
+# Port drive and load
+#
+# A neighbouring unit drives each input through a typical cell, an RVT BUFx2, and each output
+# drives 4 fF, about 15 um of signal wire at the platform's 0.17 fF/um and a few cell inputs.
+# The library is not named, so each corner takes the buffer of its own library.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 4 [all_outputs]
