@@ -47,6 +47,23 @@ if {[catch {extract_parasitics -for_timing -ext_model_file $::env(RCX_RULES)} me
       }
     }
   }
+
+  # Crossing between clk and tck, bounded by set_max_delay. It is within the setup slack above
+  # too, and a block with both clocks fails if either direction has no timed path.
+  if {[llength [get_clocks -quiet tck]] > 0 && [llength [get_clocks -quiet clk]] > 0} {
+    foreach corner $::env(CORNERS) {
+      foreach {from to} {clk tck tck clk} {
+        set ends [find_timing_paths -from [get_clocks $from] -to [get_clocks $to] \
+          -path_delay max -corner $corner -group_path_count 1]
+        if {[llength $ends] == 0} {
+          record "crossing $from to $to $corner (ps)" "not timed" 0
+        } else {
+          set slack [get_property [lindex $ends 0] slack]
+          record "crossing $from to $to $corner (ps)" [format "%.1f" $slack] [expr {$slack >= 0}]
+        }
+      }
+    }
+  }
 }
 
 # The last line is what make pnr looks for
