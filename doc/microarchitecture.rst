@@ -1062,3 +1062,28 @@ ticks from expiring before N whole ticks. The expiry then comes between N and N 
 ticks after the command, plus the walk of the slot. An RTO expiry that leaves
 PSNs outstanding is re-armed from the tick of its result with the backoff the
 context returned, not from the resend, which leaves later.
+
+Snapshot crossing
+-----------------
+
+The TAP in ``vdl_obs_tap`` runs on ``tck`` and the snapshot op in ``vdl_obs_snap`` runs on
+``clk``. They share a four-phase handshake. The request goes to the core through a two-flop
+``vdl_sync``, and the acknowledge, the held flag and the ready flag come back the same way. The
+QPN bus and the 1,040-bit snapshot data have no synchronizer. Each is sampled only once the
+handshake has shown that it is stable.
+
+The TAP keeps two copies of the QPN. ``qpn_reg`` takes the value of every Update-DR of
+SNAP_QPN, and ``qpn``, the bus to the core, follows it only while no request is open. A request
+rises only once ``qpn`` already matches ``qpn_reg``, so the bus has been stable for at least one
+``tck`` cycle when the request rises, and it stays put until the request falls. For example, an
+Update-DR of QPN 0x2A5 loads ``qpn_reg`` at one ``tck`` edge, ``qpn`` at the next and the
+request at the one after. The core samples ``qpn`` on the first ``clk`` edge at which the
+synchronized request is high. In the other direction, the core writes the snapshot data on the edge that raises the
+acknowledge and leaves it alone until the next request. The TAP loads it at Capture-DR only after
+the synchronized acknowledge has been seen.
+
+Both buses therefore need only to settle before the synchronized request or acknowledge is seen
+on the other side. ``syn/constraints.sdc`` bounds every path between the clocks to one core
+period, so layout times these paths instead of dropping them. ``a_snap_qpn_stable`` in the
+``vdl_obs`` checker asserts that the QPN bus is stable from one ``tck`` cycle before the request
+rises until it falls.

@@ -69,8 +69,9 @@ module vdl_obs_snap (
       .q    (req)
   );
 
-  // The QPN was set in the TAP before its request rose and is held while it stays high, so it
-  // is sampled here without a synchronizer once the request has been seen.
+  // The TAP loads the QPN at least one tck cycle before the request rises and holds it while the
+  // request is high, and the SDC bounds its paths to one core period. It has therefore settled
+  // long before the synchronized request appears, so it is sampled here without a synchronizer.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= ST_SETTLE;

@@ -152,6 +152,7 @@ module vdl_obs_tap #(
 
   reg [WAIT_W-1:0] withdraw_wait;
   reg [VDL_QPN_W-1:0] qpn_reg;
+  wire qpn_loaded = qpn == qpn_reg;
   reg pending;
   reg done;
   wire snap_update = state == ST_UPDATE_DR && ir == IR_SNAP_QPN;
@@ -173,9 +174,13 @@ module vdl_obs_tap #(
     end else begin
       if (withdraw_wait != {WAIT_W{1'b0}}) withdraw_wait <= withdraw_wait - 1'b1;
 
-      if (pending && !req && !ack && ready && withdraw_wait == {WAIT_W{1'b0}}) begin
+      // The core samples qpn without a synchronizer. It follows qpn_reg only while no request
+      // is open, and a request rises only once it matches, so the bus is settled a whole tck
+      // cycle before the request.
+      if (!req) qpn <= qpn_reg;
+
+      if (pending && !req && !ack && ready && withdraw_wait == {WAIT_W{1'b0}} && qpn_loaded) begin
         req <= 1'b1;
-        qpn <= qpn_reg;
         pending <= 1'b0;
         done <= 1'b0;
       end else if (req && ack) begin

@@ -3,6 +3,10 @@
 module vdl_obs_sva (
     input logic       clk,
     input logic       rst_n,
+    input logic       tck,
+    input logic       trst_n,
+    input logic       snap_req,
+    input logic [9:0] snap_qpn,
     input logic       obs_ctx_snap_valid,
     input logic [9:0] obs_ctx_snap_qpn,
     input logic       ctx_obs_snap_ready,
@@ -45,6 +49,24 @@ module vdl_obs_sva (
   a_snap_one :
   assert property (@(posedge clk) disable iff (!rst_n) obs_ctx_snap_valid |-> !snap_out);
 
+  // Snapshot QPN across the clocks
+  // The core samples the QPN without a synchronizer once it sees the request, so the bus must be
+  // loaded at least one tck cycle before the request rises and hold until the request falls. The
+  // first tck edge after trst_n rises has no earlier sample to compare with, so it is skipped.
+  logic tck_sampled;
+
+  initial tck_sampled = 1'b0;
+
+  always @(posedge tck or negedge trst_n) begin
+    if (!trst_n) tck_sampled <= 1'b0;
+    else tck_sampled <= 1'b1;
+  end
+
+  a_snap_qpn_stable :
+  assert property (@(posedge tck) disable iff (!trst_n) tck_sampled && snap_req |-> $stable(
+      snap_qpn
+  ));
+
   // Counter reads, one answer per request
   logic read_out;
 
@@ -69,6 +91,10 @@ endmodule
 bind vdl_obs vdl_obs_sva u_vdl_obs_sva (
     .clk(clk),
     .rst_n(rst_n),
+    .tck(tck),
+    .trst_n(trst_n),
+    .snap_req(snap_req),
+    .snap_qpn(snap_qpn),
     .obs_ctx_snap_valid(obs_ctx_snap_valid),
     .obs_ctx_snap_qpn(obs_ctx_snap_qpn),
     .ctx_obs_snap_ready(ctx_obs_snap_ready),
