@@ -171,8 +171,17 @@ counts are left out, and counts left over from earlier runs are never read.
 
 A test line is a name, a seed and ``--key=value`` arguments. An argument that the
 test does not read fails the run, so a misspelt option cannot pass silently.
-Tests named in ``dv/tests/known_issues.txt`` still run and are reported as known
-issues, with the reason from that file, and do not count as failures.
+Tests named in ``dv/tests/known_issues.txt`` still run. Each row there holds the
+test's name, a pattern in double quotes (an extended regular expression) and the
+reason. A listed test that fails is reported as KNOWN, and not counted as a
+failure, only when the testbench printed its own ``FAIL`` line, every error it
+counted was printed (the log keeps the first 20), and every ``ERROR`` line matches
+the pattern. Any other failure of a listed test fails the run, and so does a pass,
+because the row must then go. For example, ``msn_after_hole`` is known while each
+of its errors is an ACK whose MSN is one short, and a memory mismatch in the same
+run fails it. The vdl_sq unit runner reads its listed cases from the same file and
+applies the same rule to the ``mismatch`` lines of its benches, which print the
+first 12.
 
 Tests
 -----
@@ -1297,6 +1306,206 @@ The results on the present RTL, with JOBS=2 under ``taskset -c 0-5``, are below.
      - Both pass with packets at offsets 0 and 1,024 on the wire and none at
        2,048. In the RTL run packet 1 leaves 4,512 cycles after packet 0, so it
        waits for its pacer. 4 s of processor time for the RTL run.
+
+Classes of share 0 and the ACK message count
+--------------------------------------------
+
+These tests live in ``dv/tb/tb_tests_share0.cpp``. The share-0 tests turn every
+class off at both ends (``CLASS_CFG`` = 3) and then set only the classes they
+use, with one QP pair per class at MTU 1,024. Every data frame that a sends is
+charged its wire length on a's port, as in the many-QP tests. Data and
+completions are checked by the scoreboard as in every test, exactly for the QPs
+whose WQEs all completed and as old or new bytes for the others.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - share0_be_alone
+     - Class 0 best effort of share 0 is the only class on. Its QP posts four
+       3,000-byte WRITEs on an idle line. The first frame must leave within
+       20,000 cycles of the doorbell and all four must complete.
+   * - share0_be_beside
+     - Class 0 best effort of share 0, class 1 exact of share 64 capped at 6,667
+       bytes per 1,024 cycles, and class 2 minimum of share 128 whose QP is paced
+       at 2,517 (cycles per 64 bytes in 8.8). Each caps its class near 20 % of
+       the line. Every QP keeps four 16 KB WRITEs posted. Over 30,000 cycles from
+       5,000 cycles after the first data frame, a's port must be at least 95 %
+       busy and class 0 must send at least 50 % of the line, since the two capped
+       classes leave it about 60 %.
+   * - share0_min_blocks
+     - Class 0 minimum of share 0 and class 1 best effort of share 64. The
+       class 1 QP sends four 3,000-byte WRITEs alone. Then the class 0 QP posts
+       four and, 3,000 cycles later, the class 1 QP four more. Each QP must send
+       a frame within 20,000 cycles of its own doorbell (17,000 for the second
+       class 1 batch) and every WRITE must complete.
+   * - msn_after_hole, msn_after_hole_model
+     - a sends a 100-byte WRITE at PSN p and a 100-byte SEND at p+1, and the
+       link drops the first copy of the WRITE, so the SEND arrives ahead. After
+       the resend, a WRITE, a SEND and a WRITE follow one at a time, 2,000
+       cycles apart. Every ACK of b must carry the number of SEND and
+       WRITE-with-immediate messages whose last PSN lies below its cumulative
+       PSN, which is 1 at p+2 and p+3 and 2 at p+4 and p+5. The model run checks
+       the same values between two reference models.
+
+The specification serves a class of share 0 only when no class with a share above
+0 can send, so in each test the share-0 class must take what the others leave.
+
+Drained and transfers across a QP reset
+---------------------------------------
+
+These tests live in ``dv/tb/tb_tests_reset.cpp``. a is an instance, and its host
+port holds one transfer of QP 5 (a read, or the response of one placement
+write). b is the reference model, whose QP 9 is the peer. The test then moves
+QP 5 to ERROR and on to RESET as soon as MODIFY_QP takes it, or straight from
+INIT or RTR to RESET, and sets both QPs up again on the same path with new rings.
+The new PSNs are the old ones with bit 23 flipped, so a frame of the old
+connection is outside at the peer and can never pass for new work. The ``_model``
+runs put the model at a as well. Its host port holds nothing, so they check the
+test and the model, not the hold.
+
+The tests hold the block to these rules of Queue pair state machine in the
+specification:
+
+* The QP shows drained only after its DMA reads have returned and its writes
+  have completed, and until then MODIFY_QP from ERROR to RESET returns
+  NOT_DRAINED.
+* In ERROR nothing is granted. A packet granted before the move leaves once its
+  payload has been read, before the QP shows drained.
+* Once MODIFY_QP to RESET has completed, none of the QP's outstanding WQEs
+  completes, and nothing of them is used, placed or sent.
+
+A held read is issued no earlier than the cycle in which the test posts its WQE,
+or sees the request that needs it arrive at a. It therefore returns no earlier
+than that cycle plus the hold plus the minimum host latency of 20 cycles, and
+before then QUERY_QP must not show drained and MODIFY_QP to RESET must be
+refused. The test tries the command every 500 cycles. After the reset every data
+frame of QP 5 must belong to the new work by PSN, opcode, remote address plus
+offset, and key. A frame counts when its last beat leaves, because the transmit
+stream can start a frame and then wait for its payload.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - drain_payload_read, _model
+     - a posts a 3,000-byte WRITE at MTU 1 KB, whose first payload read is held
+       for 20,000 cycles, and QP 5 goes to ERROR 2,000 cycles later. Drained and
+       NOT_DRAINED as above. The WRITE completes with FLUSH. The packets that
+       left before the reset are placed by b exactly, and the rest of the old
+       destination is untouched. No old frame leaves after the reset. A new
+       2,500-byte WRITE and 700-byte SEND complete OK with their own opcode,
+       index and length, and land exactly.
+   * - drain_pgl_read_send, _model
+     - The same, with the page-list line read of the WRITE's source held
+       instead.
+   * - drain_rdresp_read, _model
+     - b READs 2,000 bytes from QP 5, and the payload read of a's first
+       response is held for 12,000 cycles. Both QPs go to ERROR 2,000 cycles
+       after the request reaches a. Drained and NOT_DRAINED as above. b's old
+       sink is untouched and no response of the old READ leaves after the
+       reset. On the new connection b READs 1,500 bytes and WRITEs 1,000, and
+       both land exactly.
+   * - drain_pgl_read, _model
+     - The same, with the page-list line read of the response's source held.
+   * - drain_pgl_read_receive, _model
+     - b WRITEs 3,000 bytes into a page-list region of a whose line read is
+       held for 20,000 cycles. Both QPs go to ERROR 1,000 cycles after the
+       WRITE reaches a. Drained and NOT_DRAINED as above. Nothing of the old
+       WRITE lands, and b's new 2,500-byte WRITE lands exactly.
+   * - reset_rwqe_read, _model
+     - QP 5 is in RTR with one receive WQE. The read of its RQ ring and the
+       page-list read of its buffer's region are held for 8,000 cycles while b
+       sends a 1,500-byte SEND and a 1,200-byte WRITE. 1,000 cycles after they
+       arrive, QP 5 goes from RTR to RESET and gets a new RQ ring with two
+       receive WQEs. b's new 1,000-byte SEND must land in the first of them,
+       its CQE (RECV, OK, index 0, length 1,000) must be the only receive CQE,
+       and nothing may land in the old buffers after the reset (nothing at all
+       while the reads are held).
+   * - reset_sq_fetch_init, _rtr, _model
+     - QP 5 in INIT or RTR posts a 2,000-byte WRITE whose SQ ring read is held
+       for 8,000 cycles, and goes to RESET 1,000 cycles later. No CQE or frame
+       of the old WRITE. On the new ring a 2,500-byte WRITE and a 700-byte SEND
+       complete OK, in order, with their own opcode and length. They are the
+       only requests a sends, and they land exactly.
+   * - reset_recv_cqe, _model
+     - b's 500-byte SEND is placed into QP 5's only receive WQE in RTR, and the
+       response of that placement write is held for 8,000 cycles. QP 5 goes
+       from RTR to RESET 200 cycles after the data landed. Its CQE (RECV, OK,
+       index 0, length 500) may be in the CQ when the command has completed,
+       and must never appear after that. The only later receive CQE is that of
+       b's 800-byte SEND on the new ring (OK, index 0, length 800), whose data
+       lands exactly.
+
+The hold lengths, the delays before each move and the message sizes are ours.
+They keep the held transfer open well past the move. In ``drain_payload_read``
+and ``drain_pgl_read_send`` the peer stays on the old connection for 1,000
+cycles after the reset, so that it takes what left before it.
+
+The results on the present RTL (``ONLY='drain_.*|reset_.*' JOBS=3 bash
+dv/tests/run.sh``) are below. Every ``_model`` run passes. The first error of
+each failing run is given. Every failing test also fails on seeds 3 to 5 with the
+same first error, except ``reset_sq_fetch_init``, which hangs there as
+``reset_sq_fetch_rtr`` does, and ``drain_pgl_read_send`` passes on them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Result on the present RTL
+   * - share0_be_alone (seed 741)
+     - Fails, listed (case Z1). No frame leaves in 20,000 cycles. 5 s of
+       processor time.
+   * - share0_be_beside (seed 742)
+     - Fails, listed (case Z1). a's port is 40.2 % busy, of which class 0 gets
+       0.0 %, the exact class 20.0 % and the paced class 20.2 %. 23 s of
+       processor time.
+   * - share0_min_blocks (seed 743)
+     - Fails, listed (case Z2). Neither QP sends after the class 0 doorbell.
+       4 s of processor time.
+   * - msn_after_hole (seed 752)
+     - Fails, listed (case Z3). b's ACKs carry MSN 0 at p+2 and p+3 and 1 at
+       p+4 and p+5. 3 s of processor time.
+   * - msn_after_hole_model (seed 751)
+     - Passes, with MSN 1 at p+3 and 2 at p+5.
+
+     - Result
+   * - drain_payload_read (seed 842)
+     - Fails. QP 5 shows drained 66 cycles after ERROR, 18,017 cycles before
+       the held read can return, and RESET is accepted at 100 cycles. The old
+       WRITE_FIRST, WRITE_MIDDLE and WRITE_LAST (PSN 256 to 258) then leave
+       18,165 cycles after the reset, and the WRITE_FIRST once more.
+   * - drain_pgl_read_send (seed 856)
+     - Passes. RESET is refused 33 times and accepted 18,642 cycles after
+       ERROR.
+   * - drain_rdresp_read (seed 844)
+     - Fails. Drained 72 cycles after ERROR, 10,019 cycles before the read can
+       return, and four responses of the old READ leave after the reset.
+   * - drain_pgl_read (seed 846)
+     - Fails. Drained 72 cycles after ERROR, 10,019 cycles before the read can
+       return.
+   * - drain_pgl_read_receive (seed 858)
+     - Fails. Drained 72 cycles after ERROR, 19,019 cycles before the read can
+       return.
+   * - reset_rwqe_read (seed 848)
+     - Fails. 995 of the 1,000 bytes of the new SEND are not in its buffer,
+       and 999 bytes land in the old ring's buffer after the reset, while the
+       new WQE's CQE says OK, index 0, length 1,000.
+   * - reset_sq_fetch_init (seed 850)
+     - Fails. 7,544 cycles after the reset QP 5 sends READ requests that no
+       WQE posted (PSN 8,388,868 on), b NAKs them, and the new SEND never
+       completes.
+   * - reset_sq_fetch_rtr (seed 852)
+     - Fails. Neither new WQE completes (no progress for 100,000 cycles), and
+       QP 5 ends in ERROR with LOCAL_PROTECTION.
+   * - reset_recv_cqe (seed 854)
+     - Fails. The old CQE (OK, index 0, length 500) is written 7,856 cycles
+       after the reset.
 
 Unit testbenches
 ----------------
@@ -2607,6 +2816,13 @@ the RTL and the protocol model. The table names what checks each one.
    * - What pool high-water measures (Counters)
      - the ``vdl_ctx`` and ``vdl_obs`` unit testbenches, and ``qps_target3``
        for its bound
+   * - Drained only after the QP's reads have returned and its writes
+       completed, and nothing granted in ERROR (Queue pair state machine)
+     - ``drain_payload_read``, ``drain_rdresp_read``, ``drain_pgl_read*``
+   * - Nothing of the outstanding WQEs completes, is placed or is sent once
+       MODIFY_QP to RESET has completed (Queue pair state machine)
+     - ``drain_*`` from ERROR, ``reset_rwqe_read``, ``reset_sq_fetch_*`` and
+       ``reset_recv_cqe`` from INIT or RTR
 
 Requirements coverage at the top level
 --------------------------------------
@@ -2697,8 +2913,8 @@ that now closes it. The tests added for this table are described after it.
      - Burst length, 4 KB boundary, at most 64 reads outstanding, AWID 0,
        WLAST and WSTRB rules, interleaved and reordered read returns.
        ``axi_reads_64`` counts the reads open at once at the host model.
-     - No test showed more than 16 reads outstanding before ``axi_reads_64``.
-       It has not shown 64 either (case B1).
+     - No test showed more than 16 reads outstanding before ``axi_reads_64``,
+       which reaches 64 at b and 60 at a.
    * - AXI4-Lite registers and doorbells
      - Every test, ``core_reset``, ``modify_qp_states``, ``register_edges``
      - Reset values, MODIFY_QP and QUERY_QP against the model in every state.
@@ -2883,14 +3099,17 @@ that now closes it. The tests added for this table are described after it.
      - At most three covered PSNs start after the bound.
      - None.
    * - A QP sent to ERROR with DMA reads and pool blocks outstanding
-     - ``qperr_*``, ``error_storm*``
+     - ``qperr_*``, ``error_storm*``, ``drain_*``, ``reset_*``
      - No placement write requested after the error was visible, every WQE
        once, no block held after the drain. ``error_storm`` adds the causes
        below, doorbells that keep coming, and opcode, length and status of
-       every send CQE.
+       every send CQE. ``drain_*`` hold one read of the QP across the error,
+       and drained and RESET must wait for it. ``drain_*`` and ``reset_*``
+       allow no frame, placement or CQE of the old connection after the reset.
      - ``qperr_*`` compare opcode and length only of WQEs posted after the
        error. ``error_storm`` does not
-       take a snapshot.
+       take a snapshot. No read was held across the error before
+       ``drain_*``, and no transfer across a reset before ``reset_*``.
    * - Pool exhaustion
      - ``qps_pool_exhaustion``
      - POOL drops counted per class, no deadlock, every block back.
@@ -3153,7 +3372,8 @@ in flight. A first try with 120 WRITEs on each of 4 QPs stopped at 16 per QP.
 ``axi_reads_64`` runs 128 QP pairs both ways with WRITEs, WRITEs with immediate,
 SENDs and 32 READ streams, host latency of 900 to 1,000 cycles, and counts at
 each host model the ARIDs between their AR handshake and their last R beat. At
-least one side must reach 64. It fails (case B1).
+least one side must reach 64. a receives no SENDs in this load, so its receive
+WQE fetches stay idle and 60 is its ceiling.
 
 ``cq_overflow_irq`` is ``cq_overflow`` with the interrupt of the small CQ
 (8 entries) enabled at a moderation count of 4 and ``IRQ_ENABLE`` set to
@@ -3202,9 +3422,9 @@ under a second of processor time each.
      - 40,358
      - 11
    * - ``axi_reads_64``
-     - Fails, listed (case B1). At most 60 ARIDs open at a and 57 at b
-     - 152,496
-     - 40
+     - Pass. At most 64 ARIDs open at b, first at cycle 45,723, and 60 at a
+     - 170,720
+     - 33
    * - ``cq_overflow_irq``
      - Pass. ``irq_cq`` rose 75 cycles after the first CQE's write
        response, ``irq_err`` 34 cycles after the ring was full
@@ -3224,7 +3444,7 @@ under a second of processor time each.
      - 72,357
      - 20
 
-Together the RTL runs add 149 processor-seconds to the suite.
+Together the RTL runs add 142 processor-seconds to the suite.
 
 Not covered yet
 ---------------

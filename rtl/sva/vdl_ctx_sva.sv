@@ -2,10 +2,11 @@
 /* verilator lint_off SYNCASYNCNET */  // rst_n is sampled here only to disable the assertions
 module vdl_ctx_sva #(
     parameter QPN_W = 10,
-    parameter OP_W  = 4,
+    parameter OP_W = 4,
     parameter ARG_W = 256,
     parameter TAG_W = 8,
-    parameter ST_W  = 4
+    parameter ST_W = 4,
+    parameter [OP_W-1:0] OP_RX_REQ = 4'h4
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -61,7 +62,13 @@ module vdl_ctx_sva #(
     input logic             nak_pending_s5,
     input logic             ack_pending_s5,
     input logic             bitmap_s5,
-    input logic             round_open_s5
+    input logic             round_open_s5,
+    input logic             check_valid,
+    input logic             check_sampled,
+    input logic             check_busy,
+    input logic [ OP_W-1:0] op_s5,
+    input logic             ok_s5,
+    input logic [      8:0] end_sum_s5
 );
 
   // Reset
@@ -157,6 +164,25 @@ module vdl_ctx_sva #(
       drain_qpn
   ));
 
+  // A drained QP is put forward only after vdl_mpt showed no page-list read of it, and the
+  // QP asked about holds while the answer is taken
+  a_drain_checked :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      valid[9]
+  ) |-> $past(
+      check_sampled && !check_busy
+  ));
+
+  a_drain_query_held :
+  assert property (@(posedge clk) disable iff (!rst_n) check_valid && $past(
+      check_valid
+  ) |-> $stable(
+      drain_qpn
+  ));
+
+  c_drain_deferred :
+  cover property (@(posedge clk) disable iff (!rst_n) check_sampled && check_busy);
+
   // Pipeline
   a_one_response :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rsp_valid));
@@ -203,6 +229,14 @@ module vdl_ctx_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) valid_s5 && bitmap_s5 && round_open_s5 |->
                    in_flight_s5 != '0);
 
+  // Message ends are counted only by an accepted receive op, which is the op that moves EPSN
+  a_end_count_rx :
+  assert property (@(posedge clk) disable iff (!rst_n) end_sum_s5 != '0 |-> valid_s5 &&
+                   op_s5 == OP_RX_REQ && ok_s5);
+
+  c_end_count :
+  cover property (@(posedge clk) disable iff (!rst_n) end_sum_s5 > 9'd1);
+
   c_round_open :
   cover property (@(posedge clk) valid_s5 && bitmap_s5 && round_open_s5);
 
@@ -210,10 +244,11 @@ endmodule
 
 bind vdl_ctx vdl_ctx_sva #(
     .QPN_W(VDL_QPN_W),
-    .OP_W (VDL_OP_W),
+    .OP_W(VDL_OP_W),
     .ARG_W(VDL_CTX_ARG_W),
     .TAG_W(VDL_TAG_W),
-    .ST_W (VDL_ST_W)
+    .ST_W(VDL_ST_W),
+    .OP_RX_REQ(VDL_OP_RX_REQ)
 ) u_vdl_ctx_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -298,5 +333,11 @@ bind vdl_ctx vdl_ctx_sva #(
     .nak_pending_s5(entry_s5[VDL_CX_NAK_PENDING_LSB]),
     .ack_pending_s5(entry_s5[VDL_CX_ACK_PENDING_LSB]),
     .bitmap_s5(entry_s5[VDL_CX_LOSS_MODE_LSB+:VDL_CX_LOSS_MODE_W] == VDL_LOSS_BITMAP),
-    .round_open_s5(entry_s5[VDL_CX_ROUND_OPEN_LSB])
+    .round_open_s5(entry_s5[VDL_CX_ROUND_OPEN_LSB]),
+    .check_valid(check_valid),
+    .check_sampled(check_sampled),
+    .check_busy(check_busy),
+    .op_s5(op_s5),
+    .ok_s5(ok_s5),
+    .end_sum_s5(end_sum_s5)
 );
