@@ -24,8 +24,8 @@ for block in "$@"; do
     file == 2 && /^extraction / { value["extraction"] = $2 }
     file == 2 && /^(setup|hold) slack (WC|BC) \(ps\) / { value[$1 "_" $3] = $5 }
     file == 2 && /^crossing (clk to tck|tck to clk) (WC|BC) \(ps\) / {
-      if ($6 !~ /^-?[0-9.]+$/) untimed = 1
-      else if (crossing == "" || $6 + 0 < crossing + 0) crossing = $6
+      if ($7 !~ /^-?[0-9.]+$/) untimed = 1
+      else if (crossing == "" || $7 + 0 < crossing + 0) crossing = $7
     }
     file == 2 && /^(pass|fail)$/ { result = $1 }
     file == 2 && !/^(opens|drc violations|extraction|(setup|hold) slack (WC|BC) \(ps\)|crossing (clk to tck|tck to clk) (WC|BC) \(ps\)) / && !/^(pass|fail)$/ {
