@@ -1121,12 +1121,13 @@ rises only once ``qpn`` already matches ``qpn_reg``, so the bus has been stable 
 ``tck`` cycle when the request rises, and it stays put until the request falls. For example, an
 Update-DR of QPN 0x2A5 loads ``qpn_reg`` at one ``tck`` edge, ``qpn`` at the next and the
 request at the one after. The core samples ``qpn`` on the first ``clk`` edge at which the
-synchronized request is high. In the other direction, the core writes the snapshot data on the edge that raises the
-acknowledge and leaves it alone until the next request. The TAP loads it at Capture-DR only after
-the synchronized acknowledge has been seen.
+synchronized request is high. In the other direction, the core writes the snapshot data on the
+edge that raises the acknowledge and leaves it alone until the next request. The TAP loads it at
+Capture-DR only after the synchronized acknowledge has been seen.
 
 Both buses therefore need only to settle before the synchronized request or acknowledge is seen
 on the other side. ``syn/constraints.sdc`` bounds every path between the clocks to one core
-period, so layout times these paths instead of dropping them. ``a_snap_qpn_stable`` in the
-``vdl_obs`` checker asserts that the QPN bus is stable from one ``tck`` cycle before the request
-rises until it falls.
+period, so layout times these paths instead of dropping them. In the routed ``vdl_obs`` the
+worst of them meets the bound by 2,388 ps at the slow corner (``make pnr PNR_BLOCK=obs``).
+``a_snap_qpn_stable`` in the ``vdl_obs`` checker asserts that the QPN bus is stable from one
+``tck`` cycle before the request rises until it falls.
