@@ -259,7 +259,8 @@ uint32_t Model::modify_qp(Qp& qp, const std::array<uint32_t, 32>& a) {
 
   if (to != from || (mask & VDL_MQ_STATE)) {
     if (to == kReset) {
-      // Protocol state is cleared, PSNs included; the PSN group sets them again on the way up
+      // Protocol state is cleared, PSNs and both rings' indices included, and the old WQEs are forgotten.
+      // The PSN group sets the PSNs again on the way up, and the rings start again at index 0.
       QpConfig keep = qp.config;
       keep.send_psn = keep.recv_psn = 0;
       size_t held = qp.read_jobs.size();

@@ -66,10 +66,18 @@ bool Host::init(const HostConfig& config) {
 }
 
 vdl::CommandResult Host::command(uint32_t code, const std::map<int, uint32_t>& args) {
+  stage(args);
+  return issue(code);
+}
+
+void Host::stage(const std::map<int, uint32_t>& args) {
   for (auto& [index, value] : args) {
     endpoint.reg_write(VDL_REG_CMD_ARG(index), value);
     staged_[index] = value;
   }
+}
+
+vdl::CommandResult Host::issue(uint32_t code) {
   endpoint.reg_write(VDL_REG_CMD, code);
   vdl::CommandResult result;
   uint32_t status = 0;
@@ -209,7 +217,15 @@ uint32_t Host::modify_state(uint32_t qpn, uint32_t state) {
   } else if ((r.results[0] & 7) != state) {
     VDL_ERROR("side %d QP %u reads state %u after a move to %u", side, qpn, r.results[0] & 7, state);
   }
+
+  if (r.status == VDL_CST_OK && state == VDL_QPS_RESET) forget_rings(qpn);
   return r.status;
+}
+
+// RESET zeroes both rings' indices, as writing their groups does
+void Host::forget_rings(uint32_t qpn) {
+  sq_[qpn] = Ring();
+  rq_[qpn] = Ring();
 }
 
 // The staging words keep their value between commands, so only changed words are written

@@ -61,6 +61,9 @@ class Host {
 
   bool init(const HostConfig& config);
   vdl::CommandResult command(uint32_t code, const std::map<int, uint32_t>& args);
+  // The two halves of command, for a test that needs the command write at a chosen cycle
+  void stage(const std::map<int, uint32_t>& args);
+  vdl::CommandResult issue(uint32_t code);
 
   void create_cq(int cq, int log, uint32_t mod_count = 1, uint32_t mod_time = 0, bool irq_enable = false);
   Buffer create_region(uint64_t length, uint32_t pd, uint32_t rights, bool page_2m, uint64_t va_offset,
@@ -70,6 +73,8 @@ class Host {
   // Setup of many QPs, writing only the staging words whose value changes
   bool setup_qps(std::vector<vdl::QpConfig>& configs);
   uint32_t modify_state(uint32_t qpn, uint32_t state);
+  // Both rings back to index 0, as after an accepted move to RESET
+  void forget_rings(uint32_t qpn);
   vdl::CommandResult query(uint32_t qpn);
   // QUERY_QP result word 0 alone (state, cause, drained), for sweeps over many QPs
   uint32_t query_state(uint32_t qpn);

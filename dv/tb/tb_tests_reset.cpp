@@ -124,6 +124,40 @@ void expect_unchanged(Bench& b, int side, const Buffer& region, uint64_t va, uin
     b.board.expect_bytes(side, s.phys, b.endpoint[side]->memory().read(s.phys, s.length));
 }
 
+// MODIFY_QP words that take a QP from RESET to INIT, writing the groups in mask
+std::map<int, uint32_t> setup_words(const vdl::QpConfig& c, uint32_t mask) {
+  std::map<int, uint32_t> words = {{VDL_MQ_ARG_QPN, c.qpn}, {VDL_MQ_ARG_MASK, mask}, {VDL_MQ_ARG_STATE, VDL_QPS_INIT}};
+  if (mask & VDL_MQ_PATH) {
+    words[VDL_MQ_ARG_DMAC_LO] = uint32_t(c.dst_mac);
+    words[VDL_MQ_ARG_DMAC_HI] = uint32_t(c.dst_mac >> 32);
+    words[VDL_MQ_ARG_DEST_IP] = c.dst_ip;
+    words[VDL_MQ_ARG_SRC_PORT] = c.src_port;
+    words[VDL_MQ_ARG_REMOTE_QPN] = c.remote_qpn;
+  }
+  if (mask & VDL_MQ_SQ) {
+    words[VDL_MQ_ARG_SQ_BASE_LO] = uint32_t(c.sq_base);
+    words[VDL_MQ_ARG_SQ_BASE_HI] = uint32_t(c.sq_base >> 32);
+    words[VDL_MQ_ARG_SQ_LOG] = uint32_t(c.sq_log);
+  }
+  if (mask & VDL_MQ_RQ) {
+    words[VDL_MQ_ARG_RQ_BASE_LO] = uint32_t(c.rq_base);
+    words[VDL_MQ_ARG_RQ_BASE_HI] = uint32_t(c.rq_base >> 32);
+    words[VDL_MQ_ARG_RQ_LOG] = uint32_t(c.rq_log);
+  }
+  if (mask & VDL_MQ_BASIC) {
+    words[VDL_MQ_ARG_BASIC] = VDL_MQ_BASIC_WORD(c.mtu_code, c.cls, c.send_cq, c.recv_cq, c.pool_cap);
+    words[VDL_MQ_ARG_PD] = c.pd;
+  }
+  if (mask & VDL_MQ_LOSS)
+    words[VDL_MQ_ARG_LOSS] = VDL_MQ_LOSS_WORD(c.loss_mode, c.dupack_threshold, c.retry_limit, c.rnr_limit, c.rnr_delay);
+  if (mask & VDL_MQ_ACK) words[VDL_MQ_ARG_ACK] = VDL_MQ_ACK_WORD(c.ack_count, c.ack_time);
+  if (mask & VDL_MQ_PSN) {
+    words[VDL_MQ_ARG_SEND_PSN] = c.send_psn;
+    words[VDL_MQ_ARG_RECV_PSN] = c.recv_psn;
+  }
+  return words;
+}
+
 // A QP pair on new QPNs with the settings of the bench's pair. b's QP goes to RTS and a's to
 // state, where INIT is reached by a setup command of its own because the driver's goes to RTR.
 bool open_pair(Bench& b, Lane& lane, uint32_t qpn_a, uint32_t qpn_b, uint32_t state) {
@@ -143,29 +177,9 @@ bool open_pair(Bench& b, Lane& lane, uint32_t qpn_a, uint32_t qpn_b, uint32_t st
   Host& host = *b.host[0];
   c.sq_base = fresh_pages(64ull << c.sq_log);
   c.rq_base = fresh_pages(32ull << c.rq_log);
-  vdl::CommandResult r = host.command(
-      VDL_CMD_MODIFY_QP,
-      {{VDL_MQ_ARG_QPN, c.qpn},
-       {VDL_MQ_ARG_MASK, VDL_MQ_STATE | VDL_MQ_PATH | VDL_MQ_SQ | VDL_MQ_RQ | VDL_MQ_BASIC | VDL_MQ_LOSS |
-                             VDL_MQ_ACK | VDL_MQ_PSN},
-       {VDL_MQ_ARG_STATE, VDL_QPS_INIT},
-       {VDL_MQ_ARG_DMAC_LO, uint32_t(c.dst_mac)},
-       {VDL_MQ_ARG_DMAC_HI, uint32_t(c.dst_mac >> 32)},
-       {VDL_MQ_ARG_DEST_IP, c.dst_ip},
-       {VDL_MQ_ARG_SRC_PORT, c.src_port},
-       {VDL_MQ_ARG_REMOTE_QPN, c.remote_qpn},
-       {VDL_MQ_ARG_SQ_BASE_LO, uint32_t(c.sq_base)},
-       {VDL_MQ_ARG_SQ_BASE_HI, uint32_t(c.sq_base >> 32)},
-       {VDL_MQ_ARG_SQ_LOG, uint32_t(c.sq_log)},
-       {VDL_MQ_ARG_RQ_BASE_LO, uint32_t(c.rq_base)},
-       {VDL_MQ_ARG_RQ_BASE_HI, uint32_t(c.rq_base >> 32)},
-       {VDL_MQ_ARG_RQ_LOG, uint32_t(c.rq_log)},
-       {VDL_MQ_ARG_BASIC, VDL_MQ_BASIC_WORD(c.mtu_code, c.cls, c.send_cq, c.recv_cq, c.pool_cap)},
-       {VDL_MQ_ARG_PD, c.pd},
-       {VDL_MQ_ARG_LOSS, VDL_MQ_LOSS_WORD(c.loss_mode, c.dupack_threshold, c.retry_limit, c.rnr_limit, c.rnr_delay)},
-       {VDL_MQ_ARG_ACK, VDL_MQ_ACK_WORD(c.ack_count, c.ack_time)},
-       {VDL_MQ_ARG_SEND_PSN, c.send_psn},
-       {VDL_MQ_ARG_RECV_PSN, c.recv_psn}});
+  uint32_t groups = VDL_MQ_STATE | VDL_MQ_PATH | VDL_MQ_SQ | VDL_MQ_RQ | VDL_MQ_BASIC | VDL_MQ_LOSS | VDL_MQ_ACK |
+                    VDL_MQ_PSN;
+  vdl::CommandResult r = host.command(VDL_CMD_MODIFY_QP, setup_words(c, groups));
   if (r.status != VDL_CST_OK || (r.results[0] & 7) != VDL_QPS_INIT) {
     VDL_ERROR("side a MODIFY_QP %u RESET to INIT returned status %u, state %u", c.qpn, r.status, r.results[0] & 7);
     return false;
@@ -203,6 +217,33 @@ bool reconnect(Bench& b, Lane& lane) {
   for (int s = 0; s < 2; s++) lane.qp[s].sq_base = lane.qp[s].rq_base = 0;
   if (b.host[1]->setup_qp(lane.qp[1]) != VDL_CST_OK) return false;
   return b.host[0]->setup_qp(lane.qp[0]) == VDL_CST_OK;
+}
+
+// The same, but a's QP is taken back to INIT with every group except SQ and RQ, so that it keeps
+// its rings and relies on RESET alone to start them again at index 0
+bool reconnect_keeping_rings(Bench& b, Lane& lane) {
+  if (!retire(b, 1, lane.qp[1].qpn)) return false;
+  b.board.reopen(0, lane.qp[0].qpn);
+  lane.qp[0].send_psn = (lane.qp[0].send_psn ^ kFar) & vdl::kPsnMask;
+  lane.qp[1].send_psn = (lane.qp[1].send_psn ^ kFar) & vdl::kPsnMask;
+  lane.qp[0].recv_psn = lane.qp[1].send_psn;
+  lane.qp[1].recv_psn = lane.qp[0].send_psn;
+  lane.qp[1].sq_base = lane.qp[1].rq_base = 0;
+  if (b.host[1]->setup_qp(lane.qp[1]) != VDL_CST_OK) return false;
+
+  vdl::QpConfig& c = lane.qp[0];
+  Host& host = *b.host[0];
+  uint32_t groups = VDL_MQ_STATE | VDL_MQ_PATH | VDL_MQ_BASIC | VDL_MQ_LOSS | VDL_MQ_ACK | VDL_MQ_PSN;
+  vdl::CommandResult r = host.command(VDL_CMD_MODIFY_QP, setup_words(c, groups));
+  if (r.status != VDL_CST_OK || (r.results[0] & 7) != VDL_QPS_INIT) {
+    VDL_ERROR("side a MODIFY_QP %u RESET to INIT without SQ and RQ returned status %u, state %u", c.qpn, r.status,
+              r.results[0] & 7);
+    return false;
+  }
+  host.qps[c.qpn] = c;
+  b.board.track_qp(0, c.qpn, c.remote_qpn, c.send_psn, c.mtu());
+  if (host.modify_state(c.qpn, VDL_QPS_RTR) != VDL_CST_OK) return false;
+  return host.modify_state(c.qpn, VDL_QPS_RTS) == VDL_CST_OK;
 }
 
 // Data frames that a's QP sends are kept until MODIFY_QP to RESET has completed. After that each
@@ -1018,6 +1059,184 @@ bool test_reset_recv_cqe(Bench& b) {
   return ok;
 }
 
+// Rings kept across RESET
+
+// The old send WQEs of a each complete once with FLUSH, in post order, and the old receive WQE
+// with FLUSH and length 0
+void check_old_flushed(const Completions& c, int writes) {
+  std::vector<Cqe> sends, receives;
+  for (const Cqe& e : c.before) (e.opcode < VDL_COP_RECV ? sends : receives).push_back(e);
+  if (sends.size() != size_t(writes) || receives.size() != 1)
+    VDL_ERROR("QP %u of a gave %zu send and %zu receive CQEs before the reset, expected %d FLUSH and 1 FLUSH", c.qpn,
+              sends.size(), receives.size(), writes);
+  for (size_t i = 0; i < sends.size(); i++) {
+    const Cqe& e = sends[i];
+    if (e.opcode != VDL_COP_WRITE || e.status != VDL_ST_FLUSH || e.wqe_index != i)
+      VDL_ERROR("QP %u of a, old WRITE %zu: CQE opcode %u status %u index %u, expected WRITE FLUSH index %zu", c.qpn, i,
+                e.opcode, e.status, e.wqe_index, i);
+  }
+  for (const Cqe& e : receives)
+    if (e.opcode != VDL_COP_RECV || e.status != VDL_ST_FLUSH || e.wqe_index != 0 || e.byte_len != 0)
+      VDL_ERROR("QP %u of a, old receive WQE: CQE opcode %u status %u index %u length %u, expected RECV FLUSH index 0 "
+                "length 0",
+                c.qpn, e.opcode, e.status, e.wqe_index, e.byte_len);
+}
+
+// a's QP in INIT or RTR posts two WRITEs and one receive WQE and goes to RESET. From INIT the host
+// holds the ring reads, and with from=error the QP goes to ERROR instead and drains, flushing them
+// all, before the move to RESET. With late_doorbell a third WRITE is posted and its doorbell written
+// gap cycles before the command register. The QP is set up again to RTS with new PSNs but without
+// its SQ and RQ groups, and posts a new WRITE and a new receive WQE, which must both sit at index 0
+// of the same rings. b's SEND must land in the new receive buffer, and the new WRITE must be the
+// only request a sends.
+bool test_reset_without_ring_write(Bench& b) {
+  if (!b.bring_up() || !b.connect(20, 120)) return false;
+  RtlEndpointBase* port = b.rtl(0);
+  uint64_t hold = hold_cycles(b, 8000);
+  uint64_t reset_after = uint64_t(b.opt.num("reset_after", 1000));
+  uint64_t gap = uint64_t(b.opt.num("gap", 0));
+  bool late_doorbell = b.opt.num("late_doorbell", 0) != 0;
+  uint32_t length = uint32_t(b.opt.num("length", 2000));
+  uint32_t new_write = uint32_t(b.opt.num("new_write", 2500));
+  uint32_t send_length = uint32_t(b.opt.num("new_send", 1000));
+  std::string from = b.opt.str("from", "init");
+  if (from != "init" && from != "rtr" && from != "error") VDL_ERROR("--from is init, rtr or error, not %s", from.c_str());
+  bool via_error = from == "error";
+  int old_writes = late_doorbell ? 3 : 2;
+  Lane lane;
+  if (!open_pair(b, lane, 5, 9, from == "rtr" ? VDL_QPS_RTR : VDL_QPS_INIT)) return false;
+  uint32_t qpn = lane.qp[0].qpn, peer = lane.qp[1].qpn;
+  uint32_t mtu = lane.qp[0].mtu();
+  Host& host = *b.host[0];
+  b.drops_expected |= 1u << vdl::kDropQpState;
+  if (via_error) b.board.allow_error(0, qpn);
+
+  Buffer src = source_region(b, 0, old_writes * length + new_write + 4096, VDL_RIGHT_LOCAL_READ);
+  Buffer old_dst = sink_region(b, 1, old_writes * length + 4096, VDL_RIGHT_REMOTE_WRITE | VDL_RIGHT_LOCAL_WRITE);
+  Buffer new_dst = sink_region(b, 1, new_write + 4096, VDL_RIGHT_REMOTE_WRITE | VDL_RIGHT_LOCAL_WRITE);
+  Buffer old_recv = sink_region(b, 0, send_length + 4096, VDL_RIGHT_LOCAL_WRITE);
+  Buffer new_recv = sink_region(b, 0, send_length + 4096, VDL_RIGHT_LOCAL_WRITE);
+  Buffer peer_src = source_region(b, 1, send_length + 4096, VDL_RIGHT_LOCAL_READ);
+  uint64_t sq = lane.qp[0].sq_base, sq_bytes = 64ull << lane.qp[0].sq_log;
+  uint64_t rq = lane.qp[0].rq_base, rq_bytes = 32ull << lane.qp[0].rq_log;
+  if (port && hold) {
+    port->slow_reads(sq, sq + sq_bytes, hold);
+    port->slow_reads(rq, rq + rq_bytes, hold);
+  }
+
+  Watch w;
+  w.remote_qpn = peer;
+  watch(b, w);
+  Completions c;
+  c.qpn = qpn;
+  collect(b, c);
+
+  // Old WQEs, expected only as flushes
+  post_receive(b, lane, old_recv, old_recv.va, send_length + 64, send_length, via_error);
+  host.ring_rq(qpn);
+  for (int i = 0; i < 2; i++)
+    post_one(b, lane, 0,
+             wqe(VDL_WOP_WRITE, length, src, src.va + uint64_t(i) * length, &old_dst, old_dst.va + uint64_t(i) * length));
+  b.world->run(reset_after);
+
+  // The move, its words staged first so that the third doorbell lies exactly gap cycles ahead of
+  // the command register write
+  uint32_t target = via_error ? VDL_QPS_ERROR : VDL_QPS_RESET;
+  host.stage({{VDL_MQ_ARG_QPN, qpn}, {VDL_MQ_ARG_MASK, VDL_MQ_STATE}, {VDL_MQ_ARG_STATE, target}});
+  if (late_doorbell) {
+    post_one(b, lane, 0, wqe(VDL_WOP_WRITE, length, src, src.va + 2ull * length, &old_dst, old_dst.va + 2ull * length));
+    b.world->run(gap);
+  }
+  uint64_t command_at = b.world->cycle;
+  vdl::CommandResult r = host.issue(VDL_CMD_MODIFY_QP);
+  uint64_t command_cycles = b.world->cycle - command_at;
+  if (r.status != VDL_CST_OK || (r.results[0] & 7) != target) {
+    VDL_ERROR("MODIFY_QP %u of a from %s to state %u returned status %u, state %u", qpn, from.c_str(), target, r.status,
+              r.results[0] & 7);
+    return false;
+  }
+
+  // From ERROR, RESET once drained and every flush polled
+  if (via_error) {
+    if (!wait_drained(b, 0, qpn)) return false;
+    bool polled = b.world->run_until(
+        [&] { return !b.board.outstanding(0, qpn, false) && !b.board.outstanding(0, qpn, true); }, 20000,
+        "the flush completions of a");
+    if (!polled) return false;
+    command_at = b.world->cycle;
+    if (host.modify_state(qpn, VDL_QPS_RESET) != VDL_CST_OK) return false;
+    command_cycles = b.world->cycle - command_at;
+  } else {
+    host.forget_rings(qpn);
+  }
+  arm(b, w);
+  host.poll();
+  c.reset_done = true;
+  if (via_error)
+    check_old_flushed(c, old_writes);
+  else if (!c.before.empty())
+    VDL_ERROR("QP %u of a gave %zu CQEs before the reset", qpn, c.before.size());
+  if (!w.before.empty())
+    VDL_ERROR("QP %u of a sent %s before the reset", qpn, w.before.front().describe().c_str());
+
+  // Same rings, new PSNs
+  if (!reconnect_keeping_rings(b, lane)) return false;
+  if (lane.qp[0].sq_base != sq || lane.qp[0].rq_base != rq)
+    VDL_ERROR("QP %u of a moved its rings across the reset", qpn);
+  uint32_t psn = lane.qp[0].send_psn;
+  w.allowed.push_back(allow_write(psn, new_write, mtu, new_dst, new_dst.va));
+
+  // New receive WQE and WRITE at index 0, then b's SEND
+  uint16_t recv_index = post_receive(b, lane, new_recv, new_recv.va, send_length + 64, send_length, true);
+  host.ring_rq(qpn);
+  uint64_t write_va = src.va + uint64_t(old_writes) * length;
+  uint16_t write_index = post_one(b, lane, 0, wqe(VDL_WOP_WRITE, new_write, src, write_va, &new_dst, new_dst.va));
+  if (recv_index != 0 || write_index != 0)
+    VDL_ERROR("the driver posted the new receive WQE at %u and the new WRITE at %u, expected 0 for both", recv_index,
+              write_index);
+  post_one(b, lane, 1, wqe(VDL_WOP_SEND, send_length, peer_src, peer_src.va));
+  bool ok = settle(b, "new WRITE of a and SEND of b");
+
+  // Completions
+  std::vector<Cqe> sends, receives;
+  for (const Cqe& e : c.after) (e.opcode < VDL_COP_RECV ? sends : receives).push_back(e);
+  if (sends.size() != 1 || receives.size() != 1)
+    VDL_ERROR("QP %u of a gave %zu send and %zu receive CQEs after the reset, expected one of each", qpn, sends.size(),
+              receives.size());
+  for (const Cqe& e : sends)
+    if (e.opcode != VDL_COP_WRITE || e.status != VDL_ST_OK || e.wqe_index != 0 || e.byte_len != new_write)
+      VDL_ERROR("QP %u of a: send CQE opcode %u status %u index %u length %u, expected WRITE OK index 0 length %u", qpn,
+                e.opcode, e.status, e.wqe_index, e.byte_len, new_write);
+  for (const Cqe& e : receives)
+    if (e.opcode != VDL_COP_RECV || e.status != VDL_ST_OK || e.wqe_index != 0 || e.byte_len != send_length)
+      VDL_ERROR("QP %u of a: receive CQE opcode %u status %u index %u length %u, expected RECV OK index 0 length %u",
+                qpn, e.opcode, e.status, e.wqe_index, e.byte_len, send_length);
+
+  // Memory
+  vdl::Bytes send_data = peer_src.read(b.endpoint[1]->memory(), peer_src.va, send_length);
+  size_t missing = differing(b, 0, new_recv, new_recv.va, send_data);
+  if (missing)
+    VDL_ERROR("%zu of the %u bytes of b's SEND are not in the new receive buffer", missing, send_length);
+  size_t stray = written(b, 0, old_recv, old_recv.va, old_recv.length);
+  if (stray) VDL_ERROR("%zu bytes were written into the old receive buffer", stray);
+  expect_range(b, 0, new_recv, new_recv.va, new_recv.length, {{0, send_data}});
+  expect_range(b, 0, old_recv, old_recv.va, old_recv.length);
+  expect_range(b, 1, new_dst, new_dst.va, new_dst.length,
+               {{0, src.read(b.endpoint[0]->memory(), write_va, new_write)}});
+  expect_range(b, 1, old_dst, old_dst.va, old_dst.length);
+  expect_qp(b, 0, qpn, VDL_QPS_RTS, -1);
+  expect_qp(b, 1, peer, VDL_QPS_RTS, -1);
+  std::string doorbell = late_doorbell ? ", third doorbell " + std::to_string(gap) + " cycles before it" : "";
+  std::string path = via_error ? "ERROR after " + std::to_string(c.before.size()) + " flushes" : from;
+  std::printf("%s: RESET from %s, the move %llu cycles after the old posts%s, RESET took %llu cycles, %zu send and "
+              "%zu receive CQEs after it, %zu bytes of the SEND missing, %zu bytes in the old buffer, %d stray "
+              "frames%s%s\n",
+              b.name.c_str(), path.c_str(), (unsigned long long)reset_after, doorbell.c_str(),
+              (unsigned long long)command_cycles, sends.size(), receives.size(), missing, stray, w.stale,
+              w.stale ? ", first " : "", w.first_stale.c_str());
+  return ok;
+}
+
 }  // namespace
 
 bool run_reset_test(const std::string& test, Bench& b, bool* ok) {
@@ -1042,6 +1261,8 @@ bool run_reset_test(const std::string& test, Bench& b, bool* ok) {
     *ok = test_reset_sq_fetch(b);
   else if (test == "reset_recv_cqe")
     *ok = test_reset_recv_cqe(b);
+  else if (test == "reset_without_ring_write")
+    *ok = test_reset_without_ring_write(b);
   else
     return false;
   return true;
