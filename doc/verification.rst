@@ -175,11 +175,11 @@ Tests named in ``dv/tests/known_issues.txt`` still run. Each row there holds the
 test's name, a pattern in double quotes (an extended regular expression) and the
 reason. A listed test that fails is reported as KNOWN, and not counted as a
 failure, only when the testbench printed its own ``FAIL`` line, every error it
-counted was printed (the log keeps the first 20), and every ``ERROR`` line matches
+counted was printed (the log keeps the first 1,000), and every ``ERROR`` line matches
 the pattern. Any other failure of a listed test fails the run, and so does a pass,
-because the row must then go. For example, ``msn_after_hole`` is known while each
-of its errors is an ACK whose MSN is one short, and a memory mismatch in the same
-run fails it. The vdl_sq unit runner reads its listed cases from the same file and
+because the row must then go. For example, ``axi_reads_64_heavy`` is known while
+each of its errors names the flushed SENDs of b's QPs 845 and 983 or the bytes
+those SENDs left unwritten, and a mismatch anywhere else fails it. The vdl_sq unit runner reads its listed cases from the same file and
 applies the same rule to the ``mismatch`` lines of its benches, which print the
 first 12.
 

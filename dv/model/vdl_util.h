@@ -42,7 +42,7 @@ class Log {
   }
   void error(const char* format, ...) __attribute__((format(printf, 2, 3))) {
     errors_++;
-    if (errors_ > 20) return;
+    if (errors_ > 1000) return;
     va_list args;
     va_start(args, format);
     std::printf("ERROR [%llu] ", (unsigned long long)cycle);

@@ -480,10 +480,16 @@ void expect_new_requests(Bench& b, const NewWork& n) {
 bool settle(Bench& b, const char* what, uint64_t* taken = nullptr) {
   uint64_t start = b.world->cycle;
   uint64_t stall = uint64_t(b.opt.num("stall_limit", 100000));
+  uint64_t limit = uint64_t(b.opt.num("settle_limit", 300000));
   b.board.last_progress = b.world->cycle;
   while (b.board.outstanding_total()) {
     if (b.world->stopped) return false;
     b.world->run(64);
+    if (b.world->cycle - start > limit) {
+      VDL_ERROR("watchdog: %s, %zu WQEs still outstanding after %llu cycles", what, b.board.outstanding_total(),
+                (unsigned long long)limit);
+      return false;
+    }
     if (b.world->cycle - b.board.last_progress > stall) {
       VDL_ERROR("hang: %s, no new data, ACK or completion for %llu cycles (%zu WQEs outstanding)", what,
                 (unsigned long long)stall, b.board.outstanding_total());

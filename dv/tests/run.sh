@@ -183,7 +183,7 @@ for line in "${ordered[@]}"; do model_only "$line" || printf '%s\n' "$line"; don
   xargs -P "$jobs" -I{} bash -c 'run_one {}'
 
 # A listed test is a known issue only when the testbench itself gave the verdict, every error
-# it printed was printed (at most 20 are) and every one matches the listed pattern
+# it printed was printed (at most 1,000 are) and every one matches the listed pattern
 known_failure() {
   local name=$1 log=$2 pattern=${known_pattern[$1]} verdict count printed
   verdict=$(grep -m 1 -E "^FAIL $name \(seed [0-9]+, [0-9]+ errors\)$" "$log") || return 1

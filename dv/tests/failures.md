@@ -1811,3 +1811,24 @@ here after its fix, with its status, so that the test that found it is known.
   0.
 - Status: fixed. A move to RESET marks the QP's parked SENDs and receive WQE
   reads stale in vdl_rxo, and both CE-14 runs pass.
+
+## R2: a QP set up again without a ring write sends the old ring's WQEs (vdl_sq, vdl_rxo or vdl_host)
+
+- Stimulus: `reset_without_ring_write` (seed 887) and its variants `_rtr`,
+  `_error` and `_doorbell_0`, `_1`, `_5`, `_50`. a's QP 5 posts two 2,000-byte
+  WRITEs and one receive WQE (in INIT with the ring reads held, in RTR with
+  nothing held, or in ERROR after drained), moves to RESET, and is set up again
+  to RTS with new PSNs but without its SQ and RQ groups. It then posts one
+  2,500-byte WRITE and one receive WQE, both at index 0, and b sends a
+  1,000-byte SEND.
+- Expected: the old WQEs are gone. The new WRITE is the only request a sends and
+  completes OK at index 0, and b's SEND lands in the new receive buffer.
+- Seen: a sends the old WRITEs (and in the held-read runs READ requests built
+  from unwritten ring slots) under the new PSNs, 417 to 8,400 cycles after
+  MODIFY_QP to RESET completed, with CQEs at indices 1 and up. b's SEND goes to
+  the old receive buffer or is missing, and both QPs end in ERROR. In the
+  `_error` run a keeps fetching the whole ring and completing its slots until
+  the testbench's cycle watchdog stops the run. Every `_model` twin passes.
+- Suspect: the ring indices are set to zero only by a write of the SQ or RQ
+  group, not by a move to RESET.
+- Status: open, a design fault. Listed in `dv/tests/known_issues.txt`.
