@@ -640,8 +640,8 @@ executed. Once the command has completed, none of them completes and nothing of
 them is used, placed or sent, on this connection or on the one the QP is later
 set up for. The command stays BUSY until every CQE of the QP already on its
 way to a CQ has been written, and a receive CQE of the QP not yet taken then is
-dropped. The ring indices are kept through RESET, so a ring starts again at
-index zero only when its group is written.
+dropped. A move to RESET sets both rings' producer and consumer indices to
+zero, as writing the SQ or RQ group does.
 
 Any state may also move to ERROR by MODIFY_QP. A QP enters ERROR on its own on a
 retry or RNR limit, a NAK for remote access or invalid request, a local

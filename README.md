@@ -62,6 +62,14 @@ What runs in this build, as exercised by `make test`:
   sent for an ahead packet that found no pool block. A retransmission that an ACK covers while
   it waits for its payload is dropped in `vdl_sq`, so at most three covered PSNs start on the
   line later than 23 cycles after the ACK's last beat (`ack_mid_goback_*`).
+- MODIFY_QP to RESET ends the connection. Drained rises only once the QP's payload reads of
+  granted packets, READ-response payload reads and page-list line reads have returned and its
+  last frames have reached `vdl_txb`, and receive WQE reads, parked SENDs, completion records,
+  SQ fetches and translations of the old connection that are still in flight are marked and
+  dropped. The command stays BUSY until the QP's CQEs on their way are written, and a receive
+  CQE not yet taken is dropped (`drain_*`, `reset_rwqe_read`, `reset_sq_fetch_*`,
+  `reset_recv_cqe`, `ce12_*`, `ce14_*`). The ring indices are not yet cleared by RESET itself
+  (see Known issues).
 - 1,024 QP contexts in a read-modify-write pipeline with per-QPN hazard detection and forwarding,
   the bitmap pool with per-bank class reservations, the QP state machine with error flush and the
   drained flag. Flushed WQEs complete with their own opcode and length, no OK send completion
@@ -93,7 +101,8 @@ What runs in this build, as exercised by `make test`:
   and a receive parser that never stalls the MAC and drops with a counted reason.
 - Scheduler with eight exact, minimum or best-effort classes, deficit round robin among the QPs
   of a class with per-QP deficits charged at the grant, per-QP pacers and the reserved slot for
-  ACKs and for READ responses whose class and QP have deficit. `vdl_sq` prepares a QP's next
+  ACKs and for READ responses whose class and QP have deficit. A class of share 0 is served,
+  one packet at a time, when no class with a share above 0 can send (`share0_*`). `vdl_sq` prepares a QP's next
   packet while its grant waits and grants are admitted by the wire bytes queued, so a QP's
   rate is set by its deficit and not by the loop latency (`qps_mtus_alone`, ten QPs of MTU 256
   to 4,096, and `qps_drr_1024`). The top-level tests run 1 to 1,024 QPs per instance
@@ -218,8 +227,8 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 - Any WRITE_REGION makes every prepared packet stale, whatever its region, so each is
   translated once more. READ responses are now withdrawn and prepared again as well, so a
   responder QP held in RTR no longer holds the command.
-- A READ job of a reset QP is now recognised by the execution it was noted with, so a READ
-  of the QP's next connection is never dropped for it. A source-check failure reported to
+- A READ job of a reset QP is recognised by the execution it was noted with, so a READ of the
+  QP's next connection is never dropped for it. A source-check failure reported to
   the context around the reset is dropped there, because the QP is then in RESET or INIT.
   Only a report still waiting at the context port after software has taken the QP through
   RESET, INIT and RTR again would move the new connection to ERROR.
@@ -262,10 +271,30 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 - Every write uses AWID 0 and at most 16 CQE writes wait for their responses, so once a slow
   write response has 16 CQE writes behind it, the CQEs of every QP wait for it, as the
   specification states (case I1, `completion_isolation`).
-- `axi_reads_64` asks for 64 host reads open at once on either side. In the last CI run, of
-  commit f2e5af7, b reached 64 and a 60, its ceiling in that load because a receives no SENDs,
-  so the test passed. It stays listed (case B1) because it has not run on the RTL changes made
-  after that commit.
+- `axi_reads_64_heavy` (case B2) fails. With 256 QP pairs, SENDs from b to a on every QP and
+  host read latency of 900 to 1,000 cycles, and no loss on the link, a never takes the first
+  SEND of b's QPs 845 and 983, which run into their retry limit and flush their four SENDs, and
+  the run then hangs. The receive WQE read of the waiting SEND is issued some 111,000 cycles
+  after it arrived, and a resend after that read returned still did not move EPSN. We suspect
+  that parked SENDs are picked for their receive WQE read by lowest index, so a SEND parked in
+  a high entry can starve while the receive WQE client's four ARIDs are busy. The cause is not
+  confirmed and the design is not repaired.
+- A move to RESET does not set the ring indices to zero, so a QP set up again without writing
+  its SQ and RQ groups fetches the WQEs that were posted on the old connection and sends them on
+  the new one, against the rule that RESET ends every outstanding WQE. The RTL rows of
+  `reset_without_ring_write*` fail this way and are listed, and their `_model` twins pass.
+  Software that writes both groups when it sets the QP up again is not affected (`reset_*`,
+  `ce12_*`).
+- The first fetch of a new SQ ring waits behind a fetch of the old ring that the host still
+  holds, because the WQE client returns reads in request order (about 19,700 cycles in the
+  `ce12_*_early` runs).
+- A protection failure queued in `vdl_sq_prep` just before an SQ set-up can still reach the
+  context in a window of a few cycles and move the new connection to ERROR.
+- A group whose only classes have share 1 refills 64 bytes per decision, so the line can idle
+  for a few cycles between packets.
+- CE-11 of the lifecycle model is replayed only approximately at the top level, by
+  `drain_pgl_read_receive`, which holds a page-list read of a received WRITE, not of a SEND.
+- The Murphi models leave AXI errors out.
 - The specification names no event that sets REMOTE_SEQUENCE, leaves open
   which frames the packet and byte counters count, and does not state what a payload read
   error leaves on the line, the transport length rules of the LENGTH drop, or whether receive
