@@ -29,9 +29,8 @@ ASAP7, and serves 1,024 queue pairs with a 128-PSN selective-repeat window.
                                           vdl_obs: counters and the JTAG TAP snapshot
 ```
 
-This tree is release 1.0 of vidalia-rdma. `.ci/run` passed on commit f2e5af7, and the last
-RTL change after it passed the runs named under Known issues. What was run and what was not is
-given with each result below.
+This tree is release 1.0 of vidalia-rdma. `.ci/run` passed on commit e26e48e, whose RTL is that
+of the tree. What was run and what was not is given with each result below.
 
 Every unit is described in `doc/microarchitecture.rst`. What is seen at the ports and
 registers is specified in `doc/interface.rst`, and software uses `sw/include/vdl_regs.h`.
@@ -148,8 +147,8 @@ runs only when what it reads has changed since its recorded pass (`formal/proofs
 `dv/mutants/proofs.tsv`). A recorded pass is valid only for identical inputs, because every file
 the proof reads and the prover's version are hashed with SHA-256, and any change runs the proof
 again. `FORMAL_PROVE_ALL=1` and `MUTANT_PROVE_ALL=1` run every proof. The last whole `.ci/run`, of commit
-f2e5af7 from a clean clone with an empty HOME, passed in 56 minutes 45 seconds on this
-eight-core machine while other heavy jobs shared it (see Known issues and Continuous
+e26e48e from a clean clone with an empty HOME, passed in 12 minutes 22 seconds on this
+eight-core machine, with two layouts beside it for the first minutes (see Continuous
 integration in `doc/verification.rst`). The tool
 versions and which tool runs each step are in `tools/README.rst`.
 
@@ -180,10 +179,10 @@ versions and which tool runs each step are in `tools/README.rst`.
 | Eight QPs on cached translations beside one QP whose every page needs a page-list read at 1,000 cycles of host latency | no drop of the eight, their goodput within 2 % of a run without the slow QP | no drop, 35.367 Gb/s alone and 35.343 Gb/s beside it (-0.07 %, worst QP -0.12 %) | `make test` (`rx_isolation`) |
 | The same eight beside three such QPs, each streaming 1 KB WRITEs | as above | no drop, 35.376 Gb/s alone and 35.405 Gb/s beside them (+0.08 %, worst QP +0.15 %) | `make test` (`rx_isolation_three`) |
 | Host port reads open at once under 128 QP pairs both ways, host read latency 900 to 1,000 cycles | 64 on either side | 60 at a, 64 at b | `make test` (`axi_reads_64`) |
-| Top-level tests | all pass or listed | 306 passed, 0 failed; cover points 124 of 124 hit by 205 RTL runs | `make test` |
-| Unit testbenches | all pass or listed | 234 passed, 0 failed in 13 suites, 2 failing as listed known issues (`share_small_mtu_slow`, `share_away_single`) | `make test` |
+| Top-level tests | all pass or listed | 351 passed, 0 failed, 8 failing as listed known issues (`axi_reads_64_heavy` and the seven RTL rows of `reset_without_ring_write*`); cover points 124 of 124 hit by 236 RTL runs | `make test` |
+| Unit testbenches | all pass or listed | 252 passed, 0 failed in 13 suites, 2 failing as listed known issues (`share_small_mtu_slow`, `share_away_single`) | `make test` |
 | Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +125 ps estimated before layout, 1,555,132 cells (280,496 registers, 2,180 RAM tiles), 800,683 um2, on the RTL of commit `e4bcceb` | `make synth-top` |
-| Line, branch and cover point coverage of the unit and top-level tests | 90 % each | lines 99.6 % (5,806 of 5,828), branches 98.9 % (2,573 of 2,602), from the data of the test pass itself; cover points as in the top-level row | `make coverage` |
+| Line, branch and cover point coverage of the unit and top-level tests | 90 % each | lines 99.6 % (6,016 of 6,043), branches 98.8 % (2,694 of 2,728), from the data of the test pass itself; cover points as in the top-level row | `make coverage` |
 | Mutants (30 in the table, deliberate test bugs) | every one killed, proved equivalent or waived (at most two) | 20 killed, 8 proved equivalent, 2 waived, each mutant run against its killing test alone | `make mutants` |
 | Synthesis front end on the shipped build | no latch, combinational loop, undriven or multiply driven net | clean, no warnings | `make elab` |
 | Formal proofs and the simulator runs of their properties | all pass | 37 passed (10 proofs and 27 simulator runs); every proof ran on its present inputs before the CI run and is recorded in `formal/proofs.tsv`, so the CI run took its recorded passes | `make formal` |
