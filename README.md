@@ -304,17 +304,9 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 - A READ response that places no payload carries the fence of the write before it, and its QP
   is then woken only once the newest such fence has completed, which can be a write of another
   QP. The `vdl_sq` unit test `cmplq` covers two READs that share one fence number.
-- The last `.ci/run` (commit f2e5af7, clean clone, empty HOME) passed in 56 minutes 45 seconds
-  on this eight-core machine while three layouts, a full-size synthesis and other test runs
-  shared it (load of 15 to 22), so that time is not a measure of CI on its own. The top-level
-  suite now takes about 91 processor-minutes. On an idle machine an earlier tree took 20 minutes
-  42 seconds on eight cores and 67 minutes on two, and lint, elab and test took 18 minutes
-  against an aim of about ten.
-- After that CI run the RTL of `vdl_sq` and `vdl_ctx` changed once more (the per-row sources of
-  stale resends and the covered-resend check, review rows RD-12 and RD-13). For that change the
-  `vdl_sq` and `vdl_ctx` unit suites and 65 top-level runs of the error, protection, region
-  rewrite, loss, target 2 and 3, goodput and `qps_mtus_alone` tests passed, and the gate-level
-  run below is of it. The rest of the suite has not run on it.
+- Lint, elab and test took 10 minutes 13 seconds of the last `.ci/run` on eight cores, near the
+  aim of about ten. A run on two cores was not timed on this tree (an earlier tree took 67
+  minutes there).
 - Layout (`make pnr`) uses changed views of the platform's fakeram7 and fakeregfile macros,
   which `syn/macro_views.py` writes into the build folder with the M4 supply straps moved clear
   of the pin column, because the router cannot reach pins 24 nm from a strap without spacing
@@ -325,10 +317,11 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   disk filled, and its third, of the prepared-row grant loop, stopped in global routing for
   congestion (2,014,588 tracks of overflow, 45 % of the die over capacity). Each class runs four
   searches over the 1,024 QP bits, so every ready bit reaches 32 search trees across the die,
-  and the RTL must cut that wiring before the unit can be laid out. Several rows are of older
-  commits than the final RTL (the table in `syn/README.rst` names each): `vdl_sq_issue`,
-  `vdl_sq_retx`, `vdl_sq_main` and `vdl_sq_prep` predate the last changes of the grant loop or
-  of RD-12, and `vdl_rxp` and `vdl_host` are of a commit the table does not record. A
+  and the RTL must cut that wiring before the unit can be laid out. Every unit but `vdl_sched` and the parts of
+  `vdl_sq` is laid out on the RTL of the tree with the present constraints. The seven parts of
+  `vdl_sq` were not laid out again after the drain and set-up repairs and the new constraints,
+  so their rows are of older commits (the table in `syn/README.rst` names each), and `make gls`
+  and `make synth-top` were not run on the present RTL. A
   layout of `vdl_sq_issue` on commit f2e5af7 (180,286 cells with the prepared rows) also passed,
   with setup slack of 56.5 ps at WC and 493.1 ps at BC and hold slack of 35.7 and 22.9 ps, but
   its routed netlist was not proved and its row still gives the layout of commit 35cd196. Large
