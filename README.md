@@ -304,7 +304,7 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 - A READ response that places no payload carries the fence of the write before it, and its QP
   is then woken only once the newest such fence has completed, which can be a write of another
   QP. The `vdl_sq` unit test `cmplq` covers two READs that share one fence number.
-- Lint, elab and test took 10 minutes 13 seconds of the last `.ci/run` on eight cores, near the
+- Lint, elab and test took 9 minutes 39 seconds of the last `.ci/run` on eight cores, near the
   aim of about ten. A run on two cores was not timed on this tree (an earlier tree took 67
   minutes there).
 - Layout (`make pnr`) uses changed views of the platform's fakeram7 and fakeregfile macros,
