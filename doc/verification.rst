@@ -1576,16 +1576,13 @@ runs between the instances.
      - Pass. In duplicate-ACK mode b gives four answers, one of PSN p with the
        SEND SACKed and MSN 0.
    * - ce12_fetch_new_ring_early_init, _early_rtr
-     - Fail, listed (case C1). The new WQEs are posted 18,746 cycles before the
-       held read can return. Nothing leaves after the reset, nothing completes
-       for 100,000 cycles, and QP 5 ends in ERROR with cause 6.
+     - Pass (case C1). The new ring's first fetch waits about 19,700 cycles
+       behind the held fetch of the old ring, because WQE reads return in
+       request order.
    * - ce12_fetch_new_ring_late_init, _late_rtr
-     - Fail, listed (case C1). The old 2,000-byte WRITE leaves at the new PSN
-       about 19,300 cycles after the reset and completes as new WQE 0, and the
-       new WQEs never complete.
+     - Pass (case C1).
    * - ce14_send_waiting_at_reset
-     - Fails, listed (case C2). The new SEND is written into A, and B stays
-       empty while its CQE says OK, index 0, length 500.
+     - Passes (case C2).
    * - ce14_send_waiting_pgl
      - Passes.
 
