@@ -1682,6 +1682,12 @@ Requests that meet
      - The doorbell is applied in the order the two AXI-Lite writes completed. If
        the QP is in ERROR when the doorbell's WQEs are fetched, they complete with
        FLUSH.
+   * - A doorbell and a MODIFY_QP to RESET for the same QP
+     - The doorbell is applied in the order the two AXI-Lite writes completed. A
+       doorbell written before the command is cleared by the move. A doorbell
+       written while the command is BUSY waits, with its write response, until the
+       command has completed, and then counts from index zero. Later AXI-Lite
+       writes wait behind it.
    * - A snapshot and live traffic
      - The snapshot sees the state between two updates, never half of one.
    * - Two messages of one QP in one window writing overlapping memory
