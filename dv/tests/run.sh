@@ -8,7 +8,6 @@ out=${OUT:-build/tests}
 jobs=${JOBS:-$(nproc)}
 coverage=${COVERAGE:-0}
 limit=${TEST_TIMEOUT:-1800}
-mkdir -p "$tb" "$out"
 
 shared=(dv/tb/tb_main.cpp dv/tb/tb_tests.cpp dv/tb/tb_tests_qps.cpp dv/tb/tb_tests_prot.cpp
   dv/tb/tb_tests_readloss.cpp dv/tb/tb_tap.cpp dv/tb/tb_bench.cpp dv/tb/tb_world.cpp dv/tb/tb_link.cpp
@@ -25,6 +24,12 @@ done
 # Test list: name, seed, arguments
 # ONLY selects tests by a regular expression on their names
 mapfile -t lines < <(grep -v '^\s*#' dv/tests/tests.txt | grep -v '^\s*$' | grep -E "^(${ONLY:-.*})\s")
+if [ ${#lines[@]} -eq 0 ]; then
+  echo "no test matches ONLY=${ONLY:-}"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+mkdir -p "$tb" "$out"
 model_only() { [[ " $* " == *" --a=model "* && " $* " == *" --b=model "* ]]; }
 need_model=0
 need_rtl=0
