@@ -14,7 +14,7 @@ all: lint test
 
 # Every CI stage as .ci/run runs it, without the package install
 ci:
-	bash .ci/run --no-install
+	BUILD=$(BUILD) bash .ci/run --no-install
 
 # Lint the shipped build with both open front ends
 lint:
@@ -23,24 +23,24 @@ lint:
 
 # Unit and top-level tests, with COVERAGE=1 also writing coverage data
 test:
-	bash dv/run_all.sh
+	BUILD=$(BUILD) bash dv/run_all.sh
 
 # Line, branch and cover point coverage of the unit and top-level tests. With
 # COVERAGE_REUSE=1 it only reports the data of the last COVERAGE=1 make test.
 coverage:
-	bash dv/coverage.sh
+	BUILD=$(BUILD) bash dv/coverage.sh
 
 # Formal proofs and the simulator runs of their concurrent forms
 formal:
-	bash formal/run.sh
+	BUILD=$(BUILD) bash formal/run.sh
 
 # Protocol models, outside CI
 model:
-	bash model/run.sh
+	BUILD=$(BUILD) bash model/run.sh
 
 # Planted faults, each on a copy of the design
 mutants:
-	python3 dv/mutants/run.py
+	BUILD=$(BUILD) python3 dv/mutants/run.py
 
 clean:
 	rm -rf $(BUILD)

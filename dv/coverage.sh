@@ -3,8 +3,10 @@
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
-out=build/coverage
-tests=build/tests
+BUILD=$(realpath -m "${BUILD:-build}")
+export BUILD
+out=$BUILD/coverage
+tests=${OUT:-$BUILD/tests}
 status=0
 
 for tool in verilator_coverage python3; do
@@ -18,8 +20,8 @@ done
 # CI collects the data in its test pass and sets COVERAGE_REUSE=1, so that nothing is
 # simulated twice. Alone, the whole suite runs here once with coverage on.
 if [ "${COVERAGE_REUSE:-0}" != 1 ]; then
-  COVERAGE=1 bash dv/run_all.sh > build/coverage_tests.log 2>&1
-  tail -n 1 build/coverage_tests.log
+  COVERAGE=1 bash dv/run_all.sh > "$BUILD/coverage_tests.log" 2>&1
+  tail -n 1 "$BUILD/coverage_tests.log"
 fi
 if [ ! -f "$out/whole_run.txt" ]; then
   echo "no coverage data of a whole test run in $out, which COVERAGE=1 make test writes"

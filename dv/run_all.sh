@@ -4,14 +4,17 @@ set -uo pipefail
 cd "$(dirname "$0")/.."
 
 jobs=${JOBS:-$(nproc)}
-logs=build/logs
+BUILD=$(realpath -m "${BUILD:-build}")
+export BUILD
+logs=$BUILD/logs
+tests=${OUT:-$BUILD/tests}
 mkdir -p "$logs"
 rm -f "$logs"/*.status "$logs"/*.times "$logs"/*.log
 
 # With COVERAGE=1 the same runs write their coverage data, each unit into its own folder and
-# the top-level tests into build/tests. The stamp tells make coverage that the data are whole.
+# the top-level tests into the tests folder. The stamp tells make coverage that the data are whole.
 coverage=${COVERAGE:-0}
-coverage_dir=$PWD/build/coverage
+coverage_dir=$BUILD/coverage
 if [ "$coverage" = 1 ]; then
   rm -rf "$coverage_dir"
   mkdir -p "$coverage_dir/unit"
@@ -21,7 +24,7 @@ total_pass=0
 total_fail=0
 status=0
 
-# One suite: its output and exit code go to build/logs
+# One suite: its output and exit code go to the logs folder
 run_suite() {
   local name=$1 script=$2 suite_jobs=$3 niceness=$4
   local start=$SECONDS data=
@@ -114,7 +117,7 @@ if [ "$coverage" = 1 ]; then
       whole=0
     fi
   done
-  [ -f build/tests/coverage.dat ] || { echo "the top-level tests wrote no coverage data"; whole=0; }
+  [ -f "$tests/coverage.dat" ] || { echo "the top-level tests wrote no coverage data"; whole=0; }
   [ -n "${ONLY:-}" ] && { echo "ONLY is set, so the coverage data are not of the whole suite"; whole=0; }
   if [ "$whole" = 1 ]; then
     echo "whole suite, $(git rev-parse HEAD 2> /dev/null || echo "no revision")" > "$coverage_dir/whole_run.txt"

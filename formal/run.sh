@@ -3,7 +3,9 @@
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
-out=$root/build/formal
+cd "$root" || exit 1
+build=$(realpath -m "${BUILD:-build}")
+out=$build/formal
 jobs=${FORMAL_JOBS:-$(nproc)}
 limit=${FORMAL_TIMEOUT:-900}
 
@@ -50,7 +52,7 @@ proof_digest() {
   } | sha256sum | cut -d' ' -f1
 }
 
-# One proof: its result line goes to build/formal/NAME.result
+# One proof: its result line goes to NAME.result in the output folder
 run_one() {
   local name=$1 folder=$2 file=$3 task=$4
   local dir=$out/$name
@@ -112,7 +114,7 @@ export root out limit recorded
 
 # The simulator runs of the concurrent forms take one job beside the proofs
 sim_log=$out/sim.txt
-(cd "$root" && FORMAL_SIM_JOBS=1 BUILD=build bash tools/formal_sim.sh) > "$sim_log" 2>&1 &
+(cd "$root" && FORMAL_SIM_JOBS=1 BUILD=$build bash tools/formal_sim.sh) > "$sim_log" 2>&1 &
 sim_pid=$!
 
 printf '%s\n' "${proofs[@]}" |

@@ -4,7 +4,8 @@
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
-out=$root/build/model
+cd "$root" || exit 1
+out=$(realpath -m "${BUILD:-build}")/model
 mkdir -p "$out"
 
 command -v rumur > /dev/null || {

@@ -14,7 +14,8 @@ import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 HERE = os.path.join(ROOT, "dv", "mutants")
-WORK = os.path.join(ROOT, "build", "mutants")
+WORK = os.path.join(os.path.abspath(os.path.join(ROOT, os.environ.get("BUILD", "build"))),
+                    "mutants")
 TIME_LIMIT = int(os.environ.get("MUTANT_TIME_LIMIT", "900"))
 # The proofs take 400 to 500 s alone and about twice that on two loaded cores
 PROOF_LIMIT = int(os.environ.get("MUTANT_PROOF_LIMIT", "2400"))
@@ -81,9 +82,12 @@ def run_one(row, whole_suite=False):
     if not apply_mutant(row, folder):
         return ident, "line gone", "", 0
     start = time.time()
+    # Each copy builds into its own folder, whatever BUILD or OUT the run was given
+    environment = dict(os.environ, JOBS=str(TEST_JOBS), BUILD=os.path.join(folder, "build"))
+    environment.pop("OUT", None)
     process = subprocess.Popen(["bash"] + command, cwd=folder, stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, text=True, start_new_session=True,
-                               env=dict(os.environ, JOBS=str(TEST_JOBS)))
+                               env=environment)
     try:
         log, _ = process.communicate(timeout=TIME_LIMIT)
     except subprocess.TimeoutExpired:

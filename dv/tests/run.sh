@@ -3,8 +3,9 @@
 set -u
 cd "$(dirname "$0")/../.."
 root=$PWD
-tb=build/tb
-out=${OUT:-build/tests}
+build=$(realpath -m "${BUILD:-build}")
+tb=$build/tb
+out=${OUT:-$build/tests}
 jobs=${JOBS:-$(nproc)}
 coverage=${COVERAGE:-0}
 limit=${TEST_TIMEOUT:-1800}
@@ -58,7 +59,7 @@ printf '%s\n' "${shared[@]}" dv/tb/tb_no_rtl.cpp |
   xargs -P "$jobs" -I{} bash -c 'compile_one {}' >"$tb/harness_build.log" 2>&1 ||
   echo "harness build failed, see $tb/harness_build.log"
 shared_objects=()
-for source in "${shared[@]}"; do shared_objects+=("$root/$objects/$(basename "${source%.cpp}").o"); done
+for source in "${shared[@]}"; do shared_objects+=("$objects/$(basename "${source%.cpp}").o"); done
 
 # Model-only testbench, for tests that run the reference model at both ends
 model_bin=$tb/vdl_model_tb

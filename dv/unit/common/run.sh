@@ -2,7 +2,7 @@
 # Build and run the common-library unit tests from the repository root
 set -u
 
-out=build/common
+out=$(realpath -m "${BUILD:-build}")/common
 mkdir -p "$out"
 coverage=()
 [ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc)

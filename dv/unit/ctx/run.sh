@@ -3,7 +3,7 @@
 set -uo pipefail
 
 cd "$(dirname "$0")/../../.."
-build=build/ctx
+build=$(realpath -m "${BUILD:-build}")/ctx
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$build"
 coverage=()
@@ -22,7 +22,7 @@ sed -n -E \
 verilator --cc --exe --build -j "$jobs" --assert -Wno-fatal "${coverage[@]}" -Wno-lint -Wno-style \
   -O2 -CFLAGS "-std=c++17" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
   -Irtl/include -f rtl/common.f -f rtl/ctx/ctx.f -f rtl/sva/common_sva.f -f rtl/sva/ctx_sva.f \
-  --top-module vdl_ctx -CFLAGS "-I$(pwd)/$build" \
+  --top-module vdl_ctx -CFLAGS "-I$build" \
   --Mdir "$build/obj" -o tb_ctx dv/unit/ctx/tb_ctx.cpp > "$build/build.log" 2>&1 ||
   { tail -40 "$build/build.log"; echo "0 passed, 1 failed"; exit 1; }
 

@@ -2,7 +2,7 @@
 # Build and run the vdl_dma unit testbench from the repository root (case names as arguments run those alone)
 set -u
 
-out=build/dma
+out=$(realpath -m "${BUILD:-build}")/dma
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$out"
 coverage=()

@@ -2,7 +2,7 @@
 # Build and run the vdl_host unit testbench from the repository root (case names as arguments run those alone)
 set -u
 
-out=build/host
+out=$(realpath -m "${BUILD:-build}")/host
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$out"
 coverage=()

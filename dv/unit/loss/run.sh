@@ -3,7 +3,7 @@
 set -uo pipefail
 
 cd "$(dirname "$0")/../../.."
-build=build/loss
+build=$(realpath -m "${BUILD:-build}")/loss
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$build"
 coverage=()
@@ -25,7 +25,7 @@ if [[ -f rtl/sva/loss_sva.f ]]; then sva=(-f rtl/sva/common_sva.f -f rtl/sva/los
 verilator --cc --exe --build -j "$jobs" --assert -Wno-fatal "${coverage[@]}" -Wno-lint -Wno-style \
   -O2 -CFLAGS "-std=c++17" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
   -Irtl/include -f rtl/common.f -f rtl/loss/loss.f "${sva[@]}" \
-  --top-module vdl_loss -CFLAGS "-I$(pwd)/$build" \
+  --top-module vdl_loss -CFLAGS "-I$build" \
   --Mdir "$build/obj" -o tb_loss dv/unit/loss/tb_loss.cpp > "$build/build.log" 2>&1 ||
   { tail -40 "$build/build.log"; echo "0 passed, 1 failed"; exit 1; }
 

@@ -3,7 +3,7 @@
 # Names as arguments run those alone: cases of tb_obs, tap_paths or openocd_snapshot.
 set -u
 
-out=build/obs
+out=$(realpath -m "${BUILD:-build}")/obs
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$out"
 coverage=()

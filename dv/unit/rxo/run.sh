@@ -2,7 +2,7 @@
 # Build the vdl_rxo testbench and run its scenarios from the repository root (names as arguments run those alone)
 set -u
 
-out=build/rxo
+out=$(realpath -m "${BUILD:-build}")/rxo
 mkdir -p "$out"
 coverage=()
 [ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc dv/unit/coverage_trees.vlt)

@@ -2,7 +2,7 @@
 # Build and run the vdl_rxp unit tests from the repository root (test names as arguments run those alone)
 set -u
 
-out=build/rxp
+out=$(realpath -m "${BUILD:-build}")/rxp
 mkdir -p "$out"
 coverage=()
 [ "${COVERAGE:-0}" = 1 ] && coverage=(-f dv/unit/coverage.vc dv/unit/coverage_trees.vlt)

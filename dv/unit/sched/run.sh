@@ -2,7 +2,7 @@
 # Build and run the vdl_sched unit tests from the repository root (test names as arguments run those alone)
 set -u
 
-out=build/sched
+out=$(realpath -m "${BUILD:-build}")/sched
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$out"
 coverage=()

@@ -2,7 +2,7 @@
 # Build and run the vdl_sq unit tests from the repository root (test names as arguments run those alone)
 set -u
 
-out=build/sq
+out=$(realpath -m "${BUILD:-build}")/sq
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$out"
 coverage=()
@@ -128,15 +128,15 @@ build_sq() {
   fi
   local share_flags=()
   if [ "$main" = tb_sq_share ]; then
-    share_flags=(-CFLAGS "-I$root/$out/sched_obj" -LDFLAGS "$root/$out/sched_obj/libVsched.a")
+    share_flags=(-CFLAGS "-I$out/sched_obj" -LDFLAGS "$out/sched_obj/libVsched.a")
   fi
   "${verilate[@]}" --prefix Vdut "${coverage[@]}" -f rtl/sq/sq.f "${sva[@]}" \
     --top-module vdl_sq --Mdir "$out/obj" -o "$main" "${share_flags[@]}" \
     "dv/unit/sq/$main.cpp" || return 1
   for bench in "${benches[@]:1}"; do
     if [ "$bench" = tb_sq_share ]; then
-      link "$out/obj" Vdut "$main" "$bench" BENCH_CPPFLAGS="-I$root/$out/sched_obj" \
-        BENCH_LIBS="$root/$out/sched_obj/libVsched.a" || return 1
+      link "$out/obj" Vdut "$main" "$bench" BENCH_CPPFLAGS="-I$out/sched_obj" \
+        BENCH_LIBS="$out/sched_obj/libVsched.a" || return 1
     else
       link "$out/obj" Vdut "$main" "$bench" || return 1
     fi

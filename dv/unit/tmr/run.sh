@@ -3,7 +3,7 @@
 set -uo pipefail
 
 cd "$(dirname "$0")/../../.."
-build=build/tmr
+build=$(realpath -m "${BUILD:-build}")/tmr
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$build"
 coverage=()
@@ -25,7 +25,7 @@ if [[ -f rtl/sva/tmr_sva.f ]]; then sva=(-f rtl/sva/common_sva.f -f rtl/sva/tmr_
 verilator --cc --exe --build -j "$jobs" --assert -Wno-fatal "${coverage[@]}" -Wno-lint -Wno-style \
   -O2 -CFLAGS "-std=c++17" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
   -Irtl/include -f rtl/common.f -f rtl/tmr/tmr.f "${sva[@]}" \
-  --top-module vdl_tmr -CFLAGS "-I$(pwd)/$build" \
+  --top-module vdl_tmr -CFLAGS "-I$build" \
   --Mdir "$build/obj" -o tb_tmr dv/unit/tmr/tb_tmr.cpp > "$build/build.log" 2>&1 ||
   { tail -40 "$build/build.log"; echo "0 passed, 1 failed"; exit 1; }
 

@@ -2,7 +2,7 @@
 # Build and run the vdl_txb unit tests from the repository root (test names as arguments run those alone)
 set -u
 
-out=build/txb
+out=$(realpath -m "${BUILD:-build}")/txb
 mkdir -p "$out"
 jobs=${JOBS:-$(nproc)}
 coverage=()
