@@ -67,8 +67,8 @@ What runs in this build, as exercised by `make test`:
   SQ fetches and translations of the old connection that are still in flight are marked and
   dropped. The command stays BUSY until the QP's CQEs on their way are written, and a receive
   CQE not yet taken is dropped (`drain_*`, `reset_rwqe_read`, `reset_sq_fetch_*`,
-  `reset_recv_cqe`, `ce12_*`, `ce14_*`). The ring indices are not yet cleared by RESET itself
-  (see Known issues).
+  `reset_recv_cqe`, `ce12_*`, `ce14_*`). RESET itself does not clear the ring indices (see
+  Known issues).
 - 1,024 QP contexts in a read-modify-write pipeline with per-QPN hazard detection and forwarding,
   the bitmap pool with per-bank class reservations, the QP state machine with error flush and the
   drained flag. Flushed WQEs complete with their own opcode and length, no OK send completion
@@ -77,7 +77,7 @@ What runs in this build, as exercised by `make test`:
   FLUSH (`receive_write_error`). A SEND longer than its buffer completes its RECV with
   LOCAL_LENGTH and the requester with a remote invalid-request NAK (`send_too_long`). QPs sent
   to ERROR by every cause while doorbells keep coming complete every WQE (`error_storm*`). A
-  READ response that is no longer awaited, such as a late or duplicated copy, is never placed
+  READ response that is not awaited, such as a late or duplicated copy, is never placed
   (`read_late_copy_*`).
 - Host side: AXI-Lite registers and commands, doorbell FIFOs, 64 completion queues with fenced
   CQE writes, ring indexes masked to each ring's size, overflow handling and interrupt
@@ -126,7 +126,7 @@ make lint     # Verilator -Wall and slang on the shipped build
 make elab     # synthesis front end: no latch, loop, undriven or multiply driven net
 make test     # unit testbenches and top-level tests, ending with "N passed, N failed"
 make mutants  # planted faults, each applied to a copy of the RTL
-make model    # Murphi models of the transport and of the context pipeline (outside CI)
+make model    # Murphi models of the messages, the context pipeline and the QP lifecycle (outside CI)
 make coverage # line, branch and cover point coverage of the unit and top-level tests
 make formal   # SymbiYosys proofs and the simulator runs of their properties
 make synth    # synthesis of every unit and the full-size design at the slow corner
@@ -136,7 +136,10 @@ make gls      # gate-level reset check and three top-level tests through the syn
 make ci       # lint, elab, test with coverage, coverage report, formal and mutants
 ```
 
-`make test`, `make coverage`, `make mutants` and `make formal` use every core unless `JOBS=N`
+Every target writes under `build/`, or under the folder that `BUILD=` names. The equivalence
+proofs of the mutants are the exception, because their scripts name their folders, and always
+work in `build/equiv` and `build/formal/m08`. `make test`, `make coverage`, `make mutants` and
+`make formal` use every core unless `JOBS=N`
 (`FORMAL_JOBS=N` for the proofs) says otherwise, and `ONLY='regex'` picks top-level tests by name.
 `make test COVERAGE=1` builds every testbench with line coverage and keeps the data of the same runs,
 and `make coverage` runs that and reports on it. `.ci/run` installs the Debian packages the tests use
@@ -201,11 +204,12 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 - QPs that wait for host reads on the receive path keep at most 12 of the 16 receive slots and 176
   of the 256 buffer slots between them, one QP at most 8 slots, with further packets in a hold
   queue of 32 and dropped as BUFFER_FULL past that, so the other QPs go on (`rx_isolation`,
-  `rx_isolation_three`, `hold_three`). `rx_isolation_three` and the unit case `hold_three` also
-  pass on the design before the shared cap, so no test yet reaches the case the cap removes. The
-  slow QPs of `rx_isolation_three` get 19.21 Gb/s against 26.18 Gb/s before the change, which we
-  put down to the smaller share of line reads and waiting slots, not measured apart. A QP whose first request starts to wait is not held to that
-  cap, so each QP that starts to wait once it is reached takes one slot more. The waiting QPs'
+  `rx_isolation_three`, `hold_three`). No test reaches the case that the shared cap removes,
+  because `rx_isolation_three` and the unit case `hold_three` pass with or without it. The slow
+  QPs of `rx_isolation_three` get 19.21 Gb/s together, against 26.18 Gb/s without the cap, which
+  we put down to the smaller share of line reads and waiting slots. The two were not measured
+  apart. A QP whose first request starts to wait is not held to that cap, so each QP that
+  starts to wait once it is reached takes one slot more. The waiting QPs'
   packets that cannot be kept are dropped and resent even with no loss on the link (244 of the
   three slow QPs in `rx_isolation_three`). A QP keeps at most 6 of the 8 page-list line reads, so
   a 4 KB stream that misses on every page gets about 6 pages per read latency, some 80 % of the
@@ -220,12 +224,12 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   are dropped and resent (`records_share`).
 - A QP that already holds a READ job may take another only while more than 8 of the 32 are
   free, so with few busy QPs up to 8 jobs can stay idle (`read_jobs_full_long` takes 11 % more
-  cycles than before the rule). While a job-full NAK of a QP is held for a freed job, every
+  cycles than without the rule). While a job-full NAK of a QP is held for a freed job, every
   other ACK or NAK of that QP waits with it. A duplicate READ request refused for want of a job
   is recovered by the requester's RTO.
 - Any WRITE_REGION makes every prepared packet stale, whatever its region, so each is
-  translated once more. READ responses are now withdrawn and prepared again as well, so a
-  responder QP held in RTR no longer holds the command.
+  translated once more. READ responses are withdrawn and prepared again as well, so a
+  responder QP held in RTR does not hold the command back.
 - A READ job of a reset QP is recognised by the execution it was noted with, so a READ of the
   QP's next connection is never dropped for it. A source-check failure reported to
   the context around the reset is dropped there, because the QP is then in RESET or INIT.
@@ -248,25 +252,24 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   payload reads of up to 1,000 cycles, not 50 % (`share_small_mtu_slow`, case S1). A QP that
   catches up on missed rounds can send four 1 KB packets in a row, which at b can fill the
   places shared by QPs that wait for page-list reads, so that another waiting QP's packet is
-  dropped (case S3, seen once with an earlier build, not with the design in the tree).
+  dropped (case S3, not seen with the design in the tree).
 - A resend whose translation fails is ignored once UNA has passed its PSN, but a stale resend
-  prepared again after a region rewrite still reports its failure, and a PSN covered only by a
-  SACK is not recognised, so such a failure can still move a healthy QP to ERROR (review row
-  RD-13). The fixes of RD-12 and RD-13 are checked by `vdl_sq` and `vdl_ctx` unit cases
-  (`retx_refresh`, `retx_covered`, `error_naks`), not yet by a top-level test.
+  prepared again after a region rewrite reports its failure, and a PSN covered only by a
+  SACK is not recognised, so such a failure can move a healthy QP to ERROR (review row
+  RD-13). The rules of RD-12 and RD-13 are checked by `vdl_sq` and `vdl_ctx` unit cases
+  (`retx_refresh`, `retx_covered`, `error_naks`) and by no top-level test.
 - A READ response waits while an earlier report of its QP is at the context, so that a copy
   right behind its original is judged after UNA has moved. This costs a context round trip
-  per response of one QP. At 4 KB MTU `read_goodput` is unchanged, and READs at small MTUs
-  were not measured.
+  per response of one QP. `read_goodput` reaches 96.63 Gb/s at 4 KB MTU with it, and READs at
+  small MTUs were not measured.
 - In duplicate-ACK mode a lost resend is brought back only by the RTO, which also resends the
   PSNs still in flight, and the duplicate ACKs sent before its copy arrived then start a second
   recovery that resends UNA once more, as the specification asks. So each lost resend costs six
   to twelve more resends, and the figure of `loss_target_dupack` mostly counts how many resends
-  the link drops. The test once drew its losses frame by frame, so the count moved with the design's
-  timing and the figure rose from 1.005 to 1.167. It now draws them per PSN and copy and gave
-  1.048, and 1.000 once packets were prepared ahead (case R1). In timeout mode every RTO
-  resends the PSNs in flight from UNA on, and with grants admitted by bytes more of them are
-  in flight, so `loss_target_timeout` resends 20.045 per dropped packet where it resent 12.662.
+  the link drops. The test draws its losses per PSN and copy, not frame by frame, so that the
+  count does not move with the design's timing (case R1). In timeout mode every RTO resends the
+  PSNs in flight from UNA on, and with grants admitted by bytes many of them are in flight, so
+  `loss_target_timeout` resends 20.045 per dropped packet.
 - Every write uses AWID 0 and at most 16 CQE writes wait for their responses, so once a slow
   write response has 16 CQE writes behind it, the CQEs of every QP wait for it, as the
   specification states (case I1, `completion_isolation`).
@@ -287,7 +290,7 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 - The first fetch of a new SQ ring waits behind a fetch of the old ring that the host still
   holds, because the WQE client returns reads in request order (about 19,700 cycles in the
   `ce12_*_early` runs).
-- A protection failure queued in `vdl_sq_prep` just before an SQ set-up can still reach the
+- A protection failure queued in `vdl_sq_prep` just before an SQ set-up can reach the
   context in a window of a few cycles and move the new connection to ERROR.
 - A group whose only classes have share 1 refills 64 bytes per decision, so the line can idle
   for a few cycles between packets.
@@ -353,7 +356,7 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 | `rtl/sva/` | bound SystemVerilog checkers, `rtl/sva/sva.f` |
 | `dv/` | unit testbenches, the two-instance C++ testbench, reference model, mutants |
 | `doc/` | specification, microarchitecture, design review, verification plan |
-| `model/` | Murphi models of the transport and of the context pipeline |
+| `model/` | Murphi models of the transport messages, the context pipeline and the QP lifecycle |
 | `syn/` | constraints and layout settings |
 | `sw/include/` | register header for software |
 | `tools/` | make include and scripts for the team's synthesis and simulation tools |
