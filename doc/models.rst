@@ -1,15 +1,16 @@
 Protocol models
 ===============
 
-We checked the transport's message rules and the context pipeline with two Murphi
-models before the RTL of ``vdl_ctx`` and ``vdl_loss`` was written. The message
-model (``model/msg.m``) plays one requester QP against one responder QP over
-links that lose, duplicate and reorder packets. The pipeline model
-(``model/ctx_pipe.m``) steps the ``vdl_ctx`` read-modify-write pipeline cycle by
-cycle, with a bitmap pool shared by two QPs. The lifecycle model
-(``model/reset.m``) follows one QP through ERROR or RESET and a second set-up
-while DMA transfers of its first connection are still in flight. All three are
-written for rumur and run by ``make model``, which is not part of CI.
+We check the transport's message rules, the context pipeline and the QP
+lifecycle with three Murphi models. The message model (``model/msg.m``) plays one
+requester QP against one responder QP over links that lose, duplicate and reorder
+packets. The pipeline model (``model/ctx_pipe.m``) steps the ``vdl_ctx``
+read-modify-write pipeline cycle by cycle, with a bitmap pool shared by two QPs.
+The message and pipeline models were checked before the RTL of ``vdl_ctx`` and
+``vdl_loss`` was written. The lifecycle model (``model/reset.m``) follows one QP
+through ERROR or RESET and a second set-up while DMA transfers of its first
+connection are still in flight. All three are written for rumur and run by
+``make model``, which is not part of CI.
 
 Each model has one constant per design rule that it checks, true in the design.
 Setting one to false must give a counterexample, and each counterexample is kept
@@ -508,59 +509,36 @@ What it leaves out
 Running the models
 ------------------
 
-``make model`` runs ``bash model/run.sh``. The script copies each model into
-``build/model``, sets its constants, translates it with rumur, compiles the
-verifier with ``cc -O2 -mcx16`` and runs it. It prints the states explored and
-the wall time of each run, and exits non-zero when a model fails to build or
-finds an error. The message model is checked as four runs, one per start choice.
-Every run is single-threaded and runs alone, so its time can be held against the
-five-minute limit. A failed run leaves its trace in ``build/model/<run>.log``.
+``make model`` runs ``bash model/run.sh`` with the build folder (``BUILD``,
+``build`` by default). The script copies each model into ``model`` under that
+folder, sets its constants, translates it with rumur, compiles the verifier with
+``cc -O2 -mcx16`` and runs it. It prints the states explored and the wall time of
+each run, and exits non-zero when a model fails to build or finds an error. The
+message model is checked as four runs, one per start choice, and the pipeline and
+lifecycle models as one run each. Every run is single-threaded and runs alone, so
+its time can be held against the five-minute limit. A failed run leaves its trace
+in ``model/<run>.log`` under the build folder.
 
 ``bash model/run.sh variants`` builds each model once per design rule with that
 rule switched off, and passes only if every build finds its counterexample.
 
 The figures below are from one run of ``make model`` on the 8-core build
-machine while other jobs were running (load average between 10 and 18), so the
-times vary from run to run. It took 5 min 18 s in all, builds included.
+machine while other jobs were running (load average between 3 and 18), so the
+times vary from run to run. It took 8 min 19 s in all, builds included, and
+printed the following.
 
-.. list-table:: Results of make model
-   :header-rows: 1
+.. code-block:: text
 
-   * - Model
-     - Run
-     - States
-     - Wall time
-     - Result
-   * - Message
-     - duplicate ACK
-     - 2,867,709
-     - 128 s
-     - pass
-   * - Message
-     - bitmap
-     - 1,285,238
-     - 52 s
-     - pass
-   * - Message
-     - timeout
-     - 858,887
-     - 33 s
-     - pass
-   * - Message
-     - timeout with retry limit
-     - 1,054,804
-     - 37 s
-     - pass
-   * - Pipeline
-     - with transmit ops
-     - 468,280
-     - 48 s
-     - pass
-   * - Lifecycle
-     - two connections
-     - 1,804
-     - under 0.1 s
-     - pass
+   msg_dup_ack           2867709 states    137.4 s
+   msg_bitmap            1285238 states     75.0 s
+   msg_timeout            858887 states     75.1 s
+   msg_retry_limit       1054804 states     76.7 s
+   ctx_pipe               468280 states     90.9 s
+   reset                    1804 states      0.0 s
+
+The ``msg_`` lines are the four runs of the message model, ``ctx_pipe`` is the
+pipeline model with transmit ops and ``reset`` the lifecycle model with two
+connections. Every run passed, and the lifecycle run took under 0.1 s.
 
 ``bash model/run.sh variants`` took 1 min 47 s, and every build gave its
 counterexample. Built on one thread and run one at a time, the variants stop

@@ -189,7 +189,7 @@ versions and which tool runs each step are in `tools/README.rst`.
 | Mutants (30 in the table, deliberate test bugs) | every one killed, proved equivalent or waived (at most two) | 20 killed, 8 proved equivalent, 2 waived, each mutant run against its killing test alone | `make mutants` |
 | Synthesis front end on the shipped build | no latch, combinational loop, undriven or multiply driven net | clean, no warnings | `make elab` |
 | Formal proofs and the simulator runs of their properties | all pass | 37 passed (10 proofs and 27 simulator runs); every proof ran on its present inputs before the CI run and is recorded in `formal/proofs.tsv`, so the CI run took its recorded passes | `make formal` |
-| Murphi models | under 5 minutes each | message model runs duplicate ACK 291 s (2.87 M states), bitmap 65 s (1.29 M), timeout 70 s (0.86 M) and retry limit 81 s (1.05 M), pipeline model with transmit ops and one pool block 62 s (0.47 M), all on one thread and passing | `make model` |
+| Murphi models | under 5 minutes each | message model runs duplicate ACK 137 s (2.87 M states), bitmap 75 s (1.29 M), timeout 75 s (0.86 M) and retry limit 77 s (1.05 M), pipeline model with transmit ops and one pool block 91 s (0.47 M), lifecycle model with two connections under 0.1 s (1,804 states), all on one thread and passing | `make model` |
 
 Per-unit synthesis figures are in `syn/README.rst`, the test plan and cover points in
 `doc/verification.rst`, the proofs in `doc/formal.rst` and the model results in
