@@ -139,13 +139,16 @@ These are checked in every run, whatever the test.
 Running the tests
 -----------------
 
-``dv/tests/run.sh`` builds the testbenches into ``build/tb``, runs every line of
-``dv/tests/tests.txt`` in parallel, and prints one line per test followed by
-``N passed, N failed``. It exits non-zero on any failure. ``ONLY`` selects tests
-by a regular expression on their names, ``JOBS`` sets the number of parallel
+``dv/tests/run.sh`` builds the testbenches into ``tb`` under the build folder
+(``BUILD``, ``build`` by default), runs every line of ``dv/tests/tests.txt`` in
+parallel, and prints one line per test followed by ``N passed, N failed``. It
+exits non-zero on any failure. ``ONLY`` selects tests by a regular expression
+that must match a whole test name, and an ``ONLY`` that selects no test fails the
+run with "no test matches ONLY=...". ``JOBS`` sets the number of parallel
 compiles and tests (all cores by default), and ``OUT`` the folder for the logs
-(``build/tests`` by default). Each test leaves its log, capture and cover counts
-there, and its log ends with its wall time and its processor time.
+(``tests`` under the build folder by default). Each test leaves its log, capture
+and cover counts there, and its log ends with its wall time and its processor
+time. The paths below are those of the default build folder.
 
 The harness and the reference model are compiled once, in parallel, into
 ``build/tb/obj``, and the model-only testbench and the RTL testbench link the
@@ -1219,7 +1222,8 @@ yet written to host memory.
        a region of its own whose every line of page list is read on demand, so
        that the waiting QPs together reach the shared cap of the receive path.
 
-The results on the present RTL, with JOBS=2, are below.
+The results on the present RTL are below. The first three rows are from
+``ONLY='qps_mtus_alone|qps_mtu256_one|qps_mtu256_two' JOBS=2 bash dv/tests/run.sh``.
 
 .. list-table::
    :header-rows: 1
@@ -1228,17 +1232,15 @@ The results on the present RTL, with JOBS=2, are below.
    * - Run
      - Result
    * - qps_mtus_alone (seed 491)
-     - Fails, listed as a known issue (case S1). Jain's index, the worst QP and
-       the port's load are in the README (Measured results). Every QP sends
-       between 493,132 and 495,482 wire bytes in the window, 1,269 frames at MTU
-       256 and 117 at MTU 4,096, so the bytes are shared evenly and only the
-       port's load misses its bound.
+     - Passes. Jain's index, the worst QP and the port's load are in the README
+       (Measured results). Every QP sends between 648,054 and 655,650 wire bytes
+       in the window, 1,663 frames each at MTU 256 and 154 or 155 at MTU 4,096.
    * - qps_mtu256_one (seed 492)
      - The packet rate and the wire rate are in the README. The payload comes to
-       24.57 Gb/s.
+       40.36 Gb/s.
    * - qps_mtu256_two (seed 493)
-     - 17.40 and 17.42 packets per 1,000 cycles (also in the README), 13.68 and
-       13.70 Gb/s of payload, 20.85 and 20.87 Gb/s on the wire.
+     - 26.12 and 26.14 packets per 1,000 cycles (also in the README), 20.54 and
+       20.56 Gb/s of payload, 31.29 and 31.32 Gb/s on the wire.
    * - rx_isolation (seed 495)
      - Passes, with the goodput of the eight alone and beside the slow QP as in
        the README (Measured results). b drops no frame of the eight. The slow
@@ -1263,13 +1265,19 @@ The results on the present RTL, with JOBS=2, are below.
        got 26.18 Gb/s before the cap, which we put down to the smaller share of
        line reads and waiting slots without having measured the two apart.
 
-One QP of MTU 256 alone reaches 37 Gb/s on the wire, nearly four times the tenth
-of the line it is owed in ``qps_mtus_alone``, so its own packet loop does not
-hold it back there. With the next packet prepared ahead, grants admitted by bytes
-and the class wait of the scheduler (case S1), the ten QPs share the bytes evenly
-and the port is 99.8 % busy. The runs
-took 80 s (``qps_mtus_alone``), 25 s (``qps_mtu256_one``), 92 s
-(``rx_isolation``) and 88 s (``rx_isolation_three``) of processor time.
+One QP of MTU 256 alone reaches 61 Gb/s on the wire, six times the tenth of the
+line it is owed in ``qps_mtus_alone``, so its own packet loop does not hold it
+back there. With the next packet prepared ahead, grants admitted by bytes and
+the class wait of the scheduler (case S1), the ten QPs share the bytes evenly
+and the port is 99.8 % busy. ``qps_mtus_alone`` and ``qps_mtu256_one`` took 49 s
+and 14 s of processor time in the run above, and ``rx_isolation`` and
+``rx_isolation_three`` took 92 s and 88 s in their own run.
+
+Case S1 stays open in the ``vdl_sq`` unit bench, whose case
+``share_small_mtu_slow`` is listed in ``dv/tests/known_issues.txt``. There a
+class of one 256-byte and one 4,096-byte QP beside eight 4,096-byte QPs at the
+same share, with payload reads of up to 1,000 cycles, gets 38.9 % of the bytes
+instead of 50 %, and the line is 85.5 % busy.
 
 Scheduling beside a slow class and translation of waiting packets
 -----------------------------------------------------------------
@@ -1488,6 +1496,20 @@ stream can start a frame and then wait for its payload.
        and must never appear after that. The only later receive CQE is that of
        b's 800-byte SEND on the new ring (OK, index 0, length 800), whose data
        lands exactly.
+   * - reset_without_ring_write, _rtr, _error, _doorbell_0, _doorbell_1,
+       _doorbell_5, _doorbell_50, each with a ``_model`` run
+     - QP 5 posts two 2,000-byte WRITEs and one receive WQE and moves to RESET,
+       from INIT with its ring reads held, from RTR right after the doorbells
+       with nothing held (``_rtr``), or from ERROR once drained (``_error``),
+       where every old WQE must first complete once with FLUSH. The
+       ``_doorbell`` runs post a third WRITE and write its doorbell 0, 1, 5 or
+       50 cycles ahead of the command register. The QP is then set up again to
+       RTS with new PSNs but without writes of its SQ and RQ groups, so both
+       rings start again at index 0. It posts one 2,500-byte WRITE and one
+       receive WQE there, and b sends a 1,000-byte SEND. The new WRITE must be
+       the only request a sends and complete OK at index 0, b's SEND must land
+       in the new receive buffer, and no old WQE may be sent or completed once
+       the command has completed.
 
 The hold lengths, the delays before each move and the message sizes are ours.
 They keep the held transfer open well past the move. In ``drain_payload_read``
@@ -1495,9 +1517,13 @@ and ``drain_pgl_read_send`` the peer stays on the old connection for 1,000
 cycles after the reset, so that it takes what left before it.
 
 Every run of this section and of the share-0 and message-count tests passes on the
-present RTL (``ONLY='share0_.*|msn_.*|drain_.*|reset_.*' bash dv/tests/run.sh``).
-Each RTL run failed on the design before the repairs of ``vdl_sq``, ``vdl_rxo``,
-``vdl_mpt``, ``vdl_host``, ``vdl_ctx`` and ``vdl_sched`` for the defect it names,
+present RTL (``ONLY='share0_.*|msn_.*|drain_.*|reset_.*' bash dv/tests/run.sh``),
+except the seven RTL runs of ``reset_without_ring_write``. They fail and are
+listed in ``dv/tests/known_issues.txt`` (case R2), because a move to RESET does
+not set the ring indices to zero, so a sends the old ring's WQEs under the new
+PSNs. Their ``_model`` runs pass. Each other RTL run failed on the design
+before the repairs of ``vdl_sq``, ``vdl_rxo``, ``vdl_mpt``, ``vdl_host``,
+``vdl_ctx`` and ``vdl_sched`` for the defect it names,
 except ``drain_pgl_read_send``, which the earlier design already passed. In
 ``drain_pgl_read_send`` RESET is refused until the held read can have returned.
 ``share0_be_beside`` keeps a's port 100.1 % busy, with 59.9 % of the line for the
@@ -1590,7 +1616,8 @@ Unit testbenches
 ----------------
 
 Each unit with a testbench of its own has a ``run.sh`` in ``dv/unit/<unit>``, run
-from the repository root. It builds the unit's model under Verilator with
+from the repository root, which works in ``<unit>`` under the build folder
+(``BUILD``, ``build`` by default). It builds the unit's model under Verilator with
 ``--assert`` and the unit's bound checkers, runs the tests at most ``JOBS`` at a
 time, prints each test's result and ends with ``N passed, N failed``. Test names
 given as arguments run those tests alone and build only the models they need,
@@ -1924,9 +1951,10 @@ Mutants
 ``dv/mutants/mutants.tsv``. A row gives the unit, the RTL line, its old and new
 text and the test that kills the fault, as a unit script and a test name
 (``dv/unit/sq/run.sh go_back_una``). For each row the script copies ``rtl``,
-``dv`` and ``sw`` to ``build/mutants/<id>``, rewrites the line there and runs that
-one test, which builds the one model it needs. A failing test kills the mutant,
-and so does the test's own cycle watchdog, since it fails the test. A mutant
+``dv`` and ``sw`` to ``mutants/<id>`` under the build folder, rewrites the line
+there and runs that one test with ``BUILD`` set to the copy's own ``build``
+folder, so the test builds the one model it needs there. A failing test kills
+the mutant, and so does the test's own cycle watchdog, since it fails the test. A mutant
 that does not build, a test name the suite does not know, a run without a
 result line and a run past the wall-clock limit of 900 s
 (``MUTANT_TIME_LIMIT``) are failures of the run, never kills. The build logs are
@@ -2032,8 +2060,8 @@ three ways, and each proof file states which.
 
 The four proofs added last (M14, M15, M17 and M30) were first run row by row
 with ``python3 dv/mutants/run.py <id>``, one at a time: M14 in 87 s, M15 in
-221 s, M17 in 205 s and M30 in 85 s. A whole ``make mutants`` then gave 20
-killed, 7 proved equivalent, 2 waived and one known issue, M08.
+221 s, M17 in 205 s and M30 in 85 s. ``dv/mutants/known_issues.tsv`` lists no
+mutant, since M08 is proved as well.
 
 M08 is proved by a Yosys equivalence run of its own (``formal/m08/run.sh``),
 because the partitioned proof could not close the scanner partition by induction. A
@@ -3029,8 +3057,7 @@ that now closes it. The tests added for this table are described after it.
    * - A slot the chosen QP cannot use goes to the next eligible QP
      - ``qps_share_away_single``, ``qps_mtus_alone``
      - The other class keeps the line busy.
-     - ``qps_mtus_alone`` fails (case S1). The hand-over in the same cycle is
-       not visible at the ports.
+     - The hand-over in the same cycle is not visible at the ports.
    * - Deficit round robin within a class, token-bucket pacer per QP
      - ``qps_drr_1024``, ``qps_drr_reads``, ``qps_kinds``
      - Jain's index and every QP within two quanta of the class average, the
