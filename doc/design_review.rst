@@ -111,7 +111,7 @@ test marked *planned* is not in the suite yet.
      - A READ response takes the reserved slot only while its class has deficit,
        and is charged to its class.
      - ``vdl_sched`` unit tests ``fair`` and ``read_deficit``; the target 2 run
-       with READs ``qps_target2_reads``, a known issue
+       with READs ``qps_target2_reads``
    * - DR-10
      - A 1 MB WRITE with 4 KB pages misses the translation cache on every packet
        at both ends, so goodput falls far below 95 Gb/s.
