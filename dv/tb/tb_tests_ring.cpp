@@ -275,14 +275,14 @@ uint64_t now(Bench& b, int side) {
 
 // Doorbells while the move is BUSY
 
-// a's QP 5 in RTR has two receive WQEs and, unless only the RQ is rung, one WRITE that RTR never
-// sends. b's SEND lands in receive WQE 0, and the host holds the write response of its CQE. Once that
-// CQE's burst is out, MODIFY_QP to RESET is written, so the command stays BUSY for the hold. While it
-// is BUSY the SQ doorbell of two new WRITEs and the RQ doorbell of one new receive WQE, both from
-// index 0, are written, and then the SQ doorbell of a WRITE of the bench's QP 20. Each write response
-// must come after the held CQE's response with the command done. Set up again without its SQ and RQ
-// groups, QP 5 must send exactly the two new WRITEs, complete them at indices 0 and 1, and take b's
-// next SEND into the new receive WQE 0.
+// a's QP 5 in RTR has two receive WQEs and, unless only the RQ is rung, one shorter WRITE that RTR
+// never sends. b's SEND lands in receive WQE 0, and the host holds the write response of its CQE.
+// Once that CQE's burst is out, MODIFY_QP to RESET is written, so the command stays BUSY for the
+// hold. While it is BUSY the SQ doorbell of two new WRITEs and the RQ doorbell of one new receive
+// WQE, both from index 0, are written, and then the SQ doorbell of a WRITE of the bench's QP 20.
+// Each write response must come after the held CQE's response with the command done. Set up again
+// without its SQ and RQ groups, QP 5 must send exactly the two new WRITEs, complete them at indices
+// 0 and 1, and take b's next SEND into the new receive WQE 0.
 bool test_doorbell_busy(Bench& b) {
   if (!b.bring_up() || !b.connect(20, 120)) return false;
   RtlEndpointBase* port = b.rtl(0);
@@ -295,7 +295,7 @@ bool test_doorbell_busy(Bench& b) {
   uint32_t write_length = uint32_t(b.opt.num("new_write", 1500));
   uint32_t send_length = uint32_t(b.opt.num("new_send", 800));
   int writes = ring_sq ? 2 : 0;
-  uint32_t other_length = 700;
+  uint32_t old_write = 1200, other_length = 700;
 
   Lane other;
   other.qp[0] = b.qp[0];
@@ -310,7 +310,7 @@ bool test_doorbell_busy(Bench& b) {
   Buffer old_recv = sink_region(b, 0, 2048, VDL_RIGHT_LOCAL_WRITE);
   Buffer new_recv = sink_region(b, 0, send_length + 1024, VDL_RIGHT_LOCAL_WRITE);
   Buffer src = source_region(b, 0, 3 * write_length + other_length + 4096);
-  Buffer old_dst = sink_region(b, 1, write_length + 1024, VDL_RIGHT_REMOTE_WRITE | VDL_RIGHT_LOCAL_WRITE);
+  Buffer old_dst = sink_region(b, 1, old_write + 1024, VDL_RIGHT_REMOTE_WRITE | VDL_RIGHT_LOCAL_WRITE);
   Buffer dst = sink_region(b, 1, 2 * write_length + 1024, VDL_RIGHT_REMOTE_WRITE | VDL_RIGHT_LOCAL_WRITE);
   Buffer other_dst = sink_region(b, 1, other_length + 1024, VDL_RIGHT_REMOTE_WRITE | VDL_RIGHT_LOCAL_WRITE);
   Buffer peer_src = source_region(b, 1, old_length + send_length + 4096);
@@ -340,7 +340,7 @@ bool test_doorbell_busy(Bench& b) {
   expect_receive(b, qa, 0, 0, old_recv, old_recv.va, old_length);
   host.ring_rq(qpn);
   if (ring_sq) {
-    host.post_send(qpn, write_wqe(write_length, src, src.va + 2ull * write_length, old_dst, old_dst.va));
+    host.post_send(qpn, write_wqe(old_write, src, src.va + 2ull * write_length, old_dst, old_dst.va));
     host.ring_sq(qpn);
   }
   host.stage({{VDL_MQ_ARG_QPN, qpn}, {VDL_MQ_ARG_MASK, VDL_MQ_STATE}, {VDL_MQ_ARG_STATE, VDL_QPS_RESET}});
