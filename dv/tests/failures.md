@@ -1832,3 +1832,37 @@ here after its fix, with its status, so that the test that found it is known.
 - Suspect: the ring indices are set to zero only by a write of the SQ or RQ
   group, not by a move to RESET.
 - Status: open, a design fault. Listed in `dv/tests/known_issues.txt`.
+
+## R2, doorbell runs: doorbells that meet a move to RESET of their QP (vdl_host, vdl_sq or vdl_rxo)
+
+- Stimulus: `reset_doorbell_busy` (seed 911), `_rq` (913) and `_sq` (915). QP 5
+  of a in RTR has two receive WQEs and, except in `_rq`, a 1,200-byte WRITE.
+  b's 600-byte SEND lands in receive WQE 0, and the host holds the write
+  response of its CQE for 6,000 cycles. MODIFY_QP to RESET is written one cycle
+  after that CQE's burst. Five cycles later the SQ doorbell of two new 1,500-byte
+  WRITEs (`_rq`: the RQ doorbell of one new receive WQE) is written, both counted
+  from index 0. QP 5 is then set up again without its SQ and RQ groups.
+  `reset_doorbell_before_0`, `_1`, `_5` (seeds 917, 919, 921) and `_rq` (923)
+  write the RQ and SQ doorbells of two old WRITEs and two old receive WQEs 0, 1
+  or 5 cycles ahead of the command register write, and after the set-up post
+  one WRITE and one receive WQE at index 0.
+- Expected: the doorbell written while the command is BUSY gets its write
+  response only after the held CQE's response, with the command done. The QP
+  sends exactly the new WRITEs, completes them OK at indices 0 and up, and b's
+  next SEND lands in the new receive WQE 0. Doorbells written before the command
+  are cleared by the move.
+- Seen: the doorbells written while the command is BUSY are answered two cycles
+  after their write, about 6,000 cycles before the command completes, and
+  `CMD_STATUS` still shows BUSY after their responses. The command itself waits
+  for the held CQE. After the set-up the old WRITE leaves first under the new
+  PSN, 298 to 375 cycles after the move completed, and takes the CQE at index 0
+  (length 1,200), while the new WRITE at index 0 never leaves. b's new SEND is
+  placed in the new receive WQE 0 but its CQE never comes, and the busy runs
+  stop at the stall limit. In the before runs a sends the two old WRITEs under
+  the new PSNs about 440 cycles after the move (in `_0` and `_5` also a READ
+  request built from an unwritten ring slot). QP 5 ends in ERROR, and in `_1`
+  and `_rq` the new WRITE and receive WQE complete with FLUSH. Every `_model`
+  twin passes.
+- Suspect: as R2 for the ring indices. The doorbell path of vdl_host seems not
+  to hold a doorbell whose QP has a MODIFY_QP to RESET BUSY.
+- Status: open, a design fault. Listed under R2 in `dv/tests/known_issues.txt`.
