@@ -1586,6 +1586,70 @@ runs between the instances.
    * - ce14_send_waiting_pgl
      - Passes.
 
+Doorbells that meet a move to RESET
+-----------------------------------
+
+These tests live in ``dv/tb/tb_tests_ring.cpp`` and take the row of Requests that
+meet in the specification for a doorbell and MODIFY_QP to RESET of the same QP. As
+in the two sections above, a is an instance with QP 5 in RTR, b is the reference
+model with QP 9, and the new connection uses the old PSNs with bit 23 flipped. QP
+5 is set up again without its SQ and RQ groups, so its rings restart at index 0
+only by the move and the doorbells. Once the command has completed, every data
+frame of QP 5 must be one of the new WRITEs by PSN, opcode, remote address plus
+offset, and key.
+
+To keep the command BUSY, b first sends a 600-byte SEND into receive WQE 0 of QP
+5, and the host holds the write response of its CQE for 6,000 cycles. The
+command register is written in the cycle after that CQE's burst has gone out, so
+the CQE is on its way to the CQ and the command must wait for it. A doorbell
+written then must be answered only after the held response, and ``CMD_STATUS``
+read right after its answer must no longer show BUSY. The old CQE must be in the
+CQ once the command is done. The testbench's AXI-Lite master has one access open
+at a time, so only the first doorbell written after the command register is
+written while the command is BUSY. The doorbells after it, and the doorbell of
+another QP, are written once it has been answered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - reset_doorbell_busy, _model
+     - QP 5 has two receive WQEs and a 1,200-byte WRITE that RTR never sends.
+       While the command is BUSY the SQ doorbell of two new 1,500-byte WRITEs
+       at indices 0 and 1 is written, then the RQ doorbell of one new receive
+       WQE at index 0, then the SQ doorbell of a 700-byte WRITE of QP 20, the
+       bench's other QP. Each doorbell is answered after the held CQE and after
+       the doorbell before it. After the set-up QP 5 sends only the two new
+       WRITEs, which complete OK at indices 0 and 1 with their length, b's
+       800-byte SEND lands in the new receive WQE 0 (RECV, OK, index 0, length
+       800), and QP 20's WRITE completes and lands. The old WRITE's destination
+       and the old receive WQE 1 are never written.
+   * - reset_doorbell_busy_rq, _model
+     - The same without the WRITEs and QP 20, so the RQ doorbell is the one
+       written while the command is BUSY.
+   * - reset_doorbell_busy_sq, _model
+     - The same with the SQ doorbell alone and no new SEND. Receive WQE 1 of
+       the old ring is never written.
+   * - reset_doorbell_before_0, _1, _5, _model
+     - QP 5 posts two 1,500-byte WRITEs and two receive WQEs, and writes the RQ
+       and then the SQ doorbell, the SQ doorbell 0, 1 or 5 cycles before the
+       command register write. No CQE of them may appear. After the set-up one
+       new WRITE and one new receive WQE at index 0, with their own doorbells,
+       must be the only work of QP 5. The WRITE completes OK at index 0 and
+       b's SEND lands in the new receive WQE 0. The old destinations are never
+       written.
+   * - reset_doorbell_before_rq, _model
+     - The same with the RQ doorbell written last, 0 cycles before the command.
+
+With the model at a the command is never BUSY, so the ``_model`` runs check the
+rest of each test and the model's rings, not the hold. On the present RTL
+(``ONLY='reset_doorbell.*' JOBS=2 bash dv/tests/run.sh``) every ``_model`` run
+passes and every RTL run fails as listed under case R2. The doorbells written
+while the command is BUSY are answered two cycles after their write, and the old
+WQEs are sent on the new connection.
+
 Unit testbenches
 ----------------
 
@@ -3238,6 +3302,17 @@ that now closes it. The tests added for this table are described after it.
        a frame, a register access, a doorbell and a TAP shift in the first
        cycle after the reset.
      - None.
+   * - Requests that meet on one QP: a doorbell and MODIFY_QP to RESET
+     - ``reset_doorbell_busy``, ``_rq``, ``_sq``, ``reset_doorbell_before_*``,
+       and their ``_model`` runs
+     - A doorbell written while the command is BUSY is answered after it, and
+       one written before it is cleared. The QP set up again without its ring
+       groups sends and completes exactly the WQEs the new doorbells count
+       from index 0, and a SEND lands in the new receive WQE 0.
+     - The testbench's AXI-Lite master has one access open at a time, so a
+       later AXI-Lite write is never presented while a doorbell waits, and
+       that it waits behind the doorbell is seen only in the order of the
+       answers. The RTL runs fail (case R2).
 
 Most of the new tests are in ``dv/tb/tb_tests_storm.cpp``. Each one that the
 model can run also runs between two reference models (``_model``), which checks
