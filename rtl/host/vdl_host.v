@@ -352,9 +352,14 @@ module vdl_host (
   wire [DB_ADDR_W:0] sq_db_count;
   wire [DB_ADDR_W:0] rq_db_count;
 
-  // Doorbells and commands wait for the init sweep, and a doorbell also for room in its FIFO.
-  assign wr_accept = wr_sq_db ? ctx_init_done && sq_db_in_ready :
-      wr_rq_db ? ctx_init_done && rq_db_in_ready : wr_cmd ? ctx_init_done : 1'b1;
+  wire db_hold_valid;
+  wire [VDL_QPN_W-1:0] db_hold_qpn;
+  wire db_held = db_hold_valid && wr_data[VDL_QPN_W-1:0] == db_hold_qpn;
+
+  // Doorbells and commands wait for the init sweep, and a doorbell also for room in its FIFO and
+  // for the end of a reset of its QP.
+  assign wr_accept = wr_sq_db ? ctx_init_done && sq_db_in_ready && !db_held :
+      wr_rq_db ? ctx_init_done && rq_db_in_ready && !db_held : wr_cmd ? ctx_init_done : 1'b1;
   assign wr_en = wr_valid && wr_accept;
 
   vdl_fifo #(
@@ -447,7 +452,9 @@ module vdl_host (
   wire [VDL_QPN_W-1:0] cq_hold_qpn;
   wire cq_hold_clear;
 
-  vdl_host_cmd u_cmd (
+  vdl_host_cmd #(
+      .DB_COUNT_W(DB_ADDR_W + 1)
+  ) u_cmd (
       .clk              (clk),
       .rst_n            (rst_n),
       .wr_en            (wr_en),
@@ -485,7 +492,13 @@ module vdl_host (
       .cq_cfg_done      (cq_cfg_done),
       .cq_hold_valid    (cq_hold_valid),
       .cq_hold_qpn      (cq_hold_qpn),
-      .cq_hold_clear    (cq_hold_clear)
+      .cq_hold_clear    (cq_hold_clear),
+      .sq_db_count      (sq_db_count),
+      .sq_db_take       (host_sq_db_valid && sq_host_db_ready),
+      .rq_db_count      (rq_db_count),
+      .rq_db_take       (host_rxo_db_valid && rxo_host_db_ready),
+      .db_hold_valid    (db_hold_valid),
+      .db_hold_qpn      (db_hold_qpn)
   );
 
   // Completion queues
@@ -566,9 +579,7 @@ module vdl_host (
     ctx_upd_una,
     ctx_upd_next_psn,
     ctx_upd_epsn,
-    tmr_now_ts,
-    sq_db_count,
-    rq_db_count
+    tmr_now_ts
   };
   /* verilator lint_on UNUSED */
 

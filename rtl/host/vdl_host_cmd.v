@@ -2,8 +2,11 @@
 // go to the maintenance port of vdl_ctx, region and CQ writes wait for their owners to finish,
 // and a pacer write is a single pulse. The command holds BUSY until its answer is back and
 // then fills CMD_STATUS and the result words. A move to RESET also waits until the CQ path holds
-// no CQE of the QP that is still to be written.
-module vdl_host_cmd (
+// no CQE of the QP that is still to be written and every doorbell queued ahead of the command
+// has been taken, and holds the QP's doorbells written in the meantime.
+module vdl_host_cmd #(
+    parameter DB_COUNT_W = 7
+) (
     clk,
     rst_n,
     wr_en,
@@ -41,7 +44,13 @@ module vdl_host_cmd (
     cq_cfg_done,
     cq_hold_valid,
     cq_hold_qpn,
-    cq_hold_clear
+    cq_hold_clear,
+    sq_db_count,
+    sq_db_take,
+    rq_db_count,
+    rq_db_take,
+    db_hold_valid,
+    db_hold_qpn
 );
 
   // The shared include files hold every project constant, and a module uses few of them.
@@ -103,6 +112,14 @@ module vdl_host_cmd (
   output wire [VDL_QPN_W-1:0] cq_hold_qpn;
   input wire cq_hold_clear;
 
+  // Doorbells around a reset
+  input wire [DB_COUNT_W-1:0] sq_db_count;
+  input wire sq_db_take;
+  input wire [DB_COUNT_W-1:0] rq_db_count;
+  input wire rq_db_take;
+  output wire db_hold_valid;
+  output wire [VDL_QPN_W-1:0] db_hold_qpn;
+
   localparam NUM_RES = 5;
   localparam ARG_INDEX_W = $clog2(VDL_CMD_NUM_ARG);
   localparam RES_INDEX_W = $clog2(VDL_CMD_NUM_RES);
@@ -129,7 +146,10 @@ module vdl_host_cmd (
   reg [VDL_CST_W-1:0] status;
   reg [STATE_W-1:0] state;
   reg modify;
+  reg resetting;
   reg cq_release;
+  reg [DB_COUNT_W-1:0] sq_db_ahead;
+  reg [DB_COUNT_W-1:0] rq_db_ahead;
   reg [VDL_CTX_ARG_W-1:0] modify_arg;
 
   wire wr_arg = wr_en && wr_addr >= VDL_REG_CMD_ARG0 && wr_addr < ARG_END;
@@ -189,6 +209,29 @@ module vdl_host_cmd (
     end
   end
 
+  // Doorbells queued ahead of the command
+  // The FIFOs are in order, so the entries ahead are gone once as many have been taken as
+  // were queued when the command was written.
+  wire db_drained = sq_db_ahead == {DB_COUNT_W{1'b0}} && rq_db_ahead == {DB_COUNT_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_db_ahead <= {DB_COUNT_W{1'b0}};
+      rq_db_ahead <= {DB_COUNT_W{1'b0}};
+    end else if (start) begin
+      sq_db_ahead <= sq_db_count - {{(DB_COUNT_W - 1) {1'b0}}, sq_db_take};
+      rq_db_ahead <= rq_db_count - {{(DB_COUNT_W - 1) {1'b0}}, rq_db_take};
+    end else begin
+      if (sq_db_take && sq_db_ahead != {DB_COUNT_W{1'b0}}) sq_db_ahead <= sq_db_ahead - 1'b1;
+      if (rq_db_take && rq_db_ahead != {DB_COUNT_W{1'b0}}) rq_db_ahead <= rq_db_ahead - 1'b1;
+    end
+  end
+
+  // A doorbell of the QP written while the reset is busy waits with its write response, so it
+  // counts from index zero on the new ring.
+  assign db_hold_valid = busy && resetting;
+  assign db_hold_qpn = ctx_req_qpn;
+
   // Command sequence
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -196,6 +239,7 @@ module vdl_host_cmd (
       busy <= 1'b0;
       status <= VDL_CST_OK;
       modify <= 1'b0;
+      resetting <= 1'b0;
       cq_release <= 1'b0;
       ctx_req_valid <= 1'b0;
       ctx_req_qpn <= {VDL_QPN_W{1'b0}};
@@ -228,6 +272,7 @@ module vdl_host_cmd (
                 state <= ST_CTX;
                 busy <= 1'b1;
                 modify <= 1'b1;
+                resetting <= to_reset;
                 ctx_req_valid <= 1'b1;
                 ctx_req_op <= VDL_OP_MT_MODIFY;
                 ctx_req_arg <= modify_arg;
@@ -236,6 +281,7 @@ module vdl_host_cmd (
                 state <= ST_CTX;
                 busy <= 1'b1;
                 modify <= 1'b0;
+                resetting <= 1'b0;
                 ctx_req_valid <= 1'b1;
                 ctx_req_op <= VDL_OP_MT_QUERY;
                 ctx_req_arg <= {VDL_CTX_ARG_W{1'b0}};
@@ -268,10 +314,10 @@ module vdl_host_cmd (
           // A reset the context has taken waits for the CQEs of the QP that are still in
           // the CQ path, so none of them is written after the command completes.
           if (ctx_rsp_valid) begin
-            state <= modify && rsp_status == VDL_CST_OK && to_reset ? ST_CQE : ST_IDLE;
-            busy <= modify && rsp_status == VDL_CST_OK && to_reset;
+            state <= resetting && rsp_status == VDL_CST_OK ? ST_CQE : ST_IDLE;
+            busy <= resetting && rsp_status == VDL_CST_OK;
             status <= rsp_status;
-            qp_wr_valid <= modify && rsp_status == VDL_CST_OK && !to_reset;
+            qp_wr_valid <= modify && rsp_status == VDL_CST_OK && !resetting;
             results[0] <= {
               {(VDL_AXIL_DATA_W - RES0_DRAINED - 1) {1'b0}},
               ctx_rsp_res[VDL_R_MQ_DRAINED],
@@ -313,8 +359,10 @@ module vdl_host_cmd (
             cq_cfg_valid <= 1'b0;
           end
         end
+        // The table write restarts both rings, so every doorbell queued ahead of the command
+        // must have been applied before it, and none of them can land on the new ring.
         ST_CQE: begin
-          if (cq_hold_clear) begin
+          if (cq_hold_clear && db_drained) begin
             state <= ST_IDLE;
             busy <= 1'b0;
             qp_wr_valid <= 1'b1;

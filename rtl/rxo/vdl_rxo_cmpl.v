@@ -6,8 +6,8 @@
 // an error then waits for its fence and reports the QP drained. A receive CQE of a QP whose
 // transfer error the context has taken leaves with FLUSH, also from the CQE register. The
 // receive WQE of a SEND that ran past its buffer leaves the flush with LOCAL_LENGTH instead. A QP
-// reset or a new RQ makes the QP's records, queued events and scan stale, and none of them
-// loads a CQE afterwards.
+// reset or a new RQ makes the QP's records, queued events and scan stale, so none of them
+// loads a CQE afterwards, and restarts its consumer index at zero.
 module vdl_rxo_cmpl (
     clk,
     rst_n,
@@ -89,7 +89,6 @@ module vdl_rxo_cmpl (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam EV_W = 1 + VDL_QPN_W + VDL_PSN_W + VDL_WSEQ_W;
-  localparam CI_W = VDL_RING_LOG_W + VDL_WQE_IDX_W;
   localparam EV_DEPTH = 8;
   localparam EV_ADDR_W = 3;
 
@@ -108,7 +107,7 @@ module vdl_rxo_cmpl (
   input wire sweep_done;
   input wire [VDL_QPN_W-1:0] sweep_qpn;
 
-  // New RQ resets the consumer index
+  // New RQ or reset restarts the consumer index
   input wire host_qp_wr_valid;
   input wire [VDL_QPN_W-1:0] host_qp_wr_qpn;
   input wire [VDL_MQ_MASK_W-1:0] host_qp_wr_mask;
@@ -256,11 +255,13 @@ module vdl_rxo_cmpl (
   wire [EV_ADDR_W:0] ev_count;
   wire flush_push;
   wire ci_rd_en;
-  wire [CI_W-1:0] ci_rd_data;
+  wire [VDL_WQE_IDX_W-1:0] ci_rd_data;
   wire ci_host_wr;
   wire ci_wr_en;
   wire [VDL_QPN_W-1:0] ci_wr_addr;
-  wire [CI_W-1:0] ci_wr_data;
+  wire [VDL_WQE_IDX_W-1:0] ci_wr_data;
+  wire log_wr_en;
+  wire [VDL_RING_LOG_W-1:0] log_rd_data;
   wire [VDL_WQE_IDX_W-1:0] scan_mask;
   wire scan_write;
   wire [VDL_WSEQ_W-1:0] fence_gap;
@@ -464,17 +465,34 @@ module vdl_rxo_cmpl (
   assign ci_rd_en = ev_out_valid && ev_out_ready;
   assign flush_rd_valid = ci_rd_en;
   assign flush_rd_qpn = ev_out[0+:VDL_QPN_W];
-  assign ci_host_wr = !sweep_done || (host_qp_wr_valid && host_qp_wr_mask[VDL_MQ_RQ]);
+  assign ci_host_wr = !sweep_done || restart_valid;
   assign scan_write = state == SC_WRITE && !ci_host_wr && !scan_gone;
   assign ci_wr_en = ci_host_wr || scan_write;
   assign ci_wr_addr = !sweep_done ? sweep_qpn : ci_host_wr ? host_qp_wr_qpn : scan_qpn;
-  // The RQ size rides with the consumer index, for the ring index of flush CQEs.
-  assign ci_wr_data = !sweep_done ? {CI_W{1'b0}} :
-      ci_host_wr ? {host_rq_log, {VDL_WQE_IDX_W{1'b0}}} : {scan_log, scan_ci};
+  assign ci_wr_data = ci_host_wr ? {VDL_WQE_IDX_W{1'b0}} : scan_ci;
   assign scan_mask = ~({VDL_WQE_IDX_W{1'b1}} << scan_log);
 
+  // RQ size, for the ring index of flush CQEs
+  // A reset restarts the index without the RQ words, so the size is kept in its own table and
+  // only the RQ group writes it.
+  assign log_wr_en = !sweep_done || (host_qp_wr_valid && host_qp_wr_mask[VDL_MQ_RQ]);
+
   vdl_ram_1r1w #(
-      .WIDTH (CI_W),
+      .WIDTH (VDL_RING_LOG_W),
+      .DEPTH (VDL_NUM_QP),
+      .ADDR_W(VDL_QPN_W)
+  ) u_rq_log (
+      .clk    (clk),
+      .wr_en  (log_wr_en),
+      .wr_addr(sweep_done ? host_qp_wr_qpn : sweep_qpn),
+      .wr_data(sweep_done ? host_rq_log : {VDL_RING_LOG_W{1'b0}}),
+      .rd_en  (ci_rd_en),
+      .rd_addr(ev_out[0+:VDL_QPN_W]),
+      .rd_data(log_rd_data)
+  );
+
+  vdl_ram_1r1w #(
+      .WIDTH (VDL_WQE_IDX_W),
       .DEPTH (VDL_NUM_QP),
       .ADDR_W(VDL_QPN_W)
   ) u_ci (
@@ -495,7 +513,7 @@ module vdl_rxo_cmpl (
       .clk    (clk),
       .wr_en  (ci_wr_en),
       .wr_addr(ci_wr_addr),
-      .wr_data(ci_wr_data[VDL_WQE_IDX_W-1:0]),
+      .wr_data(ci_wr_data),
       .rd_en  (head_rd_valid),
       .rd_addr(head_rd_qpn),
       .rd_data(head_ci)
@@ -581,10 +599,10 @@ module vdl_rxo_cmpl (
           end
         end
         SC_READ: begin
-          scan_ci <= ci_rd_data[VDL_WQE_IDX_W-1:0];
+          scan_ci <= ci_rd_data;
           scan_pi <= flush_pi;
           scan_cq <= flush_cq;
-          scan_log <= ci_rd_data[VDL_WQE_IDX_W+:VDL_RING_LOG_W];
+          scan_log <= log_rd_data;
           scan_failed <= failed[scan_qpn] || err_scan_hit;
           scan_length <= length_failed[scan_qpn];
           scan_length_msn <= length_rd_msn;

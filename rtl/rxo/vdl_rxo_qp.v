@@ -150,6 +150,7 @@ module vdl_rxo_qp (
   wire wr_pd;
   wire wr_rq;
   wire to_reset;
+  wire pi_clear;
   wire pi_wr_en;
   wire [VDL_QPN_W-1:0] pi_wr_addr;
   wire [VDL_WQE_IDX_W-1:0] pi_wr_data;
@@ -260,12 +261,14 @@ module vdl_rxo_qp (
   assign rq_log_i1 = rq_i1[VDL_ADDR_W+:VDL_RING_LOG_W];
 
   // Producer index, one copy for packets and one for flushes
-  // A new RQ clears the producer index, and that write wins over a doorbell in the same cycle.
-  assign db_ready = sweep_done && !wr_rq;
+  // A new RQ or a move to RESET clears the producer index, and that write wins over a doorbell
+  // in the same cycle.
+  assign pi_clear = wr_rq || to_reset;
+  assign db_ready = sweep_done && !pi_clear;
   assign db_fire = db_valid && db_ready;
-  assign pi_wr_en = wr_rq || db_fire;
-  assign pi_wr_addr = wr_rq ? wr_qpn : db_qpn;
-  assign pi_wr_data = wr_rq ? {VDL_WQE_IDX_W{1'b0}} : db_pi;
+  assign pi_wr_en = pi_clear || db_fire;
+  assign pi_wr_addr = pi_clear ? wr_qpn : db_qpn;
+  assign pi_wr_data = pi_clear ? {VDL_WQE_IDX_W{1'b0}} : db_pi;
 
   vdl_ram_1r1w #(
       .WIDTH (VDL_WQE_IDX_W),

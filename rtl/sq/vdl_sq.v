@@ -466,8 +466,14 @@ module vdl_sq (
   wire [VDL_RING_LOG_W-1:0] cfg_log =
       host_qp_wr_arg[VDL_MQ_ARG_SQ_LOG*VDL_AXIL_DATA_W+:VDL_RING_LOG_W];
   wire [VDL_PD_W-1:0] cfg_pd = host_qp_wr_arg[VDL_MQ_ARG_PD*VDL_AXIL_DATA_W+:VDL_PD_W];
+  wire [VDL_QPS_W-1:0] cfg_state = host_qp_wr_arg[VDL_MQ_ARG_STATE*VDL_AXIL_DATA_W+:VDL_QPS_W];
   wire cfg_sq = host_qp_wr_valid && host_qp_wr_mask[VDL_MQ_SQ];
   wire cfg_basic = host_qp_wr_valid && host_qp_wr_mask[VDL_MQ_BASIC];
+  // A move to RESET restarts the ring as an SQ write does, but the ring keeps its base and size,
+  // so only the SQ group writes the fetch table.
+  wire cfg_restart = host_qp_wr_valid && host_qp_wr_mask[VDL_MQ_STATE] &&
+      cfg_state == VDL_QPS_RESET;
+  wire ring_setup = cfg_sq || cfg_restart;
   wire [VDL_MTU_W-1:0] cfg_mtu =
       host_qp_wr_arg[VDL_MQ_ARG_BASIC*VDL_AXIL_DATA_W+VDL_MQ_MTU_LSB+:VDL_MTU_W];
   wire [VDL_CLASS_W-1:0] cfg_class =
@@ -748,7 +754,7 @@ module vdl_sq (
       fence_out_qpn <= fence_qpn_f1;
       fence_out_psn <= fence_new_psn;
       fence_out_seq <= fence_seq_f1;
-      if (cfg_sq) begin
+      if (ring_setup) begin
         fence_clear_pending <= 1'b1;
         fence_clear_qpn <= host_qp_wr_qpn;
       end else if (fence_clear_now) begin
@@ -763,10 +769,11 @@ module vdl_sq (
       .rst_n(rst_n),
       .sweep_active(sweep_active),
       .sweep_qpn(sweep_qpn),
-      .cfg_valid(cfg_sq || cfg_basic),
+      .cfg_valid(ring_setup || cfg_basic),
       .cfg_qpn(host_qp_wr_qpn),
       .cfg_sq(cfg_sq),
       .cfg_basic(cfg_basic),
+      .cfg_restart(cfg_restart),
       .cfg_log(cfg_log),
       .cfg_mtu(cfg_mtu),
       .issued_valid(issued_valid),
@@ -1286,9 +1293,9 @@ module vdl_sq (
       .rst_n(rst_n),
       .sweep_active(sweep_active),
       .sweep_qpn(sweep_qpn),
-      .cfg_valid(cfg_sq),
+      .cfg_valid(ring_setup),
       .cfg_qpn(host_qp_wr_qpn),
-      .cfg_sq(cfg_sq),
+      .cfg_sq(ring_setup),
       .cq_valid(cfg_basic),
       .cq_qpn(host_qp_wr_qpn),
       .cq_value(cfg_cq),
@@ -1354,7 +1361,7 @@ module vdl_sq (
       .mtu_valid(cfg_basic),
       .mtu_qpn(host_qp_wr_qpn),
       .mtu_value(cfg_mtu),
-      .clear_valid(cfg_sq),
+      .clear_valid(ring_setup),
       .clear_qpn(host_qp_wr_qpn),
       .upd_valid(ctx_upd_valid),
       .upd_qpn(ctx_upd_qpn),

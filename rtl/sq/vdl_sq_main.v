@@ -13,6 +13,7 @@ module vdl_sq_main (
     cfg_qpn,
     cfg_sq,
     cfg_basic,
+    cfg_restart,
     cfg_log,
     cfg_mtu,
     issued_valid,
@@ -146,6 +147,7 @@ module vdl_sq_main (
   input wire [VDL_QPN_W-1:0] cfg_qpn;
   input wire cfg_sq;
   input wire cfg_basic;
+  input wire cfg_restart;
   input wire [VDL_RING_LOG_W-1:0] cfg_log;
   input wire [VDL_MTU_W-1:0] cfg_mtu;
 
@@ -240,7 +242,7 @@ module vdl_sq_main (
   output reg drained_valid;
   output reg [VDL_QPN_W-1:0] drained_qpn;
 
-  // SQ set-ups, which make the QP's fetches and preparations in flight stale
+  // SQ set-ups and restarts, which make the QP's fetches and preparations in flight stale
   output wire setup_valid;
   output wire [VDL_QPN_W-1:0] setup_qpn;
 
@@ -336,7 +338,7 @@ module vdl_sq_main (
       event_qpn_s0 = cfg_qpn;
       event_arg_s0[VDL_RING_LOG_W-1:0] = cfg_log;
       event_arg_s0[ARG_MTU_LSB+:VDL_MTU_W] = cfg_mtu;
-      event_flags_s0 = {2'b00, cfg_basic, cfg_sq};
+      event_flags_s0 = {1'b0, cfg_restart, cfg_basic, cfg_sq};
     end else if (take_issued) begin
       event_kind_s0 = EV_ISSUED;
       event_qpn_s0 = issued_qpn;
@@ -446,7 +448,7 @@ module vdl_sq_main (
       setup_s1 <= 1'b0;
       setup_s2 <= 1'b0;
     end else begin
-      setup_s1 <= !sweep_active && cfg_valid && cfg_sq;
+      setup_s1 <= !sweep_active && cfg_valid && (cfg_sq || cfg_restart);
       setup_s2 <= setup_s1;
     end
   end
@@ -533,6 +535,8 @@ module vdl_sq_main (
           base_fetch_reset = 1'b1;
         end
         if (event_flags_s2[1]) new_mtu = event_arg_s2[ARG_MTU_LSB+:VDL_MTU_W];
+        // A move to RESET restarts the ring at index zero and keeps its base and size.
+        if (event_flags_s2[2]) base_fetch_reset = 1'b1;
       end
       EV_ISSUED: begin
         // A stale row was not sent, so the same packet is prepared again.
