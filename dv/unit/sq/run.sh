@@ -72,6 +72,8 @@ tests=(
   "fetch_mixed|tb_sq_fetch|+test=fetch_mixed"
   "fetch_setup|tb_sq_fetch|+test=fetch_setup"
   "rdreset|tb_sq_rdreset|"
+  "reset_ring|tb_sq_ring|+test=reset_ring"
+  "reset_ring_error|tb_sq_ring|+test=reset_ring_error"
   "rdnak_past_end|tb_sq_rdnak|+test=past_end"
   "rdnak_rewrite|tb_sq_rdnak|+test=rewrite"
   "rdnak_axi|tb_sq_rdnak|+test=axi"
@@ -114,7 +116,7 @@ link() {
 
 build_sq() {
   local benches=() main=""
-  for bench in tb_sq tb_sq_rdreset tb_sq_rdnak tb_sq_rdgen tb_sq_share; do
+  for bench in tb_sq tb_sq_rdreset tb_sq_ring tb_sq_rdnak tb_sq_rdgen tb_sq_share; do
     wants "$bench" && benches+=("$bench")
   done
   [ ${#benches[@]} -eq 0 ] && return 0
