@@ -40,6 +40,7 @@ tests=(
   "reset 8"
   "reset_rwqe 31"
   "reset_record 32"
+  "reset_keep_rq 33"
 )
 
 # Named tests only, rwqe for the receive WQE lookup

@@ -1089,6 +1089,12 @@ struct Bench {
     auto found = m.packet_at.find(psn);
     CHECK(found != m.packet_at.end(), "op for unknown psn %u", psn);
     int index = found == m.packet_at.end() ? -1 : found->second;
+    if (index >= 0 && !rnr && messages[all_packets[index].message].kind == 2) {
+      uint32_t msn = messages[all_packets[index].message].msn;
+      uint32_t posted = (m.pi - msn) & 0xFFFF;
+      CHECK(posted != 0 && posted < 0x8000, "qp %d SEND for message %u taken without RNR, RQ producer index %u",
+            q, msn, m.pi);
+    }
     auto arrival = arrival_of.find(index);
     if (arrival != arrival_of.end() && !arrival->second.empty()) {
       long number = arrival->second.front();
@@ -1183,6 +1189,7 @@ struct Bench {
     if (accept && p.opcode != OPC_READ_REQ) {
       const Message& msg = messages[p.message];
       uint64_t va = p.raddr + p.offset;
+      if (msg.kind == 2 && msg.msn >= m.wqes.size()) return;
       if (msg.kind == 2) va = m.wqes[msg.msn].addr + p.offset;
       expect_placement(index, va);
     }

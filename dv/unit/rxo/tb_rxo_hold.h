@@ -219,8 +219,11 @@ static void hold_reset(Bench& b) {
   CHECK(open_psns.size() > 16, "only %zu packets of QP 0 waiting at the reset", open_psns.size());
   for (size_t i = 8; i < open_psns.size(); i++) stale.insert(open_psns[i]);
 
-  // RESET, then back to RTS, in two cycles of traffic
+  // RESET, then back to RTS, in two cycles of traffic. The RQ starts again at index zero, so
+  // the receive WQEs, whose slots still hold them, are posted again with a doorbell. None of QP
+  // 0's messages has completed, so the new connection completes them from index 0 as before.
   QpModel& m = b.qp[0];
+  CHECK(m.next_cqe == 0, "QP 0 gave %u CQEs before its reset", m.next_cqe);
   b.dut->host_qp_wr_valid = 1;
   b.dut->host_qp_wr_qpn = 0;
   b.dut->host_qp_wr_mask = 1 << MQ_STATE;
@@ -232,6 +235,8 @@ static void hold_reset(Bench& b) {
   b.dut->host_qp_wr_arg[MQ_ARG_PD] = m.pd;
   hold_step(b, tally);
   b.dut->host_qp_wr_valid = 0;
+  m.pi = 0;
+  b.ring(0);
   after_reset = true;
   size_t waiting = stale.size();
 

@@ -1,9 +1,11 @@
 // QP reset scenarios of the vdl_rxo testbench
 
-// Moves QP q to RESET and sets it up again with a new RQ and a new expected PSN, as two QP table
-// writes in consecutive cycles. The model forgets the old connection's receive WQEs, messages
-// and completions. The old packets stay in the packet table, far outside the new window.
-static void restart_qp(Bench& b, int q, uint64_t rq_base, uint32_t psn) {
+// Moves QP q to RESET and sets it up again with a new expected PSN, as two QP table writes in
+// consecutive cycles. The second write brings a new RQ, or with keep_rq only the state, so the
+// RQ keeps its base and size and restarts at index zero. The model forgets the old connection's
+// receive WQEs, messages and completions. The old packets stay in the packet table, far outside
+// the new window.
+static void restart_qp(Bench& b, int q, uint64_t rq_base, uint32_t psn, bool keep_rq = false) {
   QpModel& m = b.qp[q];
   b.dut->rxp_rxo_pkt_valid = 0;
   b.dut->rxp_rxo_data_valid = 0;
@@ -21,8 +23,16 @@ static void restart_qp(Bench& b, int q, uint64_t rq_base, uint32_t psn) {
   b.dut->host_qp_wr_mask = 1 << MQ_STATE;
   for (int w = 0; w < 32; w++) b.dut->host_qp_wr_arg[w] = 0;
   b.tick();
-  m.rq_base = rq_base;
-  b.configure_qp(q);
+  if (keep_rq) {
+    b.dut->host_qp_wr_mask = 1 << MQ_STATE;
+    b.dut->host_qp_wr_arg[MQ_ARG_STATE] = 3;
+    b.dut->host_qp_wr_arg[MQ_ARG_RQ_LOG] = 1;
+    b.tick();
+    b.dut->host_qp_wr_valid = 0;
+  } else {
+    m.rq_base = rq_base;
+    b.configure_qp(q);
+  }
   m.epsn = psn;
   m.next_psn = psn;
   m.sr_msn = 0;
@@ -69,6 +79,39 @@ static bool reset_case(Bench& b, const std::string& name) {
       CHECK(byte.first >= translate(dest_base(0) + 0x10000) ||
                 byte.first < translate(dest_base(0)),
             "write into the old ring's buffer at %llx", (unsigned long long)byte.first);
+    return true;
+  }
+  if (name == "reset_keep_rq") {
+    // QP 0 takes one SEND into the first of three receive WQEs and is set up again without an
+    // RQ write. The new connection's SEND for message 0 first meets an empty RQ and gets RNR.
+    // Once a WQE is posted again at index 0 the SEND must land in it and complete as index 0,
+    // and nothing may be written to the old buffers after the reset.
+    setup_qps(b, 1, 2);
+    start(b);
+    int region = b.add_region(b.qp[0].pd, dest_base(0), 0x100000, RIGHT_LOCAL_WRITE);
+    uint32_t key = b.regions[region].key;
+    for (int i = 0; i < 3; i++) b.post_wqe(0, dest_base(0) + 0x8000 * i, 2000, key);
+    b.ring(0);
+    b.add_message(0, 2, 0, 0, 1500);
+    for (size_t i = 0; i < b.all_packets.size(); i++) b.to_send.push_back((int)i);
+    for (int i = 0; i < 3000 && !b.quiet(); i++) b.step();
+    for (int i = 0; i < 500; i++) b.step();
+    CHECK(b.qp[0].next_cqe == 1, "the old SEND gave %u CQEs, expected 1", b.qp[0].next_cqe);
+    auto old_bytes = b.dut_mem;
+
+    restart_qp(b, 0, 0, 0x600000, true);
+    size_t first = b.all_packets.size();
+    b.add_message(0, 2, 0, 0, 1000);
+    for (size_t i = first; i < b.all_packets.size(); i++) b.to_send.push_back((int)i);
+    for (int i = 0; i < 3000 && !b.quiet(); i++) b.step();
+    for (int i = 0; i < 300; i++) b.step();
+    CHECK(b.qp[0].epsn == 0x600000, "the SEND was taken with no receive WQE posted after the reset");
+    b.post_wqe(0, dest_base(0) + 0x40000, 1500, key);
+    b.ring(0);
+    b.final_checks(b.run_to_completion(4));
+    for (auto& byte : b.dut_mem)
+      CHECK(old_bytes.count(byte.first) || byte.first >= translate(dest_base(0) + 0x40000),
+            "write into an old receive buffer at %llx after the reset", (unsigned long long)byte.first);
     return true;
   }
   if (name == "reset_record") {

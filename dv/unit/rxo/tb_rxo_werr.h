@@ -26,8 +26,8 @@ static bool write_error_case(Bench& b, const std::string& name) {
               b.fail_msg.second, b.qp[bad_qp].next_cqe, b.qp[bad_qp].wqes.size());
   if (name != "write_error_reset") return true;
 
-  // RESET and INIT without a new RQ, so the consumer count runs on, and then new messages,
-  // which must complete with OK
+  // RESET and INIT without a new RQ, so both RQ indices start again at zero, and then new
+  // messages of a new connection, which must complete with OK from index 0
   QpModel& m = b.qp[bad_qp];
   b.dut->rxp_rxo_pkt_valid = 0;
   b.dut->rxp_rxo_data_valid = 0;
@@ -52,6 +52,11 @@ static bool write_error_case(Bench& b, const std::string& name) {
   m.error = false;
   m.flushed = false;
   m.ahead.clear();
+  m.pi = 0;
+  m.next_cqe = 0;
+  m.sr_msn = 0;
+  m.wqes.clear();
+  m.sr_messages.clear();
   b.error_at.erase(bad_qp);
   uint32_t before = m.next_cqe;
   size_t first = b.all_packets.size();
