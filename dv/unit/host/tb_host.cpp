@@ -1292,6 +1292,73 @@ bool test_reset_cqe(Bench& b) {
   return drain(b, {6});
 }
 
+// Doorbells and a MODIFY_QP to RESET of their QP. Doorbells written before the command are
+// taken before the QP table write that restarts the rings. A doorbell of the QP written while
+// the command is busy gets its write response only after the command has completed and is
+// taken after that table write, and a later write waits behind it. A doorbell of another QP
+// written while the command is busy goes ahead.
+bool test_reset_doorbell(Bench& b) {
+  b.reset();
+  b.run(30);
+  const uint32_t qpn = 9, other = 4;
+  b.hold_db = true;
+  b.write(kRegSqDoorbell, 5u << 16 | qpn);
+  b.write(kRegSqDoorbell, 3u << 16 | other);
+  b.write(kRegRqDoorbell, 6u << 16 | qpn);
+  b.ctx_answers.push_back(CtxResult());
+  size_t writes_before = b.qp_writes.size();
+  for (auto& [index, value] : std::map<int, uint32_t>{{0, qpn}, {1, 1}, {2, 0}}) b.write(kRegCmdArg0 + 4 * index, value);
+  b.write(kRegCmd, kCmdModify);
+
+  // Another QP's doorbell goes ahead, the QP's own waits with everything behind it
+  b.write(kRegSqDoorbell, 7u << 16 | other);
+  if (!(b.read(kRegCmdStatus) & kBusy)) b.error("RESET not busy while doorbells queued before it wait");
+  auto held = b.start_write(kRegSqDoorbell, 1u << 16 | 0x400 | qpn);
+  auto later = b.start_write(kRegRqDoorbell, 2u << 16 | other);
+  uint64_t held_at = b.cycle;
+  b.run(300);
+  if (b.qp_writes.size() != writes_before) b.error("QP table write before the doorbells queued ahead were taken");
+  if (held->done) b.error("doorbell of the QP answered while its RESET is busy");
+  if (later->done) b.error("a later write overtook the held doorbell");
+  if (!(b.read(kRegCmdStatus) & kBusy)) b.error("RESET completed before the doorbells queued ahead were taken");
+
+  // Once the units take doorbells again, the table write follows the three queued ones
+  b.hold_db = false;
+  b.run_until([&] { return b.qp_writes.size() > writes_before; }, 2000, "the QP table write of the RESET");
+  if (b.sq_doorbells.size() != 3 || b.rq_doorbells.size() != 1)
+    b.error("QP table write with %zu SQ and %zu RQ doorbells taken, expected 3 and 1", b.sq_doorbells.size(),
+            b.rq_doorbells.size());
+  if (held->done) b.error("held doorbell answered before the QP table write");
+  uint64_t table_at = b.cycle;
+  b.run_until([&] { return held->done; }, 2000, "the held doorbell");
+  std::printf("- doorbell held for %llu cycles, %llu of them after the units took doorbells again and "
+              "%llu after the QP table write\n",
+              static_cast<unsigned long long>(b.cycle - held_at), static_cast<unsigned long long>(b.cycle - held_at - 300),
+              static_cast<unsigned long long>(b.cycle - table_at));
+  b.run_until([&] { return later->done; }, 2000, "the writes behind the held doorbell");
+  b.run(50);
+  std::vector<std::pair<uint32_t, uint32_t>> expect_sq = {{qpn, 5}, {other, 3}, {other, 7}, {qpn, 1}};
+  std::vector<std::pair<uint32_t, uint32_t>> expect_rq = {{qpn, 6}, {other, 2}};
+  if (b.sq_doorbells != expect_sq) b.error("SQ doorbells differ from the writes");
+  if (b.rq_doorbells != expect_rq) b.error("RQ doorbells differ from the writes");
+  b.expect_read(kRegCmdStatus, kCstOk, "CMD_STATUS after the RESET");
+
+  // A refused RESET ends the hold as well
+  CtxResult refused;
+  refused.status = kCstBadState;
+  b.ctx_answers.push_back(refused);
+  b.ctx_latency = 200;
+  b.write(kRegCmd, kCmdModify);
+  auto after_refused = b.start_write(kRegSqDoorbell, 2u << 16 | qpn);
+  b.run(100);
+  if (after_refused->done) b.error("doorbell of the QP answered while its RESET is busy");
+  b.run_until([&] { return after_refused->done; }, 1000, "the doorbell after a refused RESET");
+  b.expect_read(kRegCmdStatus, kCstBadState, "CMD_STATUS after the refused RESET");
+  if (b.qp_writes.size() != writes_before + 1) b.error("refused RESET wrote the QP tables");
+  b.ctx_latency = 6;
+  return b.errors == 0;
+}
+
 // Full ring: drop, overflow bit, interrupt status and error request
 bool test_overflow(Bench& b) {
   b.reset();
@@ -1538,6 +1605,7 @@ int main(int argc, char** argv) {
       {"moderation", 10, test_moderation},
       {"reset", 11, test_reset},
       {"reset_cqe", 13, test_reset_cqe},
+      {"reset_doorbell", 14, test_reset_doorbell},
   };
   int passed = 0, failed = 0;
   for (const Case& c : cases) {
