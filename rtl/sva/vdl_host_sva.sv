@@ -25,6 +25,10 @@ module vdl_host_sva (
     input logic         ctx_host_rsp_valid,
     input logic         host_mpt_wr_valid,
     input logic         mpt_host_wr_done,
+    input logic         host_qp_wr_valid,
+    input logic [  9:0] host_qp_wr_qpn,
+    input logic [  7:0] host_qp_wr_mask,
+    input logic [  2:0] host_qp_wr_state,
     // Doorbells
     input logic         host_sq_db_valid,
     input logic         sq_host_db_ready,
@@ -142,6 +146,15 @@ module vdl_host_sva (
       host_rxo_db
   ));
 
+  // The table write of a move to RESET restarts both rings. Doorbells of the QP queued before
+  // the command have been taken by then and later ones are not yet queued, so none of them
+  // can wait at a FIFO head in that cycle.
+  a_reset_doorbells_gone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_qp_wr_valid && host_qp_wr_mask[0] && host_qp_wr_state == 3'd0 |->
+      !(host_sq_db_valid && host_sq_db[25:16] == host_qp_wr_qpn) &&
+      !(host_rxo_db_valid && host_rxo_db[25:16] == host_qp_wr_qpn));
+
   // CQE writes
   a_cw_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -213,6 +226,10 @@ bind vdl_host vdl_host_sva u_vdl_host_sva (
     .ctx_host_rsp_valid(ctx_host_rsp_valid),
     .host_mpt_wr_valid(host_mpt_wr_valid),
     .mpt_host_wr_done(mpt_host_wr_done),
+    .host_qp_wr_valid(host_qp_wr_valid),
+    .host_qp_wr_qpn(host_qp_wr_qpn),
+    .host_qp_wr_mask(host_qp_wr_mask),
+    .host_qp_wr_state(host_qp_wr_arg[66:64]),
     .host_sq_db_valid(host_sq_db_valid),
     .sq_host_db_ready(sq_host_db_ready),
     .host_sq_db({host_sq_db_qpn, host_sq_db_pi}),
