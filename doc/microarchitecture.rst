@@ -37,8 +37,9 @@ asserted, and its design must guarantee room for them.
        retransmit mask, with the values after the op. At most one per cycle.
    * - ``host_qp_wr_*``
      - Sent once after the context accepted a modify QP, and for a move to RESET
-       only once the CQ path holds no CQE of the QP. Each unit copies the
-       argument words it owns (SQ and path fields, PD, MTU, class, CQ numbers).
+       only once the CQ path holds no CQE of the QP and every doorbell queued
+       before the command has been taken. Each unit copies the argument words it
+       owns (SQ and path fields, PD, MTU, class, CQ numbers).
    * - ``mpt_<client>_rsp_*``
      - One response per accepted request. Responses may come back out of request
        order (a miss does not block a later hit). The tag identifies the request.
@@ -609,6 +610,23 @@ it returns (``vdl_sq`` unit cases ``setup_held_fetch``, and ``fetch_setup`` for
 translations are not marked, because a QP can only be set up again from RESET or
 INIT, and a QP reaches those from RTS only through ERROR and a drain.
 
+A move to RESET restarts the ring in the same way. Its QP table write carries no
+SQ words, so ``vdl_sq`` sends it into the state loop as a restart (``cfg_restart``
+of ``vdl_sq_main``). The restart pass zeroes the producer, fetch, fetched,
+segmentation and completion indices like an SQ write but keeps the valid bit and
+the ring size, and the fetch table keeps the ring base, because only the SQ group
+writes it. The pass sets the stale marks and clears the prepared bits as above,
+and the same write resets the QP's message table in ``vdl_sq_cmpl``, its
+retransmission cursor and its READ fence. Between the context's move to RESET and
+the table write the loop may still fetch and prepare WQEs of the old ring, for
+example for a doorbell that was written just before the command. All of that is
+stale once the table write arrives. Take a QP in INIT with three WRITEs posted and
+the read of their WQEs held by the host. It is moved to RESET, set up again with
+new PSNs and no SQ group, and posts two WRITEs at indices 0 and 1 of the same
+ring. Only those two are read, sent and completed, as WQEs 0 and 1, and the held
+read is dropped when it returns (``vdl_sq`` unit cases ``reset_ring`` and
+``reset_ring_error``, the second one after an error and a drain).
+
 Transmit scheduler
 ------------------
 
@@ -1108,8 +1126,10 @@ cut before its buffer read and its first write just returns its handle.
 
 Receive CQEs carry the RQ index of the WQE, the message number masked to the RQ
 size, and flush CQEs the consumer count masked the same way, so the fifth WQE of a
-4-entry RQ completes as index 0. The scanner keeps the RQ size next to each QP's
-consumer count, in spare bits of the same RAM words, so a flush reads both at once.
+4-entry RQ completes as index 0. The scanner keeps the RQ size in a table of its
+own beside the consumer counts and reads both with the same address, so a flush has
+both at once. Only the RQ group writes the size, which lets a move to RESET zero the
+consumer count and keep the size.
 
 The status of a receive CQE cannot be settled when the scanner loads it, because its
 fence write may still fail. ``vdl_dma`` keeps its count of completed writes below a
@@ -1144,6 +1164,14 @@ its op and leaves placement as a QP_STATE drop, and placement raises no new writ
 for it. A new packet of the QP does not wait for a stale slot in the op order, so
 the new connection is not held up by a read of the old one.
 
+The same write starts the RQ again at index 0. ``vdl_rxo_qp`` writes zero into both
+copies of the producer index and takes no doorbell in that cycle, and
+``vdl_rxo_cmpl`` writes zero into the consumer count. So after a move to RESET
+without an RQ group, message 0 of the new connection names the WQE that software
+posts again at index 0. Until the first doorbell after the reset it meets an empty
+RQ and gets RNR, even though the old WQEs are still in the ring (``vdl_rxo`` unit
+case ``reset_keep_rq``).
+
 A stale SEND in ``vdl_rxo_rwqe`` reads nothing more. One whose WQE read is already
 out keeps its entry until the read returns, because the entry number is the read
 tag, and then leaves as a failed lookup. Such a read fills neither the WQE cache
@@ -1170,6 +1198,29 @@ a receive CQE of the QP at the port is marked. It waits for its fence as usual a
 is then taken and dropped. In the cycle of the table write ``vdl_rxo`` loads no CQE
 of the QP, so no CQE of the old connection reaches the port later (``vdl_host``
 unit case ``reset_cqe``).
+
+The table write also waits for the doorbell FIFOs. A doorbell written before the
+command may still be queued for ``vdl_sq`` or ``vdl_rxo``, and if it were taken after
+the restart it would set the producer index of the new ring to the old count. When
+a command is written we copy the occupancy of both FIFOs, count each copy down as
+entries are taken, and hold the table write until both have reached zero. Entries
+queued after the command are not waited for. While a move to RESET is busy, from
+the write of ``CMD`` until the command completes, a doorbell write whose QPN
+matches the command's QPN is not accepted, so it gets no write response and every
+later AXI-Lite write waits behind it. It is taken in the cycle after the table
+write at the earliest, and therefore counts from index 0. Doorbells of other QPs
+are accepted as usual. A refused command releases the hold with its status
+(``vdl_host`` unit case ``reset_doorbell``).
+
+Such a doorbell stalls the write channel for the rest of the command. That is the
+context's answer to the modify, a few cycles, followed by the longer of two waits.
+The first is for the QP's CQEs in the CQ path and the completion of the newest CQE
+write, which takes about the host's write latency and can take longer when a send
+CQE of the QP waits at the port for its READ fence. The second is for up to 64
+doorbells in each FIFO queued ahead of the command. ``vdl_rxo`` takes one a cycle,
+and ``vdl_sq`` takes one in a cycle in which its state loop has no other event, so
+64 queued SQ doorbells take at least 64 cycles and more under load. Software that
+must not stall the channel waits for BUSY to clear before it rings the QP again.
 
 Timers and time
 ---------------
