@@ -1,7 +1,7 @@
 # Mutant M08 against the RTL, both behind the flush-table wrapper (formal/m08/run.sh)
 #
-# The mutant also reads the consumer index, the length table and the two flush tables while
-# the scanner is idle with no event queued. The scanner takes those words only in its read state, which it enters
+# The mutant also reads the consumer index, the RQ size, the length table and the two flush
+# tables while the scanner is idle with no event queued. The scanner takes those words only in its read state, which it enters
 # from idle in the cycle after a read that both designs make alike, so the extra reads are
 # overwritten before use. We leave the read enables and the read words unmatched (the file
 # unmatched) and prove every other net by cut points over two cycles and then induction. The
