@@ -1831,4 +1831,13 @@ here after its fix, with its status, so that the test that found it is known.
   the testbench's cycle watchdog stops the run. Every `_model` twin passes.
 - Suspect: the ring indices are set to zero only by a write of the SQ or RQ
   group, not by a move to RESET.
-- Status: open, a design fault. Listed in `dv/tests/known_issues.txt`.
+- Status: fixed. The cause was as suspected, and a doorbell queued before the
+  command could also be applied after the zeroing. The QP table write of a move
+  to RESET now restarts the SQ through the set-up pass of an SQ write (keeping
+  the ring base and size) in vdl_sq, and zeroes the RQ producer and consumer
+  indices in vdl_rxo, whose RQ size moved to a table of its own. vdl_host holds
+  that table write until the doorbells queued before the command have been
+  taken, and holds a doorbell of the QP written while the reset is busy until
+  the command has completed. All seven runs pass, and the unit cases
+  `reset_ring`, `reset_ring_error` (vdl_sq), `reset_keep_rq` (vdl_rxo) and
+  `reset_doorbell` (vdl_host) fail before the repair and pass after it.
