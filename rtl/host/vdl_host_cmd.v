@@ -230,7 +230,7 @@ module vdl_host_cmd #(
   // A doorbell of the QP written while the reset is busy waits with its write response, so it
   // counts from index zero on the new ring.
   assign db_hold_valid = busy && resetting;
-  assign db_hold_qpn = ctx_req_qpn;
+  assign db_hold_qpn   = ctx_req_qpn;
 
   // Command sequence
   always @(posedge clk or negedge rst_n) begin
