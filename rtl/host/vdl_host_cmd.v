@@ -262,6 +262,7 @@ module vdl_host_cmd #(
         ST_IDLE: begin
           if (start) begin
             ctx_req_qpn <= args[VDL_MQ_ARG_QPN][VDL_QPN_W-1:0];
+            resetting   <= code == VDL_CMD_MODIFY_QP && to_reset;
             for (index = 0; index < NUM_RES; index = index + 1) begin
               results[index] <= {VDL_AXIL_DATA_W{1'b0}};
             end
@@ -272,7 +273,6 @@ module vdl_host_cmd #(
                 state <= ST_CTX;
                 busy <= 1'b1;
                 modify <= 1'b1;
-                resetting <= to_reset;
                 ctx_req_valid <= 1'b1;
                 ctx_req_op <= VDL_OP_MT_MODIFY;
                 ctx_req_arg <= modify_arg;
@@ -281,7 +281,6 @@ module vdl_host_cmd #(
                 state <= ST_CTX;
                 busy <= 1'b1;
                 modify <= 1'b0;
-                resetting <= 1'b0;
                 ctx_req_valid <= 1'b1;
                 ctx_req_op <= VDL_OP_MT_QUERY;
                 ctx_req_arg <= {VDL_CTX_ARG_W{1'b0}};

@@ -1343,6 +1343,20 @@ bool test_reset_doorbell(Bench& b) {
   if (b.rq_doorbells != expect_rq) b.error("RQ doorbells differ from the writes");
   b.expect_read(kRegCmdStatus, kCstOk, "CMD_STATUS after the RESET");
 
+  // Other commands hold no doorbell, whatever the QP of the last RESET
+  b.mpt_answers.push_back(kCstOk);
+  b.mpt_latency = 200;
+  b.write(kRegCmd, kCmdRegion);
+  auto during_region = b.start_write(kRegSqDoorbell, 4u << 16 | qpn);
+  b.run(60);
+  if (!during_region->done) b.error("doorbell held while WRITE_REGION is busy");
+  if (!(b.read(kRegCmdStatus) & kBusy)) b.error("WRITE_REGION not busy");
+  b.run_until([&] { return !(b.read(kRegCmdStatus) & kBusy); }, 500, "WRITE_REGION");
+  b.mpt_latency = 10;
+  expect_sq.push_back({qpn, 4});
+  b.run(50);
+  if (b.sq_doorbells != expect_sq) b.error("SQ doorbells differ from the writes");
+
   // A refused RESET ends the hold as well
   CtxResult refused;
   refused.status = kCstBadState;
