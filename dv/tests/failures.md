@@ -1831,7 +1831,16 @@ here after its fix, with its status, so that the test that found it is known.
   the testbench's cycle watchdog stops the run. Every `_model` twin passes.
 - Suspect: the ring indices are set to zero only by a write of the SQ or RQ
   group, not by a move to RESET.
-- Status: open, a design fault. Listed in `dv/tests/known_issues.txt`.
+- Status: fixed. The cause was as suspected, and a doorbell queued before the
+  command could also be applied after the zeroing. The QP table write of a move
+  to RESET now restarts the SQ through the set-up pass of an SQ write (keeping
+  the ring base and size) in vdl_sq, and zeroes the RQ producer and consumer
+  indices in vdl_rxo, whose RQ size moved to a table of its own. vdl_host holds
+  that table write until the doorbells queued before the command have been
+  taken, and holds a doorbell of the QP written while the reset is busy until
+  the command has completed. All seven runs pass, and the unit cases
+  `reset_ring`, `reset_ring_error` (vdl_sq), `reset_keep_rq` (vdl_rxo) and
+  `reset_doorbell` (vdl_host) fail before the repair and pass after it.
 
 ## R2, doorbell runs: doorbells that meet a move to RESET of their QP (vdl_host, vdl_sq or vdl_rxo)
 
@@ -1865,4 +1874,7 @@ here after its fix, with its status, so that the test that found it is known.
   twin passes.
 - Suspect: as R2 for the ring indices. The doorbell path of vdl_host seems not
   to hold a doorbell whose QP has a MODIFY_QP to RESET BUSY.
-- Status: open, a design fault. Listed under R2 in `dv/tests/known_issues.txt`.
+- Status: fixed with R2. vdl_host holds a doorbell of the QP written while the
+  reset is busy until the command has completed, and holds the table write of
+  the move until the doorbells queued before the command have been taken. All
+  seven RTL runs pass.
