@@ -281,12 +281,11 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   that parked SENDs are picked for their receive WQE read by lowest index, so a SEND parked in
   a high entry can starve while the receive WQE client's four ARIDs are busy. The cause is not
   confirmed and the design is not repaired.
-- A move to RESET does not set the ring indices to zero, so a QP set up again without writing
-  its SQ and RQ groups fetches the WQEs that were posted on the old connection and sends them on
-  the new one, against the rule that RESET ends every outstanding WQE. The RTL rows of
-  `reset_without_ring_write*` fail this way and are listed, and their `_model` twins pass.
-  Software that writes both groups when it sets the QP up again is not affected (`reset_*`,
-  `ce12_*`).
+- A doorbell of a QP whose move to RESET is BUSY holds the AXI-Lite write channel until the
+  command completes, as the specification orders it, so every later register write waits too.
+  The move took 29 cycles from INIT or RTR and 78 from ERROR in the top-level reset runs, and
+  it lasts as long as a CQE write of the QP waits for its response (6,000 cycles in
+  `reset_doorbell_busy`, where the host holds that response on purpose).
 - The first fetch of a new SQ ring waits behind a fetch of the old ring that the host still
   holds, because the WQE client returns reads in request order (about 19,700 cycles in the
   `ce12_*_early` runs).
