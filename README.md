@@ -67,8 +67,9 @@ What runs in this build, as exercised by `make test`:
   SQ fetches and translations of the old connection that are still in flight are marked and
   dropped. The command stays BUSY until the QP's CQEs on their way are written, and a receive
   CQE not yet taken is dropped (`drain_*`, `reset_rwqe_read`, `reset_sq_fetch_*`,
-  `reset_recv_cqe`, `ce12_*`, `ce14_*`). RESET itself does not clear the ring indices (see
-  Known issues).
+  `reset_recv_cqe`, `ce12_*`, `ce14_*`). The move sets both rings' producer and consumer
+  indices to zero, and a doorbell of the QP written while it is BUSY is applied after it
+  (`reset_without_ring_write*`, `reset_doorbell_*`).
 - 1,024 QP contexts in a read-modify-write pipeline with per-QPN hazard detection and forwarding,
   the bitmap pool with per-bank class reservations, the QP state machine with error flush and the
   drained flag. Flushed WQEs complete with their own opcode and length, no OK send completion
