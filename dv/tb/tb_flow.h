@@ -59,5 +59,7 @@ bool run_share0_test(const std::string& test, Bench& b, bool* ok);
 bool run_reset_test(const std::string& test, Bench& b, bool* ok);
 // Tests of tb_tests_ce.cpp
 bool run_ce_test(const std::string& test, Bench& b, bool* ok);
+// Tests of tb_tests_rwqe.cpp
+bool run_rwqe_test(const std::string& test, Bench& b, bool* ok);
 
 }  // namespace tb
