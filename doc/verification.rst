@@ -3090,9 +3090,12 @@ that now closes it. The tests added for this table are described after it.
    * - vdl_rxo: out-of-order placement, SENDs by MSN, bitmap pool, in-order
        completion
      - ``loss_*``, ``read_write_reorder32``, ``qps_pool_exhaustion``,
-       ``qps_target3*``
-     - Memory, completion order, POOL drops per class.
-     - None.
+       ``qps_target3*``, ``rwqe_wait_*``
+     - Memory, completion order, POOL drops per class. ``rwqe_wait_*`` bound
+       the time from a SEND's arrival to its RECV while up to 32 QPs wait for
+       receive WQE reads at a host of 900 to 1,000 cycles.
+     - No test bounded that wait before ``rwqe_wait_*``. Four of them fail on
+       the present design (case B2).
    * - vdl_loss: ACK coalescing, SACK, duplicate-ACK threshold 1 to 15,
        bitmap rounds, RTT samples
      - ``ack_by_count``, ``ack_by_time``, ``ce2_*``, ``bitmap_round*``,
@@ -3462,6 +3465,49 @@ complete with OK and every QP must stay in RTS. Reads open at once are not bound
 here. The drain may take 600,000 cycles, because receive WQE fetches share four
 ARIDs and a SEND that waits for one holds its QP's later packets.
 
+``rwqe_wait_32`` sends single-packet SENDs of 64 to 1,024 bytes from a to b on
+32 QP pairs, eight on each, and a QP posts its next SEND, and b the receive WQE
+for it, only once the last one has completed at both ends. b's host answers
+reads after 900 to 1,000 cycles. Eight READ streams from a and eight WRITE
+streams from b each keep four 16 KB messages open, so READ responses and WRITE
+payload keep b's read port busy while the SENDs wait for their receive WQE
+reads. The SEND QPs are alone in class 1, so b's class counters give their
+drops. Every region uses 2 MB pages, which keeps page-list reads to the first
+use of each region.
+
+We take the bound from Receiving and Host memory reads. With one SEND open per
+QP and at most 32 QPs, no SEND meets a QP cap or runs out of completion records,
+and the SENDs and READ requests need at most 160 of the 256 buffer slots, so no
+first copy of a SEND may be dropped. A SEND waits behind at most 31 others for a
+place and its receive WQE read, and the four ARIDs of these reads are each busy
+for the host latency only. The specification gives no order among waiting
+reads, so we take them in turn, since otherwise one QP's SEND could be held back
+by the others without limit. Its read then returns within ceil(S/4) rounds for
+S SEND QPs, and the translation of its buffer, on the 8 page-list ARIDs, within
+two more. A round is the largest host latency plus 200 cycles, and 2,000 cycles
+are added for placement, the CQE and polling. For 32 QPs at 1,000 cycles that is
+14,000 cycles from the SEND's first arrival at b to its RECV CQE, and for 8 QPs
+6,800. The RTO floor at the default tick is 19,200 cycles, so a SEND inside the
+bound is never resent.
+
+Each run checks that every SEND's RECV completes within the bound, that every
+WQE completes with OK in post order and memory is exact, that every QP of
+either side stays in RTS, and that b counts no BUFFER_FULL drop in class 1. A
+SEND resent after its receive WQE was posted may meet its first copy still
+waiting, and Receiving lets b drop it at its QP's cap, so after such a resend
+the drop count is only printed. The worst wait to the first placement write
+and to the RECV CQE is printed as well. ``rwqe_wait_8`` runs 8 QPs with 16
+SENDs each. ``rwqe_wait_high_qpns`` uses QPNs 928 to 1,023. In
+``rwqe_wait_burst`` 8 QPs start, and the other 24 post their first SENDs
+together 1,500 cycles later, while the first ones wait. ``rwqe_wait_rq_ahead``
+posts every receive WQE of a QP at setup. In ``rwqe_wait_rq_late`` b posts each
+receive WQE 2,500 cycles after a posts its SEND, so some SENDs arrive first and
+get a receiver-not-ready NAK. The wait then counts from the later of arrival
+and doorbell, and the bound grows by the RNR delay (4 ticks, 1,536 cycles),
+two link latencies and 1,000 cycles, to 16,936. Each has a ``_model`` twin with
+the reference model at both ends, where every wait is at most one polling
+interval, except after an RNR NAK.
+
 ``cq_overflow_irq`` is ``cq_overflow`` with the interrupt of the small CQ
 (8 entries) enabled at a moderation count of 4 and ``IRQ_ENABLE`` set to
 CQ_OVERFLOW alone. ``irq_cq`` must rise once the fourth CQE is written, stay
@@ -3517,6 +3563,34 @@ under a second of processor time each.
        each at about cycle 500,000, and the run stops as a hang
      - 626,904
      - 98
+   * - ``rwqe_wait_32``
+     - Fails, listed (case B2). 9 SENDs over the bound of 14,000 cycles, the
+       worst 51,116 cycles from arrival to RECV
+     - 157,183
+     - 35
+   * - ``rwqe_wait_8``
+     - Pass. Worst wait 3,025 cycles, bound 6,800
+     - 119,166
+     - 25
+   * - ``rwqe_wait_high_qpns``
+     - Fails, listed (case B2). 8 SENDs over the bound, the worst 49,962
+       cycles
+     - 155,105
+     - 27
+   * - ``rwqe_wait_burst``
+     - Fails, listed (case B2). 9 SENDs over the bound, the worst 50,784
+       cycles
+     - 155,364
+     - 28
+   * - ``rwqe_wait_rq_ahead``
+     - Fails, listed (case B2). 8 SENDs over the bound, the worst 50,581
+       cycles
+     - 157,514
+     - 30
+   * - ``rwqe_wait_rq_late``
+     - Pass. Worst wait 10,581 cycles, bound 16,936
+     - 146,436
+     - 30
    * - ``cq_overflow_irq``
      - Pass. ``irq_cq`` rose 75 cycles after the first CQE's write
        response, ``irq_err`` 34 cycles after the ring was full
@@ -3536,7 +3610,7 @@ under a second of processor time each.
      - 72,357
      - 20
 
-Together the RTL runs add 240 processor-seconds to the suite.
+Together the RTL runs add 415 processor-seconds to the suite.
 
 Not covered yet
 ---------------

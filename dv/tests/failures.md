@@ -1625,6 +1625,41 @@ here after its fix, with its status, so that the test that found it is known.
   receive WQE client of vdl_dma). The resends are dropped as BUFFER_FULL as if an
   earlier request of the QP were still waiting, and the receive WQE read is made
   long after the SEND arrived. Not confirmed, as no RTL was read.
+- Smaller tests: `rwqe_wait_32` (seed 901). 32 QP pairs carry single-packet
+  SENDs of 64 to 1,024 bytes from a to b, eight per QP with one open at a time,
+  while eight READ streams from a and eight WRITE streams from b keep b's host
+  read port busy. Host read latency is 900 to 1,000 cycles at both ends and the
+  link loses nothing. `rwqe_wait_high_qpns`, `rwqe_wait_burst` and
+  `rwqe_wait_rq_ahead` (seeds 905, 907 and 909) move the QPs to QPNs 928 to
+  1,023, start 24 of the 32 QPs 1,500 cycles late, or post every receive WQE at
+  setup.
+- Expected: every RECV completes within 14,000 cycles of its SEND's first
+  arrival at b (the bound of `rwqe_wait` in the verification plan, ten rounds of
+  the host latency plus 200 cycles, and 2,000 cycles more), every WQE with OK,
+  and every QP stays in RTS.
+- Seen: in each of the four runs 8 or 9 SENDs complete late, and the worst
+  waits about 50,000 cycles. Those SENDs are resent once by their RTO, and b
+  counts 2 or 3 BUFFER_FULL drops in their class, which Receiving allows for a
+  copy that meets its first copy still waiting. Every WQE still completes with
+  OK, memory is exact and every QP stays in RTS. At b the receive WQE reads
+  waited 52,385 cycles in all for one of their four ARIDs in `rwqe_wait_32`.
+  `rwqe_wait_8` (8 QPs, bound 6,800) and `rwqe_wait_rq_late` (bound 16,936)
+  pass.
+
+  | Test (seed) | Late SENDs | Worst wait | Worst wait, round-robin reads |
+  |---|---|---|---|
+  | `rwqe_wait_32` (901) | 9 | 51,116 (QPN 217, SEND 0) | 7,577 |
+  | `rwqe_wait_high_qpns` (905) | 8 | 49,962 (QPN 944, SEND 0) | 5,797 |
+  | `rwqe_wait_burst` (907) | 9 | 50,784 (QPN 216, SEND 0) | 5,787 |
+  | `rwqe_wait_rq_ahead` (909) | 8 | 50,581 (QPN 215, SEND 0) | 6,725 |
+  | `rwqe_wait_8` (903) | 0 | 3,025 | 3,025 |
+  | `rwqe_wait_rq_late` (911) | 0 | 10,581 | 7,513 |
+
+- Status of the smaller tests: the four failing runs are listed in
+  `dv/tests/known_issues.txt` under this case. The last column is from the same
+  lines run on the design change that issues receive WQE reads, and departures
+  of parked SENDs, round robin in vdl_rxo_rwqe, where all six pass. Their
+  `_model` twins pass.
 
 ## S3: a burst of one QP's packets at b fills the shared places of waiting QPs, and another waiting QP's packet is dropped (vdl_rxo, vdl_sched)
 
