@@ -117,9 +117,11 @@ bool test_rwqe_wait(Bench& b) {
   uint64_t rnr_delay = uint64_t(b.opt.num("rnr_delay", 10));
   uint64_t link = uint64_t(b.opt.num("latency", 200));
   uint32_t pd = uint32_t(b.opt.num("pd", 7));
-  if (senders > 32 || count > 256 || mtu_bytes > kSlot || (rq != "with" && rq != "ahead" && rq != "late")) {
-    VDL_ERROR("rwqe_wait takes at most 32 SEND QPs, 256 SENDs each, an MTU of at most 1,024 and --rq=with, ahead "
-              "or late");
+  uint32_t qpn_last = std::max(qpn_a, qpn_b) + 64 + uint32_t(readers + writers) - 1;
+  if (senders > 32 || count > 256 || mtu_bytes > kSlot || (rq != "with" && rq != "ahead" && rq != "late") ||
+      std::min(qpn_a, qpn_b) < 2 || qpn_last > 1023) {
+    VDL_ERROR("rwqe_wait takes at most 32 SEND QPs, 256 SENDs each, an MTU of at most 1,024, --rq=with, ahead "
+              "or late, and QPNs from 2 to 1,023");
     return false;
   }
 
