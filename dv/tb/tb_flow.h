@@ -61,5 +61,7 @@ bool run_reset_test(const std::string& test, Bench& b, bool* ok);
 bool run_ce_test(const std::string& test, Bench& b, bool* ok);
 // Tests of tb_tests_ring.cpp
 bool run_ring_test(const std::string& test, Bench& b, bool* ok);
+// Tests of tb_tests_rwqe.cpp
+bool run_rwqe_test(const std::string& test, Bench& b, bool* ok);
 
 }  // namespace tb
