@@ -286,28 +286,43 @@ module vdl_rxo_rwqe (
       .index(free_index)
   );
 
-  vdl_pri_enc #(
-      .N    (NUM_PARK),
-      .IDX_W(PARK_W)
+  // Reads and departures take turns round robin, so an entry waits behind at most 15 others.
+  // New SENDs refill the low entries first, and under a fixed priority they would keep every
+  // read ID of the client busy while a high entry never read its WQE.
+  wire [NUM_PARK-1:0] need_grant;
+  wire [NUM_PARK-1:0] ready_grant;
+  wire need_advance;
+
+  assign need_found = |need_vec;
+  assign ready_found = |ready_vec;
+
+  vdl_rr_arb #(
+      .N(NUM_PARK)
   ) u_need (
-      .vec  (need_vec),
-      .found(need_found),
-      .index(need_index)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (need_vec),
+      .advance    (need_advance),
+      .grant      (need_grant),
+      .grant_index(need_index)
   );
 
-  vdl_pri_enc #(
-      .N    (NUM_PARK),
-      .IDX_W(PARK_W)
+  vdl_rr_arb #(
+      .N(NUM_PARK)
   ) u_ready (
-      .vec  (ready_vec),
-      .found(ready_found),
-      .index(ready_index)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (ready_vec),
+      .advance    (from_park),
+      .grant      (ready_grant),
+      .grant_index(ready_index)
   );
 
   // Fetch issue
   // The chosen entry is held in a register, so the read request stays stable until taken.
   assign issue_take = issue_valid && rwqe_ready;
   assign skip = !issue_valid && need_found && read_err;
+  assign need_advance = !issue_valid && need_found;
   assign skip_qpn = park_qpn[need_index];
   assign skip_msn = park_msn[need_index];
   assign read_qpn = skip_qpn;
@@ -528,7 +543,7 @@ module vdl_rxo_rwqe (
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_count;
-  assign unused_count = |{count, rwqe_rd_tag[VDL_TAG_W-1:PARK_W]};
+  assign unused_count = |{count, rwqe_rd_tag[VDL_TAG_W-1:PARK_W], need_grant, ready_grant};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -62,6 +62,7 @@ struct Packet {
   bool stale;
   uint32_t ring;
   uint64_t serial;
+  uint64_t arrival;
 };
 
 struct Fetch {
@@ -94,6 +95,7 @@ class Bench {
   int fetch_max = 40;
   double send_ready_rate = 1.0;
   double fetch_ready_rate = 1.0;
+  int read_ids = 0;  // reads the DMA client may have out, 0 for no limit
   std::map<uint32_t, bool> qp_error;
   std::map<std::pair<uint32_t, uint32_t>, bool> bad_read;  // read error for a QP and RQ index
 
@@ -105,6 +107,7 @@ class Bench {
   int reset_qpn = -1;  // QP reset in the next cycle
   std::vector<Packet> done;  // in output order
   int stale_done = 0;
+  uint64_t longest_wait = 0;  // cycles from intake to result
   std::map<int, Packet> open;
   std::deque<Packet> to_send;
 
@@ -198,7 +201,7 @@ class Bench {
       if (entry.second.stale) stale |= 1u << entry.first;
     d.slot_stale = stale;
     d.busy_qpn = open.empty() ? 0 : std::next(open.begin(), pick(0, int(open.size()) - 1))->second.qpn;
-    d.rwqe_ready = chance(fetch_ready_rate);
+    d.rwqe_ready = chance(fetch_ready_rate) && (read_ids == 0 || int(fetches_.size()) < read_ids);
 
     // Read data in any order, each read as soon as it is due, named by its tag
     d.rwqe_rd_valid = 0;
@@ -269,6 +272,7 @@ class Bench {
       p.slot = free_slots_.front();
       free_slots_.pop_front();
       p.qp_error = qp_error.count(p.qpn) && qp_error[p.qpn];
+      p.arrival = cycle;
       open[p.slot] = p;
     }
     if (fetch_take) {
@@ -286,6 +290,7 @@ class Bench {
       if (it != open.end()) {
         Packet p = it->second;
         open.erase(it);
+        longest_wait = std::max(longest_wait, cycle - p.arrival);
         free_slots_.push_back(p.slot);
         Wqe w = wqe_of(p.qpn, p.msn & 0xFF, p.ring);
         bool failed = p.qp_error || bad_read.count({p.qpn, p.msn & 0xFF});
@@ -407,6 +412,24 @@ bool test_reset_in_flight(Bench& b) {
   return g_errors == 0;
 }
 
+// Every parked SEND gets its read within a bounded time while the DMA client's four read IDs are
+// the bottleneck. A steady stream of misses, one message per QP, keeps all 16 entries parked, and
+// each read takes 1,000 cycles. Taking turns, a SEND waits for at most 15 reads ahead of its own,
+// about 5,000 cycles. A SEND that waits 8,000 cycles has been passed over.
+bool test_read_turns(Bench& b) {
+  b.fetch_min = 1000;
+  b.fetch_max = 1000;
+  b.read_ids = 4;
+  for (uint32_t i = 0; i < 400; i++) b.push(300 + i, i % 4, 0, 256);
+  CHECK(b.run_until_idle(200000), "lookups still open");
+  CHECK(b.done.size() == 400, "%zu of 400 SENDs resolved", b.done.size());
+  CHECK(b.longest_wait <= 8000, "a SEND waited %llu cycles for its WQE",
+        static_cast<unsigned long long>(b.longest_wait));
+  CHECK(b.reads_issued == 400, "%d WQE reads issued, expected 400", b.reads_issued);
+  check_order(b);
+  return g_errors == 0;
+}
+
 // Hits, misses, shared WQEs, read errors and QPs in error under backpressure
 bool test_random(Bench& b, double send_ready_rate, int qps) {
   std::mt19937_64 rng(99);
@@ -443,6 +466,7 @@ int main(int argc, char** argv) {
       {"rwqe_miss_blocks_own_qp", 1, test_miss_blocks_own_qp},
       {"rwqe_error_while_parked", 5, test_error_while_parked},
       {"rwqe_reset_in_flight", 6, test_reset_in_flight},
+      {"rwqe_read_turns", 7, test_read_turns},
       {"rwqe_random_few_qps", 2, [](Bench& b) { return test_random(b, 1.0, 6); }},
       {"rwqe_random_backpressure", 3, [](Bench& b) { return test_random(b, 0.4, 24); }},
       {"rwqe_random_many_qps", 4, [](Bench& b) { return test_random(b, 0.8, kQps); }},
