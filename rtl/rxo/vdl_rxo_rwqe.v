@@ -293,7 +293,7 @@ module vdl_rxo_rwqe (
   wire [NUM_PARK-1:0] ready_grant;
   wire need_advance;
 
-  assign need_found = |need_vec;
+  assign need_found  = |need_vec;
   assign ready_found = |ready_vec;
 
   vdl_rr_arb #(

@@ -18,7 +18,11 @@ module vdl_rxo_rwqe_sva #(
     input logic [NUM_PARK-1:0] ready_vec,
     input logic                from_park,
     input logic [NUM_PARK-1:0] park_gone,
-    input logic                cache_fill
+    input logic                cache_fill,
+    input logic [NUM_PARK-1:0] need_vec,
+    input logic                need_advance,
+    input logic [         3:0] need_index,
+    input logic [         3:0] ready_index
 );
 
   // Handshakes
@@ -79,6 +83,38 @@ module vdl_rxo_rwqe_sva #(
   a_leave_ready :
   assert property (@(posedge clk) disable iff (!rst_n) from_park |-> ready_vec != 0);
 
+  // Turns. An entry that waits to read its WQE, or to leave, sees at most 15 others go first.
+  logic [4:0] passed_need [NUM_PARK];
+  logic [4:0] passed_ready[NUM_PARK];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int entry = 0; entry < NUM_PARK; entry++) begin
+        passed_need[entry]  <= '0;
+        passed_ready[entry] <= '0;
+      end
+    end else begin
+      for (int entry = 0; entry < NUM_PARK; entry++) begin
+        if (!need_vec[entry]) passed_need[entry] <= '0;
+        else if (need_advance && need_index != entry)
+          passed_need[entry] <= passed_need[entry] + 1'b1;
+        if (!ready_vec[entry]) passed_ready[entry] <= '0;
+        else if (from_park && ready_index != entry)
+          passed_ready[entry] <= passed_ready[entry] + 1'b1;
+      end
+    end
+  end
+
+  generate
+    for (genvar entry = 0; entry < NUM_PARK; entry++) begin : g_turns
+      a_need_turn :
+      assert property (@(posedge clk) disable iff (!rst_n) passed_need[entry] < NUM_PARK);
+
+      a_ready_turn :
+      assert property (@(posedge clk) disable iff (!rst_n) passed_ready[entry] < NUM_PARK);
+    end
+  endgenerate
+
 endmodule
 
 bind vdl_rxo_rwqe vdl_rxo_rwqe_sva #(
@@ -99,5 +135,9 @@ bind vdl_rxo_rwqe vdl_rxo_rwqe_sva #(
     .ready_vec(ready_vec),
     .from_park(from_park),
     .park_gone(park_gone),
-    .cache_fill(cache_fill)
+    .cache_fill(cache_fill),
+    .need_vec(need_vec),
+    .need_advance(need_advance),
+    .need_index(need_index),
+    .ready_index(ready_index)
 );
