@@ -1092,6 +1092,17 @@ later SENDs of its own QP only. An entry whose QP has gone to error reads nothin
 and leaves as a failed lookup, and a QP's flush waits until none of its WQE reads is
 outstanding.
 
+The entries that still need a read take turns round robin for the read request,
+and finished entries take turns in the same way to leave. A parked SEND therefore
+has at most 15 reads issued ahead of its own, and at most 15 entries leave before
+it (assertions ``a_need_turn`` and ``a_ready_turn``). The DMA client has four read
+IDs, so with 1,000-cycle host reads a SEND waits about 5,000 cycles at most for
+its WQE (unit case ``rwqe_read_turns``, which allows 8,000). A fixed priority is
+not enough here. New SENDs take the lowest free entry, so under a steady stream
+of misses the low entries are refilled and read again, and a high entry waits for
+as long as the load lasts. All that time its SEND keeps its packet slot and its
+completion record.
+
 Placement takes the resolved packets in op order, one at a time, and for each
 raises the receive-buffer read, one or two placement writes (two when the
 destination crosses a page) and a job for the payload mover. A packet can wait
