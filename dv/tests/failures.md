@@ -1617,14 +1617,51 @@ here after its fix, with its status, so that the test that found it is known.
   counted 8 timeouts and 15 RTO resends for QP 973, so its backoff ran out at
   the eighth timeout. At a, receive WQE reads waited 252,615 cycles in all for one
   of their four ARIDs (the read checker's figure).
-- Status: a design fault. One QP's receive side at a stops taking its expected
-  SEND with nothing lost on the link, which is a hang of that QP and ends in
-  RETRY_EXCEEDED and FLUSH at its peer. Open, listed in
-  `dv/tests/known_issues.txt`.
-- Suspect: the wait of a SEND for its receive WQE read at a (vdl_rxo, and the
-  receive WQE client of vdl_dma). The resends are dropped as BUFFER_FULL as if an
-  earlier request of the QP were still waiting, and the receive WQE read is made
-  long after the SEND arrived. Not confirmed, as no RTL was read.
+- Cause, first part: `vdl_rxo_rwqe` chose the parked SEND that issues the next
+  receive WQE read, and the finished one that leaves, by lowest entry number,
+  and a new SEND takes the lowest free entry. With the four read IDs of the
+  client busy, the low entries were refilled and read again while a high entry
+  waited until the load stopped. A trace of the same line (a copy of the RTL with
+  prints, built outside the suite) showed entries 12 to 15 at a waiting 55,000 to
+  135,000 cycles, each keeping its packet slot and its completion record
+  (QP 244's first SEND held entry 14 from cycle 85,700 to 220,810).
+- Why the resend did not move EPSN: it never reached the WQE lookup. In the traced
+  run the first SEND of a's QP 178 (PSN 1402, SEND ONLY) was dropped at cycles
+  151,395, 199,226 and 296,526 for want of a completion record, although it was
+  its QP's oldest message, because all 32 records were held. The WQE line read
+  after those drops was for a later message of the QP (WQE 2 at cycle 200,801).
+  No stale parked entry and no cache entry left unfilled or unfreed was seen.
+- Repair of the first part: both picks take turns round robin (`vdl_rr_arb`), so
+  a parked SEND waits behind at most 15 others for its read and to leave, which
+  the `vdl_rxo_rwqe` checker asserts. The `vdl_rxo` unit case `rwqe_read_turns`
+  (16 entries parked, 1,000-cycle reads, four read IDs) failed on the old logic
+  with a SEND waiting 100,190 cycles, and passes now. In the traced run of
+  `axi_reads_64_heavy` the longest wait of a parked SEND is now 4,726 cycles.
+- Seen after the repair: the test still fails, in the same way on another QP. b's
+  QP 921 completes its four SENDs with FLUSH at cycle 489,263, the hang check
+  stops the run at 617,873 with the four receive WQEs of a's QP 102 open, and 566
+  destination bytes at a differ. The first SEND of QP 102 (PSN 1022, SEND ONLY)
+  was dropped in `vdl_rxp` for want of buffer chunks at cycles 82,290, 89,434,
+  95,222 and 132,320, and as its QP's oldest message for want of a completion
+  record at 192,244 and 286,563. All 32 records at a were held from about
+  cycle 140,000 to 210,000, nearly all by messages whose last packet had arrived
+  and whose earlier packets were still missing. Over the run a dropped 2,927
+  frames in `vdl_rxp` for want of chunks, refused a record 801 times (161 times
+  to an oldest message) and dropped 581 packets in the hold stage. It made 1,347
+  receive WQE reads for 781 distinct WQEs, since a resent packet usually finds its
+  WQE gone from the 8-entry cache. With four read IDs and reads of about 1,000
+  cycles, a takes in about four missing SENDs per 1,000 cycles, well below what b
+  sends, so drops at a are expected. The specification gives no bound on how
+  often one QP's packet may be refused a chunk or a record under such load, and
+  the retry limit of 7 ends the QP. A copy with a 32-entry cache, not kept,
+  passed this seed with 1,278 reads and 168 refusals to oldest messages, so the
+  same refusals remain and the pass shows no repair.
+- Status: first part fixed. The failure is still listed in
+  `dv/tests/known_issues.txt`, as the specification and the design give a QP
+  that is refused a record or a chunk under load no bound on its wait. Open for a
+  decision on the specification (a claim on the next free record for a refused
+  oldest message, in the way refused READ requests queue for jobs, or more
+  receive WQE read throughput).
 
 ## S3: a burst of one QP's packets at b fills the shared places of waiting QPs, and another waiting QP's packet is dropped (vdl_rxo, vdl_sched)
 
