@@ -63,5 +63,7 @@ bool run_ce_test(const std::string& test, Bench& b, bool* ok);
 bool run_ring_test(const std::string& test, Bench& b, bool* ok);
 // Tests of tb_tests_rwqe.cpp
 bool run_rwqe_test(const std::string& test, Bench& b, bool* ok);
+// Tests of tb_tests_pgl.cpp
+bool run_pgl_test(const std::string& test, Bench& b, bool* ok);
 
 }  // namespace tb
