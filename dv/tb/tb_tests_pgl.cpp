@@ -273,7 +273,7 @@ struct Receiver {
 // Two QPs of a receive a SEND each into page-list regions new to the translation cache. The host
 // holds every read of B's RQ ring for ring_hold cycles, so that B's SEND waits for its receive
 // WQE, and the page-list line read of A's buffer for hold cycles. The SENDs arrive in the order
-// given by --order (ba or ab). A is moved to ERROR while its line read is held, and with
+// given by --order (ba or ab), and with --second=0 B gets no SEND at all. A is moved to ERROR while its line read is held, and with
 // --error=both B follows. Each QP in ERROR must stay undrained and refuse RESET until its own
 // held read can have returned, and nothing of its old SEND may be placed or completed after the
 // reset. B, unless moved to ERROR, completes its SEND OK only after its ring read is back. Each
@@ -298,6 +298,11 @@ bool test_drain_pgl_send(Bench& b) {
     return false;
   }
   bool both = error == "both";
+  bool second = b.opt.num("second", 1) != 0;
+  if (both && !second) {
+    VDL_ERROR("--error=both needs B's SEND (--second=1)");
+    return false;
+  }
   b.drops_expected |= 1u << vdl::kDropQpState;
 
   // QP A is 5 and B is 6 at a, with peers 9 and 10 at b
@@ -357,17 +362,18 @@ bool test_drain_pgl_send(Bench& b) {
   };
 
   // Receive WQEs, then the peer's SENDs in the chosen order
-  for (Receiver* r : receivers) {
+  std::vector<Receiver*> arrival = order == "ba" ? std::vector<Receiver*>{&qb, &qa} : std::vector<Receiver*>{&qa, &qb};
+  if (!second) arrival = {&qa};
+  for (Receiver* r : arrival) {
     r->posted_at = b.world->cycle;
     post_receive(b, r->lane, r->old_buffer.region, length + 64, length);
   }
-  std::vector<Receiver*> arrival = order == "ba" ? std::vector<Receiver*>{&qb, &qa} : std::vector<Receiver*>{&qa, &qb};
   for (Receiver* r : arrival) {
     post_one(b, r->lane, 1, send_wqe(length, r->peer_src, r->peer_src.va));
     b.world->run(gap);
   }
   int packets = int(responses_of(length, qa.lane.qp[1].mtu()));
-  if (!b.world->run_until([&] { return qa.packets >= packets && qb.packets >= packets; }, 20000, "both SENDs at a"))
+  if (!b.world->run_until([&] { return qa.packets >= packets && (!second || qb.packets >= packets); }, 20000, "both SENDs at a"))
     return false;
 
   // A to ERROR while its line read is held, then B in turn
@@ -455,7 +461,7 @@ bool test_drain_pgl_send(Bench& b) {
   }
 
   // B left in RTS holds its SEND, completed no earlier than its ring read could return
-  if (!qb.in_error) {
+  if (second && !qb.in_error) {
     vdl::Bytes data = qb.peer_src.read(b.endpoint[1]->memory(), qb.peer_src.va, length);
     expect_region(b, 0, qb.old_buffer.region, qb.background, data);
     if (qb.before.size() != 1)
@@ -470,13 +476,20 @@ bool test_drain_pgl_send(Bench& b) {
     expect_qp(b, 0, qb.qpn(), VDL_QPS_RTS, -1);
   }
 
-  for (Receiver* r : receivers)
-    std::printf("%s: QP %s %s, RESET refused %d times and accepted %llu cycles after ERROR (held read back no "
+  for (Receiver* r : receivers) {
+    if (!r->in_error) {
+      uint64_t done = r->before.empty() ? 0 : r->before.front().second;
+      std::printf("%s: QP %s left in RTS, receive CQE polled %lld cycles after its held ring read could return\n",
+                  b.name.c_str(), r->name, r->before.empty() ? 0LL : (long long)done - (long long)r->earliest);
+      continue;
+    }
+    std::printf("%s: QP %s in ERROR, RESET refused %d times and accepted %llu cycles after ERROR (held read back no "
                 "earlier than %llu), %zu CQEs before the reset and %zu after, %d late writes, %d data frames\n",
-                b.name.c_str(), r->name, r->in_error ? "in ERROR" : "left in RTS", r->refused,
+                b.name.c_str(), r->name, r->refused,
                 (unsigned long long)(r->reset_at > r->error_at ? r->reset_at - r->error_at : 0),
                 (unsigned long long)(r->earliest > r->error_at ? r->earliest - r->error_at : 0), r->before.size(),
                 r->after.size(), r->stale_writes, r->stale_frames);
+  }
   b.board.rx_hook = nullptr;
   b.board.tx_hook = nullptr;
   b.board.write_hook = nullptr;
