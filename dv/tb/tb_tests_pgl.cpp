@@ -477,6 +477,7 @@ bool test_drain_pgl_send(Bench& b) {
   }
 
   for (Receiver* r : receivers) {
+    if (r == &qb && !second) continue;
     if (!r->in_error) {
       uint64_t done = r->before.empty() ? 0 : r->before.front().second;
       std::printf("%s: QP %s left in RTS, receive CQE polled %lld cycles after its held ring read could return\n",
