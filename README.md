@@ -274,14 +274,15 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 - Every write uses AWID 0 and at most 16 CQE writes wait for their responses, so once a slow
   write response has 16 CQE writes behind it, the CQEs of every QP wait for it, as the
   specification states (case I1, `completion_isolation`).
-- `axi_reads_64_heavy` (case B2) fails. With 256 QP pairs, SENDs from b to a on every QP and
-  host read latency of 900 to 1,000 cycles, and no loss on the link, a never takes the first
-  SEND of b's QPs 845 and 983, which run into their retry limit and flush their four SENDs, and
-  the run then hangs. The receive WQE read of the waiting SEND is issued some 111,000 cycles
-  after it arrived, and a resend after that read returned still did not move EPSN. We suspect
-  that parked SENDs are picked for their receive WQE read by lowest index, so a SEND parked in
-  a high entry can starve while the receive WQE client's four ARIDs are busy. The cause is not
-  confirmed and the design is not repaired.
+- `axi_reads_64_heavy` (case B2) fails. With 256 QP pairs, SENDs from b to a on every QP,
+  host read latency of 900 to 1,000 cycles and RTO_MIN of 320 cycles, a cannot take in SENDs as
+  fast as b sends them. Its four receive WQE read IDs bring in about four missing SENDs per
+  1,000 cycles, so a drops many frames for want of buffer chunks or completion records, and
+  these are recovered as losses. The first SEND of b's QP 921 is refused six times, four times
+  for chunks and twice for a record while other QPs' messages held all 32, and QP 921 reaches
+  its retry limit. The specification bounds neither how often one QP can be refused under such
+  load nor reserves a record for a refused oldest message. Parked SENDs take turns for their
+  receive WQE reads, so none waits behind more than 15 others (`rwqe_wait_*`).
 - A doorbell of a QP whose move to RESET is BUSY holds the AXI-Lite write channel until the
   command completes, as the specification orders it, so every later register write waits too.
   The move took 29 cycles from INIT or RTR and 78 from ERROR in the top-level reset runs, and
