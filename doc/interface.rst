@@ -109,7 +109,9 @@ order inside the block.
 Because receive WQE fetches are not held in order, a slow fetch delays only the
 SENDs of its own QP. For example, if the fetch for QP 9 takes 20,000 cycles, the
 fetches that QP 10 issues after it come back at the normal latency, and QP 10's
-SENDs complete first. In the same way a slow page-list line holds up only the
+SENDs complete first. Up to 16 SENDs wait for their receive WQE fetches at once, and
+they take the four IDs in turn, so a waiting SEND issues its fetch after at most 15
+others. In the same way a slow page-list line holds up only the
 packets that need that line.
 
 Host memory writes
