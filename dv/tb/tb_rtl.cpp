@@ -5,6 +5,7 @@
 #include "Vvdl_tb_top.h"
 #include "tb_bench.h"
 #include "tb_cover.h"
+#include "tb_lite.h"
 #include "tb_mac.h"
 #include "verilated.h"
 #include "verilated_cov.h"
@@ -556,7 +557,7 @@ class AxiMemory {
 
 // One instance with its host memory, register master and MACs
 
-class RtlEndpoint : public RtlEndpointBase {
+class RtlEndpoint : public RtlEndpointBase, public PostedWrites {
  public:
   RtlEndpoint(World& world, int side, const PortConfig& config, Scoreboard& board, uint64_t seed)
       : RtlEndpointBase(world, side),
@@ -592,7 +593,9 @@ class RtlEndpoint : public RtlEndpointBase {
       tx_active_ = false;
       tx_bytes_.clear();
       lite_.clear();
-      lite_active_ = false;
+      lite_writes_.clear();
+      lite_aw_sent_ = lite_w_sent_ = 0;
+      lite_read_active_ = false;
     } else {
       release_pending_ = true;
       // The TAP leaves reset with the first core reset release and stays idle
@@ -620,7 +623,7 @@ class RtlEndpoint : public RtlEndpointBase {
       VDL_ERROR("side %d register write during reset", side);
       return;
     }
-    lite_.push_back({true, address, value});
+    lite_.push_back({true, address, value, -1});
     wait_lite();
   }
   uint32_t reg_read(uint32_t address) override {
@@ -628,10 +631,27 @@ class RtlEndpoint : public RtlEndpointBase {
       VDL_ERROR("side %d register read during reset", side);
       return 0;
     }
-    lite_.push_back({false, address, 0});
+    lite_.push_back({false, address, 0, -1});
     return wait_lite();
   }
   uint32_t reg_read_first_cycle(uint32_t address) override { return reg_read(address); }
+
+  size_t post_write(uint32_t address, uint32_t value) override {
+    if (reset_) VDL_ERROR("side %d register write during reset", side);
+    PostedWrite record;
+    record.address = address;
+    record.data = value;
+    record.queued_at = world.cycle;
+    posted_.push_back(record);
+    if (!reset_) lite_.push_back({true, address, value, long(posted_.size()) - 1});
+    return posted_.size() - 1;
+  }
+  const PostedWrite& posted(size_t index) const override { return posted_.at(index); }
+  size_t writes_open() const override {
+    size_t queued = 0;
+    for (const LiteOp& op : lite_) queued += op.write;
+    return queued + lite_writes_.size();
+  }
 
   void drive(uint64_t cycle) override {
     if (release_pending_ && !reset_) {
@@ -730,6 +750,7 @@ class RtlEndpoint : public RtlEndpointBase {
     bool write;
     uint32_t address;
     uint32_t data;
+    long posted;  // index in posted_, or -1 for an access that blocks the caller
   };
 
   uint32_t wait_lite() {
@@ -738,31 +759,45 @@ class RtlEndpoint : public RtlEndpointBase {
     return lite_result_;
   }
 
+  // An access starts only when nothing is open, except a posted write, which may join other open
+  // writes. AW and W of each open write go out in order, one handshake at a time per channel.
   void drive_lite(uint64_t cycle) {
     if (reset_) {
       *p_.l_awvalid = *p_.l_wvalid = *p_.l_arvalid = 0;
       *p_.l_bready = *p_.l_rready = 0;
       return;
     }
-    if (!lite_active_ && !lite_.empty()) {
-      lite_op_ = lite_.front();
+    while (!lite_.empty() && !lite_read_active_) {
+      const LiteOp& next = lite_.front();
+      bool joins = next.write && next.posted >= 0 && lite_writes_.size() < kPostedDepth;
+      for (const LiteOp& open : lite_writes_) joins = joins && open.posted >= 0;
+      if (!lite_writes_.empty() && !joins) break;
+      lite_op_ = next;
       lite_.pop_front();
-      lite_active_ = true;
-      lite_aw_done_ = lite_w_done_ = lite_a_done_ = false;
+      if (lite_op_.write) {
+        lite_writes_.push_back(lite_op_);
+      } else {
+        lite_read_active_ = true;
+        lite_ar_done_ = false;
+      }
       if (cycle == reset_released_at && first_cycle_register_at == 0) {
         first_cycle_register_at = cycle;
         cover("register_first_cycle_after_reset");
       }
+      if (lite_op_.posted < 0) break;
     }
-    bool write = lite_active_ && lite_op_.write;
-    bool read = lite_active_ && !lite_op_.write;
-    *p_.l_awvalid = write && !lite_aw_done_;
-    *p_.l_awaddr = uint16_t(lite_op_.address);
-    *p_.l_wvalid = write && !lite_w_done_;
-    *p_.l_wdata = lite_op_.data;
+
+    const LiteOp* address = lite_aw_sent_ < lite_writes_.size() ? &lite_writes_[lite_aw_sent_] : nullptr;
+    const LiteOp* data = lite_w_sent_ < lite_writes_.size() ? &lite_writes_[lite_w_sent_] : nullptr;
+    if (address && address->posted >= 0 && !posted_[size_t(address->posted)].presented_at)
+      posted_[size_t(address->posted)].presented_at = cycle;
+    *p_.l_awvalid = address != nullptr;
+    *p_.l_awaddr = uint16_t(address ? address->address : lite_op_.address);
+    *p_.l_wvalid = data != nullptr;
+    *p_.l_wdata = data ? data->data : lite_op_.data;
     *p_.l_wstrb = 0xF;
     *p_.l_bready = 1;
-    *p_.l_arvalid = read && !lite_a_done_;
+    *p_.l_arvalid = lite_read_active_ && !lite_ar_done_;
     *p_.l_araddr = uint16_t(lite_op_.address);
     *p_.l_rready = 1;
   }
@@ -773,36 +808,50 @@ class RtlEndpoint : public RtlEndpointBase {
     l_b_ = *p_.l_bvalid && *p_.l_bready;
     l_ar_ = *p_.l_arvalid && *p_.l_arready;
     l_r_ = *p_.l_rvalid && *p_.l_rready;
-    if (l_b_) l_resp_ = *p_.l_bresp;
+    if (l_b_) l_bresp_ = *p_.l_bresp;
     if (l_r_) {
-      l_resp_ = *p_.l_rresp;
+      l_rresp_ = *p_.l_rresp;
       l_data_ = *p_.l_rdata;
     }
   }
 
   void commit_lite(uint64_t cycle) {
-    if (!lite_active_) {
-      if (l_b_ || l_r_) VDL_ERROR("side %d AXI-Lite response without a request", side);
-      return;
+    if (l_aw_ && lite_aw_sent_ < lite_writes_.size()) {
+      const LiteOp& op = lite_writes_[lite_aw_sent_++];
+      if (op.posted >= 0) posted_[size_t(op.posted)].address_at = cycle;
     }
-    lite_aw_done_ |= l_aw_;
-    lite_w_done_ |= l_w_;
-    lite_a_done_ |= l_ar_;
-    bool done = false;
-    if (lite_op_.write && l_b_) {
-      if (!lite_aw_done_ || !lite_w_done_) VDL_ERROR("side %d AXI-Lite B before AW and W", side);
+    if (l_w_ && lite_w_sent_ < lite_writes_.size()) {
+      const LiteOp& op = lite_writes_[lite_w_sent_++];
+      if (op.posted >= 0) posted_[size_t(op.posted)].data_at = cycle;
+    }
+    lite_ar_done_ |= l_ar_;
+
+    // Write responses belong to the oldest open write, as AXI4-Lite has no IDs
+    if (l_b_ && lite_writes_.empty()) VDL_ERROR("side %d AXI-Lite write response without a request", side);
+    if (l_b_ && !lite_writes_.empty()) {
+      if (!lite_aw_sent_ || !lite_w_sent_) VDL_ERROR("side %d AXI-Lite B before AW and W", side);
+      LiteOp done = lite_writes_.front();
+      lite_writes_.pop_front();
+      lite_aw_sent_ -= lite_aw_sent_ > 0;
+      lite_w_sent_ -= lite_w_sent_ > 0;
       last_write_response_at = cycle;
-      done = true;
+      if (l_bresp_ != 0) VDL_ERROR("side %d AXI-Lite write at %#x answered %u", side, done.address, l_bresp_);
+      if (done.posted >= 0) {
+        PostedWrite& record = posted_[size_t(done.posted)];
+        record.answered = true;
+        record.answered_at = cycle;
+        record.response = l_bresp_;
+      } else {
+        lite_result_valid_ = true;
+      }
     }
-    if (!lite_op_.write && l_r_) {
-      if (!lite_a_done_) VDL_ERROR("side %d AXI-Lite R before AR", side);
-      done = true;
+
+    if (l_r_ && !lite_read_active_) VDL_ERROR("side %d AXI-Lite read response without a request", side);
+    if (l_r_ && lite_read_active_) {
+      if (!lite_ar_done_) VDL_ERROR("side %d AXI-Lite R before AR", side);
+      if (l_rresp_ != 0) VDL_ERROR("side %d AXI-Lite read at %#x answered %u", side, lite_op_.address, l_rresp_);
+      lite_read_active_ = false;
       lite_result_ = l_data_;
-    }
-    if (done) {
-      if (l_resp_ != 0) VDL_ERROR("side %d AXI-Lite %s at %#x answered %u", side, lite_op_.write ? "write" : "read",
-                                  lite_op_.address, l_resp_);
-      lite_active_ = false;
       lite_result_valid_ = true;
     }
   }
@@ -845,11 +894,15 @@ class RtlEndpoint : public RtlEndpointBase {
   bool release_pending_ = false;
   bool reset_warned_ = false;
 
+  static constexpr size_t kPostedDepth = 16;
   std::deque<LiteOp> lite_;
+  std::deque<LiteOp> lite_writes_;  // started, without a response, oldest first
+  size_t lite_aw_sent_ = 0, lite_w_sent_ = 0;
   LiteOp lite_op_{};
-  bool lite_active_ = false, lite_aw_done_ = false, lite_w_done_ = false, lite_a_done_ = false;
+  bool lite_read_active_ = false, lite_ar_done_ = false;
+  std::vector<PostedWrite> posted_;
   bool l_aw_ = false, l_w_ = false, l_b_ = false, l_ar_ = false, l_r_ = false;
-  uint8_t l_resp_ = 0;
+  uint8_t l_bresp_ = 0, l_rresp_ = 0;
   uint32_t l_data_ = 0;
   uint32_t lite_result_ = 0;
   bool lite_result_valid_ = false;
