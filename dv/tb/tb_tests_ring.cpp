@@ -7,6 +7,7 @@
 #include <vector>
 
 #include "tb_lanes.h"
+#include "tb_lite.h"
 #include "vdl_regs.h"
 
 namespace tb {
@@ -186,6 +187,8 @@ struct Watch {
   uint64_t low = 0, high = 0;
   uint32_t key = 0;
   int stale = 0;
+  uint32_t other_qpn = 0;
+  uint64_t other_from = 0, other_first_at = 0;
 
   bool fits(const vdl::Packet& k) const {
     uint64_t at = k.raddr + k.offset;
@@ -196,7 +199,9 @@ struct Watch {
 
 void watch(Bench& b, Watch& w) {
   b.board.tx_hook = [&w](int side, const vdl::Packet& k, uint64_t cycle) {
-    if (side != 0 || k.qpn != w.remote_qpn || vdl::is_ack_or_nak(k.opcode)) return;
+    if (side != 0 || vdl::is_ack_or_nak(k.opcode)) return;
+    if (w.other_from && k.qpn == w.other_qpn && cycle >= w.other_from && !w.other_first_at) w.other_first_at = cycle;
+    if (k.qpn != w.remote_qpn) return;
     if (!w.armed) {
       if (!w.before++) w.first_before = k.describe();
       return;
@@ -282,7 +287,9 @@ uint64_t now(Bench& b, int side) {
 // WQE, both from index 0, are written, and then the SQ doorbell of a WRITE of the bench's QP 20.
 // Each write response must come after the held CQE's response with the command done. Set up again
 // without its SQ and RQ groups, QP 5 must send exactly the two new WRITEs, complete them at indices
-// 0 and 1, and take b's next SEND into the new receive WQE 0.
+// 0 and 1, and take b's next SEND into the new receive WQE 0. With overlap the doorbells and a write
+// of CNT_QP_SEL(63) are all queued at once on the RTL's register master, so that the later ones are
+// presented while the first waits, and QP 20 must send nothing before the held CQE's response.
 bool test_doorbell_busy(Bench& b) {
   if (!b.bring_up() || !b.connect(20, 120)) return false;
   RtlEndpointBase* port = b.rtl(0);
@@ -291,6 +298,10 @@ bool test_doorbell_busy(Bench& b) {
   if (rings != "both" && rings != "sq" && rings != "rq") VDL_ERROR("--rings is both, sq or rq, not %s", rings.c_str());
   bool ring_sq = rings != "rq", ring_rq = rings != "sq";
   bool ring_other = b.opt.num("other", 1) != 0;
+  bool overlap = b.opt.num("overlap", 0) != 0;
+  PostedWrites* lite = overlap && port ? dynamic_cast<PostedWrites*>(port) : nullptr;
+  if (overlap && port && !lite) VDL_ERROR("the register master of side a cannot post writes");
+  uint32_t select_value = 20;
   uint32_t old_length = uint32_t(b.opt.num("old_send", 600));
   uint32_t write_length = uint32_t(b.opt.num("new_write", 1500));
   uint32_t send_length = uint32_t(b.opt.num("new_send", 800));
@@ -364,27 +375,41 @@ bool test_doorbell_busy(Bench& b) {
   if (ring_rq) host.post_recv(qpn, recv_wqe(new_recv, new_recv.va, send_length + 64));
 
   struct Answer {
-    const char* what;
+    std::string what;
     uint64_t written_at, answered_at;
+    long posted;
   };
   std::vector<Answer> answers;
-  if (ring_sq) {
+  auto write = [&](const std::string& what, uint32_t address, uint32_t value) {
     uint64_t at = b.world->cycle;
-    host.ring_sq(qpn);
-    answers.push_back({"SQ doorbell of QP 5", at, now(b, 0)});
-  }
-  if (ring_rq) {
-    uint64_t at = b.world->cycle;
-    host.ring_rq(qpn);
-    answers.push_back({"RQ doorbell of QP 5", at, now(b, 0)});
-  }
+    if (lite) {
+      answers.push_back({what, at, 0, long(lite->post_write(address, value))});
+    } else {
+      b.endpoint[0]->reg_write(address, value);
+      answers.push_back({what, at, now(b, 0), -1});
+    }
+  };
+  // Producer indices as the rings stand after forget_rings, and QP 20's ring is fresh
+  if (ring_sq) write("SQ doorbell of QP 5", VDL_REG_SQ_DOORBELL, VDL_DOORBELL(qpn, writes));
+  if (ring_rq) write("RQ doorbell of QP 5", VDL_REG_RQ_DOORBELL, VDL_DOORBELL(qpn, 1));
   uint64_t other_va = src.va + 2ull * write_length + write_length;
   if (ring_other) {
-    uint16_t index = host.post_send(other.qp[0].qpn, write_wqe(other_length, src, other_va, other_dst, other_dst.va));
+    uint32_t other_qpn = other.qp[0].qpn;
+    uint16_t index = host.post_send(other_qpn, write_wqe(other_length, src, other_va, other_dst, other_dst.va));
     expect_send(b, other.qp[0], 0, VDL_COP_WRITE, index);
-    uint64_t at = b.world->cycle;
-    host.ring_sq(other.qp[0].qpn);
-    answers.push_back({"SQ doorbell of QP 20", at, now(b, 0)});
+    w.other_qpn = other.qp[1].qpn;
+    w.other_from = command_at;
+    write("SQ doorbell of QP 20", VDL_REG_SQ_DOORBELL, VDL_DOORBELL(other_qpn, index + 1));
+  }
+  if (overlap) write("write of CNT_QP_SEL(63)", VDL_REG_CNT_QP_SEL(63), select_value);
+  if (lite) {
+    b.world->run_until([&] { return lite->writes_open() == 0; }, 100000, "the write responses of the posted writes");
+    for (Answer& a : answers) {
+      const PostedWrite& record = lite->posted(size_t(a.posted));
+      if (record.presented_at) a.written_at = record.presented_at;
+      a.answered_at = record.answered ? record.answered_at : 0;
+      if (!record.answered) VDL_ERROR("the %s has no write response", a.what.c_str());
+    }
   }
   uint32_t status = b.endpoint[0]->reg_read(VDL_REG_CMD_STATUS);
   if (status & VDL_CMD_BUSY)
@@ -403,10 +428,20 @@ bool test_doorbell_busy(Bench& b) {
       if (!cqe_answered_at || a.answered_at < cqe_answered_at)
         VDL_ERROR("the %s, written %llu cycles after the command, was answered before the held CQE write response, "
                   "while MODIFY_QP to RESET must stay BUSY until then",
-                  a.what, (unsigned long long)(a.written_at - command_at));
-      if (a.answered_at < previous) VDL_ERROR("the %s was answered before the doorbell written ahead of it", a.what);
+                  a.what.c_str(), (unsigned long long)(a.written_at - command_at));
+      if (a.answered_at < previous)
+        VDL_ERROR("the %s was answered before the doorbell written ahead of it", a.what.c_str());
       previous = a.answered_at;
     }
+    if (overlap && w.other_first_at && (!cqe_answered_at || w.other_first_at < cqe_answered_at))
+      VDL_ERROR("QP 20 of a sent its WRITE %llu cycles after the command, before the held CQE write response, while "
+                "its doorbell must wait behind the doorbell held by MODIFY_QP to RESET",
+                (unsigned long long)(w.other_first_at - command_at));
+  }
+  if (overlap) {
+    uint32_t selected = b.endpoint[0]->reg_read(VDL_REG_CNT_QP_SEL(63));
+    if (selected != select_value)
+      VDL_ERROR("CNT_QP_SEL(63) reads %u after its write was answered, expected %u", selected, select_value);
   }
 
   // The old CQE was on its way before the move, so it must be in the CQ once the move is done
@@ -461,9 +496,18 @@ bool test_doorbell_busy(Bench& b) {
   else
     std::printf("%s: rings %s, MODIFY_QP to RESET written after the old receive CQE, with no write held;",
                 b.name.c_str(), rings.c_str());
-  for (const Answer& a : answers)
-    std::printf(" %s written at +%llu, answered at +%llu;", a.what, (unsigned long long)(a.written_at - command_at),
-                (unsigned long long)(a.answered_at - command_at));
+  for (const Answer& a : answers) {
+    std::printf(" %s %s at +%llu, answered at +%llu", a.what.c_str(), lite ? "presented" : "written",
+                (unsigned long long)(a.written_at - command_at), (unsigned long long)(a.answered_at - command_at));
+    if (lite) {
+      const PostedWrite& record = lite->posted(size_t(a.posted));
+      std::printf(" (AW taken at +%llu, W at +%llu)", (unsigned long long)(record.address_at - command_at),
+                  (unsigned long long)(record.data_at - command_at));
+    }
+    std::printf(";");
+  }
+  if (overlap && ring_other && w.other_first_at)
+    std::printf(" QP 20 sent its first frame at +%llu;", (unsigned long long)(w.other_first_at - command_at));
   std::printf(" %zu send and receive CQEs after the move, %d stray frames\n", c.after.size(), w.stale);
   return ok;
 }
