@@ -288,8 +288,9 @@ uint64_t now(Bench& b, int side) {
 // Each write response must come after the held CQE's response with the command done. Set up again
 // without its SQ and RQ groups, QP 5 must send exactly the two new WRITEs, complete them at indices
 // 0 and 1, and take b's next SEND into the new receive WQE 0. With overlap the doorbells and a write
-// of CNT_QP_SEL(63) are all queued at once on the RTL's register master, so that the later ones are
-// presented while the first waits, and QP 20 must send nothing before the held CQE's response.
+// of CNT_QP_SEL(63) (ahead of QP 20's doorbell with register_first) are all queued at once on the
+// RTL's register master, so that the next one is presented while the first waits, and QP 20 must
+// send nothing before the held CQE's response.
 bool test_doorbell_busy(Bench& b) {
   if (!b.bring_up() || !b.connect(20, 120)) return false;
   RtlEndpointBase* port = b.rtl(0);
@@ -299,6 +300,7 @@ bool test_doorbell_busy(Bench& b) {
   bool ring_sq = rings != "rq", ring_rq = rings != "sq";
   bool ring_other = b.opt.num("other", 1) != 0;
   bool overlap = b.opt.num("overlap", 0) != 0;
+  bool register_first = overlap && b.opt.num("register_first", 0) != 0;
   PostedWrites* lite = overlap && port ? dynamic_cast<PostedWrites*>(port) : nullptr;
   if (overlap && port && !lite) VDL_ERROR("the register master of side a cannot post writes");
   uint32_t select_value = 20;
@@ -392,6 +394,7 @@ bool test_doorbell_busy(Bench& b) {
   // Producer indices as the rings stand after forget_rings, and QP 20's ring is fresh
   if (ring_sq) write("SQ doorbell of QP 5", VDL_REG_SQ_DOORBELL, VDL_DOORBELL(qpn, writes));
   if (ring_rq) write("RQ doorbell of QP 5", VDL_REG_RQ_DOORBELL, VDL_DOORBELL(qpn, 1));
+  if (register_first) write("write of CNT_QP_SEL(63)", VDL_REG_CNT_QP_SEL(63), select_value);
   uint64_t other_va = src.va + 2ull * write_length + write_length;
   if (ring_other) {
     uint32_t other_qpn = other.qp[0].qpn;
@@ -401,7 +404,7 @@ bool test_doorbell_busy(Bench& b) {
     w.other_from = command_at;
     write("SQ doorbell of QP 20", VDL_REG_SQ_DOORBELL, VDL_DOORBELL(other_qpn, index + 1));
   }
-  if (overlap) write("write of CNT_QP_SEL(63)", VDL_REG_CNT_QP_SEL(63), select_value);
+  if (overlap && !register_first) write("write of CNT_QP_SEL(63)", VDL_REG_CNT_QP_SEL(63), select_value);
   if (lite) {
     b.world->run_until([&] { return lite->writes_open() == 0; }, 100000, "the write responses of the posted writes");
     for (Answer& a : answers) {
@@ -410,6 +413,9 @@ bool test_doorbell_busy(Bench& b) {
       a.answered_at = record.answered ? record.answered_at : 0;
       if (!record.answered) VDL_ERROR("the %s has no write response", a.what.c_str());
     }
+    if (answers.size() < 2 || !answers[1].written_at || answers[1].written_at >= answers[0].answered_at)
+      VDL_ERROR("the register master presented no write while the %s waited for its response",
+                answers[0].what.c_str());
   }
   uint32_t status = b.endpoint[0]->reg_read(VDL_REG_CMD_STATUS);
   if (status & VDL_CMD_BUSY)

@@ -1869,12 +1869,13 @@ here after its fix, with its status, so that the test that found it is known.
 
 ## R2, overlapping writes: AXI-Lite writes presented behind a held doorbell (vdl_host)
 
-- Stimulus: `reset_doorbell_busy_overlap` (seed 925) and `_rq` (927), the busy
-  runs of R2 with the register master in its posted mode. Six cycles after
-  MODIFY_QP to RESET of QP 5 is written (the command is BUSY for the held CQE
-  response of about 6,000 cycles), the SQ and RQ doorbells of QP 5 (`_rq`: the
-  RQ doorbell alone), the SQ doorbell of a 700-byte WRITE of QP 20 and a write
-  of 20 to `CNT_QP_SEL(63)` are queued at once, so each write's AW and W are
+- Stimulus: `reset_doorbell_busy_overlap` (seed 925), `_rq` (927) and `_sq`
+  (929), the busy runs of R2 with the register master in its posted mode. Six
+  cycles after MODIFY_QP to RESET of QP 5 is written (the command is BUSY for
+  the held CQE response of about 6,000 cycles), the SQ and RQ doorbells of QP 5
+  (`_rq`: the RQ doorbell alone, `_sq`: the SQ doorbell alone), the SQ doorbell
+  of a 700-byte WRITE of QP 20 and a write of 20 to `CNT_QP_SEL(63)` (in `_sq`
+  ahead of QP 20's doorbell) are queued at once, so each write's AW and W are
   presented while the write ahead of it waits for its response.
 - Expected: the first doorbell is answered after the held CQE response, with
   the command done, and every later write is answered after it, in order. QP
@@ -1882,12 +1883,12 @@ here after its fix, with its status, so that the test that found it is known.
   and `CNT_QP_SEL(63)` reads 20.
 - Seen: the port takes one write at a time. It holds AWREADY and WREADY low for
   the next write until the response of the one ahead has been taken, takes it
-  in the next cycle and answers it two cycles later.
-  Every write is answered within 17 cycles of the command, about 6,000 cycles
-  before the held CQE response, and `CMD_STATUS` still shows BUSY after their
-  responses. QP 20 sends its WRITE 318 (`_rq`: 458) cycles after the command,
-  while the command is BUSY. `CNT_QP_SEL(63)` reads 20. The ring faults of R2
-  follow. Both `_model` twins pass.
+  in the next cycle and answers it two cycles later. Every write is answered
+  within 17 cycles of the command, about 6,000 cycles before the held CQE
+  response, and `CMD_STATUS` still shows BUSY after their responses. QP 20
+  sends its WRITE 318 (`_rq`: 458, `_sq`: 203) cycles after the command, while
+  the command is BUSY. `CNT_QP_SEL(63)` reads 20. The ring faults of R2 follow.
+  Every `_model` twin passes.
 - Suspect: as the R2 doorbell runs. The held doorbell is not held, so nothing
   waits behind it.
 - Status: open, a design fault. Listed under R2 in `dv/tests/known_issues.txt`.
