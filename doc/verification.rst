@@ -1630,10 +1630,29 @@ command register is written in the cycle after that CQE's burst has gone out, so
 the CQE is on its way to the CQ and the command must wait for it. A doorbell
 written then must be answered only after the held response, and ``CMD_STATUS``
 read right after its answer must no longer show BUSY. The old CQE must be in the
-CQ once the command is done. The testbench's AXI-Lite master has one access open
-at a time, so only the first doorbell written after the command register is
-written while the command is BUSY. The doorbells after it, and the doorbell of
-another QP, are written once it has been answered.
+CQ once the command is done. By default the testbench's AXI-Lite master has one
+access open at a time, so in the plain busy runs only the first doorbell written
+after the command register is written while the command is BUSY. The doorbells
+after it, and the doorbell of another QP, are written once it has been answered.
+
+The overlap runs (``--overlap``) check that later AXI-Lite writes wait behind the
+held doorbell. For them the master posts its writes. A posted write is queued
+without waiting, and its AW and W are presented as soon as those of the write
+ahead have been taken, while that write's response is still pending. Reads and
+ordinary writes still start only when no access is open, and every write
+response belongs to the oldest open write, as AXI4-Lite has no IDs. Six cycles
+after the command register write, the doorbells of QP 5, the SQ doorbell of a
+700-byte WRITE of QP 20 and a write of 20 to ``CNT_QP_SEL(63)`` are queued in the
+same cycle. Every response must come after the held CQE response and in the
+order of the writes. QP 20 must send no frame before the held response and its
+WRITE must then complete and land, and ``CNT_QP_SEL(63)`` must read 20 once the
+writes are answered.
+
+On the present RTL the port takes one write at a time. It holds AWREADY and
+WREADY low for the next write until the response ahead has been taken, so only
+the write queued second is on the bus while the held doorbell waits. The three
+overlap runs therefore differ in which write that is, and each checks that it
+was presented before the first write was answered.
 
 .. list-table::
    :header-rows: 1
@@ -1658,6 +1677,17 @@ another QP, are written once it has been answered.
    * - reset_doorbell_busy_sq, _model
      - The same with the SQ doorbell alone and no new SEND. Receive WQE 1 of
        the old ring is never written.
+   * - reset_doorbell_busy_overlap, _model
+     - reset_doorbell_busy with posted writes, queued as SQ and RQ doorbell of
+       QP 5, SQ doorbell of QP 20, then ``CNT_QP_SEL(63)``. The RQ doorbell is
+       presented while the SQ doorbell waits.
+   * - reset_doorbell_busy_overlap_rq, _model
+     - reset_doorbell_busy_rq with QP 20's WRITE added, so its SQ doorbell is
+       presented while the RQ doorbell of QP 5 waits.
+   * - reset_doorbell_busy_overlap_sq, _model
+     - reset_doorbell_busy_sq with QP 20's WRITE added and the
+       ``CNT_QP_SEL(63)`` write queued ahead of its doorbell, so the register
+       write is presented while the SQ doorbell of QP 5 waits.
    * - reset_doorbell_before_0, _1, _5, _model
      - QP 5 posts two 1,500-byte WRITEs and two receive WQEs, and writes the RQ
        and then the SQ doorbell, the SQ doorbell 0, 1 or 5 cycles before the
@@ -1669,12 +1699,15 @@ another QP, are written once it has been answered.
    * - reset_doorbell_before_rq, _model
      - The same with the RQ doorbell written last, 0 cycles before the command.
 
-With the model at a the command is never BUSY, so the ``_model`` runs check the
-rest of each test and the model's rings, not the hold. On the present RTL
+With the model at a the command is never BUSY and its register writes are
+applied one at a time, so the ``_model`` runs check the rest of each test and the
+model's rings, not the hold. On the present RTL
 (``ONLY='reset_doorbell.*' JOBS=2 bash dv/tests/run.sh``) every ``_model`` run
 passes and every RTL run fails as listed under case R2. The doorbells written
 while the command is BUSY are answered two cycles after their write, and the old
-WQEs are sent on the new connection.
+WQEs are sent on the new connection. In the overlap runs every write is answered
+within 17 cycles of the command, and QP 20 sends its WRITE while the command is
+still BUSY.
 
 Unit testbenches
 ----------------
