@@ -51,7 +51,9 @@ Ports
      - in/out
      - AXI4-Lite slave, 16-bit byte address, 32-bit data. Only full-word
        accesses are defined. An unmapped address reads zero and ignores writes,
-       with an OKAY response.
+       with an OKAY response. The port takes one write at a time: the next
+       write's address and data are accepted once the response of the one ahead
+       has been taken.
    * - ``tx_axis_*``
      - out/in
      - Transmit frames to the MAC (``tdata``, ``tkeep``, ``tlast``, ``tvalid``,
