@@ -753,7 +753,6 @@ module vdl_rxo (
       .wqe_ready      (wqe_ready),
       .send_valid     (send_valid),
       .send_slot      (send_slot),
-      .send_qpn       (fetch_qpn),
       .send_ok        (send_ok),
       .send_key       (send_key),
       .send_pd        (send_pd),

@@ -63,7 +63,6 @@ module vdl_rxo_ingress (
     wqe_ready,
     send_valid,
     send_slot,
-    send_qpn,
     send_ok,
     send_key,
     send_pd,
@@ -194,7 +193,6 @@ module vdl_rxo_ingress (
   // SEND packets back with their buffer
   input wire send_valid;
   input wire [RXO_SLOT_W-1:0] send_slot;
-  input wire [VDL_QPN_W-1:0] send_qpn;
   input wire send_ok;
   input wire [VDL_KEY_W-1:0] send_key;
   input wire [VDL_PD_W-1:0] send_pd;
@@ -604,7 +602,7 @@ module vdl_rxo_ingress (
         mpt_req_len <= send_len;
         mpt_req_access <= 4'd1 << VDL_RIGHT_LOCAL_WRITE;
         mpt_req_tag <= {{(VDL_TAG_W - RXO_SLOT_W) {1'b0}}, send_slot};
-        mpt_req_qpn <= send_qpn;
+        mpt_req_qpn <= slot_qpn[send_slot];
       end else if (mreq_from_i2) begin
         mpt_req_key <= rkey_i2;
         mpt_req_pd <= pd_i2;

@@ -15,7 +15,10 @@ module vdl_rxo_ingress_sva (
     input logic [ 3:0] slot_free,
     input logic [15:0] slot_stale,
     input logic        restart_valid,
-    input logic [ 9:0] restart_qpn
+    input logic [ 9:0] restart_qpn,
+    input logic        mpt_req_valid,
+    input logic [ 7:0] mpt_req_tag,
+    input logic [ 9:0] mpt_req_qpn
 );
 
   // Our own record of each slot: its QPN, its arrival number and whether it has gone to its op.
@@ -93,6 +96,11 @@ module vdl_rxo_ingress_sva (
       live & ~gone & qpn_match
   )) == '1);
 
+  // Translations carry their own slot's QPN
+  a_mpt_req_own_qpn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mpt_req_valid |-> live[mpt_req_tag[3:0]] && qpn[mpt_req_tag[3:0]] == mpt_req_qpn);
+
   // A request that passes an earlier one of another QP
   c_pass_other_qp :
   cover property (@(posedge clk) take && passed != '0);
@@ -114,5 +122,8 @@ bind vdl_rxo_ingress vdl_rxo_ingress_sva u_vdl_rxo_ingress_sva (
     .slot_free      (slot_free),
     .slot_stale     (slot_stale),
     .restart_valid  (restart_valid),
-    .restart_qpn    (restart_qpn)
+    .restart_qpn    (restart_qpn),
+    .mpt_req_valid  (mpt_req_valid),
+    .mpt_req_tag    (mpt_req_tag),
+    .mpt_req_qpn    (mpt_req_qpn)
 );
