@@ -12,6 +12,7 @@ tests=(
   "write_imm 2"
   "reorder 3"
   "send_rnr 4"
+  "send_owner 34"
   "read 5"
   "read_bad_sink 11"
   "read_late_sink 12"

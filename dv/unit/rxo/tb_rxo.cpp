@@ -229,6 +229,7 @@ struct Bench {
   bool pw_pending = false;
   uint64_t pw_raised_at = 0;
   bool pw_hold = false;
+  bool mpt_hold = false;  // the translation unit takes no request
   long accept_order = 0;
   std::vector<long> packet_order;  // acceptance order per placed packet, -1 when not placed
   long last_order_written = -1;
@@ -659,7 +660,7 @@ struct Bench {
     }
 
     // Translation stand-in
-    dut->mpt_rxo_req_ready = chance(p_ready);
+    dut->mpt_rxo_req_ready = !mpt_hold && chance(p_ready);
     dut->mpt_rxo_rsp_valid = 0;
     for (size_t i = 0; i < mpt_pending.size(); i++) {
       if (mpt_pending[i].due <= cycle) {
@@ -1486,6 +1487,53 @@ static int run(const std::string& name) {
     for (int i = 0; i < 3000; i++) b.step();
     b.db_queue.swap(late);
     b.final_checks(b.run_to_completion(30));
+  } else if (name == "send_owner") {
+    // QP 0's SEND resolves its receive WQE while QP 1's later SEND packets, whose WQE is
+    // cached, queue behind it. Holding translation back lets them pile up in the receive WQE
+    // lookup. Every buffer translation must carry the QPN of the SEND it is for, which is the
+    // QP whose region holds the buffer.
+    setup_qps(b, 2, 0);
+    start(b);
+    uint32_t key[2];
+    for (int q = 0; q < 2; q++)
+      key[q] = b.regions[b.add_region(b.qp[q].pd, dest_base(q), 0x100000, RIGHT_LOCAL_WRITE)].key;
+    b.post_wqe(1, dest_base(1) + 0x100, 4000, key[1]);
+    b.post_wqe(0, dest_base(0) + 0x200, 300, key[0]);
+    int long_send = b.add_message(1, 2, 0, 0, 3000);
+    b.add_message(0, 2, 0, 0, 200);
+    b.ring(0);
+    b.ring(1);
+
+    std::vector<int> of_qp[2];
+    for (size_t i = 0; i < b.all_packets.size(); i++)
+      of_qp[b.all_packets[i].qpn].push_back((int)i);
+    long taken[2] = {0, 0}, translated[2] = {0, 0}, waiting_at_qp0 = -1;
+    b.intake_hook = [&](int index) {
+      if (index >= 0) taken[b.all_packets[index].qpn]++;
+    };
+    b.mpt_hook = [&](int q, int, uint64_t va, uint32_t, uint32_t access) {
+      if (access != RIGHT_LOCAL_WRITE) return;
+      int owner = (int)((va - dest_base(0)) >> 24);
+      CHECK(q == owner, "translation of a buffer of qp %d carries qpn %d", owner, q);
+      if (owner == 0 && waiting_at_qp0 < 0) waiting_at_qp0 = taken[1] - translated[1];
+      if (owner >= 0 && owner < 2) translated[owner]++;
+    };
+
+    // The first packet of QP 1 fills the cache with its WQE
+    b.to_send.push_back(of_qp[1][0]);
+    for (int i = 0; i < 400; i++) b.step();
+    CHECK(translated[1] == 1, "the first SEND packet of qp 1 was not translated");
+
+    b.mpt_hold = true;
+    b.to_send.push_back(of_qp[0][0]);
+    for (size_t i = 1; i < of_qp[1].size(); i++) b.to_send.push_back(of_qp[1][i]);
+    for (int i = 0; i < 300; i++) b.step();
+    b.mpt_hold = false;
+    b.final_checks(b.run_to_completion(6));
+    CHECK(translated[0] == 1, "qp 0's SEND was translated %ld times", translated[0]);
+    CHECK(waiting_at_qp0 > 0, "no SEND packet of qp 1 waited when qp 0's SEND was translated");
+    std::printf("  %ld SEND packets of qp 1 (message %d) waited behind qp 0's translation\n",
+                waiting_at_qp0, long_send);
   } else if (name == "read") {
     setup_qps(b, 3, 2);
     start(b);
