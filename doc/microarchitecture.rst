@@ -1110,6 +1110,14 @@ later SENDs of its own QP only. An entry whose QP has gone to error reads nothin
 and leaves as a failed lookup, and a QP's flush waits until none of its WQE reads is
 outstanding.
 
+A SEND that leaves the lookup asks for the translation of its buffer under its slot
+tag and with the QPN kept for its slot in ``vdl_rxo_ingress``. By then the head of
+the lookup's arrival queue holds a later SEND, often of another QP, or nothing.
+``vdl_mpt`` charges the page-list line reads of a translation to its QPN, for the
+per-QP cap and for the drain query, so a wrong QPN would let a QP show drained with
+a line read for its SEND still out (unit case ``send_owner``, assertion
+``a_mpt_req_own_qpn``).
+
 The entries that still need a read take turns round robin for the read request,
 and finished entries take turns in the same way to leave. A parked SEND therefore
 has at most 15 reads issued ahead of its own, and at most 15 entries leave before

@@ -1975,3 +1975,30 @@ here after its fix, with its status, so that the test that found it is known.
   waits behind it.
 - Status: fixed with R2. The held doorbell now waits for the command, and
   every write behind it waits with it. All three RTL runs pass.
+
+## G1: a SEND's buffer translation is charged to another QP (vdl_rxo)
+
+- Stimulus: `vdl_rxo` unit case `send_owner` (seed 34). Two QPs at a 256-byte
+  MTU, each with its own local-write region. The first packet of a 3,000-byte
+  SEND of QP 1 is received and its receive WQE cached. With translation requests
+  held for 300 cycles, a 200-byte SEND of QP 0 (a WQE miss) and the other 11
+  packets of QP 1's SEND arrive, so QP 1's packets queue in the receive WQE lookup
+  while QP 0's WQE read returns.
+- Expected: Memory regions says that every page-list line read is made for the QP
+  whose packet needed it, and Queue pair state machine says that a QP in ERROR
+  shows drained only after its DMA reads have returned. Each buffer translation
+  must therefore carry the QPN of its own SEND.
+- Seen: QP 0's translation carries QPN 1, and the translation of QP 1's first
+  packet carries QPN 512, a value the QP table never held. The data and CQEs are
+  otherwise correct, because the unit bench does not model page-list reads.
+  `a_mpt_req_own_qpn` fails in `send_owner` and in `reorder`.
+- Cause: `vdl_rxo_ingress` took the QPN of a SEND's translation from the head of
+  the receive WQE lookup's arrival queue, which by then holds a later SEND or an
+  old entry. `vdl_mpt` charges page-list line reads to that QPN, for the per-QP
+  cap of 6 of 8 line reads and for the drain query, so a QP could show drained and
+  be set up again while a line read for its SEND was still out.
+- Repair: the translation request takes the QPN recorded for the SEND's slot, and
+  the ingress checker asserts that every translation request carries its slot's
+  QPN.
+- Status: fixed. `send_owner` and the whole `vdl_rxo` unit suite pass. The
+  drain rule is not yet run at the top level with a page-list read held.
