@@ -2000,5 +2000,6 @@ here after its fix, with its status, so that the test that found it is known.
 - Repair: the translation request takes the QPN recorded for the SEND's slot, and
   the ingress checker asserts that every translation request carries its slot's
   QPN.
-- Status: fixed. `send_owner` and the whole `vdl_rxo` unit suite pass. The
-  drain rule is not yet run at the top level with a page-list read held.
+- Status: fixed. `send_owner` and the whole `vdl_rxo` unit suite pass. No
+  top-level test yet holds the page-list read of a received SEND's buffer while
+  its QP drains (`drain_pgl_read_receive` holds that of a received WRITE).
