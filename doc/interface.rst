@@ -51,7 +51,9 @@ Ports
      - in/out
      - AXI4-Lite slave, 16-bit byte address, 32-bit data. Only full-word
        accesses are defined. An unmapped address reads zero and ignores writes,
-       with an OKAY response.
+       with an OKAY response. The port takes one write at a time: the next
+       write's address and data are accepted once the response of the one ahead
+       has been taken.
    * - ``tx_axis_*``
      - out/in
      - Transmit frames to the MAC (``tdata``, ``tkeep``, ``tlast``, ``tvalid``,
@@ -109,7 +111,9 @@ order inside the block.
 Because receive WQE fetches are not held in order, a slow fetch delays only the
 SENDs of its own QP. For example, if the fetch for QP 9 takes 20,000 cycles, the
 fetches that QP 10 issues after it come back at the normal latency, and QP 10's
-SENDs complete first. In the same way a slow page-list line holds up only the
+SENDs complete first. Up to 16 SENDs wait for their receive WQE fetches at once, and
+they take the four IDs in turn, so a waiting SEND issues its fetch after at most 15
+others. In the same way a slow page-list line holds up only the
 packets that need that line.
 
 Host memory writes

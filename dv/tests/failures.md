@@ -1948,3 +1948,58 @@ here after its fix, with its status, so that the test that found it is known.
   reset is busy until the command has completed, and holds the table write of
   the move until the doorbells queued before the command have been taken. All
   seven RTL runs pass.
+
+## R2, overlapping writes: AXI-Lite writes presented behind a held doorbell (vdl_host)
+
+- Stimulus: `reset_doorbell_busy_overlap` (seed 925), `_rq` (927) and `_sq`
+  (929), the busy runs of R2 with the register master in its posted mode. Six
+  cycles after MODIFY_QP to RESET of QP 5 is written (the command is BUSY for
+  the held CQE response of about 6,000 cycles), the SQ and RQ doorbells of QP 5
+  (`_rq`: the RQ doorbell alone, `_sq`: the SQ doorbell alone), the SQ doorbell
+  of a 700-byte WRITE of QP 20 and a write of 20 to `CNT_QP_SEL(63)` (in `_sq`
+  ahead of QP 20's doorbell) are queued at once, so each write's AW and W are
+  presented while the write ahead of it waits for its response.
+- Expected: the first doorbell is answered after the held CQE response, with
+  the command done, and every later write is answered after it, in order. QP
+  20 sends nothing before the held CQE response and its WRITE then completes,
+  and `CNT_QP_SEL(63)` reads 20.
+- Seen: the port takes one write at a time. It holds AWREADY and WREADY low for
+  the next write until the response of the one ahead has been taken, takes it
+  in the next cycle and answers it two cycles later. Every write is answered
+  within 17 cycles of the command, about 6,000 cycles before the held CQE
+  response, and `CMD_STATUS` still shows BUSY after their responses. QP 20
+  sends its WRITE 318 (`_rq`: 458, `_sq`: 203) cycles after the command, while
+  the command is BUSY. `CNT_QP_SEL(63)` reads 20. The ring faults of R2 follow.
+  Every `_model` twin passes.
+- Suspect: as the R2 doorbell runs. The held doorbell is not held, so nothing
+  waits behind it.
+- Status: fixed with R2. The held doorbell now waits for the command, and
+  every write behind it waits with it. All three RTL runs pass.
+
+## G1: a SEND's buffer translation is charged to another QP (vdl_rxo)
+
+- Stimulus: `vdl_rxo` unit case `send_owner` (seed 34). Two QPs at a 256-byte
+  MTU, each with its own local-write region. The first packet of a 3,000-byte
+  SEND of QP 1 is received and its receive WQE cached. With translation requests
+  held for 300 cycles, a 200-byte SEND of QP 0 (a WQE miss) and the other 11
+  packets of QP 1's SEND arrive, so QP 1's packets queue in the receive WQE lookup
+  while QP 0's WQE read returns.
+- Expected: Memory regions says that every page-list line read is made for the QP
+  whose packet needed it, and Queue pair state machine says that a QP in ERROR
+  shows drained only after its DMA reads have returned. Each buffer translation
+  must therefore carry the QPN of its own SEND.
+- Seen: QP 0's translation carries QPN 1, and the translation of QP 1's first
+  packet carries QPN 512, a value the QP table never held. The data and CQEs are
+  otherwise correct, because the unit bench does not model page-list reads.
+  `a_mpt_req_own_qpn` fails in `send_owner` and in `reorder`.
+- Cause: `vdl_rxo_ingress` took the QPN of a SEND's translation from the head of
+  the receive WQE lookup's arrival queue, which by then holds a later SEND or an
+  old entry. `vdl_mpt` charges page-list line reads to that QPN, for the per-QP
+  cap of 6 of 8 line reads and for the drain query, so a QP could show drained and
+  be set up again while a line read for its SEND was still out.
+- Repair: the translation request takes the QPN recorded for the SEND's slot, and
+  the ingress checker asserts that every translation request carries its slot's
+  QPN.
+- Status: fixed. `send_owner` and the whole `vdl_rxo` unit suite pass. No
+  top-level test yet holds the page-list read of a received SEND's buffer while
+  its QP drains (`drain_pgl_read_receive` holds that of a received WRITE).
