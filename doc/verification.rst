@@ -3305,17 +3305,29 @@ that now closes it. The tests added for this table are described after it.
      - At most three covered PSNs start after the bound.
      - None.
    * - A QP sent to ERROR with DMA reads and pool blocks outstanding
-     - ``qperr_*``, ``error_storm*``, ``drain_*``, ``reset_*``
+     - ``qperr_*``, ``error_storm*``, ``drain_*``, ``reset_*``,
+       ``drain_pgl_send_*``
      - No placement write requested after the error was visible, every WQE
        once, no block held after the drain. ``error_storm`` adds the causes
        below, doorbells that keep coming, and opcode, length and status of
        every send CQE. ``drain_*`` hold one read of the QP across the error,
        and drained and RESET must wait for it. ``drain_*`` and ``reset_*``
        allow no frame, placement or CQE of the old connection after the reset.
+       ``drain_pgl_send_*`` hold the page-list line read of one QP's received
+       SEND for 10,000 cycles while a second QP's SEND waits 24,000 cycles for
+       its receive WQE read, in either arrival order and with one or both QPs
+       moved to ERROR. Each QP's drained flag and RESET wait for its own read,
+       the SEND left in RTS completes OK only after its read, and a QP set up
+       again takes a new SEND exactly on its new ring. ``_one_qp`` runs the
+       first QP alone.
      - ``qperr_*`` compare opcode and length only of WQEs posted after the
        error. ``error_storm`` does not
        take a snapshot. No read was held across the error before
-       ``drain_*``, and no transfer across a reset before ``reset_*``.
+       ``drain_*``, and no transfer across a reset before ``reset_*``. No
+       page-list read of a received SEND was held across the error before
+       ``drain_pgl_send_*``, whose RTL runs failed on the design before the
+       repair of case G1. The per-QP cap of 6 of 8 line reads is not driven
+       to its limit by them.
    * - Pool exhaustion
      - ``qps_pool_exhaustion``
      - POOL drops counted per class, no deadlock, every block back.

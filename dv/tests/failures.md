@@ -2000,6 +2000,23 @@ here after its fix, with its status, so that the test that found it is known.
 - Repair: the translation request takes the QPN recorded for the SEND's slot, and
   the ingress checker asserts that every translation request carries its slot's
   QPN.
-- Status: fixed. `send_owner` and the whole `vdl_rxo` unit suite pass. No
-  top-level test yet holds the page-list read of a received SEND's buffer while
-  its QP drains (`drain_pgl_read_receive` holds that of a received WRITE).
+- Top-level stimulus: `drain_pgl_send_two_qps` (seed 941) and its variants
+  `_swapped` (943), `_both_error` (945) and `_one_qp` (947). QPs 5 (A) and 6 (B)
+  of a are in RTS, each with one receive WQE whose buffer lies in a new 4 KB
+  page-list region. The host holds the page-list line read of A's buffer for
+  10,000 cycles and every read of B's RQ ring for 24,000 cycles. b sends a
+  1,500-byte SEND on B and then on A at MTU 1 KB (A first in `_swapped`, no
+  SEND on B in `_one_qp`), and A is moved to ERROR 1,000 cycles after its SEND
+  arrived (B follows 1,000 cycles later in `_both_error`).
+- Top-level expected: A does not show drained, and MODIFY_QP to RESET returns
+  NOT_DRAINED, until its line read can have returned, about 9,000 cycles after
+  the move to ERROR.
+- Top-level seen, before the repair: in all four runs A showed drained at its
+  first query, 62 cycles after ERROR (1,096 in `_both_error`, where it is first
+  queried after B's move), and RESET was accepted 100 to 1,134 cycles after
+  ERROR. Nothing of the old SEND was placed or completed after the reset, and
+  B's SEND completed OK. The `_one_qp` run shows that a second waiting SEND is
+  not needed.
+- Status: fixed. `send_owner` and the whole `vdl_rxo` unit suite pass, and so
+  do the eight `drain_pgl_send_*` runs, in which A's RESET is now refused 15
+  to 17 times and accepted 9,096 to 9,654 cycles after ERROR.
