@@ -185,7 +185,7 @@ versions and which tool runs each step are in `tools/README.rst`.
 | Host port reads open at once under 128 QP pairs both ways, host read latency 900 to 1,000 cycles | 64 on either side | 60 at a, 64 at b | `make test` (`axi_reads_64`) |
 | Top-level tests | all pass or listed | 351 passed, 0 failed, 8 failing as listed known issues (`axi_reads_64_heavy` and the seven RTL rows of `reset_without_ring_write*`); cover points 124 of 124 hit by 236 RTL runs | `make test` |
 | Unit testbenches | all pass or listed | 252 passed, 0 failed in 13 suites, 2 failing as listed known issues (`share_small_mtu_slow`, `share_away_single`) | `make test` |
-| Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +125 ps estimated before layout, 1,555,132 cells (280,496 registers, 2,180 RAM tiles), 800,683 um2, on the RTL of commit `e4bcceb` | `make synth-top` |
+| Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +73 ps estimated before layout, 1,597,591 cells (287,485 registers, 2,184 RAM tiles), 806,840 um2, on the tree's RTL | `make synth-top` |
 | Line, branch and cover point coverage of the unit and top-level tests | 90 % each | lines 99.6 % (6,016 of 6,043), branches 98.8 % (2,694 of 2,728), from the data of the test pass itself; cover points as in the top-level row | `make coverage` |
 | Mutants (30 in the table, deliberate test bugs) | every one killed, proved equivalent or waived (at most two) | 20 killed, 8 proved equivalent, 2 waived, each mutant run against its killing test alone | `make mutants` |
 | Synthesis front end on the shipped build | no latch, combinational loop, undriven or multiply driven net | clean, no warnings | `make elab` |
@@ -316,28 +316,20 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   of the pin column, because the router cannot reach pins 24 nm from a strap without spacing
   violations. With them, eight common blocks, ten units and all seven parts of `vdl_sq`
   close at WC and BC with no open or DRC violation (`syn/README.rst`,
-  `make pnr PNR_BLOCK=...`). `vdl_sched` does not. After its class settings were registered, its
-  second layout met timing after the clock tree but ended with 196 router violations when the
-  disk filled, and its third, of the prepared-row grant loop, stopped in global routing for
-  congestion (2,014,588 tracks of overflow, 45 % of the die over capacity). Each class runs four
-  searches over the 1,024 QP bits, so every ready bit reaches 32 search trees across the die,
-  and the RTL must cut that wiring before the unit can be laid out. Every unit but `vdl_sched` and the parts of
-  `vdl_sq` is laid out on the RTL of the tree with the present constraints. The seven parts of
-  `vdl_sq` were not laid out again after the drain and set-up repairs and the new constraints,
-  so their rows are of older commits (the table in `syn/README.rst` names each), and `make gls`
-  and `make synth-top` were not run on the present RTL. A
-  layout of `vdl_sq_issue` on commit f2e5af7 (180,286 cells with the prepared rows) also passed,
-  with setup slack of 56.5 ps at WC and 493.1 ps at BC and hold slack of 35.7 and 22.9 ps, but
-  its routed netlist was not proved and its row still gives the layout of commit 35cd196. Large
-  blocks count their port delays from one of their own flops, so their ports must be timed again
-  against the real neighbours when `vdl_top` is laid out whole.
-- `make equiv` proves the synthesized netlists of all 12 units and 8 common blocks equal to their
-  RTL. `vdl_sq` is proved in parts, its top with its seven children as black boxes and each child
-  alone, and `vdl_top` is checked unit by unit and not as one design. The routed netlists of
-  every laid-out block except `vdl_rxp` and `vdl_host` are proved equal to their RTL, each on
-  the commit of its layout (`make equiv-routed`, table in `syn/README.rst`). None of the routed
-  netlists has run in a test.
-- `make gls` on the netlist of `make synth-top` for commit e4bcceb passed: the reset check from
+  `make pnr PNR_BLOCK=...`), every one on RTL identical to the tree's, with the present
+  constraints. `vdl_sched` does not, after three attempts. Its second layout met timing after
+  the clock tree but ended with 196 router violations when the disk filled, and its third, of
+  the prepared-row grant loop, stopped in global routing for congestion (2,014,588 tracks of
+  overflow, 45 % of the die over capacity). Each class runs four searches over the 1,024 QP
+  bits, so every ready bit reaches 32 search trees across the die, and the RTL must cut that
+  wiring before the unit can be laid out. Large blocks count their port delays from one of
+  their own flops, so their ports must be timed again against the real neighbours when
+  `vdl_top` is laid out whole.
+- The routed netlist of every laid-out block is proved equal to the tree's RTL
+  (`make equiv-routed`, table in `syn/README.rst`). `make equiv-sq` proves `vdl_sq` in parts,
+  its top with its seven children as black boxes and each child alone, and `vdl_top` is
+  checked unit by unit and not as one design. None of the routed netlists has run in a test.
+- `make gls` on the netlist of `make synth-top` for the tree's RTL passed: the reset check from
   X (every AXI and stream output low in reset, every control output known for 4,608 cycles after
   it) and `write_basic`, `write_both` and `read_send_basic` (WRITE, SEND and READ both ways)
   with the netlist as side a and RTL as side b. No other test has run on this netlist, and the
