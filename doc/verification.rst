@@ -1517,12 +1517,10 @@ and ``drain_pgl_read_send`` the peer stays on the old connection for 1,000
 cycles after the reset, so that it takes what left before it.
 
 Every run of this section and of the share-0 and message-count tests passes on the
-present RTL (``ONLY='share0_.*|msn_.*|drain_.*|reset_.*' bash dv/tests/run.sh``),
-except the seven RTL runs of ``reset_without_ring_write``. They fail and are
-listed in ``dv/tests/known_issues.txt`` (case R2), because a move to RESET does
-not set the ring indices to zero, so a sends the old ring's WQEs under the new
-PSNs. Their ``_model`` runs pass. Each other RTL run failed on the design
-before the repairs of ``vdl_sq``, ``vdl_rxo``, ``vdl_mpt``, ``vdl_host``,
+present RTL (``ONLY='share0_.*|msn_.*|drain_.*|reset_.*' bash dv/tests/run.sh``).
+The seven RTL runs of ``reset_without_ring_write`` failed on the design before a
+move to RESET set the ring indices to zero (case R2). Each other RTL run failed on
+the design before the repairs of ``vdl_sq``, ``vdl_rxo``, ``vdl_mpt``, ``vdl_host``,
 ``vdl_ctx`` and ``vdl_sched`` for the defect it names,
 except ``drain_pgl_read_send``, which the earlier design already passed. In
 ``drain_pgl_read_send`` RESET is refused until the held read can have returned.
@@ -1702,12 +1700,11 @@ was presented before the first write was answered.
 With the model at a the command is never BUSY and its register writes are
 applied one at a time, so the ``_model`` runs check the rest of each test and the
 model's rings, not the hold. On the present RTL
-(``ONLY='reset_doorbell.*' JOBS=2 bash dv/tests/run.sh``) every ``_model`` run
-passes and every RTL run fails as listed under case R2. The doorbells written
-while the command is BUSY are answered two cycles after their write, and the old
-WQEs are sent on the new connection. In the overlap runs every write is answered
-within 17 cycles of the command, and QP 20 sends its WRITE while the command is
-still BUSY.
+(``ONLY='reset_doorbell.*' JOBS=2 bash dv/tests/run.sh``) every run passes. The
+held doorbell is answered about 5 cycles after the held CQE response, and the
+writes behind it 3 to 4 cycles apart. On the design before the repair of case R2
+every RTL run failed, with the doorbells answered two cycles after their write and
+the old WQEs sent on the new connection.
 
 Unit testbenches
 ----------------
