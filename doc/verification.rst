@@ -180,11 +180,10 @@ reason. A listed test that fails is reported as KNOWN, and not counted as a
 failure, only when the testbench printed its own ``FAIL`` line, every error it
 counted was printed (the log keeps the first 1,000), and every ``ERROR`` line matches
 the pattern. Any other failure of a listed test fails the run, and so does a pass,
-because the row must then go. For example, ``axi_reads_64_heavy`` is known while
-each of its errors names the flushed SENDs of b's QPs 845 and 983 or the bytes
-those SENDs left unwritten, and a mismatch anywhere else fails it. The vdl_sq unit runner reads its listed cases from the same file and
+because the row must then go. The vdl_sq unit runner reads its listed cases from the same file and
 applies the same rule to the ``mismatch`` lines of its benches, which print the
-first 12.
+first 12. For example, ``share_small_mtu_slow`` is known while its mismatches are the
+class share of 38.9 % or the line at 85.5 % busy, and any other mismatch fails it.
 
 Tests
 -----
@@ -3215,8 +3214,8 @@ that now closes it. The tests added for this table are described after it.
      - Memory, completion order, POOL drops per class. ``rwqe_wait_*`` bound
        the time from a SEND's arrival to its RECV while up to 32 QPs wait for
        receive WQE reads at a host of 900 to 1,000 cycles.
-     - No test bounded that wait before ``rwqe_wait_*``. Four of them fail on
-       the present design (case B2).
+     - No test bounded that wait before ``rwqe_wait_*``. Four of them failed on
+       the design before the receive WQE reads took turns (case B2).
    * - vdl_loss: ACK coalescing, SACK, duplicate-ACK threshold 1 to 15,
        bitmap rounds, RTT samples
      - ``ack_by_count``, ``ack_by_time``, ``ce2_*``, ``bitmap_round*``,
@@ -3703,37 +3702,32 @@ under a second of processor time each.
      - 170,720
      - 33
    * - ``axi_reads_64_heavy``
-     - Fails, listed (case B2). QPs 845 and 983 of b flush their four SENDs
-       each at about cycle 500,000, and the run stops as a hang
-     - 626,904
-     - 98
+     - Pass. No WQE flushed, every QP in RTS, 1,012 receive-buffer drops at b
+     - 464,483
+     - 92
    * - ``rwqe_wait_32``
-     - Fails, listed (case B2). 9 SENDs over the bound of 14,000 cycles, the
-       worst 51,116 cycles from arrival to RECV
-     - 157,183
+     - Pass. Worst wait 6,841 cycles from arrival to RECV, bound 14,000
+     - 131,902
      - 35
    * - ``rwqe_wait_8``
-     - Pass. Worst wait 3,025 cycles, bound 6,800
-     - 119,166
+     - Pass. Worst wait 2,993 cycles, bound 6,800
+     - 126,462
      - 25
    * - ``rwqe_wait_high_qpns``
-     - Fails, listed (case B2). 8 SENDs over the bound, the worst 49,962
-       cycles
-     - 155,105
+     - Pass. Worst wait 5,715 cycles, bound 14,000
+     - 138,125
      - 27
    * - ``rwqe_wait_burst``
-     - Fails, listed (case B2). 9 SENDs over the bound, the worst 50,784
-       cycles
-     - 155,364
+     - Pass. Worst wait 5,851 cycles, bound 14,000
+     - 130,369
      - 28
    * - ``rwqe_wait_rq_ahead``
-     - Fails, listed (case B2). 8 SENDs over the bound, the worst 50,581
-       cycles
-     - 157,514
+     - Pass. Worst wait 6,693 cycles, bound 14,000
+     - 130,788
      - 30
    * - ``rwqe_wait_rq_late``
-     - Pass. Worst wait 10,581 cycles, bound 16,936
-     - 146,436
+     - Pass. Worst wait 6,749 cycles, bound 16,936
+     - 147,719
      - 30
    * - ``cq_overflow_irq``
      - Pass. ``irq_cq`` rose 75 cycles after the first CQE's write

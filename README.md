@@ -274,15 +274,14 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 - Every write uses AWID 0 and at most 16 CQE writes wait for their responses, so once a slow
   write response has 16 CQE writes behind it, the CQEs of every QP wait for it, as the
   specification states (case I1, `completion_isolation`).
-- `axi_reads_64_heavy` (case B2) fails. With 256 QP pairs, SENDs from b to a on every QP,
-  host read latency of 900 to 1,000 cycles and RTO_MIN of 320 cycles, a cannot take in SENDs as
-  fast as b sends them. Its four receive WQE read IDs bring in about four missing SENDs per
-  1,000 cycles, so a drops many frames for want of buffer chunks or completion records, and
-  these are recovered as losses. The first SEND of b's QP 921 is refused six times, four times
-  for chunks and twice for a record while other QPs' messages held all 32, and QP 921 reaches
-  its retry limit. The specification bounds neither how often one QP can be refused under such
-  load nor reserves a record for a refused oldest message. Parked SENDs take turns for their
-  receive WQE reads, so none waits behind more than 15 others (`rwqe_wait_*`).
+- A SEND or WRITE-with-immediate packet refused for want of buffer chunks or a completion
+  record is recovered as a loss, and nothing bounds how often one QP's packet can be refused
+  while other QPs' messages hold all 32 records. Under overload such a QP can reach its retry
+  limit with nothing lost on the link. `axi_reads_64_heavy` (256 QP pairs, SENDs both ways, host
+  read latency of 900 to 1,000 cycles, RTO_MIN of 320 cycles) showed this before the fix of
+  case G1 moved its timing, and passes now with 1,012 receive-buffer drops at b, so its pass
+  shows no bound (case B2). Parked SENDs take turns for their receive WQE reads, so none
+  waits behind more than 15 others (`rwqe_wait_*`).
 - A doorbell of a QP whose move to RESET is BUSY holds the AXI-Lite write channel until the
   command completes, as the specification orders it, so every later register write waits too.
   The move took 29 cycles from INIT or RTR and 78 from ERROR in the top-level reset runs, and

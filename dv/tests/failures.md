@@ -1656,12 +1656,16 @@ here after its fix, with its status, so that the test that found it is known.
   the retry limit of 7 ends the QP. A copy with a 32-entry cache, not kept,
   passed this seed with 1,278 reads and 168 refusals to oldest messages, so the
   same refusals remain and the pass shows no repair.
-- Status: first part fixed. The failure is still listed in
-  `dv/tests/known_issues.txt`, as the specification and the design give a QP
-  that is refused a record or a chunk under load no bound on its wait. Open for a
-  decision on the specification (a claim on the next free record for a refused
-  oldest message, in the way refused READ requests queue for jobs, or more
-  receive WQE read throughput).
+- Status: first part fixed. With the later repair of case G1 (which changes the
+  timing of received SENDs' translations) the test passes: no WQE is flushed,
+  every QP stays in RTS, b counts 1,012 receive-buffer drops and the run ends at
+  cycle 464,483. Its row is removed from `dv/tests/known_issues.txt`. The
+  weakness seen after the first repair remains by reasoning: the specification
+  and the design give a QP that is refused a record or a chunk under load no
+  bound on its wait, so one seed's pass shows no bound. A claim on the next
+  free record for a refused oldest message, in the way refused READ requests
+  queue for jobs, or more receive WQE read throughput would give one. Listed in
+  README Known issues.
 - Smaller tests: `rwqe_wait_32` (seed 901). 32 QP pairs carry single-packet
   SENDs of 64 to 1,024 bytes from a to b, eight per QP with one open at a time,
   while eight READ streams from a and eight WRITE streams from b keep b's host
