@@ -1969,14 +1969,10 @@ passes. The run also fails when a unit or the top-level tests write no coverage
 data, when the merge fails, and when the report meets a line it cannot parse, no
 cover point counts or no shipped RTL file.
 
-The totals of the last CI run, of commit ``684dcb9``, whose test stage ran the
-whole suite with coverage (see Continuous integration), are in the README
-(Measured results). The split by unit below comes from the whole-suite coverage
-run before it, on RTL without the last changes to ``vdl_ctx_upd_ack``,
-``vdl_mpt``, ``vdl_mpt_miss`` and ``vdl_rxo`` (the timeout-mode fix, the
-receive-path caps, the record limit and the packet input slice). The CI run
-counts 11 more lines and 2 more branches in all, and hits 11 and 2 more, and its
-split by unit was not kept. Cover points are counted over the top-level RTL runs.
+The split by unit below is of the last CI run, of commit ``a9fe03a``, whose test
+stage ran the whole suite with coverage (see Continuous integration). Its totals
+are in the README (Measured results). Cover points are counted over the top-level
+RTL runs.
 
 .. list-table::
    :header-rows: 1
@@ -1989,35 +1985,35 @@ split by unit was not kept. Cover points are counted over the top-level RTL runs
      - 137 of 137, 100.0 %
      - 80 of 80, 100.0 %
    * - ctx
-     - 735 of 735, 100.0 %
-     - 267 of 268, 99.6 %
+     - 778 of 778, 100.0 %
+     - 287 of 288, 99.7 %
    * - dma
      - 222 of 222, 100.0 %
      - 118 of 118, 100.0 %
    * - host
-     - 394 of 395, 99.7 %
-     - 105 of 108, 97.2 %
+     - 434 of 438, 99.1 %
+     - 120 of 124, 96.8 %
    * - loss
      - 188 of 188, 100.0 %
      - 91 of 92, 98.9 %
    * - mpt
-     - 396 of 396, 100.0 %
-     - 245 of 246, 99.6 %
+     - 399 of 399, 100.0 %
+     - 247 of 248, 99.6 %
    * - obs
      - 289 of 289, 100.0 %
-     - 121 of 122, 99.2 %
+     - 123 of 124, 99.2 %
    * - rxo
-     - 617 of 623, 99.0 %
-     - 316 of 322, 98.1 %
+     - 698 of 706, 98.9 %
+     - 367 of 374, 98.1 %
    * - rxp
      - 267 of 267, 100.0 %
      - 89 of 90, 98.9 %
    * - sched
-     - 371 of 371, 100.0 %
-     - 164 of 166, 98.8 %
+     - 400 of 400, 100.0 %
+     - 180 of 182, 98.9 %
    * - sq
-     - 1,475 of 1,499, 98.4 %
-     - 607 of 624, 97.3 %
+     - 1,694 of 1,708, 99.2 %
+     - 745 of 760, 98.0 %
    * - tmr
      - 292 of 292, 100.0 %
      - 132 of 132, 100.0 %
@@ -2025,12 +2021,10 @@ split by unit was not kept. Cover points are counted over the top-level RTL runs
      - 230 of 231, 99.6 %
      - 119 of 120, 99.2 %
    * - All of ``rtl/vdl.f``
-     - 5,613 of 5,645, 99.4 %
-     - 2,454 of 2,488, 98.6 %
+     - 6,028 of 6,055, 99.6 %
+     - 2,698 of 2,732, 98.8 %
 
-That earlier run hit 109 of the 110 cover points and missed
-``bitmap_second_resend``, so its coverage stage failed. ``bitmap_round_heavy``
-was added for it (READ and loss recovery). ``vdl_top.v`` holds only instances and is
+The run hit all 124 cover points. ``vdl_top.v`` holds only instances and is
 named as a file with no points. ``vdl_rxo_rdjob.v`` held its fence check in
 continuous assignments, which Verilator's line coverage does not count unless they
 contain a conditional operator, so the fence hold is written as one and counts as a

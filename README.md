@@ -151,9 +151,8 @@ runs only when what it reads has changed since its recorded pass (`formal/proofs
 `dv/mutants/proofs.tsv`). A recorded pass is valid only for identical inputs, because every file
 the proof reads and the prover's version are hashed with SHA-256, and any change runs the proof
 again. `FORMAL_PROVE_ALL=1` and `MUTANT_PROVE_ALL=1` run every proof. The last whole `.ci/run`, of commit
-e26e48e from a clean clone with an empty HOME, passed in 12 minutes 22 seconds on this
-eight-core machine, with two layouts beside it for the first minutes (see Continuous
-integration in `doc/verification.rst`). The tool
+a9fe03a from a clean clone with an empty HOME, passed in 11 minutes 14 seconds on this
+eight-core machine (see Continuous integration in `doc/verification.rst`). The tool
 versions and which tool runs each step are in `tools/README.rst`.
 
 ## Measured results
@@ -183,10 +182,10 @@ versions and which tool runs each step are in `tools/README.rst`.
 | Eight QPs on cached translations beside one QP whose every page needs a page-list read at 1,000 cycles of host latency | no drop of the eight, their goodput within 2 % of a run without the slow QP | no drop, 35.367 Gb/s alone and 35.343 Gb/s beside it (-0.07 %, worst QP -0.12 %) | `make test` (`rx_isolation`) |
 | The same eight beside three such QPs, each streaming 1 KB WRITEs | as above | no drop, 35.376 Gb/s alone and 35.405 Gb/s beside them (+0.08 %, worst QP +0.15 %) | `make test` (`rx_isolation_three`) |
 | Host port reads open at once under 128 QP pairs both ways, host read latency 900 to 1,000 cycles | 64 on either side | 60 at a, 64 at b | `make test` (`axi_reads_64`) |
-| Top-level tests | all pass or listed | 351 passed, 0 failed, 8 failing as listed known issues (`axi_reads_64_heavy` and the seven RTL rows of `reset_without_ring_write*`); cover points 124 of 124 hit by 236 RTL runs | `make test` |
-| Unit testbenches | all pass or listed | 252 passed, 0 failed in 13 suites, 2 failing as listed known issues (`share_small_mtu_slow`, `share_away_single`) | `make test` |
+| Top-level tests | all pass or listed | 399 passed, 0 failed, none listed; cover points 124 of 124 hit by 256 RTL runs | `make test` |
+| Unit testbenches | all pass or listed | 258 passed, 0 failed in 13 suites, 2 failing as listed known issues (`share_small_mtu_slow`, `share_away_single`) | `make test` |
 | Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +73 ps estimated before layout, 1,597,591 cells (287,485 registers, 2,184 RAM tiles), 806,840 um2, on the tree's RTL | `make synth-top` |
-| Line, branch and cover point coverage of the unit and top-level tests | 90 % each | lines 99.6 % (6,016 of 6,043), branches 98.8 % (2,694 of 2,728), from the data of the test pass itself; cover points as in the top-level row | `make coverage` |
+| Line, branch and cover point coverage of the unit and top-level tests | 90 % each | lines 99.6 % (6,028 of 6,055), branches 98.8 % (2,698 of 2,732), from the data of the test pass itself; cover points as in the top-level row | `make coverage` |
 | Mutants (30 in the table, deliberate test bugs) | every one killed, proved equivalent or waived (at most two) | 20 killed, 8 proved equivalent, 2 waived, each mutant run against its killing test alone | `make mutants` |
 | Synthesis front end on the shipped build | no latch, combinational loop, undriven or multiply driven net | clean, no warnings | `make elab` |
 | Formal proofs and the simulator runs of their properties | all pass | 37 passed (10 proofs and 27 simulator runs); every proof ran on its present inputs before the CI run and is recorded in `formal/proofs.tsv`, so the CI run took its recorded passes | `make formal` |
@@ -307,7 +306,7 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 - A READ response that places no payload carries the fence of the write before it, and its QP
   is then woken only once the newest such fence has completed, which can be a write of another
   QP. The `vdl_sq` unit test `cmplq` covers two READs that share one fence number.
-- Lint, elab and test took 9 minutes 39 seconds of the last `.ci/run` on eight cores, near the
+- Lint, elab and test took 10 minutes 4 seconds of the last `.ci/run` on eight cores, near the
   aim of about ten. A run on two cores was not timed on this tree (an earlier tree took 67
   minutes there).
 - Layout (`make pnr`) uses changed views of the platform's fakeram7 and fakeregfile macros,
