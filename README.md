@@ -29,7 +29,7 @@ ASAP7, and serves 1,024 queue pairs with a 128-PSN selective-repeat window.
                                           vdl_obs: counters and the JTAG TAP snapshot
 ```
 
-This tree is release 1.0 of vidalia-rdma. `.ci/run` passed on commit e26e48e, whose RTL is that
+This tree is release 1.0 of vidalia-rdma. `.ci/run` passed on commit a9fe03a, whose RTL is that
 of the tree. What was run and what was not is given with each result below.
 
 Every unit is described in `doc/microarchitecture.rst`. What is seen at the ports and
