@@ -3190,8 +3190,7 @@ that now closes it. The tests added for this table are described after it.
      - Ten drop reasons counted as injected, duplicates, ECN CE marks per
        class. ``drop_order`` adds LENGTH and frames with two faults.
      - LENGTH was never injected and the order of reasons never checked
-       before ``drop_order``. The transport length rules of LENGTH are not
-       defined in the specification. No test sent back-to-back minimum
+       before ``drop_order``. No test sent back-to-back minimum
        frames at line rate before ``rx_min_frames``, which does so only with
        every translation cached at b.
    * - vdl_mpt: 4,096 regions, key, PD, rights, bounds, 4 KB and 2 MB pages,

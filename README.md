@@ -298,8 +298,7 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 - The Murphi models leave AXI errors out.
 - The specification names no event that sets REMOTE_SEQUENCE, leaves open
   which frames the packet and byte counters count, and does not state what a payload read
-  error leaves on the line, the transport length rules of the LENGTH drop, or whether receive
-  WQEs posted while a QP is in ERROR complete. The requirements coverage table in
+  error leaves on the line or whether receive WQEs posted while a QP is in ERROR complete. The requirements coverage table in
   `doc/verification.rst` lists these and the other gaps of the top-level tests.
 - A retransmitted packet is translated again through the `vdl_mpt` cache; only the re-read WQE
   is reused across the PSNs of one message.
