@@ -1,4 +1,4 @@
--- One QP over two connections, with transfers in flight across ERROR and RESET
+-- One QP over two connections, with transfers and error reports in flight across ERROR and RESET
 
 const
 -- Variant switches, true in the design
@@ -9,12 +9,26 @@ const
   DropStaleReceiveRead: true;  -- so is a receive WQE read
   DropParkedSends: true;       -- RESET drops SENDs waiting for a WQE or a line
   DropOldCompletions: true;    -- RESET drops the old connection's completion records
+  DropStaleErrors: true;       -- an error on a transfer that RESET marked stale raises no report
+  DropQueuedReports: true;     -- RESET drops the QP's reports still queued at their sources
+  ResetIgnoresReports: true;   -- the context drops a report for a QP in RESET
+  ResetWaitsForReports: true;  -- RESET completes once every report past its source has landed
+  RetryStaleLineError: true;   -- waiters of a stale line read that fails start another read
 
 type
   Connection: 1..2;
   QpState: enum { RESET, INIT, RTR, RTS, ERR };
-  SendStage: enum { IDLE, FETCHED, GRANTED, SENT, DONE };
+  SendStage: enum { IDLE, FETCHED, FAILED, GRANTED, SENT, DONE };
   ReceiveStage: enum { WAIT_WQE, WAIT_LINE, PLACE, WRITING };
+  Cause: enum { HOST_REQUEST, LOCAL_PROTECTION, AXI_ERROR };
+
+  -- error reports, one queue per source
+  Source: enum { SEND_CHECK, SQ_LINE, PAYLOAD, RESPONSE, RQ_LINE, PAGE_LINE, PLACEMENT };
+  ReportStage: enum { QUEUED, IN_TRANSIT };
+  Report: record
+    stage: ReportStage;        -- queued at the source or on its way to the context
+    owner: Connection;         -- connection it belongs to, known to the model only
+  end;
 
   -- a SEND received from the peer, named by the connection it arrived on
   ReceiveJob: record
@@ -24,7 +38,9 @@ type
 
 var
   state: QpState;
+  cause: Cause;
   connection: Connection;      -- the connection the QP is on, or will be set up for
+  resetBusy: boolean;          -- QP table written for RESET, command not yet completed
 
   -- send queue, one WRITE
   sqPosted: boolean;
@@ -50,6 +66,8 @@ var
   rqRead: Connection;          -- RQ ring line
   lineRead: Connection;        -- page-list line for a SEND's buffer
   placeWrite: Connection;      -- placement write waiting for its response
+
+  report: array [Source] of Report;
 
 -- Drain
 function SendOutstanding(): boolean;
@@ -114,7 +132,46 @@ begin
   peerRead := false;
 end;
 
+-- A source keeps one report per QP. A later one is dropped, since the first
+-- already moves the QP to ERROR.
+procedure QueueReport(source: Source; owner: Connection);
+begin
+  if isundefined(report[source].stage) then
+    report[source].stage := QUEUED;
+    report[source].owner := owner;
+  endif;
+end;
+
+function ReportCause(source: Source): Cause;
+begin
+  if source = SEND_CHECK then
+    return LOCAL_PROTECTION;
+  endif;
+  return AXI_ERROR;
+end;
+
+procedure EnterError(reason: Cause);
+begin
+  state := ERR;
+  cause := reason;
+
+  -- unanswered READ requests and SENDs not yet requested of the write path
+  readJob := false;
+  for c: Connection do
+    if !isundefined(receive[c].stage) & receive[c].stage != WRITING then
+      undefine receive[c];
+    endif;
+  endfor;
+
+  undefine rqCache;
+  undefine peerSend;
+  undefine peerRead;
+end;
+
 startstate "INIT on connection 1"
+  undefine cause;
+  undefine report;
+  resetBusy := false;
   undefine receive;
   undefine sqRead;
   undefine payloadRead;
@@ -147,19 +204,7 @@ rule "to ERROR"
   connection = 1 & (state = INIT | state = RTR | state = RTS)
 ==>
 begin
-  state := ERR;
-
-  -- unanswered READ requests and SENDs not yet requested of the write path
-  readJob := false;
-  for c: Connection do
-    if !isundefined(receive[c].stage) & receive[c].stage != WRITING then
-      undefine receive[c];
-    endif;
-  endfor;
-
-  undefine rqCache;
-  undefine peerSend;
-  undefine peerRead;
+  EnterError(HOST_REQUEST);
 endrule;
 
 -- ERROR to RESET before drained is refused and changes nothing, so it has no rule.
@@ -169,7 +214,17 @@ rule "to RESET"
 begin
   connection := 2;
   state := RESET;
+  undefine cause;
+  resetBusy := true;
   ClearRings();
+
+  if DropQueuedReports then
+    for s: Source do
+      if !isundefined(report[s].stage) & report[s].stage = QUEUED then
+        undefine report[s];
+      endif;
+    endfor;
+  endif;
 
   for c: Connection do
     if !isundefined(receive[c].stage) then
@@ -184,8 +239,18 @@ begin
   endfor;
 endrule;
 
+-- A report already on its way to the context cannot be marked at the source.
+rule "RESET completes"
+  resetBusy
+  & (!ResetWaitsForReports
+     | (forall s: Source do isundefined(report[s].stage) | report[s].stage = QUEUED endforall))
+==>
+begin
+  resetBusy := false;
+endrule;
+
 rule "RESET to INIT"
-  state = RESET
+  state = RESET & !resetBusy
 ==>
 begin
   state := INIT;
@@ -384,6 +449,135 @@ begin
   undefine receive[owner];
 endrule;
 
+-- Errors. Only transfers and WQEs of the first connection fail, so the second
+-- is left to finish. A transfer of the first connection that returns once the
+-- QP has moved to RESET is one that the move marked stale.
+rule "send WQE fails its check"
+  sqStage = FETCHED & sqOwner = 1 & connection = 1 & (state = INIT | state = RTR | state = RTS)
+==>
+begin
+  sqStage := FAILED;
+  QueueReport(SEND_CHECK, sqOwner);
+endrule;
+
+rule "send WQE fetch returns with an error"
+  !isundefined(sqRead) & sqRead = 1
+==>
+var owner: Connection;
+begin
+  owner := sqRead;
+  undefine sqRead;
+  if owner = connection | !DropStaleErrors then
+    QueueReport(SQ_LINE, owner);
+  endif;
+endrule;
+
+-- The packet never leaves, and its WQE waits to be flushed.
+rule "WRITE payload read returns with an error"
+  !isundefined(payloadRead) & payloadRead = 1
+==>
+var owner: Connection;
+begin
+  owner := payloadRead;
+  undefine payloadRead;
+  if owner = connection | !DropStaleErrors then
+    QueueReport(PAYLOAD, owner);
+  endif;
+endrule;
+
+rule "READ response payload read returns with an error"
+  !isundefined(responseRead) & responseRead = 1
+==>
+var owner: Connection;
+begin
+  owner := responseRead;
+  undefine responseRead;
+  if owner = connection | !DropStaleErrors then
+    QueueReport(RESPONSE, owner);
+  endif;
+endrule;
+
+rule "receive WQE read returns with an error"
+  !isundefined(rqRead) & rqRead = 1
+==>
+var owner: Connection;
+begin
+  owner := rqRead;
+  undefine rqRead;
+  if owner = connection | !DropStaleErrors then
+    QueueReport(RQ_LINE, owner);
+  endif;
+endrule;
+
+-- Every SEND waiting for the line fails its check with AXI_ERROR, which the
+-- model files under the line read, so a SEND of the second connection failed
+-- by a stale line shows as a report of the first.
+rule "page-list line returns with an error"
+  !isundefined(lineRead) & lineRead = 1
+==>
+var owner: Connection;
+begin
+  owner := lineRead;
+  undefine lineRead;
+  if owner = connection | !DropStaleErrors then
+    QueueReport(PAGE_LINE, owner);
+  endif;
+  if owner != connection & RetryStaleLineError then
+    return;
+  endif;
+
+  for c: Connection do
+    if !isundefined(receive[c].stage) then
+      if receive[c].stage = WAIT_LINE then
+        undefine receive[c];
+        QueueReport(PAGE_LINE, owner);
+      endif;
+    endif;
+  endfor;
+endrule;
+
+-- The message never completes with OK, and its receive WQE waits to be flushed.
+rule "placement write error response"
+  !isundefined(placeWrite) & placeWrite = 1
+==>
+var owner: Connection;
+begin
+  owner := placeWrite;
+  undefine placeWrite;
+  if !isundefined(receive[owner].stage) then
+    undefine receive[owner];
+  endif;
+  if owner = connection | !DropStaleErrors then
+    QueueReport(PLACEMENT, owner);
+  endif;
+endrule;
+
+-- Error reports
+ruleset s: Source do
+  rule "report leaves its source"
+    !isundefined(report[s].stage) & report[s].stage = QUEUED
+  ==>
+  begin
+    report[s].stage := IN_TRANSIT;
+  endrule;
+
+  -- A QP in ERROR keeps its state and first cause.
+  rule "report reaches the context"
+    !isundefined(report[s].stage) & report[s].stage = IN_TRANSIT
+  ==>
+  var owner: Connection;
+  begin
+    owner := report[s].owner;
+    undefine report[s];
+    if state = ERR | (state = RESET & ResetIgnoresReports) then
+      return;
+    endif;
+
+    assert owner = connection "a report of the first connection changes the QP after RESET";
+    EnterError(ReportCause(s));
+  endrule;
+endruleset;
+
 -- FLUSH completions
 rule "flush outstanding WQEs"
   state = ERR & DrainReady() & (SendOutstanding() | ReceiveOutstanding())
@@ -411,3 +605,9 @@ invariant "drained only with nothing outstanding"
 
 liveness "the second connection finishes its work"
   Finished();
+
+cover "a report moves the first connection to ERROR with AXI_ERROR"
+  connection = 1 & state = ERR & cause = AXI_ERROR;
+
+cover "a report moves the first connection to ERROR with LOCAL_PROTECTION"
+  connection = 1 & state = ERR & cause = LOCAL_PROTECTION;

@@ -134,7 +134,12 @@ case $mode in
       reset_stale_fetch:1:DropStaleSendFetch=false \
       reset_stale_rwqe:1:DropStaleReceiveRead=false \
       reset_parked_send:1:DropParkedSends=false \
-      reset_old_completion:1:DropOldCompletions=false
+      reset_old_completion:1:DropOldCompletions=false \
+      reset_stale_error:1:DropStaleErrors=false \
+      reset_queued_report:1:DropQueuedReports=false \
+      reset_report_in_reset:1:ResetIgnoresReports=false \
+      reset_report_late:1:ResetWaitsForReports=false \
+      reset_stale_line_error:1:RetryStaleLineError=false
     ;;
   *)
     echo "usage: $0 [design|variants]"
