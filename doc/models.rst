@@ -384,6 +384,31 @@ refused (NOT_DRAINED) and changes nothing. A move to RESET clears the caches
 and the READ requests of the QP and leaves every transfer in flight. The set-up
 that follows writes new SQ and RQ groups, so both rings start again at index 0.
 
+The move to RESET takes two steps in the model. At the QP table write the QP
+enters RESET, and every transfer and error report of the first connection then
+held is marked stale. At the completion the command returns OK, and from then on
+the QP can be set up again.
+
+Errors reach the context as reports. A fetched send WQE can fail its protection
+check in INIT, RTR or RTS, and every transfer in the table above can return with
+an AXI error instead of its data. What failed is not used. A WRITE whose payload
+read failed never leaves, a SEND whose line read or placement write failed never
+completes with OK, and their WQEs wait to be flushed. A failed SQ or RQ ring read
+is made again. Each source queues its reports, and a report then goes to the
+context in two steps, each of which can come at any later time. First it leaves
+its source, after which the source can no longer drop it. Then it reaches the
+context, which moves a QP on the connection of the report to ERROR with cause
+LOCAL_PROTECTION (a send WQE's check) or AXI_ERROR. A report that reaches a QP
+already in ERROR changes neither its state nor its cause. Only transfers and
+WQEs of the first connection fail, so that the second is left to finish.
+
+For example, a send WQE fetched in INIT fails its check, and its report waits in
+the send path. MODIFY_QP moves the QP to RESET, completes, and sets it up again
+in INIT. The report then reaches the context, which sees a QP in INIT and cannot
+tell that the report belongs to the first connection. The design carries no
+connection number, so only the stale mark at the source and the QP's state at
+the context can keep such a report out.
+
 .. list-table:: Lifecycle model sizes
    :header-rows: 1
 
@@ -405,6 +430,9 @@ that follows writes new SQ and RQ groups, so both rings start again at index 0.
    * - Peer requests per connection
      - one SEND and one READ
      - any
+   * - Error reports held by each source for the QP
+     - 1
+     - any
 
 .. list-table:: Lifecycle model checks
    :header-rows: 1
@@ -425,6 +453,11 @@ that follows writes new SQ and RQ groups, so both rings start again at index 0.
    * - Drained
      - Drained shows only when no transfer of the QP is in flight and no SEND or
        READ request of it is waiting.
+   * - Error reports
+     - From the QP table write of the move to RESET on, no report of the first
+       connection changes the QP's state or cause. Two cover properties check
+       that a report of the present connection still moves the QP to ERROR, one
+       with each cause, so the rules do not simply drop every report.
    * - Progress
      - From every reachable state the second connection can reach RTS with its
        WRITE acknowledged, its receive WQE completed, the peer's READ answered
@@ -441,9 +474,10 @@ Drained must wait for the payload read of a granted WRITE
 FLUSH CQEs are written. With that check taken out, the first two go on to send
 the old WRITE packet or READ response on the second connection. The third finds
 nothing more, because a page-list line holds no data of a connection and the
-SEND that waited for it was dropped at the move to ERROR. We keep the rule all
-the same. A line read that outlives RESET still counts as one of the QP's line
-reads, and an AXI error on it would move the QP to ERROR.
+SEND that waited for it was dropped at the move to ERROR. With errors modelled
+it still finds nothing more, since an error on such a read is stale and raises
+no report (``DropStaleErrors``). We keep the rule all the same, because the
+specification has a QP drain only after all of its DMA reads have returned.
 
 A send WQE fetch that returns after RESET must be discarded
 (``DropStaleSendFetch``). Otherwise it lands in the new ring as its first WQE,
@@ -465,12 +499,59 @@ completion record (``DropOldCompletions``). Kept, its receive CQE is written
 after the command, and software takes it for the completion of the second
 connection's first receive WQE (CE-15).
 
+Five rules keep an error report of the first connection from changing the QP
+once the move to RESET has written the QP table. Each source drops what the
+move marked stale, and the context covers the reports that had already left
+their source.
+
+An AXI error on a transfer that the move marked stale must raise no report
+(``DropStaleErrors``). The data of such a read is already discarded (rule 24),
+and its error must go the same way. Kept, the error of an SQ ring read in flight at
+a move from INIT reaches the QP once it has been set up again in INIT, and moves
+the second connection to ERROR (CE-16). A receive WQE read, page-list line read
+or placement write in flight at a move from RTR does the same.
+
+The move must drop every report of the QP still queued at its source
+(``DropQueuedReports``). The failed check of a send WQE is one of them, because
+the send path holds the failure of a prepared packet until that packet is next
+to be sent (Sending in the specification), so it can be held across the move.
+Kept, a report queued before the move reaches the QP after the
+set-up (CE-17). A report queued in ERROR after the QP has drained is dropped by
+the same rule, since drained does not wait for reports.
+
+A report that had left its source before the table write cannot be marked. The
+context must drop every report that reaches a QP in RESET
+(``ResetIgnoresReports``). No transfer of a QP starts in RESET, so such a report
+is always stale and the rule never drops one of the present connection.
+Otherwise the report moves the QP from RESET to ERROR, while the command has
+returned or will return OK (CE-18).
+
+That rule only helps while the QP is still in RESET. The command must therefore
+complete only after every report that had left its source by the table write
+has reached the context (``ResetWaitsForReports``). Otherwise such a report
+reaches the QP after the set-up, when the context has nothing left to tell it
+by (CE-19). A path from the sources to the context whose delay is bounded by
+fewer cycles than the command takes from its table write to its completion
+meets this rule without a wait. A design that can
+mark a report until the context applies it needs neither this rule nor
+``ResetIgnoresReports``.
+
+A SEND of the second connection may wait for a page-list line read that the
+first connection started, since a line holds no data of a connection. When that
+stale read fails, the SEND must not fail its check. It starts a read of its own,
+and only an error on that read counts (``RetryStaleLineError``). Otherwise the
+SEND fails with AXI_ERROR as Memory regions in the specification states for
+every packet waiting for a failed line, and the second connection moves to
+ERROR for an error of the first (CE-20).
+
 Choices made in the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- The move to RESET is one step. The rules are about what may happen once the
-  command has completed, so the model checks them from that point, and the
-  cycles of the command are left to the testbench.
+- The move to RESET is the QP table write and the completion, with nothing
+  between them but reports reaching the context. The rules about transfers are
+  about what may happen once the command has completed, while the report check
+  holds from the table write on, because a QP that the command leaves in RESET
+  must stay there. The cycles of the command are left to the testbench.
 - A late return is recognized by the connection number its transfer carries.
   The design may use a generation bit or a count instead, as long as it
   recognizes every return of a transfer started before the move.
@@ -489,13 +570,31 @@ Choices made in the model
   responses wait in RTR (Receiving in the specification). A move to RESET from
   INIT or RTR therefore never leaves a payload read in flight.
 - Receive WQEs are read when a SEND needs one, never ahead.
+- A report carries the connection it belongs to, for the checks alone. The
+  rules use only the stale mark and the QP's state, which is all the design
+  has. A report of a SEND failed by a line read is filed under the read's
+  connection, so that a stale line that fails a SEND of the second connection
+  is caught.
+- A source holds one report of the QP, and a later one is dropped. This changes
+  nothing, because the first already moves the QP to ERROR and a QP in ERROR
+  keeps its first cause. The specification records the cause but does not say
+  that a later report leaves it, and should.
+- A failed SQ or RQ ring read is made again, also in ERROR, where it may fail
+  once more. The specification does not say what a failed ring read leaves
+  behind.
 
 What it leaves out
 ~~~~~~~~~~~~~~~~~~
 
-- AXI error responses. An error on a transfer of the first connection that
-  returns after RESET must not move the second connection to ERROR, and this is
-  not checked.
+- Errors other than those listed above: CQE writes, send-side page-list reads,
+  protection failures of received packets and NAKs, and the retry and RNR
+  limits.
+- Packets of other QPs waiting for a page-list line of this QP. The
+  specification fails them all when the line read fails, and does not say
+  whether a stale read spares them as ``RetryStaleLineError`` spares the QP's
+  own.
+- The cycles a report takes from its source to the context, which the model
+  bounds only by ``ResetWaitsForReports``.
 - More than one WQE per ring, messages of more than one packet, CQE order and
   WRITE with immediate.
 - Page-list reads on the send side, and the translation cache.
@@ -705,3 +804,14 @@ Lifecycle rules:
 26. Drained falls again when a send WQE is posted in ERROR, until that WQE has
     been fetched and flushed. This is the model's rule, and the specification
     should say whether the design does the same.
+27. An AXI error on a transfer that the move to RESET marked stale raises no
+    report.
+28. The move to RESET drops every error report of the QP still held at its
+    source, the failed check of a send WQE included.
+29. A report that reaches a QP in RESET is dropped. A report that reaches a QP
+    in ERROR changes neither its state nor its cause.
+30. The command to RESET completes only once every report of the QP that had
+    left its source by the QP table write has reached the context.
+31. When a stale page-list line read fails, the packets of the QP's new
+    connection that wait for it do not fail. They start another read, and only
+    an error on that one fails them.
