@@ -547,11 +547,12 @@ ERROR for an error of the first (CE-20).
 Choices made in the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- The move to RESET is the QP table write and the completion, with nothing
-  between them but reports reaching the context. The rules about transfers are
-  about what may happen once the command has completed, while the report check
-  holds from the table write on, because a QP that the command leaves in RESET
-  must stay there. The cycles of the command are left to the testbench.
+- The move to RESET is the QP table write and the completion, between which
+  transfers return and reports move as at any other time. The rules about
+  transfers are about what may happen once the command has completed, while
+  the report check holds from the table write on, because a QP that the
+  command leaves in RESET must stay there. The cycles of the command are left
+  to the testbench.
 - A late return is recognized by the connection number its transfer carries.
   The design may use a generation bit or a count instead, as long as it
   recognizes every return of a transfer started before the move.
@@ -587,8 +588,8 @@ What it leaves out
 ~~~~~~~~~~~~~~~~~~
 
 - Errors other than those listed above: CQE writes, send-side page-list reads,
-  protection failures of received packets and NAKs, and the retry and RNR
-  limits.
+  protection failures of received packets other than a SEND failed by its
+  line, NAKs, and the retry and RNR limits.
 - Packets of other QPs waiting for a page-list line of this QP. The
   specification fails them all when the line read fails, and does not say
   whether a stale read spares them as ``RetryStaleLineError`` spares the QP's
@@ -622,24 +623,25 @@ in ``model/<run>.log`` under the build folder.
 rule switched off, and passes only if every build finds its counterexample.
 
 The figures below are from one run of ``make model`` on the 8-core build
-machine while other jobs were running (load average between 3 and 18), so the
-times vary from run to run. It took 8 min 19 s in all, builds included, and
+machine while other jobs were running (load average between 7 and 9), so the
+times vary from run to run. It took 5 min 3 s in all, builds included, and
 printed the following.
 
 .. code-block:: text
 
-   msg_dup_ack           2867709 states    137.4 s
-   msg_bitmap            1285238 states     75.0 s
-   msg_timeout            858887 states     75.1 s
-   msg_retry_limit       1054804 states     76.7 s
-   ctx_pipe               468280 states     90.9 s
-   reset                    1804 states      0.0 s
+   msg_dup_ack           2867709 states    117.3 s
+   msg_bitmap            1285238 states     53.6 s
+   msg_timeout            858887 states     31.3 s
+   msg_retry_limit       1054804 states     33.9 s
+   ctx_pipe               468280 states     47.2 s
+   reset                   19554 states      0.2 s
 
 The ``msg_`` lines are the four runs of the message model, ``ctx_pipe`` is the
 pipeline model with transmit ops and ``reset`` the lifecycle model with two
-connections. Every run passed, and the lifecycle run took under 0.1 s.
+connections. Every run passed, and the lifecycle run took 0.2 s. Both cover
+properties of the lifecycle model were hit.
 
-``bash model/run.sh variants`` took 1 min 47 s, and every build gave its
+``bash model/run.sh variants`` took 1 min 54 s, and every build gave its
 counterexample. Built on one thread and run one at a time, the variants stop
 after the states below.
 
@@ -684,32 +686,52 @@ after the states below.
      - CE-8, the MSN misses a SEND that EPSN has passed
    * - ``DrainWaitsForPayload``
      - lifecycle
-     - 217
+     - 362
      - CE-9, drained with a WRITE payload read in flight
    * - ``DrainWaitsForResponse``
      - lifecycle
-     - 65
+     - 68
      - CE-10, drained with a READ response payload read in flight
    * - ``DrainWaitsForLine``
      - lifecycle
-     - 326
+     - 704
      - CE-11, drained with a page-list line read in flight
    * - ``DropStaleSendFetch``
      - lifecycle
-     - 284
+     - 765
      - CE-12, a send WQE of the first connection is used on the second
    * - ``DropStaleReceiveRead``
      - lifecycle
-     - 578
+     - 2,215
      - CE-13, a SEND takes a receive WQE of another connection
    * - ``DropParkedSends``
      - lifecycle
-     - 501
+     - 1,629
      - CE-14, a SEND takes a receive WQE of another connection
    * - ``DropOldCompletions``
      - lifecycle
-     - 542
+     - 1,550
      - CE-15, a receive CQE of the first connection after RESET
+   * - ``DropStaleErrors``
+     - lifecycle
+     - 521
+     - CE-16, a report of the first connection changes the QP after RESET
+   * - ``DropQueuedReports``
+     - lifecycle
+     - 540
+     - CE-17, as CE-16
+   * - ``ResetIgnoresReports``
+     - lifecycle
+     - 195
+     - CE-18, as CE-16
+   * - ``ResetWaitsForReports``
+     - lifecycle
+     - 519
+     - CE-19, as CE-16
+   * - ``RetryStaleLineError``
+     - lifecycle
+     - 10,756
+     - CE-20, as CE-16
 
 Rules for the specification
 ---------------------------
