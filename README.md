@@ -189,7 +189,7 @@ versions and which tool runs each step are in `tools/README.rst`.
 | Mutants (30 in the table, deliberate test bugs) | every one killed, proved equivalent or waived (at most two) | 20 killed, 8 proved equivalent, 2 waived, each mutant run against its killing test alone | `make mutants` |
 | Synthesis front end on the shipped build | no latch, combinational loop, undriven or multiply driven net | clean, no warnings | `make elab` |
 | Formal proofs and the simulator runs of their properties | all pass | 37 passed (10 proofs and 27 simulator runs); every proof ran on its present inputs before the CI run and is recorded in `formal/proofs.tsv`, so the CI run took its recorded passes | `make formal` |
-| Murphi models | under 5 minutes each | message model runs duplicate ACK 137 s (2.87 M states), bitmap 75 s (1.29 M), timeout 75 s (0.86 M) and retry limit 77 s (1.05 M), pipeline model with transmit ops and one pool block 91 s (0.47 M), lifecycle model with two connections under 0.1 s (1,804 states), all on one thread and passing | `make model` |
+| Murphi models | under 5 minutes each | message model runs duplicate ACK 117 s (2.87 M states), bitmap 54 s (1.29 M), timeout 31 s (0.86 M) and retry limit 34 s (1.05 M), pipeline model with transmit ops and one pool block 47 s (0.47 M), lifecycle model with two connections and error reports 0.2 s (19,554 states), all on one thread and passing | `make model` |
 
 Per-unit synthesis figures are in `syn/README.rst`, the test plan and cover points in
 `doc/verification.rst`, the proofs in `doc/formal.rst` and the model results in
@@ -295,7 +295,9 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   for a few cycles between packets.
 - CE-11 of the lifecycle model is replayed only approximately at the top level, by
   `drain_pgl_read_receive`, which holds a page-list read of a received WRITE, not of a SEND.
-- The Murphi models leave AXI errors out.
+- The message and pipeline models leave AXI errors out. The lifecycle model has the AXI errors
+  of its six transfer kinds and a failed send WQE check, but not CQE write errors, send-side
+  page-list reads or errors of the second connection (`doc/models.rst`).
 - The specification names no event that sets REMOTE_SEQUENCE, leaves open
   which frames the packet and byte counters count, and does not state what a payload read
   error leaves on the line or whether receive WQEs posted while a QP is in ERROR complete. The requirements coverage table in
