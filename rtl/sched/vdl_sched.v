@@ -153,6 +153,10 @@ module vdl_sched (
   localparam STALL_W = 6;
   localparam [STALL_W-1:0] STALL_MAX = 6'd63;
   localparam signed [DEF_W-1:0] DEF_FLOOR = -20'sd262144;
+  localparam signed [DEF_W-1:0] DEF_CEIL = 20'sd524287;
+  localparam MULTIPLE_W = 14;
+  localparam AMOUNT_W = VDL_SHARE_W + UNIT_SHIFT + MULTIPLE_W - 1;
+  localparam SUM_W = AMOUNT_W + 2;
   localparam [TOKEN_W-1:0] TOKEN_CAP = 40'd8388608;
 
   // Slot choices
@@ -189,8 +193,11 @@ module vdl_sched (
   wire [VDL_NUM_QP-1:0] waiting_vec = positive_vec & coming_vec;
 
   // Class state
+  // Bit k of reach is set when 2^k quanta bring the class deficit above zero. At the floor a
+  // class of share 1 needs 2^13 quanta, so bit 13 is always set for a share above 0.
   reg [VDL_QPN_W-1:0] pointer[0:NUM_CLASS-1];
   reg signed [DEF_W-1:0] deficit[0:NUM_CLASS-1];
+  reg [MULTIPLE_W-1:0] reach[0:NUM_CLASS-1];
   reg signed [TOKEN_W-1:0] tokens[0:NUM_CLASS-1];
 
   // Decision timing
@@ -351,8 +358,7 @@ module vdl_sched (
 
   // A class with no ready QP while one of its QPs is granted or being prepared is absent for
   // the moment. It is waited for in the same way (away) unless that QP ended a message.
-  wire [NUM_CLASS-1:0] absent = {NUM_CLASS{backlog_q}} & stall_open & ~data_found_q &
-      absent_q;
+  wire [NUM_CLASS-1:0] absent = {NUM_CLASS{backlog_q}} & stall_open & ~data_found_q & absent_q;
   wire [NUM_CLASS-1:0] away = absent & away_q;
   wire [NUM_CLASS-1:0] round_start = {NUM_CLASS{phase && enable}} & class_found & ~positive_q &
       (~waiting_q | ~usable_q);
@@ -370,8 +376,6 @@ module vdl_sched (
   reg [NUM_CLASS-1:0] best_effort;
   reg [NUM_CLASS-1:0] tokens_ok;
   reg [NUM_CLASS-1:0] deficit_positive;
-  reg [NUM_CLASS-1:0] deficit_after;
-  reg [DEF_W-1:0] quantum[0:NUM_CLASS-1];
 
   integer class_loop;
   always @(*) begin
@@ -385,21 +389,16 @@ module vdl_sched (
       tokens_ok[class_loop] =
           class_type_q[class_loop*VDL_CLASS_TYPE_W+:VDL_CLASS_TYPE_W] != VDL_CLASS_EXACT ||
           tokens[class_loop] > 0;
-      quantum[class_loop] = {
-        {(DEF_W - VDL_SHARE_W - UNIT_SHIFT) {1'b0}},
-        class_share_q[class_loop*VDL_SHARE_W+:VDL_SHARE_W],
-        {UNIT_SHIFT{1'b0}}
-      };
       deficit_positive[class_loop] = deficit[class_loop] > 0;
-      deficit_after[class_loop] = deficit[class_loop] + $signed(quantum[class_loop]) > 0;
     end
   end
 
   // Class choice, second cycle of a decision
   // Best-effort classes are looked at only when no exact or minimum class can send, and the
   // classes of share 0 (spare) only when no class of a share above 0 can send. When no
-  // candidate of the group has deficit left, the whole group gets its quantum in this same
-  // decision, so the refill never costs a slot. Spare classes take turns one packet at a time
+  // candidate of the group has deficit left, the whole group gets the same power-of-two
+  // multiple of its quanta in this same decision, the least that brings one of them above
+  // zero, so the refill never costs a slot. Spare classes take turns one packet at a time
   // and keep no deficit, since a quantum of zero would never bring them a turn.
   wire [NUM_CLASS-1:0] guaranteed_kind = guaranteed & tokens_ok & ~share_zero_q;
   wire [NUM_CLASS-1:0] best_kind = best_effort & ~share_zero_q;
@@ -421,13 +420,40 @@ module vdl_sched (
   wire [NUM_CLASS-1:0] stalled_positive = (stalled | away) & deficit_positive & group_kind;
   wire hold = |stalled_positive;
 
-  // The refill also goes to a class of the group that is away, since it is as backlogged as
-  // the others and would otherwise miss the quantum of this round. The stall budget ends
-  // this for a class whose QPs have run out of work.
-  wire [NUM_CLASS-1:0] refill_set = group_set | absent & group_kind;
+  // The refill also goes to a class of the group that is absent, or away with its deficit
+  // spent, since it is as backlogged as the others and would otherwise miss the refill of
+  // this round. The stall budget ends this for a class whose QPs have run out of work.
+  wire [NUM_CLASS-1:0] refill_set = group_set |
+      (absent | away_q & stall_open & ~deficit_positive) & group_kind;
   wire refill = |group_set && !(|group_positive) && !hold;
+
+  // Candidates of the refill
+  // The multiple is the least that brings a class of the group above zero, among the classes
+  // with a ready QP and those whose QPs are away. The classes that need the fewest quanta
+  // share one reach, and one of them with a ready QP is granted. An away class that is
+  // nearest leaves the decision without a grant, as it would have had its QPs been ready, so
+  // the others do not take its turns. One away with deficit left keeps the multiple at one
+  // for the same reason. Whether one class needs fewer than another is known from flops.
+  wire [NUM_CLASS-1:0] coming = away_q & stall_open;
+  wire [NUM_CLASS-1:0] backlogged = group_set | coming & group_kind;
+  reg [NUM_CLASS-1:0] nearest;
+  reg [MULTIPLE_W-1:0] refill_reach;
+
+  integer near_loop;
+  integer other_loop;
+  always @(*) begin
+    refill_reach = {MULTIPLE_W{1'b0}};
+    for (near_loop = 0; near_loop < NUM_CLASS; near_loop = near_loop + 1) begin
+      nearest[near_loop] = backlogged[near_loop];
+      for (other_loop = 0; other_loop < NUM_CLASS; other_loop = other_loop + 1)
+      if (backlogged[other_loop] && |(reach[other_loop] & ~reach[near_loop]))
+        nearest[near_loop] = 1'b0;
+      if (nearest[near_loop]) refill_reach = refill_reach | reach[near_loop];
+    end
+  end
+
   wire [NUM_CLASS-1:0] data_candidates = use_spare ? spare_set :
-      refill ? group_set & deficit_after : |group_positive ? group_positive :
+      refill ? nearest & group_set : |group_positive ? group_positive :
       hold ? {NUM_CLASS{1'b0}} : group_set;
   wire [NUM_CLASS-1:0] read_candidates = read_found_q & (guaranteed | best_effort) & tokens_ok &
       deficit_positive;
@@ -615,6 +641,40 @@ module vdl_sched (
     end
   end
 
+  // Refill amounts
+  // The refill is added one cycle after its decision, which is still before the next one.
+  reg refill_q;
+  reg [NUM_CLASS-1:0] refill_set_q;
+  reg [MULTIPLE_W-1:0] refill_reach_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refill_q <= 1'b0;
+      refill_set_q <= {NUM_CLASS{1'b0}};
+      refill_reach_q <= {MULTIPLE_W{1'b0}};
+    end else begin
+      refill_q <= do_refill;
+      refill_set_q <= refill_set;
+      refill_reach_q <= refill_reach;
+    end
+  end
+
+  wire [MULTIPLE_W-1:0] refill_multiple = refill_reach_q & ~(refill_reach_q << 1);
+  reg [AMOUNT_W-1:0] refill_amount[0:NUM_CLASS-1];
+
+  integer amount_loop;
+  integer multiple_loop;
+  always @(*) begin
+    for (amount_loop = 0; amount_loop < NUM_CLASS; amount_loop = amount_loop + 1) begin
+      refill_amount[amount_loop] = {AMOUNT_W{1'b0}};
+      for (multiple_loop = 0; multiple_loop < MULTIPLE_W; multiple_loop = multiple_loop + 1)
+      if (refill_q && refill_set_q[amount_loop] && refill_multiple[multiple_loop])
+        refill_amount[amount_loop] = refill_amount[amount_loop] | {
+          {(AMOUNT_W - VDL_SHARE_W) {1'b0}}, class_share_q[amount_loop*VDL_SHARE_W+:VDL_SHARE_W]
+        } << (UNIT_SHIFT + multiple_loop);
+    end
+  end
+
   // Class deficits, pointers and exact-class tokens
   // Tokens are kept in 1/1024 byte, so the rate in bytes per 1,024 cycles is added every cycle
   // and the credit of an interval is spread evenly across it. A class is charged four cycles
@@ -646,14 +706,21 @@ module vdl_sched (
   end
 
   integer state_loop;
+  integer reach_loop;
   always @(posedge clk or negedge rst_n) begin : class_update
+    reg signed [  SUM_W-1:0] next_sum;
+    reg signed [  SUM_W-1:0] next_need;
+    reg                      below_floor;
+    reg                      above_ceil;
     reg signed [  DEF_W-1:0] next_deficit;
+    reg        [  SUM_W-1:0] need_value;
     reg signed [TOKEN_W-1:0] next_tokens;
     reg signed [  DEF_W-1:0] charge_amount;
     if (!rst_n) begin
       for (state_loop = 0; state_loop < NUM_CLASS; state_loop = state_loop + 1) begin
         pointer[state_loop] <= {VDL_QPN_W{1'b0}};
         deficit[state_loop] <= {DEF_W{1'b0}};
+        reach[state_loop]   <= {MULTIPLE_W{1'b0}};
         tokens[state_loop]  <= {TOKEN_W{1'b0}};
       end
       guaranteed_pointer <= 3'd0;
@@ -664,13 +731,28 @@ module vdl_sched (
       for (state_loop = 0; state_loop < NUM_CLASS; state_loop = state_loop + 1) begin
         charge_amount = class_charge[state_loop];
 
-        next_deficit  = deficit[state_loop];
-        if (do_refill && refill_set[state_loop])
-          next_deficit = next_deficit + $signed(quantum[state_loop]);
-        next_deficit = next_deficit - charge_amount;
-        if (next_deficit < DEF_FLOOR) next_deficit = DEF_FLOOR;
+        next_sum = $signed({{(SUM_W - DEF_W) {deficit[state_loop][DEF_W-1]}},
+                            deficit[state_loop]}) + $signed({2'b00, refill_amount[state_loop]}) -
+            $signed({{(SUM_W - DEF_W) {charge_amount[DEF_W-1]}}, charge_amount});
+        below_floor = next_sum < $signed({{(SUM_W - DEF_W) {DEF_FLOOR[DEF_W-1]}}, DEF_FLOOR});
+        above_ceil = next_sum > $signed({{(SUM_W - DEF_W) {1'b0}}, DEF_CEIL});
+        next_deficit = below_floor ? DEF_FLOOR : above_ceil ? DEF_CEIL : next_sum[DEF_W-1:0];
         if (share_zero_q[state_loop]) next_deficit = {DEF_W{1'b0}};
         deficit[state_loop] <= next_deficit;
+
+        // Reach bits
+        // A share above floor(need / 2^(6+k)) is the same as 2^k quanta above the need. The
+        // need is summed apart from the deficit so that no negation follows the clamp.
+        next_need = $signed({{(SUM_W - DEF_W) {charge_amount[DEF_W-1]}}, charge_amount}) -
+            $signed({{(SUM_W - DEF_W) {deficit[state_loop][DEF_W-1]}}, deficit[state_loop]}) -
+            $signed({2'b00, refill_amount[state_loop]});
+        need_value = below_floor ? -$signed({{(SUM_W - DEF_W) {DEF_FLOOR[DEF_W-1]}}, DEF_FLOOR}) :
+            next_need;
+        for (reach_loop = 0; reach_loop < MULTIPLE_W; reach_loop = reach_loop + 1)
+        reach[state_loop][reach_loop] <= !share_zero_q[state_loop] &&
+            (above_ceil || !below_floor && next_need[SUM_W-1] ||
+            need_value >> (UNIT_SHIFT + reach_loop) <
+            {{(SUM_W - VDL_SHARE_W) {1'b0}}, class_share_q[state_loop*VDL_SHARE_W+:VDL_SHARE_W]});
 
         if (grant_any && grant_class == state_loop[2:0]) pointer[state_loop] <= grant_qpn;
 

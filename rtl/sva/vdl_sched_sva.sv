@@ -30,7 +30,16 @@ module vdl_sched_sva (
     input logic [   7:0] guaranteed_set,
     input logic [   7:0] best_set,
     input logic [   7:0] spare_set,
-    input logic          use_spare
+    input logic          use_spare,
+    input logic [  63:0] class_share,
+    input logic [ 159:0] deficit,
+    input logic [ 111:0] reach,
+    input logic          refill,
+    input logic [   7:0] coming,
+    input logic [   7:0] group_kind,
+    input logic [   7:0] data_candidates,
+    input logic          refill_q,
+    input logic [  13:0] refill_multiple
 );
 
   // Reset
@@ -116,6 +125,43 @@ module vdl_sched_sva (
   c_spare_grant :
   cover property (@(posedge clk) disable iff (!rst_n) grant_data && share_zero[data_class]);
 
+  // Class refill
+  // The reach bits follow the deficit and the share of the cycle before, so they are checked
+  // while the share stands.
+  genvar class_index;
+  generate
+    for (class_index = 0; class_index < 8; class_index = class_index + 1) begin : g_reach
+      logic signed [19:0] class_deficit;
+      logic [7:0] share;
+      logic [13:0] expected;
+
+      assign class_deficit = deficit[class_index*20+:20];
+      assign share = class_share[class_index*8+:8];
+
+      always_comb begin
+        for (int k = 0; k < 14; k++)
+        expected[k] = 34'(signed'({1'b0, share})) * (34'sd64 <<< k) + 34'(class_deficit) > 0;
+      end
+
+      a_reach_exact :
+      assert property (@(posedge clk) disable iff (!rst_n) $stable(
+          class_share
+      ) |-> reach[class_index*14+:14] == expected);
+    end
+  endgenerate
+
+  // A refill with no class of its group in flight always has a class to grant, and its
+  // multiple is a single power of two
+  a_refill_grants :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide && refill && (coming & group_kind) == 8'd0 |-> data_candidates != 8'd0);
+
+  a_refill_multiple :
+  assert property (@(posedge clk) disable iff (!rst_n) refill_q |-> $onehot0(refill_multiple));
+
+  c_refill_multiple :
+  cover property (@(posedge clk) disable iff (!rst_n) refill_q && refill_multiple >= 14'd64);
+
   // Every charge releases its QP through the pacer three cycles later
   a_release_held :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> held_vec[release_qpn]);
@@ -155,5 +201,16 @@ bind vdl_sched vdl_sched_sva u_vdl_sched_sva (
     .guaranteed_set(guaranteed_set),
     .best_set(best_set),
     .spare_set(spare_set),
-    .use_spare(use_spare)
+    .use_spare(use_spare),
+    .class_share(class_share_q),
+    .deficit({
+      deficit[7], deficit[6], deficit[5], deficit[4], deficit[3], deficit[2], deficit[1], deficit[0]
+    }),
+    .reach({reach[7], reach[6], reach[5], reach[4], reach[3], reach[2], reach[1], reach[0]}),
+    .refill(refill),
+    .coming(coming),
+    .group_kind(group_kind),
+    .data_candidates(data_candidates),
+    .refill_q(refill_q),
+    .refill_multiple(refill_multiple)
 );
