@@ -10,7 +10,9 @@ coverage=()
 
 tests=(fair fair_mixed fair_read fair_sizes few_sizes one_qp one_qp_small qp_1024 all_kinds read_deficit refund
   exact best_effort best_effort_only pacer ack_slots disable_reset share_zero_alone
-  share_zero_minimum share_zero_beside share_zero_below share_zero_pair)
+  share_zero_minimum share_zero_beside share_zero_below share_zero_pair share_one_minimum
+  share_one_best share_one_sizes share_small_pair share_small_third share_small_three
+  share_small_best share_wide share_full)
 
 # Named tests only
 if [ $# -gt 0 ]; then

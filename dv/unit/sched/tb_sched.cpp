@@ -88,6 +88,7 @@ struct Config {
   bool check_shares = true;
   double share_tolerance = 2.0;
   double jain_min = 0.98;
+  double line_min = 0.9;    // part of the line the measured window must keep busy
   double spread_limit = 8460;  // bytes a QP may stray from its class average, two quanta
   long disable_from = -1;  // host_cfg_tx_enable low from here
   long disable_to = -1;
@@ -517,7 +518,8 @@ int Bench::run() {
               spread);
     }
   }
-  CHECK(total_window_bytes_ > 0.9 * kLineBytesPerCycle * cfg_.measure || !cfg_.check_shares,
+  CHECK(total_window_bytes_ > cfg_.line_min * kLineBytesPerCycle * cfg_.measure ||
+            !cfg_.check_shares,
         "line not kept busy: %.1f %%",
         100.0 * total_window_bytes_ / (kLineBytesPerCycle * cfg_.measure));
 
@@ -862,6 +864,97 @@ int main(int argc, char** argv) {
     bench.cfg_.expect_set = true;
     bench.cfg_.expect[5] = 50;
     bench.cfg_.expect[6] = 50;
+  } else if (test == "share_one_minimum" || test == "share_one_best") {
+    // one class of share 1 alone on the line with one 4 KB QP: a refill must make the class
+    // positive at once, so the QP is granted in the first decision it can use
+    bench.classes[4].type =
+        test == "share_one_minimum" ? vdl::CLASS_MINIMUM : vdl::CLASS_BEST_EFFORT;
+    bench.classes[4].share = 1;
+    QpModel& qp = bench.qps_[333];
+    qp.active = true;
+    qp.cls = 4;
+    qp.payload = 4096;
+    bench.cfg_.max_wait_limit = 5;
+    bench.cfg_.line_min = 0.99;
+  } else if (test == "share_one_sizes") {
+    // the same with packets of 1 to 4,096 bytes drawn per packet, so every frame length meets
+    // the refill
+    bench.classes[1].type = vdl::CLASS_MINIMUM;
+    bench.classes[1].share = 1;
+    QpModel& qp = bench.qps_[17];
+    qp.active = true;
+    qp.cls = 1;
+    qp.payload = 4096;
+    qp.random_size = true;
+    bench.cfg_.max_wait_limit = 5;
+    bench.cfg_.check_shares = false;
+  } else if (test == "share_small_pair" || test == "share_small_third" ||
+             test == "share_small_three") {
+    // minimum classes at 1:2, 1:3 and 1:1:2, four 4 KB QPs each, keep their byte proportions
+    // over thousands of refills, with the queue in front of the line as deep as the
+    // descriptor queue of vdl_sq and the backlog at the same fill
+    bench.cfg_.queue_depth = 30;
+    bench.cfg_.backlog_min = 8;
+    std::vector<int> shares = {1, 2};
+    if (test == "share_small_third") shares = {1, 3};
+    if (test == "share_small_three") shares = {1, 1, 2};
+    for (size_t c = 0; c < shares.size(); c++) {
+      bench.classes[2 * c + 1].type = vdl::CLASS_MINIMUM;
+      bench.classes[2 * c + 1].share = shares[c];
+      for (int i = 0; i < 4; i++) {
+        QpModel& qp = bench.qps_[64 * c + 5 * i + 2];
+        qp.active = true;
+        qp.cls = 2 * c + 1;
+        qp.payload = 4096;
+      }
+    }
+    bench.cfg_.share_tolerance = 0.5;
+    bench.cfg_.line_min = 0.99;
+  } else if (test == "share_small_best") {
+    // best-effort classes at 1:3 with packets of 256 to 4,096 bytes, behind the same queue
+    bench.cfg_.queue_depth = 30;
+    bench.cfg_.backlog_min = 8;
+    const int shares[2] = {1, 3};
+    for (int c = 0; c < 2; c++) {
+      bench.classes[6 + c].type = vdl::CLASS_BEST_EFFORT;
+      bench.classes[6 + c].share = shares[c];
+    }
+    for (int i = 0; i < 16; i++) {
+      QpModel& qp = bench.qps_[700 + 13 * i];
+      qp.active = true;
+      qp.cls = 6 + i % 2;
+      qp.payload = 256u << (i / 2 % 5);
+    }
+    bench.cfg_.share_tolerance = 0.5;
+    bench.cfg_.spread_limit = 0;
+    bench.cfg_.jain_min = 0.9;
+  } else if (test == "share_wide") {
+    // shares 255 and 1 side by side with the same queue: the class of share 1 gets its 0.4 %
+    // and no more
+    bench.cfg_.queue_depth = 30;
+    bench.cfg_.backlog_min = 8;
+    bench.classes[0].type = vdl::CLASS_MINIMUM;
+    bench.classes[0].share = 255;
+    bench.classes[7].type = vdl::CLASS_MINIMUM;
+    bench.classes[7].share = 1;
+    for (int i = 0; i < 5; i++) {
+      QpModel& qp = bench.qps_[900 + i];
+      qp.active = true;
+      qp.cls = i == 4 ? 7 : 0;
+      qp.payload = 4096;
+    }
+    bench.cfg_.share_tolerance = 0.1;
+    bench.cfg_.line_min = 0.99;
+  } else if (test == "share_full") {
+    // one minimum class of share 255 alone keeps the line busy
+    bench.classes[3].type = vdl::CLASS_MINIMUM;
+    bench.classes[3].share = 255;
+    QpModel& qp = bench.qps_[512];
+    qp.active = true;
+    qp.cls = 3;
+    qp.payload = 4096;
+    bench.cfg_.max_wait_limit = 5;
+    bench.cfg_.line_min = 0.99;
   } else {
     std::printf("FAIL unknown test %s\n", test.c_str());
     return 1;
