@@ -1432,8 +1432,8 @@ Scheduler
 
 Each class is exact, minimum, best effort or off, with a share in 1/256 steps.
 Exact and minimum classes share the line by weighted deficit round robin on the
-bytes actually sent (frame plus preamble, FCS and gap). Each class's quantum is
-proportional to its share, a visit sends one packet, and when no backlogged class
+bytes actually sent (frame plus preamble, FCS and gap). A class's quantum is its
+share times 64 bytes, a visit sends one packet, and when no backlogged class
 has a positive deficit every backlogged class receives its quantum at once.
 Service is therefore spread evenly across each round. An exact class is also
 capped at its rate. Best-effort classes share what the exact and minimum classes
@@ -1445,6 +1445,19 @@ responses wait for a data turn.
 A QP is eligible when it is in RTS, its pacer allows it, and it has a
 retransmission or a READ response ready, or a new packet ready and its window
 open. A QP that cannot use its turn never costs the others a slot.
+
+A refill gives every backlogged class of the group the same multiple of its
+quantum, the least power of two from 1 to 8,192 that brings one of them above
+zero, and that class is granted in the decision of the refill. A class of share 1
+alone therefore keeps the line as busy as a class of any other share. For example,
+a class of share 1 at -4,166 bytes after a 4,230-byte frame receives 128 quanta
+(8,192 bytes) and sends its next frame at once, and a class of share 2 beside it
+that is further from zero receives 16,384 bytes in the same refill. A class
+counts as backlogged here when it has an eligible QP or a QP that is away (see
+the table below). If every class nearest to zero is away, the refill makes no
+grant, and while a backlogged class of the group is away with deficit left, the
+multiple is 1, because the others would otherwise take its turns. A class
+deficit is held between -262,144 and 524,287 bytes.
 
 Within a class, QPs are served by deficit round robin on the same bytes. Each QP
 has a deficit and receives a quantum of 4,230 bytes (the longest frame on the

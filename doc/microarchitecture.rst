@@ -658,6 +658,32 @@ reserved slot asks for class deficit. For example, a minimum class of share 0
 beside a best-effort class of share 64 whose QPs are paced to 40 % of the line
 gets the other 60 % (``vdl_sched`` unit case ``share_zero_minimum``).
 
+A class quantum is small (64 bytes at share 1), and a class of share 1 alone
+would need about 66 refills of one quantum after every 4,230-byte frame. We
+therefore refill by a power of two, 1 to 8,192 quanta, chosen by parallel
+compares and never by a divide. Each class keeps 14 reach bits next to its
+deficit, where bit k is set when 2^k quanta bring the deficit above zero. Bit k
+is set exactly when the share is above the deficit's magnitude shifted right by
+6 + k, so an 8-bit compare per bit does it. The bits are computed from the next
+deficit and registered with it, which keeps the adders out of the decision. In
+the decision, a class of the group with an eligible QP or an away QP (one held or
+busy and not ended) is nearest when no other such class has a reach bit that it
+lacks. The lowest reach bit of the nearest classes gives the multiple, and the
+nearest classes with an eligible QP are the candidates. Every class of the group
+that takes part in the refill gets the same multiple, so the shares stay in exact
+proportion. The refill amounts (share shifted left by 6 + k) are added one cycle
+after the decision, still before the next one reads the deficits.
+
+Away classes take part because a class of few QPs often has all of them in
+flight. If such a class is nearest, the refill makes no grant, and if it still
+has deficit left, its reach bits are all set and the multiple is one. Otherwise
+the classes beside it would take its turns each time its QPs were in flight. In
+``share_wide`` a class of share 1 beside one of share 255 gets 0.39 % of the
+bytes, as it should, and an away class also gets its part of the refill
+(``share_small_mtu_slow`` of ``vdl_sq``, 50.1 % for its class). A class deficit
+saturates at 524,287 bytes, which only a class that takes refills while it
+sends little reaches, such as one whose QPs ended their messages.
+
 A grant is charged in two places. The class is charged at once with the length
 ``vdl_sq`` gave with the prepared bits, so the next decisions of the class see
 it. The QP is held from its grant until the pacer has taken its charge, and
@@ -748,7 +774,7 @@ The rule for ended QPs is what keeps the line busy beside a QP of single-packet
 messages. Its next packet takes a whole preparation after each op, and waiting for
 it would idle the other classes for most of that time. For example, a class of one
 such QP at MTU 256 beside four 4,096-byte QPs of another class at the same share
-had the line 62.0 % busy when it was waited for, and 86.2 % with the rule
+had the line 62.0 % busy when it was waited for, and 83.7 % with the rule
 (``vdl_sq`` unit case ``share_away_single``, which asks for 95 %). A QP with longer
 messages has its next packet prepared ahead and is waited for as before, so one
 QP at MTU 256 beside one at 4,096 alone on the line gets the same bytes within

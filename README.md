@@ -246,10 +246,11 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   wait for it meanwhile. A minimum class whose only QP sends such messages therefore gets far
   less than its share beside a class of 4,096-byte QPs: 3.6 % of the bytes against a minimum of
   50 % in `qps_share_away_single`, which checks only the other class (review row RD-14, open).
-  In the `vdl_sq` unit bench the same mix keeps the line only 86.2 % busy
+  In the `vdl_sq` unit bench the same mix keeps the line only 83.7 % busy
   (`share_away_single`, case S2, cause not found). A class of one 256-byte QP and one
-  4,096-byte QP beside eight 4,096-byte QPs at the same share gets 38.9 % of the bytes with
-  payload reads of up to 1,000 cycles, not 50 % (`share_small_mtu_slow`, case S1). A QP that
+  4,096-byte QP beside eight 4,096-byte QPs at the same share gets its 50 % of the bytes with
+  payload reads of up to 1,000 cycles, but the line is only 82.9 % busy, not 90 %
+  (`share_small_mtu_slow`, case S1). A QP that
   catches up on missed rounds can send four 1 KB packets in a row, which at b can fill the
   places shared by QPs that wait for page-list reads, so that another waiting QP's packet is
   dropped (case S3, not seen with the design in the tree).
@@ -291,8 +292,6 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   `ce12_*_early` runs).
 - A protection failure queued in `vdl_sq_prep` just before an SQ set-up can reach the
   context in a window of a few cycles and move the new connection to ERROR.
-- A group whose only classes have share 1 refills 64 bytes per decision, so the line can idle
-  for a few cycles between packets.
 - CE-11 of the lifecycle model is replayed only approximately at the top level, by
   `drain_pgl_read_receive`, which holds a page-list read of a received WRITE, not of a SEND.
 - The Murphi models leave AXI errors out.
