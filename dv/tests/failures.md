@@ -986,6 +986,9 @@ here after its fix, with its status, so that the test that found it is known.
   full transmit queue, and Scheduler says that a QP with small packets can fall
   short there. The test keeps the requirement's deficit round robin, so either
   the design or that sentence of the specification has to change.
+- Update: since a class in which every QP is away with its deficit spent also takes its
+  part of a refill, `share_small_mtu_slow` gives class 1 50.1 % of the bytes, but the line
+  is 82.9 % busy against 85.5 % before, below the 90 % the case asks.
 
 ## R1: duplicate-ACK resends move with the arrival order of vdl_rxo (retx_causes_dupack, loss_target_dupack)
 
@@ -1349,6 +1352,12 @@ here after its fix, with its status, so that the test that found it is known.
   is granted either left 86.2 %, and neither a backlog of 16 KB or 24 KB queued on top
   of the eight descriptors changed it, so the class wait is no longer what holds the
   line. What does has not been found.
+- Update: since class refills come in powers of two of the quanta and a class deficit
+  saturates at 524,287 bytes instead of wrapping, the line is 83.7 % busy and class 1
+  has 95.6 % of the bytes, 2,025 grants. With the wrap put back in a copy of the design
+  the line was 88.4 % busy. The class of the single-packet QP takes refills while it sends
+  little, so its deficit used to wrap to a large negative value, which probably made it
+  hold the others less often. This is not confirmed with a trace.
 - Status: open.
 
 ## A1: a SEND longer than its receive buffer completes its RECV with FLUSH, not LOCAL_LENGTH
