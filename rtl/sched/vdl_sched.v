@@ -398,8 +398,8 @@ module vdl_sched (
   // classes of share 0 (spare) only when no class of a share above 0 can send. When no
   // candidate of the group has deficit left, the whole group gets the same power-of-two
   // multiple of its quanta in this same decision, the least that brings one of them above
-  // zero, so the refill never costs a slot. Spare classes take turns one packet at a time
-  // and keep no deficit, since a quantum of zero would never bring them a turn.
+  // zero, so a refill does not cost a slot of its own. Spare classes take turns one packet
+  // at a time and keep no deficit, since a quantum of zero would never bring them a turn.
   wire [NUM_CLASS-1:0] guaranteed_kind = guaranteed & tokens_ok & ~share_zero_q;
   wire [NUM_CLASS-1:0] best_kind = best_effort & ~share_zero_q;
   wire [NUM_CLASS-1:0] spare_kind = (guaranteed & tokens_ok | best_effort) & share_zero_q;
