@@ -244,7 +244,7 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   the next message is prepared only once that packet's op has passed, so a QP of
   single-packet messages sends one packet per pass of that loop, and the scheduler does not
   wait for it meanwhile. A minimum class whose only QP sends such messages therefore gets far
-  less than its share beside a class of 4,096-byte QPs: 3.6 % of the bytes against a minimum of
+  less than its share beside a class of 4,096-byte QPs: 4.4 % of the bytes against a minimum of
   50 % in `qps_share_away_single`, which checks only the other class (review row RD-14, open).
   In the `vdl_sq` unit bench the same mix keeps the line only 83.7 % busy
   (`share_away_single`, case S2, cause not found). A class of one 256-byte QP and one
