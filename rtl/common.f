@@ -2,6 +2,7 @@
 rtl/common/vdl_ram_1r1w.v
 rtl/common/vdl_ram_1p.v
 rtl/common/vdl_fifo.v
+rtl/common/vdl_fifo_mark.v
 rtl/common/vdl_fifo_ram.v
 rtl/common/vdl_skid.v
 rtl/common/vdl_sync.v

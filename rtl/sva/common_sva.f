@@ -1,4 +1,5 @@
 rtl/sva/vdl_fifo_sva.sv
+rtl/sva/vdl_fifo_mark_sva.sv
 rtl/sva/vdl_fifo_ram_sva.sv
 rtl/sva/vdl_skid_sva.sv
 rtl/sva/vdl_crc32_64_sva.sv
