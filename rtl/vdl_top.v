@@ -903,7 +903,11 @@ module vdl_top #(
       .host_dma_cw_data(host_dma_cw_data),
       .host_dma_cw_data_last(host_dma_cw_data_last),
       .dma_host_cw_data_ready(dma_host_cw_data_ready),
-      .dma_wr_done_seq(dma_wr_done_seq)
+      .dma_wr_done_seq(dma_wr_done_seq),
+      .host_qp_wr_valid(host_qp_wr_valid),
+      .host_qp_wr_qpn(host_qp_wr_qpn),
+      .host_qp_wr_mask(host_qp_wr_mask),
+      .host_qp_wr_arg(host_qp_wr_arg)
   );
 
   vdl_host u_host (

@@ -67,6 +67,7 @@ module dma_read_check (
   logic [6:0] alloc_beats_m1;
   logic [VDL_QPN_W-1:0] alloc_qpn;
   logic [VDL_TAG_W-1:0] alloc_tag;
+  logic alloc_stale;
   logic [CLIENTS-1:0] free_beat;
   logic [CLIENTS-1:0] free_entry;
   logic [CLIENTS*7-1:0] free_slot;
@@ -119,6 +120,7 @@ module dma_read_check (
       .alloc_beats_m1(alloc_beats_m1),
       .alloc_qpn     (alloc_qpn),
       .alloc_tag     (alloc_tag),
+      .alloc_stale   (alloc_stale),
       .free_beat     (free_beat),
       .free_entry    (free_entry),
       .free_slot     (free_slot),
@@ -128,7 +130,9 @@ module dma_read_check (
       .ar_ready      (ar_ready),
       .ar_addr       (ar_addr),
       .ar_len        (ar_len),
-      .ar_id         (ar_id)
+      .ar_id         (ar_id),
+      .mark_valid    (1'b0),
+      .mark_qpn      ('0)
   );
 
   vdl_dma_rob #(
@@ -148,6 +152,7 @@ module dma_read_check (
       .alloc_beats_m1(alloc_beats_m1),
       .alloc_qpn     (alloc_qpn),
       .alloc_tag     (alloc_tag),
+      .alloc_stale   (alloc_stale),
       .free_beat     (free_beat),
       .free_entry    (free_entry),
       .free_slot     (free_slot),
@@ -168,7 +173,9 @@ module dma_read_check (
       .rd_tag        (rd_tag),
       .err_valid     (),
       .err_ready     (err_ready),
-      .err_qpn       ()
+      .err_qpn       (),
+      .mark_valid    (1'b0),
+      .mark_qpn      ('0)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

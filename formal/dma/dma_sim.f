@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/common/vdl_skid.v
 rtl/common/vdl_fifo.v
+rtl/common/vdl_fifo_mark.v
 rtl/common/vdl_ram_1r1w.v
 rtl/common/vdl_pri_enc.v
 rtl/common/vdl_find_next.v

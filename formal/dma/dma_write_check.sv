@@ -89,7 +89,9 @@ module dma_write_check (
       .err_valid    (err_valid),
       .err_ready    (err_ready),
       .err_qpn      (),
-      .err_seq      ()
+      .err_seq      (),
+      .mark_valid   (1'b0),
+      .mark_qpn     ('0)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

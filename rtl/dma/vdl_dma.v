@@ -4,7 +4,7 @@
 // clients get each read back as soon as it is complete, named by its tag. Writes from two
 // clients are aligned, strobed and split at 4 KB on one AWID, and counted complete as their
 // responses return in order. Every read or write error is queued for the context, which moves
-// the owning queue pair to error.
+// the owning queue pair to error, unless the queue pair was reset after the transfer was taken.
 module vdl_dma (
     clk,
     rst_n,
@@ -113,7 +113,11 @@ module vdl_dma (
     host_dma_cw_data,
     host_dma_cw_data_last,
     dma_host_cw_data_ready,
-    dma_wr_done_seq
+    dma_wr_done_seq,
+    host_qp_wr_valid,
+    host_qp_wr_qpn,
+    host_qp_wr_mask,
+    host_qp_wr_arg
 );
 
   // The shared include files hold every project constant, and a module uses few of them.
@@ -260,6 +264,15 @@ module vdl_dma (
   // Write fence
   output wire [VDL_WSEQ_W-1:0] dma_wr_done_seq;
 
+  // QP table writes
+  input wire host_qp_wr_valid;
+  input wire [VDL_QPN_W-1:0] host_qp_wr_qpn;
+  input wire [VDL_MQ_MASK_W-1:0] host_qp_wr_mask;
+  // Only the state word of a table write matters here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [VDL_CMD_NUM_ARG*VDL_AXIL_DATA_W-1:0] host_qp_wr_arg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
 
   // Read clients: WQE fetch, transmit payload, receive WQE fetch, page-list reads. An ARID is
   // held only from issue to its last beat, so the ARID ranges follow the host latency alone
@@ -321,6 +334,18 @@ module vdl_dma (
   reg err_held;
   reg err_held_write;
   wire err_take_write;
+  wire err_held_valid;
+
+  wire [VDL_QPS_W-1:0] qp_wr_state;
+  wire qp_reset;
+  wire alloc_stale;
+
+  // QP reset
+  // Transfers in flight when their QP is reset belong to the old connection, so their errors
+  // are never reported. The table write of the move to RESET marks them.
+  assign qp_wr_state = host_qp_wr_arg[VDL_MQ_ARG_STATE*VDL_AXIL_DATA_W+:VDL_QPS_W];
+  assign qp_reset = host_qp_wr_valid && host_qp_wr_mask[VDL_MQ_STATE] &&
+      qp_wr_state == VDL_QPS_RESET;
 
   // Read issue
   vdl_dma_rd #(
@@ -347,6 +372,7 @@ module vdl_dma (
       .alloc_beats_m1(alloc_beats_m1),
       .alloc_qpn     (alloc_qpn),
       .alloc_tag     (alloc_tag),
+      .alloc_stale   (alloc_stale),
       .free_beat     (free_beat),
       .free_entry    (free_entry),
       .free_slot     (free_slot),
@@ -356,7 +382,9 @@ module vdl_dma (
       .ar_ready      (m_axi_arready),
       .ar_addr       (m_axi_araddr),
       .ar_len        (m_axi_arlen),
-      .ar_id         (m_axi_arid)
+      .ar_id         (m_axi_arid),
+      .mark_valid    (qp_reset),
+      .mark_qpn      (host_qp_wr_qpn)
   );
 
   assign {dma_mpt_pgl_ready, dma_rxo_rwqe_ready, dma_sq_pl_ready, dma_sq_wqe_ready} = req_ready;
@@ -381,6 +409,7 @@ module vdl_dma (
       .alloc_beats_m1(alloc_beats_m1),
       .alloc_qpn     (alloc_qpn),
       .alloc_tag     (alloc_tag),
+      .alloc_stale   (alloc_stale),
       .free_beat     (free_beat),
       .free_entry    (free_entry),
       .free_slot     (free_slot),
@@ -401,7 +430,9 @@ module vdl_dma (
       .rd_tag        (rd_tag),
       .err_valid     (rd_err_valid),
       .err_ready     (rd_err_ready),
-      .err_qpn       (rd_err_qpn)
+      .err_qpn       (rd_err_qpn),
+      .mark_valid    (qp_reset),
+      .mark_qpn      (host_qp_wr_qpn)
   );
 
   assign rd_ready = {
@@ -455,7 +486,9 @@ module vdl_dma (
       .err_valid    (wr_err_valid),
       .err_ready    (wr_err_ready),
       .err_qpn      (wr_err_qpn),
-      .err_seq      (wr_err_seq)
+      .err_seq      (wr_err_seq),
+      .mark_valid   (qp_reset),
+      .mark_qpn     (host_qp_wr_qpn)
   );
 
   assign dma_rxo_pw_seq = wr_seq;
@@ -467,8 +500,10 @@ module vdl_dma (
   // Error requests
   // Read and write errors take turns when both are waiting. Each queue head stays in its queue
   // until the context takes it, because a failed read is returned, and a failed write counted
-  // complete, only after that. A request shown and not taken keeps its queue chosen.
-  assign err_take_write = err_held ? err_held_write :
+  // complete, only after that. A request shown and not taken keeps its queue chosen, unless a
+  // QP reset has withdrawn it since.
+  assign err_held_valid = err_held && (err_held_write ? wr_err_valid : rd_err_valid);
+  assign err_take_write = err_held_valid ? err_held_write :
       wr_err_valid && (err_prefer_write || !rd_err_valid);
   assign err_valid = rd_err_valid || wr_err_valid;
   assign err_qpn = err_take_write ? wr_err_qpn : rd_err_qpn;

@@ -28,6 +28,7 @@ module vdl_dma_rd #(
     alloc_beats_m1,
     alloc_qpn,
     alloc_tag,
+    alloc_stale,
     free_beat,
     free_entry,
     free_slot,
@@ -37,7 +38,9 @@ module vdl_dma_rd #(
     ar_ready,
     ar_addr,
     ar_len,
-    ar_id
+    ar_id,
+    mark_valid,
+    mark_qpn
 );
 
   // The shared include files hold every project constant, and a module uses few of them.
@@ -60,7 +63,7 @@ module vdl_dma_rd #(
   localparam ENTRY_W = 7;
   localparam ID_W = VDL_AXI_ID_W;
   localparam NUM_ID = 1 << ID_W;
-  localparam HOLD_W = LINE_W + BEATS_W + BURST_W + 1 + VDL_QPN_W + VDL_TAG_W;
+  localparam HOLD_W = LINE_W + BEATS_W + BURST_W + 1 + VDL_TAG_W;
   localparam ARQ_W = LINE_W + BEATS_W + BURST_W + 1 + ID_W;
 
   input wire clk;
@@ -80,6 +83,7 @@ module vdl_dma_rd #(
   output wire [BEATS_W-1:0] alloc_beats_m1;
   output wire [VDL_QPN_W-1:0] alloc_qpn;
   output wire [VDL_TAG_W-1:0] alloc_tag;
+  output wire alloc_stale;
 
   input wire [NUM_CLIENT-1:0] free_beat;
   input wire [NUM_CLIENT-1:0] free_entry;
@@ -93,9 +97,15 @@ module vdl_dma_rd #(
   output wire [VDL_AXI_LEN_W-1:0] ar_len;
   output wire [ID_W-1:0] ar_id;
 
+  // QP reset
+  input wire mark_valid;
+  input wire [VDL_QPN_W-1:0] mark_qpn;
+
   wire [NUM_CLIENT-1:0] hold_valid;
   wire [NUM_CLIENT-1:0] hold_ready;
   wire [NUM_CLIENT*HOLD_W-1:0] hold_data;
+  wire [NUM_CLIENT*VDL_QPN_W-1:0] hold_qpn;
+  wire [NUM_CLIENT-1:0] hold_stale;
   wire [NUM_CLIENT-1:0] client_ok;
   wire [NUM_CLIENT-1:0] grant;
   wire [CLIENT_W-1:0] grant_index;
@@ -160,8 +170,13 @@ module vdl_dma_rd #(
       assign page_cross = end_offset[12];
       assign first_m1 = page_cross ? ~addr[11:6] : beats_m1[BURST_W-1:0];
 
-      vdl_skid #(
-          .WIDTH(HOLD_W)
+      // A request held here when its QP is reset is marked, so its read is stale from issue.
+      /* verilator lint_off PINCONNECTEMPTY */
+      vdl_fifo_mark #(
+          .WIDTH (HOLD_W),
+          .QPN_W (VDL_QPN_W),
+          .DEPTH (2),
+          .ADDR_W(1)
       ) u_hold (
           .clk(clk),
           .rst_n(rst_n),
@@ -172,15 +187,22 @@ module vdl_dma_rd #(
             beats_m1,
             first_m1,
             page_cross,
-            req_qpn[client*VDL_QPN_W+:VDL_QPN_W],
             req_tag[client*VDL_TAG_W+:VDL_TAG_W]
           }),
+          .in_qpn(req_qpn[client*VDL_QPN_W+:VDL_QPN_W]),
+          .in_stale(1'b0),
           .out_valid(hold_valid[client]),
           .out_ready(hold_ready[client]),
-          .out_data(hold_data[client*HOLD_W+:HOLD_W])
+          .out_data(hold_data[client*HOLD_W+:HOLD_W]),
+          .out_qpn(hold_qpn[client*VDL_QPN_W+:VDL_QPN_W]),
+          .out_stale(hold_stale[client]),
+          .count(),
+          .mark_valid(mark_valid),
+          .mark_qpn(mark_qpn)
       );
+      /* verilator lint_on PINCONNECTEMPTY */
 
-      assign hold_beats_m1 = hold_data[client*HOLD_W+VDL_QPN_W+VDL_TAG_W+1+BURST_W+:BEATS_W];
+      assign hold_beats_m1 = hold_data[client*HOLD_W+VDL_TAG_W+1+BURST_W+:BEATS_W];
       assign hold_ready[client] = grant[client];
 
       // ARID pick
@@ -306,8 +328,8 @@ module vdl_dma_rd #(
 
   assign alloc_valid = |grant;
   assign grant_hold = hold_data[grant_index*HOLD_W+:HOLD_W];
-  assign {grant_line, grant_beats_m1, grant_first_m1, grant_cross, grant_qpn, grant_tag} =
-      grant_hold;
+  assign {grant_line, grant_beats_m1, grant_first_m1, grant_cross, grant_tag} = grant_hold;
+  assign grant_qpn = hold_qpn[grant_index*VDL_QPN_W+:VDL_QPN_W];
   assign grant_id = pick_id_bus[grant_index*ID_W+:ID_W];
 
   assign alloc_id = grant_id;
@@ -316,6 +338,7 @@ module vdl_dma_rd #(
   assign alloc_beats_m1 = grant_beats_m1;
   assign alloc_qpn = grant_qpn;
   assign alloc_tag = grant_tag;
+  assign alloc_stale = hold_stale[grant_index];
 
   // Address queue
   /* verilator lint_off PINCONNECTEMPTY */

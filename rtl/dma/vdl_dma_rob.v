@@ -21,6 +21,7 @@ module vdl_dma_rob #(
     alloc_beats_m1,
     alloc_qpn,
     alloc_tag,
+    alloc_stale,
     free_beat,
     free_entry,
     free_slot,
@@ -41,7 +42,9 @@ module vdl_dma_rob #(
     rd_tag,
     err_valid,
     err_ready,
-    err_qpn
+    err_qpn,
+    mark_valid,
+    mark_qpn
 );
 
   // The shared include files hold every project constant, and a module uses few of them.
@@ -80,6 +83,7 @@ module vdl_dma_rob #(
   input wire [BEATS_W-1:0] alloc_beats_m1;
   input wire [VDL_QPN_W-1:0] alloc_qpn;
   input wire [VDL_TAG_W-1:0] alloc_tag;
+  input wire alloc_stale;
 
   output wire [NUM_CLIENT-1:0] free_beat;
   output wire [NUM_CLIENT-1:0] free_entry;
@@ -109,12 +113,18 @@ module vdl_dma_rob #(
   input wire err_ready;
   output wire [VDL_QPN_W-1:0] err_qpn;
 
+  // QP reset
+  input wire mark_valid;
+  input wire [VDL_QPN_W-1:0] mark_qpn;
+
   // ARID table, held from issue to the last beat
   reg [ROB_ADDR_W-1:0] id_wptr[0:NUM_ID-1];
   reg [BEATS_W-1:0] id_left[0:NUM_ID-1];
   reg [VDL_QPN_W-1:0] id_qpn[0:NUM_ID-1];
   reg [ENTRY_W-1:0] id_entry[0:NUM_ID-1];
   reg [NUM_ID-1:0] id_err;
+  reg [NUM_ID-1:0] id_stale;
+  wire [NUM_ID-1:0] id_mark;
 
   // Return entries, held from issue to the read of the last beat
   reg [BEATS_W-1:0] entry_beats_m1[0:NUM_ENTRY-1];
@@ -137,6 +147,9 @@ module vdl_dma_rob #(
 
   wire err_push;
   wire [ENTRY_W-1:0] err_entry;
+  wire err_head_valid;
+  wire err_head_stale;
+  wire err_pop;
   // Queue full flags are only checked by the bound checker, because the R flow control and the
   // output credits keep both queues from overflowing.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -240,14 +253,17 @@ module vdl_dma_rob #(
         id_qpn[id]   <= {VDL_QPN_W{1'b0}};
         id_entry[id] <= {ENTRY_W{1'b0}};
       end
-      id_err <= {NUM_ID{1'b0}};
+      id_err   <= {NUM_ID{1'b0}};
+      id_stale <= {NUM_ID{1'b0}};
     end else begin
+      id_stale <= id_stale | id_mark;
       if (alloc_valid) begin
         id_wptr[alloc_id]  <= alloc_wptr;
         id_left[alloc_id]  <= alloc_beats_m1;
         id_qpn[alloc_id]   <= alloc_qpn;
         id_entry[alloc_id] <= alloc_entry;
         id_err[alloc_id]   <= 1'b0;
+        id_stale[alloc_id] <= alloc_stale || (mark_valid && alloc_qpn == mark_qpn);
       end
       if (r_valid_s0) begin
         id_wptr[r_id_s0] <= write_addr_next;
@@ -256,6 +272,16 @@ module vdl_dma_rob #(
       end
     end
   end
+
+  // Stale reads
+  // A QP reset marks every read of the QP between issue and its last beat. Free ARIDs are
+  // compared too, and the grant that takes one again writes its flag.
+  genvar mark_id;
+  generate
+    for (mark_id = 0; mark_id < NUM_ID; mark_id = mark_id + 1) begin : g_mark
+      assign id_mark[mark_id] = mark_valid && id_qpn[mark_id] == mark_qpn;
+    end
+  endgenerate
 
   // Entry table update
   // An entry is handed out again only after its last beat was read, so a new grant never
@@ -277,29 +303,41 @@ module vdl_dma_rob #(
       end
       if (r_valid_s0 && write_final && write_err) entry_err[write_entry] <= 1'b1;
       if (r_valid_s0 && write_final && !write_err) entry_done[write_entry] <= 1'b1;
-      if (err_valid && err_ready) entry_done[err_entry] <= 1'b1;
+      if (err_pop) entry_done[err_entry] <= 1'b1;
       if (ret_valid && ret_last) entry_done[ret_entry] <= 1'b0;
     end
   end
 
   // Error queue
+  // The error of a read whose QP was reset since its issue belongs to the old connection. It
+  // leaves the queue without a request to the context, and its read then returns as failed.
   assign err_push = r_valid_s0 && write_final && write_err;
 
-  vdl_fifo #(
-      .WIDTH (ENTRY_W + VDL_QPN_W),
+  vdl_fifo_mark #(
+      .WIDTH (ENTRY_W),
+      .QPN_W (VDL_QPN_W),
       .DEPTH (ERR_DEPTH),
       .ADDR_W(ERR_ADDR_W)
   ) u_err (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (err_push),
-      .in_ready (err_in_ready),
-      .in_data  ({write_entry, id_qpn[r_id_s0]}),
-      .out_valid(err_valid),
-      .out_ready(err_ready),
-      .out_data ({err_entry, err_qpn}),
-      .count    (err_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (err_push),
+      .in_ready  (err_in_ready),
+      .in_data   (write_entry),
+      .in_qpn    (id_qpn[r_id_s0]),
+      .in_stale  (id_stale[r_id_s0]),
+      .out_valid (err_head_valid),
+      .out_ready (err_ready || err_head_stale),
+      .out_data  (err_entry),
+      .out_qpn   (err_qpn),
+      .out_stale (err_head_stale),
+      .count     (err_count),
+      .mark_valid(mark_valid),
+      .mark_qpn  (mark_qpn)
   );
+
+  assign err_valid = err_head_valid && !err_head_stale;
+  assign err_pop   = err_head_valid && (err_ready || err_head_stale);
 
   // Per-client return
   genvar client;

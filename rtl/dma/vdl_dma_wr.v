@@ -39,7 +39,9 @@ module vdl_dma_wr (
     err_valid,
     err_ready,
     err_qpn,
-    err_seq
+    err_seq,
+    mark_valid,
+    mark_qpn
 );
 
   // The shared include files hold every project constant, and a module uses few of them.
@@ -57,8 +59,7 @@ module vdl_dma_wr (
   localparam BEATS_W = 7;
   localparam BURST_W = 6;
   localparam WQ_W = 1 + LANE_W + LANE_W + BURST_W + BEATS_W + BURST_W;
-  localparam AWQ_W = LINE_W + BEATS_W + BURST_W + 1 + VDL_QPN_W;
-  localparam BQ_W = 1 + VDL_QPN_W;
+  localparam AWQ_W = LINE_W + BEATS_W + BURST_W + 1;
   localparam BQ_DEPTH = 64;
   localparam BQ_ADDR_W = 6;
   localparam ERR_DEPTH = 8;
@@ -112,6 +113,10 @@ module vdl_dma_wr (
   output wire [VDL_QPN_W-1:0] err_qpn;
   output wire [VDL_WSEQ_W-1:0] err_seq;
 
+  // QP reset
+  input wire mark_valid;
+  input wire [VDL_QPN_W-1:0] mark_qpn;
+
   wire [NUM_CLIENT-1:0] req_valid;
   wire [NUM_CLIENT*VDL_ADDR_W-1:0] req_addr;
   wire [NUM_CLIENT*VDL_DMA_LEN_W-1:0] req_len;
@@ -132,12 +137,17 @@ module vdl_dma_wr (
   wire awq_out_valid;
   wire awq_out_ready;
   wire [AWQ_W-1:0] awq_out_data;
+  wire [VDL_QPN_W-1:0] awq_out_qpn;
+  wire awq_out_stale;
+  wire aw_first;
+  reg second_stale;
+  wire bq_stale_in;
+  wire bq_stale;
 
   wire bq_in_ready;
   wire bq_push;
   wire bq_last_in;
   wire [VDL_QPN_W-1:0] bq_qpn_in;
-  wire [BQ_W-1:0] bq_out_data;
   wire bq_last;
   wire [VDL_QPN_W-1:0] bq_qpn;
   // Every write uses AWID zero. The queue flags are only checked by the bound checker, because
@@ -155,6 +165,8 @@ module vdl_dma_wr (
   reg [VDL_WSEQ_W-1:0] done_count;
   wire err_push;
   wire [ERR_ADDR_W:0] err_count;
+  wire err_head_valid;
+  wire err_head_stale;
 
   assign req_valid = {cw_valid, pw_valid};
   assign req_addr  = {cw_addr, pw_addr};
@@ -184,9 +196,7 @@ module vdl_dma_wr (
       assign req_wq[client*WQ_W+:WQ_W] = {
         client == 1, addr[5:0], end_offset[5:0], len_m1[11:6], beats_m1, first_m1
       };
-      assign req_awq[client*AWQ_W+:AWQ_W] = {
-        addr[VDL_ADDR_W-1:6], beats_m1, first_m1, page_cross, req_qpn[client*VDL_QPN_W+:VDL_QPN_W]
-      };
+      assign req_awq[client*AWQ_W+:AWQ_W] = {addr[VDL_ADDR_W-1:6], beats_m1, first_m1, page_cross};
     end
   endgenerate
 
@@ -238,20 +248,27 @@ module vdl_dma_wr (
       .count    ()
   );
 
-  vdl_fifo #(
+  vdl_fifo_mark #(
       .WIDTH (AWQ_W),
+      .QPN_W (VDL_QPN_W),
       .DEPTH (4),
       .ADDR_W(2)
   ) u_awq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (accept),
-      .in_ready (awq_in_ready),
-      .in_data  (req_awq[grant_index*AWQ_W+:AWQ_W]),
-      .out_valid(awq_out_valid),
-      .out_ready(awq_out_ready),
-      .out_data (awq_out_data),
-      .count    ()
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (accept),
+      .in_ready  (awq_in_ready),
+      .in_data   (req_awq[grant_index*AWQ_W+:AWQ_W]),
+      .in_qpn    (req_qpn[grant_index*VDL_QPN_W+:VDL_QPN_W]),
+      .in_stale  (1'b0),
+      .out_valid (awq_out_valid),
+      .out_ready (awq_out_ready),
+      .out_data  (awq_out_data),
+      .out_qpn   (awq_out_qpn),
+      .out_stale (awq_out_stale),
+      .count     (),
+      .mark_valid(mark_valid),
+      .mark_qpn  (mark_qpn)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -265,11 +282,11 @@ module vdl_dma_wr (
       .cmd_valid   (awq_out_valid),
       .cmd_ready   (awq_out_ready),
       .cmd_line    (awq_out_data[AWQ_W-1-:LINE_W]),
-      .cmd_beats_m1(awq_out_data[VDL_QPN_W+1+BURST_W+:BEATS_W]),
-      .cmd_first_m1(awq_out_data[VDL_QPN_W+1+:BURST_W]),
-      .cmd_cross   (awq_out_data[VDL_QPN_W]),
+      .cmd_beats_m1(awq_out_data[1+BURST_W+:BEATS_W]),
+      .cmd_first_m1(awq_out_data[1+:BURST_W]),
+      .cmd_cross   (awq_out_data[0]),
       .cmd_id      ({VDL_AXI_ID_W{1'b0}}),
-      .cmd_info    (awq_out_data[VDL_QPN_W-1:0]),
+      .cmd_info    (awq_out_qpn),
       .load_enable (bq_in_ready),
       .load        (bq_push),
       .load_last   (bq_last_in),
@@ -280,6 +297,19 @@ module vdl_dma_wr (
       .ax_len      (aw_len),
       .ax_id       (aw_id_unused)
   );
+
+  // Stale bursts
+  // A write whose QP is reset between its acceptance and its last response belongs to the old
+  // connection. The second burst of a write split at 4 KB waits in the address stage, so its
+  // mark is kept here until it is loaded.
+  assign aw_first = awq_out_valid && awq_out_ready;
+  assign bq_stale_in = aw_first ? awq_out_stale : second_stale;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) second_stale <= 1'b0;
+    else if (aw_first) second_stale <= awq_out_stale || (mark_valid && awq_out_qpn == mark_qpn);
+    else if (mark_valid && bq_qpn_in == mark_qpn) second_stale <= 1'b1;
+  end
 
   // Data channel
   vdl_dma_pack u_pack (
@@ -308,24 +338,29 @@ module vdl_dma_wr (
 
   // Response tracking
   /* verilator lint_off PINCONNECTEMPTY */
-  vdl_fifo #(
-      .WIDTH (BQ_W),
+  vdl_fifo_mark #(
+      .WIDTH (1),
+      .QPN_W (VDL_QPN_W),
       .DEPTH (BQ_DEPTH),
       .ADDR_W(BQ_ADDR_W)
   ) u_bq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (bq_push),
-      .in_ready (bq_in_ready),
-      .in_data  ({bq_last_in, bq_qpn_in}),
-      .out_valid(bq_out_valid),
-      .out_ready(b_valid_s1),
-      .out_data (bq_out_data),
-      .count    ()
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (bq_push),
+      .in_ready  (bq_in_ready),
+      .in_data   (bq_last_in),
+      .in_qpn    (bq_qpn_in),
+      .in_stale  (bq_stale_in),
+      .out_valid (bq_out_valid),
+      .out_ready (b_valid_s1),
+      .out_data  (bq_last),
+      .out_qpn   (bq_qpn),
+      .out_stale (bq_stale),
+      .count     (),
+      .mark_valid(mark_valid),
+      .mark_qpn  (mark_qpn)
   );
   /* verilator lint_on PINCONNECTEMPTY */
-
-  assign {bq_last, bq_qpn} = bq_out_data;
 
   // Response stage
   // Each response can queue one error, so B stops while the error queue could not take every
@@ -355,23 +390,32 @@ module vdl_dma_wr (
 
   // A failed write keeps its number with its error request, and the write count stops short of
   // it until the request has left, so no client sees the write complete while the context does
-  // not yet know of the error.
-  vdl_fifo #(
-      .WIDTH (VDL_QPN_W + VDL_WSEQ_W),
+  // not yet know of the error. A stale error leaves without a request as soon as it is at the
+  // head.
+  vdl_fifo_mark #(
+      .WIDTH (VDL_WSEQ_W),
+      .QPN_W (VDL_QPN_W),
       .DEPTH (ERR_DEPTH),
       .ADDR_W(ERR_ADDR_W)
   ) u_err (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (err_push),
-      .in_ready (err_in_ready),
-      .in_data  ({bq_qpn, done_count}),
-      .out_valid(err_valid),
-      .out_ready(err_ready),
-      .out_data ({err_qpn, err_seq}),
-      .count    (err_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (err_push),
+      .in_ready  (err_in_ready),
+      .in_data   (done_count),
+      .in_qpn    (bq_qpn),
+      .in_stale  (bq_stale),
+      .out_valid (err_head_valid),
+      .out_ready (err_ready || err_head_stale),
+      .out_data  (err_seq),
+      .out_qpn   (err_qpn),
+      .out_stale (err_head_stale),
+      .count     (err_count),
+      .mark_valid(mark_valid),
+      .mark_qpn  (mark_qpn)
   );
 
-  assign done_seq = err_valid ? err_seq : done_count;
+  assign err_valid = err_head_valid && !err_head_stale;
+  assign done_seq  = err_head_valid ? err_seq : done_count;
 
 endmodule

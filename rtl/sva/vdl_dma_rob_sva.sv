@@ -22,6 +22,7 @@ module vdl_dma_rob_sva #(
     input logic [127:0] entry_err,
     input logic         err_valid,
     input logic         err_ready,
+    input logic         err_pop,
     input logic [  6:0] err_entry,
     input logic         err_push,
     input logic         err_in_ready,
@@ -101,7 +102,8 @@ module vdl_dma_rob_sva #(
     end
   endgenerate
 
-  // A failed request goes back to its client only after its error request has left
+  // A failed request goes back to its client only after its error request has left, or was
+  // dropped because its QP was reset
   logic [127:0] reported;
 
   always @(posedge clk or negedge rst_n) begin
@@ -109,7 +111,7 @@ module vdl_dma_rob_sva #(
       reported <= 128'd0;
     end else begin
       if (alloc_valid) reported[alloc_entry] <= 1'b0;
-      if (err_valid && err_ready) reported[err_entry] <= 1'b1;
+      if (err_pop) reported[err_entry] <= 1'b1;
     end
   end
 
@@ -148,6 +150,7 @@ bind vdl_dma_rob vdl_dma_rob_sva #(
     .entry_err(entry_err),
     .err_valid(err_valid),
     .err_ready(err_ready),
+    .err_pop(err_pop),
     .err_entry(err_entry),
     .err_push(err_push),
     .err_in_ready(err_in_ready),

@@ -29,6 +29,7 @@ module vdl_dma_sva (
     input logic [   3:0] req_ready,
     input logic [  51:0] req_len,
     input logic [ 255:0] req_addr,
+    input logic [  39:0] req_qpn,
     input logic [   3:0] rd_valid,
     input logic [   3:0] rd_ready,
     input logic [   3:0] rd_first,
@@ -41,6 +42,7 @@ module vdl_dma_sva (
     input logic [   1:0] wr_ready,
     input logic [  25:0] wr_len,
     input logic [ 127:0] wr_addr,
+    input logic [  19:0] wr_qpn,
     input logic [   1:0] wr_data_valid,
     input logic [   1:0] wr_data_ready,
     input logic [   1:0] wr_data_last,
@@ -49,7 +51,10 @@ module vdl_dma_sva (
     input logic          err_valid,
     input logic          err_ready,
     input logic [   9:0] err_qpn,
-    input logic [   3:0] err_cause
+    input logic [   3:0] err_cause,
+    // QP reset
+    input logic          qp_reset,
+    input logic [   9:0] qp_reset_qpn
 );
 
   // Reset
@@ -164,11 +169,39 @@ module vdl_dma_sva (
   assert property (@(posedge clk) disable iff (!rst_n) !(wr_ready[0] && wr_ready[1]));
 
   // Error requests
+  // A request not taken stays, unless a reset of its QP withdraws it.
   a_err_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      err_valid && !err_ready |=> err_valid && $stable(
+      err_valid && !err_ready && !(qp_reset && qp_reset_qpn == err_qpn) |=> err_valid && $stable(
       err_qpn
   ));
+
+  // After a QP reset every transfer of the QP in flight belongs to the old connection, so no
+  // error request of the QP may be shown until a new transfer of it has been taken. A transfer
+  // taken in the cycle of the reset is an old one.
+  logic [1023:0] quiet;
+  integer client_index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet <= 1024'd0;
+    end else begin
+      for (client_index = 0; client_index < 4; client_index = client_index + 1)
+      if (req_valid[client_index] && req_ready[client_index])
+        quiet[req_qpn[client_index*10+:10]] <= 1'b0;
+      for (client_index = 0; client_index < 2; client_index = client_index + 1)
+      if (wr_valid[client_index] && wr_ready[client_index])
+        quiet[wr_qpn[client_index*10+:10]] <= 1'b0;
+      if (qp_reset) quiet[qp_reset_qpn] <= 1'b1;
+    end
+  end
+
+  a_no_report_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> !quiet[err_qpn]);
+
+  c_reset_with_error_queued :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      err_valid && !err_ready && qp_reset && qp_reset_qpn == err_qpn);
 
   a_err_cause :
   assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> err_cause == 4'd7);
@@ -202,6 +235,7 @@ bind vdl_dma vdl_dma_sva u_vdl_dma_sva (
     .req_ready({dma_mpt_pgl_ready, dma_rxo_rwqe_ready, dma_sq_pl_ready, dma_sq_wqe_ready}),
     .req_len({mpt_dma_pgl_len, rxo_dma_rwqe_len, sq_dma_pl_len, sq_dma_wqe_len}),
     .req_addr({mpt_dma_pgl_addr, rxo_dma_rwqe_addr, sq_dma_pl_addr, sq_dma_wqe_addr}),
+    .req_qpn({mpt_dma_pgl_qpn, rxo_dma_rwqe_qpn, sq_dma_pl_qpn, sq_dma_wqe_qpn}),
     .rd_valid({
       dma_mpt_pgl_rd_valid, dma_rxo_rwqe_rd_valid, dma_txb_pl_rd_valid, dma_sq_wqe_rd_valid
     }),
@@ -219,6 +253,7 @@ bind vdl_dma vdl_dma_sva u_vdl_dma_sva (
     .wr_ready({dma_host_cw_ready, dma_rxo_pw_ready}),
     .wr_len({host_dma_cw_len, rxo_dma_pw_len}),
     .wr_addr({host_dma_cw_addr, rxo_dma_pw_addr}),
+    .wr_qpn({host_dma_cw_qpn, rxo_dma_pw_qpn}),
     .wr_data_valid({host_dma_cw_data_valid, rxo_dma_pw_data_valid}),
     .wr_data_ready({dma_host_cw_data_ready, dma_rxo_pw_data_ready}),
     .wr_data_last({host_dma_cw_data_last, rxo_dma_pw_data_last}),
@@ -226,5 +261,7 @@ bind vdl_dma vdl_dma_sva u_vdl_dma_sva (
     .err_valid(dma_ctx_err_valid),
     .err_ready(ctx_dma_err_ready),
     .err_qpn(dma_ctx_err_qpn),
-    .err_cause(dma_ctx_err_cause)
+    .err_cause(dma_ctx_err_cause),
+    .qp_reset(qp_reset),
+    .qp_reset_qpn(host_qp_wr_qpn)
 );

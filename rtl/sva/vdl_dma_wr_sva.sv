@@ -64,7 +64,7 @@ bind vdl_dma_wr vdl_dma_wr_sva u_vdl_dma_wr_sva (
     .bq_out_valid (bq_out_valid),
     .err_push     (err_push),
     .err_in_ready (err_in_ready),
-    .err_valid    (err_valid),
+    .err_valid    (err_head_valid),
     .pack_emit    (u_pack.emit),
     .pack_last_out(u_pack.last_out),
     .pack_in_left (u_pack.in_left)

@@ -84,6 +84,13 @@ struct Config {
   uint64_t slow_extra = 0;
   // The first reads of each by-tag client that go to the slow range
   int slow_count = 0;
+  // QP table writes: chance per cycle of a move to RESET, and of a write that is not one. With
+  // a QPN pool above 0 every transfer names one of that many QPs, so resets meet them in flight.
+  double qp_reset_rate = 0.0;
+  double qp_other_rate = 0.0;
+  int qpn_pool = 0;
+  // Failed transfers of the old connection that a run must drop at least
+  uint64_t min_stale = 0;
   // Turnaround bound for the by-tag reads outside the slow range, 0 for none
   uint64_t max_tag_cycles = 0;
   // Requests accepted and not yet returned that a client must reach, to show that ARIDs are
@@ -210,6 +217,12 @@ class Bench {
     return line_poisoned(burst_addr, 0x2222, cfg_.wr_err_permille) || in_bad_region(burst_addr);
   }
   void pick_error_qp(uint16_t& qpn, uint64_t& addr);
+  uint16_t pick_qpn() {
+    if (cfg_.qpn_pool > 0) return static_cast<uint16_t>(range(0, cfg_.qpn_pool - 1) * 97 % 1024);
+    return static_cast<uint16_t>(range(0, 1023));
+  }
+  void qp_write_drive();
+  void qp_write_sample();
   void note_failed(uint16_t qpn, const char* what);
 
   uint32_t pick_len(bool cqe);
@@ -251,6 +264,12 @@ class Bench {
   uint64_t now_ = 0;
   uint64_t error_qp_reads_ = 0;
   uint64_t error_qp_writes_ = 0;
+  // QP table write driven this cycle
+  bool qp_wr_valid_ = false;
+  bool qp_wr_reset_ = false;
+  uint16_t qp_wr_qpn_ = 0;
+  uint64_t qp_resets_ = 0;
+  uint64_t stale_dropped_ = 0;
 
   // AXI slave
   std::map<int, std::deque<RBurst>> r_bursts_;
@@ -489,7 +508,7 @@ void Bench::rd_drive(int c) {
         r.addr = (r.addr & ~static_cast<uint64_t>(kLineBytes - 1)) + offset;
       }
     }
-    r.qpn = static_cast<uint16_t>(range(0, 1023));
+    r.qpn = pick_qpn();
     pick_error_qp(r.qpn, r.addr);
     r.tag = static_cast<uint8_t>(range(0, 255));
     // A by-tag client names each read in flight by its own tag.
@@ -578,7 +597,7 @@ void Bench::wr_generate(int c) {
   WrReq r{};
   r.len = pick_len(cqe);
   r.addr = pick_addr(r.len, cqe);
-  r.qpn = static_cast<uint16_t>(range(0, 1023));
+  r.qpn = pick_qpn();
   pick_error_qp(r.qpn, r.addr);
   r.data.resize(r.len);
   for (auto& b : r.data) b = static_cast<uint8_t>(range(0, 255));
@@ -636,9 +655,53 @@ void Bench::wr_accept(int c) {
   cl.presenting = false;
 }
 
+// QP table writes. A move to RESET ends every transfer of the QP taken so far, that of this
+// cycle included, so their errors are never reported. Other table writes change nothing here.
+void Bench::qp_write_drive() {
+  Vvdl_dma& t = *top_;
+  qp_wr_valid_ = false;
+  qp_wr_reset_ = false;
+  t.host_qp_wr_valid = 0;
+  // Runs without table writes leave the random sequence of the other cases as it was.
+  if (cfg_.qp_reset_rate == 0 && cfg_.qp_other_rate == 0) return;
+  if (generating_ && chance(cfg_.qp_reset_rate)) {
+    qp_wr_valid_ = true;
+    qp_wr_reset_ = true;
+  } else if (generating_ && chance(cfg_.qp_other_rate)) {
+    qp_wr_valid_ = true;
+  }
+  qp_wr_qpn_ = pick_qpn();
+  for (int i = 0; i < 32; i++) t.host_qp_wr_arg[i] = static_cast<uint32_t>(range(0, 0xffffffffu));
+  t.host_qp_wr_valid = qp_wr_valid_;
+  t.host_qp_wr_qpn = qp_wr_qpn_;
+  // Mask bit 0 is the STATE group and ARG2 bits 2:0 the new state, 0 for RESET.
+  uint32_t mask = static_cast<uint32_t>(range(0, 255));
+  if (qp_wr_reset_) {
+    mask |= 1;
+    t.host_qp_wr_arg[2] &= ~7u;
+  } else if (chance(0.5)) {
+    mask &= ~1u;
+  } else {
+    mask |= 1;
+    t.host_qp_wr_arg[2] = (t.host_qp_wr_arg[2] & ~7u) | static_cast<uint32_t>(range(1, 4));
+  }
+  t.host_qp_wr_mask = mask;
+}
+
+void Bench::qp_write_sample() {
+  if (!qp_wr_reset_) return;
+  qp_resets_++;
+  int& pending = expect_err_[qp_wr_qpn_];
+  stale_dropped_ += static_cast<uint64_t>(pending);
+  // The stale transfers still end at their clients, failed and without a report.
+  reported_[qp_wr_qpn_] += pending;
+  pending = 0;
+}
+
 void Bench::drive() {
   Vvdl_dma& t = *top_;
   for (int c = 0; c < kNumRd; c++) rd_drive(c);
+  qp_write_drive();
 
   // Write clients
   for (int c = 0; c < 2; c++) {
@@ -838,6 +901,8 @@ void Bench::sample() {
       it->second--;
     }
   }
+
+  qp_write_sample();
 }
 
 void Bench::after_edge() {
@@ -956,6 +1021,12 @@ bool Bench::run() {
                 static_cast<unsigned long long>(error_qp_reads_),
                 static_cast<unsigned long long>(error_qp_writes_));
     if (error_qp_reads_ < 50 || error_qp_writes_ < 50) fail("too few failed transfers of the QP in error");
+  }
+  if (cfg_.qp_reset_rate > 0) {
+    std::printf("  %llu QP resets, %llu failed transfers of old connections dropped\n",
+                static_cast<unsigned long long>(qp_resets_),
+                static_cast<unsigned long long>(stale_dropped_));
+    if (stale_dropped_ < cfg_.min_stale) fail("too few failed transfers met a QP reset");
   }
   if (cfg_.max_pgl_cycles && max_turnaround_[3] > cfg_.max_pgl_cycles)
     fail("page-list read waited behind other traffic");
@@ -1121,6 +1192,47 @@ std::vector<Config> make_tests() {
   c.wr_rate[0] = c.wr_rate[1] = 1.0;
   c.min_rd_rate = 0.9;
   c.min_wr_rate = 0.9;
+  tests.push_back(c);
+
+  // QP resets with failed reads and writes of every client in flight and error reports queued,
+  // on eight QPs. No error of a transfer taken before its QP's reset may be reported.
+  c = Config();
+  c.name = "qp_reset_stale";
+  c.seed = 83;
+  c.cycles = 30000;
+  c.latency_min = 20;
+  c.latency_max = 400;
+  c.err_ready = 0.3;
+  c.rd_rate[0] = c.rd_rate[1] = c.rd_rate[2] = c.rd_rate[3] = 0.2;
+  c.wr_rate[0] = c.wr_rate[1] = 0.2;
+  c.rd_err_permille = 100;
+  c.wr_err_permille = 100;
+  c.qp_reset_rate = 0.01;
+  c.qp_other_rate = 0.01;
+  c.qpn_pool = 8;
+  c.min_stale = 200;
+  tests.push_back(c);
+
+  // The same under AXI and client backpressure, with the context taking errors slowly, so
+  // resets meet requests held at issue, second bursts of split writes and full error queues
+  c = Config();
+  c.name = "qp_reset_backpressure";
+  c.seed = 85;
+  c.cycles = 30000;
+  c.latency_min = 50;
+  c.latency_max = 1000;
+  c.ar_ready = c.aw_ready = c.w_ready = 0.5;
+  c.r_valid = c.b_valid = 0.7;
+  c.rd_ready = 0.7;
+  c.err_ready = 0.05;
+  c.rd_rate[0] = c.rd_rate[1] = c.rd_rate[2] = c.rd_rate[3] = 0.3;
+  c.wr_rate[0] = c.wr_rate[1] = 0.3;
+  c.rd_err_permille = 50;
+  c.wr_err_permille = 50;
+  c.qp_reset_rate = 0.005;
+  c.qp_other_rate = 0.02;
+  c.qpn_pool = 4;
+  c.min_stale = 100;
   tests.push_back(c);
 
   add_order_tests(tests);
