@@ -522,6 +522,7 @@ module vdl_host (
       .qp_wr_valid   (host_qp_wr_valid),
       .qp_wr_qpn     (host_qp_wr_qpn),
       .qp_wr_mask    (host_qp_wr_mask),
+      .qp_wr_state   (host_qp_wr_arg[VDL_MQ_ARG_STATE*VDL_AXIL_DATA_W+:VDL_QPS_W]),
       .qp_sq_log     (host_qp_wr_arg[VDL_MQ_ARG_SQ_LOG*VDL_AXIL_DATA_W+:VDL_RING_LOG_W]),
       .qp_rq_log     (host_qp_wr_arg[VDL_MQ_ARG_RQ_LOG*VDL_AXIL_DATA_W+:VDL_RING_LOG_W]),
       .sq_valid      (sq_host_cqe_valid),

@@ -24,6 +24,7 @@ module vdl_host_cq (
     qp_wr_valid,
     qp_wr_qpn,
     qp_wr_mask,
+    qp_wr_state,
     qp_sq_log,
     qp_rq_log,
     sq_valid,
@@ -103,6 +104,7 @@ module vdl_host_cq (
   input wire qp_wr_valid;
   input wire [VDL_QPN_W-1:0] qp_wr_qpn;
   input wire [VDL_MQ_MASK_W-1:0] qp_wr_mask;
+  input wire [VDL_QPS_W-1:0] qp_wr_state;
   input wire [VDL_RING_LOG_W-1:0] qp_sq_log;
   input wire [VDL_RING_LOG_W-1:0] qp_rq_log;
 
@@ -398,10 +400,10 @@ module vdl_host_cq (
         s1_wqe_index,
         s1_cqe[VDL_IMM_W+VDL_LEN_W-1:0]
       };
-      s2_cq   <= s1_cq;
+      s2_cq <= s1_cq;
       s2_base <= s1_base;
       s2_slot <= s1_alloc[SLOT_W-1:0] & s1_mask;
-      s2_mod  <= s1_mod;
+      s2_mod <= s1_mod;
     end
 
     if (s2_advance) begin
@@ -525,22 +527,36 @@ module vdl_host_cq (
   end
 
   // Overflow requests to the context
+  // An overflow still queued when its QP is reset belongs to the old connection and is dropped
+  // here, so it cannot reach a QP that software has set up again in the meantime.
+  wire qp_reset = qp_wr_valid && qp_wr_mask[VDL_MQ_STATE] && qp_wr_state == VDL_QPS_RESET;
+  wire err_head_valid;
+  wire err_head_stale;
 
-  vdl_fifo #(
-      .WIDTH (VDL_QPN_W + VDL_ST_W),
+  vdl_fifo_mark #(
+      .WIDTH (VDL_ST_W),
+      .QPN_W (VDL_QPN_W),
       .DEPTH (4),
       .ADDR_W(2)
   ) u_err (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (s1_advance && s1_drop),
-      .in_ready (err_in_ready),
-      .in_data  ({s1_qpn, VDL_ST_CQ_OVERFLOW}),
-      .out_valid(err_valid),
-      .out_ready(err_ready),
-      .out_data ({err_qpn, err_cause}),
-      .count    (err_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (s1_advance && s1_drop),
+      .in_ready  (err_in_ready),
+      .in_data   (VDL_ST_CQ_OVERFLOW),
+      .in_qpn    (s1_qpn),
+      .in_stale  (1'b0),
+      .out_valid (err_head_valid),
+      .out_ready (err_ready || err_head_stale),
+      .out_data  (err_cause),
+      .out_qpn   (err_qpn),
+      .out_stale (err_head_stale),
+      .count     (err_count),
+      .mark_valid(qp_reset),
+      .mark_qpn  (qp_wr_qpn)
   );
+
+  assign err_valid = err_head_valid && !err_head_stale;
 
   // Per-CQ indices and moderation
   genvar cq;

@@ -39,8 +39,10 @@ module vdl_host_sva (
     // Completions
     input logic         sq_host_cqe_valid,
     input logic         host_sq_cqe_ready,
+    input logic [  9:0] sq_host_cqe_qpn,
     input logic         rxo_host_cqe_valid,
     input logic         host_rxo_cqe_ready,
+    input logic [  9:0] rxo_host_cqe_qpn,
     input logic         host_ctx_err_valid,
     input logic         ctx_host_err_ready,
     input logic [ 13:0] host_ctx_err,
@@ -176,11 +178,36 @@ module vdl_host_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       host_dma_cw_data_valid |-> host_dma_cw_data_last && host_dma_cw_data[511:256] == 0);
 
+  // An overflow request not taken stays, unless a reset of its QP withdraws it.
+  logic qp_reset;
+
+  assign qp_reset = host_qp_wr_valid && host_qp_wr_mask[0] && host_qp_wr_state == 3'd0;
+
   a_err_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      host_ctx_err_valid && !ctx_host_err_ready |=> host_ctx_err_valid && $stable(
+      host_ctx_err_valid && !ctx_host_err_ready &&
+      !(qp_reset && host_qp_wr_qpn == host_ctx_err[13:4]) |=> host_ctx_err_valid && $stable(
       host_ctx_err
   ));
+
+  // Every CQE of a QP in the CQ path is written before the table write of its reset, so an
+  // overflow request of the QP after that write is one of the old connection, unless a CQE of
+  // the QP has come in since.
+  logic [1023:0] quiet;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet <= 1024'd0;
+    end else begin
+      if (sq_host_cqe_valid && host_sq_cqe_ready) quiet[sq_host_cqe_qpn] <= 1'b0;
+      if (rxo_host_cqe_valid && host_rxo_cqe_ready) quiet[rxo_host_cqe_qpn] <= 1'b0;
+      if (qp_reset) quiet[host_qp_wr_qpn] <= 1'b1;
+    end
+  end
+
+  a_no_overflow_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_ctx_err_valid |-> !quiet[host_ctx_err[13:4]]);
 
   // Completion sources are held by their senders
   a_sq_cqe_ready :
@@ -240,6 +267,8 @@ bind vdl_host vdl_host_sva u_vdl_host_sva (
     .host_sq_cqe_ready(host_sq_cqe_ready),
     .rxo_host_cqe_valid(rxo_host_cqe_valid),
     .host_rxo_cqe_ready(host_rxo_cqe_ready),
+    .sq_host_cqe_qpn(sq_host_cqe_qpn),
+    .rxo_host_cqe_qpn(rxo_host_cqe_qpn),
     .host_ctx_err_valid(host_ctx_err_valid),
     .ctx_host_err_ready(ctx_host_err_ready),
     .host_ctx_err({host_ctx_err_qpn, host_ctx_err_cause}),

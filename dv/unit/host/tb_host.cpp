@@ -1429,6 +1429,53 @@ bool test_overflow(Bench& b) {
   return drain(b, {9, 11});
 }
 
+// Overflow requests of a QP still queued for the context when the QP is reset belong to the old
+// connection and are never shown, while those of another QP are. An overflow of the QP after the
+// reset is reported again.
+bool test_reset_overflow(Bench& b) {
+  b.reset();
+  b.run(30);
+  configure_rings(b);
+  b.setup_cq(12, 0xC00000, 1, 1, 0, false);
+  uint32_t old_qp = b.ring_qps[2];
+  uint32_t other_qp = b.ring_qps[3];
+  b.err_ready_rate = 0.0;
+  for (int i = 0; i < 6; i++) {
+    Cqe c = random_cqe(b, 12, 0);
+    c.qpn = i == 3 ? other_qp : old_qp;
+    b.sources[0].push_back(c);
+    if (i < 2) b.cqs[12].expect[0].push_back(c);
+  }
+  b.run(200);
+  b.cqs[12].overflowed = true;
+  if (!b.sources[0].empty()) b.error("CQEs left at the port with four error requests queued");
+  if (!b.err_requests.empty()) b.error("error request taken while the context refused it");
+
+  const std::map<int, uint32_t> to_reset = {{0, old_qp}, {1, 1}, {2, 0}};
+  uint32_t status = b.command(kCmdModify, to_reset);
+  if ((status & 15) != kCstOk) b.error("MODIFY_QP to RESET returned %u", status & 15);
+  b.err_ready_rate = 1.0;
+  b.run(100);
+  size_t old_count = 0;
+  size_t other_count = 0;
+  for (auto& [qpn, cause] : b.err_requests) {
+    if (cause != kStCqOverflow) b.error("error request cause %u", cause);
+    if (qpn == old_qp) old_count++;
+    if (qpn == other_qp) other_count++;
+  }
+  if (old_count != 0) b.error("%zu overflow requests of the reset QP's old connection shown", old_count);
+  if (other_count != 1) b.error("%zu of 1 overflow requests of the other QP shown", other_count);
+
+  // The QP's next connection overflows the same ring
+  Cqe again = random_cqe(b, 12, 0);
+  again.qpn = old_qp;
+  b.sources[0].push_back(again);
+  b.run(100);
+  if (b.err_requests.size() != old_count + other_count + 1 || b.err_requests.back().first != old_qp)
+    b.error("overflow of the QP after its reset not reported");
+  return drain(b, {12});
+}
+
 // A consumer index write meeting a CQE for a full ring. A CQE taken before the write was
 // accepted sees the old index and is dropped, one taken after the write response sees the new one.
 bool test_ci_race(Bench& b) {
@@ -1620,6 +1667,7 @@ int main(int argc, char** argv) {
       {"reset", 11, test_reset},
       {"reset_cqe", 13, test_reset_cqe},
       {"reset_doorbell", 14, test_reset_doorbell},
+      {"reset_overflow", 15, test_reset_overflow},
   };
   int passed = 0, failed = 0;
   for (const Case& c : cases) {
