@@ -342,10 +342,12 @@ module vdl_dma (
 
   // QP reset
   // Transfers in flight when their QP is reset belong to the old connection, so their errors
-  // are never reported. The table write of the move to RESET marks them.
+  // are never reported. The table write of the move to RESET marks them, and so does that of
+  // the move from RESET to INIT. A QP in RESET starts no transfer, so the second mark catches
+  // only a request of the old connection that a client had not yet withdrawn at the first.
   assign qp_wr_state = host_qp_wr_arg[VDL_MQ_ARG_STATE*VDL_AXIL_DATA_W+:VDL_QPS_W];
   assign qp_reset = host_qp_wr_valid && host_qp_wr_mask[VDL_MQ_STATE] &&
-      qp_wr_state == VDL_QPS_RESET;
+      (qp_wr_state == VDL_QPS_RESET || qp_wr_state == VDL_QPS_INIT);
 
   // Read issue
   vdl_dma_rd #(

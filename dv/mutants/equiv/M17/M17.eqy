@@ -9,7 +9,7 @@ read -sv -Ibuild/equiv/M17/base/include -Ibuild/equiv/M17/base/host build/equiv/
 read -sv -Ibuild/equiv/M17/base/include -Ibuild/equiv/M17/base/host build/equiv/M17/rtl/host/vdl_host_cq.v
 
 [script]
-read -sv -Ibuild/equiv/M17/base/include -Ibuild/equiv/M17/base/host build/equiv/M17/base/common/vdl_fifo.v build/equiv/M17/base/common/vdl_rr_arb.v build/equiv/M17/base/common/vdl_pri_enc.v build/equiv/M17/base/common/vdl_find_next.v
+read -sv -Ibuild/equiv/M17/base/include -Ibuild/equiv/M17/base/host build/equiv/M17/base/common/vdl_fifo.v build/equiv/M17/base/common/vdl_fifo_mark.v build/equiv/M17/base/common/vdl_rr_arb.v build/equiv/M17/base/common/vdl_pri_enc.v build/equiv/M17/base/common/vdl_find_next.v
 read -sv -Ibuild/equiv/M17/base/include -Ibuild/equiv/M17/base/host build/equiv/M17/base/host/vdl_host_axil.v build/equiv/M17/base/host/vdl_host_regs.v build/equiv/M17/base/host/vdl_host_cmd.v build/equiv/M17/base/host/vdl_host.v
 read -sv dv/mutants/equiv/ram_1r1w.v
 read_verilog -lib dv/mutants/equiv/ram_array.v
