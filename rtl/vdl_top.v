@@ -437,6 +437,7 @@ module vdl_top #(
   wire [VDL_ADDR_W-1:0] mpt_dma_pgl_addr;
   wire [VDL_DMA_LEN_W-1:0] mpt_dma_pgl_len;
   wire [VDL_QPN_W-1:0] mpt_dma_pgl_qpn;
+  wire mpt_dma_pgl_stale;
   wire [VDL_TAG_W-1:0] mpt_dma_pgl_tag;
   wire dma_mpt_pgl_ready;
   wire dma_mpt_pgl_rd_valid;
@@ -874,6 +875,7 @@ module vdl_top #(
       .mpt_dma_pgl_addr(mpt_dma_pgl_addr),
       .mpt_dma_pgl_len(mpt_dma_pgl_len),
       .mpt_dma_pgl_qpn(mpt_dma_pgl_qpn),
+      .mpt_dma_pgl_stale(mpt_dma_pgl_stale),
       .mpt_dma_pgl_tag(mpt_dma_pgl_tag),
       .dma_mpt_pgl_ready(dma_mpt_pgl_ready),
       .dma_mpt_pgl_rd_valid(dma_mpt_pgl_rd_valid),
@@ -1386,6 +1388,7 @@ module vdl_top #(
       .mpt_dma_pgl_addr(mpt_dma_pgl_addr),
       .mpt_dma_pgl_len(mpt_dma_pgl_len),
       .mpt_dma_pgl_qpn(mpt_dma_pgl_qpn),
+      .mpt_dma_pgl_stale(mpt_dma_pgl_stale),
       .mpt_dma_pgl_tag(mpt_dma_pgl_tag),
       .dma_mpt_pgl_ready(dma_mpt_pgl_ready),
       .dma_mpt_pgl_rd_valid(dma_mpt_pgl_rd_valid),
@@ -1434,7 +1437,11 @@ module vdl_top #(
       .mpt_rxo_rsp_pa1(mpt_rxo_rsp_pa1),
       .dma_wr_done_seq(dma_wr_done_seq),
       .ctx_mpt_drain_qpn(ctx_mpt_drain_qpn),
-      .mpt_ctx_drain_busy(mpt_ctx_drain_busy)
+      .mpt_ctx_drain_busy(mpt_ctx_drain_busy),
+      .host_qp_wr_valid(host_qp_wr_valid),
+      .host_qp_wr_qpn(host_qp_wr_qpn),
+      .host_qp_wr_mask(host_qp_wr_mask),
+      .host_qp_wr_arg(host_qp_wr_arg)
   );
 
   vdl_rxo u_rxo (

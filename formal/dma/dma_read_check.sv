@@ -113,6 +113,7 @@ module dma_read_check (
       .req_len       (req_len),
       .req_qpn       ('0),
       .req_tag       (req_tag),
+      .req_stale     ('0),
       .alloc_valid   (alloc_valid),
       .alloc_id      (alloc_id),
       .alloc_entry   (alloc_entry),

@@ -84,6 +84,7 @@ module vdl_dma (
     mpt_dma_pgl_addr,
     mpt_dma_pgl_len,
     mpt_dma_pgl_qpn,
+    mpt_dma_pgl_stale,
     mpt_dma_pgl_tag,
     dma_mpt_pgl_ready,
     dma_mpt_pgl_rd_valid,
@@ -222,6 +223,7 @@ module vdl_dma (
   input wire [VDL_ADDR_W-1:0] mpt_dma_pgl_addr;
   input wire [VDL_DMA_LEN_W-1:0] mpt_dma_pgl_len;
   input wire [VDL_QPN_W-1:0] mpt_dma_pgl_qpn;
+  input wire mpt_dma_pgl_stale;
   input wire [VDL_TAG_W-1:0] mpt_dma_pgl_tag;
   output wire dma_mpt_pgl_ready;
   output wire dma_mpt_pgl_rd_valid;
@@ -367,6 +369,7 @@ module vdl_dma (
       .req_len       ({mpt_dma_pgl_len, rxo_dma_rwqe_len, sq_dma_pl_len, sq_dma_wqe_len}),
       .req_qpn       ({mpt_dma_pgl_qpn, rxo_dma_rwqe_qpn, sq_dma_pl_qpn, sq_dma_wqe_qpn}),
       .req_tag       ({mpt_dma_pgl_tag, rxo_dma_rwqe_tag, sq_dma_pl_tag, sq_dma_wqe_tag}),
+      .req_stale     ({mpt_dma_pgl_stale, 3'b000}),
       .alloc_valid   (alloc_valid),
       .alloc_id      (alloc_id),
       .alloc_entry   (alloc_entry),

@@ -21,6 +21,7 @@ module vdl_dma_rd #(
     req_len,
     req_qpn,
     req_tag,
+    req_stale,
     alloc_valid,
     alloc_id,
     alloc_entry,
@@ -75,6 +76,7 @@ module vdl_dma_rd #(
   input wire [NUM_CLIENT*VDL_DMA_LEN_W-1:0] req_len;
   input wire [NUM_CLIENT*VDL_QPN_W-1:0] req_qpn;
   input wire [NUM_CLIENT*VDL_TAG_W-1:0] req_tag;
+  input wire [NUM_CLIENT-1:0] req_stale;
 
   output wire alloc_valid;
   output wire [ID_W-1:0] alloc_id;
@@ -190,7 +192,7 @@ module vdl_dma_rd #(
             req_tag[client*VDL_TAG_W+:VDL_TAG_W]
           }),
           .in_qpn(req_qpn[client*VDL_QPN_W+:VDL_QPN_W]),
-          .in_stale(1'b0),
+          .in_stale(req_stale[client]),
           .out_valid(hold_valid[client]),
           .out_ready(hold_ready[client]),
           .out_data(hold_data[client*HOLD_W+:HOLD_W]),

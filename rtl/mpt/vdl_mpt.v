@@ -20,6 +20,7 @@ module vdl_mpt (
     mpt_dma_pgl_addr,
     mpt_dma_pgl_len,
     mpt_dma_pgl_qpn,
+    mpt_dma_pgl_stale,
     mpt_dma_pgl_tag,
     dma_mpt_pgl_ready,
     dma_mpt_pgl_rd_valid,
@@ -68,7 +69,11 @@ module vdl_mpt (
     rxo_mpt_fence,
     dma_wr_done_seq,
     ctx_mpt_drain_qpn,
-    mpt_ctx_drain_busy
+    mpt_ctx_drain_busy,
+    host_qp_wr_valid,
+    host_qp_wr_qpn,
+    host_qp_wr_mask,
+    host_qp_wr_arg
 );
 
   // Shared definitions, of which each module uses a few
@@ -98,6 +103,7 @@ module vdl_mpt (
   output wire [VDL_ADDR_W-1:0] mpt_dma_pgl_addr;
   output wire [VDL_DMA_LEN_W-1:0] mpt_dma_pgl_len;
   output wire [VDL_QPN_W-1:0] mpt_dma_pgl_qpn;
+  output wire mpt_dma_pgl_stale;
   output wire [VDL_TAG_W-1:0] mpt_dma_pgl_tag;
   input wire dma_mpt_pgl_ready;
   input wire dma_mpt_pgl_rd_valid;
@@ -160,6 +166,15 @@ module vdl_mpt (
   // Page-list line reads of a QP in ERROR, which keep its drained flag low
   input wire [VDL_QPN_W-1:0] ctx_mpt_drain_qpn;
   output wire mpt_ctx_drain_busy;
+
+  // QP table writes
+  input wire host_qp_wr_valid;
+  input wire [VDL_QPN_W-1:0] host_qp_wr_qpn;
+  input wire [VDL_MQ_MASK_W-1:0] host_qp_wr_mask;
+  // Only the state word of a table write matters here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [VDL_CMD_NUM_ARG*VDL_AXIL_DATA_W-1:0] host_qp_wr_arg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Region entry
   localparam RG_KEY_LSB = 0;
@@ -694,6 +709,38 @@ module vdl_mpt (
     end
   end
 
+  // Stale requests
+  // The table writes of a QP's move to RESET and on to INIT mark its requests in the pipeline
+  // and the replay register, as vdl_dma marks its transfers. A marked request is translated as
+  // before, because its requester drops the answer itself, and only the fetches it starts are
+  // marked.
+  wire [VDL_QPS_W-1:0] qp_wr_state = host_qp_wr_arg[VDL_MQ_ARG_STATE*VDL_AXIL_DATA_W+:VDL_QPS_W];
+  wire qp_mark = host_qp_wr_valid && host_qp_wr_mask[VDL_MQ_STATE] &&
+      (qp_wr_state == VDL_QPS_RESET || qp_wr_state == VDL_QPS_INIT);
+  reg stale_s1;
+  reg stale_s2;
+  reg stale_s3;
+  reg stale_s4;
+  reg replay_stale;
+  wire stale_now_s4 = stale_s4 || (qp_mark && req_s4[RQ_QPN_LSB+:VDL_QPN_W] == host_qp_wr_qpn);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_s1 <= 1'b0;
+      stale_s2 <= 1'b0;
+      stale_s3 <= 1'b0;
+      stale_s4 <= 1'b0;
+      replay_stale <= 1'b0;
+    end else begin
+      stale_s1 <= issue_s0 && ((replay_valid && replay_stale) ||
+          (qp_mark && req_s0[RQ_QPN_LSB+:VDL_QPN_W] == host_qp_wr_qpn));
+      stale_s2 <= v_s1 && (stale_s1 || (qp_mark && req_s1[RQ_QPN_LSB+:VDL_QPN_W] == host_qp_wr_qpn));
+      stale_s3 <= v_s2 && (stale_s2 || (qp_mark && req_s2[RQ_QPN_LSB+:VDL_QPN_W] == host_qp_wr_qpn));
+      stale_s4 <= v_s3 && (stale_s3 || (qp_mark && req_s3[RQ_QPN_LSB+:VDL_QPN_W] == host_qp_wr_qpn));
+      if (replay_s4) replay_stale <= stale_now_s4;
+    end
+  end
+
   always @(posedge clk) begin
     if (issue_s0) req_s1 <= req_s0;
     if (v_s1) begin
@@ -896,67 +943,71 @@ module vdl_mpt (
   assign page_b_s5 = use_line_b_s5 ? line_page_b_s5 : cache_page_b_s5;
 
   vdl_mpt_miss u_miss (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .compare_tag_a      (tag_a_s3),
-      .compare_tag_b      (tag_b_s3),
-      .compare_owner      ({req_s3[RQ_PORT], req_s3[RQ_QPN_LSB+:VDL_QPN_W]}),
-      .pend_a_s4          (pend_a_s4),
-      .pend_b_s4          (pend_b_s4),
-      .owner_holds_s4     (owner_holds_s4),
-      .spare_one_s4       (spare_one_s4),
-      .spare_two_s4       (spare_two_s4),
-      .free_wait_s4       (free_wait_s4),
-      .free_fetch_one_s4  (free_fetch_one_s4),
-      .free_fetch_two_s4  (free_fetch_two_s4),
-      .prefetch_open_s4   (prefetch_open_s4),
-      .alloc_wait_s4      (alloc_wait_s4),
-      .alloc_port_s4      (req_s4[RQ_PORT]),
-      .alloc_tag_s4       (req_s4[RQ_TAG_LSB+:VDL_TAG_W]),
-      .alloc_inpage_s4    (inpage_s4),
-      .alloc_page_2m_s4   (page_2m_s4),
-      .alloc_len0_s4      (len0_s4),
-      .alloc_cross_s4     (cross_s4),
-      .alloc_word_s4      (word_s4),
-      .alloc_need_b_s4    (need_b_s4),
-      .alloc_tag_a_s4     (tag_a_s4),
-      .alloc_tag_b_s4     (tag_b_s4),
-      .alloc_miss_a_s4    (miss_a_s4),
-      .alloc_miss_b_s4    (miss_b_s4),
-      .alloc_fetch_a_s4   (alloc_fetch_a_s4),
-      .alloc_fetch_b_s4   (alloc_fetch_b_s4),
-      .alloc_addr_a_s4    (line_addr_a_s4),
-      .alloc_addr_b_s4    (line_addr_b_s4),
-      .alloc_owner_s4     ({req_s4[RQ_PORT], req_s4[RQ_QPN_LSB+:VDL_QPN_W]}),
-      .bank_write_s5      (bank_write_s5),
-      .bank_write_a_s5    (bank_write_a_s5),
-      .bank_write_b_s5    (bank_write_b_s5),
-      .bank_page_a_s5     (page_a_s5),
-      .bank_page_b_s5     (page_b_s5),
-      .ret_valid          (miss_ret_valid),
-      .ret_tag            (miss_ret_tag),
-      .ret_owner          (miss_ret_owner),
-      .fill_valid         (fill_valid),
-      .fill_data          (fill_data),
-      .idle               (miss_idle),
-      .drain_qpn          (ctx_mpt_drain_qpn),
-      .drain_busy         (mpt_ctx_drain_busy),
-      .rsp_valid          (miss_rsp_valid),
-      .rsp_taken          (miss_rsp_taken),
-      .rsp_tag            (miss_rsp_tag),
-      .rsp_ok             (miss_rsp_ok),
-      .rsp_pa0            (miss_rsp_pa0),
-      .rsp_len0           (miss_rsp_len0),
-      .rsp_pa1            (miss_rsp_pa1),
-      .pgl_valid          (mpt_dma_pgl_valid),
-      .pgl_addr           (mpt_dma_pgl_addr),
-      .pgl_qpn            (mpt_dma_pgl_qpn),
-      .pgl_tag            (mpt_dma_pgl_tag),
-      .pgl_ready          (dma_mpt_pgl_ready),
-      .pgl_rd_valid       (dma_mpt_pgl_rd_valid),
-      .pgl_rd_data        (dma_mpt_pgl_rd_data),
-      .pgl_rd_err         (dma_mpt_pgl_rd_err),
-      .pgl_rd_tag         (dma_mpt_pgl_rd_tag)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .compare_tag_a    (tag_a_s3),
+      .compare_tag_b    (tag_b_s3),
+      .compare_owner    ({req_s3[RQ_PORT], req_s3[RQ_QPN_LSB+:VDL_QPN_W]}),
+      .pend_a_s4        (pend_a_s4),
+      .pend_b_s4        (pend_b_s4),
+      .owner_holds_s4   (owner_holds_s4),
+      .spare_one_s4     (spare_one_s4),
+      .spare_two_s4     (spare_two_s4),
+      .free_wait_s4     (free_wait_s4),
+      .free_fetch_one_s4(free_fetch_one_s4),
+      .free_fetch_two_s4(free_fetch_two_s4),
+      .prefetch_open_s4 (prefetch_open_s4),
+      .alloc_wait_s4    (alloc_wait_s4),
+      .alloc_port_s4    (req_s4[RQ_PORT]),
+      .alloc_tag_s4     (req_s4[RQ_TAG_LSB+:VDL_TAG_W]),
+      .alloc_inpage_s4  (inpage_s4),
+      .alloc_page_2m_s4 (page_2m_s4),
+      .alloc_len0_s4    (len0_s4),
+      .alloc_cross_s4   (cross_s4),
+      .alloc_word_s4    (word_s4),
+      .alloc_need_b_s4  (need_b_s4),
+      .alloc_tag_a_s4   (tag_a_s4),
+      .alloc_tag_b_s4   (tag_b_s4),
+      .alloc_miss_a_s4  (miss_a_s4),
+      .alloc_miss_b_s4  (miss_b_s4),
+      .alloc_fetch_a_s4 (alloc_fetch_a_s4),
+      .alloc_fetch_b_s4 (alloc_fetch_b_s4),
+      .alloc_addr_a_s4  (line_addr_a_s4),
+      .alloc_addr_b_s4  (line_addr_b_s4),
+      .alloc_owner_s4   ({req_s4[RQ_PORT], req_s4[RQ_QPN_LSB+:VDL_QPN_W]}),
+      .alloc_stale_s4   (stale_now_s4),
+      .bank_write_s5    (bank_write_s5),
+      .bank_write_a_s5  (bank_write_a_s5),
+      .bank_write_b_s5  (bank_write_b_s5),
+      .bank_page_a_s5   (page_a_s5),
+      .bank_page_b_s5   (page_b_s5),
+      .ret_valid        (miss_ret_valid),
+      .ret_tag          (miss_ret_tag),
+      .ret_owner        (miss_ret_owner),
+      .fill_valid       (fill_valid),
+      .fill_data        (fill_data),
+      .idle             (miss_idle),
+      .drain_qpn        (ctx_mpt_drain_qpn),
+      .drain_busy       (mpt_ctx_drain_busy),
+      .rsp_valid        (miss_rsp_valid),
+      .rsp_taken        (miss_rsp_taken),
+      .rsp_tag          (miss_rsp_tag),
+      .rsp_ok           (miss_rsp_ok),
+      .rsp_pa0          (miss_rsp_pa0),
+      .rsp_len0         (miss_rsp_len0),
+      .rsp_pa1          (miss_rsp_pa1),
+      .pgl_valid        (mpt_dma_pgl_valid),
+      .pgl_addr         (mpt_dma_pgl_addr),
+      .pgl_qpn          (mpt_dma_pgl_qpn),
+      .pgl_stale        (mpt_dma_pgl_stale),
+      .pgl_tag          (mpt_dma_pgl_tag),
+      .pgl_ready        (dma_mpt_pgl_ready),
+      .pgl_rd_valid     (dma_mpt_pgl_rd_valid),
+      .pgl_rd_data      (dma_mpt_pgl_rd_data),
+      .pgl_rd_err       (dma_mpt_pgl_rd_err),
+      .pgl_rd_tag       (dma_mpt_pgl_rd_tag),
+      .mark_valid       (qp_mark),
+      .mark_qpn         (host_qp_wr_qpn)
   );
 
   // Page-list lines are 64-byte aligned, so every read is one beat.

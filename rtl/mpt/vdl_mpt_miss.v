@@ -36,6 +36,7 @@ module vdl_mpt_miss (
     alloc_addr_a_s4,
     alloc_addr_b_s4,
     alloc_owner_s4,
+    alloc_stale_s4,
     bank_write_s5,
     bank_write_a_s5,
     bank_write_b_s5,
@@ -59,12 +60,15 @@ module vdl_mpt_miss (
     pgl_valid,
     pgl_addr,
     pgl_qpn,
+    pgl_stale,
     pgl_tag,
     pgl_ready,
     pgl_rd_valid,
     pgl_rd_data,
     pgl_rd_err,
-    pgl_rd_tag
+    pgl_rd_tag,
+    mark_valid,
+    mark_qpn
 );
 
   // Shared definitions, of which each module uses a few
@@ -131,6 +135,7 @@ module vdl_mpt_miss (
   input wire [VDL_ADDR_W-1:0] alloc_addr_a_s4;
   input wire [VDL_ADDR_W-1:0] alloc_addr_b_s4;
   input wire [OWNER_W-1:0] alloc_owner_s4;
+  input wire alloc_stale_s4;
 
   // Cache hits for a new waiting request, stage 5
   input wire bank_write_s5;
@@ -149,6 +154,10 @@ module vdl_mpt_miss (
 
   // Line reads of one QP, either side, still to come back
   input wire [VDL_QPN_W-1:0] drain_qpn;
+
+  // QP reset
+  input wire mark_valid;
+  input wire [VDL_QPN_W-1:0] mark_qpn;
   output wire drain_busy;
 
   // Finished requests, one per port
@@ -164,6 +173,7 @@ module vdl_mpt_miss (
   output reg pgl_valid;
   output reg [VDL_ADDR_W-1:0] pgl_addr;
   output reg [VDL_QPN_W-1:0] pgl_qpn;
+  output reg pgl_stale;
   output wire [VDL_TAG_W-1:0] pgl_tag;
   input wire pgl_ready;
   input wire pgl_rd_valid;
@@ -371,6 +381,33 @@ module vdl_mpt_miss (
 
   integer index;
 
+  // Stale fetches
+  // A fetch started for a request of a connection its QP has since left is still made, because
+  // requests of other QPs may wait on its line, but its read is marked so that a failure of it is
+  // not reported against the QP.
+  reg [NUM_FETCH-1:0] fetch_stale;
+  wire [NUM_FETCH-1:0] fetch_mark;
+  wire alloc_stale_now = alloc_stale_s4 ||
+      (mark_valid && alloc_owner_s4[VDL_QPN_W-1:0] == mark_qpn);
+
+  genvar mark_entry;
+  generate
+    for (mark_entry = 0; mark_entry < NUM_FETCH; mark_entry = mark_entry + 1) begin : g_mark
+      assign fetch_mark[mark_entry] = mark_valid &&
+          fetch_owner[mark_entry][VDL_QPN_W-1:0] == mark_qpn;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_stale <= {NUM_FETCH{1'b0}};
+    end else begin
+      fetch_stale <= fetch_stale | fetch_mark;
+      if (alloc_fetch_a_s4) fetch_stale[fetch_index_a] <= alloc_stale_now;
+      if (alloc_fetch_b_s4) fetch_stale[fetch_index_b] <= alloc_stale_now;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_busy <= {NUM_FETCH{1'b0}};
@@ -410,14 +447,18 @@ module vdl_mpt_miss (
       pgl_valid <= 1'b0;
       pgl_addr  <= {VDL_ADDR_W{1'b0}};
       pgl_qpn   <= {VDL_QPN_W{1'b0}};
+      pgl_stale <= 1'b0;
       pgl_index <= {FETCH_W{1'b0}};
     end else if (!pgl_valid || pgl_ready) begin
       pgl_valid <= issue_found;
       if (issue_found) begin
         pgl_addr  <= fetch_addr[issue_index];
         pgl_qpn   <= fetch_owner[issue_index][VDL_QPN_W-1:0];
+        pgl_stale <= fetch_stale[issue_index] || fetch_mark[issue_index];
         pgl_index <= issue_index;
       end
+    end else if (mark_valid && pgl_qpn == mark_qpn) begin
+      pgl_stale <= 1'b1;
     end
   end
 

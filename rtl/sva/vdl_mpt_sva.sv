@@ -18,7 +18,13 @@ module vdl_mpt_sva (
     input logic        mpt_rxo_rsp_valid,
     input logic        mpt_host_wr_done,
     input logic        replay_valid,
-    input logic        sweep_done
+    input logic        sweep_done,
+    input logic [ 9:0] mpt_dma_pgl_qpn,
+    input logic        mpt_dma_pgl_stale,
+    input logic [ 9:0] sq_mpt_req_qpn,
+    input logic [ 9:0] rxo_mpt_req_qpn,
+    input logic        qp_mark,
+    input logic [ 9:0] host_qp_wr_qpn
 );
 
   // Reset
@@ -62,6 +68,28 @@ module vdl_mpt_sva (
   a_pgl_one_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
       dma_mpt_pgl_rd_valid |-> dma_mpt_pgl_rd_first && dma_mpt_pgl_rd_last);
+
+  // Once a QP is reset, every page-list read charged to it is of a request taken before, until
+  // a request of the QP is taken again, so each such read must be marked.
+  logic [1023:0] quiet;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet <= 1024'd0;
+    end else begin
+      if (mpt_sq_req_ready) quiet[sq_mpt_req_qpn] <= 1'b0;
+      if (mpt_rxo_req_ready) quiet[rxo_mpt_req_qpn] <= 1'b0;
+      if (qp_mark) quiet[host_qp_wr_qpn] <= 1'b1;
+    end
+  end
+
+  a_pgl_stale_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mpt_dma_pgl_valid && quiet[mpt_dma_pgl_qpn] |-> mpt_dma_pgl_stale);
+
+  c_pgl_stale :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      mpt_dma_pgl_valid && dma_mpt_pgl_ready && mpt_dma_pgl_stale);
 
   c_command :
   cover property (@(posedge clk) mpt_host_wr_done);
@@ -136,7 +164,9 @@ module vdl_mpt_miss_sva (
   a_owner_reserve :
   assert property (@(posedge clk) disable iff (!rst_n)
       (alloc_fetch_a_s4 || alloc_fetch_b_s4) && owner_holds_s4 |->
-      $countones(~fetch_busy) - int'(alloc_fetch_a_s4) - int'(alloc_fetch_b_s4) >= 2);
+      $countones(
+      ~fetch_busy
+  ) - int'(alloc_fetch_a_s4) - int'(alloc_fetch_b_s4) >= 2);
 
   c_owner_refused :
   cover property (@(posedge clk) owner_holds_s4 && $countones(~fetch_busy) == 2);

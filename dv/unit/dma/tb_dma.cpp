@@ -108,6 +108,8 @@ struct RdReq {
   bool err;
   int beats;
   uint64_t accepted_at;
+  // A page-list read that the translation unit marks as one of an old connection
+  bool stale = false;
 };
 
 struct WrReq {
@@ -468,6 +470,7 @@ void rd_access(Vvdl_dma& t, int c, bool write, bool v, const RdReq& r, bool out_
     default:
       break;
   }
+  if (write && c == 3) t.mpt_dma_pgl_stale = v && r.stale;
   if (view) *view = RdView{req_ready, rd_valid, data, first, last, err, tag, rd_ready};
 }
 
@@ -521,6 +524,8 @@ void Bench::rd_drive(int c) {
     r.err = false;
     for (uint64_t line = first; line <= last; line++)
       r.err = r.err || rd_poisoned(line);
+    // Runs without QP resets leave the random sequence of the other cases as it was.
+    r.stale = c == 3 && cfg_.qp_reset_rate > 0 && chance(0.1);
     cl.cur = r;
     cl.presenting = true;
   }
@@ -537,7 +542,9 @@ void Bench::rd_sample(int c, bool req_ready, bool rd_valid) {
     cl.cur.accepted_at = cycle_;
     cl.expect.push_back(cl.cur);
     max_pending_[c] = std::max<uint64_t>(max_pending_[c], cl.expect.size());
-    if (cl.cur.err) expect_err_[cl.cur.qpn]++;
+    // A failed read marked stale comes back failed and without a report.
+    if (cl.cur.err && cl.cur.stale) reported_[cl.cur.qpn]++;
+    if (cl.cur.err && !cl.cur.stale) expect_err_[cl.cur.qpn]++;
     if (cl.cur.err && cl.cur.qpn == cfg_.error_qpn) error_qp_reads_++;
     rd_requests_++;
     if (cl.cur.addr / kPageBytes != (cl.cur.addr + cl.cur.len - 1) / kPageBytes) crossings_++;

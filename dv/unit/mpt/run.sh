@@ -25,6 +25,7 @@ tests=(
   "zero_length 15"
   "fetch_share 16"
   "drain_query 17"
+  "qp_reset_pgl 18"
 )
 
 # Named tests only

@@ -121,6 +121,20 @@ struct Bench {
   std::mt19937_64 drain_rng{17};
   double p_drain_busy_qpn = 0.5;
   long drain_busy_checked = 0;
+  // QP table writes on the QPNs of region_owner: chance per cycle of a move to RESET or on to
+  // INIT, and of another table write. A page-list read charged to a QP that was reset after its
+  // last request was taken belongs to the old connection and must be marked stale, and one of a
+  // QP never reset must not be. They draw from their own generator too.
+  std::mt19937_64 qp_rng{29};
+  double p_qp_mark = 0.0;
+  double p_qp_other = 0.0;
+  int mark_qpn_max = 1023;  // only QPNs up to this one are reset
+  // A reset QP sends no request for this long, as a QP in RESET and then set up again
+  uint64_t quiet_after_mark = 0;
+  std::map<int, uint64_t> last_mark;
+  std::map<int, uint64_t> last_accept;
+  long stale_checked = 0;
+  long fresh_checked = 0;
   int max_outstanding = 0;
   long fast = 0;
   std::map<int, long> by_status;  // 0 one segment, 100 two segments, else the failure status
@@ -176,6 +190,10 @@ struct Bench {
     dut->dma_wr_done_seq = 0;
     dut->sq_mpt_old_busy = 0;
     dut->ctx_mpt_drain_qpn = 0;
+    dut->host_qp_wr_valid = 0;
+    dut->host_qp_wr_qpn = 0;
+    dut->host_qp_wr_mask = 0;
+    for (int w = 0; w < 32; w++) dut->host_qp_wr_arg[w] = 0;
   }
 
   // Reset, with a request offered from the first cycle after it to check the sweep holds it
@@ -403,6 +421,8 @@ struct Bench {
       if (!pt.pending && pt.outstanding.size() < pt.limit && chance(p_request) &&
           (!cmd_busy || requests_in_command)) {
         pt.req = make_request(p);
+        auto mark = last_mark.find(pt.req.qpn);
+        if (mark != last_mark.end() && cycle <= mark->second + quiet_after_mark) continue;
         int mask = p == 1 ? 15 : 0xFF;
         auto busy = [&](int t) { return pt.outstanding.count(t) || (p == 1 && slots[t].held); };
         for (int n = 0; n < 256 && busy(pt.next_tag); n++) pt.next_tag = (pt.next_tag + 1) & mask;
@@ -481,6 +501,37 @@ struct Bench {
     else
       dut->ctx_mpt_drain_qpn = (uint32_t)((draw >> 10) % 1024);
 
+    // QP table writes, on the QPNs that own page-list regions
+    bool qp_mark_now = false;
+    int qp_wr_qpn = 0;
+    dut->host_qp_wr_valid = 0;
+    if ((p_qp_mark > 0 || p_qp_other > 0) && !region_owner.empty()) {
+      std::uniform_real_distribution<double> unit(0.0, 1.0);
+      double draw_kind = unit(qp_rng);
+      auto owner = region_owner.begin();
+      std::advance(owner, (long)(qp_rng() % region_owner.size()));
+      qp_wr_qpn = owner->second;
+      // Mask bit 0 is the STATE group, ARG2 bits 2:0 the new state (0 RESET, 1 INIT, 2 RTR)
+      uint32_t state = (uint32_t)(qp_rng() % 2);
+      uint32_t mask = (uint32_t)(qp_rng() & 0xFE);
+      if (draw_kind < p_qp_mark && qp_wr_qpn <= mark_qpn_max) {
+        qp_mark_now = true;
+        mask |= 1;
+      } else if (draw_kind < p_qp_mark + p_qp_other) {
+        if (qp_rng() & 1) mask |= 1;
+        state = mask & 1 ? 2 + (uint32_t)(qp_rng() % 3) : state;
+      } else {
+        mask = 0;
+      }
+      if (mask) {
+        dut->host_qp_wr_valid = 1;
+        dut->host_qp_wr_qpn = qp_wr_qpn;
+        dut->host_qp_wr_mask = mask;
+        for (int w = 0; w < 32; w++) dut->host_qp_wr_arg[w] = (uint32_t)qp_rng();
+        dut->host_qp_wr_arg[2] = (dut->host_qp_wr_arg[2] & ~7u) | state;
+      }
+    }
+
     dut->eval();
 
     // A QP with a page-list read out, of either side, shows busy
@@ -498,6 +549,7 @@ struct Bench {
       bool fire = p == 0 ? sq_fire : rxo_fire;
       if (!fire) continue;
       Port& pt = port[p];
+      last_accept[pt.req.qpn] = cycle;
       pt.outstanding[pt.req.tag] = reference(pt.req);
       pt.outstanding[pt.req.tag].qpn = pt.req.qpn;
       pt.pending = false;
@@ -521,6 +573,16 @@ struct Bench {
         }
       }
       int owner = (int)dut->mpt_dma_pgl_qpn;
+      bool stale = dut->mpt_dma_pgl_stale;
+      if (!last_mark.count(owner)) {
+        CHECK(!stale, "page-list read of QPN %d marked stale, but the QP was never reset", owner);
+        fresh_checked++;
+      } else if (cycle > last_mark[owner] &&
+                 (!last_accept.count(owner) || last_accept[owner] <= last_mark[owner])) {
+        CHECK(stale, "page-list read of QPN %d after its reset, of an older request, not marked",
+              owner);
+        stale_checked++;
+      }
       reads.push_back({cycle + pick(lat_lo, lat_hi), dut->mpt_dma_pgl_tag, addr, owner});
       qp_reads_most[owner] = std::max(qp_reads_most[owner], ++qp_reads[owner]);
       line_reads++;
@@ -533,6 +595,8 @@ struct Bench {
     response(1, dut->mpt_rxo_rsp_valid, dut->mpt_rxo_rsp_tag, dut->mpt_rxo_rsp_ok,
              dut->mpt_rxo_rsp_status, dut->mpt_rxo_rsp_pa0, dut->mpt_rxo_rsp_len0,
              dut->mpt_rxo_rsp_pa1);
+
+    if (qp_mark_now) last_mark[qp_wr_qpn] = cycle;
 
     // Commands: requests taken up to and in the command cycle use the old region
     bool command_now = dut->host_mpt_wr_valid;
@@ -899,6 +963,36 @@ static int run(const std::string& name) {
     CHECK(b.rewrites_checked == 30 - bad, "rewrites not all checked");
     CHECK(b.sq_flips == 30 - bad, "the epoch flipped %ld times for %ld rewrites", b.sq_flips,
           30 - bad);
+  } else if (name == "qp_reset_pgl") {
+    // QPs reset and set up again while their translations miss and wait for line reads of 300
+    // to 2,000 cycles, with few fetches free so that misses go round the pipeline. Half of the
+    // QPs are never reset and only see other table writes.
+    for (int i = 0; i < 24; i++) {
+      int index = 300 + i;
+      Region r = b.make_region(index, false, false, 8ull << 20);
+      r.rights = 15;
+      b.install(index, r);
+      b.region_owner[index] = 200 + 8 * i;
+      b.streams.push_back({index, r.base + pick(0, 4095), 200 + 8 * i, i & 1, 32768});
+    }
+    b.p_stream = 1.0;
+    b.p_request = 0.2;
+    b.lat_lo = 300;
+    b.lat_hi = 2000;
+    b.p_dma_ready = 0.5;
+    b.p_qp_other = 0.004;
+    b.quiet_after_mark = 400;
+    for (int i = 0; i < 8000; i++) b.step();
+    // From here on QPNs 200 to 280 are reset too.
+    b.mark_qpn_max = 280;
+    b.p_qp_mark = 0.02;
+    for (int i = 0; i < 40000; i++) b.step();
+    b.p_qp_mark = 0.0;
+    b.p_qp_other = 0.0;
+    std::printf("  %ld page-list reads checked as stale, %ld as fresh\n", b.stale_checked,
+                b.fresh_checked);
+    CHECK(b.stale_checked >= 20, "too few page-list reads met a QP reset");
+    CHECK(b.fresh_checked >= 100, "too few page-list reads of QPs never reset");
   } else if (name == "reset") {
     install_mix(b, 10, false, false, 0.3);
     b.lat_lo = 100;
