@@ -126,6 +126,19 @@ boundary completes with its second response. At most 64 write bursts wait for th
 responses at a time, so once 64 are open the next burst is issued only after the
 oldest has its response.
 
+An error response to a read or write moves the QP the transfer was made for to
+ERROR with cause AXI_ERROR, unless the QP has been moved to RESET since the block
+requested the transfer. Such a transfer belongs to the connection the QP has left,
+so its error is ignored, whenever it arrives. The read is still returned as failed
+inside the block and the write counts as complete, but the QP does not move to
+ERROR and ``IRQ_STATUS.AXI_ERROR`` is not set. Every read or write of the QP that
+leaves the AXI master before the MODIFY_QP to RESET completes is of this kind. The move from
+RESET to INIT ends the old connection's transfers in the same way, so a page-list
+read that a translation of the old connection starts late is not charged to the
+new one. For example, a receive WQE read that QP 5 issued in RTR and that gets
+SLVERR 2,000 cycles later, after QP 5 was reset and set up again to RTR, leaves
+QP 5 in RTR.
+
 Wire format
 -----------
 
@@ -948,7 +961,9 @@ dropped.
 
 A CQE for a CQ whose ring is full is dropped. The CQ is then marked overflowed
 (``CQ_PI`` bit 31), ``IRQ_STATUS.CQ_OVERFLOW`` is set and the QP that produced it
-moves to ERROR with cause CQ_OVERFLOW. The ring is full when the CQEs written or
+moves to ERROR with cause CQ_OVERFLOW, unless the QP is moved to RESET before the
+block has passed the error on, in which case only the QP's move is dropped. The
+ring is full when the CQEs written or
 being written, less CI, are the size or more. A CQE takes its slot before its
 write starts, while ``CQ_PI`` moves on only once the write has completed, so a
 CQE can find the ring full while PI - CI is still below the size.
