@@ -22,6 +22,8 @@ tests=(
   "fifo_ram_d4|vdl_fifo_ram|tb_fifo.cpp|-GWIDTH=16 -GDEPTH=4 -GADDR_W=2|-DDEPTH=4 -DRAM_FIFO"
   "fifo_ram_d32|vdl_fifo_ram|tb_fifo.cpp|-GWIDTH=16 -GDEPTH=32 -GADDR_W=5|-DDEPTH=32 -DRAM_FIFO"
   "skid|vdl_skid|tb_fifo.cpp|-GWIDTH=16|-DDEPTH=2 -DSKID"
+  "fifo_mark_d2|vdl_fifo_mark|tb_fifo_mark.cpp|-GWIDTH=16 -GQPN_W=3 -GDEPTH=2 -GADDR_W=1|-DDEPTH=2"
+  "fifo_mark_d8|vdl_fifo_mark|tb_fifo_mark.cpp|-GWIDTH=16 -GQPN_W=3 -GDEPTH=8 -GADDR_W=3|-DDEPTH=8"
   "ram_1r1w|vdl_ram_1r1w|tb_ram.cpp|-GWIDTH=40 -GDEPTH=64 -GADDR_W=6|-DWIDTH=40 -DDEPTH=64"
   "ram_1p|vdl_ram_1p|tb_ram.cpp|-GWIDTH=40 -GDEPTH=64 -GADDR_W=6|-DWIDTH=40 -DDEPTH=64 -DONE_PORT"
   "sync_2|vdl_sync|tb_sync.cpp|-GWIDTH=4 -GSTAGES=2|-DWIDTH=4 -DSTAGES=2"
