@@ -132,12 +132,12 @@ requested the transfer. Such a transfer belongs to the connection the QP has lef
 so its error is ignored, whenever it arrives. The read is still returned as failed
 inside the block and the write counts as complete, but the QP does not move to
 ERROR and ``IRQ_STATUS.AXI_ERROR`` is not set. Every read or write of the QP that
-leaves the AXI master before the MODIFY_QP to RESET completes is of this kind. The move from
-RESET to INIT ends the old connection's transfers in the same way, so a page-list
-read that a translation of the old connection starts late is not charged to the
-new one. For example, a receive WQE read that QP 5 issued in RTR and that gets
-SLVERR 2,000 cycles later, after QP 5 was reset and set up again to RTR, leaves
-QP 5 in RTR.
+leaves the AXI master before the MODIFY_QP to RESET completes is of this kind. So
+is a page-list read that a translation of the old connection, asked for before the
+QP moved on to INIT, starts later. A WQE read that a doorbell starts while the QP
+is in RESET belongs to the new connection. For example, a receive WQE read that
+QP 5 issued in RTR and that gets SLVERR 2,000 cycles later, after QP 5 was reset
+and set up again to RTR, leaves QP 5 in RTR.
 
 Wire format
 -----------

@@ -344,12 +344,13 @@ module vdl_dma (
 
   // QP reset
   // Transfers in flight when their QP is reset belong to the old connection, so their errors
-  // are never reported. The table write of the move to RESET marks them, and so does that of
-  // the move from RESET to INIT. A QP in RESET starts no transfer, so the second mark catches
-  // only a request of the old connection that a client had not yet withdrawn at the first.
+  // are never reported. The table write of the move to RESET marks them. The move on to INIT
+  // must not, because a doorbell applied in RESET already fetches WQEs of the new connection,
+  // and vdl_sq waits for the QP's move to ERROR after a failed fetch. A page-list read that
+  // vdl_mpt starts late for the old connection comes marked instead.
   assign qp_wr_state = host_qp_wr_arg[VDL_MQ_ARG_STATE*VDL_AXIL_DATA_W+:VDL_QPS_W];
   assign qp_reset = host_qp_wr_valid && host_qp_wr_mask[VDL_MQ_STATE] &&
-      (qp_wr_state == VDL_QPS_RESET || qp_wr_state == VDL_QPS_INIT);
+      qp_wr_state == VDL_QPS_RESET;
 
   // Read issue
   vdl_dma_rd #(

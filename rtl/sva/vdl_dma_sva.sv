@@ -178,8 +178,7 @@ module vdl_dma_sva (
 
   // After a QP reset every transfer of the QP in flight belongs to the old connection, so no
   // error request of the QP may be shown until a new transfer of it has been taken. A transfer
-  // taken in the cycle of the reset is an old one. The move from RESET to INIT counts as a
-  // reset here, as it does in the unit.
+  // taken in the cycle of the reset is an old one.
   logic [1023:0] quiet;
   integer client_index;
 

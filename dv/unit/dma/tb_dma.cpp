@@ -662,9 +662,9 @@ void Bench::wr_accept(int c) {
   cl.presenting = false;
 }
 
-// QP table writes. A move to RESET, and the move from RESET to INIT, end every transfer of the
-// QP taken so far, that of this cycle included, so their errors are never reported. Other table
-// writes change nothing here.
+// QP table writes. A move to RESET ends every transfer of the QP taken so far, that of this
+// cycle included, so their errors are never reported. Other table writes, the move on to INIT
+// included, change nothing here.
 void Bench::qp_write_drive() {
   Vvdl_dma& t = *top_;
   qp_wr_valid_ = false;
@@ -682,16 +682,16 @@ void Bench::qp_write_drive() {
   for (int i = 0; i < 32; i++) t.host_qp_wr_arg[i] = static_cast<uint32_t>(range(0, 0xffffffffu));
   t.host_qp_wr_valid = qp_wr_valid_;
   t.host_qp_wr_qpn = qp_wr_qpn_;
-  // Mask bit 0 is the STATE group and ARG2 bits 2:0 the new state, 0 for RESET and 1 for INIT.
+  // Mask bit 0 is the STATE group and ARG2 bits 2:0 the new state, 0 for RESET.
   uint32_t mask = static_cast<uint32_t>(range(0, 255));
   if (qp_wr_reset_) {
     mask |= 1;
-    t.host_qp_wr_arg[2] = (t.host_qp_wr_arg[2] & ~7u) | static_cast<uint32_t>(range(0, 1));
+    t.host_qp_wr_arg[2] &= ~7u;
   } else if (chance(0.5)) {
     mask &= ~1u;
   } else {
     mask |= 1;
-    t.host_qp_wr_arg[2] = (t.host_qp_wr_arg[2] & ~7u) | static_cast<uint32_t>(range(2, 4));
+    t.host_qp_wr_arg[2] = (t.host_qp_wr_arg[2] & ~7u) | static_cast<uint32_t>(range(1, 4));
   }
   t.host_qp_wr_mask = mask;
 }
