@@ -961,8 +961,8 @@ dropped.
 
 A CQE for a CQ whose ring is full is dropped. The CQ is then marked overflowed
 (``CQ_PI`` bit 31), ``IRQ_STATUS.CQ_OVERFLOW`` is set and the QP that produced it
-moves to ERROR with cause CQ_OVERFLOW, unless the QP is moved to RESET before the
-block has passed the error on, in which case only the QP's move is dropped. The
+moves to ERROR with cause CQ_OVERFLOW. An overflow that happened before a
+MODIFY_QP to RESET of the QP completed never moves the QP to ERROR after that. The
 ring is full when the CQEs written or
 being written, less CI, are the size or more. A CQE takes its slot before its
 write starts, while ``CQ_PI`` moves on only once the write has completed, so a
