@@ -4,7 +4,7 @@
 // clients get each read back as soon as it is complete, named by its tag. Writes from two
 // clients are aligned, strobed and split at 4 KB on one AWID, and counted complete as their
 // responses return in order. Every read or write error is queued for the context, which moves
-// the owning queue pair to error.
+// the owning queue pair to error, unless the queue pair was reset after the transfer was taken.
 module vdl_dma (
     clk,
     rst_n,
@@ -84,6 +84,7 @@ module vdl_dma (
     mpt_dma_pgl_addr,
     mpt_dma_pgl_len,
     mpt_dma_pgl_qpn,
+    mpt_dma_pgl_stale,
     mpt_dma_pgl_tag,
     dma_mpt_pgl_ready,
     dma_mpt_pgl_rd_valid,
@@ -113,7 +114,11 @@ module vdl_dma (
     host_dma_cw_data,
     host_dma_cw_data_last,
     dma_host_cw_data_ready,
-    dma_wr_done_seq
+    dma_wr_done_seq,
+    host_qp_wr_valid,
+    host_qp_wr_qpn,
+    host_qp_wr_mask,
+    host_qp_wr_arg
 );
 
   // The shared include files hold every project constant, and a module uses few of them.
@@ -218,6 +223,7 @@ module vdl_dma (
   input wire [VDL_ADDR_W-1:0] mpt_dma_pgl_addr;
   input wire [VDL_DMA_LEN_W-1:0] mpt_dma_pgl_len;
   input wire [VDL_QPN_W-1:0] mpt_dma_pgl_qpn;
+  input wire mpt_dma_pgl_stale;
   input wire [VDL_TAG_W-1:0] mpt_dma_pgl_tag;
   output wire dma_mpt_pgl_ready;
   output wire dma_mpt_pgl_rd_valid;
@@ -259,6 +265,15 @@ module vdl_dma (
 
   // Write fence
   output wire [VDL_WSEQ_W-1:0] dma_wr_done_seq;
+
+  // QP table writes
+  input wire host_qp_wr_valid;
+  input wire [VDL_QPN_W-1:0] host_qp_wr_qpn;
+  input wire [VDL_MQ_MASK_W-1:0] host_qp_wr_mask;
+  // Only the state word of a table write matters here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [VDL_CMD_NUM_ARG*VDL_AXIL_DATA_W-1:0] host_qp_wr_arg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
 
   // Read clients: WQE fetch, transmit payload, receive WQE fetch, page-list reads. An ARID is
@@ -321,6 +336,21 @@ module vdl_dma (
   reg err_held;
   reg err_held_write;
   wire err_take_write;
+  wire err_held_valid;
+
+  wire [VDL_QPS_W-1:0] qp_wr_state;
+  wire qp_reset;
+  wire alloc_stale;
+
+  // QP reset
+  // Transfers in flight when their QP is reset belong to the old connection, so their errors
+  // are never reported. The table write of the move to RESET marks them. The move on to INIT
+  // must not, because a doorbell applied in RESET already fetches WQEs of the new connection,
+  // and vdl_sq waits for the QP's move to ERROR after a failed fetch. A page-list read that
+  // vdl_mpt starts late for the old connection comes marked instead.
+  assign qp_wr_state = host_qp_wr_arg[VDL_MQ_ARG_STATE*VDL_AXIL_DATA_W+:VDL_QPS_W];
+  assign qp_reset = host_qp_wr_valid && host_qp_wr_mask[VDL_MQ_STATE] &&
+      qp_wr_state == VDL_QPS_RESET;
 
   // Read issue
   vdl_dma_rd #(
@@ -340,6 +370,7 @@ module vdl_dma (
       .req_len       ({mpt_dma_pgl_len, rxo_dma_rwqe_len, sq_dma_pl_len, sq_dma_wqe_len}),
       .req_qpn       ({mpt_dma_pgl_qpn, rxo_dma_rwqe_qpn, sq_dma_pl_qpn, sq_dma_wqe_qpn}),
       .req_tag       ({mpt_dma_pgl_tag, rxo_dma_rwqe_tag, sq_dma_pl_tag, sq_dma_wqe_tag}),
+      .req_stale     ({mpt_dma_pgl_stale, 3'b000}),
       .alloc_valid   (alloc_valid),
       .alloc_id      (alloc_id),
       .alloc_entry   (alloc_entry),
@@ -347,6 +378,7 @@ module vdl_dma (
       .alloc_beats_m1(alloc_beats_m1),
       .alloc_qpn     (alloc_qpn),
       .alloc_tag     (alloc_tag),
+      .alloc_stale   (alloc_stale),
       .free_beat     (free_beat),
       .free_entry    (free_entry),
       .free_slot     (free_slot),
@@ -356,7 +388,9 @@ module vdl_dma (
       .ar_ready      (m_axi_arready),
       .ar_addr       (m_axi_araddr),
       .ar_len        (m_axi_arlen),
-      .ar_id         (m_axi_arid)
+      .ar_id         (m_axi_arid),
+      .mark_valid    (qp_reset),
+      .mark_qpn      (host_qp_wr_qpn)
   );
 
   assign {dma_mpt_pgl_ready, dma_rxo_rwqe_ready, dma_sq_pl_ready, dma_sq_wqe_ready} = req_ready;
@@ -381,6 +415,7 @@ module vdl_dma (
       .alloc_beats_m1(alloc_beats_m1),
       .alloc_qpn     (alloc_qpn),
       .alloc_tag     (alloc_tag),
+      .alloc_stale   (alloc_stale),
       .free_beat     (free_beat),
       .free_entry    (free_entry),
       .free_slot     (free_slot),
@@ -401,7 +436,9 @@ module vdl_dma (
       .rd_tag        (rd_tag),
       .err_valid     (rd_err_valid),
       .err_ready     (rd_err_ready),
-      .err_qpn       (rd_err_qpn)
+      .err_qpn       (rd_err_qpn),
+      .mark_valid    (qp_reset),
+      .mark_qpn      (host_qp_wr_qpn)
   );
 
   assign rd_ready = {
@@ -455,7 +492,9 @@ module vdl_dma (
       .err_valid    (wr_err_valid),
       .err_ready    (wr_err_ready),
       .err_qpn      (wr_err_qpn),
-      .err_seq      (wr_err_seq)
+      .err_seq      (wr_err_seq),
+      .mark_valid   (qp_reset),
+      .mark_qpn     (host_qp_wr_qpn)
   );
 
   assign dma_rxo_pw_seq = wr_seq;
@@ -467,8 +506,10 @@ module vdl_dma (
   // Error requests
   // Read and write errors take turns when both are waiting. Each queue head stays in its queue
   // until the context takes it, because a failed read is returned, and a failed write counted
-  // complete, only after that. A request shown and not taken keeps its queue chosen.
-  assign err_take_write = err_held ? err_held_write :
+  // complete, only after that. A request shown and not taken keeps its queue chosen, unless a
+  // QP reset has withdrawn it since.
+  assign err_held_valid = err_held && (err_held_write ? wr_err_valid : rd_err_valid);
+  assign err_take_write = err_held_valid ? err_held_write :
       wr_err_valid && (err_prefer_write || !rd_err_valid);
   assign err_valid = rd_err_valid || wr_err_valid;
   assign err_qpn = err_take_write ? wr_err_qpn : rd_err_qpn;
