@@ -60,8 +60,11 @@ module vdl_ctx_upd_mt (
   // that ACK, so its failure is dropped and the QP stays in RTS.
   wire [VDL_PSN_W-1:0] una_past = entry_s4[VDL_CX_UNA_LSB+:VDL_PSN_W] - error_psn;
   wire resend_covered = error_resend && una_past != {VDL_PSN_W{1'b0}} && !una_past[VDL_PSN_W-1];
-  wire stale_report = (error_syn != VDL_SYN_NONE && state != VDL_QPS_RTR &&
-      state != VDL_QPS_RTS && state != VDL_QPS_ERROR) || resend_covered;
+  // A report for a QP in RESET belongs to the connection it has left, since nothing of the QP
+  // runs in RESET. It can arrive between our write of RESET and the QP table write that marks
+  // the reports still queued in vdl_sq.
+  wire stale_report = state == VDL_QPS_RESET || (error_syn != VDL_SYN_NONE &&
+      state != VDL_QPS_RTR && state != VDL_QPS_RTS && state != VDL_QPS_ERROR) || resend_covered;
 
   // Transition check
   reg [VDL_CST_W-1:0] state_status;
@@ -183,6 +186,7 @@ module vdl_ctx_upd_mt (
       VDL_OP_MT_ERROR: begin
         // A READ response's source failure belongs to the connection that executed the
         // request, so it is dropped once the QP has left RTR and RTS (reset while reported).
+        // Any other report is dropped only in RESET.
         if (!stale_report) begin
           entry_out_s4[VDL_CX_STATE_LSB+:VDL_CX_STATE_W] = VDL_QPS_ERROR;
           entry_out_s4[VDL_CX_BLOCK_VALID_LSB+:2] = 2'b00;

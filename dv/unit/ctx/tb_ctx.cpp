@@ -4,6 +4,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <deque>
+#include <initializer_list>
 #include <memory>
 #include <random>
 #include <string>
@@ -795,9 +796,10 @@ struct Model {
             error_nak = nak;
             queue_nak = nak && !e.ack_pending;
             // A syndrome report for a QP that has left RTR and RTS belongs to a connection
-            // that is gone, and changes nothing
-            bool stale = syn != VDL_SYN_NONE && e.state != VDL_QPS_RTR &&
-                e.state != VDL_QPS_RTS && e.state != VDL_QPS_ERROR;
+            // that is gone, and changes nothing. Nor does any report for a QP in RESET.
+            bool stale = (syn != VDL_SYN_NONE && e.state != VDL_QPS_RTR &&
+                          e.state != VDL_QPS_RTS && e.state != VDL_QPS_ERROR) ||
+                         e.state == VDL_QPS_RESET;
             stale_error = stale;
             // A resend's failure is dropped once UNA has passed its PSN
             uint32_t past = psn_sub(e.una, op.arg.get(VDL_A_ERR_PSN_LSB, VDL_PSN_W));
@@ -898,6 +900,7 @@ struct Case {
     bool quiet_wrap = false;  // scripted bitmap rounds across long quiet times instead of random ops
     bool drain_busy = false;  // scripted drain reports of a QP that vdl_mpt still shows busy
     bool msn_ahead = false;   // scripted messages that end ahead of EPSN, then the ACK's count
+    bool reset_reports = false;  // scripted error reports of every port for a QP in RESET
 };
 
 static std::unique_ptr<VerilatedContext> context;
@@ -1236,6 +1239,7 @@ class Bench {
     void quiet_wrap();
     void drain_busy();
     void msn_ahead();
+    void reset_reports();
 };
 
 void Bench::clear_traffic() {
@@ -1732,6 +1736,74 @@ void Bench::msn_ahead() {
     check(acked_msn() == 5, "messages passed together not all counted");
 }
 
+// Error reports of every port for a QP in RESET, as they arrive after a move to RESET from the
+// connection the QP has left. None may move the QP, and it is set up at once afterwards. The
+// same report in INIT still moves it to ERROR. Two rounds: from the init sweep, and after a
+// connection that ended in ERROR and RESET.
+void Bench::reset_reports() {
+    const uint32_t qpn = 5;
+
+    auto check = [&](bool good, const char* what) {
+        checks++;
+        if (!good) fail(what, qpn);
+    };
+    auto host = [&](uint32_t mask, uint32_t target) {
+        return issue(modify(qpn, mask, target)).get(VDL_R_MQ_STATUS_LSB, 4);
+    };
+    auto plain = [&](uint32_t op) {
+        Op o;
+        o.client = 4;
+        o.qpn = qpn;
+        o.op = op;
+        return issue(o);
+    };
+    // Reports on several ports at once, waiting until every one is taken
+    auto report = [&](std::initializer_list<int> clients, uint32_t syn) {
+        for (int client : clients) {
+            Op o;
+            o.client = client;
+            o.qpn = qpn;
+            o.op = VDL_OP_MT_ERROR;
+            o.arg.set(VDL_A_ERR_CAUSE_LSB, 4, VDL_ST_LOCAL_PROTECTION);
+            if (syn != VDL_SYN_NONE) {
+                o.arg.set(VDL_A_ERR_SYN_LSB, VDL_SYN_W, syn);
+                o.arg.set(VDL_A_ERR_PSN_LSB, VDL_PSN_W, 77);
+            }
+            o.tag = tag_next[client]++ & 0xFF;
+            pending[client] = o;
+            busy[client] = true;
+        }
+        for (int n = 0; n < 6000 && (busy[6] || busy[7] || busy[8]); n++) {
+            drive_requests();
+            tick();
+        }
+        check(!busy[6] && !busy[7] && !busy[8], "error report never taken");
+        for (int n = 0; n < 12; n++) {
+            drive_requests();
+            tick();
+        }
+    };
+
+    uint32_t setup = (1 << VDL_MQ_STATE) | (1 << VDL_MQ_BASIC) | (1 << VDL_MQ_LOSS) |
+                     (1 << VDL_MQ_ACK) | (1 << VDL_MQ_PSN);
+    for (int round = 0; round < 2; round++) {
+        report({6, 7, 8}, VDL_SYN_NONE);
+        report({7}, VDL_SYN_REMOTE_ACCESS);
+        Bits res = plain(VDL_OP_MT_QUERY);
+        check(res.get(VDL_R_MQ_STATE_LSB, 3) == VDL_QPS_RESET, "report moved a QP in RESET");
+        check(res.get(VDL_R_MQ_CAUSE_LSB, 4) == VDL_ST_OK, "report recorded for a QP in RESET");
+        check(host(setup, VDL_QPS_INIT) == VDL_CST_OK, "set-up after reports in RESET refused");
+
+        report({7}, VDL_SYN_NONE);
+        res = plain(VDL_OP_MT_QUERY);
+        check(res.get(VDL_R_MQ_STATE_LSB, 3) == VDL_QPS_ERROR &&
+                  res.get(VDL_R_MQ_CAUSE_LSB, 4) == VDL_ST_LOCAL_PROTECTION,
+              "report in INIT did not move the QP to ERROR");
+        check(plain(VDL_OP_MT_DRAINED).get(VDL_R_MQ_DRAINED, 1) == 1, "drained refused");
+        check(host(1 << VDL_MQ_STATE, VDL_QPS_RESET) == VDL_CST_OK, "RESET refused once drained");
+    }
+}
+
 int Bench::run() {
     model->reset();
     config_pool();
@@ -1758,6 +1830,10 @@ int Bench::run() {
     if (cfg.msn_ahead) {
         scripted = true;
         msn_ahead();
+    }
+    if (cfg.reset_reports) {
+        scripted = true;
+        reset_reports();
     }
 
     for (int n = 0; n < cfg.cycles; n++) {
@@ -1812,7 +1888,7 @@ int Bench::run() {
     if (!expect_ackq.empty()) fail("ACK queue request missing", 0);
     top->final();
 
-    if (cfg.quiet_wrap || cfg.drain_busy || cfg.msn_ahead) {
+    if (cfg.quiet_wrap || cfg.drain_busy || cfg.msn_ahead || cfg.reset_reports) {
         printf("%-24s %s (%d checks, %d mismatches)\n", cfg.name.c_str(), errors ? "FAIL" : "pass",
                checks, errors);
         return errors;
@@ -1883,6 +1959,7 @@ int main(int argc, char** argv) {
         {"bitmap_quiet_wrap", 9, 0, 0, false, 0, true},
         {"drain_page_list_busy", 10, 0, 0, false, 0, false, true},
         {"msn_ahead_ends", 11, 0, 0, false, 0, false, false, true},
+        {"reset_error_reports", 12, 0, 0, false, 0, false, false, false, true},
     };
 
     int passed = 0, failed = 0;
