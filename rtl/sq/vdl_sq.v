@@ -486,6 +486,7 @@ module vdl_sq (
   reg [VDL_NUM_QP-1:0] error_vec;
   wire error_set = ctx_upd_valid && ctx_upd_to_error;
   wire reset_set = ctx_upd_valid && ctx_upd_state == VDL_QPS_RESET;
+  wire init_set = ctx_upd_valid && ctx_upd_state == VDL_QPS_INIT;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -902,6 +903,8 @@ module vdl_sq (
       .class_value(cfg_class),
       .setup_valid(setup_valid),
       .setup_qpn(setup_qpn),
+      .restart_valid(cfg_restart),
+      .restart_qpn(host_qp_wr_qpn),
       .store_wr_en(store_wr_en),
       .store_wr_addr(store_wr_addr),
       .store_wr_data(store_wr_data),
@@ -1069,13 +1072,19 @@ module vdl_sq (
   assign prep_mpt_ready = !mpt_select_job && mpt_sq_req_ready;
 
   // Sink check failures wait in a vector, one bit per QP, since their pulses have no ready.
+  // The QP table write of a move to RESET drops the QP's failure, waiting or loaded, and wins
+  // over a pulse in its own cycle, which the receive side raised for the old connection.
   reg [VDL_NUM_QP-1:0] sink_err_vec;
   reg sink_err_valid;
   reg [VDL_QPN_W-1:0] sink_err_qpn;
   wire sink_err_ready;
   wire sink_err_found;
   wire [VDL_QPN_W-1:0] sink_err_next;
-  wire sink_err_load = sink_err_found && (!sink_err_valid || sink_err_ready);
+  wire sink_err_restart = cfg_restart && sink_err_valid && sink_err_qpn == host_qp_wr_qpn;
+  wire sink_next_restart = cfg_restart && sink_err_next == host_qp_wr_qpn;
+  wire sink_err_live = sink_err_valid && !sink_err_restart;
+  wire sink_err_load = sink_err_found && !sink_next_restart &&
+      (!sink_err_valid || sink_err_ready || sink_err_restart);
 
   vdl_pri_enc #(
       .N    (VDL_NUM_QP),
@@ -1094,10 +1103,11 @@ module vdl_sq (
     end else begin
       if (sink_err_load) sink_err_vec[sink_err_next] <= 1'b0;
       if (rxo_sq_rderr_valid) sink_err_vec[rxo_sq_rderr_qpn] <= 1'b1;
+      if (cfg_restart) sink_err_vec[host_qp_wr_qpn] <= 1'b0;
       if (sink_err_load) begin
         sink_err_valid <= 1'b1;
         sink_err_qpn   <= sink_err_next;
-      end else if (sink_err_ready) begin
+      end else if (sink_err_ready || sink_err_restart) begin
         sink_err_valid <= 1'b0;
       end
     end
@@ -1126,7 +1136,7 @@ module vdl_sq (
   end
 
   assign sq_ctx_err_valid = err_pick == ERR_PREP ? err_valid :
-      err_pick == ERR_JOB ? job_err_valid : sink_err_valid;
+      err_pick == ERR_JOB ? job_err_valid : sink_err_live;
   assign sq_ctx_err_qpn = err_pick == ERR_PREP ? err_qpn :
       err_pick == ERR_JOB ? job_err_qpn : sink_err_qpn;
   assign sq_ctx_err_cause = err_pick == ERR_JOB ? job_err_cause : VDL_ST_LOCAL_PROTECTION;
@@ -1288,6 +1298,8 @@ module vdl_sq (
   );
 
   // Message table and completions
+  // A transfer error taken while the QP is in RESET belongs to the old connection and is
+  // dropped by the context, so its flush mark also goes when the QP enters INIT.
   vdl_sq_cmpl u_cmpl (
       .clk(clk),
       .rst_n(rst_n),
@@ -1310,7 +1322,7 @@ module vdl_sq (
       .upd_qpn(ctx_upd_qpn),
       .upd_una(ctx_upd_una),
       .error_vec(error_vec),
-      .reset_valid(reset_set),
+      .reset_valid(reset_set || init_set),
       .reset_qpn(ctx_upd_qpn),
       .dma_err_valid(dma_err_valid),
       .dma_err_qpn(dma_err_qpn),

@@ -1,7 +1,8 @@
 // QPN and stale mark of every entry of a FIFO that it runs beside
 module vdl_sq_marks #(
     parameter DEPTH  = 8,
-    parameter ADDR_W = 3
+    parameter ADDR_W = 3,
+    parameter MARKS  = 1
 ) (
     clk,
     rst_n,
@@ -30,9 +31,9 @@ module vdl_sq_marks #(
   input wire push_exempt;
   input wire pop;
 
-  // Set-up of a QP, which makes its entries stale
-  input wire mark_valid;
-  input wire [VDL_QPN_W-1:0] mark_qpn;
+  // Set-ups of QPs, which make their entries stale, one QPN per port
+  input wire [MARKS-1:0] mark_valid;
+  input wire [MARKS*VDL_QPN_W-1:0] mark_qpn;
 
   // Mark of the entry at the FIFO head, with and without a set-up in this cycle
   output wire head_stale;
@@ -44,13 +45,24 @@ module vdl_sq_marks #(
   reg [DEPTH-1:0] exempt;
   reg [VDL_QPN_W-1:0] qpn[0:DEPTH-1];
 
-  wire push_hit = mark_valid && !push_exempt && push_qpn == mark_qpn;
+  reg push_hit;
   reg [DEPTH-1:0] hit;
   integer index;
+  integer port;
 
   always @(*) begin
-    for (index = 0; index < DEPTH; index = index + 1) begin
-      hit[index] = mark_valid && !exempt[index] && qpn[index] == mark_qpn;
+    push_hit = 1'b0;
+    hit = {DEPTH{1'b0}};
+    for (port = 0; port < MARKS; port = port + 1) begin
+      if (mark_valid[port] && !push_exempt && push_qpn == mark_qpn[port*VDL_QPN_W+:VDL_QPN_W]) begin
+        push_hit = 1'b1;
+      end
+      for (index = 0; index < DEPTH; index = index + 1) begin
+        if (mark_valid[port] && !exempt[index] &&
+            qpn[index] == mark_qpn[port*VDL_QPN_W+:VDL_QPN_W]) begin
+          hit[index] = 1'b1;
+        end
+      end
     end
   end
 

@@ -15,6 +15,8 @@ module vdl_sq_prep (
     class_value,
     setup_valid,
     setup_qpn,
+    restart_valid,
+    restart_qpn,
     store_wr_en,
     store_wr_addr,
     store_wr_data,
@@ -114,6 +116,11 @@ module vdl_sq_prep (
   // report no failure, and their done entries are marked for the state loop to drop.
   input wire setup_valid;
   input wire [VDL_QPN_W-1:0] setup_qpn;
+
+  // QP table writes of a move to RESET, which end the QP's queued failures two cycles before
+  // its set-up pass
+  input wire restart_valid;
+  input wire [VDL_QPN_W-1:0] restart_qpn;
 
   // WQE store and re-read buffer writes
   input wire store_wr_en;
@@ -802,10 +809,17 @@ module vdl_sq_prep (
   // is the head, and that failure is reported. A resend's first failure carries its PSN, and
   // the context drops it once UNA has passed that PSN, since an ACK has cancelled the resend.
   // A refresh keeps its row taken, so its failure is always reported and the error frees it.
+  // A failure queued when its QP is restarted or set up belongs to the old ring and is dropped
+  // at the head. The table write marks it at once, so none leaves after the command completes,
+  // and the set-up pass marks those pushed in the two cycles before it.
   wire [VDL_QPN_W+VDL_PSN_W:0] err_out_data;
+  wire err_in_valid = rsp_valid_s1 && !rsp_ok_s1 && !parked_rd_data[SAVED_W-4] && !rsp_stale;
+  wire err_head_valid;
+  wire err_head_stale;
+  wire err_pop = err_head_valid && (err_ready || err_head_stale);
 
-  /* verilator lint_off UNUSEDSIGNAL */  // one entry per tag at most
   wire err_in_ready;
+  /* verilator lint_off UNUSEDSIGNAL */  // one entry per tag at most
   wire [4:0] err_fill;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -816,19 +830,42 @@ module vdl_sq_prep (
   ) u_err_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (rsp_valid_s1 && !rsp_ok_s1 && !parked_rd_data[SAVED_W-4] && !rsp_stale),
+      .in_valid (err_in_valid),
       .in_ready (err_in_ready),
       .in_data  ({
         parked_rd_data[SAVED_W-1] && !parked_rd_data[SAVED_W-2],
         parked_rd_data[SQ_PR_PSN_LSB+:VDL_PSN_W],
         parked_rd_data[SQ_PR_SAVED_W+:VDL_QPN_W]
       }),
-      .out_valid(err_valid),
-      .out_ready(err_ready),
+      .out_valid(err_head_valid),
+      .out_ready(err_ready || err_head_stale),
       .out_data (err_out_data),
       .count    (err_fill)
   );
 
+  /* verilator lint_off UNUSEDSIGNAL */  // the head is dropped in the cycle of its mark
+  wire err_head_marked;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  vdl_sq_marks #(
+      .DEPTH (16),
+      .ADDR_W(4),
+      .MARKS (2)
+  ) u_err_marks (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(err_in_valid && err_in_ready),
+      .push_qpn(parked_rd_data[SQ_PR_SAVED_W+:VDL_QPN_W]),
+      .push_stale(1'b0),
+      .push_exempt(1'b0),
+      .pop(err_pop),
+      .mark_valid({restart_valid, setup_valid}),
+      .mark_qpn({restart_qpn, setup_qpn}),
+      .head_stale(err_head_stale),
+      .head_marked(err_head_marked)
+  );
+
+  assign err_valid = err_head_valid && !err_head_stale;
   assign {err_resend, err_psn, err_qpn} = err_out_data;
 
 endmodule

@@ -831,11 +831,11 @@ module vdl_sq_rdjob (
       // Error report
       if (err_valid && err_ready) erred[err_job] <= 1'b0;
 
-      // A reset QP has no error left to report, except one already offered to the context.
+      // A reset QP has no error left to report, and one already offered is withdrawn below.
       for (job = 0; job < NUM_JOB; job = job + 1) begin
         if (reset_valid && live[job] && owner[job] == reset_qpn) begin
-          stop[job] <= 1'b1;
-          if (!(err_valid && err_job == job[JOB_W-1:0])) erred[job] <= 1'b0;
+          stop[job]  <= 1'b1;
+          erred[job] <= 1'b0;
         end
       end
     end
@@ -858,8 +858,12 @@ module vdl_sq_rdjob (
   end
 
   // Error reports, one job at a time
+  // A report that waits when its QP is reset is withdrawn, even though the context has seen it
+  // offered, because a quick set-up to RTR would otherwise let it NAK the new connection.
   wire err_found;
   wire [JOB_W-1:0] err_next;
+  wire err_reset = reset_valid && err_valid && err_qpn == reset_qpn;
+  wire next_reset = reset_valid && owner[err_next] == reset_qpn;
 
   vdl_pri_enc #(
       .N    (NUM_JOB),
@@ -877,8 +881,10 @@ module vdl_sq_rdjob (
       err_job   <= {JOB_W{1'b0}};
       err_cause <= {VDL_ST_W{1'b0}};
       err_psn   <= {VDL_PSN_W{1'b0}};
+    end else if (err_reset) begin
+      err_valid <= 1'b0;
     end else if (!err_valid || err_ready) begin
-      err_valid <= err_found && !(err_valid && err_job == err_next);
+      err_valid <= err_found && !(err_valid && err_job == err_next) && !next_reset;
       err_qpn   <= owner[err_next];
       err_job   <= err_next;
       err_cause <= fail_cause[err_next];

@@ -7,3 +7,4 @@ rtl/sva/vdl_sq_txq_sva.sv
 rtl/sva/vdl_sq_rdrow_sva.sv
 rtl/sva/vdl_sq_cmpl_sva.sv
 rtl/sva/vdl_sq_setup_sva.sv
+rtl/sva/vdl_sq_stale_sva.sv

@@ -146,9 +146,10 @@ module vdl_ctx_sva #(
       {dma_err_qpn, dma_err_cause}
   ));
 
+  // vdl_sq may withdraw a waiting report of a QP that is reset. Its own checker says when.
   a_sq_err_held :
   assert property (@(posedge clk) disable iff (!rst_n) valid[7] && !ready[7] |=>
-                   valid[7] && $stable(
+                   !valid[7] || $stable(
       {sq_err_qpn, sq_err_cause, sq_err_syn, sq_err_psn}
   ));
 

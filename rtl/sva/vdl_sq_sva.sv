@@ -85,11 +85,7 @@ module vdl_sq_sva (
       cqe_payload
   ));
 
-  a_err_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sq_ctx_err_valid && !ctx_sq_err_ready |=> sq_ctx_err_valid && $stable(
-      sq_ctx_err_qpn
-  ));
+  // Error requests may also be withdrawn, see vdl_sq_stale_sva
 
   a_ctx_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -73,6 +73,9 @@ tests=(
   "fetch_setup|tb_sq_fetch|+test=fetch_setup"
   "rdreset|tb_sq_rdreset|"
   "reset_ring|tb_sq_ring|+test=reset_ring"
+  "stale_prep|tb_sq_stale|+test=stale_prep"
+  "stale_sink|tb_sq_stale|+test=stale_sink"
+  "stale_job|tb_sq_stale|+test=stale_job"
   "reset_ring_error|tb_sq_ring|+test=reset_ring_error"
   "rdnak_past_end|tb_sq_rdnak|+test=past_end"
   "rdnak_rewrite|tb_sq_rdnak|+test=rewrite"
@@ -116,7 +119,7 @@ link() {
 
 build_sq() {
   local benches=() main=""
-  for bench in tb_sq tb_sq_rdreset tb_sq_ring tb_sq_rdnak tb_sq_rdgen tb_sq_share; do
+  for bench in tb_sq tb_sq_rdreset tb_sq_ring tb_sq_stale tb_sq_rdnak tb_sq_rdgen tb_sq_share; do
     wants "$bench" && benches+=("$bench")
   done
   [ ${#benches[@]} -eq 0 ] && return 0
