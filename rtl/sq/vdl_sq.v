@@ -482,19 +482,26 @@ module vdl_sq (
       host_qp_wr_arg[VDL_MQ_ARG_BASIC*VDL_AXIL_DATA_W+VDL_MQ_SEND_CQ_LSB+:VDL_CQ_W];
 
   // QP state seen from the context
+  // A QP that the context moved to RESET is kicked when it leaves, since its passes in RESET
+  // fetched and prepared nothing. After a core reset the bits start clear, so a QP first set
+  // up then is not held.
   reg [VDL_NUM_QP-1:0] rts_vec;
   reg [VDL_NUM_QP-1:0] error_vec;
+  reg [VDL_NUM_QP-1:0] reset_vec;
   wire error_set = ctx_upd_valid && ctx_upd_to_error;
   wire reset_set = ctx_upd_valid && ctx_upd_state == VDL_QPS_RESET;
   wire init_set = ctx_upd_valid && ctx_upd_state == VDL_QPS_INIT;
+  wire reset_leave = ctx_upd_valid && ctx_upd_state != VDL_QPS_RESET && reset_vec[ctx_upd_qpn];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rts_vec   <= {VDL_NUM_QP{1'b0}};
       error_vec <= {VDL_NUM_QP{1'b0}};
+      reset_vec <= {VDL_NUM_QP{1'b0}};
     end else if (ctx_upd_valid) begin
       rts_vec[ctx_upd_qpn]   <= ctx_upd_state == VDL_QPS_RTS;
       error_vec[ctx_upd_qpn] <= ctx_upd_state == VDL_QPS_ERROR || ctx_upd_to_error;
+      reset_vec[ctx_upd_qpn] <= ctx_upd_state == VDL_QPS_RESET;
     end
   end
 
@@ -811,9 +818,10 @@ module vdl_sq (
       .db_ready(main_db_ready),
       .db_qpn(host_sq_db_qpn),
       .db_pi(host_sq_db_pi),
-      .kick_set_valid(error_set),
+      .kick_set_valid(error_set || reset_leave),
       .kick_set_qpn(ctx_upd_qpn),
       .error_vec(error_vec),
+      .reset_vec(reset_vec),
       .busy_vec(issue_busy_vec | issue_owed_vec | retx_busy_vec),
       .probe_qpn(probe_qpn),
       .probe_busy(probe_busy),

@@ -53,6 +53,7 @@ module vdl_sq_main (
     kick_set_valid,
     kick_set_qpn,
     error_vec,
+    reset_vec,
     busy_vec,
     probe_qpn,
     probe_busy,
@@ -197,10 +198,11 @@ module vdl_sq_main (
   input wire [VDL_QPN_W-1:0] db_qpn;
   input wire [IDX_W-1:0] db_pi;
 
-  // Error kicks
+  // Error kicks, and kicks of QPs leaving RESET
   input wire kick_set_valid;
   input wire [VDL_QPN_W-1:0] kick_set_qpn;
   input wire [VDL_NUM_QP-1:0] error_vec;
+  input wire [VDL_NUM_QP-1:0] reset_vec;
   input wire [VDL_NUM_QP-1:0] busy_vec;
 
   // Packets of the QP in the pass before this one still on their way to the wire
@@ -610,6 +612,9 @@ module vdl_sq_main (
   wire [IDX_W:0] ring_left = ring_size - ({1'b0, fetch_base} & ring_mask);
   wire [IDX_W:0] store_free = STORE_DEPTH - {1'b0, held};
   wire error_now = error_vec[event_qpn_s2];
+  // A QP in RESET fetches and prepares nothing. The context drops every report of a QP in
+  // RESET, so a failure found then would leave the WQE failed with the QP never in ERROR.
+  wire reset_now = reset_vec[event_qpn_s2];
   reg [FETCH_COUNT_W-1:0] fetch_amount;
   wire fetch_go;
 
@@ -624,16 +629,17 @@ module vdl_sq_main (
 
   // An errored QP keeps fetching, because its flush completions carry the opcode and length of
   // every WQE, including those never read before the error.
-  wire fetch_want = event_valid_s2 && new_valid && (error_now || new_prep != PREP_FAILED) &&
-      posted != {IDX_W{1'b0}} && held < STORE_DEPTH[IDX_W-1:0];
+  wire fetch_want = event_valid_s2 && new_valid && !reset_now &&
+      (error_now || new_prep != PREP_FAILED) && posted != {IDX_W{1'b0}} &&
+      held < STORE_DEPTH[IDX_W-1:0];
 
   assign fetch_go = fetch_want && fetch_room;
 
   // Preparation decision
   wire [IDX_W-1:0] open_messages = new_seg - new_cmpl;
   wire message_slot = new_offset != {VDL_LEN_W{1'b0}} || open_messages < MSG_SLOTS[IDX_W-1:0];
-  wire prep_want = event_valid_s2 && new_valid && !error_now && new_prep == PREP_IDLE &&
-      new_seg != new_fetched && message_slot;
+  wire prep_want = event_valid_s2 && new_valid && !error_now && !reset_now &&
+      new_prep == PREP_IDLE && new_seg != new_fetched && message_slot;
   wire prep_go = prep_want && prep_room;
 
   // Preparation ahead
@@ -643,8 +649,8 @@ module vdl_sq_main (
   // otherwise. Head and ahead requests share the output, so a pass that sends the head request
   // kicks the QP to send the ahead request in a later pass.
   wire [VDL_LEN_W-1:0] mtu_bytes = {{(VDL_LEN_W - 1) {1'b0}}, 1'b1} << mtu_shift;
-  wire ahead_open = event_valid_s2 && new_valid && !error_now && new_ahead == PREP_IDLE &&
-      !new_past;
+  wire ahead_open = event_valid_s2 && new_valid && !error_now && !reset_now &&
+      new_ahead == PREP_IDLE && !new_past;
   // The WQE is checked too, because the head in translation may still be an earlier request
   // for the message before, which will come back past the end.
   wire ahead_want = ahead_open && (new_prep == PREP_XLATE || new_prep == PREP_READY) &&

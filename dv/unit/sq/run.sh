@@ -76,6 +76,7 @@ tests=(
   "stale_prep|tb_sq_stale|+test=stale_prep"
   "stale_sink|tb_sq_stale|+test=stale_sink"
   "stale_job|tb_sq_stale|+test=stale_job"
+  "reset_post|tb_sq_stale|+test=reset_post"
   "reset_ring_error|tb_sq_ring|+test=reset_ring_error"
   "rdnak_past_end|tb_sq_rdnak|+test=past_end"
   "rdnak_rewrite|tb_sq_rdnak|+test=rewrite"

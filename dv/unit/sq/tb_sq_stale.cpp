@@ -551,6 +551,33 @@ static void stale_job() {
   std::printf("- reset at %ld, %zu reports\n", reset_at, b.seen_.size());
 }
 
+// A WRITE with a bad key is posted while QP 5 is in RESET after a connection. Nothing of it may
+// be fetched or translated before the QP enters INIT, because the context would drop its
+// failure in RESET. Once in INIT it fails and is reported once.
+static void reset_post() {
+  const int qp = 5;
+  Bench b;
+  b.start();
+  b.setup(qp);
+  b.update(qp, vdl::QPS_INIT);
+  run_until(b, 1150);
+  b.update(qp, vdl::QPS_RESET);
+  run_until(b, 1180);
+  b.restart(qp);
+  run_until(b, 1200);
+  b.post(qp, 0, kBadKey);
+  run_until(b, 1500);
+  CHECK(b.failed_.empty(), "%zu translations of QP %d in RESET", b.failed_.size(), qp);
+  CHECK(b.reports(qp, 0, b.cycle_) == 0, "%d reports of QP %d in RESET", b.reports(qp, 0, b.cycle_), qp);
+  long init_at = b.cycle_;
+  b.update(qp, vdl::QPS_INIT);
+  run_until(b, 1800);
+  CHECK(b.failed_.size() == 1, "%zu failed translations of QP %d after INIT, expected 1", b.failed_.size(), qp);
+  CHECK(b.reports(qp, init_at, b.cycle_) == 1, "%d reports of QP %d after INIT, expected 1",
+        b.reports(qp, init_at, b.cycle_), qp);
+  std::printf("- INIT at %ld, %zu reports\n", init_at, b.seen_.size());
+}
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   std::string test = "stale_prep";
@@ -561,6 +588,7 @@ int main(int argc, char** argv) {
   if (test == "stale_prep") stale_prep();
   else if (test == "stale_sink") stale_sink();
   else if (test == "stale_job") stale_job();
+  else if (test == "reset_post") reset_post();
   else {
     std::printf("FAIL unknown test %s\n", test.c_str());
     return 1;
