@@ -18,7 +18,8 @@ RD-15. RD-12, RD-13 and RD-15 were then checked against the RTL and fixed, and R
 open. The shared cap of the
 waiting QPs, the per-QP limits on completion records and line reads, and row RI-7
 came later from working the RI cases through the design while fixing them, and have not been
-read by an outside reviewer. The last column names the test or run that covers the finding. A
+read by an outside reviewer, nor has RS-1, which came from a sweep of a move to RESET against
+a failing WQE. The last column names the test or run that covers the finding. A
 test marked *planned* is not in the suite yet.
 
 .. list-table::
@@ -536,3 +537,32 @@ test marked *planned* is not in the suite yet.
        ``BYTES_LIMIT`` (36,864). Memory regions bounds the reads at those of 64
        packets, one or two each.
      - Review of the text against the RTL only
+   * - RS-1
+     - A QP in INIT posts a 1,000-byte WRITE whose local key names no region, and
+       MODIFY_QP to RESET is written 76 cycles after the doorbell, with host reads
+       of 62 cycles. The translation fails while the command waits, and its report
+       is already in ``u_err_fifo`` of ``vdl_sq_prep.v``, which the restart did not
+       mark. MT_ERROR in ``vdl_ctx_upd_mt.v`` applied a report without a syndrome
+       in any state, so the QP went from RESET to ERROR. With the command 4 cycles
+       later the report came after the command and the QP never showed drained,
+       so it could not be reset again. The sweep found the window for every host
+       latency from 20 to 80 cycles, from INIT and from RTR.
+     - high
+     - Fixed. A report of a connection the QP has left is dropped. A failure in
+       ``u_err_fifo`` is marked by the QP table write of the move to RESET and by
+       the set-up pass two cycles later, and is dropped at the head. The same
+       table write clears a waiting sink failure of the QP, and a READ-response
+       failure waiting at the context port is withdrawn when the context reports
+       the move. The context drops every report for a QP in RESET, which covers
+       the cycles from its own write of RESET to the table write, because the
+       command writes the context first. So that no failure of a new WQE is found
+       in RESET and dropped, ``vdl_sq`` fetches and prepares nothing for a QP
+       moved to RESET until it enters INIT. A transfer error taken while the QP is
+       in RESET no longer turns its later CQEs to FLUSH. The context covers the
+       reports of ``vdl_dma``, ``vdl_host`` and ``vdl_rxo`` only while the QP is
+       in RESET.
+     - ``vdl_sq`` unit cases ``stale_prep`` (the table write at 13 delays around
+       the failure, with the context taking reports or holding them),
+       ``stale_sink``, ``stale_job`` and ``reset_post``, and ``vdl_ctx`` unit case
+       ``reset_error_reports``, all of which failed before the fix. Checker
+       ``vdl_sq_stale_sva``. No top-level test yet

@@ -621,8 +621,9 @@ Queue pair state machine
      - Notes
    * - RESET (0)
      - INIT, RESET
-     - All protocol state is clear in RESET. Frames for the QP are dropped
-       (QP_STATE) without an ACK or NAK.
+     - All protocol state is clear in RESET. Doorbells are accepted, and WQEs
+       posted after a move to RESET are fetched once the QP is in INIT. Frames
+       for the QP are dropped (QP_STATE) without an ACK or NAK.
    * - INIT (1)
      - RTR, RESET
      - Doorbells are accepted and WQEs fetched, nothing is sent. Frames for the
@@ -642,9 +643,12 @@ Queue pair state machine
 A move to RESET ends the QP's outstanding WQEs and the READ requests it has
 executed. Once the command has completed, none of them completes and nothing of
 them is used, placed or sent, on this connection or on the one the QP is later
-set up for. The command stays BUSY until every CQE of the QP already on its
-way to a CQ has been written, and a receive CQE of the QP not yet taken then is
-dropped. A move to RESET sets both rings' producer and consumer indices to
+set up for. A failure of a WQE, READ request or transfer that the move has
+ended (a protection failure, an AXI error or any other) is dropped, even when it
+is found after the command has completed. It never moves the QP to ERROR, neither
+in RESET nor on the connection the QP is set up for later. The command stays
+BUSY until every CQE of the QP already on its way to a CQ has been written, and
+a receive CQE of the QP not yet taken then is dropped. A move to RESET sets both rings' producer and consumer indices to
 zero, as writing the SQ or RQ group does.
 
 Any state may also move to ERROR by MODIFY_QP. A QP enters ERROR on its own on a

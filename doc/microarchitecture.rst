@@ -98,7 +98,10 @@ one QP take effect in grant order, so a client may issue back-to-back ops on one
 and see each result reflect the one before. Each op's operand and result fields
 are listed in ``vdl_ctx.vh``. A request on an error port becomes an MT_ERROR op
 with the port's cause. The port of ``vdl_sq`` can also carry a NAK syndrome and
-PSN, which the op records for the responder (see READ responses).
+PSN, which the op records for the responder (see READ responses). An MT_ERROR op
+for a QP in RESET changes nothing. ``vdl_sq`` fetches and prepares nothing for a QP
+that was moved to RESET until it enters INIT, so such a report can only belong to
+the connection the QP has left.
 
 The ACK, NAK and READ-response ops keep the highest cumulative PSN in the entry
 as an offset above UNA, 8 bits rather than a 24-bit PSN. The op raises it, moves
@@ -602,7 +605,23 @@ made by a pass ahead of it cannot leave an old row offered.
 
 A stale fetch writes nothing into the WQE store, and its completion passes the
 loop without moving the fetched index. A stale translation writes no row and
-reports no protection failure, and its done entry is dropped by the loop. So
+reports no protection failure, and its done entry is dropped by the loop. A
+failure already in the error queue of ``vdl_sq_prep`` is marked in the same way,
+by the QP table write of a move to RESET and by the set-up pass two cycles later,
+and is dropped when it reaches the head, so no failure of the old ring reaches
+the context once the command has completed. One that leaves before the table
+write finds the QP in RESET, because the command writes the context first, and
+the context drops every report for a QP in RESET (``vdl_sq`` unit case
+``stale_prep``). The table write also clears a waiting sink failure of the QP.
+
+The context's update that shows a QP in RESET sets the QP's bit in ``reset_vec``
+of ``vdl_sq``, and any later update clears it. While the bit is set, a pass of the
+state loop fetches and prepares nothing for the QP, and the update that clears
+the bit kicks the QP, so WQEs posted in RESET are fetched once the QP is in INIT.
+A failure found in RESET would be dropped by the context and leave the WQE failed
+with the QP never in ERROR (``vdl_sq`` unit case ``reset_post``). The bits start
+clear at a core reset, so a QP whose SQ group is written before its first move to
+INIT does fetch in RESET. So
 with the old ring's WQE read held by the host for 8,000 cycles, the new ring's
 WQEs are fetched, prepared and sent at once, and the old read is thrown away when
 it returns (``vdl_sq`` unit cases ``setup_held_fetch``, and ``fetch_setup`` for
@@ -914,13 +933,11 @@ its note is unmarked, and it is answered.
 A failed source check is reported only for a job of the connection that is
 current, because a job that arrives against a marked note never reaches
 translation and a reset clears the reports of its QP that are still waiting. A
-report already offered to the context when the reset update arrives is not taken
-back, since the error port holds a request until it is taken, and the context can
-also have taken one while the reset op was in its pipeline. Both then run their
-MT_ERROR op after the reset. Such an op carries the remote access syndrome, and the
-context drops it unless the QP is in RTR, RTS or ERROR, so it finds the QP in RESET
-or INIT and changes nothing. Only a report that waits at the port while software
-takes the QP through RESET, INIT and RTR again would reach the new connection.
+report already offered to the context when the reset update arrives is withdrawn,
+so the error port of ``vdl_sq`` may drop a request of a QP that is reset
+(``vdl_sq`` unit case ``stale_job``). The context can still have taken one while
+the reset op was in its pipeline. Its MT_ERROR op then runs after the reset and
+finds the QP in RESET, where the context drops every report.
 
 A region rewrite flips the epoch of ``vdl_mpt``, and the transmit side counts every
 READ-response row offered before the flip as old until it is sent or retracted.
