@@ -60,9 +60,9 @@ module vdl_ctx_upd_mt (
   // that ACK, so its failure is dropped and the QP stays in RTS.
   wire [VDL_PSN_W-1:0] una_past = entry_s4[VDL_CX_UNA_LSB+:VDL_PSN_W] - error_psn;
   wire resend_covered = error_resend && una_past != {VDL_PSN_W{1'b0}} && !una_past[VDL_PSN_W-1];
-  // A report for a QP in RESET belongs to the connection it has left, since nothing of the QP
-  // runs in RESET. It can arrive between our write of RESET and the QP table write that marks
-  // the reports still queued in vdl_sq.
+  // A report for a QP in RESET belongs to the connection it has left, because vdl_sq fetches
+  // nothing for a QP in RESET. It can arrive between our write of RESET and the QP table write
+  // that marks the reports still queued in vdl_sq.
   wire stale_report = state == VDL_QPS_RESET || (error_syn != VDL_SYN_NONE &&
       state != VDL_QPS_RTR && state != VDL_QPS_RTS && state != VDL_QPS_ERROR) || resend_covered;
 

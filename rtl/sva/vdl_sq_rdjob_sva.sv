@@ -158,7 +158,8 @@ module vdl_sq_rdjob_sva (
   // A report is withdrawn when its QP is reset.
   a_err_held :
   assert property (@(posedge clk) disable iff (!rst_n) err_valid && !err_ready |=> err_valid &&
-      $stable({err_qpn, err_cause, err_psn}) || !err_valid && $past(reset_valid && reset_qpn == err_qpn));
+      $stable({err_qpn, err_cause, err_psn}) ||
+      !err_valid && $past(reset_valid && reset_qpn == err_qpn));
 
   a_err_cause_known :
   assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> err_cause != 4'd0 &&

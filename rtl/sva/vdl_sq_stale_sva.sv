@@ -45,7 +45,8 @@ module vdl_sq_stale_sva (
 
   // Counts of one QP after this cycle's pop and push
   function automatic int queued_next(input logic [9:0] qpn);
-    return queued[qpn] - int'(prep_pop && prep_qpn == qpn) + int'(prep_push && prep_push_qpn == qpn);
+    return queued[qpn] - int'(prep_pop && prep_qpn == qpn) +
+        int'(prep_push && prep_push_qpn == qpn);
   endfunction
 
   function automatic int old_next(input logic [9:0] qpn);
