@@ -563,6 +563,7 @@ test marked *planned* is not in the suite yet.
        in RESET.
      - ``vdl_sq`` unit cases ``stale_prep`` (the table write at 13 delays around
        the failure, with the context taking reports or holding them),
-       ``stale_sink``, ``stale_job`` and ``reset_post``, and ``vdl_ctx`` unit case
+       ``stale_sink``, ``stale_job``, ``reset_post`` and ``reset_ring_late_error``,
+       and ``vdl_ctx`` unit case
        ``reset_error_reports``, all of which failed before the fix. Checker
        ``vdl_sq_stale_sva``. No top-level test yet

@@ -78,6 +78,7 @@ tests=(
   "stale_job|tb_sq_stale|+test=stale_job"
   "reset_post|tb_sq_stale|+test=reset_post"
   "reset_ring_error|tb_sq_ring|+test=reset_ring_error"
+  "reset_ring_late_error|tb_sq_ring|+test=reset_ring_late_error"
   "rdnak_past_end|tb_sq_rdnak|+test=past_end"
   "rdnak_rewrite|tb_sq_rdnak|+test=rewrite"
   "rdnak_axi|tb_sq_rdnak|+test=axi"

@@ -97,7 +97,8 @@ struct Cqe {
 
 class Bench {
  public:
-  Bench(bool error_case, uint32_t seed) : error_case_(error_case), rng_(seed) {
+  Bench(bool error_case, uint32_t seed, bool late_error = false)
+      : error_case_(error_case), late_error_(late_error), rng_(seed) {
     ctx_ = std::make_unique<VerilatedContext>();
     dut_ = std::make_unique<Vdut>(ctx_.get());
   }
@@ -120,6 +121,8 @@ class Bench {
   static constexpr uint64_t kPhysOffset = 0x100000000000ull;
 
   bool error_case_;
+  bool late_error_;  // an AXI error of the old connection is taken in RESET
+  long late_error_at_ = -1;
   std::mt19937_64 rng_;
   std::unique_ptr<VerilatedContext> ctx_;
   std::unique_ptr<Vdut> dut_;
@@ -262,6 +265,11 @@ void Bench::drive() {
       restart_at_ = cycle_;
     }
   }
+
+  // Transfer errors taken by the context
+  d->dma_err_valid = cycle_ == late_error_at_;
+  d->dma_err_qpn = kQpn;
+  d->dma_err_ready = cycle_ == late_error_at_;
 
   // Context updates carry the QP state, UNA and the next PSN
   d->ctx_upd_valid = 0;
@@ -587,6 +595,7 @@ int Bench::run() {
     }
     if (reset_at >= 0 && !error_case_ && cycle_ == reset_at + 10) post({late}, 3);
     if (reset_at >= 0 && cycle_ == reset_at + 40) restart_due_ = true;
+    if (reset_at >= 0 && late_error_ && cycle_ == reset_at + 60) late_error_at_ = cycle_;
 
     // Set up again with new PSNs and no SQ group, then two WQEs from index zero
     if (reset_at >= 0 && cycle_ == reset_at + 100) {
@@ -618,7 +627,7 @@ int Bench::run() {
   CHECK(expect_packets_.empty(), "%zu expected packets never left", expect_packets_.size());
   std::printf("- reset at %ld, table write at %ld, %ld packets before and %ld after, %zu and %zu CQEs\n", reset_at,
               restart_at_, packets_before_, packets_after_, seen_before_.size(), seen_after_.size());
-  const char* name = error_case_ ? "reset_ring_error" : "reset_ring";
+  const char* name = late_error_ ? "reset_ring_late_error" : error_case_ ? "reset_ring_error" : "reset_ring";
   if (g_errors) std::printf("FAIL %s (%ld mismatches)\n", name, g_errors);
   else std::printf("PASS %s\n", name);
   return g_errors ? 1 : 0;
@@ -631,10 +640,12 @@ int main(int argc, char** argv) {
     std::string a = argv[i];
     if (a.rfind("+test=", 0) == 0) test = a.substr(6);
   }
-  if (test != "reset_ring" && test != "reset_ring_error") {
+  if (test != "reset_ring" && test != "reset_ring_error" && test != "reset_ring_late_error") {
     std::printf("FAIL unknown test %s\n", test.c_str());
     return 1;
   }
-  Bench bench(test == "reset_ring_error", test == "reset_ring_error" ? 62 : 61);
+  // The late error is taken while the QP is in RESET, after the table write. The context drops
+  // it, so the new connection's WQEs must still complete with OK.
+  Bench bench(test == "reset_ring_error", test == "reset_ring_error" ? 62 : 61, test == "reset_ring_late_error");
   return bench.run();
 }
