@@ -648,8 +648,8 @@ ended (a protection failure, an AXI error or any other) is dropped, even when it
 is found after the command has completed. It never moves the QP to ERROR, neither
 in RESET nor on the connection the QP is set up for later. The command stays
 BUSY until every CQE of the QP already on its way to a CQ has been written, and
-a receive CQE of the QP not yet taken then is dropped. A move to RESET sets both rings' producer and consumer indices to
-zero, as writing the SQ or RQ group does.
+a receive CQE of the QP not yet taken then is dropped. A move to RESET sets both
+rings' producer and consumer indices to zero, as writing the SQ or RQ group does.
 
 Any state may also move to ERROR by MODIFY_QP. A QP enters ERROR on its own on a
 retry or RNR limit, a NAK for remote access or invalid request, a local

@@ -605,23 +605,7 @@ made by a pass ahead of it cannot leave an old row offered.
 
 A stale fetch writes nothing into the WQE store, and its completion passes the
 loop without moving the fetched index. A stale translation writes no row and
-reports no protection failure, and its done entry is dropped by the loop. A
-failure already in the error queue of ``vdl_sq_prep`` is marked in the same way,
-by the QP table write of a move to RESET and by the set-up pass two cycles later,
-and is dropped when it reaches the head, so no failure of the old ring reaches
-the context once the command has completed. One that leaves before the table
-write finds the QP in RESET, because the command writes the context first, and
-the context drops every report for a QP in RESET (``vdl_sq`` unit case
-``stale_prep``). The table write also clears a waiting sink failure of the QP.
-
-The context's update that shows a QP in RESET sets the QP's bit in ``reset_vec``
-of ``vdl_sq``, and any later update clears it. While the bit is set, a pass of the
-state loop fetches and prepares nothing for the QP, and the update that clears
-the bit kicks the QP, so WQEs posted in RESET are fetched once the QP is in INIT.
-A failure found in RESET would be dropped by the context and leave the WQE failed
-with the QP never in ERROR (``vdl_sq`` unit case ``reset_post``). The bits start
-clear at a core reset, so a QP whose SQ group is written before its first move to
-INIT does fetch in RESET. So
+reports no protection failure, and its done entry is dropped by the loop. So
 with the old ring's WQE read held by the host for 8,000 cycles, the new ring's
 WQEs are fetched, prepared and sent at once, and the old read is thrown away when
 it returns (``vdl_sq`` unit cases ``setup_held_fetch``, and ``fetch_setup`` for
@@ -637,14 +621,31 @@ the ring size, and the fetch table keeps the ring base, because only the SQ grou
 writes it. The pass sets the stale marks and clears the prepared bits as above,
 and the same write resets the QP's message table in ``vdl_sq_cmpl``, its
 retransmission cursor and its READ fence. Between the context's move to RESET and
-the table write the loop may still fetch and prepare WQEs of the old ring, for
-example for a doorbell that was written just before the command. All of that is
-stale once the table write arrives. Take a QP in INIT with three WRITEs posted and
-the read of their WQEs held by the host. It is moved to RESET, set up again with
+the table write, fetches and translations of the old ring that were asked for
+before the context's update reached ``vdl_sq`` may still return. All of that is
+stale once the table write arrives. Take a QP in INIT with three WRITEs posted
+and the read of their WQEs held by the host. It is moved to RESET, set up again with
 new PSNs and no SQ group, and posts two WRITEs at indices 0 and 1 of the same
 ring. Only those two are read, sent and completed, as WQEs 0 and 1, and the held
 read is dropped when it returns (``vdl_sq`` unit cases ``reset_ring`` and
 ``reset_ring_error``, the second one after an error and a drain).
+
+A failure already in the error queue of ``vdl_sq_prep`` is marked in the same way,
+by the QP table write of a move to RESET and by the set-up pass two cycles later,
+and is dropped when it reaches the head, so no failure of the old ring reaches the
+context once the command has completed. One that leaves before the table write
+finds the QP in RESET, because the command writes the context first, and the
+context drops every report for a QP in RESET (``vdl_sq`` unit case
+``stale_prep``). The table write also clears a waiting sink failure of the QP.
+
+The context's update that shows a QP in RESET sets the QP's bit in ``reset_vec``
+of ``vdl_sq``, and any later update clears it. While the bit is set, a pass of the
+state loop fetches and prepares nothing for the QP, and the update that clears the
+bit kicks the QP, so WQEs posted in RESET are fetched once the QP is in INIT. A
+failure found in RESET would be dropped by the context and leave the WQE failed
+with the QP never in ERROR (``vdl_sq`` unit case ``reset_post``). The bits start
+clear at a core reset, so a QP whose SQ group is written before its first move to
+INIT does fetch in RESET.
 
 Transmit scheduler
 ------------------
