@@ -68,7 +68,9 @@ module vdl_ctx_sva #(
     input logic             check_busy,
     input logic [ OP_W-1:0] op_s5,
     input logic             ok_s5,
-    input logic [      8:0] end_sum_s5
+    input logic [      8:0] end_sum_s5,
+    input logic             error_in_reset_s4,
+    input logic             entry_kept_s4
 );
 
   // Reset
@@ -217,6 +219,13 @@ module vdl_ctx_sva #(
   c_error_nak :
   cover property (@(posedge clk) ackq_valid);
 
+  // An error report for a QP in RESET belongs to a connection it has left and changes nothing
+  a_error_in_reset_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) error_in_reset_s4 |-> entry_kept_s4);
+
+  c_error_in_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) error_in_reset_s4);
+
   // The highest cumulative PSN lies in the window, and above UNA only while the READ at UNA
   // still awaits its response.
   a_cumulative_in_window :
@@ -340,5 +349,8 @@ bind vdl_ctx vdl_ctx_sva #(
     .check_busy(check_busy),
     .op_s5(op_s5),
     .ok_s5(ok_s5),
-    .end_sum_s5(end_sum_s5)
+    .end_sum_s5(end_sum_s5),
+    .error_in_reset_s4(valid_s4 && op_s4 == VDL_OP_MT_ERROR &&
+                       entry_s4[VDL_CX_STATE_LSB+:VDL_CX_STATE_W] == VDL_QPS_RESET),
+    .entry_kept_s4(new_entry_s4 == entry_s4)
 );
