@@ -482,9 +482,8 @@ module vdl_sq (
       host_qp_wr_arg[VDL_MQ_ARG_BASIC*VDL_AXIL_DATA_W+VDL_MQ_SEND_CQ_LSB+:VDL_CQ_W];
 
   // QP state seen from the context
-  // A QP that the context moved to RESET is kicked when it leaves, since its passes in RESET
-  // fetched and prepared nothing. After a core reset the bits start clear, so a QP first set
-  // up then is not held.
+  // A QP in RESET is kicked when it leaves, since its passes in RESET fetched and prepared
+  // nothing. Every QP is in RESET after a core reset, so every bit of reset_vec starts set.
   reg [VDL_NUM_QP-1:0] rts_vec;
   reg [VDL_NUM_QP-1:0] error_vec;
   reg [VDL_NUM_QP-1:0] reset_vec;
@@ -497,7 +496,7 @@ module vdl_sq (
     if (!rst_n) begin
       rts_vec   <= {VDL_NUM_QP{1'b0}};
       error_vec <= {VDL_NUM_QP{1'b0}};
-      reset_vec <= {VDL_NUM_QP{1'b0}};
+      reset_vec <= {VDL_NUM_QP{1'b1}};
     end else if (ctx_upd_valid) begin
       rts_vec[ctx_upd_qpn]   <= ctx_upd_state == VDL_QPS_RTS;
       error_vec[ctx_upd_qpn] <= ctx_upd_state == VDL_QPS_ERROR || ctx_upd_to_error;

@@ -77,6 +77,7 @@ tests=(
   "stale_sink|tb_sq_stale|+test=stale_sink"
   "stale_job|tb_sq_stale|+test=stale_job"
   "reset_post|tb_sq_stale|+test=reset_post"
+  "reset_first_post|tb_sq_stale|+test=reset_first_post"
   "reset_ring_error|tb_sq_ring|+test=reset_ring_error"
   "reset_ring_late_error|tb_sq_ring|+test=reset_ring_late_error"
   "rdnak_past_end|tb_sq_rdnak|+test=past_end"

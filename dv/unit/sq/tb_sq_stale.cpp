@@ -87,6 +87,8 @@ class Bench {
   long host_done_ = -1;  // cycle of the last QP table write
   std::vector<Report> seen_;
   std::vector<std::pair<long, int>> failed_;  // cycle and QP of each failed translation request
+  std::vector<long> fetched_;  // cycle of each WQE read request
+  std::vector<std::pair<long, int>> translated_;  // cycle and QP of each translation request
 
  private:
   void drive();
@@ -348,6 +350,7 @@ void Bench::sample() {
   db_taken_ = d->host_sq_db_valid && d->sq_host_db_ready;
 
   if (d->sq_dma_wqe_valid && d->dma_sq_wqe_ready) {
+    fetched_.push_back(cycle_);
     WqeRead r{};
     r.beats = d->sq_dma_wqe_len / 64;
     for (int i = 0; i < 64 * r.beats; i++) {
@@ -368,6 +371,7 @@ void Bench::sample() {
     bool ok = d->sq_mpt_req_key != kBadKey;
     uint32_t len = d->sq_mpt_req_len;
     mpt_rsp_.push_back({cycle_ + kMptLatency, int(d->sq_mpt_req_tag), ok, d->sq_mpt_req_va, len});
+    translated_.push_back({cycle_, int(d->sq_mpt_req_qpn)});
     if (!ok) failed_.push_back({cycle_, int(d->sq_mpt_req_qpn)});
   }
 
@@ -578,6 +582,44 @@ static void reset_post() {
   std::printf("- INIT at %ld, %zu reports\n", init_at, b.seen_.size());
 }
 
+// Every QP is in RESET after a core reset. QP 5's SQ group is written then, and a WRITE is
+// posted and rung before the QP enters INIT. Nothing of it may be fetched or translated in
+// RESET. With a bad key its failure must reach the context once the QP is in INIT, and with a
+// good key it must be fetched and translated then.
+static void reset_first_post() {
+  const int qp = 5;
+  for (int bad = 1; bad >= 0; bad--) {
+    Bench b;
+    b.start();
+    b.setup(qp);
+    run_until(b, 1120);
+    b.post(qp, 0, bad ? kBadKey : kGoodKey);
+    run_until(b, 1500);
+    CHECK(b.fetched_.empty(), "key %s: %zu WQE reads of QP %d in RESET", bad ? "bad" : "good",
+          b.fetched_.size(), qp);
+    CHECK(b.translated_.empty(), "key %s: %zu translations of QP %d in RESET", bad ? "bad" : "good",
+          b.translated_.size(), qp);
+    CHECK(b.seen_.empty(), "key %s: %zu reports in RESET", bad ? "bad" : "good", b.seen_.size());
+
+    long init_at = b.cycle_;
+    b.update(qp, vdl::QPS_INIT);
+    run_until(b, 1800);
+    CHECK(b.fetched_.size() == 1, "key %s: %zu WQE reads of QP %d, expected 1", bad ? "bad" : "good",
+          b.fetched_.size(), qp);
+    CHECK(b.translated_.size() == 1, "key %s: %zu translations of QP %d, expected 1",
+          bad ? "bad" : "good", b.translated_.size(), qp);
+    CHECK((int)b.failed_.size() == bad, "key %s: %zu failed translations of QP %d",
+          bad ? "bad" : "good", b.failed_.size(), qp);
+    CHECK(b.reports(qp, init_at, b.cycle_) == bad, "key %s: %d reports of QP %d after INIT, expected %d",
+          bad ? "bad" : "good", b.reports(qp, init_at, b.cycle_), qp, bad);
+    for (const Report& r : b.seen_)
+      CHECK(r.cause == vdl::ST_LOCAL_PROTECTION && r.syn == vdl::SYN_NONE,
+            "report of QP %d with cause %d and syndrome %d", r.qpn, r.cause, r.syn);
+    std::printf("- key %s: INIT at %ld, first read at %ld, %zu reports\n", bad ? "bad" : "good", init_at,
+                b.fetched_.empty() ? -1L : b.fetched_.front(), b.seen_.size());
+  }
+}
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   std::string test = "stale_prep";
@@ -589,6 +631,7 @@ int main(int argc, char** argv) {
   else if (test == "stale_sink") stale_sink();
   else if (test == "stale_job") stale_job();
   else if (test == "reset_post") reset_post();
+  else if (test == "reset_first_post") reset_first_post();
   else {
     std::printf("FAIL unknown test %s\n", test.c_str());
     return 1;
