@@ -17,7 +17,7 @@
 
 // Shared definitions the test needs, typed from the include files
 namespace vdl {
-const int QPS_RTS = 3, QPS_ERROR = 4;
+const int QPS_INIT = 1, QPS_RTR = 2, QPS_RTS = 3, QPS_ERROR = 4;
 const int MQ_SQ = 2, MQ_BASIC = 4;
 const int ARG_SQ_BASE_LO = 8, ARG_SQ_BASE_HI = 9, ARG_SQ_LOG = 10, ARG_BASIC = 14, ARG_PD = 15;
 const int OP_TX_NEW = 0, OP_TX_RETX = 1, OP_TX_VALIDATE = 2, OP_TX_RDRESP = 3;
@@ -315,6 +315,7 @@ class Bench {
   struct Upd {
     int qpn;
     bool to_error;
+    int state = -1;  // the model's state unless given
   };
   std::deque<Upd> upd_;
   struct Ack {
@@ -793,7 +794,7 @@ void Bench::drive() {
     if (!release) jobs_waiting_.pop_front();
   }
 
-  // Configuration after the sweep, then the QP enters RTS
+  // Configuration after the sweep, then the QP goes through INIT and RTR to RTS
   d->host_qp_wr_valid = 0;
   if (cycle_ > epoch_ + 1100 && !cfg_queue_.empty() && cycle_ % 7 == 0) {
     Qp& qp = qps_[cfg_queue_.front()];
@@ -808,6 +809,8 @@ void Bench::drive() {
     put_bits(d->host_qp_wr_arg, 32 * vdl::ARG_BASIC, 32,
              qp.mtu_code | (qp.cls << 4) | (qp.cq << 8));
     put_bits(d->host_qp_wr_arg, 32 * vdl::ARG_PD, 32, qp.pd);
+    upd_.push_back({qp.qpn, false, vdl::QPS_INIT});
+    upd_.push_back({qp.qpn, false, vdl::QPS_RTR});
     update_ctx_queue(qp, false);
   }
 
@@ -909,7 +912,7 @@ void Bench::drive() {
     Qp* qp = find_qp(qps_, u.qpn);
     d->ctx_upd_valid = 1;
     d->ctx_upd_qpn = qp->qpn;
-    d->ctx_upd_state = qp->state;
+    d->ctx_upd_state = u.state >= 0 ? u.state : qp->state;
     d->ctx_upd_class = qp->cls;
     d->ctx_upd_window_open = psn_diff(qp->next_psn, qp->una) < vdl::WINDOW;
     d->ctx_upd_retx_pending = !qp->retx_marks.empty();

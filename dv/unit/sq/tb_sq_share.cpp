@@ -9,6 +9,7 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "Vdut.h"
@@ -17,7 +18,7 @@
 
 // Shared definitions the test needs, typed from the include files
 namespace vdl {
-const int QPS_RTS = 3;
+const int QPS_INIT = 1, QPS_RTR = 2, QPS_RTS = 3;
 const int MQ_SQ = 2, MQ_BASIC = 4;
 const int ARG_SQ_BASE_LO = 8, ARG_SQ_BASE_HI = 9, ARG_SQ_LOG = 10, ARG_BASIC = 14, ARG_PD = 15;
 const int OP_TX_NEW = 0;
@@ -145,7 +146,7 @@ class Bench {
   std::vector<Qp> qps_;
   std::map<uint64_t, uint32_t> wqe_length_;
   std::deque<int> cfg_queue_;
-  std::deque<int> upd_;
+  std::deque<std::pair<int, int>> upd_;  // QPN and state
   bool db_taken_ = false;
 
   struct CtxRsp {
@@ -280,7 +281,7 @@ void Bench::drive() {
   d->tmr_now_ts = (uint32_t)cycle_;
   s->tmr_now_ts = (uint32_t)cycle_;
 
-  // Configuration after the sweep
+  // Configuration after the sweep, then the QP goes through INIT and RTR to RTS
   d->host_qp_wr_valid = 0;
   if (cycle_ > 1100 && !cfg_queue_.empty() && cycle_ % 7 == 0) {
     Qp& qp = qps_[cfg_queue_.front()];
@@ -294,7 +295,9 @@ void Bench::drive() {
     put_bits(d->host_qp_wr_arg, 32 * vdl::ARG_SQ_LOG, 32, qp.log);
     put_bits(d->host_qp_wr_arg, 32 * vdl::ARG_BASIC, 32, qp.mtu_code | (qp.cls << 4));
     put_bits(d->host_qp_wr_arg, 32 * vdl::ARG_PD, 32, 7);
-    upd_.push_back(qp.qpn);
+    upd_.push_back({qp.qpn, vdl::QPS_INIT});
+    upd_.push_back({qp.qpn, vdl::QPS_RTR});
+    upd_.push_back({qp.qpn, vdl::QPS_RTS});
   }
 
   // Doorbells, one at a time, held until taken
@@ -318,17 +321,18 @@ void Bench::drive() {
     acks_.pop_front();
     Qp* qp = find(a.qpn);
     qp->una = psn_add(a.psn, 1);
-    upd_.push_back(qp->qpn);
+    upd_.push_back({qp->qpn, vdl::QPS_RTS});
   }
 
   // Context updates go to both units, one per cycle
   d->ctx_upd_valid = 0;
   if (!upd_.empty()) {
-    Qp* qp = find(upd_.front());
+    Qp* qp = find(upd_.front().first);
+    int state = upd_.front().second;
     upd_.pop_front();
     d->ctx_upd_valid = 1;
     d->ctx_upd_qpn = qp->qpn;
-    d->ctx_upd_state = vdl::QPS_RTS;
+    d->ctx_upd_state = state;
     d->ctx_upd_class = qp->cls;
     d->ctx_upd_window_open = psn_diff(qp->next_psn, qp->una) < vdl::WINDOW;
     d->ctx_upd_retx_pending = 0;
@@ -467,7 +471,7 @@ void Bench::sample() {
         r.msn = qp->msn - 1;
         acks_.push_back({cycle_ + cfg_.ack_delay, qp->qpn, qp->next_psn});
         qp->next_psn = psn_add(qp->next_psn, count);
-        upd_.push_back(qp->qpn);
+        upd_.push_back({qp->qpn, vdl::QPS_RTS});
       }
       ctx_rsp_.push_back(r);
     }
