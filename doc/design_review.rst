@@ -557,13 +557,13 @@ test marked *planned* is not in the suite yet.
        the cycles from its own write of RESET to the table write, because the
        command writes the context first. So that no failure of a new WQE is found
        in RESET and dropped, ``vdl_sq`` fetches and prepares nothing for a QP
-       moved to RESET until it enters INIT. A transfer error taken while the QP is
+       in RESET, from a core reset on as well. A transfer error taken while the QP is
        in RESET no longer turns its later CQEs to FLUSH. The context covers the
        reports of ``vdl_dma``, ``vdl_host`` and ``vdl_rxo`` only while the QP is
        in RESET.
      - ``vdl_sq`` unit cases ``stale_prep`` (the table write at 13 delays around
        the failure, with the context taking reports or holding them),
-       ``stale_sink``, ``stale_job``, ``reset_post`` and ``reset_ring_late_error``,
-       and ``vdl_ctx`` unit case
+       ``stale_sink``, ``stale_job``, ``reset_post``, ``reset_first_post`` and
+       ``reset_ring_late_error``, and ``vdl_ctx`` unit case
        ``reset_error_reports``, all of which failed before the fix. Checker
        ``vdl_sq_stale_sva``. No top-level test yet

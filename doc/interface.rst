@@ -622,8 +622,8 @@ Queue pair state machine
    * - RESET (0)
      - INIT, RESET
      - All protocol state is clear in RESET. Doorbells are accepted, and WQEs
-       posted after a move to RESET are fetched once the QP is in INIT. Frames
-       for the QP are dropped (QP_STATE) without an ACK or NAK.
+       posted in RESET are fetched once the QP is in INIT. Frames for the QP
+       are dropped (QP_STATE) without an ACK or NAK.
    * - INIT (1)
      - RTR, RESET
      - Doorbells are accepted and WQEs fetched, nothing is sent. Frames for the

@@ -100,8 +100,7 @@ are listed in ``vdl_ctx.vh``. A request on an error port becomes an MT_ERROR op
 with the port's cause. The port of ``vdl_sq`` can also carry a NAK syndrome and
 PSN, which the op records for the responder (see READ responses). An MT_ERROR op
 for a QP in RESET changes nothing. ``vdl_sq`` fetches and prepares nothing for a QP
-that was moved to RESET until it enters INIT, so such a report can only belong to
-the connection the QP has left.
+in RESET, so such a report can only belong to the connection the QP has left.
 
 The ACK, NAK and READ-response ops keep the highest cumulative PSN in the entry
 as an offset above UNA, 8 bits rather than a 24-bit PSN. The op raises it, moves
@@ -638,14 +637,15 @@ finds the QP in RESET, because the command writes the context first, and the
 context drops every report for a QP in RESET (``vdl_sq`` unit case
 ``stale_prep``). The table write also clears a waiting sink failure of the QP.
 
-The context's update that shows a QP in RESET sets the QP's bit in ``reset_vec``
-of ``vdl_sq``, and any later update clears it. While the bit is set, a pass of the
-state loop fetches and prepares nothing for the QP, and the update that clears the
-bit kicks the QP, so WQEs posted in RESET are fetched once the QP is in INIT. A
-failure found in RESET would be dropped by the context and leave the WQE failed
-with the QP never in ERROR (``vdl_sq`` unit case ``reset_post``). The bits start
-clear at a core reset, so a QP whose SQ group is written before its first move to
-INIT does fetch in RESET.
+``vdl_sq`` keeps one bit per QP in ``reset_vec``, set while the context shows
+the QP in RESET. Every QP is in RESET after a core reset, so every bit starts set.
+The context's update that shows a QP in RESET sets its bit, and any other update
+clears it. While the bit is set, a pass of the state loop fetches and prepares
+nothing for the QP, and the update that clears the bit kicks the QP, so WQEs
+posted in RESET are fetched once the QP is in INIT. A failure found in RESET would
+be dropped by the context and leave the WQE failed with the QP never in ERROR.
+Unit case ``reset_post`` covers a QP moved back to RESET, and ``reset_first_post``
+a QP whose SQ group is written and rung in RESET after a core reset.
 
 Transmit scheduler
 ------------------

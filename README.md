@@ -230,10 +230,6 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 - Any WRITE_REGION makes every prepared packet stale, whatever its region, so each is
   translated once more. READ responses are withdrawn and prepared again as well, so a
   responder QP held in RTR does not hold the command back.
-- After a core reset, a QP whose SQ group is written while it is still in RESET fetches and
-  translates the WQEs posted before its move to INIT. The context drops a protection failure
-  found then, so that WQE never leaves and the QP never moves to ERROR. A QP whose SQ group
-  comes with its move to INIT, or that was moved to RESET before, fetches nothing in RESET.
 - A second copy of a READ response that arrives while its READ is open and its PSN is not below
   UNA is placed again with the same bytes (`read_late_copy_open`, case D1).
 - A retransmission dropped because an ACK covered it has already stamped its bitmap round and
