@@ -98,7 +98,9 @@ one QP take effect in grant order, so a client may issue back-to-back ops on one
 and see each result reflect the one before. Each op's operand and result fields
 are listed in ``vdl_ctx.vh``. A request on an error port becomes an MT_ERROR op
 with the port's cause. The port of ``vdl_sq`` can also carry a NAK syndrome and
-PSN, which the op records for the responder (see READ responses).
+PSN, which the op records for the responder (see READ responses). An MT_ERROR op
+for a QP in RESET changes nothing. ``vdl_sq`` fetches and prepares nothing for a QP
+in RESET, so such a report can only belong to the connection the QP has left.
 
 The ACK, NAK and READ-response ops keep the highest cumulative PSN in the entry
 as an offset above UNA, 8 bits rather than a 24-bit PSN. The op raises it, moves
@@ -618,14 +620,32 @@ the ring size, and the fetch table keeps the ring base, because only the SQ grou
 writes it. The pass sets the stale marks and clears the prepared bits as above,
 and the same write resets the QP's message table in ``vdl_sq_cmpl``, its
 retransmission cursor and its READ fence. Between the context's move to RESET and
-the table write the loop may still fetch and prepare WQEs of the old ring, for
-example for a doorbell that was written just before the command. All of that is
-stale once the table write arrives. Take a QP in INIT with three WRITEs posted and
-the read of their WQEs held by the host. It is moved to RESET, set up again with
+the table write, fetches and translations of the old ring that were asked for
+before the context's update reached ``vdl_sq`` may still return. All of that is
+stale once the table write arrives. Take a QP in INIT with three WRITEs posted
+and the read of their WQEs held by the host. It is moved to RESET, set up again with
 new PSNs and no SQ group, and posts two WRITEs at indices 0 and 1 of the same
 ring. Only those two are read, sent and completed, as WQEs 0 and 1, and the held
 read is dropped when it returns (``vdl_sq`` unit cases ``reset_ring`` and
 ``reset_ring_error``, the second one after an error and a drain).
+
+A failure already in the error queue of ``vdl_sq_prep`` is marked in the same way,
+by the QP table write of a move to RESET and by the set-up pass two cycles later,
+and is dropped when it reaches the head, so no failure of the old ring reaches the
+context once the command has completed. One that leaves before the table write
+finds the QP in RESET, because the command writes the context first, and the
+context drops every report for a QP in RESET (``vdl_sq`` unit case
+``stale_prep``). The table write also clears a waiting sink failure of the QP.
+
+``vdl_sq`` keeps one bit per QP in ``reset_vec``, set while the context shows
+the QP in RESET. Every QP is in RESET after a core reset, so every bit starts set.
+The context's update that shows a QP in RESET sets its bit, and any other update
+clears it. While the bit is set, a pass of the state loop fetches and prepares
+nothing for the QP, and the update that clears the bit kicks the QP, so WQEs
+posted in RESET are fetched once the QP is in INIT. A failure found in RESET would
+be dropped by the context and leave the WQE failed with the QP never in ERROR.
+Unit case ``reset_post`` covers a QP moved back to RESET, and ``reset_first_post``
+a QP whose SQ group is written and rung in RESET after a core reset.
 
 Transmit scheduler
 ------------------
@@ -940,13 +960,11 @@ its note is unmarked, and it is answered.
 A failed source check is reported only for a job of the connection that is
 current, because a job that arrives against a marked note never reaches
 translation and a reset clears the reports of its QP that are still waiting. A
-report already offered to the context when the reset update arrives is not taken
-back, since the error port holds a request until it is taken, and the context can
-also have taken one while the reset op was in its pipeline. Both then run their
-MT_ERROR op after the reset. Such an op carries the remote access syndrome, and the
-context drops it unless the QP is in RTR, RTS or ERROR, so it finds the QP in RESET
-or INIT and changes nothing. Only a report that waits at the port while software
-takes the QP through RESET, INIT and RTR again would reach the new connection.
+report already offered to the context when the reset update arrives is withdrawn,
+so the error port of ``vdl_sq`` may drop a request of a QP that is reset
+(``vdl_sq`` unit case ``stale_job``). The context can still have taken one while
+the reset op was in its pipeline. Its MT_ERROR op then runs after the reset and
+finds the QP in RESET, where the context drops every report.
 
 A region rewrite flips the epoch of ``vdl_mpt``, and the transmit side counts every
 READ-response row offered before the flip as old until it is sent or retracted.
