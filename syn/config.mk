@@ -56,6 +56,13 @@ ifneq ($(filter $(VDL_PORT_REFERENCE_BLOCKS),$(DESIGN_NAME)),)
   export VDL_PORT_REFERENCE = 1
 endif
 
+# The reorder buffer of vdl_dma takes its write data one gate from a flop, and against the
+# macro's 50 ps hold time such paths ended 0.6 ps short at BC after routing. Hold repair
+# therefore aims 20 ps past zero there.
+ifeq ($(DESIGN_NAME),vdl_dma)
+  export HOLD_SLACK_MARGIN = 20
+endif
+
 # Floorplan and placement
 export CORE_UTILIZATION ?= 40
 
