@@ -33,6 +33,13 @@ class RtlEndpointBase : public Endpoint {
   virtual void slow_reads(uint64_t low, uint64_t high, uint64_t extra) = 0;
   // Extra write response latency for bursts that touch [low, high); later responses wait behind it
   virtual void slow_writes(uint64_t low, uint64_t high, uint64_t extra) = 0;
+  // The next read burst (or write burst) that touches [low, high) after this call is held at the
+  // host until answer() gives its response: 0 OKAY, 2 SLVERR or 3 DECERR on every beat of a read.
+  // A held write response also holds every later one, as AWID 0 keeps them in order.
+  virtual int hold_next(uint64_t low, uint64_t high, bool read) = 0;
+  virtual bool caught(int hold) const = 0;
+  virtual uint64_t caught_address(int hold) const = 0;
+  virtual void answer(int hold, uint8_t response) = 0;
   virtual uint32_t reg_read_first_cycle(uint32_t address) = 0;
   // TAP pins, applied at the next evaluation of the core clock
   virtual void set_tap(bool tck, bool tms, bool tdi) = 0;

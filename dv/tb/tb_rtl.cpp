@@ -212,6 +212,16 @@ class AxiMemory {
   };
   std::vector<SlowRange> slow;
   std::vector<SlowRange> slow_writes;  // extra B latency
+  struct Hold {
+    uint64_t low, high;
+    bool read;
+    bool caught = false;
+    bool answered = false;
+    uint64_t address = 0;
+    uint64_t answered_at = 0;
+    uint8_t response = 0;
+  };
+  std::vector<Hold> holds;
   uint64_t reads = 0, writes = 0, read_errors = 0, write_errors = 0;
   size_t peak_bursts = 0, peak_ids = 0;  // read bursts and ARIDs open at once, AR handshake to RLAST
   uint64_t peak_at = 0;
@@ -226,6 +236,17 @@ class AxiMemory {
     current_read_ = -1;
     r_valid_ = b_valid_ = false;
     ar_hold_ = aw_hold_ = w_hold_ = false;
+  }
+
+  void answer(size_t index, uint8_t response) {
+    Hold& h = holds.at(index);
+    if (h.answered) return;
+    h.answered = true;
+    h.answered_at = now_;
+    h.response = response;
+    for (Read& r : reads_)
+      if (r.hold == int(index)) r.ready_at = now_;
+    retime_responses();
   }
 
   void drive(Ports& p, uint64_t cycle, bool in_reset) {
@@ -248,7 +269,7 @@ class AxiMemory {
         memory_.read(beat, bytes, 64);
         set_beat(*p.rdata, bytes);
         *p.rid = r.id;
-        *p.rresp = hits(beat, beat + 64, true) ? 2 : 0;
+        *p.rresp = r.hold >= 0 ? holds[size_t(r.hold)].response : hits(beat, beat + 64, true) ? 2 : 0;
         *p.rlast = r.next + 1 == r.beats;
         r_valid_ = true;
         if (*p.rresp) {
@@ -261,7 +282,7 @@ class AxiMemory {
 
     if (!b_valid_ && !b_.empty() && b_.front().ready_at <= cycle && !rng_.chance(config_.stall)) {
       *p.bid = b_.front().id;
-      *p.bresp = b_.front().resp;
+      *p.bresp = b_.front().hold >= 0 ? holds[size_t(b_.front().hold)].response : b_.front().resp;
       b_valid_ = true;
     }
     *p.bvalid = b_valid_;
@@ -289,6 +310,7 @@ class AxiMemory {
   }
 
   void commit(uint64_t cycle) {
+    now_ = cycle;
     if (ar_fire_) accept_read(cycle);
     if (r_fire_) {
       Read& r = reads_[size_t(current_read_)];
@@ -304,6 +326,10 @@ class AxiMemory {
     if (w_fire_) w_.push_back(w_now_);
     if (b_fire_) {
       const Response& done = b_.front();
+      if (done.hold >= 0 && holds[size_t(done.hold)].response) {
+        write_errors++;
+        cover("axi_bresp_error");
+      }
       if (board_.write_response_hook)
         board_.write_response_hook(side_, done.address, done.length, done.requested_at, cycle);
       open_.erase(b_.front().serial);
@@ -328,6 +354,7 @@ class AxiMemory {
     int beats;
     int next;
     uint64_t ready_at;
+    int hold;
   };
   struct Write {
     uint8_t id;
@@ -353,7 +380,35 @@ class AxiMemory {
     uint64_t address;
     uint64_t length;
     uint64_t requested_at;
+    uint64_t own_ready;  // before waiting behind earlier responses
+    int hold;
   };
+
+  // The first armed hold of the direction that the burst touches takes it
+  int catch_burst(uint64_t low, uint64_t high, bool read) {
+    for (size_t i = 0; i < holds.size(); i++) {
+      Hold& h = holds[i];
+      if (h.caught || h.read != read || !(low < h.high && h.low < high)) continue;
+      h.caught = true;
+      h.address = low;
+      return int(i);
+    }
+    return -1;
+  }
+
+  // A held response and every one behind it wait until it is answered
+  void retime_responses() {
+    uint64_t previous = 0;
+    for (Response& r : b_) {
+      uint64_t ready = r.own_ready;
+      if (r.hold >= 0) {
+        const Hold& h = holds[size_t(r.hold)];
+        ready = h.answered ? std::max(ready, h.answered_at) : UINT64_MAX;
+      }
+      r.ready_at = std::max(ready, previous);
+      previous = r.ready_at;
+    }
+  }
 
   bool hits(uint64_t low, uint64_t high, bool read) const {
     for (const ErrorRange& e : errors)
@@ -386,7 +441,9 @@ class AxiMemory {
     uint64_t latency = rng_.range(config_.read_latency_min, std::max(config_.read_latency_min, config_.read_latency_max));
     for (const SlowRange& r : slow)
       if (ar_.address < r.high && r.low < ar_.address + 64ull * uint64_t(ar_.beats)) latency += r.extra;
-    reads_.push_back({ar_.id, ar_.address, std::min(ar_.beats, 64), 0, cycle + latency});
+    int hold = catch_burst(ar_.address, ar_.address + 64ull * uint64_t(ar_.beats), true);
+    uint64_t ready_at = hold >= 0 ? UINT64_MAX : cycle + latency;
+    reads_.push_back({ar_.id, ar_.address, std::min(ar_.beats, 64), 0, ready_at, hold});
     uint64_t ids = 0;
     for (const Read& r : reads_) ids |= 1ull << r.id;
     peak_bursts = std::max(peak_bursts, reads_.size());
@@ -474,13 +531,16 @@ class AxiMemory {
         uint64_t end = (w.address & ~63ull) + 64ull * uint64_t(w.beats);
         for (const SlowRange& r : slow_writes)
           if (w.address < r.high && r.low < end) latency += r.extra;
-        uint64_t ready = cycle + latency;
+        uint64_t own = cycle + latency;
+        int hold = catch_burst(w.address, end, false);
+        uint64_t ready = hold >= 0 ? UINT64_MAX : own;
         if (!b_.empty()) ready = std::max(ready, b_.back().ready_at);
         if (w.error) {
           write_errors++;
           cover("axi_bresp_error");
         }
-        b_.push_back({w.id, uint8_t(w.error ? 2 : 0), ready, w.serial, w.address, end - w.address, w.requested_at});
+        b_.push_back({w.id, uint8_t(w.error ? 2 : 0), ready, w.serial, w.address, end - w.address, w.requested_at,
+                      own, hold});
         aw_.pop_front();
       }
     }
@@ -546,6 +606,7 @@ class AxiMemory {
   std::set<uint64_t> open_;  // placement writes without a response
   std::map<uint64_t, std::pair<uint64_t, uint64_t>> extent_;  // bytes written by each placement write
   uint64_t serial_ = 0;
+  uint64_t now_ = 0;
   bool ar_fire_ = false, aw_fire_ = false, w_fire_ = false, r_fire_ = false, b_fire_ = false;
   Address ar_{}, aw_now_{};
   Beat w_now_{};
@@ -608,6 +669,13 @@ class RtlEndpoint : public RtlEndpointBase, public PostedWrites {
   void slow_writes(uint64_t low, uint64_t high, uint64_t extra) override {
     axi_.slow_writes.push_back({low, high, extra});
   }
+  int hold_next(uint64_t low, uint64_t high, bool read) override {
+    axi_.holds.push_back({low, high, read});
+    return int(axi_.holds.size()) - 1;
+  }
+  bool caught(int hold) const override { return axi_.holds.at(size_t(hold)).caught; }
+  uint64_t caught_address(int hold) const override { return axi_.holds.at(size_t(hold)).address; }
+  void answer(int hold, uint8_t response) override { axi_.answer(size_t(hold), response); }
 
   void set_tap(bool tck, bool tms, bool tdi) override {
     *p_.tck = tck;
