@@ -338,10 +338,13 @@ bool reset_qp(Bench& b, uint32_t qpn, Holds& holds, uint8_t response, uint64_t* 
   return true;
 }
 
-// a's QP from RESET to RTS with new rings, each command watched as above
+// a's QP from RESET to RTS, each command watched as above. With same_rings it keeps its ring
+// addresses, so that a late answer to an old ring read meets the new connection's ring lines.
 bool setup_watched(Bench& b, vdl::QpConfig& c, Holds& holds, uint8_t response) {
-  c.sq_base = fresh_pages(64ull << c.sq_log);
-  c.rq_base = fresh_pages(32ull << c.rq_log);
+  if (!b.opt.num("same_rings", 0)) {
+    c.sq_base = fresh_pages(64ull << c.sq_log);
+    c.rq_base = fresh_pages(32ull << c.rq_log);
+  }
   if (!watched_modify(b, init_words(c), VDL_QPS_INIT, holds, response, "of a's QP from RESET to INIT")) return false;
   for (uint32_t state : {VDL_QPS_RTR, VDL_QPS_RTS}) {
     std::map<int, uint32_t> args = {
@@ -355,7 +358,7 @@ bool setup_watched(Bench& b, vdl::QpConfig& c, Holds& holds, uint8_t response) {
   return true;
 }
 
-// Both ends set up again to RTS with new rings and PSNs. a's QP must be in RESET.
+// Both ends set up again to RTS with new PSNs. a's QP must be in RESET.
 bool reconnect(Bench& b, Lane& lane, Holds& holds, uint8_t response) {
   if (!retire(b, 1, lane.qp[1].qpn)) return false;
   b.board.reopen(0, lane.qp[0].qpn);
@@ -363,7 +366,7 @@ bool reconnect(Bench& b, Lane& lane, Holds& holds, uint8_t response) {
   lane.qp[1].send_psn = (lane.qp[1].send_psn ^ kFar) & vdl::kPsnMask;
   lane.qp[0].recv_psn = lane.qp[1].send_psn;
   lane.qp[1].recv_psn = lane.qp[0].send_psn;
-  for (int s = 0; s < 2; s++) lane.qp[s].sq_base = lane.qp[s].rq_base = 0;
+  lane.qp[1].sq_base = lane.qp[1].rq_base = 0;
   if (b.host[1]->setup_qp(lane.qp[1]) != VDL_CST_OK) return false;
   return setup_watched(b, lane.qp[0], holds, response);
 }
