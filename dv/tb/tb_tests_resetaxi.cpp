@@ -101,6 +101,44 @@ void expect_unchanged(Bench& b, int side, const Buffer& region) {
     b.board.expect_bytes(side, s.phys, b.endpoint[side]->memory().read(s.phys, s.length));
 }
 
+// A placement write into a buffer of a's old connection must have been requested (its AW
+// handshake) before the move to RESET completed, and one requested earlier may still land later.
+// The RTL port reports when each write was requested. The model, which has no such port, writes at
+// once, so there its old buffers must simply stay as they are.
+struct OldBuffers {
+  struct Range {
+    uint64_t low, high, reset_at;
+  };
+  std::vector<Range> ranges;
+  int late = 0;
+};
+
+void watch_old_writes(Bench& b, OldBuffers& old) {
+  b.board.requested_write_hook = [&old](int side, uint64_t address, uint64_t length, uint64_t requested_at) {
+    if (side != 0) return;
+    for (const OldBuffers::Range& r : old.ranges) {
+      if (!(address < r.high && r.low < address + length) || requested_at <= r.reset_at) continue;
+      if (old.late++ < 3)
+        VDL_ERROR("a wrote %llu bytes at %#llx of the old connection's buffer, requested %llu cycles after "
+                  "MODIFY_QP to RESET completed",
+                  (unsigned long long)length, (unsigned long long)address,
+                  (unsigned long long)(requested_at - r.reset_at));
+      return;
+    }
+  };
+}
+
+void close_old_buffers(Bench& b, OldBuffers& old, const std::vector<Buffer>& buffers) {
+  for (const Buffer& r : buffers) {
+    if (!b.rtl(0)) {
+      expect_unchanged(b, 0, r);
+      continue;
+    }
+    for (const vdl::Segment& s : r.translate(r.va, r.length))
+      old.ranges.push_back({s.phys, s.phys + s.length, b.world->cycle});
+  }
+}
+
 // Destination bytes must equal the source bytes as they are now
 void expect_copy(Bench& b, int to, const Buffer& dst, uint64_t dst_va, int from, const Buffer& src, uint64_t src_va,
                  uint32_t length) {
@@ -174,7 +212,7 @@ std::map<int, uint32_t> init_words(const vdl::QpConfig& c) {
 
 // A QP pair on new QPNs with the bench pair's settings. b's QP goes to RTS and a's to state, where
 // INIT takes a command of its own because the driver's setup goes on to RTR.
-bool open_pair(Bench& b, Lane& lane, uint32_t qpn_a, uint32_t qpn_b, uint32_t state) {
+bool open_pair(Bench& b, Lane& lane, uint32_t qpn_a, uint32_t qpn_b, uint32_t state, uint32_t psn_flip = 0) {
   uint32_t qpns[2] = {qpn_a, qpn_b};
   for (int s = 0; s < 2; s++) {
     vdl::QpConfig c = b.qp[s];
@@ -182,6 +220,8 @@ bool open_pair(Bench& b, Lane& lane, uint32_t qpn_a, uint32_t qpn_b, uint32_t st
     c.remote_qpn = qpns[1 - s];
     c.src_port = uint16_t(0xC000 + qpns[s]);
     c.sq_base = c.rq_base = 0;
+    c.send_psn = (c.send_psn ^ psn_flip) & vdl::kPsnMask;
+    c.recv_psn = (c.recv_psn ^ psn_flip) & vdl::kPsnMask;
     lane.qp[s] = c;
   }
   if (b.host[1]->setup_qp(lane.qp[1]) != VDL_CST_OK) return false;
@@ -295,11 +335,9 @@ struct Holds {
 
 // A MODIFY_QP of a's QP. One still BUSY after limit cycles while transfers are held is an error, and
 // they are then answered so that the run can go on.
-bool watched_modify(Bench& b, const std::map<int, uint32_t>& args, uint32_t state, Holds& holds, uint8_t response,
-                    const char* what, uint64_t* took = nullptr) {
+bool watched_issue(Bench& b, uint32_t state, Holds& holds, uint8_t response, const char* what, uint64_t* took) {
   uint64_t limit = uint64_t(b.opt.num("command_limit", 20000));
   Endpoint& port = *b.endpoint[0];
-  b.host[0]->stage(args);
   uint64_t start = b.world->cycle;
   port.reg_write(VDL_REG_CMD, VDL_CMD_MODIFY_QP);
   bool released = false;
@@ -330,10 +368,18 @@ bool watched_modify(Bench& b, const std::map<int, uint32_t>& args, uint32_t stat
   return true;
 }
 
+bool watched_modify(Bench& b, const std::map<int, uint32_t>& args, uint32_t state, Holds& holds, uint8_t response,
+                    const char* what, uint64_t* took = nullptr) {
+  b.host[0]->stage(args);
+  return watched_issue(b, state, holds, response, what, took);
+}
+
+std::map<int, uint32_t> reset_words(uint32_t qpn) {
+  return {{VDL_MQ_ARG_QPN, qpn}, {VDL_MQ_ARG_MASK, VDL_MQ_STATE}, {VDL_MQ_ARG_STATE, VDL_QPS_RESET}};
+}
+
 bool reset_qp(Bench& b, uint32_t qpn, Holds& holds, uint8_t response, uint64_t* took) {
-  std::map<int, uint32_t> args = {
-      {VDL_MQ_ARG_QPN, qpn}, {VDL_MQ_ARG_MASK, VDL_MQ_STATE}, {VDL_MQ_ARG_STATE, VDL_QPS_RESET}};
-  if (!watched_modify(b, args, VDL_QPS_RESET, holds, response, "of a's QP to RESET", took)) return false;
+  if (!watched_modify(b, reset_words(qpn), VDL_QPS_RESET, holds, response, "of a's QP to RESET", took)) return false;
   b.host[0]->forget_rings(qpn);
   return true;
 }
@@ -389,6 +435,8 @@ void check_no_report(Bench& b, const Reports& before, const char* when) {
   Reports now = read_reports(b);
   if (now.irq & VDL_IRQ_QP_ERROR)
     VDL_ERROR("IRQ_STATUS %#x %s: QP_ERROR is set, while no QP entered ERROR", now.irq, when);
+  if (now.irq & VDL_IRQ_AXI_ERROR)
+    VDL_ERROR("IRQ_STATUS %#x %s: AXI_ERROR is set by an error of a connection the QP has left", now.irq, when);
   if (now.err_qp != before.err_qp)
     VDL_ERROR("ERR_QP %#x %s, was %#x: no QP entered ERROR", now.err_qp, when, before.err_qp);
 }
@@ -419,13 +467,16 @@ NewWork prepare_new_work(Bench& b) {
   return n;
 }
 
-void post_new_work(Bench& b, const Lane& lane, const NewWork& n) {
+// Without expect_data the work may fail and nothing of it is checked in memory
+void post_new_work(Bench& b, const Lane& lane, const NewWork& n, bool expect_data) {
   const Buffer& a_src = n.a_src.region;
   post_receive(b, lane, 1, n.b_recv, n.send_length + 256, n.send_length);
   post_one(b, lane, 0, wqe(VDL_WOP_WRITE, n.write_length, a_src, a_src.va, &n.b_dst, n.b_dst.va));
   post_one(b, lane, 0, wqe(VDL_WOP_SEND, n.send_length, a_src, a_src.va + n.write_length));
-  expect_copy(b, 1, n.b_dst, n.b_dst.va, 0, a_src, a_src.va, n.write_length);
-  expect_copy(b, 1, n.b_recv, n.b_recv.va, 0, a_src, a_src.va + n.write_length, n.send_length);
+  if (expect_data) {
+    expect_copy(b, 1, n.b_dst, n.b_dst.va, 0, a_src, a_src.va, n.write_length);
+    expect_copy(b, 1, n.b_recv, n.b_recv.va, 0, a_src, a_src.va + n.write_length, n.send_length);
+  }
 
   const Buffer& a_dst = n.a_dst.region;
   const Buffer& a_recv = n.a_recv.region;
@@ -434,104 +485,36 @@ void post_new_work(Bench& b, const Lane& lane, const NewWork& n) {
   post_one(b, lane, 1, wqe(VDL_WOP_WRITE, n.write_length, n.b_src, n.b_src.va, &a_dst, a_dst.va));
   post_one(b, lane, 1, wqe(VDL_WOP_SEND, n.send_length, n.b_src, n.b_src.va + n.write_length));
   post_one(b, lane, 1, wqe(VDL_WOP_READ, n.read_length, n.b_sink, n.b_sink.va, &a_read, a_read.va));
+  if (!expect_data) return;
   expect_copy(b, 0, a_dst, a_dst.va, 1, n.b_src, n.b_src.va, n.write_length);
   expect_copy(b, 0, a_recv, a_recv.va, 1, n.b_src, n.b_src.va + n.write_length, n.send_length);
   expect_copy(b, 1, n.b_sink, n.b_sink.va, 0, a_read, a_read.va, n.read_length);
 }
 
-bool test_reset_axierr(Bench& b) {
-  if (!b.bring_up() || !b.connect(20, 120)) return false;
-  RtlEndpointBase* port = b.rtl(0);
-  std::string kind = b.opt.str("kind", "sq");
-  std::string run = b.opt.str("run", "late");
-  std::string from = b.opt.str("from", "rtr");
-  std::string op = b.opt.str("op", "write");
-  uint8_t response = uint8_t(b.opt.num("resp", 2));
-  uint64_t catch_limit = uint64_t(b.opt.num("catch_limit", 20000));
-  uint64_t wait = uint64_t(b.opt.num("wait", 1500));
-  uint64_t answer_after = uint64_t(b.opt.num("answer_after", 200));
-  uint64_t quiet = uint64_t(b.opt.num("quiet", 4000));
-  uint32_t length = uint32_t(b.opt.num("length", 2000));
-  const char* kinds[] = {"sq", "pgl_send", "rwqe", "pgl_recv", "rdresp", "place"};
-  if (std::find(std::begin(kinds), std::end(kinds), kind) == std::end(kinds)) {
-    VDL_ERROR("--kind is sq, pgl_send, rwqe, pgl_recv, rdresp or place, not %s", kind.c_str());
-    return false;
+// The new connection's own transfer of the same kind, which an error must still fail
+void hold_new_transfer(Holds& holds, const std::string& kind, const std::string& op, const vdl::QpConfig& c,
+                       const NewWork& n) {
+  if (kind == "sq") {
+    holds.add(c.sq_base, c.sq_base + (64ull << c.sq_log), true, "new SQ ring read");
+  } else if (kind == "pgl_send") {
+    holds.add(n.a_src.list, n.a_src.list + n.a_src.list_bytes, true, "new source page-list read");
+  } else if (kind == "rwqe") {
+    holds.add(c.rq_base, c.rq_base + (32ull << c.rq_log), true, "new receive WQE read");
+  } else if (kind == "pgl_recv") {
+    holds.add(n.a_recv.list, n.a_recv.list + n.a_recv.list_bytes, true, "new receive buffer page-list read");
+  } else if (kind == "rdresp") {
+    holds.add(n.a_read.pages_low, n.a_read.pages_high, true, "new READ response payload read");
+  } else if (op == "send") {
+    holds.add(n.a_recv.pages_low, n.a_recv.pages_high, false, "new SEND placement write");
+  } else {
+    holds.add(n.a_dst.pages_low, n.a_dst.pages_high, false, "new WRITE placement write");
   }
-  if (run != "late" && run != "setup" && run != "control") {
-    VDL_ERROR("--run is late, setup or control, not %s", run.c_str());
-    return false;
-  }
-  if (response != 2 && response != 3) {
-    VDL_ERROR("--resp is 2 (SLVERR) or 3 (DECERR), not %u", response);
-    return false;
-  }
-  bool control = run == "control";
-  bool send_side = kind == "sq" || kind == "pgl_send";
-  uint32_t state = from == "init" ? VDL_QPS_INIT : from == "rts" ? VDL_QPS_RTS : VDL_QPS_RTR;
-  if (!send_side && state == VDL_QPS_INIT) {
-    VDL_ERROR("--kind=%s receives a request of b, so a's QP starts in RTR or RTS", kind.c_str());
-    return false;
-  }
-  if (!control && state == VDL_QPS_RTS) {
-    VDL_ERROR("--from=rts is for a control only, because RTS cannot move to RESET");
-    return false;
-  }
-  // The specification grants READ responses in RTS only, and does not say whether a send WQE is
-  // translated before RTS, so these two may have nothing in flight at the move
-  bool required = !(kind == "pgl_send" && state != VDL_QPS_RTS) && !(kind == "rdresp" && state != VDL_QPS_RTS);
-  if (control && !port) {
-    VDL_ERROR("the reference model answers no host transfer of kind %s with an AXI error, so the control cannot "
-              "run on it",
-              kind.c_str());
-    return false;
-  }
+}
 
-  Lane lane;
-  if (!open_pair(b, lane, 5, 9, state)) return false;
-  uint32_t qpn = lane.qp[0].qpn, peer = lane.qp[1].qpn;
-  b.board.allow_error(1, peer);
-  if (control) b.board.allow_error(0, qpn);
-  b.drops_expected |= 1u << vdl::kDropQpState;
-  // A response whose payload read failed may leave with a bad trailer, which the model drops
-  if (kind == "rdresp" && control) {
-    b.inverted_at_least = true;
-    b.drops_expected |= 1u << vdl::kDropCrc;
-  }
-
-  // Start clean: IRQ_STATUS is write-one-to-clear
-  b.endpoint[0]->reg_write(VDL_REG_IRQ_STATUS, 0xFFFFFFFFu);
-  Reports before = read_reports(b);
-
-  // Data frames of a's QP after the reset must be the new connection's, by PSN
-  bool armed = false, renewed = false;
-  uint64_t armed_at = 0;
-  int stale = 0;
-  b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
-    if (side != 0 || k.qpn != peer || vdl::is_ack_or_nak(k.opcode) || !armed) return;
-    bool fits = vdl::is_read_response(k.opcode) ? psn_diff(k.psn, lane.qp[1].send_psn) < 64
-                                                : psn_diff(k.psn, lane.qp[0].send_psn) < 64;
-    if (renewed && fits) return;
-    if (stale++ < 5)
-      VDL_ERROR("a sent %s of the old connection %llu cycles after MODIFY_QP to RESET completed",
-                k.describe().c_str(), (unsigned long long)(cycle - armed_at));
-  };
-  // After the reset only OK CQEs of the new connection's own WQEs may come
-  int old_cqes = 0;
-  b.board.cqe_hook = [&](int side, int, const Cqe& e) {
-    if (side != 0 || e.qpn != qpn || !armed) return;
-    if (renewed && e.status == VDL_ST_OK) return;
-    if (old_cqes++ < 3)
-      VDL_ERROR("a's QP %u wrote CQE opcode %u status %u index %u %llu cycles after MODIFY_QP to RESET completed%s",
-                qpn, e.opcode, e.status, e.wqe_index, (unsigned long long)(b.world->cycle - armed_at),
-                renewed ? ", on the new connection" : "");
-  };
-
-  // The old work and its held transfer
-  NewWork fresh;
-  if (!control) fresh = prepare_new_work(b);
-  Holds holds;
-  holds.port = port;
-  std::vector<Buffer> old_a, old_b;
+// The old connection's work of one kind, with its transfer held at a's host. A send-side kind ends
+// with a's doorbell, the others with b's request posted.
+void start_old_work(Bench& b, const Lane& lane, const std::string& kind, const std::string& op, bool control,
+                    uint32_t length, Holds& holds, std::vector<Buffer>& old_a, std::vector<Buffer>& old_b) {
   if (kind == "sq" || kind == "pgl_send") {
     Buffer dst = sink_region(b, 1, length + 256, VDL_RIGHT_REMOTE_WRITE | VDL_RIGHT_LOCAL_WRITE);
     old_b.push_back(dst);
@@ -583,6 +566,225 @@ bool test_reset_axierr(Bench& b) {
     }
   }
 
+}
+
+// The move to RESET swept over its delay from a's doorbell (send-side kinds) or from the arrival of
+// b's request at a (the others), with the transfer held and answered with an error as soon as the
+// command has completed. Each step must leave a's QP in RESET with cause OK and no report. The QP
+// is then set up once more and carries the new connection's traffic.
+bool sweep_reset_axierr(Bench& b, const std::string& kind, const std::string& op, uint32_t state, uint8_t response) {
+  RtlEndpointBase* port = b.rtl(0);
+  uint64_t first = uint64_t(b.opt.num("first", 0));
+  uint64_t step = uint64_t(b.opt.num("step", 3));
+  int steps = int(b.opt.num("steps", 12));
+  uint64_t quiet = uint64_t(b.opt.num("quiet", 500));
+  int64_t latency_low = b.opt.num("lat_min", 20), latency_high = b.opt.num("lat_max", 200);
+  uint32_t length = uint32_t(b.opt.num("length", 1200));
+  uint64_t catch_limit = uint64_t(b.opt.num("catch_limit", 20000));
+  bool send_side = kind == "sq" || kind == "pgl_send";
+  const uint32_t qpn = 5, peer = 9;
+  b.drops_expected |= 1u << vdl::kDropQpState;
+  b.endpoint[0]->reg_write(VDL_REG_IRQ_STATUS, 0xFFFFFFFFu);
+  Reports before = read_reports(b);
+  NewWork fresh = prepare_new_work(b);
+
+  // No CQE of a's QP between a move to RESET and the next setup, and only OK ones after the last
+  bool renewed = false, moved = false;
+  int bad_cqes = 0;
+  b.board.cqe_hook = [&](int side, int, const Cqe& e) {
+    if (side != 0 || e.qpn != qpn || !moved || (renewed && e.status == VDL_ST_OK)) return;
+    if (bad_cqes++ < 3)
+      VDL_ERROR("a's QP %u wrote CQE opcode %u status %u index %u during the sweep", qpn, e.opcode, e.status,
+                e.wqe_index);
+  };
+  int arrived = 0;
+  b.board.rx_hook = [&](int side, const vdl::Packet& k, uint64_t) {
+    if (side == 0 && k.qpn == qpn && vdl::is_request(k.opcode)) arrived++;
+  };
+  OldBuffers old_buffers;
+  watch_old_writes(b, old_buffers);
+
+  Lane lane;
+  int failed_steps = 0, held_steps = 0, done_steps = 0;
+  uint64_t failed_delay = 0;
+  for (int i = 0; i < steps && !b.world->stopped; i++) {
+    uint64_t delay = first + step * uint64_t(i);
+    if (!open_pair(b, lane, qpn, peer, state, (i & 1) ? kFar : 0)) return false;
+    moved = false;
+    b.board.allow_error(1, peer);
+    Holds holds;
+    holds.port = port;
+    std::vector<Buffer> old_a, old_b;
+    arrived = 0;
+    start_old_work(b, lane, kind, op, false, length, holds, old_a, old_b);
+    b.host[0]->stage(reset_words(qpn));
+    if (!send_side && !b.world->run_until([&] { return arrived > 0; }, catch_limit, "b's request at a")) return false;
+
+    // RESET at the chosen delay, then the error at once
+    b.world->run(delay);
+    if (!watched_issue(b, VDL_QPS_RESET, holds, response, "of a's QP to RESET", nullptr)) return false;
+    b.host[0]->poll();
+    moved = true;
+    b.host[0]->forget_rings(qpn);
+    b.board.reopen(0, qpn);
+    close_old_buffers(b, old_buffers, old_a);
+    for (const Buffer& r : old_b) expect_unchanged(b, 1, r);
+    bool held = port && holds.any_caught();
+    held_steps += held;
+    uint64_t quiet_end = b.world->cycle + quiet;
+    while (b.world->cycle < quiet_end && !b.world->stopped) {
+      if (port) holds.answer(response, b.world->cycle);
+      b.world->run(16);
+    }
+    if (port) holds.disarm();
+
+    uint32_t word = query_word(b, 0, qpn);
+    Reports now = read_reports(b);
+    bool bad = (word & 7) != VDL_QPS_RESET || ((word >> 4) & 15) != VDL_ST_OK ||
+               (now.irq & (VDL_IRQ_QP_ERROR | VDL_IRQ_AXI_ERROR)) || now.err_qp != before.err_qp;
+    if (bad) {
+      failed_steps++;
+      VDL_ERROR("RESET %llu cycles after the %s: a's QP %u shows state %u cause %u, IRQ_STATUS %#x, ERR_QP %#x "
+                  "(%s), expected RESET with cause OK and no report",
+                (unsigned long long)delay, send_side ? "doorbell" : "request's arrival", qpn, word & 7,
+                (word >> 4) & 15, now.irq, now.err_qp, port ? holds.describe().c_str() : "model");
+      failed_delay = delay;
+      break;
+    }
+    if (!retire(b, 1, peer)) return false;
+    done_steps++;
+  }
+  std::string outcome = failed_steps ? ", a's QP left RESET at the delay of " + std::to_string(failed_delay) : "";
+  std::printf("%s: %s swept over %d of %d delays from %llu cycles in steps of %llu, host read latency %lld to %lld, "
+              "the transfer held at %d of the moves%s\n",
+              b.name.c_str(), kind.c_str(), done_steps, steps, (unsigned long long)first, (unsigned long long)step,
+              (long long)latency_low, (long long)latency_high, held_steps, outcome.c_str());
+  if (failed_steps || b.world->stopped) return false;
+
+  // One more setup, with the new connection's traffic
+  if (!open_pair(b, lane, qpn, peer, VDL_QPS_RTS, (steps & 1) ? kFar : 0)) return false;
+  renewed = true;
+  post_new_work(b, lane, fresh, true);
+  bool ok = settle(b, "the new connection's traffic after the sweep");
+  expect_qp(b, 0, qpn, VDL_QPS_RTS, VDL_ST_OK);
+  check_no_report(b, before, "after the sweep");
+  return ok;
+}
+
+bool test_reset_axierr(Bench& b) {
+  if (!b.bring_up() || !b.connect(20, 120)) return false;
+  RtlEndpointBase* port = b.rtl(0);
+  std::string kind = b.opt.str("kind", "sq");
+  std::string run = b.opt.str("run", "late");
+  std::string from = b.opt.str("from", "rtr");
+  std::string op = b.opt.str("op", "write");
+  uint8_t response = uint8_t(b.opt.num("resp", 2));
+  uint64_t catch_limit = uint64_t(b.opt.num("catch_limit", 20000));
+  uint64_t wait = uint64_t(b.opt.num("wait", 1500));
+  uint64_t answer_after = uint64_t(b.opt.num("answer_after", 200));
+  uint64_t quiet = uint64_t(b.opt.num("quiet", 4000));
+  uint32_t length = uint32_t(b.opt.num("length", 2000));
+  const char* kinds[] = {"sq", "pgl_send", "rwqe", "pgl_recv", "rdresp", "place"};
+  if (std::find(std::begin(kinds), std::end(kinds), kind) == std::end(kinds)) {
+    VDL_ERROR("--kind is sq, pgl_send, rwqe, pgl_recv, rdresp or place, not %s", kind.c_str());
+    return false;
+  }
+  if (run != "late" && run != "setup" && run != "control" && run != "sweep") {
+    VDL_ERROR("--run is late, setup, control or sweep, not %s", run.c_str());
+    return false;
+  }
+  if (response != 2 && response != 3) {
+    VDL_ERROR("--resp is 2 (SLVERR) or 3 (DECERR), not %u", response);
+    return false;
+  }
+  bool control = run == "control";
+  bool send_side = kind == "sq" || kind == "pgl_send";
+  uint32_t state = from == "init" ? VDL_QPS_INIT : from == "rts" ? VDL_QPS_RTS : VDL_QPS_RTR;
+  if (!send_side && state == VDL_QPS_INIT) {
+    VDL_ERROR("--kind=%s receives a request of b, so a's QP starts in RTR or RTS", kind.c_str());
+    return false;
+  }
+  if (!control && state == VDL_QPS_RTS) {
+    VDL_ERROR("--from=rts is for a control only, because RTS cannot move to RESET");
+    return false;
+  }
+  // The specification grants READ responses in RTS only, and does not say whether a send WQE is
+  // translated before RTS, so these two may have nothing in flight at the move
+  bool required = !(kind == "pgl_send" && state != VDL_QPS_RTS) && !(kind == "rdresp" && state != VDL_QPS_RTS);
+  // A run whose new connection then gets an error of its own, which must fail it, after or
+  // before the old transfer's error
+  bool new_error = b.opt.num("new_error", 0) != 0;
+  bool new_first = b.opt.num("new_first", 0) != 0;
+  if (new_error && run != "setup") {
+    VDL_ERROR("--new_error is for a setup run");
+    return false;
+  }
+  if (new_error && !port) {
+    VDL_ERROR("the reference model answers no host transfer of kind %s with an AXI error, so the new connection's "
+              "error cannot run on it",
+              kind.c_str());
+    return false;
+  }
+  if (control && !port) {
+    VDL_ERROR("the reference model answers no host transfer of kind %s with an AXI error, so the control cannot "
+              "run on it",
+              kind.c_str());
+    return false;
+  }
+
+  if (run == "sweep") return sweep_reset_axierr(b, kind, op, state, response);
+
+  Lane lane;
+  if (!open_pair(b, lane, 5, 9, state)) return false;
+  uint32_t qpn = lane.qp[0].qpn, peer = lane.qp[1].qpn;
+  b.board.allow_error(1, peer);
+  if (control) b.board.allow_error(0, qpn);
+  b.drops_expected |= 1u << vdl::kDropQpState;
+  // A response whose payload read failed may leave with a bad trailer, which the model drops
+  if (kind == "rdresp" && control) {
+    b.inverted_at_least = true;
+    b.drops_expected |= 1u << vdl::kDropCrc;
+  }
+
+  // Start clean: IRQ_STATUS is write-one-to-clear
+  b.endpoint[0]->reg_write(VDL_REG_IRQ_STATUS, 0xFFFFFFFFu);
+  Reports before = read_reports(b);
+
+  // Data frames of a's QP after the reset must be the new connection's, by PSN
+  bool armed = false, renewed = false;
+  uint64_t armed_at = 0;
+  int stale = 0;
+  b.board.tx_hook = [&](int side, const vdl::Packet& k, uint64_t cycle) {
+    if (side != 0 || k.qpn != peer || vdl::is_ack_or_nak(k.opcode) || !armed) return;
+    bool fits = vdl::is_read_response(k.opcode) ? psn_diff(k.psn, lane.qp[1].send_psn) < 64
+                                                : psn_diff(k.psn, lane.qp[0].send_psn) < 64;
+    if (renewed && fits) return;
+    if (stale++ < 5)
+      VDL_ERROR("a sent %s of the old connection %llu cycles after MODIFY_QP to RESET completed",
+                k.describe().c_str(), (unsigned long long)(cycle - armed_at));
+  };
+  // After the reset only OK CQEs of the new connection's own WQEs may come
+  int old_cqes = 0;
+  b.board.cqe_hook = [&](int side, int, const Cqe& e) {
+    if (side != 0 || e.qpn != qpn || !armed) return;
+    if (renewed && (e.status == VDL_ST_OK || new_error)) return;
+    if (old_cqes++ < 3)
+      VDL_ERROR("a's QP %u wrote CQE opcode %u status %u index %u %llu cycles after MODIFY_QP to RESET completed%s",
+                qpn, e.opcode, e.status, e.wqe_index, (unsigned long long)(b.world->cycle - armed_at),
+                renewed ? ", on the new connection" : "");
+  };
+
+  OldBuffers old_buffers;
+  watch_old_writes(b, old_buffers);
+
+  // The old work and its held transfer
+  NewWork fresh;
+  if (!control) fresh = prepare_new_work(b);
+  Holds holds;
+  holds.port = port;
+  std::vector<Buffer> old_a, old_b;
+  start_old_work(b, lane, kind, op, control, length, holds, old_a, old_b);
+
   // Until the transfer is held, or for the wait when the kind may have none
   uint64_t posted_at = b.world->cycle;
   if (port && required) {
@@ -627,32 +829,73 @@ bool test_reset_axierr(Bench& b) {
   // RESET with the transfer held
   uint64_t took = 0;
   if (!reset_qp(b, qpn, holds, response, &took)) return false;
+  b.host[0]->poll();
   armed = true;
   armed_at = b.world->cycle;
   b.board.reopen(0, qpn);
-  for (const Buffer& r : old_a) expect_unchanged(b, 0, r);
+  close_old_buffers(b, old_buffers, old_a);
   for (const Buffer& r : old_b) expect_unchanged(b, 1, r);
   size_t held_at_reset = 0;
   if (port)
     for (int id : holds.ids) held_at_reset += port->caught(id);
 
+  Holds new_holds;
+  new_holds.port = port;
   if (run == "setup") {
     if (!reconnect(b, lane, holds, response)) return false;
     renewed = true;
-    post_new_work(b, lane, fresh);
+    if (new_error) {
+      b.board.allow_error(0, qpn);
+      b.board.allow_error(1, peer);
+      b.drops_expected |= 1u << vdl::kDropCrc;
+      b.inverted_at_least = true;
+      hold_new_transfer(new_holds, kind, op, lane.qp[0], fresh);
+    }
+    post_new_work(b, lane, fresh, !new_error);
   }
 
   // The error arrives after the command, and after the new setup in the setup run. A kind that
   // issues its transfer only after the move is answered the same way.
-  b.world->run(answer_after);
+  if (new_error && new_first) {
+    if (!b.world->run_until([&] { return new_holds.any_caught(); }, catch_limit, "the new transfer to hold"))
+      return false;
+    new_holds.answer(response, b.world->cycle);
+    b.world->run(100);
+  } else {
+    b.world->run(answer_after);
+  }
   uint64_t answered_at = b.world->cycle;
   if (port) holds.answer(response, b.world->cycle);
   uint64_t quiet_end = b.world->cycle + quiet;
   while (b.world->cycle < quiet_end && !b.world->stopped) {
     b.world->run(64);
     if (port) holds.answer(response, b.world->cycle);
+    if (port) new_holds.answer(response, b.world->cycle);
   }
   if (port) holds.disarm();
+
+  if (new_error) {
+    uint32_t word = query_word(b, 0, qpn);
+    if (!new_holds.answered_count)
+      VDL_ERROR("the new connection's transfer (%s) was never issued", new_holds.describe().c_str());
+    else if ((word & 7) != VDL_QPS_ERROR || ((word >> 4) & 15) != VDL_ST_AXI_ERROR)
+      VDL_ERROR("a's QP %u shows state %u cause %u after its new connection's own transfer got %s, expected ERROR "
+                "with cause AXI_ERROR",
+                qpn, word & 7, (word >> 4) & 15, response == 2 ? "SLVERR" : "DECERR");
+    Reports now = read_reports(b);
+    uint32_t want_err = qpn | (VDL_ST_AXI_ERROR << 16);
+    if (!(now.irq & VDL_IRQ_QP_ERROR) || !(now.irq & VDL_IRQ_AXI_ERROR) || (now.err_qp & 0xF03FFu) != want_err)
+      VDL_ERROR("IRQ_STATUS %#x and ERR_QP %#x after the new connection's error, expected QP_ERROR, AXI_ERROR and "
+                "%#x",
+                now.irq, now.err_qp, want_err);
+    new_holds.disarm();
+    bool ok = retire(b, 1, peer) && wait_drained(b, 0, qpn) && settle(b, "the new connection's flush");
+    std::printf("%s: %s from %s, old transfers (%s) and new transfer (%s) answered %s, %s first, a's QP state %u "
+                "cause %u, %d stale frames\n",
+                b.name.c_str(), kind.c_str(), from.c_str(), holds.describe().c_str(), new_holds.describe().c_str(),
+                response == 2 ? "SLVERR" : "DECERR", new_first ? "new" : "old", word & 7, (word >> 4) & 15, stale);
+    return ok;
+  }
 
   uint32_t want = run == "late" ? VDL_QPS_RESET : VDL_QPS_RTS;
   uint32_t seen = query_word(b, 0, qpn);
@@ -669,7 +912,7 @@ bool test_reset_axierr(Bench& b) {
     check_no_report(b, before, "after the late AXI error");
     if (!reconnect(b, lane, holds, response)) return false;
     renewed = true;
-    post_new_work(b, lane, fresh);
+    post_new_work(b, lane, fresh, !new_error);
   }
 
   bool ok = settle(b, "the new connection's traffic");
