@@ -15,8 +15,10 @@ namespace {
 
 using vdl::psn_diff;
 
-// The new connection's PSNs lie half the PSN space away from the old ones
+// The new connection's PSNs lie half the PSN space away from the old ones, and a little more, so
+// that the connection after next does not take the first one's PSNs
 constexpr uint32_t kFar = 0x800000;
+constexpr uint32_t kStep = 0x1000;
 
 // Pages, page lists and regions these tests place themselves, away from the host driver's
 uint64_t g_pages = 0xF00000000ull;
@@ -386,13 +388,14 @@ bool reset_qp(Bench& b, uint32_t qpn, Holds& holds, uint8_t response, uint64_t* 
 
 // a's QP from RESET to RTS, each command watched as above. With same_rings it keeps its ring
 // addresses, so that a late answer to an old ring read meets the new connection's ring lines.
-bool setup_watched(Bench& b, vdl::QpConfig& c, Holds& holds, uint8_t response) {
+bool setup_watched(Bench& b, vdl::QpConfig& c, Holds& holds, uint8_t response, uint32_t last_state) {
   if (!b.opt.num("same_rings", 0)) {
     c.sq_base = fresh_pages(64ull << c.sq_log);
     c.rq_base = fresh_pages(32ull << c.rq_log);
   }
   if (!watched_modify(b, init_words(c), VDL_QPS_INIT, holds, response, "of a's QP from RESET to INIT")) return false;
   for (uint32_t state : {VDL_QPS_RTR, VDL_QPS_RTS}) {
+    if (state > last_state) break;
     std::map<int, uint32_t> args = {
         {VDL_MQ_ARG_QPN, c.qpn}, {VDL_MQ_ARG_MASK, VDL_MQ_STATE}, {VDL_MQ_ARG_STATE, state}};
     const char* what = state == VDL_QPS_RTR ? "of a's QP from INIT to RTR" : "of a's QP from RTR to RTS";
@@ -405,16 +408,16 @@ bool setup_watched(Bench& b, vdl::QpConfig& c, Holds& holds, uint8_t response) {
 }
 
 // Both ends set up again to RTS with new PSNs. a's QP must be in RESET.
-bool reconnect(Bench& b, Lane& lane, Holds& holds, uint8_t response) {
+bool reconnect(Bench& b, Lane& lane, Holds& holds, uint8_t response, uint32_t last_state = VDL_QPS_RTS) {
   if (!retire(b, 1, lane.qp[1].qpn)) return false;
   b.board.reopen(0, lane.qp[0].qpn);
-  lane.qp[0].send_psn = (lane.qp[0].send_psn ^ kFar) & vdl::kPsnMask;
-  lane.qp[1].send_psn = (lane.qp[1].send_psn ^ kFar) & vdl::kPsnMask;
+  lane.qp[0].send_psn = (lane.qp[0].send_psn + kFar + kStep) & vdl::kPsnMask;
+  lane.qp[1].send_psn = (lane.qp[1].send_psn + kFar + kStep) & vdl::kPsnMask;
   lane.qp[0].recv_psn = lane.qp[1].send_psn;
   lane.qp[1].recv_psn = lane.qp[0].send_psn;
   lane.qp[1].sq_base = lane.qp[1].rq_base = 0;
   if (b.host[1]->setup_qp(lane.qp[1]) != VDL_CST_OK) return false;
-  return setup_watched(b, lane.qp[0], holds, response);
+  return setup_watched(b, lane.qp[0], holds, response, last_state);
 }
 
 // What the error reports of a's host show: IRQ_STATUS and ERR_QP
@@ -715,6 +718,11 @@ bool test_reset_axierr(Bench& b) {
   // before the old transfer's error
   bool new_error = b.opt.num("new_error", 0) != 0;
   bool new_first = b.opt.num("new_first", 0) != 0;
+  int resets = int(b.opt.num("resets", 1));
+  if (resets != 1 && run != "setup") {
+    VDL_ERROR("--resets is for a setup run");
+    return false;
+  }
   if (new_error && run != "setup") {
     VDL_ERROR("--new_error is for a setup run");
     return false;
@@ -842,6 +850,14 @@ bool test_reset_axierr(Bench& b) {
   Holds new_holds;
   new_holds.port = port;
   if (run == "setup") {
+    // With more than one reset, the connections between go only to RTR, from which the next move
+    // to RESET is allowed, while the first connection's transfer stays held
+    for (int i = 1; i < resets; i++) {
+      if (!reconnect(b, lane, holds, response, VDL_QPS_RTR)) return false;
+      if (!reset_qp(b, qpn, holds, response, nullptr)) return false;
+      b.host[0]->poll();
+      b.board.reopen(0, qpn);
+    }
     if (!reconnect(b, lane, holds, response)) return false;
     renewed = true;
     if (new_error) {
