@@ -292,6 +292,8 @@ struct Holds {
   std::vector<bool> answered;
   std::vector<uint64_t> caught_at;
   int answered_count = 0;
+  int64_t answer_in_command = -1;  // answer this many cycles after the next watched command is written
+  bool answered_in_command = false;
 
   void add(uint64_t low, uint64_t high, bool read, const char* name) {
     if (!port) return;
@@ -349,6 +351,12 @@ bool watched_issue(Bench& b, uint32_t state, Holds& holds, uint8_t response, con
     if (!(status & VDL_CMD_BUSY)) break;
     if (b.world->stopped) return false;
     uint64_t waited = b.world->cycle - start;
+    if (holds.answer_in_command >= 0 && waited >= uint64_t(holds.answer_in_command)) {
+      int before = holds.answered_count;
+      holds.answer(response, b.world->cycle);
+      holds.answered_in_command = holds.answered_count > before;
+      holds.answer_in_command = -1;
+    }
     if (waited > limit && !released) {
       VDL_ERROR("MODIFY_QP %s still BUSY %llu cycles after it was written, while a's host holds %s", what,
                 (unsigned long long)waited, holds.describe().c_str());
@@ -393,7 +401,10 @@ bool setup_watched(Bench& b, vdl::QpConfig& c, Holds& holds, uint8_t response, u
     c.sq_base = fresh_pages(64ull << c.sq_log);
     c.rq_base = fresh_pages(32ull << c.rq_log);
   }
-  if (!watched_modify(b, init_words(c), VDL_QPS_INIT, holds, response, "of a's QP from RESET to INIT")) return false;
+  holds.answer_in_command = b.opt.num("answer_in_init", -1);
+  bool done = watched_modify(b, init_words(c), VDL_QPS_INIT, holds, response, "of a's QP from RESET to INIT");
+  holds.answer_in_command = -1;
+  if (!done) return false;
   for (uint32_t state : {VDL_QPS_RTR, VDL_QPS_RTS}) {
     if (state > last_state) break;
     std::map<int, uint32_t> args = {
@@ -939,10 +950,11 @@ bool test_reset_axierr(Bench& b) {
   check_no_report(b, before, "at the end");
   uint32_t irq = b.endpoint[0]->reg_read(VDL_REG_IRQ_STATUS);
   std::printf("%s: %s from %s, %llu cycles from posting to the reset, RESET took %llu cycles with %zu transfers held "
-              "(%s), %d answered %s, IRQ_STATUS %#x at the end, %d stale frames, %d old CQEs\n",
+              "(%s), %d answered %s%s, IRQ_STATUS %#x at the end, %d stale frames, %d old CQEs\n",
               b.name.c_str(), kind.c_str(), from.c_str(), (unsigned long long)caught_after, (unsigned long long)took,
               held_at_reset, port ? holds.describe().c_str() : "model, nothing held", holds.answered_count,
-              response == 2 ? "SLVERR" : "DECERR", irq, stale, old_cqes);
+              response == 2 ? "SLVERR" : "DECERR", holds.answered_in_command ? " while RESET to INIT was BUSY" : "",
+              irq, stale, old_cqes);
   return ok;
 }
 
