@@ -302,6 +302,11 @@ struct Holds {
     answered.push_back(false);
     caught_at.push_back(0);
   }
+  int caught_count() const {
+    int count = 0;
+    for (int id : ids) count += port->caught(id);
+    return count;
+  }
   bool any_caught() const {
     for (int id : ids)
       if (port->caught(id)) return true;
@@ -698,9 +703,14 @@ bool test_reset_axierr(Bench& b) {
   uint64_t answer_after = uint64_t(b.opt.num("answer_after", 200));
   uint64_t quiet = uint64_t(b.opt.num("quiet", 4000));
   uint32_t length = uint32_t(b.opt.num("length", 2000));
-  const char* kinds[] = {"sq", "pgl_send", "rwqe", "pgl_recv", "rdresp", "place"};
+  const char* kinds[] = {"sq", "pgl_send", "rwqe", "pgl_recv", "rdresp", "place", "mixed"};
   if (std::find(std::begin(kinds), std::end(kinds), kind) == std::end(kinds)) {
-    VDL_ERROR("--kind is sq, pgl_send, rwqe, pgl_recv, rdresp or place, not %s", kind.c_str());
+    VDL_ERROR("--kind is sq, pgl_send, rwqe, pgl_recv, rdresp, place or mixed, not %s", kind.c_str());
+    return false;
+  }
+  bool mixed = kind == "mixed";
+  if (mixed && run != "late" && run != "setup") {
+    VDL_ERROR("--kind=mixed is for a late or setup run");
     return false;
   }
   if (run != "late" && run != "setup" && run != "control" && run != "sweep") {
@@ -802,12 +812,24 @@ bool test_reset_axierr(Bench& b) {
   Holds holds;
   holds.port = port;
   std::vector<Buffer> old_a, old_b;
-  start_old_work(b, lane, kind, op, control, length, holds, old_a, old_b);
+  // Several kinds held at once: b's WRITE is placed while b's SEND waits for its receive WQE
+  // read and b's READ request waits behind it, and a's own WRITE waits for its SQ ring read
+  int wanted = 1;
+  if (mixed) {
+    start_old_work(b, lane, "place", "write", false, length, holds, old_a, old_b);
+    start_old_work(b, lane, "rwqe", op, false, length, holds, old_a, old_b);
+    start_old_work(b, lane, "rdresp", op, false, length, holds, old_a, old_b);
+    start_old_work(b, lane, "sq", op, false, length, holds, old_a, old_b);
+    wanted = 3;
+  } else {
+    start_old_work(b, lane, kind, op, control, length, holds, old_a, old_b);
+  }
 
   // Until the transfer is held, or for the wait when the kind may have none
   uint64_t posted_at = b.world->cycle;
   if (port && required) {
-    if (!b.world->run_until([&] { return holds.any_caught(); }, catch_limit, "the transfer to hold")) return false;
+    if (!b.world->run_until([&] { return holds.caught_count() >= wanted; }, catch_limit, "the transfers to hold"))
+      return false;
     b.world->run(100);
   } else {
     b.world->run(wait);
