@@ -652,6 +652,19 @@ bool test_reset_prot(Bench& b) {
       run_point(b, r, int(d - s.delay_from), d);
   }
 
+  // A late report could still reach a QP long after its point, so every swept QP that came up again
+  // must still be in RTS with cause OK, and no QP may have entered ERROR since the last point
+  if (!s.control) {
+    int late = 0;
+    for (auto& [qpn, rec] : r.by_qpn) {
+      if (!rec.armed || b.world->stopped) continue;
+      uint32_t word = b.host[0]->query_state(qpn);
+      if (((word & 7) != VDL_QPS_RTS || ((word >> 4) & 15) != VDL_ST_OK) && late++ < 5)
+        VDL_ERROR("QP %u returned RES0 %#x at the end of the run, expected RTS with cause OK", qpn, word);
+    }
+    irq_clear(b, r, "at the end of the run", s.delay_to);
+  }
+
   // Memory at the end: the busy destination holds its source, and every new WRITE has landed
   if (s.busy) {
     uint64_t busy_used = uint64_t(s.busy) * uint64_t(s.busy_writes) * s.busy_length;
@@ -663,6 +676,24 @@ bool test_reset_prot(Bench& b) {
     }
   }
   for (const Lane& lane : r.busy) expect_qp(b, 0, lane.qp[0].qpn, VDL_QPS_RTS, VDL_ST_OK);
+  if (!s.control) {
+    vdl::Memory& far = b.endpoint[1]->memory();
+    for (int p = 0; p < points; p++) {
+      auto it = r.by_qpn.find(100 + uint32_t(p));
+      bool posted = it != r.by_qpn.end() && it->second.armed;
+      uint64_t dst_va = r.good_dst.va + uint64_t(p) * 1024;
+      uint64_t src_va = r.good_src.va + uint64_t(p) * s.new_length;
+      vdl::Bytes want;
+      if (posted) want = r.good_src.read(b.endpoint[0]->memory(), src_va, s.new_length);
+      uint64_t at = 0;
+      for (const vdl::Segment& seg : r.good_dst.translate(dst_va, 1024)) {
+        vdl::Bytes bytes(seg.length);
+        for (uint64_t k = 0; k < seg.length; k++, at++)
+          bytes[k] = at < want.size() ? want[at] : far.background(seg.phys + k);
+        b.board.expect_bytes(1, seg.phys, bytes);
+      }
+    }
+  }
 
   if (!s.control) {
     std::string list;
