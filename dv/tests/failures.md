@@ -2033,3 +2033,18 @@ here after its fix, with its status, so that the test that found it is known.
 - Status: fixed. `send_owner` and the whole `vdl_rxo` unit suite pass, and so
   do the eight `drain_pgl_send_*` runs, in which A's RESET is now refused 15
   to 17 times and accepted 9,096 to 9,654 cycles after ERROR.
+
+## M4: the reference model cannot fail a host transfer (model twins of `reset_axierr_*`)
+
+- Stimulus: the `_model` twins of the eight `reset_axierr_*_control` runs and of
+  `reset_axierr_sq_rtr_setup_new_error`, `_rwqe_setup_new_first`,
+  `_pgl_recv_setup_new_error`, `_place_write_setup_new_first` and
+  `_rdresp_setup_new_error`. Each answers one held host transfer of a QP's present
+  connection with SLVERR or DECERR.
+- Expected: the QP moves to ERROR with cause AXI_ERROR, as Host memory reads and
+  Host memory writes state.
+- Seen: the reference model answers every host transfer with OKAY, so the bench
+  stops at once with "the reference model answers no host transfer of kind ... with
+  an AXI error". The RTL runs of the same entries pass.
+- Cause: the reference model leaves AXI errors out. The twins stay in the suite
+  until it models them.
