@@ -249,6 +249,12 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   catches up on missed rounds can send four 1 KB packets in a row, which at b can fill the
   places shared by QPs that wait for page-list reads, so that another waiting QP's packet is
   dropped (case S3, not seen with the design in the tree).
+- A class whose QP stays busy with no further packet offered (for example a QP moved to ERROR
+  between its grant and its next preparation) counts as away, and while `vdl_sq` shows no
+  backlog nothing ends that wait. With deficit left it holds its group's refills to one quantum
+  per decision, so a class of share 1 beside it idles the line as before the refill rule. This
+  was found by reading the rule and was not run. A refill's multiple is taken from the shares of
+  the cycle before, so the first refill after a CLASS_CFG write can use the old share.
 - A resend whose translation fails is ignored once UNA has passed its PSN, but a stale resend
   prepared again after a region rewrite reports its failure, and a PSN covered only by a
   SACK is not recognised, so such a failure can move a healthy QP to ERROR (review row
@@ -285,17 +291,21 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 - The first fetch of a new SQ ring waits behind a fetch of the old ring that the host still
   holds, because the WQE client returns reads in request order (about 19,700 cycles in the
   `ce12_*_early` runs).
-- A protection failure queued in `vdl_sq_prep` just before an SQ set-up can reach the
-  context in a window of a few cycles and move the new connection to ERROR.
 - CE-11 of the lifecycle model is replayed only approximately at the top level, by
   `drain_pgl_read_receive`, which holds a page-list read of a received WRITE, not of a SEND.
 - The message and pipeline models leave AXI errors out. The lifecycle model has the AXI errors
   of its six transfer kinds and a failed send WQE check, but not CQE write errors, send-side
   page-list reads or errors of the second connection (`doc/models.rst`).
-- The specification names no event that sets REMOTE_SEQUENCE, leaves open
-  which frames the packet and byte counters count, and does not state what a payload read
-  error leaves on the line or whether receive WQEs posted while a QP is in ERROR complete. The requirements coverage table in
-  `doc/verification.rst` lists these and the other gaps of the top-level tests.
+- The specification names no event that sets REMOTE_SEQUENCE, leaves open which frames the
+  packet and byte counters count, and does not state what a payload read error leaves on the
+  line, whether receive WQEs posted while a QP is in ERROR complete, or whether a protection
+  failure of a WQE fetched in INIT or RTR moves the QP to ERROR at once or only once it could
+  send. The design moves it at once and the reference model in RTS, so the `reset_prot_*`
+  runs accept both. The requirements coverage table in `doc/verification.rst` lists these and
+  the other gaps of the top-level tests.
+- The reference model answers every host transfer with OKAY, so the 13 `_model` twins of the
+  `reset_axierr_*` runs that need an AXI error of the present connection cannot run and are
+  listed as known failures (case M4). Their RTL runs pass.
 - A retransmitted packet is translated again through the `vdl_mpt` cache; only the re-read WQE
   is reused across the PSNs of one message.
 - A READ response that places no payload carries the fence of the write before it, and its QP
