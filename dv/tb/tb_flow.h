@@ -65,5 +65,7 @@ bool run_ring_test(const std::string& test, Bench& b, bool* ok);
 bool run_rwqe_test(const std::string& test, Bench& b, bool* ok);
 // Tests of tb_tests_pgl.cpp
 bool run_pgl_test(const std::string& test, Bench& b, bool* ok);
+// Tests of tb_tests_share1.cpp
+bool run_share1_test(const std::string& test, Bench& b, bool* ok);
 
 }  // namespace tb

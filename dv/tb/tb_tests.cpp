@@ -678,7 +678,7 @@ int run_test(const Options& opt) {
                !run_storm_test(test, bench, &ok) && !run_share0_test(test, bench, &ok) &&
                !run_reset_test(test, bench, &ok) && !run_ce_test(test, bench, &ok) &&
                !run_ring_test(test, bench, &ok) && !run_rwqe_test(test, bench, &ok) &&
-               !run_pgl_test(test, bench, &ok)) {
+               !run_pgl_test(test, bench, &ok) && !run_share1_test(test, bench, &ok)) {
       VDL_ERROR("unknown test %s", test.c_str());
       ok = false;
     }

@@ -16,7 +16,8 @@ shared=(dv/tb/tb_main.cpp dv/tb/tb_tests.cpp dv/tb/tb_tests_qps.cpp dv/tb/tb_tes
   dv/tb/tb_tests_more.cpp dv/tb/tb_tests_err2.cpp dv/tb/tb_tests_rdadmit.cpp dv/tb/tb_tests_iso.cpp
   dv/tb/tb_tests_storm.cpp dv/tb/tb_tests_share0.cpp dv/tb/tb_tests_reset.cpp
   dv/tb/tb_tests_ce.cpp dv/tb/tb_tests_ring.cpp
-  dv/tb/tb_tests_rwqe.cpp dv/tb/tb_tests_pgl.cpp)
+  dv/tb/tb_tests_rwqe.cpp dv/tb/tb_tests_pgl.cpp
+  dv/tb/tb_tests_share1.cpp)
 includes=(-I"$root/dv/tb" -I"$root/dv/model" -I"$root/sw/include")
 
 for tool in g++ verilator tshark; do
