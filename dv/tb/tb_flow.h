@@ -69,5 +69,7 @@ bool run_pgl_test(const std::string& test, Bench& b, bool* ok);
 bool run_resetaxi_test(const std::string& test, Bench& b, bool* ok);
 // Tests of tb_tests_resetprot.cpp
 bool run_resetprot_test(const std::string& test, Bench& b, bool* ok);
+// Tests of tb_tests_share1.cpp
+bool run_share1_test(const std::string& test, Bench& b, bool* ok);
 
 }  // namespace tb
