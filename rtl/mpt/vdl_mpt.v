@@ -289,6 +289,10 @@ module vdl_mpt (
   wire grant_rxo;
   wire issue_s0;
   wire [RQ_W-1:0] req_s0;
+  wire retry_valid;
+  wire [RQ_W-1:0] retry_req;
+  wire retry_stale;
+  wire retry_s0;
 
   // Stage 1
   reg v_s1;
@@ -648,19 +652,20 @@ module vdl_mpt (
   // Stage 0: pick a request
   // A port with a finished miss waiting for its response slot takes no new request, so the
   // bubble reaches stage 5 within five cycles and the miss response goes out.
-  assign accept_open = sweep_done && !replay_valid &&
+  assign accept_open = sweep_done && !replay_valid && !retry_valid &&
       (cmd_state == CMD_IDLE || cmd_state == CMD_SLOTS || cmd_state == CMD_FENCE);
   assign done_block = miss_rsp_valid;
   assign eligible_sq = sq_mpt_req_valid && accept_open && !done_block[PORT_SQ];
   assign eligible_rxo = rxo_mpt_req_valid && accept_open && !done_block[PORT_RXO];
   assign grant_sq = eligible_sq && (!eligible_rxo || last_grant == PORT_RXO);
   assign grant_rxo = eligible_rxo && !grant_sq;
-  assign issue_s0 = replay_valid || grant_sq || grant_rxo;
+  assign retry_s0 = retry_valid && !replay_valid;
+  assign issue_s0 = replay_valid || retry_s0 || grant_sq || grant_rxo;
 
   assign mpt_sq_req_ready = grant_sq;
   assign mpt_rxo_req_ready = grant_rxo;
 
-  assign req_s0 = replay_valid ? replay_req : grant_sq ?
+  assign req_s0 = replay_valid ? replay_req : retry_s0 ? retry_req : grant_sq ?
       {sq_mpt_req_qpn, sq_mpt_req_access, sq_mpt_req_len, sq_mpt_req_va, sq_mpt_req_pd,
        sq_mpt_req_key, sq_mpt_req_tag, PORT_SQ} :
       {rxo_mpt_req_qpn, rxo_mpt_req_access, rxo_mpt_req_len, rxo_mpt_req_va, rxo_mpt_req_pd,
@@ -732,12 +737,36 @@ module vdl_mpt (
       stale_s4 <= 1'b0;
       replay_stale <= 1'b0;
     end else begin
-      stale_s1 <= issue_s0 && ((replay_valid && replay_stale) ||
+      stale_s1 <= issue_s0 && ((replay_valid && replay_stale) || (retry_s0 && retry_stale) ||
           (qp_mark && req_s0[RQ_QPN_LSB+:VDL_QPN_W] == host_qp_wr_qpn));
       stale_s2 <= v_s1 && (stale_s1 || (qp_mark && req_s1[RQ_QPN_LSB+:VDL_QPN_W] == host_qp_wr_qpn));
       stale_s3 <= v_s2 && (stale_s2 || (qp_mark && req_s2[RQ_QPN_LSB+:VDL_QPN_W] == host_qp_wr_qpn));
       stale_s4 <= v_s3 && (stale_s3 || (qp_mark && req_s3[RQ_QPN_LSB+:VDL_QPN_W] == host_qp_wr_qpn));
       if (replay_s4) replay_stale <= stale_now_s4;
+    end
+  end
+
+  // Second rounds
+  // A waiter sent round again by a failed stale read was counted as a miss on its first round.
+  reg again_s1;
+  reg again_s2;
+  reg again_s3;
+  reg again_s4;
+  reg replay_again;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      again_s1 <= 1'b0;
+      again_s2 <= 1'b0;
+      again_s3 <= 1'b0;
+      again_s4 <= 1'b0;
+      replay_again <= 1'b0;
+    end else begin
+      again_s1 <= retry_s0 || (replay_valid && replay_again);
+      again_s2 <= v_s1 && again_s1;
+      again_s3 <= v_s2 && again_s2;
+      again_s4 <= v_s3 && again_s3;
+      if (replay_s4) replay_again <= again_s4;
     end
   end
 
@@ -850,7 +879,7 @@ module vdl_mpt (
   assign respond_s4 = v_s4 && !replay_s4 && !alloc_wait_s4;
 
   // Hit and miss counts
-  assign hit_event_s4 = page_list_s4 && !replay_s4 && !demand_s4;
+  assign hit_event_s4 = page_list_s4 && !replay_s4 && !demand_s4 && !again_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -858,7 +887,7 @@ module vdl_mpt (
       mpt_host_miss_count <= {VDL_AXIL_DATA_W{1'b0}};
     end else begin
       if (hit_event_s4) mpt_host_hit_count <= mpt_host_hit_count + 1'b1;
-      if (alloc_wait_s4) mpt_host_miss_count <= mpt_host_miss_count + 1'b1;
+      if (alloc_wait_s4 && !again_s4) mpt_host_miss_count <= mpt_host_miss_count + 1'b1;
     end
   end
 
@@ -976,6 +1005,7 @@ module vdl_mpt (
       .alloc_addr_b_s4  (line_addr_b_s4),
       .alloc_owner_s4   ({req_s4[RQ_PORT], req_s4[RQ_QPN_LSB+:VDL_QPN_W]}),
       .alloc_stale_s4   (stale_now_s4),
+      .alloc_req_s4     (req_s4),
       .bank_write_s5    (bank_write_s5),
       .bank_write_a_s5  (bank_write_a_s5),
       .bank_write_b_s5  (bank_write_b_s5),
@@ -1007,7 +1037,11 @@ module vdl_mpt (
       .pgl_rd_err       (dma_mpt_pgl_rd_err),
       .pgl_rd_tag       (dma_mpt_pgl_rd_tag),
       .mark_valid       (qp_mark),
-      .mark_qpn         (host_qp_wr_qpn)
+      .mark_qpn         (host_qp_wr_qpn),
+      .retry_valid      (retry_valid),
+      .retry_req        (retry_req),
+      .retry_stale      (retry_stale),
+      .retry_taken      (retry_s0)
   );
 
   // Page-list lines are 64-byte aligned, so every read is one beat.

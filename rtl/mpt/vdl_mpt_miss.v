@@ -3,6 +3,8 @@
 // already being fetched is never fetched twice. A returning line is broadcast to every waiting
 // request and written into the cache in the same cycle. Requests finish in any order. The last
 // 2 free fetches go only to a QP that holds none, so one QP's misses cannot take them all.
+// When a stale fetch fails, its waiters that are not stale themselves go round the pipeline
+// again, one at a time through the retry register, and start or join a read of their own.
 module vdl_mpt_miss (
     clk,
     rst_n,
@@ -37,6 +39,7 @@ module vdl_mpt_miss (
     alloc_addr_b_s4,
     alloc_owner_s4,
     alloc_stale_s4,
+    alloc_req_s4,
     bank_write_s5,
     bank_write_a_s5,
     bank_write_b_s5,
@@ -68,7 +71,11 @@ module vdl_mpt_miss (
     pgl_rd_err,
     pgl_rd_tag,
     mark_valid,
-    mark_qpn
+    mark_qpn,
+    retry_valid,
+    retry_req,
+    retry_stale,
+    retry_taken
 );
 
   // Shared definitions, of which each module uses a few
@@ -94,6 +101,8 @@ module vdl_mpt_miss (
   localparam WORD_W = 3;
   localparam INPAGE_W = 21;
   localparam OWNER_W = VDL_QPN_W + 1;
+  localparam REQ_W = 1 + VDL_TAG_W + VDL_KEY_W + VDL_PD_W + VDL_ADDR_W + VDL_DMA_LEN_W +
+      VDL_ACCESS_W + VDL_QPN_W;
 
   input wire clk;
   input wire rst_n;
@@ -136,6 +145,7 @@ module vdl_mpt_miss (
   input wire [VDL_ADDR_W-1:0] alloc_addr_b_s4;
   input wire [OWNER_W-1:0] alloc_owner_s4;
   input wire alloc_stale_s4;
+  input wire [REQ_W-1:0] alloc_req_s4;
 
   // Cache hits for a new waiting request, stage 5
   input wire bank_write_s5;
@@ -184,6 +194,12 @@ module vdl_mpt_miss (
   input wire [VDL_TAG_W-1:0] pgl_rd_tag;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Waiters of a failed stale fetch, sent round again
+  output reg retry_valid;
+  output wire [REQ_W-1:0] retry_req;
+  output reg retry_stale;
+  input wire retry_taken;
+
   // Waiting requests
   reg [NUM_WAIT-1:0] wait_busy;
   reg [NUM_WAIT-1:0] wait_port;
@@ -193,6 +209,9 @@ module vdl_mpt_miss (
   reg [NUM_WAIT-1:0] wait_page_2m;
   reg [NUM_WAIT-1:0] wait_cross;
   reg [NUM_WAIT-1:0] wait_need_b;
+  reg [NUM_WAIT-1:0] wait_stale;
+  reg [NUM_WAIT-1:0] wait_retry;
+  reg [VDL_QPN_W-1:0] wait_qpn[0:NUM_WAIT-1];
   reg [VDL_TAG_W-1:0] wait_tag[0:NUM_WAIT-1];
   reg [INPAGE_W-1:0] wait_inpage[0:NUM_WAIT-1];
   reg [VDL_DMA_LEN_W-1:0] wait_len0[0:NUM_WAIT-1];
@@ -212,6 +231,8 @@ module vdl_mpt_miss (
   // Return stage
   reg [FETCH_W-1:0] ret_index;
   reg ret_err;
+  wire ret_fail;
+  wire ret_again;
   reg [VDL_DATA_W-1:0] ret_data;
 
   wire wait_found;
@@ -408,6 +429,11 @@ module vdl_mpt_miss (
     end
   end
 
+  // A failed read fails its waiters only when it is not stale. The mark of the same cycle
+  // counts as well, because vdl_dma may already have dropped the error for it.
+  assign ret_again = ret_valid && ret_err && (fetch_stale[ret_index] || fetch_mark[ret_index]);
+  assign ret_fail  = ret_valid && ret_err && !ret_again;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_busy <= {NUM_FETCH{1'b0}};
@@ -465,14 +491,78 @@ module vdl_mpt_miss (
   assign pgl_tag = {{(VDL_TAG_W - FETCH_W) {1'b0}}, pgl_index};
 
   // Waiting requests
+  // A waiter of a left connection is not sent round, because its own reads would be stale as
+  // well and a page list that keeps failing would send it round for ever. Its requester drops
+  // the failed answer.
+  wire [NUM_WAIT-1:0] wait_lines_in;
+  wire [NUM_WAIT-1:0] wait_again;
+  wire [NUM_WAIT-1:0] wait_mark;
+
   generate
     for (entry = 0; entry < NUM_WAIT; entry = entry + 1) begin : g_wait
       assign line_match_a[entry] = wait_miss_a[entry] && wait_line_a[entry] == ret_tag;
       assign line_match_b[entry] = wait_miss_b[entry] && wait_line_b[entry] == ret_tag;
-      assign wait_done[entry] = wait_busy[entry] && !wait_miss_a[entry] && !wait_miss_b[entry];
+      assign wait_lines_in[entry] = wait_busy[entry] && !wait_miss_a[entry] && !wait_miss_b[entry];
+      assign wait_again[entry] = wait_lines_in[entry] && wait_retry[entry] && !wait_err[entry] &&
+          !wait_stale[entry];
+      assign wait_done[entry] = wait_lines_in[entry] && !wait_again[entry];
+      assign wait_mark[entry] = mark_valid && wait_busy[entry] && wait_qpn[entry] == mark_qpn;
       assign wait_word_next[entry] = wait_word[entry] + 1'b1;
     end
   endgenerate
+
+  // Retry register
+  // A waiter leaves its entry when it is picked, and its request is read from the store into
+  // the retry register, which stage 0 takes after a replay and before a new request.
+  wire again_found;
+  wire [WAIT_W-1:0] again_index;
+  wire again_pick;
+  reg retry_read;
+  reg [VDL_QPN_W-1:0] retry_qpn;
+
+  vdl_pri_enc #(
+      .N(NUM_WAIT),
+      .IDX_W(WAIT_W)
+  ) u_again (
+      .vec  (wait_again),
+      .found(again_found),
+      .index(again_index)
+  );
+
+  assign again_pick = again_found && !retry_read && !retry_valid;
+
+  vdl_ram_1r1w #(
+      .WIDTH (REQ_W),
+      .DEPTH (NUM_WAIT),
+      .ADDR_W(WAIT_W)
+  ) u_wait_req (
+      .clk    (clk),
+      .wr_en  (alloc_wait_s4),
+      .wr_addr(wait_free_index),
+      .wr_data(alloc_req_s4),
+      .rd_en  (again_pick),
+      .rd_addr(again_index),
+      .rd_data(retry_req)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_read  <= 1'b0;
+      retry_valid <= 1'b0;
+      retry_stale <= 1'b0;
+      retry_qpn   <= {VDL_QPN_W{1'b0}};
+    end else begin
+      retry_read <= again_pick;
+      if (retry_read) retry_valid <= 1'b1;
+      else if (retry_taken) retry_valid <= 1'b0;
+      if (again_pick) begin
+        retry_stale <= wait_mark[again_index];
+        retry_qpn   <= wait_qpn[again_index];
+      end else if (mark_valid && retry_qpn == mark_qpn) begin
+        retry_stale <= 1'b1;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) bank_index_s5 <= {WAIT_W{1'b0}};
@@ -485,16 +575,22 @@ module vdl_mpt_miss (
       wait_miss_a <= {NUM_WAIT{1'b0}};
       wait_miss_b <= {NUM_WAIT{1'b0}};
       wait_err    <= {NUM_WAIT{1'b0}};
+      wait_retry  <= {NUM_WAIT{1'b0}};
+      wait_stale  <= {NUM_WAIT{1'b0}};
     end else begin
-      wait_busy <= wait_busy & ~taken_vec;
+      wait_busy  <= wait_busy & ~taken_vec;
+      wait_stale <= wait_stale | wait_mark;
+      if (again_pick) wait_busy[again_index] <= 1'b0;
       for (index = 0; index < NUM_WAIT; index = index + 1) begin
         if (ret_valid && line_match_a[index]) begin
           wait_miss_a[index] <= 1'b0;
-          if (ret_err) wait_err[index] <= 1'b1;
+          if (ret_fail) wait_err[index] <= 1'b1;
+          if (ret_again) wait_retry[index] <= 1'b1;
         end
         if (ret_valid && line_match_b[index]) begin
           wait_miss_b[index] <= 1'b0;
-          if (ret_err) wait_err[index] <= 1'b1;
+          if (ret_fail) wait_err[index] <= 1'b1;
+          if (ret_again) wait_retry[index] <= 1'b1;
         end
       end
       if (alloc_wait_s4) begin
@@ -502,6 +598,8 @@ module vdl_mpt_miss (
         wait_miss_a[wait_free_index] <= alloc_miss_a_s4;
         wait_miss_b[wait_free_index] <= alloc_miss_b_s4;
         wait_err[wait_free_index]    <= 1'b0;
+        wait_retry[wait_free_index]  <= 1'b0;
+        wait_stale[wait_free_index]  <= alloc_stale_now;
       end
     end
   end
@@ -529,6 +627,7 @@ module vdl_mpt_miss (
         wait_need_b[index]  <= alloc_need_b_s4;
         wait_line_a[index]  <= alloc_tag_a_s4;
         wait_line_b[index]  <= alloc_tag_b_s4;
+        wait_qpn[index]     <= alloc_owner_s4[VDL_QPN_W-1:0];
       end
     end
   end
@@ -569,7 +668,7 @@ module vdl_mpt_miss (
       assign page_2m = wait_page_2m[done_index];
 
       assign rsp_tag[port*VDL_TAG_W+:VDL_TAG_W] = wait_tag[done_index];
-      assign rsp_ok[port] = !wait_err[done_index];
+      assign rsp_ok[port] = !wait_err[done_index] && !wait_retry[done_index];
       assign rsp_len0[port*VDL_DMA_LEN_W+:VDL_DMA_LEN_W] = wait_len0[done_index];
       assign rsp_pa0[port*VDL_ADDR_W+:VDL_ADDR_W] = page_2m ?
           {page0[VDL_ADDR_W-1:21], inpage} : {page0[VDL_ADDR_W-1:12], inpage[11:0]};
@@ -580,7 +679,8 @@ module vdl_mpt_miss (
 
   assign taken_vec = taken_port_vec[NUM_WAIT-1:0] | taken_port_vec[2*NUM_WAIT-1:NUM_WAIT];
 
-  assign idle = wait_busy == {NUM_WAIT{1'b0}} && fetch_busy == {NUM_FETCH{1'b0}} && !ret_valid;
+  assign idle = wait_busy == {NUM_WAIT{1'b0}} && fetch_busy == {NUM_FETCH{1'b0}} && !ret_valid &&
+      !retry_read && !retry_valid;
 
   // Drain query
   // A fetch is busy from its allocation until the cycle after its line has come back, so the

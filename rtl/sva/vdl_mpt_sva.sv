@@ -125,25 +125,32 @@ bind vdl_mpt_cache vdl_mpt_cache_sva u_vdl_mpt_cache_sva (.*);
 
 // Fetches and waiting requests
 module vdl_mpt_miss_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic [7:0] fetch_busy,
-    input logic [7:0] fetch_sent,
-    input logic       pgl_rd_valid,
-    input logic [7:0] pgl_rd_tag,
-    input logic       alloc_fetch_a_s4,
-    input logic       alloc_fetch_b_s4,
-    input logic       alloc_wait_s4,
-    input logic       free_fetch_one_s4,
-    input logic       free_fetch_two_s4,
-    input logic       free_wait_s4,
-    input logic       owner_holds_s4,
-    input logic       pgl_valid,
-    input logic       pgl_ready,
-    input logic [7:0] pgl_tag,
-    input logic [9:0] pgl_qpn,
-    input logic [9:0] drain_qpn,
-    input logic       drain_busy
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 7:0] fetch_busy,
+    input logic [ 7:0] fetch_sent,
+    input logic        pgl_rd_valid,
+    input logic [ 7:0] pgl_rd_tag,
+    input logic        alloc_fetch_a_s4,
+    input logic        alloc_fetch_b_s4,
+    input logic        alloc_wait_s4,
+    input logic        free_fetch_one_s4,
+    input logic        free_fetch_two_s4,
+    input logic        free_wait_s4,
+    input logic        owner_holds_s4,
+    input logic        pgl_valid,
+    input logic        pgl_ready,
+    input logic [ 7:0] pgl_tag,
+    input logic [ 9:0] pgl_qpn,
+    input logic [ 9:0] drain_qpn,
+    input logic        drain_busy,
+    input logic        pgl_stale,
+    input logic        pgl_rd_err,
+    input logic        mark_valid,
+    input logic [ 9:0] mark_qpn,
+    input logic [15:0] wait_err,
+    input logic        retry_valid,
+    input logic        retry_taken
 );
 
   // A returned line belongs to a fetch that was sent and not yet answered
@@ -182,6 +189,7 @@ module vdl_mpt_miss_sva (
   logic [7:0] read_out;
   logic [9:0] read_qpn[8];
   logic [7:0] read_match;
+  logic [7:0] read_stale;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) read_out <= '0;
@@ -193,6 +201,37 @@ module vdl_mpt_miss_sva (
       end
     end
   end
+
+  // Stale reads as sent, and marked while out
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) read_stale <= '0;
+    else begin
+      for (int tag = 0; tag < 8; tag++)
+      if (mark_valid && read_out[tag] && read_qpn[tag] == mark_qpn) read_stale[tag] <= 1'b1;
+      if (pgl_valid && pgl_ready) read_stale[pgl_tag[2:0]] <= pgl_stale;
+    end
+  end
+
+  // A stale read that fails fails no waiter, so no request is answered failed for it. Its
+  // line reaches the waiters two edges after the data, and lines return one per cycle.
+  logic stale_error;
+  assign stale_error = pgl_rd_valid && pgl_rd_err && (read_stale[pgl_rd_tag[2:0]] ||
+      (mark_valid && read_qpn[pgl_rd_tag[2:0]] == mark_qpn));
+
+  a_stale_error_fails_none :
+  assert property (@(posedge clk) disable iff (!rst_n) stale_error |-> ##2 (wait_err & ~$past(
+      wait_err
+  )) == 16'd0);
+
+  c_stale_error :
+  cover property (@(posedge clk) disable iff (!rst_n) stale_error);
+
+  // The retry register holds its request until stage 0 takes it
+  a_retry_held :
+  assert property (@(posedge clk) disable iff (!rst_n) retry_valid && !retry_taken |=> retry_valid);
+
+  c_retry :
+  cover property (@(posedge clk) disable iff (!rst_n) retry_valid && retry_taken);
 
   always_comb begin
     for (int tag = 0; tag < 8; tag++) read_match[tag] = read_out[tag] && read_qpn[tag] == drain_qpn;
