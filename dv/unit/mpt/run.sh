@@ -26,6 +26,7 @@ tests=(
   "fetch_share 16"
   "drain_query 17"
   "qp_reset_pgl 18"
+  "stale_line_error 19"
 )
 
 # Named tests only

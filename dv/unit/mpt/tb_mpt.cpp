@@ -68,6 +68,7 @@ struct Expect {
   uint64_t pa0, pa1;
   uint32_t len0;
   int qpn = -1;
+  bool dropped = false;  // of a connection its QP has left, so its requester drops the answer
 };
 
 struct Stream {
@@ -133,6 +134,11 @@ struct Bench {
   uint64_t quiet_after_mark = 0;
   std::map<int, uint64_t> last_mark;
   std::map<int, uint64_t> last_accept;
+  // A directed table write for the next cycle: QPN and new state, or -1 for none
+  int next_wr_qpn = -1;
+  uint32_t next_wr_state = 0;
+  std::vector<uint64_t> read_addr;  // address and stale mark of each page-list read, in order
+  std::vector<bool> read_stale;
   long stale_checked = 0;
   long fresh_checked = 0;
   int max_outstanding = 0;
@@ -532,6 +538,17 @@ struct Bench {
       }
     }
 
+    if (next_wr_qpn >= 0) {
+      dut->host_qp_wr_valid = 1;
+      dut->host_qp_wr_qpn = next_wr_qpn;
+      dut->host_qp_wr_mask = 1;
+      for (int w = 0; w < 32; w++) dut->host_qp_wr_arg[w] = 0;
+      dut->host_qp_wr_arg[2] = next_wr_state;
+      qp_mark_now = next_wr_state < 2;
+      qp_wr_qpn = next_wr_qpn;
+      next_wr_qpn = -1;
+    }
+
     dut->eval();
 
     // A QP with a page-list read out, of either side, shows busy
@@ -584,6 +601,8 @@ struct Bench {
         stale_checked++;
       }
       reads.push_back({cycle + pick(lat_lo, lat_hi), dut->mpt_dma_pgl_tag, addr, owner});
+      read_addr.push_back(addr);
+      read_stale.push_back(stale);
       qp_reads_most[owner] = std::max(qp_reads_most[owner], ++qp_reads[owner]);
       line_reads++;
       if ((int)reads.size() > max_outstanding) max_outstanding = (int)reads.size();
@@ -640,8 +659,9 @@ struct Bench {
     CHECK(it != pt.outstanding.end(), "port %d answer for tag %d not outstanding", p, tag);
     if (it == pt.outstanding.end()) return;
     const Expect& e = it->second;
-    CHECK(ok == e.ok && status == e.status, "port %d tag %d: ok %d status %d, expected %d %d", p,
-          tag, ok, status, e.ok, e.status);
+    if (!e.dropped)
+      CHECK(ok == e.ok && status == e.status, "port %d tag %d: ok %d status %d, expected %d %d",
+            p, tag, ok, status, e.ok, e.status);
     if (e.ok && ok)
       CHECK(pa0 == e.pa0 && len0 == e.len0 && pa1 == e.pa1,
             "port %d tag %d: %llx/%u/%llx, expected %llx/%u/%llx", p, tag,
@@ -993,6 +1013,69 @@ static int run(const std::string& name) {
                 b.fresh_checked);
     CHECK(b.stale_checked >= 20, "too few page-list reads met a QP reset");
     CHECK(b.fresh_checked >= 100, "too few page-list reads of QPs never reset");
+  } else if (name == "stale_line_error") {
+    // Request A of QP 7 misses on line 0 of a page list, and QP 7 is reset and set up again
+    // while the line read is out. Request B of QP 7's new connection and request C of QP 12,
+    // on the other port, wait for the same read, which fails. The error belongs to the left
+    // connection, so B and C start another read and are answered from it. A may be answered
+    // either way, because vdl_rxo drops it. A also prefetches line 1, which is not checked.
+    Region r = b.make_region(60, false, false, 1ull << 20);
+    r.rights = 15;
+    b.install(60, r);
+    b.p_request = 0;
+    b.lat_lo = 1500;
+    b.lat_hi = 1500;
+    b.p_dma_ready = 1.0;
+    uint64_t first_page = r.base / 4096;
+    auto offer = [&](int p, int qpn, int tag, uint64_t page) {
+      Bench::Port& pt = b.port[p];
+      pt.req = Request{r.key, r.pd, LOCAL_WRITE, 500, (first_page + page) * 4096 + 256, tag, qpn};
+      pt.pending = true;
+      for (int i = 0; i < 50 && pt.pending; i++) b.step();
+      CHECK(!pt.pending, "request of QP %d not taken", qpn);
+    };
+    offer(1, 7, 1, 3);
+    for (int i = 0; i < 50 && b.reads.empty(); i++) b.step();
+    CHECK(b.reads.size() == 1, "%zu line reads for request A", b.reads.size());
+    uint64_t line = b.reads.empty() ? 0 : b.reads[0].addr;
+    b.port[1].outstanding[1].dropped = true;
+    b.next_wr_qpn = 7;
+    b.next_wr_state = 0;
+    b.step();
+    b.next_wr_qpn = 7;
+    b.next_wr_state = 1;
+    b.step();
+    for (int i = 0; i < 20; i++) b.step();
+    offer(1, 7, 2, 5);
+    offer(0, 12, 3, 6);
+    auto line_reads = [&]() {
+      std::vector<bool> marks;
+      for (size_t i = 0; i < b.read_addr.size(); i++)
+        if (b.read_addr[i] == line) marks.push_back(b.read_stale[i]);
+      return marks;
+    };
+    for (int i = 0; i < 20; i++) b.step();
+    CHECK(line_reads().size() == 1, "B and C started %zu reads of their own",
+          line_reads().size() - 1);
+    CHECK(!b.read_stale.empty() && !b.read_stale[0], "the read of A was marked at issue");
+    // The held read fails
+    b.error_lines.insert(line);
+    auto first_out = [&]() {
+      for (auto& rd : b.reads)
+        if (rd.addr == line) return true;
+      return false;
+    };
+    for (int i = 0; i < 3000 && first_out(); i++) b.step();
+    b.error_lines.erase(line);
+    CHECK(!first_out(), "the first read never came back");
+    b.drain();
+    std::vector<bool> marks = line_reads();
+    std::printf("  %zu reads of line 0, the second %s\n", marks.size(),
+                marks.size() > 1 && marks[1] ? "stale" : "not stale");
+    CHECK(marks.size() == 2, "%zu reads of line 0, expected 2", marks.size());
+    CHECK(marks.size() < 2 || !marks[1], "the second read of line 0 is marked stale");
+    CHECK(b.port[0].answered == 1 && b.port[1].answered == 2, "answers: %ld on sq, %ld on rxo",
+          b.port[0].answered, b.port[1].answered);
   } else if (name == "reset") {
     install_mix(b, 10, false, false, 0.3);
     b.lat_lo = 100;
