@@ -258,6 +258,25 @@ test marked *planned* is not in the suite yet.
      - The wait on a QPN match with the op one modify stage ahead, as planned.
      - Pipeline model CE-5 (``make model``); ``vdl_ctx`` unit test, whose cases
        must each see at least 100 same-QP ops back to back
+   * - M-4
+     - Found by the lifecycle model. A SEND misses on a page-list line and the host
+       holds the line read. The QP is moved to RESET and set up again, and a SEND of
+       the new connection that needs the same line waits for the held read, which
+       then fails with SLVERR. The read is stale, so its error report is dropped,
+       but the waiting SEND still failed its check with AXI_ERROR and the new
+       connection moved to ERROR for an error of the old one. A packet of another
+       QP waiting for the line failed in the same way.
+     - high
+     - Fixed. A failed line read with a stale mark fails none of its waiters. Each
+       waiter goes round the pipeline again through a retry register in
+       ``vdl_mpt_miss.v``, ahead of new requests, and starts or joins another read
+       charged to its own QP under the usual limits. A waiter of the left
+       connection is answered failed instead and dropped by its requester, because
+       its own reads are stale too and a line that keeps failing would send it
+       round for ever. The stale read counts against its QP until it returns.
+     - Lifecycle model CE-20 (``make model``); ``vdl_mpt`` unit case
+       ``stale_line_error``, which failed before the fix. Checker assertion
+       ``a_stale_error_fails_none``. No top-level test yet
    * - RI-1
      - A SEND waits for its receive WQE read with a WRITE of the same QP behind
        it, already answered, and WRITE_REGION starts. If the translation unit took
