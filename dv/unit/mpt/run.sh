@@ -27,6 +27,7 @@ tests=(
   "drain_query 17"
   "qp_reset_pgl 18"
   "stale_line_error 19"
+  "stale_reads_fail 20"
 )
 
 # Named tests only

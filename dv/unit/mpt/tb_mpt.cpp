@@ -109,7 +109,7 @@ struct Bench {
   bool zero_only = false;  // zero-length requests at and around both ends of a region
 
   // Page-list reads
-  struct Read { uint64_t due; int tag; uint64_t addr; int qpn; };
+  struct Read { uint64_t due; int tag; uint64_t addr; int qpn; uint64_t issued; bool stale; };
   std::vector<Read> reads;
   std::map<int, int> qp_reads;       // page-list reads outstanding per QPN
   std::map<int, int> qp_reads_most;  // and the most at once
@@ -139,6 +139,9 @@ struct Bench {
   uint32_t next_wr_state = 0;
   std::vector<uint64_t> read_addr;  // address and stale mark of each page-list read, in order
   std::vector<bool> read_stale;
+  // Chance that a read of a left connection fails, and the count of those that did
+  double p_stale_error = 0.0;
+  long stale_errors = 0;
   long stale_checked = 0;
   long fresh_checked = 0;
   int max_outstanding = 0;
@@ -491,7 +494,10 @@ struct Bench {
       dut->dma_mpt_pgl_rd_first = 1;
       dut->dma_mpt_pgl_rd_last = 1;
       dut->dma_mpt_pgl_rd_tag = rd.tag;
-      dut->dma_mpt_pgl_rd_err = error_lines.count(rd.addr) ? 1 : 0;
+      bool left = rd.stale || (last_mark.count(rd.qpn) && last_mark[rd.qpn] >= rd.issued);
+      bool stale_error = left && p_stale_error > 0 && chance(p_stale_error);
+      stale_errors += stale_error;
+      dut->dma_mpt_pgl_rd_err = error_lines.count(rd.addr) || stale_error ? 1 : 0;
       for (int e = 0; e < 8; e++) {
         auto it = page_list.find(rd.addr + 8 * e);
         uint64_t v = it == page_list.end() ? 0xDEAD0000DEAD0000ull : it->second;
@@ -600,7 +606,8 @@ struct Bench {
               owner);
         stale_checked++;
       }
-      reads.push_back({cycle + pick(lat_lo, lat_hi), dut->mpt_dma_pgl_tag, addr, owner});
+      reads.push_back({cycle + pick(lat_lo, lat_hi), dut->mpt_dma_pgl_tag, addr, owner, cycle,
+                       stale});
       read_addr.push_back(addr);
       read_stale.push_back(stale);
       qp_reads_most[owner] = std::max(qp_reads_most[owner], ++qp_reads[owner]);
@@ -615,7 +622,15 @@ struct Bench {
              dut->mpt_rxo_rsp_status, dut->mpt_rxo_rsp_pa0, dut->mpt_rxo_rsp_len0,
              dut->mpt_rxo_rsp_pa1);
 
-    if (qp_mark_now) last_mark[qp_wr_qpn] = cycle;
+    // Where left connections' reads fail, their requests' answers are not checked, because
+    // vdl_rxo and vdl_sq drop them
+    if (qp_mark_now) {
+      last_mark[qp_wr_qpn] = cycle;
+      for (auto& pt : port)
+        if (p_stale_error > 0)
+          for (auto& o : pt.outstanding)
+            if (o.second.qpn == qp_wr_qpn) o.second.dropped = true;
+    }
 
     // Commands: requests taken up to and in the command cycle use the old region
     bool command_now = dut->host_mpt_wr_valid;
@@ -1013,6 +1028,39 @@ static int run(const std::string& name) {
                 b.fresh_checked);
     CHECK(b.stale_checked >= 20, "too few page-list reads met a QP reset");
     CHECK(b.fresh_checked >= 100, "too few page-list reads of QPs never reset");
+  } else if (name == "stale_reads_fail") {
+    // As qp_reset_pgl, with streams that step one page at a time so that the new connection's
+    // requests join the line reads of the old one, and most line reads of a connection its QP
+    // has left fail. Those errors must fail no request of a connection still open, whose
+    // answers are all checked.
+    for (int i = 0; i < 24; i++) {
+      int index = 300 + i;
+      Region r = b.make_region(index, false, false, 8ull << 20);
+      r.rights = 15;
+      b.install(index, r);
+      b.region_owner[index] = 200 + 8 * i;
+      b.streams.push_back({index, r.base + pick(0, 4095), 200 + 8 * i, i & 1, 4096});
+    }
+    b.stream_len = 1024;
+    b.p_stream = 1.0;
+    b.p_request = 0.2;
+    b.lat_lo = 300;
+    b.lat_hi = 2000;
+    b.p_dma_ready = 0.5;
+    b.p_qp_other = 0.004;
+    b.quiet_after_mark = 400;
+    b.mark_qpn_max = 280;
+    b.p_qp_mark = 0.02;
+    b.p_stale_error = 0.7;
+    for (int i = 0; i < 40000; i++) b.step();
+    b.p_qp_mark = 0.0;
+    b.p_qp_other = 0.0;
+    long dropped = 0;
+    for (auto& pt : b.port)
+      for (auto& o : pt.outstanding) dropped += o.second.dropped;
+    std::printf("  %ld stale reads failed, %ld requests of a left connection outstanding\n",
+                b.stale_errors, dropped);
+    CHECK(b.stale_errors >= 20, "too few stale reads failed");
   } else if (name == "stale_line_error") {
     // Request A of QP 7 misses on line 0 of a page list, and QP 7 is reset and set up again
     // while the line read is out. Request B of QP 7's new connection and request C of QP 12,
