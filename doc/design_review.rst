@@ -274,9 +274,10 @@ test marked *planned* is not in the suite yet.
        connection is answered failed instead and dropped by its requester, because
        its own reads are stale too and a line that keeps failing would send it
        round for ever. The stale read counts against its QP until it returns.
-     - Lifecycle model CE-20 (``make model``); ``vdl_mpt`` unit case
-       ``stale_line_error``, which failed before the fix. Checker assertion
-       ``a_stale_error_fails_none``. No top-level test yet
+     - Lifecycle model CE-20 (``make model``); ``vdl_mpt`` unit cases
+       ``stale_line_error`` and ``stale_reads_fail``, both of which failed before
+       the fix. Checker assertion ``a_stale_error_fails_none``. No top-level test
+       yet
    * - RI-1
      - A SEND waits for its receive WQE read with a WRITE of the same QP behind
        it, already answered, and WRITE_REGION starts. If the translation unit took
