@@ -738,12 +738,9 @@ that was waiting for the line, of that QP or another, fails its check with statu
 AXI_ERROR and is then handled as any other failed check.
 
 A failed line read that belongs to a connection its QP has left (see Host memory
-writes) fails no packet. Every packet waiting for it, of that QP's new connection or
-of another QP, is checked again and starts another read of the line or waits for one
-already started, and only an error on a read that does not belong to a left
-connection fails it. A packet of the left connection is not checked again, because
-it is dropped whatever its check says, so when only such packets wait the line is
-not read again.
+writes) fails no packet. The packets waiting for it, of the QP's new connection or of
+another QP, are checked again and start or join another read of the line, while those
+of the left connection are dropped without one.
 
 XLATE_HITS and XLATE_MISSES count the accesses to page-list regions that passed
 their checks and have a nonzero length, each access once. An access is a hit when
