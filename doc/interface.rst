@@ -737,6 +737,11 @@ that finds no line read it may start is tried again until one is free. An AXI er
 that was waiting for the line, of that QP or another, fails its check with status
 AXI_ERROR and is then handled as any other failed check.
 
+A failed line read that belongs to a connection its QP has left (see Host memory
+writes) fails no packet. The packets waiting for it, of the QP's new connection or of
+another QP, are checked again and start or join another read of the line, while those
+of the left connection are dropped without one.
+
 XLATE_HITS and XLATE_MISSES count the accesses to page-list regions that passed
 their checks and have a nonzero length, each access once. An access is a hit when
 every page it needs is in the translation cache or in its QP's own lines, and a

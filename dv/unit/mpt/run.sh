@@ -26,6 +26,8 @@ tests=(
   "fetch_share 16"
   "drain_query 17"
   "qp_reset_pgl 18"
+  "stale_line_error 19"
+  "stale_reads_fail 20"
 )
 
 # Named tests only
