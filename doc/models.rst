@@ -591,9 +591,8 @@ What it leaves out
   protection failures of received packets other than a SEND failed by its
   line, NAKs, and the retry and RNR limits.
 - Packets of other QPs waiting for a page-list line of this QP. The
-  specification fails them all when the line read fails, and does not say
-  whether a stale read spares them as ``RetryStaleLineError`` spares the QP's
-  own.
+  specification spares them too when a stale line read fails, and they read
+  the line again as the QP's own do.
 - The cycles a report takes from its source to the context, which the model
   bounds only by ``ResetWaitsForReports``.
 - More than one WQE per ring, messages of more than one packet, CQE order and
