@@ -2048,3 +2048,21 @@ here after its fix, with its status, so that the test that found it is known.
   an AXI error". The RTL runs of the same entries pass.
 - Cause: the reference model leaves AXI errors out. The twins stay in the suite
   until it models them.
+
+## S4: one QP alone at a 256-byte MTU keeps the line 74 % busy (vdl_sq or vdl_sched)
+
+- Stimulus: `share1_min_alone_mtu256` and `share1_min_share2_alone_mtu256`. Every
+  class is off but one minimum class of share 1 (or 2) with one QP in RTS at a
+  256-byte MTU, two 64 KB WRITEs posted at once, host reads of 1 to 200 cycles,
+  the peer acknowledging every second packet.
+- Expected: Scheduler says that a QP that cannot use its turn never costs the
+  others a slot, and that a QP's packet rate is set by its deficit and not by the
+  time it takes to prepare a packet, so a class alone keeps the line busy. The
+  test asks for 99 % from the fourth frame on.
+- Seen: 74.3 % and 74.2 %, about one frame every 16 cycles against 12 on the
+  wire. The same QP at share 255 gives 74.8 % and 74.3 %, and in runs with host
+  reads of 1 cycle and shares 4 to 255 the figure stays at 74 to 75 %, so the
+  limit does not depend on the share or on the host.
+- Cause: not found. It is not the refill of small shares, which the runs at a
+  4 KB MTU show fixed (`share1_*_alone` at 100 %). `qps_mtu256_one` measures the
+  same rate of one QP at a 256-byte MTU with no target.
