@@ -255,6 +255,11 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   per decision, so a class of share 1 beside it idles the line as before the refill rule. This
   was found by reading the rule and was not run. A refill's multiple is taken from the shares of
   the cycle before, so the first refill after a CLASS_CFG write can use the old share.
+- One QP alone at a 256-byte MTU keeps the line only 74 % busy at any share, about one frame
+  every 16 cycles against 12 on the wire (`share1_min_alone_mtu256`,
+  `share1_min_share2_alone_mtu256`, case S4, cause not found). A QP's first frame was seen to
+  hold a's port for 400 to 920 cycles with host reads of 200 cycles or less, and whether that
+  costs other classes line time was not tested.
 - A resend whose translation fails is ignored once UNA has passed its PSN, but a stale resend
   prepared again after a region rewrite reports its failure, and a PSN covered only by a
   SACK is not recognised, so such a failure can move a healthy QP to ERROR (review row
