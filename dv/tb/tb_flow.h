@@ -69,5 +69,7 @@ bool run_pgl_test(const std::string& test, Bench& b, bool* ok);
 bool run_resetaxi_test(const std::string& test, Bench& b, bool* ok);
 // Tests of tb_tests_resetprot.cpp
 bool run_resetprot_test(const std::string& test, Bench& b, bool* ok);
+// Tests of tb_tests_ce20.cpp
+bool run_ce20_test(const std::string& test, Bench& b, bool* ok);
 
 }  // namespace tb

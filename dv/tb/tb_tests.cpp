@@ -679,7 +679,7 @@ int run_test(const Options& opt) {
                !run_reset_test(test, bench, &ok) && !run_ce_test(test, bench, &ok) &&
                !run_ring_test(test, bench, &ok) && !run_rwqe_test(test, bench, &ok) &&
                !run_pgl_test(test, bench, &ok) && !run_resetaxi_test(test, bench, &ok) &&
-               !run_resetprot_test(test, bench, &ok)) {
+               !run_resetprot_test(test, bench, &ok) && !run_ce20_test(test, bench, &ok)) {
       VDL_ERROR("unknown test %s", test.c_str());
       ok = false;
     }
