@@ -2048,3 +2048,6 @@ here after its fix, with its status, so that the test that found it is known.
   an AXI error". The RTL runs of the same entries pass.
 - Cause: the reference model leaves AXI errors out. The twins stay in the suite
   until it models them.
+- The `_model` twins of `ce20_line_error_control`, `_control_other_qp` and
+  `_control_own_region` stop in the same way, as they fail a held page-list line
+  read of a QP that never left its connection.
