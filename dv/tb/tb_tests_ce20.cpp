@@ -1,5 +1,5 @@
-// Top-level replays of the model counterexamples CE-16 and CE-20, AXI errors on transfers that a
-// move to RESET left in flight
+// Top-level replays of the model counterexamples CE-16 to CE-20, errors of transfers and send WQEs
+// around a move to RESET
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
@@ -468,7 +468,7 @@ bool test_stale_line_error(Bench& b) {
                 b.name.c_str(), (unsigned long long)(answered_at - caught_at),
                 (unsigned long long)(caught_at - posted_at), response == 2 ? "SLVERR" : "DECERR",
                 again_at ? (long long)(again_at - answered_at) : -1LL,
-                (unsigned long long)(answered_at - new_sent_at), other ? ", with Y's SEND waiting" : "",
+                (unsigned long long)(answered_at - new_sent_at), other ? ", with Y's SEND" : "",
                 early.empty() ? "none" : early.c_str() + 2, irq);
   else
     std::printf("%s: model, nothing held%s, IRQ_STATUS %#x\n", b.name.c_str(), other ? ", with Y's SEND" : "", irq);
@@ -742,6 +742,288 @@ bool test_error_in_init(Bench& b) {
   return ok;
 }
 
+
+// CE-17 to CE-19: error reports of a send WQE at a move to RESET, swept cycle by cycle
+
+// One fresh QP of a per delay, in INIT or RTR, posts one 1,000-byte WRITE, whose local key names no
+// region (fault key), or a good WRITE whose SQ ring read gets SLVERR (fault slverr). The host read
+// latency is fixed, and MODIFY_QP to RESET is written delay cycles after that latency has passed
+// from the doorbell's write response, for every delay from delay_from to delay_to. The QP may fail
+// first, and then the move is refused until it has drained. After the move, with after=none
+// QUERY_QP must show RESET with cause OK every query_every cycles for watch cycles and INIT must
+// then return OK (CE-18), with after=quick INIT is written in the first cycle after the move has
+// returned and QUERY_QP must show INIT for watch cycles (CE-19), and with after=later the QP waits
+// later cycles in RESET and is set up to RTS with new PSNs for a good WRITE (CE-17). At the end
+// every swept QP must still show the state last set with cause OK final_quiet cycles after the last
+// command, and IRQ_STATUS.QP_ERROR must never be set by a QP that the move took.
+bool test_reset_report_sweep(Bench& b) {
+  std::string from = b.opt.str("from", "init");
+  std::string fault = b.opt.str("fault", "key");
+  std::string after = b.opt.str("after", "quick");
+  int64_t delay_from = b.opt.num("delay_from", -4), delay_to = b.opt.num("delay_to", 40);
+  int64_t delay_step = std::max<int64_t>(1, b.opt.num("delay_step", 1));
+  uint64_t latency = uint64_t(b.opt.num("lat_min", 20));
+  uint64_t watch = uint64_t(b.opt.num("watch", 2000));
+  uint64_t later = uint64_t(b.opt.num("later", 1000));
+  uint64_t every = uint64_t(b.opt.num("query_every", 20));
+  uint64_t final_quiet = uint64_t(b.opt.num("final_quiet", 60000));
+  uint32_t length = uint32_t(b.opt.num("length", 1000));
+  if (uint64_t(b.opt.num("lat_max", 200)) != latency) {
+    VDL_ERROR("--lat_min and --lat_max must be equal, as the sweep is counted from a fixed host latency");
+    return false;
+  }
+  if ((from != "init" && from != "rtr") || (fault != "key" && fault != "slverr") ||
+      (after != "none" && after != "quick" && after != "later")) {
+    VDL_ERROR("--from is init or rtr, --fault key or slverr and --after none, quick or later");
+    return false;
+  }
+  if (!b.bring_up() || !b.connect(20, 120)) return false;
+  RtlEndpointBase* port = b.rtl(0);
+  Host& host = *b.host[0];
+  uint32_t first_state = from == "init" ? VDL_QPS_INIT : VDL_QPS_RTR;
+  uint32_t last_state = after == "later" ? VDL_QPS_RTS : VDL_QPS_INIT;
+  uint32_t fail_cause = fault == "key" ? VDL_ST_LOCAL_PROTECTION : VDL_ST_AXI_ERROR;
+  b.drops_expected |= 1u << vdl::kDropQpState;
+  b.endpoint[0]->reg_write(VDL_REG_IRQ_STATUS, 0xFFFFFFFFu);
+
+  uint64_t span = 2048ull * uint64_t((delay_to - delay_from) / delay_step + 1) + length + 4096;
+  Buffer src = source_buffer(b, 0, span);
+  Buffer dst = b.host[1]->create_region(span, b.qp[1].pd,
+                                        VDL_RIGHT_REMOTE_WRITE | VDL_RIGHT_LOCAL_WRITE, false, 0, true);
+
+  // CQEs of a's swept QPs: none once the move has returned, until the new WRITE completes OK
+  std::map<uint32_t, bool> moved;
+  int stray = 0;
+  std::map<uint32_t, int> old_cqes;
+  b.board.cqe_hook = [&](int side, int, const Cqe& e) {
+    auto it = moved.find(e.qpn);
+    if (side != 0 || it == moved.end()) return;
+    if (!it->second) {
+      old_cqes[e.qpn]++;
+      return;
+    }
+    if (last_state == VDL_QPS_RTS && e.status == VDL_ST_OK && e.opcode == VDL_COP_WRITE) return;
+    if (stray++ < 5)
+      VDL_ERROR("QP %u of a wrote CQE opcode %u status %u index %u after MODIFY_QP to RESET returned", e.qpn,
+                e.opcode, e.status, e.wqe_index);
+  };
+
+  int points = 0, failed_first = 0, bad = 0, irq_seen = 0;
+  std::vector<uint32_t> swept;
+  auto irq_clear = [&](int64_t delay, const char* when) {
+    uint32_t status = b.endpoint[0]->reg_read(VDL_REG_IRQ_STATUS);
+    if (!(status & VDL_IRQ_QP_ERROR)) return;
+    uint32_t err = b.endpoint[0]->reg_read(VDL_REG_ERR_QP);
+    if (irq_seen++ < 5)
+      VDL_ERROR("delay %+lld: IRQ_STATUS.QP_ERROR is set %s, ERR_QP names QP %u with cause %u", (long long)delay, when,
+                err & 0x3FF, (err >> 16) & 15);
+    b.endpoint[0]->reg_write(VDL_REG_IRQ_STATUS, 0xFFFFFFFFu);
+  };
+  auto watch_state = [&](uint32_t qpn, uint32_t state, uint64_t cycles, int64_t delay) {
+    uint64_t end = b.world->cycle + cycles, start = b.world->cycle;
+    while (b.world->cycle < end && !b.world->stopped) {
+      uint32_t word = host.query_state(qpn);
+      if ((word & 7) != state || ((word >> 4) & 15) != VDL_ST_OK) {
+        if (bad++ < 5)
+          VDL_ERROR("delay %+lld: QUERY_QP of QP %u returned RES0 %#x at +%llu, expected state %u with cause OK",
+                    (long long)delay, qpn, word, (unsigned long long)(b.world->cycle - start), state);
+        return false;
+      }
+      b.world->run(every);
+    }
+    return true;
+  };
+
+  for (int64_t delay = delay_from; delay <= delay_to && !b.world->stopped; delay += delay_step, points++) {
+    uint32_t qpn = 200 + uint32_t(points), peer_qpn = 700 + uint32_t(points);
+    vdl::QpConfig old_config = b.qp[0];
+    old_config.qpn = qpn;
+    old_config.remote_qpn = peer_qpn;
+    old_config.src_port = uint16_t(0xC000 + qpn);
+    old_config.sq_base = take_pages(64ull << old_config.sq_log);
+    old_config.rq_base = take_pages(32ull << old_config.rq_log);
+    vdl::QpConfig new_config = old_config;
+    new_config.sq_base = take_pages(64ull << new_config.sq_log);
+    new_config.rq_base = take_pages(32ull << new_config.rq_log);
+    new_config.send_psn = (old_config.send_psn ^ kFar) & vdl::kPsnMask;
+    new_config.recv_psn = (old_config.recv_psn ^ kFar) & vdl::kPsnMask;
+    if (after == "later") {
+      vdl::QpConfig peer = b.qp[1];
+      peer.qpn = peer_qpn;
+      peer.remote_qpn = qpn;
+      peer.src_port = uint16_t(0xC000 + peer_qpn);
+      peer.sq_base = peer.rq_base = 0;
+      peer.send_psn = new_config.recv_psn;
+      peer.recv_psn = new_config.send_psn;
+      if (b.host[1]->setup_qp(peer) != VDL_CST_OK) return false;
+    }
+
+    // a's QP to INIT, or on to RTR
+    vdl::CommandResult c = host.command(VDL_CMD_MODIFY_QP, init_words(old_config));
+    if (c.status != VDL_CST_OK) {
+      VDL_ERROR("delay %+lld: MODIFY_QP %u RESET to INIT returned status %u", (long long)delay, qpn, c.status);
+      return false;
+    }
+    host.qps[qpn] = old_config;
+    host.forget_rings(qpn);
+    b.board.track_qp(0, qpn, peer_qpn, old_config.send_psn, old_config.mtu());
+    if (first_state == VDL_QPS_RTR && host.modify_state(qpn, VDL_QPS_RTR) != VDL_CST_OK) return false;
+
+    // The move's words ahead of the doorbell, with the new set-up's words beside them, as the move
+    // reads only QPN, mask and state. INIT then needs only mask and state.
+    std::map<int, uint32_t> words = init_words(new_config);
+    words[VDL_MQ_ARG_MASK] = VDL_MQ_STATE;
+    words[VDL_MQ_ARG_STATE] = VDL_QPS_RESET;
+    host.stage(words);
+
+    // The WRITE, whose ring read returns at the fixed host latency, with SLVERR for fault slverr
+    uint64_t ring = old_config.sq_base;
+    if (port && fault == "slverr") port->inject_error(ring, ring + (64ull << old_config.sq_log), true);
+    SendWqe w;
+    w.opcode = VDL_WOP_WRITE;
+    w.length = length;
+    w.laddr = fault == "key" ? 0x7F0000000000ull + uint64_t(points) * 0x10000 : src.va;
+    w.lkey = fault == "key" ? ((uint32_t(0x5A5A0 + points) << 12) | 4095u) : src.key;
+    w.raddr = dst.va;
+    w.rkey = dst.key;
+    b.board.allow_error(0, qpn);
+    moved[qpn] = false;
+    old_cqes[qpn] = 0;
+    Lane lane;
+    lane.qp[0] = old_config;
+    post_one(b, lane, 0, w);
+    uint64_t base = port ? port->last_write_response_at : b.world->cycle;
+    uint64_t at = base + uint64_t(int64_t(latency) + delay);
+    if (b.world->cycle < at) b.world->run(at - b.world->cycle);
+
+    // The move
+    b.endpoint[0]->reg_write(VDL_REG_CMD, VDL_CMD_MODIFY_QP);
+    uint32_t status = 0;
+    uint64_t limit = b.world->cycle + 20000;
+    while (((status = b.endpoint[0]->reg_read(VDL_REG_CMD_STATUS)) & VDL_CMD_BUSY) && b.world->cycle < limit) {
+    }
+    if (status & VDL_CMD_BUSY) {
+      VDL_ERROR("delay %+lld: MODIFY_QP %u to RESET still BUSY after 20000 cycles", (long long)delay, qpn);
+      return false;
+    }
+    uint32_t result = b.endpoint[0]->reg_read(VDL_REG_CMD_RES(0));
+    bool took = (status & 15) == VDL_CST_OK && (result & 7) == VDL_QPS_RESET;
+    bool refused = (status & 15) == VDL_CST_NOT_DRAINED && (result & 7) == VDL_QPS_ERROR &&
+                   ((result >> 4) & 15) == fail_cause;
+    if (!took && !refused) {
+      VDL_ERROR("delay %+lld: MODIFY_QP %u to RESET returned status %u and RES0 %#x, expected OK in RESET, or "
+                "NOT_DRAINED in ERROR with cause %u",
+                (long long)delay, qpn, status & 15, result, fail_cause);
+      return false;
+    }
+
+    // A QP that failed first drains, flushes its WRITE and takes the move
+    if (refused) {
+      failed_first++;
+      old_cqes[qpn] = 0;
+      if (!wait_drained(b, 0, qpn)) return false;
+      settle(b, "the flush of the old WRITE");
+      host.poll();
+      b.endpoint[0]->reg_write(VDL_REG_IRQ_STATUS, 0xFFFFFFFFu);
+      c = host.command(VDL_CMD_MODIFY_QP, {{VDL_MQ_ARG_QPN, qpn}, {VDL_MQ_ARG_MASK, VDL_MQ_STATE},
+                                           {VDL_MQ_ARG_STATE, VDL_QPS_RESET}});
+      if (c.status != VDL_CST_OK || (c.results[0] & 7) != VDL_QPS_RESET) {
+        VDL_ERROR("delay %+lld: MODIFY_QP %u to RESET once drained returned status %u", (long long)delay, qpn,
+                  c.status);
+        return false;
+      }
+      host.stage(init_words(new_config));
+    }
+    // CQEs in the CQ when BUSY is seen clear were written before the move completed, so a flushed
+    // WRITE shows that the QP failed and drained first, and its report is then expected
+    host.poll();
+    bool drained_first = !refused && old_cqes[qpn] > 0;
+    if (drained_first) {
+      failed_first++;
+      uint32_t irq = b.endpoint[0]->reg_read(VDL_REG_IRQ_STATUS);
+      uint32_t err = b.endpoint[0]->reg_read(VDL_REG_ERR_QP);
+      if (!(irq & VDL_IRQ_QP_ERROR) || (err & 0x3FF) != qpn || ((err >> 16) & 15) != fail_cause)
+        VDL_ERROR("delay %+lld: QP %u flushed its WRITE before the move, but IRQ_STATUS reads %#x and ERR_QP %#x",
+                  (long long)delay, qpn, irq, err);
+      b.endpoint[0]->reg_write(VDL_REG_IRQ_STATUS, 0xFFFFFFFFu);
+    }
+    std::printf("delay %+lld: QP %u %s\n", (long long)delay, qpn,
+                refused        ? "failed first, took the move once drained"
+                : drained_first ? "failed and drained first, took the move"
+                                : "took the move");
+    moved[qpn] = true;
+    host.forget_rings(qpn);
+    b.board.reopen(0, qpn);
+    swept.push_back(qpn);
+
+    // After the move
+    if (after == "quick") {
+      host.stage({{VDL_MQ_ARG_MASK, init_words(new_config)[VDL_MQ_ARG_MASK]}, {VDL_MQ_ARG_STATE, VDL_QPS_INIT}});
+      c = host.issue(VDL_CMD_MODIFY_QP);
+      if (c.status != VDL_CST_OK || (c.results[0] & 7) != VDL_QPS_INIT) {
+        VDL_ERROR("delay %+lld: MODIFY_QP %u RESET to INIT at once returned status %u and RES0 %#x",
+                  (long long)delay, qpn, c.status, c.results[0]);
+        return false;
+      }
+      host.qps[qpn] = new_config;
+      watch_state(qpn, VDL_QPS_INIT, watch, delay);
+    } else {
+      watch_state(qpn, VDL_QPS_RESET, after == "none" ? watch : later, delay);
+      c = host.command(VDL_CMD_MODIFY_QP, init_words(new_config));
+      if (c.status != VDL_CST_OK || (c.results[0] & 7) != VDL_QPS_INIT) {
+        VDL_ERROR("delay %+lld: MODIFY_QP %u RESET to INIT after the wait returned status %u and RES0 %#x",
+                  (long long)delay, qpn, c.status, c.results[0]);
+        return false;
+      }
+      host.qps[qpn] = new_config;
+    }
+    irq_clear(delay, "after the move to RESET");
+
+    // CE-17: on to RTS and a good WRITE on the new ring
+    if (after == "later") {
+      b.board.track_qp(0, qpn, peer_qpn, new_config.send_psn, new_config.mtu());
+      if (host.modify_state(qpn, VDL_QPS_RTR) != VDL_CST_OK || host.modify_state(qpn, VDL_QPS_RTS) != VDL_CST_OK)
+        return false;
+      host.forget_rings(qpn);
+      lane.qp[0] = new_config;
+      uint64_t offset = 2048ull * uint64_t(points);
+      SendWqe good;
+      good.opcode = VDL_WOP_WRITE;
+      good.length = length;
+      good.laddr = src.va + offset;
+      good.lkey = src.key;
+      good.raddr = dst.va + offset;
+      good.rkey = dst.key;
+      post_one(b, lane, 0, good);
+      vdl::Bytes data = src.read(b.endpoint[0]->memory(), src.va + offset, length);
+      uint64_t done = 0;
+      for (const vdl::Segment& seg : dst.translate(dst.va + offset, length)) {
+        b.board.expect_bytes(1, seg.phys, vdl::Bytes(data.begin() + long(done), data.begin() + long(done + seg.length)));
+        done += seg.length;
+      }
+      settle(b, "the new WRITE");
+      irq_clear(delay, "after the new WRITE");
+    }
+  }
+
+  // Every swept QP keeps the state last set, long after the last command
+  b.world->run(final_quiet);
+  int late = 0;
+  for (uint32_t qpn : swept) {
+    uint32_t word = host.query_state(qpn);
+    if (((word & 7) != last_state || ((word >> 4) & 15) != VDL_ST_OK) && late++ < 5)
+      VDL_ERROR("QP %u returned RES0 %#x %llu cycles after the last command, expected state %u with cause OK", qpn,
+                word, (unsigned long long)final_quiet, last_state);
+  }
+  irq_clear(delay_to, "at the end of the run");
+  std::printf("%s: %s fault from %s, after %s, %d delays from %+lld to %+lld at a host read latency of %llu, %d "
+              "failed before the move, %d bad QUERY_QP reads, %d QPs left their state by the end\n",
+              b.name.c_str(), fault.c_str(), from.c_str(), after.c_str(), points, (long long)delay_from,
+              (long long)delay_to, (unsigned long long)latency, failed_first, bad, late);
+  b.board.cqe_hook = nullptr;
+  return !b.world->stopped;
+}
+
 }  // namespace
 
 bool run_ce20_test(const std::string& test, Bench& b, bool* ok) {
@@ -749,6 +1031,8 @@ bool run_ce20_test(const std::string& test, Bench& b, bool* ok) {
     *ok = test_stale_line_error(b);
   else if (test == "error_in_init")
     *ok = test_error_in_init(b);
+  else if (test == "reset_report_sweep")
+    *ok = test_reset_report_sweep(b);
   else
     return false;
   return true;
