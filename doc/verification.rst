@@ -281,6 +281,9 @@ destination alignment, host read latency is 20 to 200 cycles and the MTU is
    * - ce8_*, ce12_*, ce14_*
      - The counterexamples CE-8, CE-12 and CE-14 of the lifecycle and timeout
        models, described in Counterexamples across a QP reset below.
+   * - ce16_* to ce20_*
+     - The counterexamples CE-16 to CE-20 of the lifecycle model, listed in
+       the table of later cases below.
    * - goodput
      - Target 1: four 1 MB WRITEs on one QP at a 4 KB MTU, no loss, host read
        latency 1 to 1,000 cycles, 4 KB pages. It prints the goodput line and
@@ -368,6 +371,55 @@ as written, the last column says how.
      - ``reset_recv_cqe``, ``_model``
      - b sends an 800-byte SEND on the new connection to show that the new
        receive WQE completes.
+   * - CE-16
+     - ``ce16_error_in_init_sq``, ``_rwqe``, ``_pgl_recv``, ``_place``, and
+       their ``_model`` runs
+     - The QP of the SQ run reaches INIT through RTR and a move to RESET,
+       because the driver's set-up goes on to RTR. The place run holds the
+       response of the SEND's first placement write. QUERY_QP is read every 20
+       cycles for 2,000 cycles after the error. The ``reset_axierr_*`` runs
+       answer the same transfers in RESET (``_late``), in RTS (``_setup``) and
+       while RESET to INIT is BUSY (``_in_init_*``).
+   * - CE-17
+     - ``reset_prot_init_20``, ``_62``, ``_80``, ``reset_prot_rtr_20``,
+       ``_62``, ``_80``, ``reset_prot_quick_init``, ``_quick_rtr`` and
+       ``ce17_slverr_init_later_62``, with their ``_model`` runs
+     - The move is swept from 4 cycles before to 40 cycles after the host
+       read latency has passed from the doorbell's write response, which
+       brackets the ring read's return. The ``reset_prot`` runs take the bad
+       key cycle by cycle and set the QP up again at once (quick) or 300
+       cycles after the move. ``ce17_slverr_init_later_62`` takes the SLVERR
+       in steps of 4 cycles from INIT only, sets the QP up 1,000 cycles after
+       the move, and reads every QP 30,000 cycles after the last command in
+       place of 60,000. A QP whose report reached it before the move fails
+       first, and then the move must wait for its flush.
+   * - CE-18
+     - ``ce18_slverr_rtr_80``, ``_model``; also the ``reset_prot`` runs,
+       which watch RESET for 300 cycles
+     - Only the SLVERR from RTR at an 80-cycle latency watches RESET for
+       2,000 cycles, with the move swept in steps of 4 cycles. QUERY_QP is
+       read every 20 cycles once the move has returned, because no command can
+       be written while MODIFY_QP is BUSY.
+   * - CE-19
+     - ``ce19_key_init_62``, ``_model``; also ``reset_prot_quick_init`` and
+       ``_quick_rtr``, which go on to RTR at once
+     - Only the bad key from INIT at a 62-cycle latency stays in INIT for
+       2,000 cycles, with the move swept in steps of 4 cycles. The first
+       QUERY_QP follows the completion of INIT by the few cycles a register
+       read takes.
+   * - CE-20
+     - ``ce20_stale_line_error``, ``_other_qp``, ``_own_region``,
+       ``ce20_line_error_control``, ``_control_other_qp``,
+       ``_control_own_region``, and their ``_model`` runs
+     - The new SEND reaches a about 6,500 cycles before the held read is
+       answered, and the test also checks that the line is read again. In
+       ``_other_qp`` a SEND of a second QP into the same region waits for the
+       line as well. In ``_own_region`` the second QP's region only shares
+       the page list, and on the present RTL its SEND reads the line for
+       itself and is placed at once, so it is no waiter and must simply
+       complete. The controls make no move, so every waiter must fail with
+       AXI_ERROR. The ``_model`` runs of the controls cannot run, because the
+       reference model fails no host transfer (known issue M4).
 
 Goodput is measured at the sender's transmit port, as the payload of every data
 frame sent once, divided by the time from the first beat of the first data frame
