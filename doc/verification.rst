@@ -389,8 +389,8 @@ as written, the last column says how.
        brackets the ring read's return. The ``reset_prot`` runs take the bad
        key cycle by cycle and set the QP up again at once (quick) or 300
        cycles after the move. ``ce17_slverr_init_later_62`` takes the SLVERR
-       in steps of 4 cycles from INIT only, sets the QP up 1,000 cycles after
-       the move, and reads every QP 30,000 cycles after the last command in
+       in steps of 5 cycles from INIT only, sets the QP up 1,000 cycles after
+       the move, and reads every QP 20,000 cycles after the last command in
        place of 60,000. A QP whose report reached it before the move fails
        first, and then the move must wait for its flush.
    * - CE-18
