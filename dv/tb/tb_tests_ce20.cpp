@@ -743,7 +743,7 @@ bool test_error_in_init(Bench& b) {
 }
 
 
-// CE-17 to CE-19: error reports of a send WQE at a move to RESET, swept cycle by cycle
+// CE-17 to CE-19: error reports of a send WQE at a move to RESET, swept over its delay
 
 // One fresh QP of a per delay, in INIT or RTR, posts one 1,000-byte WRITE, whose local key names no
 // region (fault key), or a good WRITE whose SQ ring read gets SLVERR (fault slverr). The host read
