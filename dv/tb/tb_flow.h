@@ -71,5 +71,7 @@ bool run_resetaxi_test(const std::string& test, Bench& b, bool* ok);
 bool run_resetprot_test(const std::string& test, Bench& b, bool* ok);
 // Tests of tb_tests_share1.cpp
 bool run_share1_test(const std::string& test, Bench& b, bool* ok);
+// Tests of tb_tests_ce20.cpp
+bool run_ce20_test(const std::string& test, Bench& b, bool* ok);
 
 }  // namespace tb
