@@ -18,8 +18,8 @@ RD-15. RD-12, RD-13 and RD-15 were then checked against the RTL and fixed, and R
 open. The shared cap of the
 waiting QPs, the per-QP limits on completion records and line reads, and row RI-7
 came later from working the RI cases through the design while fixing them, and have not been
-read by an outside reviewer, nor has RS-1, which came from a sweep of a move to RESET against
-a failing WQE. The last column names the test or run that covers the finding. A
+read by an outside reviewer, nor have RS-1 and RS-2, which came from a sweep of a move to
+RESET against a failing WQE and from the lifecycle model's error reports. The last column names the test or run that covers the finding. A
 test marked *planned* is not in the suite yet.
 
 .. list-table::
@@ -276,8 +276,9 @@ test marked *planned* is not in the suite yet.
        round for ever. The stale read counts against its QP until it returns.
      - Lifecycle model CE-20 (``make model``); ``vdl_mpt`` unit cases
        ``stale_line_error`` and ``stale_reads_fail``, both of which failed before
-       the fix. Checker assertion ``a_stale_error_fails_none``. No top-level test
-       yet
+       the fix. Checker assertion ``a_stale_error_fails_none``. Top-level
+       ``ce20_stale_line_error`` and ``ce20_stale_line_error_other_qp``, which
+       failed before the fix
    * - RI-1
      - A SEND waits for its receive WQE read with a WRITE of the same QP behind
        it, already answered, and WRITE_REGION starts. If the translation unit took
@@ -579,11 +580,34 @@ test marked *planned* is not in the suite yet.
        in RESET and dropped, ``vdl_sq`` fetches and prepares nothing for a QP
        in RESET, from a core reset on as well. A transfer error taken while the QP is
        in RESET no longer turns its later CQEs to FLUSH. The context covers the
-       reports of ``vdl_dma``, ``vdl_host`` and ``vdl_rxo`` only while the QP is
-       in RESET.
+       reports of ``vdl_dma``, ``vdl_host`` and ``vdl_mpt`` only while the QP is
+       in RESET, and RS-2 gives their own marks.
      - ``vdl_sq`` unit cases ``stale_prep`` (the table write at 13 delays around
        the failure, with the context taking reports or holding them),
        ``stale_sink``, ``stale_job``, ``reset_post``, ``reset_first_post`` and
        ``reset_ring_late_error``, and ``vdl_ctx`` unit case
        ``reset_error_reports``, all of which failed before the fix. Checker
-       ``vdl_sq_stale_sva``. No top-level test yet
+       ``vdl_sq_stale_sva``. Top-level ``reset_prot_*`` (sweeps from INIT and
+       RTR at host latencies of 20, 62 and 80 cycles, a quick set-up, a loaded
+       context), ``ce17_*``, ``ce18_*`` and ``ce19_*``, which failed before the
+       fix
+   * - RS-2
+     - A QP in INIT or RTR has a receive WQE, payload or page-list read, a
+       placement or CQE write, or a CQ overflow report in flight. It is moved to
+       RESET and set up again, and the transfer then fails with SLVERR or DECERR.
+       ``vdl_dma`` or ``vdl_host_cq`` reported the error against the QPN, and the
+       new connection moved to ERROR for an error of the old one.
+     - high
+     - Fixed. The QP table write of the move to RESET marks the QP's transfers in
+       ``vdl_dma`` (held requests, ARIDs in flight, the address and response
+       queues, both error queues) and its queued overflow reports in
+       ``vdl_host_cq``. ``vdl_mpt`` marks the QP's requests and line fetches at
+       the moves to RESET and INIT and passes the mark to ``vdl_dma`` with the
+       line read. A marked error is dropped at its queue.
+     - ``vdl_dma`` unit cases ``qp_reset_stale`` and ``qp_reset_backpressure``,
+       ``vdl_mpt`` case ``qp_reset_pgl``, ``vdl_host`` case ``reset_overflow``,
+       all of which failed before the fix, and the checker assertions
+       ``a_no_report_after_reset``, ``a_pgl_stale_after_reset`` and
+       ``a_no_overflow_after_reset``. Top-level ``reset_axierr_*`` (every kind
+       of transfer, late and after a new set-up, with sweeps of the move) and
+       ``ce16_*``, whose RTL runs failed before the fix

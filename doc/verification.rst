@@ -2958,10 +2958,9 @@ and ``read_send_basic`` (WRITE, WRITE with immediate, SEND and READ both ways at
 MTU 1,024, with 8 READ requests on the line in the run below), and
 ``make gls GLS_TESTS='<names>'`` runs others.
 
-The results below are from one ``make gls`` on the RTL of commit ``ee031af``,
-with the netlist of ``make synth-top`` on the same RTL, whose size is in the
-README (Measured results). Changes to the RTL after that commit have not run
-at gate level. Times are from the shared 8-core machine, with other jobs running,
+The results below are from one ``make gls`` on the RTL of commit ``59bd463``,
+whose RTL is the tree's, with the netlist of ``make synth-top`` on the same RTL,
+whose size is in the README (Measured results). Times are from the shared 8-core machine, with other jobs running,
 and processor time is user and system time of the step and everything it started.
 
 .. list-table::
@@ -2974,25 +2973,25 @@ and processor time is user and system time of the step and everything it started
      - Figures
    * - Reset check
      - passes
-     - 149 / 133
+     - 63 / 112
      - every output low in reset and every control output known for the 4,608
-       cycles after it, 3.5 GB peak
+       cycles after it, 3.3 GB peak
    * - Testbench build
      - done
-     - 355 / 284
-     - 8.6 GB peak
+     - 88 / 240
+     - 9.7 GB peak
    * - ``write_basic``, seed 21
      - passes
-     - 103 / 90
-     - 17,509 cycles, 87 frames
+     - 84 / 84
+     - 17,573 cycles, 87 frames
    * - ``write_both``, seed 22
      - passes
-     - 88 / 73
-     - 13,943 cycles, 90 frames
+     - 65 / 65
+     - 14,071 cycles, 84 frames
    * - ``read_send_basic``, seed 121
      - passes
-     - 73 / 65
-     - 12,367 cycles, 90 frames
+     - 54 / 54
+     - 12,303 cycles, 91 frames
 
 The same three tests with RTL on both sides, run by ``dv/tests/run.sh`` (the
 top-level half of ``make test``) with ``ONLY='write_basic|write_both|read_send_basic'``
@@ -3000,10 +2999,10 @@ on the same commit, gave the same cycle and frame counts, and their packet captu
 (``build/tests/<test>.pcap``) are byte for byte those of the gate-level runs
 (``build/gls/tests/<test>.pcap``). With RTL on both sides they took 15, 13 and 7 s.
 
-The whole ``make gls`` took 13 minutes of wall time and 650 s of processor time,
-with a peak of 8.6 GB in the testbench build. Synthesis of the netlist by
-``make synth-top`` (``SYN_THREADS=2``) took 13 minutes more, with 775 s of
-processor time and 4.6 GB peak.
+The whole ``make gls`` took 6 minutes of wall time and 555 s of processor time,
+with a peak of 9.7 GB in the testbench build. Synthesis of the netlist by
+``make synth-top`` (``SYN_THREADS=3``) took 8.5 minutes more, on a machine shared
+with layouts and test runs.
 
 The reset check passes since the output slice of ``vdl_txb`` clears its data,
 keep and last in reset and loads its word only with a transfer. On older

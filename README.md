@@ -184,7 +184,7 @@ versions and which tool runs each step are in `tools/README.rst`.
 | Host port reads open at once under 128 QP pairs both ways, host read latency 900 to 1,000 cycles | 64 on either side | 60 at a, 64 at b | `make test` (`axi_reads_64`) |
 | Top-level tests | all pass or listed | 399 passed, 0 failed, none listed; cover points 124 of 124 hit by 256 RTL runs | `make test` |
 | Unit testbenches | all pass or listed | 258 passed, 0 failed in 13 suites, 2 failing as listed known issues (`share_small_mtu_slow`, `share_away_single`) | `make test` |
-| Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +73 ps estimated before layout, 1,597,591 cells (287,485 registers, 2,184 RAM tiles), 806,840 um2, on the tree's RTL | `make synth-top` |
+| Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +39 ps estimated before layout, 1,607,024 cells (291,579 registers, 2,184 RAM tiles), 809,257 um2, on the tree's RTL | `make synth-top` |
 | Line, branch and cover point coverage of the unit and top-level tests | 90 % each | lines 99.6 % (6,028 of 6,055), branches 98.8 % (2,698 of 2,732), from the data of the test pass itself; cover points as in the top-level row | `make coverage` |
 | Mutants (30 in the table, deliberate test bugs) | every one killed, proved equivalent or waived (at most two) | 20 killed, 8 proved equivalent, 2 waived, each mutant run against its killing test alone | `make mutants` |
 | Synthesis front end on the shipped build | no latch, combinational loop, undriven or multiply driven net | clean, no warnings | `make elab` |
@@ -325,7 +325,8 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   violations. With them, eight common blocks, ten units and all seven parts of `vdl_sq`
   close at WC and BC with no open or DRC violation (`syn/README.rst`,
   `make pnr PNR_BLOCK=...`), every one on RTL identical to the tree's, with the present
-  constraints. `vdl_sched` does not, after three attempts. Its second layout met timing after
+  constraints. `vdl_sched` does not, after three attempts, none of them of its present RTL, and
+  it was not laid out again after its refill change. Its second layout met timing after
   the clock tree but ended with 196 router violations when the disk filled, and its third, of
   the prepared-row grant loop, stopped in global routing for congestion (2,014,588 tracks of
   overflow, 45 % of the die over capacity). Each class runs four searches over the 1,024 QP
