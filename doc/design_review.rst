@@ -589,8 +589,8 @@ test marked *planned* is not in the suite yet.
        ``reset_error_reports``, all of which failed before the fix. Checker
        ``vdl_sq_stale_sva``. Top-level ``reset_prot_*`` (sweeps from INIT and
        RTR at host latencies of 20, 62 and 80 cycles, a quick set-up, a loaded
-       context), ``ce17_*``, ``ce18_*`` and ``ce19_*``, which failed before the
-       fix
+       context), whose sweep, quick and loaded runs failed before the fix, and
+       ``ce17_*``, ``ce18_*`` and ``ce19_*``, written after it
    * - RS-2
      - A QP in INIT or RTR has a receive WQE, payload or page-list read, a
        placement or CQE write, or a CQ overflow report in flight. It is moved to
@@ -609,5 +609,5 @@ test marked *planned* is not in the suite yet.
        all of which failed before the fix, and the checker assertions
        ``a_no_report_after_reset``, ``a_pgl_stale_after_reset`` and
        ``a_no_overflow_after_reset``. Top-level ``reset_axierr_*`` (every kind
-       of transfer, late and after a new set-up, with sweeps of the move) and
-       ``ce16_*``, whose RTL runs failed before the fix
+       of transfer, late and after a new set-up, with sweeps of the move), 37 of
+       whose 48 RTL runs failed before the fix, and ``ce16_*``, written after it
