@@ -3428,6 +3428,18 @@ that now closes it. The tests added for this table are described after it.
        from index 0, and a SEND lands in the new receive WQE 0.
      - The port takes one write at a time, so only the second queued write is
        on the bus while the held doorbell waits.
+   * - A failure of a connection the QP has left: a WQE's protection failure
+       and AXI errors of every transfer kind around a move to RESET
+     - ``reset_prot_*``, ``reset_axierr_*``, ``ce16_*`` to ``ce20_*``, and their
+       ``_model`` runs
+     - The QP stays in RESET with cause OK, sets no interrupt and writes no CQE
+       when the failure comes after the command, and the connection it is set
+       up for later stays healthy and completes its own traffic byte for byte.
+       A failure of the present connection still moves the QP to ERROR.
+     - The specification does not say whether a protection failure of a WQE
+       fetched in INIT or RTR moves the QP to ERROR at once or only once it
+       could send, so ``reset_prot_*`` accept both. The reference model fails
+       no host transfer, so the twins of the controls cannot run (case M4).
 
 Most of the new tests are in ``dv/tb/tb_tests_storm.cpp``. Each one that the
 model can run also runs between two reference models (``_model``), which checks
