@@ -2997,7 +2997,7 @@ The same three tests with RTL on both sides, run by ``dv/tests/run.sh`` (the
 top-level half of ``make test``) with ``ONLY='write_basic|write_both|read_send_basic'``
 on the same commit, gave the same cycle and frame counts, and their packet captures
 (``build/tests/<test>.pcap``) are byte for byte those of the gate-level runs
-(``build/gls/tests/<test>.pcap``). With RTL on both sides they took 15, 13 and 7 s.
+(``build/gls/tests/<test>.pcap``). With RTL on both sides they took 4, 3 and 2 s.
 
 The whole ``make gls`` took 6 minutes of wall time and 555 s of processor time,
 with a peak of 9.7 GB in the testbench build. Synthesis of the netlist by
