@@ -2021,7 +2021,7 @@ passes. The run also fails when a unit or the top-level tests write no coverage
 data, when the merge fails, and when the report meets a line it cannot parse, no
 cover point counts or no shipped RTL file.
 
-The split by unit below is of the last CI run, of commit ``a9fe03a``, whose test
+The split by unit below is of the last CI run, of commit ``ac8a3d0``, whose test
 stage ran the whole suite with coverage (see Continuous integration). Its totals
 are in the README (Measured results). Cover points are counted over the top-level
 RTL runs.
@@ -2034,14 +2034,14 @@ RTL runs.
      - Lines
      - Branches
    * - common
-     - 137 of 137, 100.0 %
-     - 80 of 80, 100.0 %
+     - 164 of 164, 100.0 %
+     - 94 of 94, 100.0 %
    * - ctx
      - 778 of 778, 100.0 %
-     - 287 of 288, 99.7 %
+     - 288 of 288, 100.0 %
    * - dma
-     - 222 of 222, 100.0 %
-     - 118 of 118, 100.0 %
+     - 230 of 230, 100.0 %
+     - 122 of 122, 100.0 %
    * - host
      - 434 of 438, 99.1 %
      - 120 of 124, 96.8 %
@@ -2049,8 +2049,8 @@ RTL runs.
      - 188 of 188, 100.0 %
      - 91 of 92, 98.9 %
    * - mpt
-     - 399 of 399, 100.0 %
-     - 247 of 248, 99.6 %
+     - 459 of 460, 99.8 %
+     - 274 of 276, 99.3 %
    * - obs
      - 289 of 289, 100.0 %
      - 123 of 124, 99.2 %
@@ -2061,11 +2061,11 @@ RTL runs.
      - 267 of 267, 100.0 %
      - 89 of 90, 98.9 %
    * - sched
-     - 400 of 400, 100.0 %
-     - 180 of 182, 98.9 %
+     - 432 of 432, 100.0 %
+     - 188 of 192, 97.9 %
    * - sq
-     - 1,694 of 1,708, 99.2 %
-     - 745 of 760, 98.0 %
+     - 1,706 of 1,720, 99.2 %
+     - 751 of 764, 98.3 %
    * - tmr
      - 292 of 292, 100.0 %
      - 132 of 132, 100.0 %
@@ -2073,8 +2073,8 @@ RTL runs.
      - 230 of 231, 99.6 %
      - 119 of 120, 99.2 %
    * - All of ``rtl/vdl.f``
-     - 6,028 of 6,055, 99.6 %
-     - 2,698 of 2,732, 98.8 %
+     - 6,167 of 6,195, 99.5 %
+     - 2,758 of 2,792, 98.8 %
 
 The run hit all 124 cover points. ``vdl_top.v`` holds only instances and is
 named as a file with no points. ``vdl_rxo_rdjob.v`` held its fence check in
