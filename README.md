@@ -69,7 +69,11 @@ What runs in this build, as exercised by `make test`:
   CQE not yet taken is dropped (`drain_*`, `reset_rwqe_read`, `reset_sq_fetch_*`,
   `reset_recv_cqe`, `ce12_*`, `ce14_*`). The move sets both rings' producer and consumer
   indices to zero, and a doorbell of the QP written while it is BUSY is applied after it
-  (`reset_without_ring_write*`, `reset_doorbell_*`).
+  (`reset_without_ring_write*`, `reset_doorbell_*`). A QP in RESET fetches nothing. A
+  protection failure or AXI error of a WQE or transfer of the connection the QP has left is
+  dropped at its source or at the context, and never moves the QP or its next connection to
+  ERROR, and a failed stale page-list line read is read again for the requests that wait on it
+  (`reset_prot_*`, `reset_axierr_*`, `ce16_*` to `ce20_*`).
 - 1,024 QP contexts in a read-modify-write pipeline with per-QPN hazard detection and forwarding,
   the bitmap pool with per-bank class reservations, the QP state machine with error flush and the
   drained flag. Flushed WQEs complete with their own opcode and length, no OK send completion
@@ -102,7 +106,10 @@ What runs in this build, as exercised by `make test`:
 - Scheduler with eight exact, minimum or best-effort classes, deficit round robin among the QPs
   of a class with per-QP deficits charged at the grant, per-QP pacers and the reserved slot for
   ACKs and for READ responses whose class and QP have deficit. A class of share 0 is served,
-  one packet at a time, when no class with a share above 0 can send (`share0_*`). `vdl_sq` prepares a QP's next
+  one packet at a time, when no class with a share above 0 can send (`share0_*`). A refill
+  adds the same power-of-two multiple of every class's quantum, the least that gives one of
+  them a positive deficit, so a class of share 1 alone keeps a 4 KB line busy (`share1_*`).
+  `vdl_sq` prepares a QP's next
   packet while its grant waits and grants are admitted by the wire bytes queued, so a QP's
   rate is set by its deficit and not by the loop latency (`qps_mtus_alone`, ten QPs of MTU 256
   to 4,096, and `qps_drr_1024`). The top-level tests run 1 to 1,024 QPs per instance
