@@ -338,11 +338,10 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   violations. With them, eight common blocks, ten units and all seven parts of `vdl_sq`
   close at WC and BC with no open or DRC violation (`syn/README.rst`,
   `make pnr PNR_BLOCK=...`), every one on RTL identical to the tree's, with the present
-  constraints. `vdl_sched` does not, after three attempts, none of them of its present RTL, and
-  it was not laid out again after its refill change. Its second layout met timing after
-  the clock tree but ended with 196 router violations when the disk filled, and its third, of
-  the prepared-row grant loop, stopped in global routing for congestion (2,014,588 tracks of
-  overflow, 45 % of the die over capacity). Each class runs four searches over the 1,024 QP
+  constraints. `vdl_sched` does not, after four attempts. The fourth, of its present RTL, got
+  through global routing with 321,976 tracks of overflow and ended detailed routing with
+  69,805 violations, 55 opens and setup at WC 187.2 ps short (the third had stopped in global
+  routing with 2,014,588 tracks of overflow). Each class runs four searches over the 1,024 QP
   bits, so every ready bit reaches 32 search trees across the die, and the RTL must cut that
   wiring before the unit can be laid out. Large blocks count their port delays from one of
   their own flops, so their ports must be timed again against the real neighbours when
