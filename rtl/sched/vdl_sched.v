@@ -185,11 +185,12 @@ module vdl_sched (
 
   // QPs away only for the moment: granted, or released and not yet offered their next packet.
   // One that sent the last packet of a message (ended) has nothing prepared ahead, so it is
-  // not waited for, but its class still gets its part of a refill.
+  // not waited for, but its class still gets its part of a refill. A QP out of RTS offers no
+  // packet until it is set up again, so it is never away, even while its last grant is held.
   reg [VDL_NUM_QP-1:0] busy_vec;
   reg [VDL_NUM_QP-1:0] ended_vec;
-  wire [VDL_NUM_QP-1:0] absent_vec = busy_vec | held_vec;
-  wire [VDL_NUM_QP-1:0] coming_vec = held_vec | (busy_vec & ~ended_vec);
+  wire [VDL_NUM_QP-1:0] absent_vec = (busy_vec | held_vec) & rts_vec;
+  wire [VDL_NUM_QP-1:0] coming_vec = (held_vec | (busy_vec & ~ended_vec)) & rts_vec;
   wire [VDL_NUM_QP-1:0] waiting_vec = positive_vec & coming_vec;
 
   // Class state
@@ -599,7 +600,7 @@ module vdl_sched (
   reg [VDL_NUM_QP-1:0] busy_next;
 
   always @(*) begin
-    busy_next = busy_vec & ~round_start_vec;
+    busy_next = busy_vec & rts_vec & ~round_start_vec;
     if (sq_sched_prep_valid && (sq_sched_prep_new || sq_sched_prep_retx || sq_sched_prep_rdresp))
       busy_next[sq_sched_prep_qpn] = 1'b0;
     if (grant_any) busy_next[grant_qpn] = 1'b1;
@@ -642,20 +643,29 @@ module vdl_sched (
   end
 
   // Refill amounts
-  // The refill is added one cycle after its decision, which is still before the next one.
+  // The refill is added one cycle after its decision, which is still before the next one. The
+  // reach bits of the decision were formed from the shares of the cycle before it, so the
+  // quanta are taken from those same shares, two cycles late. A CLASS_CFG write between the
+  // two would otherwise pair the multiple of the old share with the quantum of the new one.
   reg refill_q;
   reg [NUM_CLASS-1:0] refill_set_q;
   reg [MULTIPLE_W-1:0] refill_reach_q;
+  reg [VDL_NUM_CLASS*VDL_SHARE_W-1:0] reach_share_q;
+  reg [VDL_NUM_CLASS*VDL_SHARE_W-1:0] refill_share_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       refill_q <= 1'b0;
       refill_set_q <= {NUM_CLASS{1'b0}};
       refill_reach_q <= {MULTIPLE_W{1'b0}};
+      reach_share_q <= {VDL_NUM_CLASS * VDL_SHARE_W{1'b0}};
+      refill_share_q <= {VDL_NUM_CLASS * VDL_SHARE_W{1'b0}};
     end else begin
       refill_q <= do_refill;
       refill_set_q <= refill_set;
       refill_reach_q <= refill_reach;
+      reach_share_q <= class_share_q;
+      refill_share_q <= reach_share_q;
     end
   end
 
@@ -670,7 +680,7 @@ module vdl_sched (
       for (multiple_loop = 0; multiple_loop < MULTIPLE_W; multiple_loop = multiple_loop + 1)
       if (refill_q && refill_set_q[amount_loop] && refill_multiple[multiple_loop])
         refill_amount[amount_loop] = refill_amount[amount_loop] | {
-          {(AMOUNT_W - VDL_SHARE_W) {1'b0}}, class_share_q[amount_loop*VDL_SHARE_W+:VDL_SHARE_W]
+          {(AMOUNT_W - VDL_SHARE_W) {1'b0}}, refill_share_q[amount_loop*VDL_SHARE_W+:VDL_SHARE_W]
         } << (UNIT_SHIFT + multiple_loop);
     end
   end
@@ -773,7 +783,10 @@ module vdl_sched (
   // Stall budget of each class
   // Only a data grant renews it, because READ grants of the class can go on while it sits out.
   // Only decisions that could have made a grant use it up, so a class is not given up on while
-  // vdl_sq has no room for anyone.
+  // vdl_sq has no room for anyone. A class with no ready QP that still counts as coming uses it
+  // up without a backlog too, because it holds the refill multiple of its group at one. A QP
+  // that stays busy with nothing more to offer (after its last resend, say) would otherwise
+  // hold it there for good.
   integer stall_loop;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -785,7 +798,8 @@ module vdl_sched (
         if (grant_data && data_class == stall_loop[2:0] || round_start[stall_loop]) begin
           stall_count[stall_loop] <= {STALL_W{1'b0}};
           stall_open[stall_loop]  <= 1'b1;
-        end else if (decide && room && (stalled[stall_loop] || absent[stall_loop])) begin
+        end else if (decide && room && (stalled[stall_loop] || absent[stall_loop] ||
+                                        coming[stall_loop] && !data_found_q[stall_loop])) begin
           stall_count[stall_loop] <= stall_count[stall_loop] + 1'b1;
           if (stall_count[stall_loop] == STALL_MAX - 1'b1) stall_open[stall_loop] <= 1'b0;
         end
