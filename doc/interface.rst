@@ -1478,10 +1478,17 @@ a class of share 1 at -4,166 bytes after a 4,230-byte frame receives 128 quanta
 (8,192 bytes) and sends its next frame at once, and a class of share 2 beside it
 that is further from zero receives 16,384 bytes in the same refill. A class
 counts as backlogged here when it has an eligible QP or a QP that is away (see
-the table below). If every class nearest to zero is away, the refill makes no
-grant, and while a backlogged class of the group is away with deficit left, the
-multiple is 1, because the others would otherwise take its turns. A class
-deficit is held between -262,144 and 524,287 bytes.
+the table below), and only a QP in RTS is away. If every class nearest to zero
+is away, the refill makes no grant, and while a backlogged class of the group is
+away with deficit left, the multiple is 1, because the others would otherwise take
+its turns. A class with no eligible QP stops counting as away after 63 decisions
+in a row that could have made a grant, with or without packets waiting in the
+transmit queue, so a QP that stays in RTS with nothing more to offer (after its
+last resend, for example) holds the multiple at 1 for at most that long. A QP that
+leaves RTS stops being away at once. The multiple and the quanta of a refill come
+from the same class shares, so a refill decided just after a CLASS_CFG write still
+uses the old share for both. A class deficit is held between -262,144 and 524,287
+bytes.
 
 Within a class, QPs are served by deficit round robin on the same bytes. Each QP
 has a deficit and receives a quantum of 4,230 bytes (the longest frame on the
@@ -1499,9 +1506,9 @@ class that stay backlogged receive equal bytes whatever their packet sizes.
      - deficit above zero
    * - New round of a class
      - when every eligible QP of the class has spent its deficit, and either no
-       QP of the class with deficit left is away (a packet granted and not yet
-       through its transmit op, or sent and the next packet of the same message
-       not yet prepared) or no eligible QP may overdraw
+       QP of the class with deficit left is away (in RTS, with a packet granted
+       and not yet through its transmit op, or sent and the next packet of the
+       same message not yet prepared) or no eligible QP may overdraw
    * - Class waits for a QP that is away
      - instead of a new round for lack of an eligible QP that may overdraw, while
        8 or more packets wait in the transmit queue, for up to 63 decisions in a

@@ -692,7 +692,10 @@ lacks. The lowest reach bit of the nearest classes gives the multiple, and the
 nearest classes with an eligible QP are the candidates. Every class of the group
 that takes part in the refill gets the same multiple, so the shares stay in exact
 proportion. The refill amounts (share shifted left by 6 + k) are added one cycle
-after the decision, still before the next one reads the deficits.
+after the decision, still before the next one reads the deficits. They take the
+shares two cycles late, the same shares the reach bits of the decision were formed
+from, so that a CLASS_CFG write between the two cannot pair the multiple of the old
+share with the quantum of the new one.
 
 Away classes take part because a class of few QPs often has all of them in
 flight. If such a class is nearest, the refill makes no grant, and if it still
@@ -765,8 +768,10 @@ quantum, because its RAM word has never been written.
 A round that ended whenever the ready QPs were spent would end early every time a
 QP with deficit left is in flight, and that is nearly always the case for a QP
 with small packets. We therefore keep a busy bit per QP, set at the grant and
-cleared by the next prepared packet or the class's next round. A QP is away while
-it is held or busy. While a member with deficit left is away, the class goes on
+cleared by the next prepared packet, the class's next round, or a context update
+that takes the QP out of RTS. A QP is away while it is in RTS and held or busy.
+One that left RTS offers nothing until it is set up again, and waiting for it
+would hold its class and, through the refill multiple, the whole group. While a member with deficit left is away, the class goes on
 with QPs whose deficit is above minus one quantum and starts the round only when
 none of those is ready. The READ slot uses the positive bits only, so a READ
 response never overdraws.
@@ -788,7 +793,11 @@ or busy, ended or not) gets its quantum with the others, because it is as
 backlogged as they are and would otherwise lose the quantum of that round. A
 class sits out, or is absent, at most 63 decisions that could have made a grant,
 counted from its last data grant or round start, so a class whose QPs have run
-out of work stops holding the others and stops taking refills.
+out of work stops holding the others and stops taking refills. A class with no
+ready QP and a QP away uses up the same budget when ``vdl_sq`` has no backlog,
+because it still holds the refill multiple of its group at one. A QP that stays
+busy in RTS with nothing more to offer, such as one after its last resend, would
+otherwise hold it there for good.
 
 The rule for ended QPs is what keeps the line busy beside a QP of single-packet
 messages. Its next packet takes a whole preparation after each op, and waiting for

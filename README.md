@@ -256,12 +256,6 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   catches up on missed rounds can send four 1 KB packets in a row, which at b can fill the
   places shared by QPs that wait for page-list reads, so that another waiting QP's packet is
   dropped (case S3, not seen with the design in the tree).
-- A class whose QP stays busy with no further packet offered (for example a QP moved to ERROR
-  between its grant and its next preparation) counts as away, and while `vdl_sq` shows no
-  backlog nothing ends that wait. With deficit left it holds its group's refills to one quantum
-  per decision, so a class of share 1 beside it idles the line as before the refill rule. This
-  was found by reading the rule and was not run. A refill's multiple is taken from the shares of
-  the cycle before, so the first refill after a CLASS_CFG write can use the old share.
 - One QP alone at a 256-byte MTU keeps the line only 74 % busy at any share, about one frame
   every 16 cycles against 12 on the wire (`share1_min_alone_mtu256`,
   `share1_min_share2_alone_mtu256`, case S4, cause not found). A QP's first frame was seen to
