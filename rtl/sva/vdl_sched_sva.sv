@@ -39,7 +39,11 @@ module vdl_sched_sva (
     input logic [   7:0] group_kind,
     input logic [   7:0] data_candidates,
     input logic          refill_q,
-    input logic [  13:0] refill_multiple
+    input logic [  13:0] refill_multiple,
+    input logic [   7:0] refill_set,
+    input logic [ 215:0] refill_amount,
+    input logic [1023:0] rts_vec,
+    input logic [1023:0] busy_vec
 );
 
   // Reset
@@ -162,6 +166,55 @@ module vdl_sched_sva (
   c_refill_multiple :
   cover property (@(posedge clk) disable iff (!rst_n) refill_q && refill_multiple >= 14'd64);
 
+  // The reach bits of a decision come from the shares of the cycle before it, and its refill is
+  // added in the cycle after it, so the amount must use the shares of two cycles back even
+  // when CLASS_CFG was written in between.
+  logic [63:0] share_one_back;
+  logic [63:0] share_two_back;
+
+  always @(posedge clk) begin
+    share_one_back <= class_share;
+    share_two_back <= share_one_back;
+  end
+
+  genvar amount_index;
+  generate
+    for (amount_index = 0; amount_index < 8; amount_index = amount_index + 1) begin : g_amount
+      logic [26:0] expected;
+
+      assign expected = refill_q && refill_set[amount_index] ?
+          (27'(share_two_back[amount_index*8+:8]) * 27'(refill_multiple)) << 6 : 27'd0;
+
+      a_refill_amount :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          refill_amount[amount_index*27+:27] == expected);
+    end
+  endgenerate
+
+  logic [7:0] share_changed;
+
+  always_comb begin
+    for (int c = 0; c < 8; c++) share_changed[c] = class_share[c*8+:8] != share_two_back[c*8+:8];
+  end
+
+  c_refill_after_share_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      refill_q && (refill_set & share_changed) != 8'd0);
+
+  // A QP out of RTS is never busy. Only a grant decided on the state bits of the cycle before
+  // may set the bit for one cycle, and the next cycle clears it.
+  logic [1023:0] rts_before;
+  logic [1023:0] grant_before;
+
+  always @(posedge clk) begin
+    rts_before   <= rts_vec;
+    grant_before <= grant_any ? 1024'(1) << grant_qpn : 1024'd0;
+  end
+
+  a_busy_in_rts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (busy_vec & ~rts_before & ~grant_before) == 1024'd0);
+
   // Every charge releases its QP through the pacer three cycles later
   a_release_held :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> held_vec[release_qpn]);
@@ -212,5 +265,18 @@ bind vdl_sched vdl_sched_sva u_vdl_sched_sva (
     .group_kind(group_kind),
     .data_candidates(data_candidates),
     .refill_q(refill_q),
-    .refill_multiple(refill_multiple)
+    .refill_multiple(refill_multiple),
+    .refill_set(refill_set_q),
+    .refill_amount({
+      refill_amount[7],
+      refill_amount[6],
+      refill_amount[5],
+      refill_amount[4],
+      refill_amount[3],
+      refill_amount[2],
+      refill_amount[1],
+      refill_amount[0]
+    }),
+    .rts_vec(rts_vec),
+    .busy_vec(busy_vec)
 );

@@ -12,7 +12,7 @@ tests=(fair fair_mixed fair_read fair_sizes few_sizes one_qp one_qp_small qp_102
   exact best_effort best_effort_only pacer ack_slots disable_reset share_zero_alone
   share_zero_minimum share_zero_beside share_zero_below share_zero_pair share_one_minimum
   share_one_best share_one_sizes share_small_pair share_small_third share_small_three
-  share_small_best share_wide share_full)
+  share_small_best share_wide share_full away_left_rts away_no_backlog share_write_refill)
 
 # Named tests only
 if [ $# -gt 0 ]; then
@@ -39,7 +39,7 @@ sva=()
 [ -f rtl/sva/sched_sva.f ] && sva=(-f rtl/sva/sched_sva.f)
 if ! verilator --cc --exe --build -j "$jobs" --assert --x-assign unique --x-initial unique \
   --prefix Vdut -Wno-fatal "${coverage[@]}" -Irtl/include -f rtl/common.f -f rtl/sched/sched.f \
-  "${sva[@]}" \
+  "${sva[@]}" dv/unit/sched/tb_sched.vlt \
   --top-module vdl_sched --Mdir "$out/obj" -o tb_sched -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
   dv/unit/sched/tb_sched.cpp >"$out/build.log" 2>&1; then
   tail -n 20 "$out/build.log"

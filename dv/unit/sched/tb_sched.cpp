@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "Vdut.h"
+#include "Vdut___024root.h"
 #include "verilated.h"
 
 namespace vdl {
@@ -63,6 +64,9 @@ struct QpModel {
   uint32_t message = 0;  // message bytes, so the last packet of each is short
   uint32_t message_left = 0;
   uint32_t next_bytes = 0;  // wire length of the prepared packet
+  long to_send = -1;        // packets left before it stops offering, -1 for no end
+  bool end_last = true;     // its last packet ends a message (not a resend, say)
+  long left_rts_at = -100;  // cycle of its last update out of RTS
   long free_at = 0;         // the scheduler releases a QP three cycles after its charge
   // pacer model
   uint32_t rate = 0;   // cycles per 64 bytes, 8.8
@@ -95,7 +99,11 @@ struct Config {
   long reset_at = -1;      // core reset for three cycles from here
   bool expect_set = false;  // shares given by the test instead of the DRR prediction
   double expect[8] = {0};
+  int scenario = 0;         // one of the timed scenarios below, 0 for none
 };
+
+// Timed scenarios
+const int kAwayLeftRts = 1, kAwayNoBacklog = 2, kShareWriteRefill = 3;
 
 class Bench {
  public:
@@ -160,6 +168,30 @@ class Bench {
   long wait_ = 0;
   long max_wait_ = 0;
   std::deque<long> recent_charges_;  // charges whose release the scheduler has not yet seen
+
+  // Timed scenarios
+  void script();
+  void script_left_rts();
+  void script_no_backlog();
+  void script_share_write();
+  void offer(QpModel& qp, long packets, bool end_last, long delay);
+  void leave_rts(QpModel& qp);
+  void check_deficit();
+  bool watching_ = true;
+  int step_ = 0;
+  int trial_ = 0;
+  long mark_ = -1;
+  long write_at_ = -1;
+  long last_prep_due_ = -1;
+  int preps_counted_ = 0;
+  long trial_grants_ = 0;       // grants of the leaving QP in this trial
+  long other_grants_ = 0;       // grants of the other class meanwhile
+  long room_decisions_ = 0;
+  long worst_ = 0;
+  long trial_wait_ = 0;
+  int grant_qpn_seen_ = -1;     // QP granted in this cycle, -1 for none
+  bool deficit_known_ = false;
+  int32_t last_deficit_ = 0;
 };
 
 uint32_t Bench::packet_bytes(QpModel& qp) {
@@ -182,6 +214,7 @@ bool Bench::pacer_allows(const QpModel& qp) const {
 
 void Bench::drive() {
   Vdut* d = dut_.get();
+  if (cfg_.scenario) script();
   d->ctx_init_done = cycle_ > 20;
   d->host_cfg_tx_enable = cycle_ > 40 && !(cycle_ >= cfg_.disable_from && cycle_ < cfg_.disable_to);
   d->tmr_now_ts = (uint32_t)cycle_;
@@ -243,6 +276,12 @@ void Bench::drive() {
     ops_.pop_front();
     QpModel& qp = qps_[op.qpn];
     bool refused = op.kind == vdl::GRANT_NEW && chance(cfg_.refuse);
+    // The op of a QP that has left RTS is refused, and its prepared packet is dropped
+    if (!qp.rts) {
+      refused = true;
+      qp.prep_new = false;
+      qp.prep_rd = false;
+    }
     uint32_t bytes = refused ? 0 : qp.next_bytes;
     d->sq_sched_charge_valid = 1;
     d->sq_sched_charge_qpn = qp.qpn;
@@ -250,13 +289,16 @@ void Bench::drive() {
     d->sq_sched_charge_bytes = bytes;
     charge_qpn_ = qp.qpn;
     charge_bytes_ = bytes;
+    bool more = false;
     if (!refused) {
       wire_.push_back(bytes);
       if (op.kind == vdl::GRANT_RDRESP)
         qp.prep_rd = false;
       else
         qp.prep_new = false;
-      if (qp.backlogged) preps_.push_back({cycle_ + range(3, 20), qp.qpn});
+      if (qp.to_send > 0) qp.to_send--;
+      more = qp.backlogged && qp.to_send != 0;
+      if (more) preps_.push_back({cycle_ + range(3, 20), qp.qpn});
     }
     d->sq_sched_prep_valid = 1;
     d->sq_sched_prep_qpn = qp.qpn;
@@ -265,7 +307,7 @@ void Bench::drive() {
     d->sq_sched_prep_rdresp = qp.prep_rd;
     d->sq_sched_prep_bytes = reported_bytes(qp);
     // A QP that has run out of work has nothing on the way after this packet
-    d->sq_sched_prep_end = !refused && !qp.backlogged;
+    d->sq_sched_prep_end = !refused && !more && qp.end_last;
     prep_qpn_ = qp.qpn;
     qp.free_at = cycle_ + 4;
   }
@@ -308,7 +350,8 @@ void Bench::sample() {
   Vdut* d = dut_.get();
   // Longest time an eligible QP waits for a grant, with fewer grants out than the cap and room
   // in the send-queue stand-in
-  if (cfg_.max_wait_limit >= 0 && d->host_cfg_tx_enable && d->ctx_init_done && measuring_) {
+  if (cfg_.max_wait_limit >= 0 && d->host_cfg_tx_enable && d->ctx_init_done && measuring_ &&
+      watching_) {
     bool eligible = false;
     for (auto& qp : qps_)
       if (qp.active && !qp.held && qp.rts && qp.prep_new && qp.window && cycle_ >= qp.free_at &&
@@ -320,6 +363,7 @@ void Bench::sample() {
                      wire_.size() < (size_t)cfg_.queue_depth;
     wait_ = eligible && below_cap ? wait_ + 1 : 0;
     max_wait_ = std::max(max_wait_, wait_);
+    trial_wait_ = std::max(trial_wait_, wait_);
   }
   if (d->sched_loss_ack_grant) {
     CHECK(ack_req_, "ACK grant without a request");
@@ -338,7 +382,9 @@ void Bench::sample() {
     int kind = d->sched_sq_grant_kind;
     CHECK(qp.active, "grant for idle QP %d", qp.qpn);
     CHECK(!qp.held, "QP %d granted again before its charge", qp.qpn);
-    CHECK(qp.rts, "QP %d granted outside RTS", qp.qpn);
+    // The search runs on the state bits of the cycle before, so a grant may still follow the
+    // update that takes its QP out of RTS
+    CHECK(qp.rts || cycle_ - qp.left_rts_at <= 3, "QP %d granted outside RTS", qp.qpn);
     CHECK(classes[qp.cls].type != vdl::CLASS_OFF, "grant in a class that is off");
     if (kind == vdl::GRANT_NEW)
       CHECK(qp.prep_new && qp.window, "QP %d granted without a prepared packet", qp.qpn);
@@ -356,6 +402,9 @@ void Bench::sample() {
     else
       data_grants_++;
     ops_.push_back({cycle_ + range(5, 9), qp.qpn, kind});
+    grant_qpn_seen_ = qp.qpn;
+  } else {
+    grant_qpn_seen_ = -1;
   }
 
   // Charges as seen by the scheduler
@@ -376,6 +425,247 @@ void Bench::sample() {
       qp.tat = base + (double)charge_bytes_ * qp.rate / 256.0 / 64.0;
     }
   }
+
+  // Decisions with room since the last grant of the QP that went quiet
+  if (cfg_.scenario == kAwayNoBacklog && step_ == 2 && grant_parity_ >= 0 &&
+      (cycle_ & 1) != grant_parity_ && d->sq_sched_room && outstanding_ < 8)
+    room_decisions_++;
+  if (cfg_.scenario == kShareWriteRefill) check_deficit();
+}
+
+// X in class 0 of share 255 leaves or goes quiet, Y is alone in a class of share 1
+static const int kQpX = 100, kQpY = 600;
+static const int kDone = 99;
+
+void Bench::offer(QpModel& qp, long packets, bool end_last, long delay) {
+  qp.to_send = packets;
+  qp.end_last = end_last;
+  preps_.push_back({cycle_ + delay, qp.qpn});
+}
+
+void Bench::leave_rts(QpModel& qp) {
+  qp.rts = false;
+  qp.left_rts_at = cycle_;
+  upd_.push_back(qp.qpn);
+  preps_.erase(std::remove_if(preps_.begin(), preps_.end(),
+                              [&](const Prep& prep) { return prep.qpn == qp.qpn; }),
+               preps_.end());
+}
+
+void Bench::script() {
+  if (cfg_.scenario == kAwayLeftRts) script_left_rts();
+  if (cfg_.scenario == kAwayNoBacklog) script_no_backlog();
+  if (cfg_.scenario == kShareWriteRefill) script_share_write();
+}
+
+// X sends a few packets and is granted once more with nothing prepared behind that packet.
+// The update that takes it out of RTS comes 1 to 20 cycles after that grant, so in some trials
+// the grant is still held and in others the op has passed. Y alone must then be served as a
+// class of share 1 alone is, both while X is out and once X is in RTS again with nothing
+// prepared, which a busy bit left over from before would spoil.
+void Bench::script_left_rts() {
+  static const long kPlacements[] = {1, 2, 4, 7, 12, 20};
+  static const int kTrials = 6;
+  QpModel& x = qps_[kQpX];
+  switch (step_) {
+    case 0:
+      if (cycle_ < 2000) break;
+      watching_ = false;
+      trial_grants_ = 0;
+      offer(x, -1, false, 10);
+      step_ = 1;
+      break;
+    case 1:
+      if (grant_qpn_seen_ == kQpX && ++trial_grants_ == 4) {
+        x.to_send = 1;
+        mark_ = cycle_;
+        step_ = 2;
+      }
+      break;
+    case 2:
+      if (cycle_ - mark_ < kPlacements[trial_ % 6]) break;
+      leave_rts(x);
+      mark_ = cycle_;
+      step_ = 3;
+      break;
+    case 3:
+      if (cycle_ - mark_ < 30) break;
+      watching_ = true;
+      wait_ = 0;
+      trial_wait_ = 0;
+      mark_ = cycle_;
+      step_ = 4;
+      break;
+    case 4:
+      if (cycle_ - mark_ < 1500) break;
+      std::printf("- trial %d: update %ld cycles after the grant, longest wait of Y %ld cycles",
+                  trial_, kPlacements[trial_ % 6], trial_wait_);
+      trial_wait_ = 0;
+      x.rts = true;
+      upd_.push_back(kQpX);
+      mark_ = cycle_;
+      step_ = 5;
+      break;
+    case 5:
+      if (cycle_ - mark_ < 400) break;
+      std::printf(" out of RTS, %ld back in RTS\n", trial_wait_);
+      watching_ = false;
+      if (++trial_ < kTrials) {
+        trial_grants_ = 0;
+        offer(x, -1, false, 10);
+        step_ = 1;
+      } else {
+        step_ = kDone;
+      }
+      break;
+    default:
+      break;
+  }
+}
+
+// X stays in RTS and its last grant is followed by nothing, as after a last resend, and
+// vdl_sq never shows a backlog. Class 0 counts as coming until its stall budget of 63
+// decisions with room is used up, one decision later Y must be refilled as a class of share 1
+// alone, and from then on served at once.
+void Bench::script_no_backlog() {
+  static const int kTrials = 3;
+  static const long kBudget = 63 + 1;
+  QpModel& x = qps_[kQpX];
+  switch (step_) {
+    case 0:
+      if (cycle_ < 2000) break;
+      watching_ = false;
+      trial_grants_ = 0;
+      offer(x, 8, false, 10);
+      step_ = 1;
+      break;
+    case 1:
+      if (grant_qpn_seen_ == kQpX && ++trial_grants_ == 8) {
+        room_decisions_ = 0;
+        mark_ = cycle_;
+        step_ = 2;
+      }
+      break;
+    case 2:
+      if (room_decisions_ < kBudget) break;
+      std::printf("- trial %d: %ld decisions with room in %ld cycles after the last grant of X",
+                  trial_, room_decisions_, cycle_ - mark_);
+      watching_ = true;
+      wait_ = 0;
+      trial_wait_ = 0;
+      mark_ = cycle_;
+      step_ = 3;
+      break;
+    case 3:
+      if (cycle_ - mark_ < 3000) break;
+      std::printf(", longest wait of Y after them %ld cycles\n", trial_wait_);
+      watching_ = false;
+      if (++trial_ < kTrials) {
+        trial_grants_ = 0;
+        offer(x, 8, false, 10);
+        step_ = 1;
+      } else {
+        step_ = kDone;
+      }
+      break;
+    default:
+      break;
+  }
+}
+
+// Class 1 (Y) goes from share 1 to share 255 in a cycle placed from 2 before to 5 after one of
+// the next four preparations of Y, and X posts an 8-packet message 20 cycles later. Class 0
+// is at share 0 for a few cycles before that, which clears its deficit, so X starts from zero
+// whatever class 0 was given while X was idle. Y is back at share 1 once X is done.
+// A refill comes in the first decision Y is ready for, two or three cycles after its
+// preparation whether or not there is room, and every second one of them finds class 1 spent,
+// so the write lands in every cycle around a refill decision of each kind (128 and 4 quanta).
+// The deficit of class 1 is checked in every cycle (check_deficit).
+//
+// Bound on Y's grants while X has work: when the write lands, class 1 holds at most one
+// quantum of share 255 (16,320 bytes), since a refill comes only at or below zero and gives at
+// most one such quantum or 128 quanta of share 1. Class 0 starts at zero and must be above
+// zero before each of X's 8 grants, so it needs more than 7 frames of 4,230 bytes, which two
+// refills at a multiple of one cover. Class 1 gets the same two, so at most 48,960 bytes or 12
+// grants, plus one decided before X was ready and one per run of class 1 for the charge that
+// lands after the next decision: 16. A refill of 128 quanta of share 255 would instead fill
+// class 1 to its ceiling, about 124 frames.
+void Bench::script_share_write() {
+  static const int kTrials = 32;
+  static const long kBound = 16;
+  QpModel& x = qps_[kQpX];
+  QpModel& y = qps_[kQpY];
+  switch (step_) {
+    case 0:
+      if (cycle_ < 2000 || cycle_ - mark_ < 600) break;
+      preps_counted_ = 0;
+      step_ = 1;
+      [[fallthrough]];
+    case 1:
+      for (const Prep& prep : preps_) {
+        if (prep.qpn != kQpY || prep.due <= last_prep_due_) continue;
+        last_prep_due_ = prep.due;
+        if (++preps_counted_ == 1 + trial_ / 8) {
+          write_at_ = prep.due - 2 + trial_ % 8;
+          step_ = 2;
+        }
+      }
+      break;
+    case 2:
+      if (cycle_ < write_at_) break;
+      classes[y.cls].share = 255;
+      mark_ = cycle_;
+      step_ = 3;
+      break;
+    case 3:
+      if (cycle_ - mark_ == 10) classes[x.cls].share = 0;
+      if (cycle_ - mark_ == 14) classes[x.cls].share = 255;
+      if (cycle_ - mark_ < 20) break;
+      offer(x, 8, true, 0);
+      trial_grants_ = 0;
+      other_grants_ = 0;
+      mark_ = cycle_;
+      step_ = 4;
+      break;
+    case 4:
+      if (grant_qpn_seen_ == kQpY) other_grants_++;
+      if (grant_qpn_seen_ == kQpX) trial_grants_++;
+      if (trial_grants_ == 8 || cycle_ - mark_ > 40000) {
+        worst_ = std::max(worst_, other_grants_);
+        CHECK(trial_grants_ == 8, "trial %d: X sent %ld of 8 packets in 40,000 cycles", trial_,
+              trial_grants_);
+        CHECK(other_grants_ <= kBound, "trial %d: Y granted %ld times while X had work", trial_,
+              other_grants_);
+        mark_ = cycle_;
+        step_ = 5;
+      }
+      break;
+    case 5:
+      if (cycle_ - mark_ < 20) break;
+      classes[y.cls].share = 1;
+      mark_ = cycle_;
+      step_ = ++trial_ < kTrials ? 0 : kDone;
+      if (step_ == kDone)
+        std::printf("- most grants of Y while X had work: %ld, trials done at cycle %ld\n", worst_,
+                    cycle_);
+      break;
+    default:
+      break;
+  }
+}
+
+// A refill gives class 1 the multiple of the share its reach bits were formed from. Above
+// -16,320 bytes one quantum of share 255 brings it above zero, and 128 quanta of share 1 are
+// 8,192 bytes, so no cycle may add more than 16,320 there. Nothing in this scenario is
+// refunded, so only a refill raises the deficit.
+void Bench::check_deficit() {
+  int32_t raw = (int32_t)dut_->rootp->vdl_sched__DOT__deficit[qps_[kQpY].cls];
+  int32_t deficit = (int32_t)((uint32_t)raw << 12) >> 12;
+  if (deficit_known_ && last_deficit_ > -16320)
+    CHECK(deficit - last_deficit_ <= 16320, "class %d deficit rose from %d to %d in one cycle",
+          qps_[kQpY].cls, last_deficit_, deficit);
+  deficit_known_ = dut_->rst_n;
+  last_deficit_ = deficit;
 }
 
 int Bench::run() {
@@ -395,8 +685,9 @@ int Bench::run() {
   for (auto& qp : qps_) {
     if (!qp.active) continue;
     upd_.push_back(qp.qpn);
-    preps_.push_back({200 + range(0, 400), qp.qpn});
+    if (qp.to_send != 0) preps_.push_back({200 + range(0, 400), qp.qpn});
   }
+  watching_ = cfg_.scenario == 0;
 
   long end = cfg_.warmup + cfg_.measure;
   while (cycle_ < end) {
@@ -539,6 +830,7 @@ int Bench::run() {
     std::printf("- longest wait of an eligible QP: %ld cycles\n", max_wait_);
     CHECK(max_wait_ <= cfg_.max_wait_limit, "an eligible QP waited %ld cycles", max_wait_);
   }
+  if (cfg_.scenario) CHECK(step_ == kDone, "scenario stopped at step %d of trial %d", step_, trial_);
   if (cfg_.ack_load) {
     long slots = (cfg_.warmup + cfg_.measure - 1000) / 4;
     CHECK(ack_grants_ >= slots - 10, "ACK grants %ld of %ld reserved slots", ack_grants_, slots);
@@ -955,6 +1247,40 @@ int main(int argc, char** argv) {
     qp.payload = 4096;
     bench.cfg_.max_wait_limit = 5;
     bench.cfg_.line_min = 0.99;
+  } else if (test == "away_left_rts" || test == "away_no_backlog" ||
+             test == "share_write_refill") {
+    // X of class 0 at share 255 and Y alone in a class of share 1, both minimum and 4 KB
+    bench.classes[0].type = vdl::CLASS_MINIMUM;
+    bench.classes[0].share = 255;
+    QpModel& x = bench.qps_[kQpX];
+    x.active = true;
+    x.cls = 0;
+    x.payload = 4096;
+    x.to_send = 0;
+    int y_class = test == "share_write_refill" ? 1 : 5;
+    bench.classes[y_class].type = vdl::CLASS_MINIMUM;
+    bench.classes[y_class].share = 1;
+    QpModel& y = bench.qps_[kQpY];
+    y.active = true;
+    y.cls = y_class;
+    y.payload = 4096;
+    bench.cfg_.check_shares = false;
+    bench.cfg_.warmup = 0;
+    if (test == "away_left_rts") {
+      bench.cfg_.scenario = kAwayLeftRts;
+      bench.cfg_.max_wait_limit = 5;
+      bench.cfg_.measure = 20000;
+    } else if (test == "away_no_backlog") {
+      bench.cfg_.scenario = kAwayNoBacklog;
+      bench.cfg_.max_wait_limit = 5;
+      bench.cfg_.backlog_min = 1 << 20;
+      bench.cfg_.measure = 20000;
+    } else {
+      bench.cfg_.scenario = kShareWriteRefill;
+      bench.cfg_.measure = 120000;
+      bench.cfg_.queue_depth = 30;
+      bench.cfg_.backlog_min = 8;
+    }
   } else {
     std::printf("FAIL unknown test %s\n", test.c_str());
     return 1;
