@@ -94,7 +94,7 @@ std::string describe(const std::vector<XFrame>& frames) {
 // For modify, reset and nak at an RTL a, the page-list line that X's third packet needs is held
 // at a's host port until X has left RTS, and then answered as line_response says. With slverr
 // the packet fails its check, so X leaves with a packet sent and never offers another, and with
-// okay it is translated after X has left.
+// okay it is translated after X has left. The model holds no transfer.
 struct Leave {
   std::string how;
   bool error() const { return how == "local" || how == "modify" || how == "reset" || how == "nak" || how == "retry"; }
@@ -151,6 +151,15 @@ bool test_away(Bench& b) {
     return false;
   uint32_t qa = x.qp[0].qpn, qb = x.qp[1].qpn;
   uint32_t mtu = x.qp[0].mtu();
+  y.flow = make_flow(b, 0, size_t(b.opt.num("count", 2)), rng.fork(1));
+  y.has_flow = true;
+  RtlEndpointBase* port = b.rtl(0);
+  if (held_line >= 0 && !port && line_response == "slverr") {
+    VDL_ERROR("the reference model answers no host transfer of kind page_list with an AXI error, so X's held line "
+              "cannot fail on it");
+    return false;
+  }
+
 
   // Frames of Y and of X on a's port, and NAKs of b to X
   LineRecord line;
@@ -215,7 +224,6 @@ bool test_away(Bench& b) {
   }
 
   // The held line. X's source region is written again with its page list at an address of our own.
-  RtlEndpointBase* port = b.rtl(0);
   int hold = -1;
   if (held_line >= 0 && port) {
     uint64_t list = 0x900000000ull;
@@ -298,8 +306,6 @@ bool test_away(Bench& b) {
 
   // Y alone with work
   if (ok) {
-    y.flow = make_flow(b, 0, size_t(b.opt.num("count", 2)), rng.fork(1));
-    y.has_flow = true;
     post_lane(b, y, y.flow.messages.size());
     if (!y.flow.done())
       VDL_ERROR("only %zu of %zu WRITEs of Y fit its send queue", y.flow.posted, y.flow.messages.size());

@@ -2051,6 +2051,9 @@ here after its fix, with its status, so that the test that found it is known.
 - The `_model` twins of `ce20_line_error_control`, `_control_other_qp` and
   `_control_own_region` stop in the same way, as they fail a held page-list line
   read of a QP that never left its connection.
+- The `_model` twins of `away_min_modify`, `away_min_reset` and `away_min_nak` stop
+  in the same way, as they answer the held page-list line read of X's third packet
+  with SLVERR once X has left RTS.
 
 ## S4: one QP alone at a 256-byte MTU keeps the line 74 % busy (vdl_sq or vdl_sched)
 
