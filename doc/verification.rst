@@ -1757,6 +1757,72 @@ writes behind it 3 to 4 cycles apart. On the design before the repair of case R2
 every RTL run failed, with the doorbells answered two cycles after their write and
 the old WQEs sent on the new connection.
 
+A class left by its only QP
+---------------------------
+
+These tests live in ``dv/tb/tb_tests_away.cpp`` (``--test=away``). Every class is
+turned off at both ends but two of one type, minimum or best effort. Class 1 of
+share 255 holds QP X alone and class 2 of share 1 holds QP Y alone, both at MTU
+4,096 with an ACK for every second packet and host reads of 1 to 200 cycles. X
+sends a 12 KB WRITE, or answers a 12 KB READ of b, and is then left in the way
+``--leave`` names. 500 cycles after X has settled (its WQE completed and, when it
+is in ERROR, drained), Y posts two 256 KB WRITEs and is the only QP with anything
+to send. A QP that cannot use its turn never costs the others a slot, and a class
+of share 1 alone keeps the line as busy as a class of any other share, so a's
+port must be at least 99 % busy from the first beat of Y's fourth frame to the
+last beat of its last. This is the measure of ``share1_*_alone``, which now
+shares its frame record (``dv/tb/tb_line.h``) with these tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - How X is left
+   * - away_min_control, away_be_control
+     - Its WRITE stays inside its regions and completes OK.
+   * - away_min_local, away_be_local
+     - Its source region is 8 KB long, so the packet at offset 8,192 fails its
+       local check and X moves to ERROR with LOCAL_PROTECTION. Exactly the
+       packets at offsets 0 and 4,096 must leave.
+   * - away_min_modify
+     - MODIFY_QP to ERROR. The WRITE starts at page 6 of its source region, and
+       the page-list line that its third packet needs (entries 8 to 15) is held at
+       a's host port until X has sent two frames and the command has returned.
+       The line is then answered with SLVERR, so X leaves RTS with a packet sent
+       and never offers another. The cause must stay HOST_REQUEST.
+   * - away_min_modify_translated
+     - The same with the held line answered OKAY, so the third packet is
+       translated after X has left RTS.
+   * - away_min_reset
+     - As ``away_min_modify``, then MODIFY_QP to RESET once X shows drained.
+   * - away_min_nak
+     - As ``away_min_modify``, but the destination region at b is 4 KB long, so b
+       NAKs the second packet for remote access and X moves to ERROR with
+       REMOTE_ACCESS while the line is held. b's QP must also be in ERROR.
+   * - away_min_retry
+     - The link drops every frame of X. With a retry limit of 1, ``TICK`` 16 and
+       an initial RTO of 100 ticks, X resends once and then moves to ERROR with
+       RETRY_EXCEEDED.
+   * - away_min_resend
+     - The link drops the first copy of the packet at offset 4,096, so X's last
+       frame is its resend. X stays in RTS and its WRITE completes OK.
+   * - away_min_response
+     - b READs 12 KB from X, so X's last frames are READ responses. X stays in
+       RTS.
+
+Each run has a ``_model`` twin between two reference models, which ignore
+classes. The model holds no host transfer, so the twin of
+``away_min_modify_translated`` moves X to ERROR after its second frame, and the
+twins of ``away_min_modify``, ``away_min_reset`` and ``away_min_nak`` stop at
+once, as they cannot fail the line (case M4).
+
+On the present RTL (``ONLY='away_.*' JOBS=3 bash dv/tests/run.sh``) the two
+control runs and ``away_min_modify_translated`` keep a's port 100.0 % busy, and
+every other RTL run fails with the port 88 to 89 % busy, one 4,230-byte frame
+about every 146 cycles against 130 on the wire. Each RTL run takes 4 to 6 s of
+processor time.
+
 Unit testbenches
 ----------------
 

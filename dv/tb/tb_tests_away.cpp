@@ -91,10 +91,11 @@ std::string describe(const std::vector<XFrame>& frames) {
 //   retry     one WRITE of which the link drops every frame, until X passes its retry limit
 //   resend    one WRITE whose second packet the link drops once, so that X's last packet is a resend
 //   response  no WRITE of X but a READ of b from X, so that X's last packets are READ responses
-// For modify, reset and nak at an RTL a, the page-list line that X's third packet needs is held
-// at a's host port until X has left RTS, and then answered as line_response says. With slverr
-// the packet fails its check, so X leaves with a packet sent and never offers another, and with
-// okay it is translated after X has left. The model holds no transfer.
+// With hold_line at an RTL a, that page-list line of X's source region is held at a's host port
+// from X's post until X has sent x_frames frames and left RTS, and then answered as line_response
+// says. In the rows it is the line of X's third packet. With slverr that packet fails its check,
+// so X leaves with a packet sent and never offers another, and with okay it is translated after
+// X has left. The model holds no transfer.
 struct Leave {
   std::string how;
   bool error() const { return how == "local" || how == "modify" || how == "reset" || how == "nak" || how == "retry"; }
