@@ -1817,11 +1817,9 @@ classes. The model holds no host transfer, so the twin of
 twins of ``away_min_modify``, ``away_min_reset`` and ``away_min_nak`` stop at
 once, as they cannot fail the line (case M4).
 
-On the present RTL (``ONLY='away_.*' JOBS=3 bash dv/tests/run.sh``) the two
-control runs and ``away_min_modify_translated`` keep a's port 100.0 % busy, and
-every other RTL run fails with the port 88 to 89 % busy, one 4,230-byte frame
-about every 146 cycles against 130 on the wire. Each RTL run takes 4 to 6 s of
-processor time.
+Every RTL run keeps a's port 100.0 % busy (``make test``, or
+``ONLY='away_.*' bash dv/tests/run.sh``), and each takes 4 to 6 s of processor
+time.
 
 Unit testbenches
 ----------------
