@@ -75,5 +75,7 @@ bool run_share1_test(const std::string& test, Bench& b, bool* ok);
 bool run_ce20_test(const std::string& test, Bench& b, bool* ok);
 // Tests of tb_tests_away.cpp
 bool run_away_test(const std::string& test, Bench& b, bool* ok);
+// Tests of tb_tests_sharewrite.cpp
+bool run_sharewrite_test(const std::string& test, Bench& b, bool* ok);
 
 }  // namespace tb

@@ -680,7 +680,8 @@ int run_test(const Options& opt) {
                !run_ring_test(test, bench, &ok) && !run_rwqe_test(test, bench, &ok) &&
                !run_pgl_test(test, bench, &ok) && !run_resetaxi_test(test, bench, &ok) &&
                !run_resetprot_test(test, bench, &ok) && !run_share1_test(test, bench, &ok) &&
-               !run_ce20_test(test, bench, &ok) && !run_away_test(test, bench, &ok)) {
+               !run_ce20_test(test, bench, &ok) && !run_away_test(test, bench, &ok) &&
+               !run_sharewrite_test(test, bench, &ok)) {
       VDL_ERROR("unknown test %s", test.c_str());
       ok = false;
     }

@@ -21,7 +21,8 @@ shared=(dv/tb/tb_main.cpp dv/tb/tb_tests.cpp dv/tb/tb_tests_qps.cpp dv/tb/tb_tes
   dv/tb/tb_tests_resetprot.cpp
   dv/tb/tb_tests_share1.cpp
   dv/tb/tb_tests_ce20.cpp
-  dv/tb/tb_tests_away.cpp)
+  dv/tb/tb_tests_away.cpp
+  dv/tb/tb_tests_sharewrite.cpp)
 includes=(-I"$root/dv/tb" -I"$root/dv/model" -I"$root/sw/include")
 
 for tool in g++ verilator tshark; do
