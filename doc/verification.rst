@@ -1821,6 +1821,32 @@ Every RTL run keeps a's port 100.0 % busy (``make test``, or
 ``ONLY='away_.*' bash dv/tests/run.sh``), and each takes 4 to 6 s of processor
 time.
 
+A share written before a refill
+-------------------------------
+
+``share_write_min`` and ``share_write_be`` (``dv/tb/tb_tests_sharewrite.cpp``)
+write a class share just before a refill of its class. Every class is off at both
+ends but class 2 (A, share 255) and class 5 (B, share 1), both minimum or both
+best effort. QP Y of class B sends 1 MB WRITEs at MTU 1,024 throughout, with host
+reads of 1 to 100 cycles and an ACK for every second packet. In each of 68 trials,
+a writes share 255 to B d cycles after the last beat of one of Y's frames, for d
+from 0 to 67, and 20 cycles later QP X of class A posts a 32 KB WRITE at MTU 4,096.
+Once it completes, B goes back to share 1, and 16 of Y's frames pass before the next
+trial, so that B spends a whole quantum.
+
+A refill takes its multiple and its quanta from the same shares, and B's deficit
+is above minus one of Y's frames (1,158 bytes) before any refill, so no refill
+gives B more than one quantum of share 255 (16,320 bytes). A's deficit is above
+-4,230 bytes, so X's eight frames need at most three refills. Up to the end of X's
+last frame the line then carries at most the 36,864 bytes of Y already admitted
+and one frame more, four quanta of B and one frame more, and X's 33,840 bytes,
+138,300 bytes or 4,249 cycles of line. With 600 cycles allowed for X's doorbell,
+WQE read and payload reads (``--slack``), every trial must end within 4,849
+cycles of the post. Both RTL runs end every trial within 3,389 cycles and take
+about 60 s of processor time each (``make test``). A refill that paired the
+multiple of share 1 with the quantum of share 255 would give B up to the ceiling
+of the class deficit and hold X for some 18,000 cycles.
+
 Unit testbenches
 ----------------
 
