@@ -19,7 +19,8 @@ open. The shared cap of the
 waiting QPs, the per-QP limits on completion records and line reads, and row RI-7
 came later from working the RI cases through the design while fixing them, and have not been
 read by an outside reviewer, nor have RS-1 and RS-2, which came from a sweep of a move to
-RESET against a failing WQE and from the lifecycle model's error reports. The last column names the test or run that covers the finding. A
+RESET against a failing WQE and from the lifecycle model's error reports, nor SC-1 and SC-2,
+which came from top-level runs of the scheduler's power-of-two refill. The last column names the test or run that covers the finding. A
 test marked *planned* is not in the suite yet.
 
 .. list-table::
@@ -611,3 +612,39 @@ test marked *planned* is not in the suite yet.
        ``a_no_overflow_after_reset``. Top-level ``reset_axierr_*`` (every kind
        of transfer, late and after a new set-up, with sweeps of the move), 37 of
        whose 48 RTL runs failed before the fix, and ``ce16_*``, written after it
+   * - SC-1
+     - Class A (minimum, share 255) holds QP X and class B (minimum, share 1) QP
+       Y, both at MTU 4,096. X sends two packets of a WRITE and fails the local
+       check of the third, so it moves to ERROR between its grant and its next
+       preparation. Its busy bit stayed set, so class A counted as coming for
+       good, with deficit left, and held the refill multiple of the group at one.
+       Its stall budget ran down only while ``vdl_sq`` showed a backlog, which a
+       class refilled one quantum per decision never builds. Y alone kept the line
+       88.9 % busy. The same held for every way X leaves RTS with no further
+       packet offered, and for a QP that stays in RTS after its last resend or
+       READ response.
+     - high
+     - Fixed. A QP out of RTS is never busy, held or absent for the class rules,
+       and a context update that takes it out of RTS clears its busy bit. A class
+       with no ready QP that counts as coming uses up its stall budget of 63
+       decisions with room whether or not ``vdl_sq`` has a backlog.
+     - Top-level ``away_*`` (local failure, MODIFY_QP to ERROR, RESET, NAK, retry
+       limit, last resend, last READ response, and controls), whose RTL runs other
+       than the controls and ``away_min_modify_translated`` failed before the fix.
+       ``vdl_sched`` unit cases ``away_left_rts`` and ``away_no_backlog``, which
+       failed before it, and assertion ``a_busy_in_rts``
+   * - SC-2
+     - Class B of share 1 is refilled by a multiple of 16 or 32 quanta after each
+       of its QP's 1 KB frames, and software writes share 255 to B's CLASS_CFG.
+       The multiple came from reach bits formed from the share of the cycle before
+       the decision, while the amount was formed a cycle after it from the share
+       of that cycle. A write between the two gave B 32 quanta of share 255
+       (522,240 bytes), the class deficit saturated, and class A waited about
+       16,000 cycles.
+     - high
+     - Fixed. The refill amount takes its quanta from the shares the reach bits
+       of the decision were formed from, two cycles late.
+     - Top-level ``share_write_min`` and ``share_write_be`` (68 trials each), both
+       of which failed before the fix. ``vdl_sched`` unit case
+       ``share_write_refill``, which failed before it, and assertion
+       ``a_refill_amount``
