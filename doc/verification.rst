@@ -3048,7 +3048,7 @@ and ``read_send_basic`` (WRITE, WRITE with immediate, SEND and READ both ways at
 MTU 1,024, with 8 READ requests on the line in the run below), and
 ``make gls GLS_TESTS='<names>'`` runs others.
 
-The results below are from one ``make gls`` on the RTL of commit ``59bd463``,
+The results below are from one ``make gls`` on the RTL of commit ``55e5199``,
 whose RTL is the tree's, with the netlist of ``make synth-top`` on the same RTL,
 whose size is in the README (Measured results). Times are from the shared 8-core machine, with other jobs running,
 and processor time is user and system time of the step and everything it started.
@@ -3063,36 +3063,36 @@ and processor time is user and system time of the step and everything it started
      - Figures
    * - Reset check
      - passes
-     - 63 / 112
+     - 49 / 90
      - every output low in reset and every control output known for the 4,608
        cycles after it, 3.3 GB peak
    * - Testbench build
      - done
-     - 88 / 240
-     - 9.7 GB peak
+     - 69 / 192
+     - 9.8 GB peak
    * - ``write_basic``, seed 21
      - passes
-     - 84 / 84
+     - 65 / 65
      - 17,573 cycles, 87 frames
    * - ``write_both``, seed 22
      - passes
-     - 65 / 65
+     - 55 / 55
      - 14,071 cycles, 84 frames
    * - ``read_send_basic``, seed 121
      - passes
-     - 54 / 54
+     - 46 / 46
      - 12,303 cycles, 91 frames
 
 The same three tests with RTL on both sides, run by ``dv/tests/run.sh`` (the
 top-level half of ``make test``) with ``ONLY='write_basic|write_both|read_send_basic'``
 on the same commit, gave the same cycle and frame counts, and their packet captures
 (``build/tests/<test>.pcap``) are byte for byte those of the gate-level runs
-(``build/gls/tests/<test>.pcap``). With RTL on both sides they took 4, 3 and 2 s.
+(``build/gls/tests/<test>.pcap``). With RTL on both sides they took 3 s each.
 
-The whole ``make gls`` took 6 minutes of wall time and 555 s of processor time,
-with a peak of 9.7 GB in the testbench build. Synthesis of the netlist by
-``make synth-top`` (``SYN_THREADS=3``) took 8.5 minutes more, on a machine shared
-with layouts and test runs.
+The whole ``make gls`` took 4.9 minutes of wall time and 452 s of processor time,
+with a peak of 9.8 GB in the testbench build. Synthesis of the netlist by
+``make synth-top`` (``SYN_THREADS=3``) took 4.3 minutes more, on a machine shared
+with a layout and test runs.
 
 The reset check passes since the output slice of ``vdl_txb`` clears its data,
 keep and last in reset and loads its word only with a transfer. On older

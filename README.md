@@ -191,7 +191,7 @@ versions and which tool runs each step are in `tools/README.rst`.
 | Host port reads open at once under 128 QP pairs both ways, host read latency 900 to 1,000 cycles | 64 on either side | 60 at a, 64 at b | `make test` (`axi_reads_64`) |
 | Top-level tests | all pass or listed | 555 passed, 0 failed, 18 failing as listed known issues (16 `_model` twins of case M4, 2 runs of case S4); cover points 124 of 124 hit by 343 RTL runs | `make test` |
 | Unit testbenches | all pass or listed | 282 passed, 0 failed in 13 suites, 2 failing as listed known issues (`share_small_mtu_slow`, `share_away_single`) | `make test` |
-| Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +39 ps estimated before layout, 1,607,024 cells (291,579 registers, 2,184 RAM tiles), 809,257 um2, on the tree's RTL | `make synth-top` |
+| Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +27 ps estimated before layout, 1,606,007 cells (291,704 registers, 2,184 RAM tiles), 809,299 um2, on the tree's RTL | `make synth-top` |
 | Line, branch and cover point coverage of the unit and top-level tests | 90 % each | lines 99.5 % (6,167 of 6,195), branches 98.8 % (2,758 of 2,792), from the data of the test pass itself; cover points as in the top-level row | `make coverage` |
 | Mutants (30 in the table, deliberate test bugs) | every one killed, proved equivalent or waived (at most two) | 20 killed, 8 proved equivalent, 2 waived, each mutant run against its killing test alone | `make mutants` |
 | Synthesis front end on the shipped build | no latch, combinational loop, undriven or multiply driven net | clean, no warnings | `make elab` |
@@ -256,6 +256,17 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   catches up on missed rounds can send four 1 KB packets in a row, which at b can fill the
   places shared by QPs that wait for page-list reads, so that another waiting QP's packet is
   dropped (case S3, not seen with the design in the tree).
+- A class whose QPs have all ended their messages, with none of them offered its next one yet,
+  is absent, and while `vdl_sq` shows a backlog it takes part in every refill of its group with
+  the multiple chosen for the other classes, until 63 decisions with both room and a backlog
+  have passed. In the `vdl_sched` unit bench, with room and backlog seldom together, a class of
+  share 255 beside a backlogged class of share 1 went from -1,200 to 521,040 bytes in one
+  refill, and once its QP sends again it can hold its group's refills for about 16,000 cycles.
+  This was seen only in that bench and was not run at the top level. Giving the refill only to
+  classes that are away would remove it.
+- A READ request refused at its op because its QP has 1 to 7 PSNs of window room and the request
+  needs more is granted again about every 7 decisions while the window flag stays open, so each
+  refusal costs a data slot of the other QPs. This was found by reading the RTL and was not run.
 - One QP alone at a 256-byte MTU keeps the line only 74 % busy at any share, about one frame
   every 16 cycles against 12 on the wire (`share1_min_alone_mtu256`,
   `share1_min_share2_alone_mtu256`, case S4, cause not found). A QP's first frame was seen to
@@ -332,10 +343,11 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   violations. With them, eight common blocks, ten units and all seven parts of `vdl_sq`
   close at WC and BC with no open or DRC violation (`syn/README.rst`,
   `make pnr PNR_BLOCK=...`), every one on RTL identical to the tree's, with the present
-  constraints. `vdl_sched` does not, after four attempts. The fourth, of its present RTL, got
-  through global routing with 321,976 tracks of overflow and ended detailed routing with
-  69,805 violations, 55 opens and setup at WC 187.2 ps short (the third had stopped in global
-  routing with 2,014,588 tracks of overflow). Each class runs four searches over the 1,024 QP
+  constraints. `vdl_sched` does not, after five attempts. The fifth, of its present RTL, met
+  setup after the clock tree and stopped in global routing with 407,982 tracks of overflow and
+  54 % of the die over capacity. The fourth, of the RTL before its last repairs, got through
+  global routing with 321,976 tracks of overflow and ended detailed routing with 69,805
+  violations, 55 opens and setup at WC 187.2 ps short. Each class runs four searches over the 1,024 QP
   bits, so every ready bit reaches 32 search trees across the die, and the RTL must cut that
   wiring before the unit can be laid out. Large blocks count their port delays from one of
   their own flops, so their ports must be timed again against the real neighbours when
