@@ -1770,7 +1770,7 @@ is in ERROR, drained), Y posts two 256 KB WRITEs and is the only QP with anythin
 to send. A QP that cannot use its turn never costs the others a slot, and a class
 of share 1 alone keeps the line as busy as a class of any other share, so a's
 port must be at least 99 % busy from the first beat of Y's fourth frame to the
-last beat of its last. This is the measure of ``share1_*_alone``, which now
+last beat of its last. This is the measure of ``share1_*_alone``, which
 shares its frame record (``dv/tb/tb_line.h``) with these tests.
 
 .. list-table::

@@ -320,9 +320,9 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
   send. The design moves it at once and the reference model in RTS, so the `reset_prot_*`
   runs accept both. The requirements coverage table in `doc/verification.rst` lists these and
   the other gaps of the top-level tests.
-- The reference model answers every host transfer with OKAY, so the 16 `_model` twins of the
-  `reset_axierr_*` and `ce20_*` runs that need an AXI error of the present connection cannot
-  run and are listed as known failures (case M4). Their RTL runs pass.
+- The reference model answers every host transfer with OKAY, so the 19 `_model` twins of the
+  `reset_axierr_*`, `ce20_*` and `away_*` runs that need an AXI error cannot run and are listed
+  as known failures (case M4). Their RTL runs pass.
 - A retransmitted packet is translated again through the `vdl_mpt` cache; only the re-read WQE
   is reused across the PSNs of one message.
 - A READ response that places no payload carries the fence of the write before it, and its QP

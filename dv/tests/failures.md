@@ -2034,7 +2034,7 @@ here after its fix, with its status, so that the test that found it is known.
   do the eight `drain_pgl_send_*` runs, in which A's RESET is now refused 15
   to 17 times and accepted 9,096 to 9,654 cycles after ERROR.
 
-## M4: the reference model cannot fail a host transfer (model twins of `reset_axierr_*`)
+## M4: the reference model cannot fail a host transfer (model twins of `reset_axierr_*`, `ce20_*` and `away_*`)
 
 - Stimulus: the `_model` twins of the eight `reset_axierr_*_control` runs and of
   `reset_axierr_sq_rtr_setup_new_error`, `_rwqe_setup_new_first`,
