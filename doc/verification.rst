@@ -2111,7 +2111,7 @@ passes. The run also fails when a unit or the top-level tests write no coverage
 data, when the merge fails, and when the report meets a line it cannot parse, no
 cover point counts or no shipped RTL file.
 
-The split by unit below is of the last CI run, of commit ``ac8a3d0``, whose test
+The split by unit below is of the last CI run, of commit ``1312854``, whose test
 stage ran the whole suite with coverage (see Continuous integration). Its totals
 are in the README (Measured results). Cover points are counted over the top-level
 RTL runs.
@@ -2151,7 +2151,7 @@ RTL runs.
      - 267 of 267, 100.0 %
      - 89 of 90, 98.9 %
    * - sched
-     - 432 of 432, 100.0 %
+     - 437 of 437, 100.0 %
      - 188 of 192, 97.9 %
    * - sq
      - 1,706 of 1,720, 99.2 %
@@ -2163,7 +2163,7 @@ RTL runs.
      - 230 of 231, 99.6 %
      - 119 of 120, 99.2 %
    * - All of ``rtl/vdl.f``
-     - 6,167 of 6,195, 99.5 %
+     - 6,172 of 6,200, 99.5 %
      - 2,758 of 2,792, 98.8 %
 
 The run hit all 124 cover points. ``vdl_top.v`` holds only instances and is

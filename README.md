@@ -29,7 +29,7 @@ ASAP7, and serves 1,024 queue pairs with a 128-PSN selective-repeat window.
                                           vdl_obs: counters and the JTAG TAP snapshot
 ```
 
-This tree is release 1.0 of vidalia-rdma. `.ci/run` passed on commit ac8a3d0, whose RTL is that
+This tree is release 1.0 of vidalia-rdma. `.ci/run` passed on commit 1312854, whose RTL is that
 of the tree. What was run and what was not is given with each result below.
 
 Every unit is described in `doc/microarchitecture.rst`. What is seen at the ports and
@@ -108,7 +108,10 @@ What runs in this build, as exercised by `make test`:
   ACKs and for READ responses whose class and QP have deficit. A class of share 0 is served,
   one packet at a time, when no class with a share above 0 can send (`share0_*`). A refill
   adds the same power-of-two multiple of every class's quantum, the least that gives one of
-  them a positive deficit, so a class of share 1 alone keeps a 4 KB line busy (`share1_*`).
+  them a positive deficit, so a class of share 1 alone keeps a 4 KB line busy (`share1_*`),
+  also beside a class whose only QP has left its connection or has nothing more to send
+  (`away_*`). The multiple and the quanta of a refill come from the same shares, whenever
+  CLASS_CFG is written (`share_write_*`).
   `vdl_sq` prepares a QP's next
   packet while its grant waits and grants are admitted by the wire bytes queued, so a QP's
   rate is set by its deficit and not by the loop latency (`qps_mtus_alone`, ten QPs of MTU 256
@@ -158,7 +161,7 @@ runs only when what it reads has changed since its recorded pass (`formal/proofs
 `dv/mutants/proofs.tsv`). A recorded pass is valid only for identical inputs, because every file
 the proof reads and the prover's version are hashed with SHA-256, and any change runs the proof
 again. `FORMAL_PROVE_ALL=1` and `MUTANT_PROVE_ALL=1` run every proof. The last whole `.ci/run`, of commit
-ac8a3d0 from a clean clone with an empty HOME, passed in 18 minutes 50 seconds on this
+1312854 from a clean clone with an empty HOME, passed in 13 minutes 54 seconds on this
 eight-core machine (see Continuous integration in `doc/verification.rst`). The tool
 versions and which tool runs each step are in `tools/README.rst`.
 
@@ -189,10 +192,10 @@ versions and which tool runs each step are in `tools/README.rst`.
 | Eight QPs on cached translations beside one QP whose every page needs a page-list read at 1,000 cycles of host latency | no drop of the eight, their goodput within 2 % of a run without the slow QP | no drop, 35.367 Gb/s alone and 35.336 Gb/s beside it (-0.09 %, worst QP -0.14 %) | `make test` (`rx_isolation`) |
 | The same eight beside three such QPs, each streaming 1 KB WRITEs | as above | no drop, 35.376 Gb/s alone and 35.405 Gb/s beside them (+0.08 %, worst QP +0.15 %) | `make test` (`rx_isolation_three`) |
 | Host port reads open at once under 128 QP pairs both ways, host read latency 900 to 1,000 cycles | 64 on either side | 60 at a, 64 at b | `make test` (`axi_reads_64`) |
-| Top-level tests | all pass or listed | 555 passed, 0 failed, 18 failing as listed known issues (16 `_model` twins of case M4, 2 runs of case S4); cover points 124 of 124 hit by 343 RTL runs | `make test` |
-| Unit testbenches | all pass or listed | 282 passed, 0 failed in 13 suites, 2 failing as listed known issues (`share_small_mtu_slow`, `share_away_single`) | `make test` |
+| Top-level tests | all pass or listed | 578 passed, 0 failed, 21 failing as listed known issues (19 `_model` twins of case M4, 2 runs of case S4); cover points 124 of 124 hit by 356 RTL runs | `make test` |
+| Unit testbenches | all pass or listed | 285 passed, 0 failed in 13 suites, 2 failing as listed known issues (`share_small_mtu_slow`, `share_away_single`) | `make test` |
 | Full-size `vdl_top` at the slow corner, 2.604 ns | no negative slack | +27 ps estimated before layout, 1,606,007 cells (291,704 registers, 2,184 RAM tiles), 809,299 um2, on the tree's RTL | `make synth-top` |
-| Line, branch and cover point coverage of the unit and top-level tests | 90 % each | lines 99.5 % (6,167 of 6,195), branches 98.8 % (2,758 of 2,792), from the data of the test pass itself; cover points as in the top-level row | `make coverage` |
+| Line, branch and cover point coverage of the unit and top-level tests | 90 % each | lines 99.5 % (6,172 of 6,200), branches 98.8 % (2,758 of 2,792), from the data of the test pass itself; cover points as in the top-level row | `make coverage` |
 | Mutants (30 in the table, deliberate test bugs) | every one killed, proved equivalent or waived (at most two) | 20 killed, 8 proved equivalent, 2 waived, each mutant run against its killing test alone | `make mutants` |
 | Synthesis front end on the shipped build | no latch, combinational loop, undriven or multiply driven net | clean, no warnings | `make elab` |
 | Formal proofs and the simulator runs of their properties | all pass | 37 passed (10 proofs and 27 simulator runs); every proof ran on its present inputs before the CI run and is recorded in `formal/proofs.tsv`, so the CI run took its recorded passes | `make formal` |
@@ -328,15 +331,10 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 - A READ response that places no payload carries the fence of the write before it, and its QP
   is then woken only once the newest such fence has completed, which can be a write of another
   QP. The `vdl_sq` unit test `cmplq` covers two READs that share one fence number.
-- Lint, elab and test took 16 minutes 27 seconds of the last `.ci/run` on eight cores, against
-  an aim of about ten, and the whole run 18 minutes 50 seconds. The top-level suite took 5,173
-  processor-seconds. Its 399 tests that the run of the earlier tree also had took 4,386 s
-  against 2,821 s there. Run alone afterwards on this machine, `qps_target2_short` took 68 s on
-  the earlier tree and 66 s on this one without coverage, and 90 s and 100 s with it, against
-  66 s in the earlier tree's own CI run. So about a tenth of the rise comes from the coverage
-  counters of the new logic and most of it from the machine, which ran the earlier tree's test
-  a third slower than before. A run on two cores was not timed on this tree (an earlier tree
-  took 67 minutes there).
+- Lint, elab and test took 12 minutes 55 seconds of the last `.ci/run` on eight cores, against
+  an aim of about ten, and the whole run 13 minutes 54 seconds. The top-level suite took 4,066
+  processor-seconds, and its longest test, `qps_drr_1024`, 231 s.
+  A run on two cores was not timed on this tree (an earlier tree took 67 minutes there).
 - Layout (`make pnr`) uses changed views of the platform's fakeram7 and fakeregfile macros,
   which `syn/macro_views.py` writes into the build folder with the M4 supply straps moved clear
   of the pin column, because the router cannot reach pins 24 nm from a strap without spacing
