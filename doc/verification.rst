@@ -2653,14 +2653,10 @@ which shows how far the load moves these figures.
 Measured times
 ~~~~~~~~~~~~~~
 
-``.ci/run`` ran on a clean clone of the present design on the eight-core
-machine, with an empty HOME and ``JOBS`` left to the machine, while nothing else
-ran. A clean clone of a slightly earlier tree ran before it under ``taskset -c
-6,7`` with ``JOBS=2``, while other work used the remaining six cores. That tree
-lacked the receive-path bounds, the ``vdl_rxo`` input slice and the tests of the
-review findings (about 5 processor-minutes), and its formal stage proved the
-two ``vdl_ctx`` proofs again after the timeout-mode change, which the run on
-eight cores took from their recorded passes.
+``.ci/run`` ran twice on clean clones of commit ``1312854`` with an empty HOME,
+first with ``JOBS`` left to the eight-core machine, then under ``taskset -c 0,1``,
+while nothing else ran. Both ran the formal proofs and mutant proofs from their
+recorded passes.
 
 .. list-table::
    :header-rows: 1
@@ -2671,34 +2667,34 @@ eight cores took from their recorded passes.
      - Two cores
      - Note
    * - Package install
-     - 6 s
-     - 12 s
+     - 5 s
+     - 3 s
      - packages already on the machine
    * - lint, elab
-     - 42 s and 9 s
-     - 87 s and 16 s
+     - 31 s and 5 s
+     - 44 s and 6 s
      - beside the test stage
    * - test, with coverage
-     - 1,072 s
-     - 3,387 s
-     - 488 passed, 0 failed on eight cores (479 on two). The top-level suite
-       took 90 processor-minutes with its coverage build.
+     - 739 s
+     - 2,768 s
+     - 863 passed, 0 failed, with 23 listed known failures. The top-level
+       suite took 4,066 processor-seconds on eight cores.
    * - coverage report
-     - 7 s
-     - 23 s
-     - 110 of 110 cover points hit, beside formal and mutants
+     - 8 s
+     - 11 s
+     - 124 of 124 cover points hit, beside formal and mutants
    * - formal
-     - 22 s
-     - 579 s
+     - 78 s
+     - 174 s
      - 37 passed
    * - mutants
-     - 165 s
-     - 639 s
+     - 89 s
+     - 348 s
      - 30 passed
    * - Whole ``.ci/run``
-     - 20 min 42 s
-     - 67 min 18 s
-     - 133 min of user and 5 min of system processor time on eight cores
+     - 13 min 54 s
+     - 51 min 59 s
+     - 99 min of user and 4 min of system processor time on eight cores
 
 Lint, elab and test thus miss the aim of about ten minutes on eight cores,
 because the top-level suite alone needs more processor time than eight cores

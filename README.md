@@ -334,7 +334,8 @@ failing tests are listed in `dv/tests/known_issues.txt` with their cases in
 - Lint, elab and test took 12 minutes 55 seconds of the last `.ci/run` on eight cores, against
   an aim of about ten, and the whole run 13 minutes 54 seconds. The top-level suite took 4,066
   processor-seconds, and its longest test, `qps_drr_1024`, 231 s.
-  A run on two cores was not timed on this tree (an earlier tree took 67 minutes there).
+  On two cores (`taskset -c 0,1`) the same commit passed in 51 minutes 59 seconds, with lint,
+  elab and test taking 46 minutes 58 seconds.
 - Layout (`make pnr`) uses changed views of the platform's fakeram7 and fakeregfile macros,
   which `syn/macro_views.py` writes into the build folder with the M4 supply straps moved clear
   of the pin column, because the router cannot reach pins 24 nm from a strap without spacing
